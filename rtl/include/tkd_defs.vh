@@ -28,9 +28,10 @@ localparam TKD_LS_W = 68;
 
 // demod sample from tkd_cap, tagged lane sample plus flags
 localparam TKD_DS_FLAG_LSB = 68;
-localparam TKD_DS_FLAG_W = 1;
-localparam TKD_DS_W = 69;
+localparam TKD_DS_FLAG_W = 2;
+localparam TKD_DS_W = 70;
 localparam TKD_DS_FLAG_BOUNDARY = 0;
+localparam TKD_DS_FLAG_BLOCK = 1;
 
 // decimation, D = 4 << dcode
 localparam TKD_DCODE_W = 3;

@@ -1,0 +1,292 @@
+tkd_cum
+=======
+
+tkd_cum classifies a lane's carrier from the higher-order cumulants of its
+pre-slicer symbols. Each lane has moment accumulators that sum the powers of
+y over a block of N = 1024 << NCODE symbols, from the symbol token with the
+BLOCK flag to the boundary that ends the block. When the block is complete the
+unit reports it to tkd_sch, which queues a cumulant job. One shared job
+engine converts the sums to block floating point, subtracts the noise at the
+symbol input from the second-order cumulant, normalizes the cumulants of
+orders two to eight through one reciprocal and walks the programmable
+decision tree that the job names. The result is the class or a reject, the
+noise-to-signal ratio that tkd_llr uses for its first LLR scale and the tap
+gain that tkd_car applies at the commit.
+
+Arithmetic follows the conventions of the tkd_tim page. The result and node
+formats are in ``rtl/include/tkd_pipe_defs.vh``.
+
+Moment accumulation
+-------------------
+
+Symbols come from the tkd_car symbol stream (``car_sym_*``), Q2.14. The lane
+latches NCODE at the BLOCK token and counts the first N symbols from it (the
+symbol of that token, or the next symbol when it is a MARK token). For each
+counted symbol it forms these powers, each complex product from 16 x 16
+products and each result rounded with rnd( , 15) and saturated to 16 bits:
+
+======= ======================= ======== ============
+Term    Definition              Format   Accumulator
+======= ======================= ======== ============
+p2      y y                     Q3.13    complex
+q       y_re^2 + y_im^2         Q3.13    real
+p4      p2 p2                   Q5.11    complex
+m41     p2 q                    Q5.11    complex
+q2      q q                     Q5.11    real
+p6      p4 p2                   Q7.9     complex
+q3      q2 q                    Q7.9     real
+p8      p4 p4                   Q9.7     complex
+======= ======================= ======== ============
+
+The thirteen sums are exact in 32 bits (at most 8,192 terms of 16 bits). A
+term saturates only when ``|y|`` exceeds 2, which the CMA and LMS scaling makes rare.
+When the lane's BOUNDARY token arrives the block is closed and
+``cum_sch_block_done`` pulses for the lane. A block that closed with fewer
+than N symbols is marked short. The accumulators of a lane are cleared at its
+BLOCK token and at the start of an epoch. Tokens of another epoch than
+``sch_cum_epoch`` are dropped.
+
+Block floating point
+--------------------
+
+The job engine works on values m x 2^e with a 16-bit signed mantissa m in
+[2^14, 2^15) or [-2^15, -2^14), or m = 0 with e = 0, and an 8-bit signed
+exponent. With nb(x) the least n >= 0 such that -2^n <= x < 2^n:
+
+::
+
+   norm(x, e)  = (0, 0) if x = 0, else (x >> s, e + s) with s = nb(x) - 15
+                 (a left shift by -s when s < 0)
+   mul(a, b)   = norm(ma mb, ea + eb)
+   kmul(a, k)  = norm(ma k, ea)                         k a small integer
+   add(a, b)   = norm((ma 2^16 >> (E - ea)) + (mb 2^16 >> (E - eb)), E - 16)
+                 with E = max(ea, eb), a zero operand giving the other one
+   sub(a, b)   = add(a, (-mb, eb))
+   rec(a)      = norm(M, -ea - E)                       a > 0, (M, E) = tkd_recip(ma)
+   abs2(c)     = add(mul(c_re, c_re), mul(c_im, c_im))
+   cmul(a, b)  = (sub(mul(a_re, b_re), mul(a_im, b_im)),
+                  add(mul(a_re, b_im), mul(a_im, b_re)))
+
+An exponent below -128 makes the value zero, and one above 127 is held at
+127 with the mantissa saturated to 32767 or -32768. Complex values are pairs
+of such numbers, and a real times a complex value multiplies both parts. A sum becomes a moment by norm(sum, -f - 10 - NCODE),
+where f is the fraction width of its term, so that M21 is the mean of q and
+so on.
+
+Noise at the symbol input
+-------------------------
+
+The noise at the tkd_cum input is the floor that tkd_sch latched at tuning,
+carried through the lane's chain. tkd_cum forms it in the log2 domain in
+Q.10 and converts it once per job:
+
+::
+
+   Ls   = 16 FL + K0 + B(fcode) + 32 (Lg - 512) + LD(dcode) - 1024 (dcode + 32)
+   e    = Ls >> 10,  i = (Ls mod 1024) >> 2
+   nl   = norm(X(i), e - 15)                            noise density per lane sample
+   W    = norm(rnd(rate, 16), -14)                      Farrow step
+   G    = norm(mant of car_cum_eqg, exp - 40)           equalizer and filter gain
+   s2   = mul(mul(nl, W), G)
+
+FL is the latched floor (Q6.6 log2 of the per-frame bin power of tkd_psd),
+Lg the Q.6 log2 of the lane gain register value by the L function of the
+tkd_psd page, X(i) = round(2^15 x 2^(i/256)) for i = 0 .. 255, and the other
+constants are:
+
+======== ==================================================================
+Constant Value
+======== ==================================================================
+K0       round(1024 log2(1 / 0.09375)) = 3497. The Hann window and the four
+         halving stages of tkd_psd give a mean bin power of 0.09375 times
+         the complex ADC noise variance.
+B(f)     round(-1024 log2(q(F))), with q(F) the 25th percentile of a
+         Gamma(F, 1/F) variable and F = 2 << f the frames per period. This
+         undoes the percentile that the floor tracker takes. For f = 0 to 7:
+         1082, 674, 436, 290, 196, 134, 93, 65.
+LD(d)    round(1024 log2(g(d)^2)), with g(d) = 32767/4096 x sum(b)/16384 the
+         DC gain from the ADC to the gain stage of tkd_ddc for dcode d. It is
+         6144 for every dcode with the droop banks of the tkd_ddc page.
+======== ==================================================================
+
+The term -1024 (dcode + 2) converts the ADC noise to a density per lane
+sample at D = 4 << dcode, and -30 x 1024 converts lane sample units to full
+scale. The tables are printed by ``make -C dv/model/py tables``, which must be
+run again if the droop banks change. The floor is quantized to 1/16 octave
+(0.19 dB) by the histogram of tkd_psd, and the rounding of its log2 table
+is not corrected.
+
+Cumulants and features
+----------------------
+
+The job evaluates, in this order:
+
+::
+
+   c21s = sub(M21, s2)                  reject if c21s <= 0
+   r    = rec(c21s), r2 = mul(r, r), r3 = mul(r2, r), r4 = mul(r2, r2),
+   r6   = mul(r4, r2), r8 = mul(r4, r4)
+   A    = cmul(M20, M20)
+   C40  = M40 - kmul(A, 3)                              per part, sub
+   C41  = M41 - kmul(M20 M21, 3)
+   C42  = sub(sub(M42, abs2(M20)), kmul(mul(M21, M21), 2))
+   C60  = add(sub(M60, kmul(cmul(M20, M40), 15)), kmul(cmul(A, M20), 30))
+   C63  = add(sub(M63, kmul(mul(M21, M42), 9)), kmul(mul(mul(M21, M21), M21), 12))
+   C80  = sub(M80, kmul(cmul(M40, M40), 35))
+
+C63 and C80 are taken without their terms in M20, which vanish for every
+class except BPSK. The tree separates BPSK first. The noise affects only C21,
+because every higher cumulant of Gaussian noise is zero, so only the
+normalizer is corrected. The features are:
+
+====== ======================== ==================================================
+Code   Feature                  Expected value without noise
+====== ======================== ==================================================
+0 C20  abs2(M20) r2             BPSK 1, others 0
+1 C40  abs2(C40) r4             BPSK 4, QPSK 1, 16QAM 0.462, 64QAM 0.383, others 0
+2 C41  abs2(C41) r4             BPSK 4, others 0
+3 C42  C42 r2                   BPSK -2, QPSK and 8PSK -1, 16APSK -0.764,
+                                32APSK -0.587, 16QAM -0.680, 64QAM -0.619
+4 C60  abs2(C60) r6             BPSK 256, others 0
+5 C63  C63 r3                   BPSK and QPSK and 8PSK 4, 16APSK 2.448,
+                                32APSK 1.486, 16QAM 2.080, 64QAM 1.797
+6 C80  abs2(C80) r8             QPSK 1156, 16QAM 195, 64QAM 132, 8PSK 1, APSK 0
+7 NSR  mul(s2, r)               noise-to-signal ratio, 0
+====== ======================== ==================================================
+
+The APSK values are for the ring ratios of the default radii (2.85, and 2.84
+with 5.27). Each feature is converted to Q4.12 as sat(m << (e + 12), 16), a
+right shift when e + 12 < 0. Squared magnitudes keep the unit free of a square
+root, and the thresholds are set in the same squared units. Feature 7 is
+labelled C84 in the register map and is the noise-to-signal ratio here.
+
+Decision tree
+-------------
+
+The job names the tree bank that the lane latched at its block start. The
+walk starts at node 0. A node whose feature is at or above its threshold goes
+to its TRUE target, otherwise to its FALSE target. A target with bit 5 set is
+a leaf whose bits 3:0 give the class (15 for reject). The walk is limited to
+32 nodes, after which the result is a reject. The node format is the register
+format of the TREE_NODE registers. Each step reads one node through
+``cum_reg_node_addr`` and ``reg_cum_node`` and takes two cycles, so a walk
+takes at most 64 cycles.
+
+The default tree below gives the figures that follow. It is written by
+software (the register reset value rejects every carrier).
+
+==== ======= ========= ================= =================
+Node Feature Threshold FALSE (below)     TRUE (at or above)
+==== ======= ========= ================= =================
+0    NSR     4.0       node 1            reject
+1    C20     0.5       node 2            BPSK
+2    C40     0.70      node 3            QPSK
+3    C40     0.18      node 5            node 4
+4    C42     -0.65     16QAM             node 7
+5    C42     -0.88     8PSK              node 6
+6    C42     -0.675    16APSK            node 8
+7    C42     -0.45     64QAM             reject
+8    C42     -0.40     32APSK            reject
+==== ======= ========= ================= =================
+
+Figures of the floating-point prototype (``make -C dv/model/py cum``, 100
+bursts of 4,096 symbols per class, Es/N0 at the symbol input, floor known to
+within 0.25 dB rms, residual offset up to 1e-5 of the rate for PSK and QAM
+and 3e-3 for APSK). These are prototype figures at symbol level, not
+hardware results, and they do not include equalizer misadjustment:
+
+========= ==== ==== ==== ====== ====== ===== =====
+Sent      BPSK QPSK 8PSK 16APSK 32APSK 16QAM 64QAM
+========= ==== ==== ==== ====== ====== ===== =====
+15 dB     100  100  100  100    100    100   100
+11 dB     100  100  100  100    100    99    98
+8 dB      100  100  100  100    100    98    91
+========= ==== ==== ==== ====== ====== ===== =====
+
+The table gives the number classified correctly. At 11 dB the errors are
+one 16QAM burst taken for 64QAM and two 64QAM bursts taken for 16QAM. At
+8 dB they are two 16QAM bursts taken for 64QAM and nine 64QAM bursts taken
+for 16QAM. No burst was rejected, and 100 bursts of pure noise were all
+rejected.
+
+A smaller run passes each acquisition block through the integer rendering of
+tkd_tim and tkd_car (``make -C dv/model/py chain``, 10 blocks of 4,096
+symbols per class and Es/N0, 1,500 symbols of CMA before the block, roll-off
+0.2 to 0.35, rates inside the decimation rule). The noise is the true lane
+noise density times W times the noise gain of the held taps, as above but
+without the tkd_psd floor. Every block of every class was classified
+correctly at 15 dB and at 11 dB. The chain noise came out at 0.80 to 0.89 of
+the data-aided error of the block at 15 dB and 0.90 to 0.97 at 11 dB, the
+rest being residual interference of the blind equalizer.
+
+Result
+------
+
+========== =====================================================================
+Field      Value
+========== =====================================================================
+CLS        class of the leaf, REJECT for a reject
+NOISE      mul(s2, r) as unsigned mantissa 2 m and exponent e + 31, value
+           mant x 2^(exp - 32), the N0 at unit signal energy for tkd_llr
+GAIN       1 / sqrt(c21s) in U2.14 for tkd_car, see below
+LEAF       last node visited
+STATUS     OK, REJECT, SHORT (block closed early, CLS is REJECT) or ABORT
+========== =====================================================================
+
+The gain uses a table RS(i) = round(2^18 / sqrt(i + 0.5)) for i = 64 .. 255.
+With c21s = (m, e), the mantissa is doubled and e lowered by one when e is
+odd, giving (m', e') with m' in [2^14, 2^16). Then i = m' >> 8 and
+GAIN = usat(RS(i) >> (8 + e'/2), 16), a left shift when 8 + e'/2 < 0.
+
+Job timing
+----------
+
+A job starts at the handshake ``sch_cum_job_valid`` and ``cum_sch_job_ready``
+and returns its result at most 480 cycles later, inside the cumulant budget of
+512 cycles. The engine has one 16 x 16 multiplier with normalization (two
+stages) and one aligner and adder (three stages), and issues one operation
+per cycle when its operands are ready. The job is aborted by
+``sch_cum_abort``, and then returns STATUS ABORT in the next cycle.
+
+Ports
+-----
+
+========================= === ========================== ==========================================
+Port                      Dir Width                      Meaning
+========================= === ========================== ==========================================
+``clk``                   in  1                          clock
+``rst_n``                 in  1                          asynchronous reset, active low
+``car_sym_valid``         in  1                          symbol token valid
+``car_sym_token``         in  TKD_SY_W                   symbol token
+``car_cum_eqg_*``         in                             noise gain of the held taps, see tkd_car
+``sch_cum_epoch``         in  TKD_LANES x TKD_EPOCH_W    current epoch per lane
+``sch_cum_floor``         in  TKD_LANES x 12             floor latched at tuning, Q6.6 log2
+``sch_cum_fcode``         in  TKD_LANES x 3              tkd_psd period code latched with the floor
+``sch_cum_gain``          in  TKD_LANES x 16             lane gain in force
+``sch_cum_dcode``         in  TKD_LANES x TKD_DCODE_W    decimation code in force
+``sch_cum_rate``          in  TKD_LANES x 32             rate word in force
+``sch_cum_ncode``         in  TKD_LANES x 2              NCODE of the active bank
+``cum_sch_block_done``    out TKD_LANES                  block closed, one-cycle pulse per lane
+``sch_cum_job_valid``     in  1                          job request
+``cum_sch_job_ready``     out 1                          engine idle
+``sch_cum_job``           in  lane, epoch, tree bank     job parameters
+``sch_cum_abort``         in  1                          abort the running job
+``cum_sch_valid``         out 1                          result valid
+``cum_sch_result``        out TKD_CMR_W                  result token
+``cum_reg_node_addr``     out 6                          tree node to read, bank in bit 5, node in bits 4:0
+``reg_cum_node``          in  TKD_NODE_W                 the node, valid in the cycle after its address
+``cum_recip_*``           out                            request port of the shared reciprocal
+========================= === ========================== ==========================================
+
+Reset
+-----
+
+``rst_n`` clears the lane epochs (to an invalid value), the block states and
+the job engine. Sums are cleared at each block start.
+
+Open numbers
+------------
+
+The confusion matrices come from the symbol-level run. The chain run is too
+small for a 95% figure, and the noise path from the tkd_psd floor (K0, B, LD,
+the floor quantization) has not been run in any prototype.
