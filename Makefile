@@ -1,0 +1,113 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+
+export TMPDIR := /tmp
+
+FLOW_HOME ?= /opt/orfs/flow
+ASAP7_LIB := $(FLOW_HOME)/platforms/asap7/lib/NLDM
+
+BUILD_LISTS := $(sort $(wildcard rtl/tkd_*.f))
+COMMON_MODULES := $(sort $(basename $(notdir $(wildcard rtl/common/*.v))))
+LIBRARY_F := -F rtl/common.f $(if $(wildcard rtl/fft.f),-F rtl/fft.f)
+INCDIR := rtl/include
+MACRO_F := -F dv/macros/macros.f
+
+# modules that only exist in the macro build, checked with the macro models
+MACRO_MODULES := tkd_ram_sp_macro tkd_ram_sp_cell tkd_ram_1r1w_macro tkd_ram_rf_cell
+
+# wrapper sizes checked in the macro build: top width depth
+MACRO_SIZES := tkd_ram_sp:256:4096 tkd_ram_sp:36:3000 tkd_ram_sp:8:1024 \
+	tkd_ram_1r1w:128:64 tkd_ram_1r1w:36:1024 tkd_ram_1r1w:138:32
+MACRO_LIBS := $(ASAP7_LIB)/fakeram7_256x256.lib $(ASAP7_LIB)/fakeram7_64x256.lib \
+	$(ASAP7_LIB)/fakeram_256x128.lib $(ASAP7_LIB)/fakeram_256x64.lib \
+	$(ASAP7_LIB)/fakeram7_256x32.lib $(ASAP7_LIB)/fakeram7_2048x39.lib \
+	$(ASAP7_LIB)/fakeram7_128x64.lib $(ASAP7_LIB)/fakeram_512x8.lib \
+	$(ASAP7_LIB)/fakeregfile_128x64.lib $(ASAP7_LIB)/fakeregfile_64x64.lib \
+	$(ASAP7_LIB)/fakeregfile_32x46.lib
+
+VERILATOR_LINT = verilator --lint-only -Wall rtl/lint/verilator.vlt +incdir+$(INCDIR)
+SLANG_LINT = slang -q -Wextra -Werror --error-limit 0 +incdir+$(INCDIR)
+YOSYS_ELAB = yosys -q -c syn/elab.tcl
+
+# one line per item: <label> | <top> | <file lists and parameters> | <macro build>
+define lint_items
+	for list in $(BUILD_LISTS); do \
+		echo "build $$list|$$(basename $$list .f)|-F $$list|no"; \
+	done; \
+	for module in $(COMMON_MODULES); do \
+		case " $(MACRO_MODULES) " in \
+		*" $$module "*) echo "common $$module (macro build)|$$module|$(LIBRARY_F)|yes";; \
+		*) echo "common $$module|$$module|$(LIBRARY_F)|no";; \
+		esac; \
+	done; \
+	for size in $(MACRO_SIZES); do \
+		IFS=: read top width depth <<< "$$size"; \
+		echo "common $$top WIDTH=$$width DEPTH=$$depth (macro build)|$$top|-GWIDTH=$$width -GDEPTH=$$depth $(LIBRARY_F)|yes"; \
+	done
+endef
+
+.PHONY: all lint elab test model ci tools-lint tools-elab tools-test
+
+all: ci
+
+ci: lint elab test
+
+tools-lint:
+	@for tool in verilator slang; do \
+		command -v $$tool > /dev/null || { echo "lint: $$tool not found on PATH"; exit 1; }; \
+	done
+
+tools-elab:
+	@command -v yosys > /dev/null || { echo "elab: yosys not found on PATH"; exit 1; }
+	@for lib in $(MACRO_LIBS); do \
+		[ -f $$lib ] || { echo "elab: macro liberty $$lib not found (set FLOW_HOME)"; exit 1; }; \
+	done
+
+tools-test:
+	@for tool in verilator python3 g++ make; do \
+		command -v $$tool > /dev/null || { echo "test: $$tool not found on PATH"; exit 1; }; \
+	done
+
+lint: tools-lint
+	@mkdir -p build/lint; status=0; count=0; failed=0; \
+	[ -n "$(BUILD_LISTS)" ] || echo "lint: no shipped build list rtl/tkd_*.f yet, checking common modules only"; \
+	while IFS='|' read label top args macro; do \
+		count=$$((count + 1)); \
+		[ $$macro = no ] || args="+define+TKD_ASAP7_MACROS $$args $(MACRO_F)"; \
+		if ! $(VERILATOR_LINT) $$args --top-module $$top > build/lint/last.log 2>&1; then \
+			cat build/lint/last.log; echo "lint FAIL verilator: $$label"; status=1; failed=$$((failed + 1)); \
+		fi; \
+		args=$${args/+define+/-D}; \
+		args=$${args//-GWIDTH=/-G WIDTH=}; args=$${args//-GDEPTH=/-G DEPTH=}; \
+		if ! $(SLANG_LINT) $$args --top $$top > build/lint/last.log 2>&1; then \
+			cat build/lint/last.log; echo "lint FAIL slang: $$label"; status=1; failed=$$((failed + 1)); \
+		fi; \
+		echo "lint checked: $$label"; \
+	done < <($(lint_items)); \
+	[ $$count -gt 0 ] || { echo "lint: nothing to check"; exit 1; }; \
+	echo "lint: $$count items checked with verilator and slang, $$failed failures"; \
+	exit $$status
+
+elab: tools-elab
+	@mkdir -p build/elab; status=0; count=0; failed=0; \
+	[ -n "$(BUILD_LISTS)" ] || echo "elab: no shipped build list rtl/tkd_*.f yet, checking common modules only"; \
+	while IFS='|' read label top args macro; do \
+		count=$$((count + 1)); \
+		args=$${args//-GWIDTH=/-G WIDTH=}; args=$${args//-GDEPTH=/-G DEPTH=}; \
+		libs=""; \
+		[ $$macro = no ] || { args="-DTKD_ASAP7_MACROS $$args"; libs="$(MACRO_LIBS)"; }; \
+		if ! TKD_ELAB_TOP=$$top TKD_ELAB_ARGS="-I $(INCDIR) $$args" TKD_ELAB_LIBS="$$libs" \
+			$(YOSYS_ELAB) > build/elab/last.log 2>&1; then \
+			cat build/elab/last.log; echo "elab FAIL: $$label"; status=1; failed=$$((failed + 1)); \
+		fi; \
+		echo "elab checked: $$label"; \
+	done < <($(lint_items)); \
+	[ $$count -gt 0 ] || { echo "elab: nothing to check"; exit 1; }; \
+	echo "elab: $$count items read by yosys, $$failed failures"; \
+	exit $$status
+
+test: tools-test
+	python3 dv/run_tests.py
+
+model:
+	$(MAKE) -C dv/murphi run

@@ -1,0 +1,22 @@
+TKD_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+TKD_RTL := $(TKD_ROOT)/rtl
+TKD_CHECKERS := $(TKD_ROOT)/dv/checkers
+TKD_MACROS_F := $(TKD_ROOT)/dv/macros/macros.f
+
+VERILATOR ?= verilator
+SEED ?= 1
+VFLAGS_EXTRA ?=
+
+TKD_VFLAGS = --cc --exe --build -j 2 --assert \
+	--x-assign unique --x-initial unique \
+	-O3 -CFLAGS -O2 \
+	+incdir+$(TKD_RTL)/include +incdir+$(TKD_CHECKERS) \
+	$(VFLAGS_EXTRA)
+
+TKD_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+# $(call tkd_verilate,<build dir>,<top module>,<sources, file lists and flags>)
+tkd_verilate = $(VERILATOR) $(TKD_VFLAGS) --Mdir $(1) --top-module $(2) -o V$(2) $(3)
+
+# runs every binary even after a failure, exits non-zero if any failed
+tkd_run = status=0; for bin in $(1); do $$bin $(TKD_RUN_ARGS) || status=1; done; exit $$status
