@@ -1,0 +1,549 @@
+#include <cinttypes>
+#include <cstring>
+#include <functional>
+#include <map>
+#include <memory>
+#include <string>
+
+#include "Vtkd_dma.h"
+#include "tb_common.h"
+#include "tb_dma_bench.h"
+
+namespace {
+
+constexpr int kRespSlverr = 2;
+constexpr int kRespDecerr = 3;
+
+struct TestContext {
+    VerilatedContext* context;
+    TbResult& result;
+    uint64_t seed;
+    int argc;
+    char** argv;
+};
+
+void start(DmaBench& bench) { bench.global_reset(4 + int(bench.rng() % 16)); }
+
+// tests aimed at one rule keep buffers inside a page, page crossing has its own tests
+void inside_pages(DmaBench& bench) {
+    for (int lane = 0; lane < kLanes; ++lane) bench.host(lane).straddle = false;
+}
+
+// several lanes at once, small rings, random buffer sizes and page crossings
+int test_multi_lane(TestContext& test) {
+    DmaBench bench(test.context, test.result, test.seed);
+    start(bench);
+    for (int lane = 0; lane < 4; ++lane) {
+        bench.host(lane).keep_posted = 6;
+        bench.ring_enable(lane, 3, 1 + int(bench.rng() % 4));
+        bench.queue_random_bursts(lane, 30, 200);
+    }
+    bench.drain(400000);
+    bench.check_final();
+    for (int lane = 0; lane < 4; ++lane) {
+        test.result.check(bench.data_bursts(lane) >= 30, "every lane wrote data bursts");
+        test.result.check(bench.record_completions(lane) == 30, "one record per burst");
+    }
+    return test.result.finish(200);
+}
+
+// rings of two and four descriptors wrap many times, one large ring alongside
+int test_ring_wrap(TestContext& test) {
+    DmaBench bench(test.context, test.result, test.seed);
+    start(bench);
+    inside_pages(bench);
+    const int sizes[3] = {1, 2, 12};
+    for (int index = 0; index < 3; ++index) {
+        const int lane = 5 + index;
+        bench.host(lane).keep_posted = 5;
+        bench.host(lane).len_max = 256;
+        bench.ring_enable(lane, sizes[index], 2);
+        bench.queue_random_bursts(lane, 25, 150);
+    }
+    bench.drain(400000);
+    bench.check_final();
+    test.result.check(bench.completions_seen(5) > 8, "ring of two wrapped");
+    test.result.check(bench.completions_seen(6) > 16, "ring of four wrapped");
+    return test.result.finish(100);
+}
+
+// tokenless bursts end their epoch, then acquisition and data bursts with fields before and after the token
+void run_records(TestContext& test, VerilatedContext* context, uint64_t seed, int epoch_gap) {
+    DmaBench bench(context, test.result, seed);
+    start(bench);
+    inside_pages(bench);
+    bench.stream(1).epoch_gap = epoch_gap;
+    bench.ring_enable(1, 4, 3);
+    bench.ring_enable(4, 4, 1);
+    bench.host(1).keep_posted = 8;
+    BurstPlan tokenless;
+    tokenless.tokenless = true;
+    for (int epoch = 0; epoch < 2; ++epoch) {
+        bench.queue_burst(1, tokenless);
+        bench.queue_epoch_advance(1);
+    }
+    BurstPlan plan;
+    plan.acquisition = true;
+    plan.symbols = 700;
+    bench.queue_burst(1, plan);
+    for (int index = 0; index < 12; ++index) {
+        plan = BurstPlan();
+        plan.cls = 1 + index % 7;
+        plan.symbols = index == 3 ? 64 : 1 + int(bench.rng() % 300);
+        plan.fields_first = index % 2 == 0;
+        bench.queue_burst(1, plan);
+    }
+
+    // a failure before admission is the only burst of its epoch
+    bench.queue_epoch_advance(1);
+    bench.queue_burst(1, tokenless);
+    bench.queue_epoch_advance(1);
+    bench.queue_random_bursts(1, 3, 100);
+    bench.queue_random_bursts(4, 20, 100);
+    bench.drain(300000);
+    bench.check_final();
+    test.result.check(bench.record_completions(1) == 19, "nineteen records on lane 1");
+}
+
+int test_records(TestContext& test) {
+    run_records(test, test.context, test.seed, 8);
+    return test.result.finish(100);
+}
+
+// the first group of a new epoch in the cycle in which sch_dma_epoch changes, over eight stimulus seeds
+int test_epoch_first_beat(TestContext& test) {
+    for (uint64_t index = 0; index < 8; ++index) {
+        auto context = std::make_unique<VerilatedContext>();
+        context->commandArgs(test.argc, test.argv);
+        context->fatalOnError(false);
+        run_records(test, context.get(), test.seed * 8 + index, 0);
+        if (context->errorCount()) test.result.fail("%d assertion failures at stimulus seed %d", context->errorCount(), int(index));
+    }
+    return test.result.finish(800);
+}
+
+// record beats of one lane in consecutive cycles, with their fields already held
+int test_token_back_to_back(TestContext& test) {
+    DmaBench bench(test.context, test.result, test.seed);
+    start(bench);
+    inside_pages(bench);
+    bench.ring_enable(2, 4, 2);
+    bench.host(2).keep_posted = 8;
+    bench.stream(2).record_gap = 0;
+    for (int index = 0; index < 12; ++index) {
+        BurstPlan plan;
+        plan.acquisition = index % 3 != 2;
+        plan.cls = 2;
+        plan.symbols = 10 + index;
+        plan.fields_first = true;
+        bench.queue_burst(2, plan);
+    }
+    bench.drain(100000);
+    bench.check_final();
+    test.result.check(bench.record_completions(2) == 12, "twelve records");
+    return test.result.finish(20);
+}
+
+// data responses held long, so a completion issued early would be seen
+int test_completion_order(TestContext& test) {
+    DmaBench bench(test.context, test.result, test.seed);
+    start(bench);
+    inside_pages(bench);
+    bench.memory.data_b_delay_extra = 150;
+    bench.memory.b_delay_max = 8;
+    for (int lane = 0; lane < 3; ++lane) {
+        bench.host(lane).keep_posted = 4;
+        bench.host(lane).len_max = 160;
+        bench.ring_enable(lane, 3, 2);
+        bench.queue_random_bursts(lane, 15, 120);
+    }
+    bench.drain(400000);
+    bench.check_final();
+    uint64_t completions = 0;
+    for (int lane = 0; lane < 3; ++lane) completions += bench.completions_seen(lane);
+    test.result.check(completions > 45, "completions written under slow data responses");
+    return test.result.finish(100);
+}
+
+// write shares follow WEIGHT.DMA while every lane has bursts ready
+int test_weights(TestContext& test) {
+    DmaBench bench(test.context, test.result, test.seed);
+    start(bench);
+    inside_pages(bench);
+    // the address channel is the bottleneck, so every FIFO stays full and W beats leave at once
+    bench.memory.wready_percent = 100;
+    bench.memory.awready_percent = 5;
+    bench.memory.b_delay_max = 6;
+    const int weights[kLanes] = {1, 2, 3, 1, 2, 3, 1, 2};
+    for (int lane = 0; lane < kLanes; ++lane) {
+        LaneHost& host = bench.host(lane);
+        host.keep_posted = 7;
+        host.len_min = host.len_max = 4096;
+        host.page_aligned = true;
+        bench.ring_enable(lane, 3, weights[lane]);
+        for (int burst = 0; burst < 12; ++burst) {
+            BurstPlan plan;
+            plan.cls = 2;
+            plan.symbols = 32 * 120;
+            bench.queue_burst(lane, plan);
+        }
+    }
+    bench.run(3000);
+    std::array<uint64_t, kLanes> before{};
+    for (int lane = 0; lane < kLanes; ++lane) before[lane] = bench.bursts_issued(lane);
+    bench.run(20000);
+    uint64_t total = 0;
+    std::array<uint64_t, kLanes> issued{};
+    int weight_sum = 0;
+    for (int lane = 0; lane < kLanes; ++lane) {
+        issued[lane] = bench.bursts_issued(lane) - before[lane];
+        total += issued[lane];
+        weight_sum += weights[lane];
+        test.result.check(!bench.lane_stream_idle(lane), "lane still backlogged at the end of the window");
+    }
+    for (int lane = 0; lane < kLanes; ++lane) {
+        const double expected = double(total) * weights[lane] / weight_sum;
+        const double tolerance = 2.0 * weights[lane] + 2.0;
+        std::printf("  lane %d weight %d: %" PRIu64 " bursts, expected %.1f\n", lane, weights[lane], issued[lane],
+                    expected);
+        test.result.check(std::abs(double(issued[lane]) - expected) <= tolerance, "share within the round bound");
+    }
+    std::printf("  peak outstanding writes %d\n", bench.peak_outstanding());
+    bench.drain(800000);
+    bench.check_final();
+    return test.result.finish(100);
+}
+
+// long write responses push the outstanding count to its limit
+int test_outstanding(TestContext& test) {
+    DmaBench bench(test.context, test.result, test.seed);
+    start(bench);
+    inside_pages(bench);
+    bench.memory.b_delay_min = 150;
+    bench.memory.b_delay_max = 300;
+    for (int lane = 0; lane < 4; ++lane) {
+        bench.host(lane).keep_posted = 7;
+        bench.ring_enable(lane, 3, 1 + lane);
+        bench.queue_random_bursts(lane, 20, 300);
+    }
+    bench.drain(600000);
+    bench.check_final();
+    std::printf("  peak outstanding writes %d\n", bench.peak_outstanding());
+    test.result.check(bench.peak_outstanding() > 1, "several writes were outstanding");
+    return test.result.finish(100);
+}
+
+// a stalled ring across a class change, released later, with other lanes unaffected
+int test_stall_class_change(TestContext& test) {
+    DmaBench bench(test.context, test.result, test.seed);
+    start(bench);
+    inside_pages(bench);
+    const int stalled = 3;
+    for (int lane : {0, 1}) {
+        bench.host(lane).keep_posted = 5;
+        bench.ring_enable(lane, 3, 2);
+        bench.queue_random_bursts(lane, 25, 200);
+    }
+    bench.host(stalled).keep_posted = 7;
+    bench.set_stalled(stalled, true);
+    bench.ring_enable(stalled, 4, 2);
+    bench.stream(stalled).throttle = false;
+
+    // A QPSK 30 groups, B 8PSK, C 16QAM, then D to F that must merge
+    const int classes[6] = {2, 3, 6, 6, 7, 2};
+    const int groups[6] = {30, 10, 5, 4, 6, 3};
+    for (int burst = 0; burst < 6; ++burst) {
+        BurstPlan plan;
+        plan.cls = classes[burst];
+        const int bps = classes[burst] == 7 ? 6 : classes[burst] == 6 ? 4 : classes[burst];
+        plan.symbols = groups[burst] * 64 / bps;
+        plan.fields_first = burst % 2 == 0;
+        bench.queue_burst(stalled, plan);
+    }
+    bench.run_until([&]() { return bench.lane_stream_idle(stalled) && !bench.group_in_progress(); }, 100000,
+                    "the stalled lane's stream");
+    bench.run(200);
+
+    const uint64_t expected_drops = 9 + 10 + 5 + 4 + 6 + 3;
+    test.result.check(bench.model.drops(stalled) == expected_drops, "model drops 21 groups kept, the rest dropped");
+    test.result.check(bench.drop_pulses(stalled) == expected_drops, "drop pulses while stalled");
+    test.result.check(bench.completions_seen(stalled) == 0, "nothing written while stalled");
+    test.result.check(bench.model.merges(stalled) == 2, "two records merged into the open entry");
+
+    // the open entry closes once record A has left, so D to F follow without a new burst
+    bench.set_stalled(stalled, false);
+    bench.run_until([&]() { return bench.record_completions(stalled) >= 4; }, 200000, "records A to F");
+    bench.run(3000);
+    test.result.check(bench.record_completions(stalled) == 4, "records A, B, C and the merged D to F");
+    test.result.check(bench.model.merges(stalled) == 2, "no merge after the release");
+
+    BurstPlan last;
+    last.cls = 2;
+    last.symbols = 5 * 32;
+    bench.stream(stalled).throttle = true;
+    bench.queue_burst(stalled, last);
+    bench.drain(400000);
+    bench.check_final();
+    test.result.check(bench.record_completions(stalled) == 5, "records A, B, C, D to F and G written");
+
+    // record fields read back from memory: FIRST_DROP, DROP_COUNT, BURST_COUNT, TRUNCATED, MERGED
+    const uint64_t first_drop[5] = {21, 0, 0, 0, 5};
+    const uint64_t drop_count[5] = {9, 10, 5, 13, 0};
+    const uint64_t burst_count[5] = {1, 1, 1, 3, 1};
+    int record = 0;
+    for (const tkd::DmaCompletionWord& word : bench.completions_of(stalled)) {
+        if (!word.record || record >= 5) continue;
+        test.result.check(word.truncated == (record < 4), "TRUNCATED on the stalled bursts' record descriptors");
+        test.result.check(bench.memory_field(word.addr, 192, 32) == first_drop[record], "FIRST_DROP");
+        test.result.check(bench.memory_field(word.addr, 224, 32) == drop_count[record], "DROP_COUNT");
+        test.result.check(bench.memory_field(word.addr, 352, 8) == burst_count[record], "BURST_COUNT");
+        test.result.check(bench.memory_field(word.addr, 376, 1) == (record < 4), "TRUNCATED in the record");
+        test.result.check(bench.memory_field(word.addr, 380, 1) == (record == 3), "MERGED only on D to F");
+        ++record;
+    }
+    test.result.check(record == 5, "five records read back");
+    for (int lane : {0, 1}) {
+        test.result.check(bench.drop_pulses(lane) == 0, "other lanes dropped nothing");
+        test.result.check(bench.record_completions(lane) == 25, "other lanes wrote every record");
+    }
+    return test.result.finish(100);
+}
+
+// error responses on data writes stop one lane while others stream
+int test_error_response(TestContext& test) {
+    DmaBench bench(test.context, test.result, test.seed);
+    start(bench);
+    inside_pages(bench);
+    for (int lane = 0; lane < 3; ++lane) {
+        bench.host(lane).keep_posted = 5;
+        bench.ring_enable(lane, 3, 2);
+        bench.queue_random_bursts(lane, 40, 250);
+    }
+    const int victims[2] = {1, 2};
+    const int responses[2] = {kRespSlverr, kRespDecerr};
+    for (int round = 0; round < 2; ++round) {
+        const int lane = victims[round];
+        bench.inject_error(lane, DmaBench::ErrorTarget::kData, 4, responses[round]);
+        bench.run_until([&]() { return bench.error_pulses(lane) > 0 || bench.sch_error_pulses(lane) > 0; }, 200000,
+                        "the error pulse");
+        bench.run_until([&]() { return bench.stop_done(lane) && bench.lane_idle(lane); }, 100000,
+                        "the stopped lane to become idle");
+        bench.run(10);
+        test.result.check(bench.error_pulses(lane) == 1, "one dma_reg_error pulse");
+        test.result.check(bench.sch_error_pulses(lane) == 1, "one dma_sch_error pulse");
+
+        // tkd_sch restarts the lane in a new epoch
+        bench.stream(lane).items.clear();
+        bench.advance_epoch(lane);
+        bench.run(6);
+        bench.queue_random_bursts(lane, 6, 200);
+    }
+    bench.drain(600000);
+    bench.check_final();
+    test.result.check(bench.error_pulses(0) == 0 && bench.sch_error_pulses(0) == 0, "lane 0 saw no error");
+    test.result.check(bench.record_completions(0) == 40, "lane 0 wrote every record");
+    for (int lane : victims) {
+        int errors = 0;
+        for (const tkd::DmaCompletionWord& word : bench.completions_of(lane)) errors += word.error;
+        test.result.check(errors <= 1, "at most one descriptor closed with ERROR");
+    }
+    return test.result.finish(100);
+}
+
+// error responses on a record write, a completion write and a descriptor fetch, each on its own lane
+int test_error_kinds(TestContext& test) {
+    DmaBench bench(test.context, test.result, test.seed);
+    start(bench);
+    inside_pages(bench);
+    for (int lane = 0; lane < 4; ++lane) {
+        bench.host(lane).keep_posted = 5;
+        bench.ring_enable(lane, 3, 2);
+        bench.queue_random_bursts(lane, 30, 200);
+    }
+    const DmaBench::ErrorTarget targets[3] = {DmaBench::ErrorTarget::kRecord, DmaBench::ErrorTarget::kCompletion,
+                                              DmaBench::ErrorTarget::kFetch};
+    const int responses[3] = {kRespSlverr, kRespDecerr, kRespSlverr};
+    for (int lane = 1; lane <= 3; ++lane) {
+        bench.inject_error(lane, targets[lane - 1], 3, responses[lane - 1]);
+        bench.run_until([&]() { return bench.error_pulses(lane) > 0 && bench.sch_error_pulses(lane) > 0; }, 200000,
+                        "the error pulses");
+        bench.run_until([&]() { return bench.stop_done(lane) && bench.lane_idle(lane); }, 100000,
+                        "the stopped lane to become idle");
+        bench.run(10);
+        test.result.check(bench.error_pulses(lane) == 1, "one dma_reg_error pulse");
+        test.result.check(bench.sch_error_pulses(lane) == 1, "one dma_sch_error pulse");
+        bench.stream(lane).items.clear();
+        bench.advance_epoch(lane);
+        bench.run(6);
+        bench.queue_random_bursts(lane, 6, 200);
+    }
+    bench.drain(600000);
+    bench.check_final();
+    test.result.check(bench.error_pulses(0) == 0 && bench.sch_error_pulses(0) == 0, "lane 0 saw no error");
+    test.result.check(bench.record_completions(0) == 30, "lane 0 wrote every record");
+    return test.result.finish(100);
+}
+
+// lane reset with writes in flight while another lane streams
+int test_lane_reset(TestContext& test) {
+    DmaBench bench(test.context, test.result, test.seed);
+    start(bench);
+    inside_pages(bench);
+    bench.memory.b_delay_min = 60;
+    bench.memory.b_delay_max = 120;
+    const int victim = 2;
+    const int other = 6;
+    for (int lane : {victim, other}) {
+        bench.host(lane).keep_posted = 6;
+        bench.ring_enable(lane, 3, 2);
+        bench.queue_random_bursts(lane, lane == victim ? 40 : 30, 250);
+    }
+    bench.run_until([&]() { return bench.outstanding_writes(victim) >= 2 && bench.data_bursts(victim) > 6; }, 200000,
+                    "writes in flight on the victim lane");
+    const uint64_t other_before = bench.bursts_issued(other);
+    bench.lane_reset(victim, true);
+
+    // the close token of tkd_llr still carries the old epoch
+    StreamItem close;
+    close.kind = StreamItem::kRecord;
+    close.epoch = (bench.stream(victim).epoch + 15) & 15;
+    close.token.burst = 99;
+    bench.stream(victim).items.push_back(close);
+
+    bench.run_until([&]() { return bench.stop_done(victim) && bench.lane_idle(victim); }, 100000,
+                    "the reset lane to become idle");
+    test.result.check(bench.bursts_issued(other) > other_before, "the other lane kept writing during the reset");
+
+    // release with an access in the first cycle after the reset ends
+    bench.pause_stream(true);
+    bench.run(4);
+    BurstPlan plan;
+    plan.cls = 7;
+    plan.symbols = 200;
+    bench.queue_burst(victim, plan);
+    bench.lane_reset(victim, false);
+    bench.send_beat_now(victim);
+    bench.run(1);
+    bench.pause_stream(false);
+    bench.queue_random_bursts(victim, 5, 200);
+    bench.drain(600000);
+    bench.check_final();
+    int errors = 0;
+    for (const tkd::DmaCompletionWord& word : bench.completions_of(victim)) errors += word.error;
+    test.result.check(errors <= 1, "at most one descriptor closed with ERROR");
+    test.result.check(bench.error_pulses(victim) == 0, "a lane reset is not an error response");
+    test.result.check(bench.record_completions(other) == 30, "the other lane wrote every record");
+    return test.result.finish(100);
+}
+
+// global reset in mid-traffic, then traffic again from an access in the first cycle
+int test_global_reset(TestContext& test) {
+    DmaBench bench(test.context, test.result, test.seed);
+    start(bench);
+    inside_pages(bench);
+    for (int lane = 0; lane < 4; ++lane) {
+        bench.host(lane).keep_posted = 5;
+        bench.ring_enable(lane, 3, 2);
+        bench.queue_random_bursts(lane, 30, 250);
+    }
+    bench.run(3000 + int(bench.rng() % 2000));
+    bench.global_reset(6);
+    BurstPlan plan;
+    plan.cls = 3;
+    plan.symbols = 300;
+    bench.queue_burst(0, plan);
+    bench.send_beat_now(0);
+    bench.run(1);
+    for (int lane = 0; lane < 4; ++lane) {
+        bench.host(lane).keep_posted = 5;
+        bench.ring_enable(lane, 2, 1 + lane);
+        bench.queue_random_bursts(lane, 10, 200);
+    }
+    bench.drain(400000);
+    bench.check_final();
+    test.result.check(bench.record_completions(0) == 11, "lane 0 wrote every record after the reset");
+    return test.result.finish(100);
+}
+
+// RING_HEAD moves in the second cycle after the completion's response
+int test_head_timing(TestContext& test) {
+    DmaBench bench(test.context, test.result, test.seed);
+    bench.set_head_exact(true);
+    start(bench);
+    inside_pages(bench);
+    for (int lane : {0, 7}) {
+        bench.host(lane).keep_posted = 4;
+        bench.ring_enable(lane, 2, 1);
+        bench.queue_random_bursts(lane, 10, 150);
+    }
+    bench.drain(200000);
+    bench.check_final();
+    return test.result.finish(1000);
+}
+
+// every lane, random weights, rings, stalls and bus delays
+int test_random(TestContext& test) {
+    DmaBench bench(test.context, test.result, test.seed);
+    start(bench);
+    bench.memory.awready_percent = 40 + int(bench.rng() % 60);
+    bench.memory.wready_percent = 40 + int(bench.rng() % 60);
+    bench.memory.arready_percent = 40 + int(bench.rng() % 60);
+    bench.memory.b_delay_max = 4 + int(bench.rng() % 60);
+    bench.memory.r_delay_max = 4 + int(bench.rng() % 60);
+    for (int lane = 0; lane < kLanes; ++lane) {
+        bench.host(lane).keep_posted = 1 + int(bench.rng() % 8);
+        bench.host(lane).len_max = 48 + 16 * uint32_t(bench.rng() % 60);
+        bench.ring_enable(lane, 1 + int(bench.rng() % 5), 1 + int(bench.rng() % 15));
+        bench.queue_random_bursts(lane, 20, 300);
+    }
+    for (int phase = 0; phase < 20; ++phase) {
+        const int lane = int(bench.rng() % kLanes);
+        bench.set_stalled(lane, bench.rng() % 2 == 0);
+        bench.run(1000);
+    }
+    for (int lane = 0; lane < kLanes; ++lane) bench.set_stalled(lane, false);
+    bench.drain(800000);
+    bench.check_final();
+    for (int lane = 0; lane < kLanes; ++lane) {
+        test.result.check(bench.record_completions(lane) == 20, "every record written");
+    }
+    return test.result.finish(200);
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+    auto context = std::make_unique<VerilatedContext>();
+    context->commandArgs(argc, argv);
+    context->fatalOnError(false);
+    std::string name;
+    for (int index = 1; index < argc; ++index) {
+        if (std::strncmp(argv[index], "+test=", 6) == 0) name = argv[index] + 6;
+    }
+
+    const std::map<std::string, std::function<int(TestContext&)>> tests = {
+        {"dma_multi_lane", test_multi_lane},
+        {"dma_ring_wrap", test_ring_wrap},
+        {"dma_records", test_records},
+        {"dma_token_back_to_back", test_token_back_to_back},
+        {"dma_epoch_first_beat", test_epoch_first_beat},
+        {"dma_completion_order", test_completion_order},
+        {"dma_weights", test_weights},
+        {"dma_outstanding", test_outstanding},
+        {"dma_stall_class_change", test_stall_class_change},
+        {"dma_error_response", test_error_response},
+        {"dma_error_kinds", test_error_kinds},
+        {"dma_lane_reset", test_lane_reset},
+        {"dma_global_reset", test_global_reset},
+        {"dma_head_timing", test_head_timing},
+        {"dma_random", test_random},
+    };
+    const auto found = tests.find(name);
+    if (found == tests.end()) {
+        std::printf("FAIL %s\n  unknown test\n", name.empty() ? "dma_unnamed" : name.c_str());
+        return 1;
+    }
+    TbResult result(context.get(), name);
+    TestContext test{context.get(), result, tb_seed(argc, argv), argc, argv};
+    return found->second(test);
+}
