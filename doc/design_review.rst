@@ -1,0 +1,212 @@
+Design review
+=============
+
+Before design work started, the architecture was reviewed against the
+requirements by reviewers who had no part in it. Each finding below is a
+failing case that was worked through the design, with its severity, the fix
+that the design now carries (or the reason for none) and the test or run that
+covers it. Test names are those of the test plan. A test marked planned does
+not exist yet, and "exists" says only that the test is in the repository.
+
+Architecture review
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - With the demodulator starting at the capture's first sample, eight lanes
+       acquiring together wait for up to eight analyses (160,000 cycles). A
+       lane then needs C + 160,000/D samples of ring, 42K at D = 4, and eight
+       lanes fit in 32K only at D of 128 or more.
+     - High
+     - The demodulator starts at the anchor c + A, the lane's worst-case
+       analysis latency. Nothing is stored between the capture's end and the
+       anchor, so the quota is C plus a fixed margin, checked at commit.
+     - ``top_acq_eight_lanes`` (planned), ``reg_commit_refuse`` (exists)
+   * - 2
+     - Four 8,192-point frames at two samples per cycle take 16,384 input
+       cycles plus a 4,096-cycle drain, so the cyclic unit cannot finish in
+       the planned 20,000 cycles.
+     - High
+     - Two FFT cores fed from one capture read, peaks searched as the bins
+       stream out, at most 13,000 cycles per analysis.
+     - ``cyc_cycles_per_analysis`` (planned)
+   * - 3
+     - At Es/N0 6 dB and roll-off 0.2 the Cramér-Rao bound gives 4.3e-4
+       relative rate error at C = 2,048 and 1.5e-4 at 4,096, so the target of
+       2.5e-4 on 95% of captures needs C = 8,192, and eight such captures
+       need 64K samples.
+     - High
+     - C is chosen per lane (2K, 4K or 8K). The target is met at 8,192 and the
+       accuracy of shorter captures is stated, the Gardner loop absorbing the
+       rest.
+     - ``cyc_rate_accuracy_8k`` (planned), ``cyc_rate_accuracy_short``
+       (planned)
+   * - 4
+     - A Farrow at two samples per symbol ahead of the matched filter folds
+       noise into the band, 2.5 dB more at roll-off 0.35 and 5.3 samples per
+       symbol, which limits MER at Es/N0 20 dB to about 17.5 dB.
+     - High
+     - The Farrow runs at four samples per symbol and the RRC decimates by two.
+       The floating-point model filters before it resamples.
+     - ``top_mer_apsk32_qam64`` (planned)
+   * - 5
+     - Above about 42 Msym/s no decimation satisfies fs/D >= 2 x occupied
+       bandwidth (67.5 MHz at 50 Msym/s and roll-off 0.35 against 112.5 MHz).
+     - High
+     - D is clamped at 4, and a rate giving fewer than 2 samples per symbol is
+       reported as unknown.
+     - ``top_acq_50msym`` (planned), ``top_acq_decimation_boundary``
+       (planned)
+   * - 6
+     - Retries timed in cycles break isolation. A lane whose first analysis
+       returns unknown gets its result up to one job budget later when a
+       noise lane is present, so its retry capture and every LLR change.
+     - High
+     - Retries, anchors and boundaries are lane sample indices, and global
+       settings are latched at lane-defined points.
+     - ``top_isolation_retry`` (planned)
+   * - 7
+     - The boundary drain stopped at tkd_car while tkd_llr still held
+       symbols and up to 63 packed LLRs, so symbols took the new class and
+       the record depended on the lane's recent symbol spacing.
+     - High
+     - The boundary travels in-band, tkd_llr flushes and emits a record token,
+       and tkd_dma joins it with the record fields by burst number.
+     - ``top_modulation_steps`` (planned)
+   * - 8
+     - Noise correction from the floor latched at tuning ignores the
+       equalizer gain. After a 10 dB rise and a change to 32APSK the
+       subtracted noise is ten times too large and C42 reads 1.66 times too
+       large, so the wrong class is committed.
+     - High
+     - tkd_car supplies the noise gain of the held taps with each block, and
+       tkd_cum scales the latched floor by it and by the chain's fixed gains.
+     - ``cum_noise_step_reclass`` (planned)
+   * - 9
+     - Using the NCO residue as the Farrow interval puts the instant up to
+       0.63 input samples early at 5.4 samples per symbol, about 0.023 T rms
+       of jitter, which limits MER to about 23 dB.
+     - High
+     - tkd_sch computes 1/W through the reciprocal at commit, and tkd_tim uses
+       the residue times 1/W.
+     - ``tim_farrow_instant`` (planned), ``top_mer_apsk32_qam64`` (planned)
+   * - 10
+     - A lane reset or an AXI error response could hang the shared master.
+       Dropping a reset lane's data strands the rest of an accepted burst,
+       holding its responses blocks other lanes, and an old response could
+       complete a descriptor opened after the reset.
+     - High
+     - Bursts are issued only with all data held, lanes never reset the
+       shared channels, and a reset or error stops new bursts, lets issued
+       ones finish, accepts every response and closes the open descriptor
+       with ERROR. A lane leaves reset with nothing outstanding.
+     - ``dma_lane_reset``, ``dma_error_response`` (exist),
+       ``top_lane_reset_in_flight``, ``top_reset_first_access`` (planned)
+   * - 11
+     - A full output FIFO dropped records and burst markers too, so on a
+       stalled ring a burst's end and record were lost and the next burst
+       could merge into the same buffer.
+     - High
+     - Records are kept in a store that never drops, data is dropped in whole
+       groups up to the next boundary, and the burst closes with TRUNCATED,
+       FIRST_DROP and DROP_COUNT.
+     - ``dma_stall_class_change`` (exists), ``top_stalled_ring_class_change``
+       (planned)
+   * - 12
+     - Ring reassignment raced between lanes. A pending move of lane 2 into
+       [24K, 28K) was not seen when idle lane 5 committed [26K, 30K), and a
+       job still reading a released region returned a result with a valid
+       epoch measured on another lane's samples.
+     - High
+     - Ring requests are checked against every lane's active, pending and
+       releasing ring and held from the request. The old region is released
+       after the boundary and its readers end. The epoch advances at every
+       restart and the running job is aborted.
+     - ``reg_ring_race`` (exists), ``sch_stale_result`` (planned)
+
+Second review
+-------------
+
+A second pass over the revised design raised six cases. All six hold, and
+the design now carries a fix for each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 13
+     - 16APSK and 32APSK give no usable carrier offset. The 12-point ring
+       cancels in x^2, x^4 and x^8, the remaining line is about 44 dB down,
+       and the PSD centre (half a bin is 55 kHz) is too coarse for a
+       decision-directed 32APSK loop.
+     - High
+     - tkd_car estimates the APSK offset over each block from outer-ring
+       symbols raised to the 12th or 16th power, on top of the coarse
+       spectral estimate, and loads it at the class commit, before LLRs
+       start.
+     - ``car_apsk_offset`` (planned), ``top_apsk_offset_lock`` (planned)
+   * - 14
+     - On a retune or overflow the epoch advanced while the flagged last
+       sample was still in tkd_tim and tkd_car, so every unit dropped it,
+       the packer was never flushed and no record token was sent. A lane
+       reset had the same problem.
+     - High
+     - The demodulator epoch advances only after the burst's record token
+       has left tkd_llr. A lane reset sends tkd_llr a close token that is
+       exempt from the epoch check.
+     - ``top_retune_record``, ``top_overflow_record``,
+       ``top_lane_reset_close`` (all planned)
+   * - 15
+     - A step down from 8PSK to QPSK or from QPSK to BPSK is never noticed,
+       because the smaller constellation's points coincide with points of
+       the larger one and the error level does not change.
+     - High
+     - The quality monitor of tkd_llr also counts decisions per point over
+       256-symbol windows and requests reclassification when at most half
+       the points are used, within 512 symbols.
+     - ``llr_monitor_step_down`` (planned), ``top_modulation_steps``
+       (planned)
+   * - 16
+     - With a ring stalled for good, the maximum burst length keeps forcing
+       boundaries, each adds a record, and a finite record store must
+       overflow although records may never be dropped.
+     - High
+     - When a burst ends with one store entry free, that entry stays open
+       and later bursts are merged into it (MERGED, BURST_COUNT and summed
+       counts) until an entry is free again.
+     - ``dma_record_merge`` (planned)
+   * - 17
+     - Analysis shares cannot follow the lane weights. A searching lane never
+       has a second item queued, so DRR with weights 3 and 1 splits 64 jobs
+       32 to 32, and different D skew equal weights.
+     - High
+     - A searching lane's retry spacing is a common period in cycles divided
+       by its weight, expressed in lane samples, so its request rate follows
+       its weight whatever the traffic.
+     - ``sch_retry_weight_share`` (planned), ``top_analysis_share``
+       (planned)
+   * - 18
+     - Calendar fragmentation locks out a fast carrier. Seven lanes at D = 8
+       of which three end leave four lanes in residues 0 to 3 modulo 8. A
+       D = 4 carrier needs 16 slots in one class modulo 4, the total of 48
+       fits, but every class modulo 4 holds a live lane, so admission is
+       refused forever.
+     - Medium
+     - When the total fits but no class is free, tkd_sch moves the live
+       reservations into a packed assignment at a calendar wrap, which LLRs
+       do not depend on.
+     - ``sch_admission_repack`` (planned), ``top_admission_repack``
+       (planned)

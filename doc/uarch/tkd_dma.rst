@@ -1,0 +1,297 @@
+tkd_dma
+=======
+
+tkd_dma moves each lane's LLRs and burst records into the lane's descriptor
+ring through the shared AXI4 master. It holds an output FIFO and a record
+store per lane, fetches descriptors ahead, forms write bursts only from data
+it already holds, completes descriptors after their writes are answered, and
+arbitrates between lanes by DMA weight. A lane that cannot write drops only
+its own LLR data and counts it. The formats are those of the interface page.
+
+Input stream
+------------
+
+Beats from tkd_llr (``llr_dma_beat``, ``TKD_LB_*`` fields) arrive at most one
+per cycle without backpressure. A beat whose epoch differs from the lane's
+demodulator epoch (``sch_dma_epoch``), or whose lane is in reset
+(``reg_dma_lane_reset``), is discarded, both sampled in the cycle in which
+the beat is at the port. tkd_sch changes ``sch_llr_epoch`` and
+``sch_dma_epoch`` in the same cycle and tkd_llr drops tokens of another
+epoch itself, so a beat of a new epoch never arrives before
+``sch_dma_epoch`` shows that epoch. Data beats come in groups of three (BEAT 0, 1, 2). A record beat
+carries the record token of tkd_llr and ends the burst's data.
+
+Output FIFO and drops
+---------------------
+
+Each lane has a FIFO of 64 beats, held for all lanes in one 512 x 128
+tkd_ram_1r1w (eight regions of 64 beats) with per-lane pointers in
+flip-flops. A beat is free from the cycle after its W handshake. When BEAT 0 of a group arrives, the group is accepted only if
+three beats are free. Otherwise the lane starts dropping. That group and every
+later data group of the burst are discarded and counted (``dma_reg_drop`` per
+group), until the record beat. The lane notes for the burst the groups
+accepted before the first drop (FIRST_DROP) and the groups dropped
+(DROP_COUNT), and TRUNCATED. At the record beat the lane also notes the total
+count of groups it has accepted so far, the burst's end mark, which tells the
+writer where the burst's data ends in the FIFO.
+
+Records
+-------
+
+The record of a burst has two parts, the fields from tkd_sch
+(``sch_dma_rec``) and the record token from tkd_llr. Two record beats of one
+lane can arrive in consecutive cycles (bursts without data).
+``sch_dma_rec`` is laid out by the ``TKD_DR_*`` localparams of
+``rtl/include/tkd_dma_defs.vh``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 60
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 63:0
+     - TIME
+     - TIMESTAMP of the record
+   * - 95:64
+     - FIRST_SEQ
+     - first lane sample
+   * - 127:96
+     - SAMPLES
+     - SAMPLE_COUNT
+   * - 159:128
+     - RATE
+     - rate word
+   * - 191:160
+     - OFFSET
+     - front rotator step
+   * - 207:192
+     - BURST
+     - burst number
+   * - 211:208
+     - CLS
+     - class
+   * - 214:212
+     - DCODE
+     - decimation code
+   * - 217:215
+     - LANE
+     - lane
+   * - 221:218
+     - EPOCH
+     - epoch
+   * - 222
+     - TOKEN
+     - a record token follows from tkd_llr
+   * - 223, 224, 225
+     - ACQ, REJECT, ERROR
+     - record flags
+
+The width is 226 bits (``TKD_DR_W``). The record word itself and the
+descriptor formats are the ``TKD_REC_*``, ``TKD_DESC_*`` and ``TKD_CPL_*``
+localparams of ``rtl/include/tkd_regmap.vh``.
+
+Each lane has a fields FIFO of two entries and a token FIFO of two. The
+fields of a boundary burst arrive before its token, and the fields of a
+block end arrive after it while the lane is paused, so these depths suffice,
+and an assertion checks them. The two parts are joined when lane, epoch and
+burst number match, or when the fields have TOKEN clear, one join per cycle.
+A token without fields of the same burst, or fields of an older burst than
+the token, are a design error and are checked.
+
+The record fields come from three sources:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Source
+     - Fields
+   * - ``sch_dma_rec``
+     - TIMESTAMP, FIRST_SEQ, SAMPLE_COUNT, RATE, OFFSET, BURST, CLASS, LANE,
+       EPOCH, DCODE, ERROR, ACQUISITION, REJECT
+   * - record token
+     - FIRST_SYMBOL, SYMBOL_COUNT, SNR, SNR_LOW, RECLASS, SHORT
+   * - tkd_dma
+     - FIRST_DROP, DROP_COUNT, TRUNCATED, MERGED, BURST_COUNT (1)
+
+For a burst without a token the token fields are zero, FIRST_SYMBOL
+included. Such a burst ends an attempt that failed before admission, so it
+is the only burst of its epoch.
+
+The joined record goes into the lane's record store, four entries of 384
+bits per lane in one 32 x 384 tkd_ram_1r1w. An entry is free from the cycle
+after the W handshake of the last beat of its record burst. An entry is
+closed (ready to write) or open, and an open entry is closed as soon as
+another entry is free. When a record is joined:
+
+1. If an entry is open and no other entry is free, the record is merged into
+   the open entry.
+2. Otherwise the record takes a free entry, which stays open if no entry is
+   free any more, and is closed otherwise.
+
+Merging keeps TIMESTAMP, FIRST_SEQ, FIRST_SYMBOL and BURST of the entry,
+takes RATE, OFFSET, SNR, CLASS, DCODE and EPOCH of the new record, adds
+SAMPLE_COUNT, SYMBOL_COUNT, DROP_COUNT and BURST_COUNT (which saturates at
+255), adds FIRST_DROP while the entry has no dropped group, ORs the flags,
+sets MERGED and takes the new end mark. The additions are 32 bits, split over
+two cycles. A record is either merged or finds a free entry, so the store
+never drops a record.
+
+Without the merge, a ring that stays stalled would fill the store, because
+the maximum burst length forces a boundary, and so a record, every SCH_MAX_BURST
+samples.
+
+Descriptors
+-----------
+
+Each lane keeps up to four fetched descriptors (address and length) in
+flip-flops, and a fetch index, a completion index (``dma_reg_head``) and a
+descriptor sequence number. While the ring is enabled and at most two
+descriptors are held, the lane asks for a fetch of
+
+.. code-block:: none
+
+   k = min(4 - held, TAIL - fetch index, size - fetch index,
+           beats to the next 4 KB boundary)
+
+descriptors in one read of k beats. TAIL is sampled when the read address is
+issued. One read is outstanding per lane, and lanes with a request are served
+round robin, one read address per cycle. A read response with an error is a
+lane error and the descriptors of that read are not used.
+
+The oldest held descriptor is the lane's current buffer. Data fills it from
+its start. It is completed when the writer reaches the burst's end mark
+(LAST), or when it is full and the burst continues. A buffer that fills
+exactly at the last beat written so far is completed only once the writer
+knows which case holds, that is once the next data group of the burst or its
+record beat has arrived, so LAST is set when the burst's data ends exactly at
+the buffer end. The next descriptor after a burst's last data
+buffer, or the current one if the burst wrote no data, takes the record.
+TAIL is sampled one cycle before the read address is presented.
+
+BURST of a data completion is the BURST of the lane's oldest record entry if
+there is one, and otherwise the burst the input side is filling (the last
+token's BURST plus one, 0 in a new epoch). TRUNCATED is set on the LAST data
+descriptor and on the record descriptor of a truncated burst.
+
+Writes
+------
+
+A lane can issue one of three kinds of write burst:
+
+* data: k beats from the FIFO, where k is at most 16, at most the rest of
+  the buffer, at most the beats to the next 4 KB boundary and at most the
+  beats to the burst's end mark. The burst is issued only when its k beats
+  are all in the FIFO and either k = 16 or k reaches the buffer end, the
+  4 KB boundary or the end mark;
+* record: the three beats of the lane's oldest closed record entry, once the
+  writer has reached the record's end mark and the record descriptor is
+  held. Where the three beats would cross a 4 KB boundary they go out as two
+  bursts, split at the boundary, and the entry is free after the second;
+* completion: one beat at RING_BASE + 16 x index, once every write into that
+  buffer has its response. Completions are issued in ring order.
+
+Lanes with a write ready are served by weighted round robin. In a round each
+lane may issue up to WEIGHT.DMA bursts, and a lane without a ready burst
+passes its turn. A burst's address and data are sent together, and its W
+beats follow the previous burst's beats without interleaving. At most eight
+write bursts are outstanding in total.
+
+Responses
+---------
+
+``m_axi_bready`` and ``m_axi_rready`` are always high out of reset, and the
+B and R channels are registered at the port. Each lane
+keeps the outstanding bursts of each kind in issue order, and a response with
+ID l is matched to lane l's oldest outstanding write or read, which AXI
+guarantees for one ID. Responses of different lanes may come in any order.
+``dma_reg_desc`` or ``dma_reg_record`` pulses in the cycle after the B
+handshake of a completion, and the head index and the sequence number show
+their new values from the second cycle after it, when the EVENT bit in
+tkd_reg is also set.
+``dma_reg_error`` pulses in the cycle after the handshake of an error
+response.
+
+Errors and lane reset
+---------------------
+
+A SLVERR or DECERR response on any transaction of lane l pulses
+``dma_reg_error`` and ``dma_sch_error``, and puts the lane in its stopping
+state. The same state is entered while ``reg_dma_lane_reset`` is high. In it the
+lane issues no new data or record burst and no fetch, discards its FIFO
+data, its join buffers and its record store, and discards incoming beats.
+Every burst already issued finishes and every response is accepted. Buffers
+already closed (full, LAST, or with their record written) are completed
+normally. The open buffer is the held descriptor into which at least one
+burst (data, or a part of a record) has been issued and which is not yet
+completed. When none is outstanding, the open buffer, if any, is completed
+with ERROR, RECORD if it was taken for a record, LAST and
+TRUNCATED clear, BURST as above and BYTES counting every burst issued into
+it, and the lane waits for that response. Descriptors held but not used are
+given back, the fetch index returning to the head index. ``dma_sch_idle`` is
+then high. After an error the lane leaves the stopping state when it is idle
+and tkd_sch has advanced its demodulator epoch, whichever comes last. After
+a lane reset it leaves when the reset level falls. The shared channels are
+never reset by a lane.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 6 22 44
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1, 1
+     - clock and synchronized reset
+   * - ``llr_dma_valid``, ``llr_dma_beat``
+     - in
+     - 1, TKD_LB_W
+     - beat stream from tkd_llr
+   * - ``sch_dma_epoch``
+     - in
+     - TKD_LANES x TKD_EPOCH_W
+     - demodulator epoch per lane
+   * - ``sch_dma_rec_valid``, ``sch_dma_rec``
+     - in
+     - 1, record fields
+     - lane, epoch, burst, TOKEN, timestamp, FIRST_SEQ, SAMPLE_COUNT, rate,
+       offset, class, dcode, ACQUISITION, REJECT, ERROR
+   * - ``dma_sch_idle``, ``dma_sch_error``
+     - out
+     - TKD_LANES each
+     - nothing outstanding, error pulse
+   * - ``reg_dma_lane_reset``
+     - in
+     - TKD_LANES
+     - lane soft reset level
+   * - ``reg_dma_ring_*``
+     - in
+     - per lane
+     - base, size, enable, tail, start pulse, DMA weight
+   * - ``dma_reg_head``
+     - out
+     - TKD_LANES x 12
+     - completion index
+   * - ``dma_reg_desc``, ``dma_reg_record``, ``dma_reg_drop``, ``dma_reg_error``
+     - out
+     - TKD_LANES each
+     - event pulses
+   * - ``m_axi_*``
+     - 
+     - as the interface page
+     - AXI4 master
+
+Reset
+-----
+
+``rst_n`` clears every pointer, count, held descriptor, join buffer, entry
+state and outstanding table, and holds the AXI valid and ready outputs low.
+FIFO and record store contents are not reset.

@@ -1,0 +1,550 @@
+tkd_sch
+=======
+
+tkd_sch runs the life cycle of every lane. It holds one state machine per
+lane, a deficit round robin (DRR) scheduler in front of each analysis unit
+(tkd_cyc and tkd_cum), the slot allocator of the demodulator calendar, the
+replay and handover decision, and the placement of every burst boundary. It
+also claims detections for lanes in auto mode and sends the fields of every
+burst record to tkd_dma.
+
+Every decision that shapes a lane's output is tied to a lane sample index
+(the sequence number of tkd_ddc), never to a cycle: the capture start, the
+anchor, the block start and end, each boundary and each retry. Settings are
+taken at lane-defined points, so a lane's LLRs do not depend on its
+neighbours or on how busy the engines are.
+
+Lane states
+-----------
+
+The state codes are those of STATUS.STATE on the interface page.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 44 44
+
+   * - State
+     - Leaves when
+     - To
+   * - OFF
+     - a commit with ENABLE is taken
+     - TUNE (auto) or CAPTURE after tuning (fixed)
+   * - TUNE
+     - a published table has an unclaimed entry
+     - CAPTURE after tuning
+   * - CAPTURE
+     - tkd_cap reports sample c + C - 1 written
+     - ANALYSE, the cyclic item is queued
+   * - ANALYSE
+     - the cyclic result arrives with the lane's epoch
+     - ADMIT when the rate is known, otherwise BACKOFF
+   * - ADMIT
+     - slots are granted, or the ring overflows
+     - ACQUIRE, or BACKOFF
+   * - ACQUIRE
+     - the block end boundary is locked
+     - DECIDE
+   * - DECIDE
+     - the cumulant result arrives with the lane's epoch
+     - RUN for a class, BACKOFF for a reject
+   * - RUN
+     - tkd_llr requests reclassification
+     - RECLASS
+   * - RECLASS
+     - the block end boundary is locked
+     - DECIDE
+   * - BACKOFF
+     - sample c' is about to be written
+     - CAPTURE
+   * - DRAIN
+     - the record token of the closing burst has left tkd_llr
+     - CAPTURE after tuning (retune), BACKOFF (failure), OFF (disable)
+   * - RESET
+     - tkd_dma reports the lane idle and no job of the lane runs
+     - OFF
+
+An overflow in ACQUIRE, DECIDE, RUN or RECLASS, an AXI error of the lane and
+a retuning commit move the lane to DRAIN. A job abort or a result that
+arrives after the anchor counts as a failure like an unknown rate.
+
+Tuning
+------
+
+Tuning computes the lane's NCO word, decimation and gain and commits them to
+tkd_ddc with a new epoch (``sch_ddc_commit``). In fixed mode the NCO word is
+CENTRE and the bandwidth W is BANDWIDTH in bins. In auto mode the lane claims
+the valid entry of the published table with the highest power that no other
+lane claims (ties to the lowest entry), and uses NCO word = centre << 20 and
+W = the entry's width. Lanes that claim in the same cycle are served in
+increasing lane order, each seeing the claims before it.
+
+The decimation code is the largest dcode from 0 to 6 with W <= 512 >> dcode,
+and 0 when W exceeds 512 bins. This is the largest D = 4 << dcode with
+fs/D at least twice the occupied bandwidth. At the commit tkd_sch latches the
+floor and the entry's band power from tkd_psd (in fixed mode the band power
+is zero), and T0 = ``ddc_sch_adc_count`` of the following cycle. The lane
+sample sequence restarts at zero, so the capture of a new tuning starts at
+c = 0.
+
+Capture and analysis jobs
+-------------------------
+
+At the capture start tkd_sch latches SCH_CYC_BUDGET and SCH_ANCHOR.SPACING,
+computes the anchor a = c + A of the section Anchor and quota, and sends
+tkd_cap a RESTART with the lane's new epoch, c, a and CLEN. RESTART also
+carries the epoch of the lane's tuning, the value last committed to tkd_ddc,
+against which tkd_cap checks the incoming samples, because a retry without a
+retune keeps tkd_ddc running. When tkd_cap reports the capture written, the
+cyclic item is queued in the DRR scheduler of tkd_cyc. When the job starts,
+tkd_sch sends the job to tkd_cyc and starts the capture stream of tkd_cap
+(``sch_cap_ana_start``), and an abort stops both. A failure before admission
+ends the lane in tkd_cap with END. The schedulers follow the section
+Analysis scheduling, each built from one tkd_drr with the item cost as a
+constant cost input, WEIGHT.LANE as weight and the base quantum register as
+base.
+
+A running job is timed from its start. At its budget it is aborted
+(``sch_cyc_abort`` or ``sch_cum_abort``). A lane reset, a retune and an
+acquisition restart of the lane also abort its running job and clear its
+queued item. A result whose epoch is not the lane's current epoch of the
+matching view (below) is discarded.
+
+Retry timing
+------------
+
+After the f-th consecutive failed attempt (f >= 1, cleared at a class
+commit) of a lane whose last capture started at c, the next capture starts
+at
+
+.. code-block:: none
+
+   R  = (SCH_RETRY.PERIOD x RW[WEIGHT.LANE]) >> (18 + dcode)
+   G  = (SCH_BACKOFF.BASE << min(f - 1, SCH_BACKOFF.CAP)) >> (2 + dcode)
+   c' = max(c + R, x) + G
+
+RW[w] = floor(65536 / w) for w = 1 to 15 is a constant table. R is the lane's
+retry spacing, the common period in cycles divided by the weight and
+expressed in lane samples. x is the lane sample index at which the failure
+is known:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Failure
+     - x
+   * - unknown rate, job abort, discarded result
+     - c + A, the anchor
+   * - reject
+     - e + ceil((512 + 8 x SCH_CUM_BUDGET) / D), where e is the block end
+   * - result after the anchor, AXI error
+     - the next sample to be written when the failure is seen
+   * - overflow
+     - the first sample that could not be written
+
+The first two rows depend only on settings. The last two depend on traffic
+and occur only when a lane's own limits are broken. After an overflow the
+lane drains first, and if it is still in DRAIN when sample c' is written, the
+capture starts at the first sample written after the drain ends.
+
+Because every searching lane asks for analysis once per R lane samples, that
+is once per PERIOD / WEIGHT.LANE cycles, the analysis shares follow the
+weights whatever the traffic, provided R >= A for every searching lane and
+the cyclic unit is not saturated (the sum over searching lanes of
+WEIGHT.LANE x item cost / PERIOD stays below one). DRR alone cannot do
+this, because a lane never has a second item queued. With weights 3 and 1 it
+would split 64 jobs 32 to 32, and lanes with different D would skew equal
+weights.
+
+Rate, bank and slot allocation
+------------------------------
+
+A cyclic result with status OK gives the rate word (Rs/(fs/D) x 2^32, which
+is also the Farrow step W in U2.30), the offset and the roll-off bank. tkd_sch
+sets the front rotator step to the offset, computes 1/W and asks for slots.
+Any other status is an unknown rate. 1/W in U1.15 comes from tkd_recip
+(IN_W = 24) with the input x = rate >> 8, which gives M and E, as
+
+.. code-block:: none
+
+   recip = min(65535, floor(M x 2^(37 - E)))
+
+The decimation rule keeps W between about 0.74 and 2, so recip stays below
+1.4 in U1.15.
+
+A lane at decimation D needs n = max(1, 64 / D) slots (16, 8, 4, 2 and 1 for
+dcode 0 to 4, and 1 above), a residue class modulo m = 64 / n. The 64 slots
+form a tree of classes. Class (r, m) holds the slots s with s mod m = r, and
+its children are (r, 2m) and (r + m, 2m). A class is free if none of its
+slots is reserved. A request of n slots is granted when
+
+* the reserved total plus n is at most 56, and
+* a free class of modulus m or less exists.
+
+The class granted is found like a buddy allocator. Among the maximal free
+classes (r', m') with m' <= m, those whose parent is not free (the root
+(0, 1) has no parent and counts as maximal when free), the one with the
+largest m' is taken, ties going to the lowest r', and the lane receives
+class (r', m).
+The allocator needs a few cycles per request, pipelined over the 64-bit slot
+map, and serves one request at a time in lane order.
+
+A refused lane stays in ADMIT, counts the refusal (CNT_REFUSE) and asks again
+after the next change of the calendar. Its ring fills from the anchor, and
+an overflow ends the attempt. Slots are released when the lane drains,
+stops or is reset.
+
+When the total fits but no class of modulus m is free, tkd_sch moves the
+live reservations instead of refusing. It reassigns every reservation and
+the new one into an empty map with the rule above, largest first (ties by
+lane number), which always succeeds when the total is at most 64. The new map
+is written at a calendar wrap. Slot s is written in the cycle in which the
+slot counter is s, for s = 0 to 63, so every entry takes effect from the
+next period at once. A lane keeps n slots in every period, and its LLRs do
+not change, because they do not depend on slot times. Without this, seven
+lanes at D = 8 in residues 0 to 6 modulo 8 of which three end leave four
+lanes in residues 0 to 3 (32 slots). A D = 4 carrier needs 16 slots in one
+class modulo 4. The total of 48 fits, but every class modulo 4 holds a live
+lane, so the carrier would be refused forever.
+
+Calendar entries of a new reservation are written in the same lockstep, and
+a release clears its entries the same way.
+
+Replay
+------
+
+``sch_tim_replay`` of a lane is set while the lane is admitted and
+``cap_sch_backlog`` exceeds SCH_HANDOVER.THRESHOLD, and is registered once
+per cycle.
+
+Blocks, boundaries and commits
+------------------------------
+
+tkd_sch sends each block start (BLOCK) and boundary (BND) to tkd_cap before
+the sample is read, and tkd_cap flags the first sample of the block and the
+last sample before the boundary. tkd_cap holds one pending boundary and one
+pending block start per lane, and tkd_sch sends the next BND only after
+``cap_sch_boundary`` of the previous one. A boundary has a kind: pause at a
+block end, commit at the maximum burst length, and end for a retune, a ring
+change or an AXI error. At admission tkd_sch sends DEMOD, the acquisition
+block start and its end.
+
+With ``recip`` the 1/W value in U1.15 (so that 4 x recip / 2^15 is the number
+of lane samples per symbol), the acquisition block starts at
+s = a + ((SCH_SETTLE.COUNT x recip) >> 13) and ends at the boundary
+e = s + ((N x recip) >> 13), with a the anchor and N = 1024 << NCODE. A
+reclassification block starts at s = max(q + 512, b + 1), where q is the
+sample index carried by the request of tkd_llr and b the index of a boundary
+still pending in tkd_cap (none counts as zero), and ends at
+e = s + ((N x recip) >> 13).
+The guard of 512 lane samples lies beyond every sample already in flight
+between tkd_cap and tkd_llr. During a reclassification block the equalizer
+and phase loop hold and the LLRs keep the old class. When tkd_sch places a
+block start it latches TREE_CTRL.SELECT for the lane, names that bank in the
+block's cumulant job, and reports the bank as held (``sch_reg_tree_busy``)
+until the decision.
+
+At a block end the lane pauses. tkd_cap stops feeding it after the flagged
+sample, and the ring absorbs the pause. tkd_sch queues the cumulant item when
+tkd_cum reports the block's moments complete. The decision commits the class
+at e (``sch_car_cls``, ``sch_car_gain``, ``sch_llr_noise``), and tkd_cap
+resumes. For 16APSK and 32APSK tkd_car loads the fine offset of the block into
+its phase loop at this boundary, so LLRs start with a usable offset. A
+change between 8PSK, QPSK and BPSK is caught by the point count of the
+tkd_llr monitor within 512 symbols.
+
+Other boundaries are:
+
+* max burst: in RUN the next boundary is b = the previous boundary plus
+  SCH_MAX_BURST.LENGTH x 1,024, latched at the previous boundary, and none is
+  placed inside an open block (the block end serves instead). tkd_sch sends
+  it when ``cap_sch_wr_seq`` reaches b - 2,048, so tkd_cap always accepts it,
+  because the reader never passes the writer;
+* retune: a commit that retunes a lane with a demodulated stream gets an end
+  boundary at b = ``cap_sch_wr_seq`` + 1, after the next sample to be
+  written. If a boundary is pending, tkd_sch waits until it has popped, and
+  a refused boundary is sent again at the new ``cap_sch_wr_seq`` + 1;
+* overflow: tkd_cap places the boundary after the last intact sample;
+* AXI error: as a retune, followed by a failure restart.
+
+A boundary is locked in the cycle in which tkd_cap reports its flagged
+sample popped from the ring (``cap_sch_boundary``). In that cycle a pending
+commit that tkd_reg holds from an earlier cycle is taken (``sch_reg_take``),
+and tkd_sch switches the lane's settings outputs so that they are stable
+before the flagged sample reaches tkd_tim. A commit accepted in the lock
+cycle waits for the next boundary. A lane without a demodulated stream (OFF,
+TUNE, CAPTURE, ANALYSE, ADMIT, BACKOFF) takes a pending commit in the cycle
+after it was accepted.
+
+Epochs and draining
+-------------------
+
+Each lane has an epoch that tkd_sch advances at every tuning, acquisition
+restart and lane reset. It is driven in two views. The current epoch goes to
+tkd_ddc with each tuning commit and to every cyclic job, and cyclic results
+are compared with it. The demodulator view goes to tkd_cap with RESTART and
+RESET (tkd_cap tags the samples it delivers with it and reports it on
+``cap_sch_epoch``, and tkd_sch ignores lane pulses of a stale epoch), and to
+tkd_tim, tkd_car, tkd_cum, tkd_llr and tkd_dma, each of which drops tokens of
+another epoch. Cumulant
+results are compared with the demodulator view. The two views differ only
+while a lane drains.
+
+When a retune, an overflow or an AXI error ends a burst, the flagged last
+sample is still on its way through tkd_tim and tkd_car. The demodulator
+view therefore advances only after tkd_cap has reported the lane drained
+(``cap_sch_drained``) and the record token of that burst has left tkd_llr,
+which tkd_sch sees on the beat stream to tkd_dma (KIND = RECORD with the
+lane's old epoch). Until then the lane is in DRAIN, its packer is
+flushed by the in-band boundary, and the record is complete. A failure found
+before admission or at a block end (reject) has no samples in flight, so
+both views advance at once.
+
+A lane reset cannot wait for in-band flags. In the cycle the reset starts
+(the first cycle with ``reg_sch_lane_reset`` high), tkd_sch sends tkd_llr a
+close token for the lane (``sch_llr_close_valid``) that is exempt from the
+epoch check, and both epoch views show the new epoch from the next cycle. A
+symbol of the old epoch at tkd_llr in the cycle of the close token is
+therefore still taken. tkd_llr treats it
+like a boundary. It pads and sends the partial group and sends a record
+token, which tkd_dma discards for a lane in reset.
+
+Records
+-------
+
+For every burst tkd_sch sends tkd_dma one set of record fields
+(``sch_dma_rec``): lane, epoch, burst number, timestamp T0 + D x FIRST_SEQ,
+FIRST_SEQ, SAMPLE_COUNT, rate, offset, class, dcode and the flags
+ACQUISITION, REJECT and ERROR. A flag TOKEN tells tkd_dma whether a record
+token from tkd_llr will follow for the same lane, epoch and burst. Bursts
+that never reached the demodulator (a failure before admission) have no
+token, and tkd_dma writes their record with zero symbols. The fields of a
+burst are sent when its end is known, at the lock of its boundary or at the
+decision for a block end.
+
+Ports
+-----
+
+Per-lane buses are packed with lane 0 in the least significant field.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 6 22 44
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1, 1
+     - clock and asynchronous reset
+   * - ``reg_sch_lane_reset``
+     - in
+     - TKD_LANES
+     - lane soft reset, level, held by tkd_reg until ``sch_reg_reset_done``
+   * - ``reg_sch_pending``
+     - in
+     - TKD_LANES
+     - a pending bank exists
+   * - ``reg_sch_retune``
+     - in
+     - TKD_LANES
+     - the pending bank changes a retuning field
+   * - ``reg_sch_pend_*``
+     - in
+     - TKD_LANES x field
+     - pending bank fields MODE, CENTRE, BANDWIDTH, RING, WEIGHT, BLOCK, GAIN
+   * - ``reg_sch_cfg_*``
+     - in
+     - field
+     - SCH_* registers and TREE_CTRL.SELECT
+   * - ``sch_reg_take``
+     - out
+     - TKD_LANES
+     - one-cycle pulse, the pending bank is taken
+   * - ``sch_reg_status``
+     - out
+     - TKD_LANES x 32
+     - STATUS fields at their register positions, REFUSE bits zero
+   * - ``sch_reg_rate``, ``sch_reg_offset``
+     - out
+     - TKD_LANES x 32
+     - RATE and OFFSET
+   * - ``sch_reg_snr``
+     - out
+     - TKD_LANES x 16
+     - SNR of the last record token of the lane
+   * - ``sch_reg_event``
+     - out
+     - TKD_LANES x 6
+     - pulses, bit 0 LOCK, 1 RESTART, 2 CLASS, 3 RECLASS, 4 failed attempt
+       (CNT_RETRY), 5 admission refusal (CNT_REFUSE)
+   * - ``sch_reg_claim``
+     - out
+     - TKD_DET_MAX x 4
+     - per detection entry, bit 0 claimed and bits 3:1 the lane
+   * - ``sch_reg_reset_done``
+     - out
+     - TKD_LANES
+     - one-cycle pulse, the lane has left reset
+   * - ``sch_reg_tree_busy``
+     - out
+     - 2
+     - decision tree banks held by a lane
+   * - ``psd_det_*``, ``psd_floor*``
+     - in
+     - as tkd_psd
+     - published detection table and floor
+   * - ``sch_ddc_*``
+     - out
+     - as tkd_ddc
+     - commit, enable, NCO word, dcode, gain, front epoch
+   * - ``ddc_sch_adc_count``
+     - in
+     - TKD_TS_W
+     - ADC beat count for T0
+   * - ``sch_cap_cmd_valid``, ``sch_cap_cmd_*``
+     - out
+     - as tkd_cap
+     - one lane command per cycle (RESTART, DEMOD, BND, BLOCK, RESUME, END,
+       RESET, RING) with lane, epoch, index, anchor, CLEN, kind, base and
+       quota, and the tuning epoch with RESTART
+   * - ``cap_sch_cmd_done``, ``cap_sch_cmd_accept``
+     - in
+     - 1, 1
+     - answer to BND, BLOCK and RING one cycle after the command
+   * - ``sch_cap_ana_start``, ``sch_cap_ana_lane``, ``sch_cap_ana_abort``,
+       ``cap_sch_ana_busy``
+     - out, out, out, in
+     - 1, TKD_LANE_W, 1, 1
+     - capture stream to tkd_cyc
+   * - ``cap_sch_epoch``, ``cap_sch_drained``
+     - in
+     - TKD_LANES x TKD_EPOCH_W, TKD_LANES
+     - lane epoch in tkd_cap, lane stopped with its prefetch FIFO empty
+   * - ``cap_sch_wr_seq``
+     - in
+     - TKD_LANES x TKD_SEQ_W
+     - next lane sample index to be written
+   * - ``cap_sch_backlog``
+     - in
+     - TKD_LANES x 16
+     - samples written and not yet popped
+   * - ``cap_sch_capture_done``, ``cap_sch_boundary``, ``cap_sch_overflow``
+     - in
+     - TKD_LANES each
+     - one-cycle pulses per lane
+   * - ``sch_cyc_job_valid``, ``cyc_sch_job_ready``
+     - out, in
+     - 1, 1
+     - cyclic job handshake
+   * - ``sch_cyc_job``
+     - out
+     - lane, epoch, clen, dcode, bandwidth
+     - cyclic job parameters
+   * - ``sch_cyc_abort``
+     - out
+     - 1
+     - abort the running cyclic job
+   * - ``cyc_sch_valid``, ``cyc_sch_result``
+     - in
+     - 1, TKD_CYR_W
+     - cyclic result
+   * - ``sch_cum_job_valid``, ``cum_sch_job_ready``
+     - out, in
+     - 1, 1
+     - cumulant job handshake
+   * - ``sch_cum_job``
+     - out
+     - lane, epoch, tree bank
+     - cumulant job parameters
+   * - ``sch_cum_abort``
+     - out
+     - 1
+     - abort the running cumulant job
+   * - ``sch_cum_epoch``, ``sch_cum_floor``, ``sch_cum_fcode``
+     - out
+     - TKD_LANES x (TKD_EPOCH_W, 12, 3)
+     - demodulator epoch, floor (Q6.6 log2) and its period code, latched at
+       tuning
+   * - ``sch_cum_gain``, ``sch_cum_dcode``, ``sch_cum_rate``,
+       ``sch_cum_ncode``
+     - out
+     - TKD_LANES x (16, TKD_DCODE_W, 32, 2)
+     - lane gain, decimation, rate word and NCODE in force
+   * - ``cum_sch_block_done``
+     - in
+     - TKD_LANES
+     - the block's moments are complete
+   * - ``cum_sch_valid``, ``cum_sch_result``
+     - in
+     - 1, TKD_CMR_W
+     - cumulant result
+   * - ``sch_tim_*``
+     - out
+     - as tkd_tim
+     - calendar writes, replay, demodulator epoch, rot, rate, recip, bank
+   * - ``sch_car_*``
+     - out
+     - as tkd_car
+     - demodulator epoch, class, gain, bank
+   * - ``sch_llr_epoch``, ``sch_llr_noise``
+     - out
+     - TKD_LANES x (TKD_EPOCH_W, 22)
+     - demodulator epoch, and the NOISE of the committed decision with the
+       mantissa in bits 15:0 and the unsigned exponent in bits 21:16
+       (``TKD_CMR_NOISE_*``), changed when the decision is committed, before
+       tkd_cap resumes the lane
+   * - ``sch_llr_close_valid``, ``sch_llr_close_lane``
+     - out
+     - 1, TKD_LANE_W
+     - close token of a lane reset
+   * - ``llr_sch_req_valid``, ``llr_sch_req``
+     - in
+     - 1, TKD_RQ_W
+     - reclassification request
+   * - ``llr_dma_valid``, ``llr_dma_beat``
+     - in
+     - 1, TKD_LB_W
+     - beat stream, observed for record tokens
+   * - ``sch_dma_rec_valid``, ``sch_dma_rec``
+     - out
+     - 1, TKD_DR_W
+     - record fields of one burst, ``TKD_DR_*`` of ``tkd_dma_defs.vh``
+   * - ``sch_dma_epoch``
+     - out
+     - TKD_LANES x TKD_EPOCH_W
+     - demodulator epoch
+   * - ``dma_sch_idle``, ``dma_sch_error``
+     - in
+     - TKD_LANES each
+     - nothing of the lane outstanding, AXI error pulse
+   * - ``sch_recip_*``
+     - out, in
+     - as tkd_recip
+     - request port of the shared reciprocal
+
+Timing and structure
+--------------------
+
+The per-lane state machines are time-multiplexed over one shared datapath
+for the sample index arithmetic (A, R, G, c', block ends), one lane per
+cycle, so every formula above has eight cycles to complete. The products
+PERIOD x RW[w] and N x recip are formed by a shift-and-add over 17 cycles at
+the capture start and at the block start, well before they are used. The
+allocator compares 127 class flags derived from the 64-bit slot map and picks
+with a priority encoder over at most 64 candidates in a three-stage pipeline.
+Calendar writes, commands to tkd_cap and record fields each leave through a
+small FIFO, one per cycle.
+
+Reset
+-----
+
+``rst_n`` puts every lane in OFF with epoch 0, clears the deficits, pointers,
+slot map and calendar shadow, and the slot counter, which must run in step
+with the slot counter of tkd_tim. A lane reset (``reg_sch_lane_reset``)
+moves the lane to RESET as described under epochs, releases its slots,
+capture ring and claim, clears its failure count and deficit, and keeps its
+epoch counting. The lane leaves RESET when ``dma_sch_idle`` is high and no
+job of it runs, with a one-cycle ``sch_reg_reset_done``.
