@@ -17,7 +17,8 @@ MACRO_MODULES := tkd_ram_sp_macro tkd_ram_sp_cell tkd_ram_1r1w_macro tkd_ram_rf_
 
 # wrapper sizes checked in the macro build: top width depth
 MACRO_SIZES := tkd_ram_sp:256:4096 tkd_ram_sp:36:3000 tkd_ram_sp:8:1024 \
-	tkd_ram_1r1w:128:64 tkd_ram_1r1w:36:1024 tkd_ram_1r1w:138:32
+	tkd_ram_1r1w:128:64 tkd_ram_1r1w:36:1024 tkd_ram_1r1w:138:32 \
+	tkd_ram_1r1w:128:512 tkd_ram_1r1w:384:32
 MACRO_LIBS := $(ASAP7_LIB)/fakeram7_256x256.lib $(ASAP7_LIB)/fakeram7_64x256.lib \
 	$(ASAP7_LIB)/fakeram_256x128.lib $(ASAP7_LIB)/fakeram_256x64.lib \
 	$(ASAP7_LIB)/fakeram7_256x32.lib $(ASAP7_LIB)/fakeram7_2048x39.lib \
@@ -46,7 +47,7 @@ define lint_items
 	done
 endef
 
-.PHONY: all lint elab test model ci tools-lint tools-elab tools-test
+.PHONY: all lint elab test model ci synth tools-lint tools-elab tools-test
 
 all: ci
 
@@ -111,3 +112,14 @@ test: tools-test
 
 model:
 	$(MAKE) -C dv/murphi run
+
+# stock OpenROAD synthesis of one shipped build, then static timing of the
+# netlist at the slow corner before placement (make synth TOP=tkd_ddc)
+TOP ?= tkd_top
+synth:
+	@command -v sta > /dev/null || { echo "synth: sta not found on PATH"; exit 1; }
+	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+		TKD_TOP=$(TOP) WORK_HOME=$(CURDIR)/build/syn/$(TOP) synth
+	FLOW_HOME=$(FLOW_HOME) TKD_TOP=$(TOP) TKD_NETLIST=$(CURDIR)/build/syn/$(TOP)/results/asap7/$(TOP)/base/1_2_yosys.v \
+		sta -no_init -exit syn/sta.tcl | tee build/syn/$(TOP)/sta.log
+	grep -A3 "Chip area" build/syn/$(TOP)/reports/asap7/$(TOP)/base/synth_stat.txt | head -1

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import os
 import re
+import signal
 import subprocess
 import sys
 from concurrent.futures import ThreadPoolExecutor
@@ -11,6 +12,8 @@ UNIT_DIR = ROOT / "dv" / "unit"
 BUILD_DIR = ROOT / "build" / "unit"
 KNOWN_ISSUES = ROOT / "dv" / "known_issues.list"
 RESULT_LINE = re.compile(r"^(PASS|FAIL) (\S+)")
+# a test area that runs longer than this is killed and counted as failed
+AREA_TIMEOUT = 1800
 
 
 def read_known_issues():
@@ -32,15 +35,24 @@ def run_area(area):
     log_path = BUILD_DIR / f"{area.name}.log"
     build = BUILD_DIR / area.name
     command = ["make", "-C", str(area), "run", f"BUILD={build}"]
+    timed_out = False
     with open(log_path, "w") as log:
-        process = subprocess.run(command, stdout=log, stderr=subprocess.STDOUT)
+        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            process.wait(timeout=AREA_TIMEOUT)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            timed_out = True
     results = []
     for line in log_path.read_text(errors="replace").splitlines():
         match = RESULT_LINE.match(line)
         if match:
             results.append((match.group(2), match.group(1) == "PASS"))
     failed_lines = any(not passed for _, passed in results)
-    if not results or (process.returncode != 0 and not failed_lines):
+    if timed_out:
+        results.append((f"{area.name}:timeout", False))
+    elif not results or (process.returncode != 0 and not failed_lines):
         results.append((f"{area.name}:run", False))
     return area.name, log_path, results
 

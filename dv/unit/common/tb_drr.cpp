@@ -221,7 +221,13 @@ int main(int argc, char** argv) {
         std::array<int, LANES> waited{};
         int waited_max = 0;
         long jobs = 0;
+        long cycles = 0;
         while (jobs <= window) {
+            // cycle watchdog, so an arbiter that stops granting fails instead of hanging
+            if (++cycles > 1000000) {
+                result.check(false, "watchdog: 64 jobs not granted within 1,000,000 cycles");
+                break;
+            }
             bench.in.done = bench.busy_left == 0;
             if (bench.busy_left >= 0) --bench.busy_left;
             bench.clock();
