@@ -14,6 +14,11 @@ export VERILOG_INCLUDE_DIRS = $(TKD_ROOT)/rtl/include
 export VERILOG_DEFINES = -D TKD_ASAP7_MACROS
 export SDC_FILE = $(TKD_ROOT)/syn/constraints.sdc
 
+# the flow counts case-statement constant tables (NCO sine, FFT twiddles,
+# window) as memories, the largest 2,048 x 29; they become logic, while every
+# RAM over 4,096 bits sits behind a wrapper that maps it to macros
+export SYNTH_MEMORY_MAX_BITS = 65536
+
 export SYNTH_HDL_FRONTEND = slang
 # without -noabc the adders become slow ripple chains
 export SYNTH_ARGS = -noabc
