@@ -12,16 +12,50 @@ reclassification when the modulation appears to have changed.
 
 Arithmetic follows the conventions of the tkd_tim page. The symbol token, the
 beat token, the record token and the request are defined in
-``rtl/include/tkd_pipe_defs.vh``. Symbols arrive at up to one token per cycle
-and at most one symbol per two cycles summed over all lanes, so the demapper
-delivers up to three LLRs per cycle (64QAM).
+``rtl/include/tkd_pipe_defs.vh``. One token is taken per cycle. The demapper
+is fully pipelined at one symbol per cycle, so symbols of different lanes may
+arrive in consecutive cycles, and the average of half a symbol per cycle
+gives up to three LLRs per cycle (64QAM).
+
+Lane contexts
+-------------
+
+A token whose epoch differs from ``sch_llr_epoch`` of its lane in the cycle
+it is presented is dropped without any effect. The first token of a lane
+whose context holds another epoch, or no epoch after reset or a close, starts
+the context of the new epoch: the partial group of the old epoch is discarded
+without being sent, and the symbol index and the burst number restart at
+zero.
+
+A burst starts with the first token of an epoch and with the first token
+after a boundary, whatever its kind. That token latches the lane settings
+for the whole burst:
+
+=================== ===================================================
+Setting             Source
+=================== ===================================================
+LLR gain g          ``reg_llr_gain`` of the lane, U4.4
+decision noise      ``sch_llr_noise`` of the lane, mant in bits 15:0 and
+                    exp (unsigned) in bits 21:16, value mant x 2^(exp - 32)
+Te                  ``reg_llr_err_th``, U4.4
+SNR_LOW threshold   ``reg_llr_snr_low``, signed Q8.8 dB
+K16, K32            ``reg_llr_k16``, ``reg_llr_k32``
+=================== ===================================================
+
+The ring radii (``reg_llr_r16``, ``reg_llr_r32``) are latched, as in
+tkd_car, by the first token of an epoch and by every token with the BLOCK
+flag, and apply from that token on.
+
+A symbol is a token without MARK. It advances the lane's symbol index. An
+LLR symbol is a symbol without ACQ whose class is BPSK to 64QAM. Only LLR
+symbols produce LLRs and enter the windows below. A burst that has no LLR
+symbol is an acquisition burst.
 
 Demapper
 --------
 
-Symbols with the ACQ flag, MARK tokens and symbols of class NONE or REJECT
-produce no LLRs. For every other symbol y' (Q2.14) and every bit b of its
-class, with the point tables of the tkd_car page:
+For every LLR symbol y' (Q2.14) and every bit b of its class, with the point
+tables of the tkd_car page:
 
 ::
 
@@ -31,18 +65,23 @@ class, with the point tables of the tkd_car page:
    d16     = sat(rnd(delta, 16), 16)                                      Q4.12
    llr     = clamp(rnd(d16 S, 16), -31, 31)                               6 bits
 
-A positive LLR favours a zero bit. The value -32 is never produced. The bits
-of a symbol leave in label order, b0 (the most significant label bit) first.
-S is the lane's 16-bit unsigned scale. With S = 16 g / N0, the LLR is g times
-the max-log LLR in natural units, where N0 is the complex noise variance at
-unit symbol energy and g = ``llr_gain`` / 16.
+A positive LLR favours a zero bit, and the value -32 is never produced. The
+bits of a symbol leave in label order, b0 (the most significant label bit)
+first. S is the lane's 16-bit unsigned scale. With S = 16 g / N0, the LLR is
+g times the max-log LLR in natural units, where N0 is the complex noise
+variance at unit symbol energy.
+
+The APSK points are formed from the latched radii as on the tkd_car page,
+with the unit-vector table round(32767 cos) and round(32767 sin).
+For 64QAM, D separates into an I and a Q part, and each bit difference is
+taken over the eight levels of its own axis, which gives the same delta as
+the search over all 64 points.
 
 Scale and M2M4 estimate
 -----------------------
 
-The symbols of a burst that produce LLRs are cut into windows of 1,024,
-counted from the first symbol of the burst. Over each window the unit sums,
-per symbol:
+The LLR symbols of a burst are cut into windows of 1,024, counted from the
+first LLR symbol of the burst. Over each window the unit sums, per symbol:
 
 ::
 
@@ -60,11 +99,21 @@ At the end of a complete window:
                                                           units 2^-24
    N     = max(1, M2s - Sg)                               units 2^-24
 
-kappa is the mean of ``|s|^4`` over the unit-energy class: 1 for BPSK, QPSK and 8PSK, 1.32 for
-16QAM and 1.381 for 64QAM (K = 16384, 24824 and 26469). For the APSK classes
-K is ``reg_llr_k16`` and ``reg_llr_k32``, which software computes from the
-radii it writes as round(2^14 / (2 - kappa)) with kappa = sum of n r^4 / M
-over the rings.
+kappa is the mean of ``|s|^4`` over the unit-energy class. K is chosen by the
+class of the last LLR symbol of the window:
+
+======================== ===================
+Class                    K
+======================== ===================
+BPSK, QPSK, 8PSK         16384
+16QAM                    24824
+64QAM                    26469
+16APSK                   latched K16
+32APSK                   latched K32
+======================== ===================
+
+Software computes K16 and K32 from the radii it writes as round(2^14 /
+(2 - kappa)) with kappa = sum of n r^4 / M over the rings.
 
 The noise N and the signal Sg become the scale and the SNR:
 
@@ -72,47 +121,48 @@ The noise N and the signal Sg become the scale and the SNR:
 
    e     = bitlen(N) - 16, m = N >> e (or N << -e)        16-bit mantissa
    (M, E)= tkd_recip(m)                                   M 2^-E close to 1/m
-   S     = usat(trn(llr_gain M, E + e - 24), 16)          left shift when negative
+   S     = usat(trn(g16 M, E + e - 24), 16)               left shift when negative
+   snr   = rnd((L(Sg) - L(N)) 771, 6)                     Q8.8 dB, signed
 
-In real terms S = 16 g / N0 with N0 = N 2^-24, saturated to 16 bits. For a
-normalized m, tkd_recip returns M = floor(2^31 / m) with E = 31, except
-M = 2^15 with E = 30 for m = 2^15.
+Here g16 is the latched ``reg_llr_gain`` value (16 g), L is the Q.6 log2 of
+the tkd_psd page with L(0) = 0, and tkd_recip is the reciprocal of the
+tkd_common page. In real terms S = 16 g / N0 with N0 = N 2^-24, saturated to
+16 bits.
 
-The new scale applies from the 32nd symbol after the last symbol of the
-window, which leaves at least 64 cycles for the sequence above. Before the
-first window of a burst has closed, the scale comes from the noise estimate
-that tkd_cum returned with the class (``sch_llr_noise``, block floating
-point, value = mant x 2^(exp - 32)) by the same steps from the reciprocal
-on, with m = mant and e = exp - 8.
-
-The record SNR is the SNR of the last complete window of the burst:
+The scale and SNR of window w take effect at the first LLR symbol of window
+w + 2 of the same burst, which is scaled with them. A burst that ends before
+that symbol never uses them. From the start of a burst until the first such
+switch, the scale and SNR come from the latched decision noise by the same
+steps from the reciprocal on, with m = mant and e = exp - 8:
 
 ::
 
-   snr   = rnd((L(Sg) - L(N)) 771, 6)                     Q8.8 dB, signed
+   S     = usat(trn(g16 M, E + exp - 32), 16)             65535 when mant = 0
+   snr   = rnd((2048 - L(mant) - 64 exp) 771, 6)
 
-where L is the Q.6 log2 of the tkd_psd page. A burst with no complete window
-takes the SNR from the class decision noise, snr = rnd((2048 - L(mant) -
-64 exp) 771, 6), and sets the SHORT flag.
+The record SNR is the SNR in force at the last symbol of the burst. SHORT is
+set when it still comes from the decision noise, that is when no window
+result took effect in the burst.
 
 Packing
 -------
 
 Each lane has a 384-bit group register. LLR j of a group (j = 0 .. 63, in
 stream order) occupies bits 6j+5 to 6j. Beat 0 holds group bits 127 to 0,
-beat 1 bits 255 to 128, beat 2 bits 383 to 256. When the 64th LLR enters,
-the three beats are queued in order with BEAT = 0, 1, 2 and KIND = DATA.
+beat 1 bits 255 to 128 and beat 2 bits 383 to 256. When the 64th LLR enters,
+the three beats are queued in order with BEAT = 0, 1, 2 and KIND = DATA. A
+symbol may straddle two groups.
 
 Burst boundaries
 ----------------
 
-A symbol token with BOUNDARY closes the burst after its own LLRs. The unit
-then:
+A token with BOUNDARY closes the burst after its own LLRs. The unit then:
 
 1. pads a partial group (n LLRs, 0 < n < 64) with zero LLRs and queues its
    three beats. A group that is empty is not sent.
-2. queues one beat with KIND = RECORD and the record token below.
-3. restarts the window, the monitor and the group for the next burst.
+2. queues one beat with KIND = RECORD, BEAT = 0 and the record token below
+   in data bits 109 to 0. Data bits 127 to 110 are zero.
+3. restarts the windows, the monitor and the group for the next burst.
 
 ================ ======= ======================================================
 Field            Width   Value
@@ -122,38 +172,59 @@ BURST            16      burst number of the lane, zero at the epoch start,
 FIRST            32      symbol index of the burst's first symbol in the epoch
 COUNT            32      symbols in the burst (MARK tokens not counted)
 SNR              16      record SNR above, zero for an acquisition burst
-CLS              4       class of the burst (NONE for acquisition)
+CLS              4       class of the last LLR symbol, NONE for an
+                         acquisition burst
 PAD              6       zero LLRs added to the last group (0 when none)
-FLAG             4       ACQ, SNR_LOW (SNR below ``reg_llr_snr_low``),
-                         RECLASS (a request was raised), SHORT
+FLAG             4       ACQ (acquisition burst), SNR_LOW (SNR below the
+                         latched threshold), RECLASS (a request was raised in
+                         the burst), SHORT
 ================ ======= ======================================================
 
-The record token is joined with the fields from tkd_sch by tkd_dma, by lane
-and burst number. A token of a new epoch discards a partial group of the old
-epoch without sending it.
+SNR_LOW and SHORT are clear for an acquisition burst. The record token is
+joined with the fields from tkd_sch by tkd_dma, by lane and burst number.
 
-A close token (``sch_llr_close_valid`` with its lane) acts as a BOUNDARY on
-the lane whatever the epoch. It pads and sends the partial group, sends a
-record token with the lane's current (old) epoch and restarts the window, the
-monitor and the group. tkd_sch advances ``sch_llr_epoch`` of the lane in the
-same cycle. A close token and a symbol token of the same lane in one cycle
-are taken symbol first.
+Close token
+-----------
+
+A close token (``sch_llr_close_valid`` with its lane) acts as a boundary on
+the lane whatever the epoch. If the lane has a context, it pads and sends the
+partial group, sends a record token with the context epoch and the burst as
+it stands (COUNT 0 and ACQ right after a boundary), and then clears the
+context, so that the next token of the lane starts a new epoch. A lane
+without a context sends nothing. ``sch_llr_epoch`` of the lane shows the new
+epoch from the cycle after the close, so a symbol token of the lane in the
+cycle of the close is still taken, ahead of the close, and every later token
+of the old epoch is dropped.
+
+Tokens and closes pass through an input queue of eight entries in the order
+they arrive, a token before a close of the same cycle, and leave it one per
+cycle. The queue holds entries only when a close arrives while tokens keep
+coming, so at the specified token rate it stays short. An overflow is a
+design error and is checked by an assertion.
 
 Beat queue
 ----------
 
-Beats leave at most one per cycle, in the order they were queued, through a
-32-beat FIFO. Average traffic is below 0.15 beats per cycle. A full FIFO is a
-design error and is checked by an assertion, because three beats per group
-and one record per boundary cannot fill it at the specified symbol rate.
+Items (a group of three beats or a record beat) enter a queue of 48 items
+in token order and leave as beats, at most one per cycle. Beats of different
+lanes therefore follow the order in which their tokens were taken. A token
+can queue up to three items (a completed group, a padded group and a
+record), so the queue is held in three ``tkd_ram_1r1w`` banks of 16 items,
+item n in bank n mod 3. Two items are read ahead of the beat output, so the
+groups of a busy queue leave without gaps, and a run of records can leave
+gaps of up to two cycles between beats.
+
+Eight lanes that reach a boundary within a few cycles of each other with
+nearly full groups queue up to 24 items at once, which the queue absorbs.
+An overflow is a design error and is checked by an assertion.
 
 Quality monitor
 ---------------
 
-The monitor runs on symbols of class BPSK to 64QAM without the ACQ flag,
-outside a block (from a BLOCK token up to the boundary it does nothing). It
-works on windows of 256 symbols counted from the first symbol of the burst,
-and the first window of a burst is not judged, so the loops can settle.
+The monitor runs on LLR symbols outside a block. From a token with BLOCK up
+to the boundary it does nothing. It works on windows of 256 monitored
+symbols counted from the first of the burst, and the first window of a burst
+is not judged, so that the loops can settle.
 
 Over a window it keeps:
 
@@ -162,33 +233,65 @@ Over a window it keeps:
    E     = sum of rnd((y'_re - d_re)^2 + (y'_im - d_im)^2, 14)   Q.14
    cnt(i)= number of decisions with label i                      9 bits each
 
-At the end of a window it raises a request when either holds:
+where d is the point of the decision label DEC of the token, in the table of
+the token's class. At the end of a judged window it raises a request when
+either holds:
 
-* error: E > rnd(256 N0q Te, 4), where N0q = usat(trn(mant, 18 - exp), 16)
-  is the class decision noise in Q.14 (a left shift when 18 - exp < 0) and
-  Te is ``reg_llr_err_th`` (U4.4, default 2.0). The reason is ERROR.
-* points: the number of labels with cnt(i) >= 128 / M is at most M / 2.
-  The reason is POINTS. This catches a step from 8PSK to QPSK or from QPSK to
-  BPSK, where the transmitted points coincide with points of the larger
-  constellation and the error level does not change. At Es/N0 = 10 dB an
-  8PSK slicer on QPSK puts on average about 6 of the 256 decisions on each
-  unused point (Gaussian tail across the 22.5 degree boundary), against the
-  threshold of 16, and about 58 on each used point.
+* error: E > 16 N0q Te, which is rnd(256 N0q Te, 4), where
+  N0q = usat(trn(mant, 18 - exp), 16) is the latched decision noise in Q.14
+  (a left shift when 18 - exp < 0) and Te is the latched error threshold
+  (U4.4, register default 2.0). The reason is ERROR.
+* points, for QPSK and 8PSK only: the number of labels with
+  cnt(i) >= 128 / M is at most M / 2. The reason is POINTS. This catches a
+  step from 8PSK to QPSK or from QPSK to BPSK, where the transmitted points
+  coincide with points of the larger constellation and the error level does
+  not change. At Es/N0 = 10 dB an 8PSK slicer on QPSK puts on average about
+  6 of the 256 decisions on each unused point, against the threshold of 16,
+  and about 58 on each used point. The larger classes have no step down onto
+  their own points, so no counts are kept for them.
 
-A request carries the SEQ of the last symbol of the window, the lane, the
-epoch and the reason. After a request the monitor is silent until the next
-boundary. A change that happens inside window w is judged at the end of
-window w + 1 at the latest, which is within 512 symbols.
+When both hold the reason is ERROR. A request carries the SEQ of the last
+symbol of the window, the lane, the epoch and the reason. After a request the
+monitor is silent until the next boundary. A change that happens inside
+window w is judged at the end of window w + 1 at the latest, which is within
+512 symbols.
 
 Pipeline
 --------
 
-The demapper evaluates D for up to 32 points per symbol (64QAM is separable
-into 8 levels per axis) at up to half a symbol per cycle, then a minimum tree
-per bit, the difference, the scaling multiply and the clamp: 12 stages. The M2M4 and scale sequence runs once per
-window per lane on a shared sequential datapath with ``isqrt`` at one result
-bit per cycle. The latency from a symbol token to its last beat in the FIFO
-is fixed at 16 cycles plus the FIFO wait.
+=========== ==================================================================
+Cycle       Step
+=========== ==================================================================
+t           token on the port, epoch check, input queue
+t + 1       context step (indices, windows, latches)
+t + 2       demapper input, reciprocal request at a burst start
+t + 3       ring products, symbol power
+t + 4       coordinate values of the class, q
+t + 5       products with every coordinate value, q^2, M2M4 sums
+t + 6       energy and correlation per point
+t + 7       distances D, monitor error and window step
+t + 8       to t + 12, minimum trees, one level per cycle
+t + 13      bit differences
+t + 14      d16, scale read and multiply
+t + 15      rounding and clamp, record fields
+t + 16      packer, items into the queue
+t + 17      queue read, data two cycles later into the read-ahead buffer
+=========== ==================================================================
+
+The cycles hold when the input queue is empty. A beat reaches
+``llr_dma_beat`` 21 cycles after its token when both queues are empty. The
+scale from the decision noise is written at the end of cycle t + 13 of the
+first token of a burst, in time for that token and after the last token of
+the previous burst has read its scale and SNR.
+
+The window sequence runs once per window on a sequential engine shared by
+the lanes. It forms M2s^2, Dx and Dx K least significant bit first, one bit
+per cycle, then the square root at one result bit per cycle, and takes about
+105 cycles. The engine serves the waiting lanes lowest first, so a window
+result is ready within eight jobs, well before the 1,024 symbols (at least
+2,048 cycles) after which it is used. The reciprocal is a ``tkd_recip`` of
+the unit's own, because a burst start needs its result at a fixed latency.
+A window job uses it in a cycle without a burst start.
 
 Ports
 -----
@@ -202,26 +305,32 @@ Port                      Dir Width                        Meaning
 ``car_sym_token``         in  TKD_SY_W                     symbol token
 ``sch_llr_epoch``         in  TKD_LANES x TKD_EPOCH_W      current epoch per lane
 ``sch_llr_noise``         in  TKD_LANES x 22               class decision noise, mant and exp
-``reg_llr_gain``          in  TKD_LANES x 8                llr_gain of the active bank, latched at the boundary
 ``sch_llr_close_valid``   in  1                            close the lane's burst (lane reset)
 ``sch_llr_close_lane``    in  TKD_LANE_W                   its lane
-``reg_llr_err_th``        in  8                            Te, latched at the boundary
+``reg_llr_gain``          in  TKD_LANES x 8                LLR gain of the active bank
+``reg_llr_err_th``        in  8                            Te
 ``reg_llr_snr_low``       in  16                           SNR_LOW threshold, Q8.8 dB
 ``reg_llr_k16``           in  16                           K for 16APSK
 ``reg_llr_k32``           in  16                           K for 32APSK
+``reg_llr_r16``           in  TKD_LANES x 2 x 16           16APSK radii r1, r2 of the active bank
+``reg_llr_r32``           in  TKD_LANES x 3 x 16           32APSK radii r1, r2, r3 of the active bank
 ``llr_dma_valid``         out 1                            beat valid
 ``llr_dma_beat``          out TKD_LB_W                     beat token
 ``llr_sch_req_valid``     out 1                            reclassification request
 ``llr_sch_req``           out TKD_RQ_W                     request fields
-``llr_recip_*``           out                              request port of the shared reciprocal
 ========================= === ============================ =========================================
+
+The levels are sampled at the latch points above, never in between.
+``sch_llr_noise`` must hold the committed value when the first token after
+a class decision arrives, which the pause at the decision boundary ensures.
 
 Reset
 -----
 
-``rst_n`` clears the context epochs (to an invalid value), the beat FIFO, the
-monitor states and the sequence state. Group registers and sums are loaded
-at the first token of an epoch.
+``rst_n`` clears the lane contexts (no epoch), the input queue, the fill
+counts, the beat queue, the window job engine and the monitor states.
+Group registers, sums and scales are loaded at the first token of an epoch
+or burst and need no reset.
 
 Soft-output accuracy
 --------------------
@@ -279,6 +388,13 @@ The requirement names a cubic resampler, so the change is left open.
 
 Open numbers
 ------------
+
+The unit has been linted and elaborated but not synthesized, so its area
+and timing are not measured. Two stages go beyond one 32-bit add: the
+distance stage and the minimum trees work on 35-bit values, and the energy
+stage selects one of 17 products before its 32-bit add. The monitor error
+squares 17-bit differences. The demapper holds 64 multipliers, 51 of them in
+the product stage, and the scale stage six more.
 
 The run above covers six rates per class with one timing and carrier offset
 each. It does not cover the roll-off 0.05 and 0.1 banks or lane levels away

@@ -1,0 +1,377 @@
+module tkd_llr_demap (
+    clk,
+    rst_n,
+    in_valid,
+    in_side,
+    in_cls,
+    in_re,
+    in_im,
+    in_label,
+    in_r1,
+    in_r2,
+    in_r3,
+    q_valid,
+    q_side,
+    q_value,
+    q_square,
+    err_valid,
+    err_side,
+    err_value,
+    out_valid,
+    out_side,
+    out_d16
+);
+
+  `include "tkd_defs.vh"
+  `include "tkd_pipe_defs.vh"
+  `include "tkd_llr_defs.vh"
+
+  parameter SIDE_W = 8;
+
+  localparam STAGES = 12;
+  localparam TREE_LEVELS = 5;
+  localparam TREES = 2 * LLR_BITS_MAX;
+
+  input wire clk;
+  input wire rst_n;
+  input wire in_valid;
+  input wire [SIDE_W-1:0] in_side;
+  input wire [TKD_CLS_W-1:0] in_cls;
+  input wire [TKD_SY_DATA_W-1:0] in_re;
+  input wire [TKD_SY_DATA_W-1:0] in_im;
+  input wire [TKD_SY_DEC_W-1:0] in_label;
+  input wire [LLR_RADIUS_W-1:0] in_r1;
+  input wire [LLR_RADIUS_W-1:0] in_r2;
+  input wire [LLR_RADIUS_W-1:0] in_r3;
+  output wire q_valid;
+  output wire [SIDE_W-1:0] q_side;
+  output wire [LLR_Q_W-1:0] q_value;
+  output wire [2*LLR_Q_W-1:0] q_square;
+  output wire err_valid;
+  output wire [SIDE_W-1:0] err_side;
+  output wire [LLR_MON_ERR_W-1:0] err_value;
+  output wire out_valid;
+  output wire [SIDE_W-1:0] out_side;
+  output wire [LLR_BITS_MAX*LLR_D16_W-1:0] out_d16;
+
+  integer k;
+  integer slot;
+  integer tree;
+
+  // valid and side data along the stages
+  reg [STAGES:1] demap_valid;
+  reg [SIDE_W-1:0] demap_side[1:STAGES];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      demap_valid <= {STAGES{1'b0}};
+    end else begin
+      demap_valid <= {demap_valid[STAGES-1:1], in_valid};
+    end
+  end
+
+  always @(posedge clk) begin
+    demap_side[1] <= in_side;
+    for (k = 2; k <= STAGES; k = k + 1) begin
+      demap_side[k] <= demap_side[k-1];
+    end
+  end
+
+  // s1: ring products and symbol power
+  reg [TKD_CLS_W-1:0] demap_cls_s1;
+  reg signed [TKD_SY_DATA_W-1:0] demap_re_s1;
+  reg signed [TKD_SY_DATA_W-1:0] demap_im_s1;
+  reg [TKD_SY_DEC_W-1:0] demap_label_s1;
+  reg [2*LLR_RADIUS_W-1:0] demap_ring_s1[0:LLR_RING_PRODS-1];
+  reg [2*TKD_SY_DATA_W-1:0] demap_re2_s1;
+  reg [2*TKD_SY_DATA_W-1:0] demap_im2_s1;
+
+  always @(posedge clk) begin
+    demap_cls_s1 <= in_cls;
+    demap_re_s1 <= in_re;
+    demap_im_s1 <= in_im;
+    demap_label_s1 <= in_label;
+    demap_ring_s1[0] <= in_r1 * LLR_U_C45;
+    demap_ring_s1[1] <= in_r2 * LLR_U_C15;
+    demap_ring_s1[2] <= in_r2 * LLR_U_C45;
+    demap_ring_s1[3] <= in_r2 * LLR_U_C75;
+    demap_ring_s1[4] <= in_r3 * LLR_U_C0;
+    demap_ring_s1[5] <= in_r3 * LLR_U_C22;
+    demap_ring_s1[6] <= in_r3 * LLR_U_C45;
+    demap_ring_s1[7] <= in_r3 * LLR_U_C67;
+    demap_re2_s1 <= $signed(in_re) * $signed(in_re);
+    demap_im2_s1 <= $signed(in_im) * $signed(in_im);
+  end
+
+  // s2: coordinate values of the class
+  // the ring products are non-negative, so rnd(v, 15) is v >> 15 plus bit 14
+  function signed [TKD_SY_DATA_W-1:0] round_pos;
+    input [2*LLR_RADIUS_W-1:14] product;
+    reg [2*LLR_RADIUS_W-15:0] sum;
+    begin
+      sum = {1'b0, product[2*LLR_RADIUS_W-1:15]} + {17'd0, product[14]};
+      if (|sum[2*LLR_RADIUS_W-15:15]) begin
+        round_pos = 16'sh7fff;
+      end else begin
+        round_pos = sum[15:0];
+      end
+    end
+  endfunction
+
+  function signed [TKD_SY_DATA_W-1:0] round_neg;
+    input [2*LLR_RADIUS_W-1:0] product;
+    reg signed [2*LLR_RADIUS_W+1:0] sum;
+    begin
+      sum = (1 << 14) - $signed({2'b00, product});
+      if (sum < -(34'sd1 <<< 30)) begin
+        round_neg = 16'sh8000;
+      end else begin
+        round_neg = sum[30:15];
+      end
+    end
+  endfunction
+
+  reg signed [TKD_SY_DATA_W-1:0] demap_value_s2[0:LLR_VALUES-1];
+  reg signed [TKD_SY_DATA_W-1:0] demap_re_s2;
+  reg signed [TKD_SY_DATA_W-1:0] demap_im_s2;
+  reg [TKD_CLS_W-1:0] demap_cls_s2;
+  reg [TKD_SY_DEC_W-1:0] demap_label_s2;
+  reg [LLR_Q_W-1:0] demap_q_s2;
+  reg signed [TKD_SY_DATA_W-1:0] demap_value[0:LLR_VALUES-1];
+  reg [2*TKD_SY_DATA_W:0] demap_power;
+  reg [2*TKD_SY_DATA_W+2:0] demap_err_sum;
+  wire demap_unused = ^{demap_power[13:0], demap_err_sum[13:0]};
+
+  always @(*) begin
+    for (k = 0; k < LLR_VALUES; k = k + 1) begin
+      demap_value[k] = 16'sd0;
+    end
+    case (demap_cls_s1)
+      TKD_CLS_BPSK: begin
+        demap_value[1] = 16'sd16384;
+        demap_value[2] = -16'sd16384;
+      end
+      TKD_CLS_QPSK: begin
+        demap_value[1] = 16'sd11585;
+        demap_value[2] = -16'sd11585;
+      end
+      TKD_CLS_8PSK: begin
+        demap_value[1] = 16'sd16384;
+        demap_value[2] = -16'sd16384;
+        demap_value[3] = 16'sd11585;
+        demap_value[4] = -16'sd11585;
+      end
+      TKD_CLS_16QAM: begin
+        demap_value[1] = -16'sd15543;
+        demap_value[2] = -16'sd5181;
+        demap_value[3] = 16'sd5181;
+        demap_value[4] = 16'sd15543;
+      end
+      TKD_CLS_64QAM: begin
+        demap_value[1] = -16'sd17697;
+        demap_value[2] = -16'sd12641;
+        demap_value[3] = -16'sd7584;
+        demap_value[4] = -16'sd2528;
+        demap_value[5] = 16'sd2528;
+        demap_value[6] = 16'sd7584;
+        demap_value[7] = 16'sd12641;
+        demap_value[8] = 16'sd17697;
+      end
+      TKD_CLS_16APSK, TKD_CLS_32APSK: begin
+        for (k = 0; k < LLR_RING_PRODS; k = k + 1) begin
+          demap_value[2*k+1] = round_pos(demap_ring_s1[k][2*LLR_RADIUS_W-1:14]);
+          demap_value[2*k+2] = round_neg(demap_ring_s1[k]);
+        end
+      end
+      default: ;
+    endcase
+  end
+
+  always @(*) begin
+    demap_power = {1'b0, demap_re2_s1} + {1'b0, demap_im2_s1} + (1 << 13);
+  end
+
+  always @(posedge clk) begin
+    for (k = 0; k < LLR_VALUES; k = k + 1) begin
+      demap_value_s2[k] <= demap_value[k];
+    end
+    demap_re_s2 <= demap_re_s1;
+    demap_im_s2 <= demap_im_s1;
+    demap_cls_s2 <= demap_cls_s1;
+    demap_label_s2 <= demap_label_s1;
+    demap_q_s2 <= (|demap_power[2*TKD_SY_DATA_W:30]) ? {LLR_Q_W{1'b1}} : demap_power[29:14];
+  end
+
+  // s3: products with every value, decision error
+  wire [LLR_VIDX_W-1:0] demap_dec_re;
+  wire [LLR_VIDX_W-1:0] demap_dec_im;
+
+  tkd_llr_decision_rom u_decision_rom (
+      .cls(demap_cls_s2),
+      .label(demap_label_s2),
+      .index_re(demap_dec_re),
+      .index_im(demap_dec_im)
+  );
+
+  reg signed [LLR_PROD_W-1:0] demap_pre_s3[0:LLR_VALUES-1];
+  reg signed [LLR_PROD_W-1:0] demap_pim_s3[0:LLR_VALUES-1];
+  reg signed [LLR_PROD_W-1:0] demap_sq_s3[0:LLR_VALUES-1];
+  reg [TKD_CLS_W-1:0] demap_cls_s3;
+  reg signed [TKD_SY_DATA_W:0] demap_dre_s3;
+  reg signed [TKD_SY_DATA_W:0] demap_dim_s3;
+  reg [LLR_Q_W-1:0] demap_q_s3;
+  reg [2*LLR_Q_W-1:0] demap_q2_s3;
+
+  always @(posedge clk) begin
+    for (k = 0; k < LLR_VALUES; k = k + 1) begin
+      demap_pre_s3[k] <= demap_re_s2 * demap_value_s2[k];
+      demap_pim_s3[k] <= demap_im_s2 * demap_value_s2[k];
+      demap_sq_s3[k]  <= demap_value_s2[k] * demap_value_s2[k];
+    end
+    demap_cls_s3 <= demap_cls_s2;
+    demap_dre_s3 <= demap_re_s2 - demap_value_s2[demap_dec_re];
+    demap_dim_s3 <= demap_im_s2 - demap_value_s2[demap_dec_im];
+    demap_q_s3   <= demap_q_s2;
+    demap_q2_s3  <= demap_q_s2 * demap_q_s2;
+  end
+
+  assign q_valid  = demap_valid[3];
+  assign q_side   = demap_side[3];
+  assign q_value  = demap_q_s3;
+  assign q_square = demap_q2_s3;
+
+  // s4: energy and correlation of every slot
+  wire [  LLR_SLOTS*LLR_VIDX_W-1:0] demap_index_re;
+  wire [  LLR_SLOTS*LLR_VIDX_W-1:0] demap_index_im;
+  wire [LLR_BITS_MAX*LLR_SLOTS-1:0] demap_mask_set;
+  wire [LLR_BITS_MAX*LLR_SLOTS-1:0] demap_mask_clear;
+
+  tkd_llr_point_rom u_point_rom (
+      .cls(demap_cls_s3),
+      .index_re(demap_index_re),
+      .index_im(demap_index_im),
+      .mask_set(demap_mask_set),
+      .mask_clear(demap_mask_clear)
+  );
+
+  reg signed [LLR_PROD_W:0] demap_energy_s4[0:LLR_SLOTS-1];
+  reg signed [LLR_PROD_W:0] demap_corr_s4[0:LLR_SLOTS-1];
+  reg [LLR_BITS_MAX*LLR_SLOTS-1:0] demap_mask_set_s4;
+  reg [LLR_BITS_MAX*LLR_SLOTS-1:0] demap_mask_clear_s4;
+  reg [2*TKD_SY_DATA_W+1:0] demap_dre2_s4;
+  reg [2*TKD_SY_DATA_W+1:0] demap_dim2_s4;
+
+  always @(posedge clk) begin
+    for (slot = 0; slot < LLR_SLOTS; slot = slot + 1) begin
+      demap_energy_s4[slot] <=
+          demap_sq_s3[demap_index_re[slot*LLR_VIDX_W+:LLR_VIDX_W]]
+          + demap_sq_s3[demap_index_im[slot*LLR_VIDX_W+:LLR_VIDX_W]];
+      demap_corr_s4[slot] <=
+          demap_pre_s3[demap_index_re[slot*LLR_VIDX_W+:LLR_VIDX_W]]
+          + demap_pim_s3[demap_index_im[slot*LLR_VIDX_W+:LLR_VIDX_W]];
+    end
+    demap_mask_set_s4   <= demap_mask_set;
+    demap_mask_clear_s4 <= demap_mask_clear;
+    demap_dre2_s4       <= demap_dre_s3 * demap_dre_s3;
+    demap_dim2_s4       <= demap_dim_s3 * demap_dim_s3;
+  end
+
+  // s5: distances, masked for the minimum trees
+  localparam signed [LLR_DIST_W-1:0] DIST_MAX = {1'b0, {LLR_DIST_W - 1{1'b1}}};
+
+  reg signed [LLR_DIST_W-1:0] demap_dist_s5[0:LLR_SLOTS-1];
+  reg [LLR_BITS_MAX*LLR_SLOTS-1:0] demap_mask_set_s5;
+  reg [LLR_BITS_MAX*LLR_SLOTS-1:0] demap_mask_clear_s5;
+  reg [LLR_MON_ERR_W-1:0] demap_err_s5;
+
+  always @(*) begin
+    demap_err_sum = {1'b0, demap_dre2_s4} + {1'b0, demap_dim2_s4} + (1 << 13);
+  end
+
+  always @(posedge clk) begin
+    for (slot = 0; slot < LLR_SLOTS; slot = slot + 1) begin
+      demap_dist_s5[slot] <= {{2{demap_energy_s4[slot][LLR_PROD_W]}}, demap_energy_s4[slot]}
+          - {demap_corr_s4[slot][LLR_PROD_W], demap_corr_s4[slot], 1'b0};
+    end
+    demap_mask_set_s5   <= demap_mask_set_s4;
+    demap_mask_clear_s5 <= demap_mask_clear_s4;
+    demap_err_s5        <= demap_err_sum[14+:LLR_MON_ERR_W];
+  end
+
+  assign err_valid = demap_valid[5];
+  assign err_side  = demap_side[5];
+  assign err_value = demap_err_s5;
+
+  // s6 to s10: minimum per bit and polarity, tree t = 2 bit + set
+  reg signed [LLR_DIST_W-1:0] demap_tree[0:TREES-1][0:TREE_LEVELS][0:LLR_SLOTS-1];
+  reg signed [LLR_DIST_W-1:0] demap_leaf;
+  reg demap_member;
+  integer level;
+  integer node;
+
+  always @(*) begin
+    for (tree = 0; tree < TREES; tree = tree + 1) begin
+      for (slot = 0; slot < LLR_SLOTS; slot = slot + 1) begin
+        demap_member = (tree % 2 == 1) ? demap_mask_set_s5[(tree/2)*LLR_SLOTS+slot]
+            : demap_mask_clear_s5[(tree/2)*LLR_SLOTS+slot];
+        demap_leaf = demap_member ? demap_dist_s5[slot] : DIST_MAX;
+        demap_tree[tree][0][slot] = demap_leaf;
+      end
+    end
+  end
+
+  reg signed [LLR_DIST_W-1:0] demap_tree_q[0:TREES-1][1:TREE_LEVELS][0:LLR_SLOTS/2-1];
+
+  always @(posedge clk) begin
+    for (tree = 0; tree < TREES; tree = tree + 1) begin
+      for (node = 0; node < LLR_SLOTS / 2; node = node + 1) begin
+        demap_tree_q[tree][1][node] <=
+            (demap_tree[tree][0][2*node+1] < demap_tree[tree][0][2*node])
+            ? demap_tree[tree][0][2*node+1] : demap_tree[tree][0][2*node];
+      end
+      for (level = 2; level <= TREE_LEVELS; level = level + 1) begin
+        for (node = 0; node < (LLR_SLOTS >> level); node = node + 1) begin
+          demap_tree_q[tree][level][node] <=
+              (demap_tree_q[tree][level-1][2*node+1] < demap_tree_q[tree][level-1][2*node])
+              ? demap_tree_q[tree][level-1][2*node+1] : demap_tree_q[tree][level-1][2*node];
+        end
+      end
+    end
+  end
+
+  // s11: bit metric
+  reg signed [LLR_DELTA_W-1:0] demap_delta_s11[0:LLR_BITS_MAX-1];
+
+  always @(posedge clk) begin
+    for (k = 0; k < LLR_BITS_MAX; k = k + 1) begin
+      demap_delta_s11[k] <= demap_tree_q[2*k+1][TREE_LEVELS][0] - demap_tree_q[2*k][TREE_LEVELS][0];
+    end
+  end
+
+  // s12: round to q4.12 and saturate
+  reg [LLR_BITS_MAX*LLR_D16_W-1:0] demap_d16_s12;
+  reg [LLR_BITS_MAX*LLR_D16_W-1:0] demap_d16;
+  reg signed [LLR_DELTA_W-1:0] demap_rounded;
+
+  always @(*) begin
+    for (k = 0; k < LLR_BITS_MAX; k = k + 1) begin
+      demap_rounded = (demap_delta_s11[k] + (1 << 15)) >>> 16;
+      if (demap_rounded > 32767) begin
+        demap_d16[k*LLR_D16_W+:LLR_D16_W] = 16'h7fff;
+      end else if (demap_rounded < -32768) begin
+        demap_d16[k*LLR_D16_W+:LLR_D16_W] = 16'h8000;
+      end else begin
+        demap_d16[k*LLR_D16_W+:LLR_D16_W] = demap_rounded[LLR_D16_W-1:0];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    demap_d16_s12 <= demap_d16;
+  end
+
+  assign out_valid = demap_valid[STAGES];
+  assign out_side  = demap_side[STAGES];
+  assign out_d16   = demap_d16_s12;
+
+endmodule
