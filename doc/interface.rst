@@ -1536,8 +1536,8 @@ as the group word above.
        2^32, signed
    * - 335:320
      - SNR
-     - SNR estimate of the last complete 1,024-symbol window of the burst,
-       signed Q8.8 dB
+     - SNR estimate in force at the burst's last symbol, from the last
+       1,024-symbol window whose result had taken effect, signed Q8.8 dB
    * - 351:336
      - BURST
      - burst number
@@ -1552,8 +1552,8 @@ as the group word above.
      - the quality monitor requested reclassification during the burst
    * - 362
      - SHORT
-     - the burst had no complete 1,024-symbol window, so the SNR comes from
-       the class decision
+     - no window result had taken effect by the burst's last symbol, so the
+       SNR comes from the class decision
    * - 367:364
      - EPOCH
      - lane epoch of the burst

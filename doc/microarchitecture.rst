@@ -306,9 +306,9 @@ qualifier without backpressure, "level" a value held until it changes, and
        ``_event``, ``_claim``, ``_reset_done``, ``_tree_busy``
      - tkd_sch page
      - pulse and level
-   * - tkd_sch, tkd_llr, tkd_cum
+   * - tkd_sch, tkd_cum
      - tkd_recip
-     - request ports of the shared reciprocal
+     - request ports of the shared reciprocal (tkd_llr has its own)
      - tkd_common page
      - request and fixed-latency result
 
