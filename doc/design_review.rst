@@ -167,7 +167,8 @@ the design now carries a fix for each.
      - The demodulator epoch advances only after the burst's record token
        has left tkd_llr. A lane reset sends tkd_llr a close token that is
        exempt from the epoch check.
-     - ``top_retune_record``, ``top_overflow_record``,
+     - ``llr_close``, ``llr_close_crowd`` (exist, tkd_llr side of the lane
+       reset), ``top_retune_record``, ``top_overflow_record``,
        ``top_lane_reset_close`` (all planned)
    * - 15
      - A step down from 8PSK to QPSK or from QPSK to BPSK is never noticed,
@@ -177,8 +178,8 @@ the design now carries a fix for each.
      - The quality monitor of tkd_llr also counts decisions per point over
        256-symbol windows and requests reclassification when at most half
        the points are used, within 512 symbols.
-     - ``llr_monitor_step_down`` (planned), ``top_modulation_steps``
-       (planned)
+     - ``llr_monitor_8psk_qpsk``, ``llr_monitor_qpsk_bpsk`` (exist),
+       ``top_modulation_steps`` (planned)
    * - 16
      - With a ring stalled for good, the maximum burst length keeps forcing
        boundaries, each adds a record, and a finite record store must
@@ -187,7 +188,7 @@ the design now carries a fix for each.
      - When a burst ends with one store entry free, that entry stays open
        and later bursts are merged into it (MERGED, BURST_COUNT and summed
        counts) until an entry is free again.
-     - ``dma_record_merge`` (planned)
+     - ``dma_stall_class_change`` (exists), ``dma_record_merge`` (planned)
    * - 17
      - Analysis shares cannot follow the lane weights. A searching lane never
        has a second item queued, so DRR with weights 3 and 1 splits 64 jobs

@@ -38,15 +38,17 @@ Common modules
      - asynchronous assert, release on the second edge
      - 
      - exists
-   * - ``recip_*``
-     - every mantissa against the arithmetic of the tkd_common page
+   * - ``recip_*``, ``recip_share_3``
+     - every mantissa against the arithmetic of the tkd_common page, three
+       requesters on the shared front end
      - 
      - exists
-   * - ``drr_arbiter``
-     - deficits, quantum, skip and clear rules against a DRR model, random
-       requests and weights
-     - D17
-     - planned
+   * - ``drr_8_*``, ``drr_5_*``
+     - grants against a DRR reference model cycle by cycle with random
+       requests and weights, shares within 3% of the weights over 64 jobs,
+       at most seven other jobs before a requesting lane starts
+     - 
+     - exists
    * - ``fft_*``
      - tkd_fft_sdf and tkd_fft_sdf2 against a bit-true FFT model: impulse,
        tone, full scale, random, resynchronization, reset
@@ -359,23 +361,44 @@ tkd_llr
      - Checks
      - Review
      - Status
-   * - ``llr_bit_true``
-     - demapper, scale and SNR against the model for every class
+   * - ``llr_class_*``, ``llr_points_exact``, ``llr_random_*``
+     - demapper, scale and SNR against the model for every class, on noisy
+       symbols and on exact constellation points
      - 
-     - planned
-   * - ``llr_packing``
-     - bit position of LLR k, straddling LLRs 21 and 42, padding, record token
+     - exists
+   * - ``llr_saturation``, ``llr_packing``
+     - LLR clamp at both ends, bit position of LLR k for 1 to 6 bits per
+       symbol, straddling groups
      - D7
-     - planned
-   * - ``llr_monitor_step_down``
-     - 8PSK to QPSK and QPSK to BPSK requested within 512 symbols, no request
-       on a steady carrier
+     - exists
+   * - ``llr_boundary``, ``llr_boundary_crowd``
+     - flush and padding at a boundary, record token with SNR, counts and
+       flags, eight lanes closing within a few cycles
+     - D7
+     - exists
+   * - ``llr_monitor_qpsk_8psk``, ``llr_monitor_8psk_qpsk``,
+       ``llr_monitor_qpsk_bpsk``, ``llr_monitor_steady``
+     - reclassification requested within 512 symbols of a step up or down,
+       no request on a steady carrier of any class
      - D15
-     - planned
-   * - ``llr_close_token``
-     - close token flushes the packer whatever the epoch
+     - exists
+   * - ``llr_close``, ``llr_close_crowd``
+     - close token flushes the packer whatever the epoch, after the lane's
+       symbols already in the pipeline
      - D14
-     - planned
+     - exists
+   * - ``llr_isolation_*``, ``llr_back_to_back``
+     - a lane's stream is bit-identical alone and among busy neighbours, and
+       with its symbols back to back or spread
+     - 
+     - exists
+   * - ``llr_thresholds``, ``llr_block``, ``llr_latch_points``,
+       ``llr_global_reset``
+     - monitor settings, hold during a reclassification block, settings
+       latched at the burst start, reset in mid-traffic and the first cycle
+       after it
+     - 
+     - exists
 
 Cover points: every class, a symbol straddling two groups, a burst shorter
 than one window, both request reasons.

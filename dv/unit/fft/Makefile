@@ -19,7 +19,7 @@ CONFIGS := \
 
 field = $(word $(2),$(subst :, ,$(1)))
 
-# the designers' own bound checkers join the build where they exist
+# the bound checkers in dv/checkers join the build where they exist
 define fft_rule
 $(BUILD)/$(call field,$(1),1)/Vdut: $(wildcard $(TKD_RTL)/common/*.v $(TKD_RTL)/include/*.vh $(TKD_CHECKERS)/*.sv) $(wildcard *.sv) tb_fft.cpp $(MODEL)/tkd_fft_model.cpp $(MODEL)/tkd_fft_model.h
 	@mkdir -p $(BUILD)
