@@ -1,7 +1,6 @@
 -F common.f
 llr/tkd_llr_point_rom.v
 llr/tkd_llr_decision_rom.v
-llr/tkd_llr_log_rom.v
 llr/tkd_llr_demap.v
 llr/tkd_llr_m2m4.v
 llr/tkd_llr_monitor.v

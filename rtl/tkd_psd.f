@@ -1,7 +1,6 @@
 -F common.f
 -F fft.f
 psd/tkd_psd_window_rom.v
-psd/tkd_psd_log_rom.v
 psd/tkd_psd_window.v
 psd/tkd_psd_power.v
 psd/tkd_psd_welch.v

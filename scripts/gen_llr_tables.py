@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Write the tkd_llr point, decision and log2 tables into rtl/llr/."""
+"""Write the tkd_llr point and decision tables into rtl/llr/."""
 
 import math
 import os
@@ -7,8 +7,6 @@ import sys
 
 SLOTS = 32
 VIDX_W = 5
-LOG_MANT_W = 6
-LOG_FRAC = 6
 U_ONE = 32767
 Q14 = 16384
 
@@ -244,28 +242,6 @@ def decision_rom():
     return lines
 
 
-def log_rom():
-    lines = banner() + [
-        "module tkd_llr_log_rom (",
-        "    mant,",
-        "    frac",
-        ");",
-        "",
-        '  `include "tkd_llr_defs.vh"',
-        "",
-        "  input wire [LLR_LOG_FRAC-1:0] mant;",
-        "  output reg [LLR_LOG_FRAC-1:0] frac;",
-        "",
-        "  always @(*) begin",
-        "    case (mant)",
-    ]
-    for m in range(1 << LOG_MANT_W):
-        value = math.floor((1 << LOG_FRAC) * math.log2(1.0 + m / (1 << LOG_MANT_W)) + 0.5)
-        lines.append("      6'd%d: frac = 6'd%d;" % (m, value))
-    lines += ["      default: frac = 6'd0;", "    endcase", "  end", "", "endmodule", ""]
-    return lines
-
-
 def write(path, lines):
     with open(path, "w") as handle:
         handle.write("\n".join(lines))
@@ -275,7 +251,6 @@ def main():
     root = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "rtl", "llr")
     write(os.path.join(root, "tkd_llr_point_rom.v"), point_rom())
     write(os.path.join(root, "tkd_llr_decision_rom.v"), decision_rom())
-    write(os.path.join(root, "tkd_llr_log_rom.v"), log_rom())
 
 
 if __name__ == "__main__":

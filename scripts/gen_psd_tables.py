@@ -1,28 +1,18 @@
 #!/usr/bin/env python3
-"""Write the tkd_psd window and log2 mantissa ROMs into rtl/psd/."""
+"""Write the tkd_psd window ROM into rtl/psd/."""
 
 import math
 import os
-import sys
 
 N = 4096
 WIN_ONE = 32768
 WIN_ENTRIES = N // 4 + 1
-MANT_W = 6
-LOG_FRAC = 6
 
 
 def window_table():
     return [
         math.floor(WIN_ONE * (0.5 - 0.5 * math.cos(2.0 * math.pi * n / N)) + 0.5)
         for n in range(WIN_ENTRIES)
-    ]
-
-
-def log_table():
-    return [
-        math.floor((1 << LOG_FRAC) * math.log2(1.0 + m / (1 << MANT_W)) + 0.5)
-        for m in range(1 << MANT_W)
     ]
 
 
@@ -62,33 +52,6 @@ def window_rom(table):
     return lines
 
 
-def log_rom(table):
-    lines = banner() + [
-        "module tkd_psd_log_rom (",
-        "    mant,",
-        "    frac",
-        ");",
-        "",
-        '  `include "tkd_psd_defs.vh"',
-        "",
-        "  input wire [PSD_MANT_W-1:0] mant;",
-        "  output reg [PSD_LOG_FRAC-1:0] frac;",
-        "",
-        "  always @(*) begin",
-        "    case (mant)",
-    ]
-    for m, value in enumerate(table):
-        lines.append(f"      6'd{m}: frac = 6'd{value};")
-    lines += [
-        "      default: frac = 6'd0;",
-        "    endcase",
-        "  end",
-        "",
-        "endmodule",
-    ]
-    return lines
-
-
 def write(path, lines):
     with open(path, "w", encoding="ascii") as handle:
         handle.write("\n".join(lines) + "\n")
@@ -97,11 +60,7 @@ def write(path, lines):
 def main():
     root = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..")
     out = os.path.join(root, "rtl", "psd")
-    logs = log_table()
-    if max(logs) >= (1 << LOG_FRAC):
-        sys.exit("log table entry does not fit the fraction")
     write(os.path.join(out, "tkd_psd_window_rom.v"), window_rom(window_table()))
-    write(os.path.join(out, "tkd_psd_log_rom.v"), log_rom(logs))
 
 
 if __name__ == "__main__":

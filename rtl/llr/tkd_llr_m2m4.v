@@ -253,12 +253,18 @@ module tkd_llr_m2m4 (
   reg signed [LLR_LOG_W+11:0] snr_product;
   reg signed [LLR_LOG_W+11:0] snr_rounded;
 
-  tkd_llr_log_rom u_root_log (
+  tkd_log2_rom #(
+      .MANT_W(LLR_LOG_FRAC),
+      .FRAC_W(LLR_LOG_FRAC)
+  ) u_root_log (
       .mant(log_root_mant),
       .frac(log_root_frac)
   );
 
-  tkd_llr_log_rom u_noise_log (
+  tkd_log2_rom #(
+      .MANT_W(LLR_LOG_FRAC),
+      .FRAC_W(LLR_LOG_FRAC)
+  ) u_noise_log (
       .mant(log_noise_mant),
       .frac(log_noise_frac)
   );

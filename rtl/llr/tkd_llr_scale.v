@@ -138,7 +138,10 @@ module tkd_llr_scale (
     init_snr_rounded = (init_snr_l3 + 24'sd32) >>> 6;
   end
 
-  tkd_llr_log_rom u_init_log (
+  tkd_log2_rom #(
+      .MANT_W(LLR_LOG_FRAC),
+      .FRAC_W(LLR_LOG_FRAC)
+  ) u_init_log (
       .mant(init_mant_l1),
       .frac(init_frac)
   );

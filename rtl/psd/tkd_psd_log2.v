@@ -56,7 +56,10 @@ module tkd_psd_log2 (
     log_zero_s2 <= log_zero_s1;
   end
 
-  tkd_psd_log_rom u_rom (
+  tkd_log2_rom #(
+      .MANT_W(PSD_MANT_W),
+      .FRAC_W(PSD_LOG_FRAC)
+  ) u_rom (
       .mant(log_mant_s2),
       .frac(log_frac_s2)
   );
