@@ -80,6 +80,7 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | Capture ring models, cut-down sizes | no error within 5 minutes each | no error, 77,949 to 14,096,460 states | `make model` |
 | tkd_psd synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 138,390 cells (95 regfile macros), worst slack +425 ps | `make synth TOP=tkd_psd` |
 | tkd_ddc synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 454,094 cells, worst slack +572 ps | `make synth TOP=tkd_ddc` |
+| tkd_llr synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 250,123 cells, worst slack +289 ps (run before its log2 table moved to `rtl/common`, table unchanged) | `make synth TOP=tkd_llr` |
 
 No layout has been run. The synthesis figures time data pins only, with ideal
 clocks and no wire load, so they say little about the routed design.
@@ -104,7 +105,7 @@ clocks and no wire load, so they say little about the routed design.
   tkd_sch and tkd_cap, whether tkd_cyc reads a capture once or twice, the
   ports `cap_reg_overflow` and `cap_reg_release` that tkd_reg uses, and
   whether a retry without a retune may keep the tuning epoch.
-- The two-lane Murphi runs take 130 to 270 s against their 300 s limit on a
+- The two-lane Murphi runs took 110 to 270 s against their 300 s limit on a
   loaded machine, and the cuts leave out two lanes with the demod reader,
   boundaries and resets together, and ring changes in the pipeline model.
 - Constant tables (NCO sine, FFT twiddles, window, LLR tables) synthesize as
@@ -114,8 +115,8 @@ clocks and no wire load, so they say little about the routed design.
 - FFT stage multipliers are up to 24 x 16 bits, wider than the 16 x 16 timing
   rule. tkd_llr has 35-bit compares, a 17-way select before a 32-bit add and
   17 x 17 multiplies in single stages. tkd_dma has a 20-bit subtract,
-  minimum chain and compare in one stage. Only tkd_psd and tkd_ddc have been
-  timed.
+  minimum chain and compare in one stage. tkd_psd, tkd_ddc and tkd_llr have
+  been timed before placement, tkd_reg and tkd_dma not at all.
 - `tkd_ram_1r1w` arrays deeper than 128 words tile many regfile macros
   (tkd_psd uses 95).
 - tkd_psd splits a wide carrier at interior dips when averaging is short
