@@ -39,7 +39,10 @@ Lane pointers
      - Use
    * - ``epoch``
      - 4
-     - Lane epoch, set by RESTART and RESET. Samples from tkd_ddc with another epoch are dropped.
+     - Demodulator epoch of the lane, set by RESTART and RESET. Delivered samples and lane pulses carry it.
+   * - ``tune_epoch``
+     - 4
+     - Epoch of the lane's tuning in tkd_ddc, set by RESTART. Samples from tkd_ddc with another epoch are dropped.
    * - ``wr_seq``
      - 32
      - Index of the next sample expected from tkd_ddc.
@@ -86,25 +89,28 @@ Lane pointers
 A lane is in one of six phases: idle, capture, skip, run, stop and reset.
 Capture stores the first C samples, skip drops samples until the anchor, run
 stores from the anchor on, stop stores nothing and lets the reader drain to
-the end of the burst, and reset holds the lane until its close token has been
-popped.
+the end of the burst, and reset holds the lane for one cycle after RESET.
 
 Normal operation
 ----------------
 
-tkd_sch starts a lane with RESTART, which carries the new epoch, the capture
-start, the anchor and clen. The lane takes the first sample with the lane's
-epoch and an index at or after the capture start as c, reports
+tkd_sch starts a lane with RESTART, which carries the new demodulator epoch,
+the tuning epoch, the capture start, the anchor and clen. A retry without a
+retune keeps tkd_ddc running in its old epoch, so the two epochs differ. The
+lane takes the first sample with the tuning epoch and an index at or after the capture start as c, reports
 ``cap_sch_capture_done`` once C samples are stored, and skips to the anchor.
 Samples from the anchor on are stored whether or not the demod reader has
 started, so the ring fills while the lane waits for its analysis result and
 for slots.
 
 The analysis port serves one capture at a time. ``sch_cap_ana_start`` names the
-lane, and the port reads its capture words in order and streams two samples a
-cycle to tkd_cyc, first and last marked. Gaps can occur when the SRAM is busy,
-and tkd_cyc skips invalid cycles. The capture stays protected until the read
-of its last word has been issued (``cap_held``). ``sch_cap_ana_abort`` stops the
+lane, and the port reads the capture words in order twice, because tkd_cyc
+makes two passes over the capture, and streams two samples a cycle to
+tkd_cyc. ``cap_cyc_first`` marks the first pair and ``cap_cyc_last`` the last
+pair of each pass. Gaps can occur within and between the passes when the
+SRAM is busy, and tkd_cyc skips invalid cycles. The capture stays protected
+until the read of its last word in the second pass has been issued
+(``cap_held``). ``sch_cap_ana_abort`` stops the
 stream, and a RESET or RESTART of the lane stops it too.
 
 DEMOD enables the demod reader at the anchor. The reader requests the word
@@ -169,20 +175,20 @@ lane drains at once. ``cap_sch_overflow`` is asserted, and can come in the
 same cycle as ``cap_sch_drained``, in which case tkd_sch handles the overflow
 first. Other lanes are not touched.
 
-RESET ends the lane at once and sets the new epoch. The prefetch FIFO is
-cleared and a close token is put into it: a word with the boundary flag set,
-the old epoch and zero data and index. Reads in flight for the lane are
-dropped when they return, because their epoch is stale. The analysis stream of
-the lane is stopped. The lane stays in reset until the token has been popped,
-then asserts ``cap_sch_drained`` with the new epoch, and tkd_sch sends RESTART
-once tkd_llr has closed the token. This keeps at most two epochs of a lane in
-the demod pipeline.
+RESET ends the lane at once and sets the new epoch. The prefetch FIFO and
+any pending boundary and block start are cleared, and the lane's credit is
+returned. Reads in flight for the lane are dropped when they return, because
+their epoch is stale. The analysis stream of the lane is stopped. A sample
+popped in the cycle of RESET is still delivered with the old epoch in the next
+cycle. The lane asserts ``cap_sch_drained`` with the new epoch in the cycle
+after RESET. tkd_cap sends no close token. The burst that the reset cuts
+short is closed by tkd_sch, which sends tkd_llr a close token of its own
+(``sch_llr_close_valid``) in the first cycle of the reset, as described on the
+tkd_sch page.
 
-Downstream units must treat epochs as follows. A word whose epoch is stale is
-dropped unless its boundary flag is set. A stale flagged word carries no
-sample, and tkd_llr closes the lane's open burst with it only if that burst has
-the word's epoch. Outside a reset no flagged word is ever stale, by the rule
-above.
+Downstream units drop every word whose epoch is stale. Outside a reset no
+flagged word is ever stale, because tkd_sch advances the epoch only after the
+flagged word has been closed.
 
 Ring changes
 ------------
@@ -210,13 +216,13 @@ Commands in each phase
    * - DEMOD
      - Taken in skip or run after the capture has been read. Ignored in stop.
    * - BND, BLOCK
-     - Answered on ``cap_sch_cmd_done`` one cycle later, accepted or refused as above. Refused in stop and while one of the same kind is pending.
+     - Answered on ``cap_sch_cmd_done`` one cycle later, accepted or refused as above. Refused in idle, capture, skip, stop and reset, and while one of the same kind is pending.
    * - RESUME
      - Taken while paused. Ignored in stop.
    * - END
      - Taken in capture, skip or run before DEMOD. Ignored in stop.
    * - RESET
-     - Taken in every phase except reset.
+     - Taken in every phase, a lane in reset included.
    * - RING
      - Taken in every phase, answered one cycle later.
 
@@ -324,7 +330,7 @@ tkd_sch are registered.
    * - ``cap_cyc_first``, ``cap_cyc_last``
      - out
      - 1
-     - First and last pair of the capture.
+     - First and last pair of each of the two passes.
    * - ``cap_cyc_lane``, ``cap_cyc_epoch``
      - out
      - ``TKD_LANE_W``, ``TKD_EPOCH_W``
@@ -356,7 +362,11 @@ tkd_sch are registered.
    * - ``sch_cap_cmd_epoch``
      - in
      - ``TKD_EPOCH_W``
-     - New epoch (RESTART, RESET).
+     - New demodulator epoch (RESTART, RESET).
+   * - ``sch_cap_cmd_tune_epoch``
+     - in
+     - ``TKD_EPOCH_W``
+     - Epoch of the lane's tuning in tkd_ddc (RESTART).
    * - ``sch_cap_cmd_index``
      - in
      - ``TKD_SEQ_W``
@@ -380,7 +390,7 @@ tkd_sch are registered.
    * - ``cap_sch_cmd_done``, ``cap_sch_cmd_accept``
      - out
      - 1
-     - Answer to BND or RING, one cycle after the command.
+     - Answer to BND, BLOCK or RING, one cycle after the command.
    * - ``cap_sch_epoch``
      - out
      - ``TKD_LANES * TKD_EPOCH_W``
@@ -392,7 +402,7 @@ tkd_sch are registered.
    * - ``cap_sch_boundary``
      - out
      - ``TKD_LANES``
-     - tkd_tim popped a sample with the boundary flag, a close token included.
+     - tkd_tim popped a sample with the boundary flag.
    * - ``cap_sch_overflow``
      - out
      - ``TKD_LANES``
@@ -539,3 +549,10 @@ stricter than the models: the message model lets tkd_sch send the next BND
 once the flagged sample has been read, where this page waits for its pop, and
 the cycle model hands a popped sample to tkd_tim in the cycle of the pop
 instead of one cycle later.
+
+The built design differs from the models in two places. A lane reset is
+closed by a token that tkd_sch sends straight to tkd_llr, where the message
+model carries a close token through the prefetch FIFO. Both keep at most two
+epochs of a lane in the demod pipeline and close the cut burst exactly once.
+The analysis port reads the capture twice, where the models read it once, and
+the capture stays protected through the second read.
