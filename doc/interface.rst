@@ -596,15 +596,15 @@ Global registers
      - RATE
      - 15:0
      - RW
-     - 0x012A
-     - line quality below which the rate is unknown, Q.6 log2 (0x012A is
-       about 14 dB), latched at each cyclic job start
+     - 0x00EA
+     - line quality below which the rate is unknown, Q.6 log2 (0x00EA is
+       about 11 dB), latched at each cyclic job start
    * -
      -
      - HINT
      - 31:16
      - RW
-     - 0x0114
+     - 0x012A
      - line quality for the PSK order hint, Q.6 log2, latched as RATE
    * - 0x0B0
      - CAR_LOOP

@@ -166,9 +166,12 @@ qualifier without backpressure, "level" a value held until it changes, and
      - ``cap_cyc_valid``, ``cap_cyc_data``, ``cap_cyc_first``,
        ``cap_cyc_last``, ``cap_cyc_lane``, ``cap_cyc_epoch``
      - two samples, 2 x TKD_CPX_W, even sample low
-     - valid, gaps allowed. The tkd_cyc page asks for the capture twice
-       (``cyc_cap_req``, ``cyc_cap_done``), the tkd_cap page streams it once,
-       which the two pages must still agree.
+     - valid, gaps allowed, the capture streamed twice per start
+   * - tkd_cyc
+     - tkd_cap
+     - ``cyc_cap_next``
+     - 1
+     - pulse, tkd_cap may start the second pass
    * - tkd_reg
      - tkd_cyc
      - ``reg_cyc_rate_th``, ``reg_cyc_hint_th``

@@ -152,7 +152,7 @@
 
 /* tkd_cyc quality thresholds */
 #define TKD_REG_CYC_THRESHOLD            0x00A8u
-#define TKD_REG_CYC_THRESHOLD_RST        0x0114012Au
+#define TKD_REG_CYC_THRESHOLD_RST        0x012A00EAu
 #define TKD_REG_CYC_THRESHOLD_RATE_LSB   0u
 #define TKD_REG_CYC_THRESHOLD_RATE_W     16u
 #define TKD_REG_CYC_THRESHOLD_HINT_LSB   16u

@@ -25,7 +25,9 @@ sample is stored at ring word C/8, word offset 0, and every later sample
 follows it in order, wrapping from the last ring word to word 0. The staging
 register restarts at c and at the anchor, so both are word aligned in the ring.
 The epoch and sequence number of a sample are not stored. The reader
-rebuilds them from its pointer and the lane epoch.
+rebuilds them from its pointer and the lane epoch. Ring word w of a lane is
+SRAM address base x 128 + w, and sample k of a word is held in bits 32k + 31
+to 32k as ``{q, i}``.
 
 Lane pointers
 -------------
@@ -99,6 +101,8 @@ the tuning epoch, the capture start, the anchor and clen. A retry without a
 retune keeps tkd_ddc running in its old epoch, so the two epochs differ. The
 lane takes the first sample with the tuning epoch and an index at or after the capture start as c, reports
 ``cap_sch_capture_done`` once C samples are stored, and skips to the anchor.
+RESTART sets ``wr_seq`` to the capture start, and every later sample with the
+tuning epoch sets it to its own index plus one, in any phase.
 Samples from the anchor on are stored whether or not the demod reader has
 started, so the ring fills while the lane waits for its analysis result and
 for slots.
@@ -108,10 +112,18 @@ lane, and the port reads the capture words in order twice, because tkd_cyc
 makes two passes over the capture, and streams two samples a cycle to
 tkd_cyc. ``cap_cyc_first`` marks the first pair and ``cap_cyc_last`` the last
 pair of each pass. Gaps can occur within and between the passes when the
-SRAM is busy, and tkd_cyc skips invalid cycles. The capture stays protected
+SRAM is busy, and tkd_cyc skips invalid cycles. tkd_cyc must push zeros into
+its FFT cores between the passes, so the first read of the second pass waits
+for ``cyc_cap_next``. The pulse is latched, because it can come while the
+first pass is still streaming. The capture stays protected
 until the read of its last word in the second pass has been issued
-(``cap_held``). ``sch_cap_ana_abort`` stops the
-stream, and a RESET or RESTART of the lane stops it too.
+(``cap_held``). An abort leaves the capture protected. ``sch_cap_ana_abort`` stops the
+stream, and a RESET or RESTART of the lane stops it too. A stop or a new
+start in cycle t clears the output buffer and the reads in flight, so
+``cap_cyc_valid`` is low from cycle t + 1 until the new stream delivers. A
+start for a lane whose capture is not complete is ignored.
+``cap_sch_ana_busy`` is high from the cycle after the start while words
+remain to be read, are in flight or buffered, or a pair is on the output.
 
 DEMOD enables the demod reader at the anchor. The reader requests the word
 holding ``rd_seq`` when the lane has samples in the SRAM beyond ``rd_seq``, is
@@ -124,11 +136,18 @@ cannot be read, so a live lane lags its writer by up to one word.
 
 tkd_tim pops at most one sample a cycle over all lanes (``tim_cap_pop`` with
 ``tim_cap_lane``), and the sample arrives on ``cap_tim_sample`` in the next
-cycle. ``cap_tim_ready`` of a lane is low when its FIFO holds no sample beyond
-a pop of the current cycle. Replay and live only change which calendar slots
+cycle. ``cap_tim_ready`` is a registered level. It is high in cycle t when the
+lane's FIFO, after the pops up to cycle t - 1 and the returns up to cycle
+t - 1, holds a sample, so a pop in cycle t - 1 is already accounted for. A pop
+of a lane that is not ready is ignored. The prefetch FIFO is a register file
+of 16 samples per lane that takes up to 8 samples of a returning read in one
+cycle, which ``tkd_fifo`` cannot, and it stores the sample and its two flags. Replay and live only change which calendar slots
 pop a lane, because the lane has one read pointer and one FIFO. The handover
 is decided in tkd_sch from ``cap_sch_backlog``, the number of samples the lane
-has accepted and tkd_tim has not yet popped.
+has accepted and tkd_tim has not yet popped. Accepted samples are those from
+the anchor on that have entered the staging register, up to ``wr_top`` after
+an overflow and up to b after an end boundary. The backlog is zero before the
+anchor and lags the pointers by two cycles.
 
 Boundaries and pauses
 ---------------------
@@ -141,12 +160,20 @@ there and sets ``TKD_DS_FLAG_BOUNDARY`` on b - 1. For a commit the reader goes
 on, for a pause it waits at b until RESUME, and for an end it stops for good.
 ``cap_sch_boundary`` is asserted when tkd_tim pops a flagged sample, and
 tkd_sch sends the next BND only after that. The ring absorbs a pause. A pause
-that lasts too long ends in an overflow.
+that lasts too long ends in an overflow. A lane with an accepted end boundary
+stays in run and stores samples until the read that flags b - 1 is issued,
+because that sample may still be in the staging register. It then enters
+stop and drops its staging register and write buffer.
 
 BLOCK gives the index s of the first sample of a cumulant block, and the
 reader sets ``TKD_DS_FLAG_BLOCK`` on it. It is checked and answered like BND,
 with its own register, so a block start and a boundary can be pending
-together. The models do not contain the block flag.
+together. It is accepted when no block start is pending and sample s has not
+been requested yet. A block start does not stop a read.
+
+``cap_sch_boundary`` is asserted together with ``cap_tim_valid`` of the
+flagged sample, one cycle after the pop, also for a pop in the cycle of a
+RESET. The models do not contain the block flag.
 
 Ends of a burst
 ---------------
@@ -165,7 +192,10 @@ sees the old lane sequence until the lane has stopped.
 
 A write of a word that would overwrite a sample still needed is an overflow.
 A word is still needed if it is a capture word while ``cap_held`` is set and
-``cap_in_ring`` is set, or if it holds a sample at or after ``rd_seq``. The word
+``cap_in_ring`` is set, or if it holds a sample at or after ``rd_seq``. The
+second test is made on words: the write overflows when the number of words
+from the word holding ``rd_seq`` to the word being written reaches the ring
+size. An overflowing write uses its SRAM cycle without an access. The word
 in the write buffer and the samples in staging are dropped, and the burst ends
 at its last intact sample, ``wr_top`` - 1. A boundary pending at or before
 ``wr_top`` stays and becomes the end. Otherwise the end boundary is set at
@@ -174,6 +204,15 @@ already been read. If the reader was not enabled nothing is flagged and the
 lane drains at once. ``cap_sch_overflow`` is asserted, and can come in the
 same cycle as ``cap_sch_drained``, in which case tkd_sch handles the overflow
 first. Other lanes are not touched.
+
+The lane pulses are registered. ``cap_sch_capture_done`` comes in the cycle
+after the write of the last capture word and ``cap_sch_overflow`` in the cycle
+after the overflowing write. ``cap_sch_drained`` comes once per attempt: in
+the cycle after END, with the overflow pulse when the reader was not enabled,
+in the cycle after RESET, and otherwise in the cycle after the first cycle in
+which the reader has stopped, its FIFO is empty and no read of it is in
+flight. A RESTART or RESET suppresses the pulses of the old epoch computed in
+its cycle, so every pulse belongs to the epoch shown with it.
 
 RESET ends the lane at once and sets the new epoch. The prefetch FIFO and
 any pending boundary and block start are cleared, and the lane's credit is
@@ -202,6 +241,18 @@ against the same state. The pending ring becomes active at the lane's next
 RESTART. The previous ring is held until every read of the lane has returned
 and the analysis port is not on the lane, then released.
 
+After ``rst_n`` no lane has a ring, and a lane must be granted one before its
+first RESTART. A request is also refused when its quota is below
+``TKD_RING_MIN_UNITS``, when base plus quota exceeds 32, or while the lane's
+held ring has not been released, so a lane holds at most one old ring. A
+granted request replaces a pending ring of the lane. RESET drops the pending
+ring and keeps the active and held rings. The held ring is released in the
+first cycle in which no read of the lane is in the read pipeline and the
+analysis port is not busy on the lane, and ``cap_reg_release`` is pulsed in
+the next cycle. A RESTART that does not change the ring, or the first ring of
+a lane, gives no pulse. The lane reset level ``reg_cap_lane_reset`` of tkd_reg
+is not a tkd_cap input, because tkd_sch sends RESET for a lane reset.
+
 Commands in each phase
 ----------------------
 
@@ -227,7 +278,21 @@ Commands in each phase
      - Taken in every phase, answered one cycle later.
 
 A command in a phase not listed is a protocol error of tkd_sch, flagged by
-the checker. tkd_sch issues at most one command a cycle.
+the checker, and tkd_cap ignores it. DEMOD also needs the capture to be
+complete and released by the analysis port. tkd_sch issues at most one command a cycle.
+
+The encodings are localparams in ``rtl/include/tkd_cap_defs.vh``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Field
+     - Values
+   * - ``sch_cap_cmd_op``
+     - RESTART 0, DEMOD 1, BND 2, BLOCK 3, RESUME 4, END 5, RESET 6, RING 7
+   * - ``sch_cap_cmd_kind``
+     - commit 0, pause 1, end 2
 
 SRAM schedule
 -------------
@@ -277,11 +342,33 @@ The design has exactly these stalls and bypasses:
 - A read that returns with a stale epoch is dropped, and its credit is cleared
   with the lane at RESET.
 
+The arbiter drives the SRAM from registered state in the cycle of the
+request. Each lane keeps its boundary and block distances from ``rd_seq``
+and subtracts the length of a read one cycle late, so that no path holds more
+than one 32-bit add or compare. The ring check compares 32-bit unit masks.
 Ports
 -----
 
 Lane vectors are packed with lane 0 in the low bits. Commands and answers to
-tkd_sch are registered.
+tkd_sch are registered. A formal harness can build a smaller unit with these
+parameters.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 62
+
+   * - Parameter
+     - Default
+     - Meaning
+   * - ``LANES``, ``LANE_W``
+     - 8, 3
+     - Number of lanes and width of a lane number
+   * - ``UNIT_LOG2``
+     - 7
+     - Words of a ring unit, as a power of two. The SRAM holds 32 units.
+   * - ``CAP_WORDS_LOG2``
+     - 8
+     - Words of a capture with clen 0, as a power of two
 
 .. list-table::
    :header-rows: 1
@@ -339,6 +426,10 @@ tkd_sch are registered.
      - in
      - 1, ``TKD_LANE_W``
      - Start streaming the lane's capture. Only after ``cap_sch_capture_done``.
+   * - ``cyc_cap_next``
+     - in
+     - 1
+     - Pulse, the second pass of the current capture may start.
    * - ``sch_cap_ana_abort``
      - in
      - 1

@@ -153,3 +153,18 @@ localparam TKD_FEAT_C63 = 4'd5;
 localparam TKD_FEAT_C80 = 4'd6;
 localparam TKD_FEAT_NSR = 4'd7;
 localparam TKD_FEAT_COUNT = 8;
+
+// cyclic job word, tkd_sch to tkd_cyc
+localparam TKD_CYJ_LANE_LSB = 0;
+localparam TKD_CYJ_EPOCH_LSB = 3;
+localparam TKD_CYJ_CLEN_LSB = 7;
+localparam TKD_CYJ_DCODE_LSB = 9;
+localparam TKD_CYJ_BW_LSB = 12;
+localparam TKD_CYJ_BW_W = 13;
+localparam TKD_CYJ_W = 25;
+
+// cumulant job word, tkd_sch to tkd_cum
+localparam TKD_CUJ_LANE_LSB = 0;
+localparam TKD_CUJ_EPOCH_LSB = 3;
+localparam TKD_CUJ_BANK_LSB = 7;
+localparam TKD_CUJ_W = 8;

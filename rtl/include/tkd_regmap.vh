@@ -147,7 +147,7 @@ localparam TKD_REG_SCH_SETTLE_COUNT_W = 16;
 
 // tkd_cyc quality thresholds
 localparam TKD_REG_CYC_THRESHOLD = 16'h00A8;
-localparam [31:0] TKD_REG_CYC_THRESHOLD_RST = 32'h0114_012A;
+localparam [31:0] TKD_REG_CYC_THRESHOLD_RST = 32'h012A_00EA;
 localparam TKD_REG_CYC_THRESHOLD_RATE_LSB = 0;
 localparam TKD_REG_CYC_THRESHOLD_RATE_W = 16;
 localparam TKD_REG_CYC_THRESHOLD_HINT_LSB = 16;
