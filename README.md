@@ -81,6 +81,8 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | tkd_psd synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 138,390 cells (95 regfile macros), worst slack +425 ps | `make synth TOP=tkd_psd` |
 | tkd_ddc synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 454,094 cells, worst slack +572 ps | `make synth TOP=tkd_ddc` |
 | tkd_llr synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 250,123 cells, worst slack +289 ps (run before its log2 table moved to `rtl/common`, table unchanged) | `make synth TOP=tkd_llr` |
+| tkd_dma synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 109,088 cells (17 regfile macros), worst slack +382 ps | `make synth TOP=tkd_dma` |
+| tkd_reg synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 64,201 cells, worst slack +943 ps | `make synth TOP=tkd_reg` |
 
 No layout has been run. The synthesis figures time data pins only, with ideal
 clocks and no wire load, so they say little about the routed design.
