@@ -121,11 +121,12 @@ qualifier without backpressure, "level" a value held until it changes, and
      - per lane, TKD_NCO_W, TKD_DCODE_W, 16, TKD_EPOCH_W
      - commit pulse samples the levels
    * - tkd_reg
-     - tkd_ddc, tkd_cap, tkd_sch, tkd_dma
-     - ``reg_ddc_lane_reset``, ``reg_cap_lane_reset``,
-       ``reg_sch_lane_reset``, ``reg_dma_lane_reset``
+     - tkd_ddc, tkd_sch, tkd_dma
+     - ``reg_ddc_lane_reset``, ``reg_sch_lane_reset``,
+       ``reg_dma_lane_reset``
      - TKD_LANES
-     - level, held until ``sch_reg_reset_done``
+     - level, held until ``sch_reg_reset_done``. tkd_cap sees a lane reset
+       as RESET from tkd_sch
    * - tkd_ddc
      - tkd_sch, tkd_reg
      - ``ddc_sch_adc_count``
