@@ -39,12 +39,31 @@ p8      p4 p4                   Q9.7     complex
 ======= ======================= ======== ============
 
 The thirteen sums are exact in 32 bits (at most 8,192 terms of 16 bits). A
-term saturates only when ``|y|`` exceeds 2, which the CMA and LMS scaling makes rare.
-When the lane's BOUNDARY token arrives the block is closed and
-``cum_sch_block_done`` pulses for the lane. A block that closed with fewer
-than N symbols is marked short. The accumulators of a lane are cleared at its
-BLOCK token and at the start of an epoch. Tokens of another epoch than
+term saturates only when ``|y|`` exceeds 2, which the CMA and LMS scaling
+makes rare. When the lane's BOUNDARY token arrives the block is closed and
+``cum_sch_block_done`` pulses for the lane. The symbol of the BOUNDARY token
+is counted first, while fewer than N are counted. A BOUNDARY token of a lane
+without an open block is ignored and gives no pulse. A block that closed with
+fewer than N symbols is marked short. The accumulators of a lane are cleared
+at its BLOCK token and at the start of an epoch. Tokens of another epoch than
 ``sch_cum_epoch`` are dropped.
+
+With NCODE the lane also latches ``sch_cum_floor``, ``sch_cum_fcode``,
+``sch_cum_gain``, ``sch_cum_dcode`` and ``sch_cum_rate`` at the BLOCK token,
+because the boundary that ends the block can take a commit before the job
+runs. ``car_cum_eqg_*`` is taken when its epoch equals ``sch_cum_epoch`` of
+its lane in that cycle, and the lane keeps the last one. A lane's epoch starts
+in the cycle in which its ``sch_cum_epoch`` changes, and after reset. The
+start abandons an open or closed block and clears the equalizer gain to zero
+(so s2 = 0 until a gain arrives), and a gain of the new epoch taken in that
+same cycle is kept.
+
+``cum_sch_block_done`` follows the BOUNDARY token at the port by 12 cycles,
+when the last symbol has been added, and is suppressed if the lane's epoch
+changed in between. The sums are held as two 16-bit halves with the carry
+of the low half added to the high half at the next symbol of the lane, so
+each accumulator takes one 16-bit add per cycle and a lane can take a symbol
+in every cycle.
 
 Block floating point
 --------------------
@@ -61,7 +80,7 @@ exponent. With nb(x) the least n >= 0 such that -2^n <= x < 2^n:
    kmul(a, k)  = norm(ma k, ea)                         k a small integer
    add(a, b)   = norm((ma 2^16 >> (E - ea)) + (mb 2^16 >> (E - eb)), E - 16)
                  with E = max(ea, eb), a zero operand giving the other one
-   sub(a, b)   = add(a, (-mb, eb))
+   sub(a, b)   = add(a, (-mb, eb)), a zero a giving norm(-mb, eb)
    rec(a)      = norm(M, -ea - E)                       a > 0, (M, E) = tkd_recip(ma)
    abs2(c)     = add(mul(c_re, c_re), mul(c_im, c_im))
    cmul(a, b)  = (sub(mul(a_re, b_re), mul(a_im, b_im)),
@@ -69,9 +88,9 @@ exponent. With nb(x) the least n >= 0 such that -2^n <= x < 2^n:
 
 An exponent below -128 makes the value zero, and one above 127 is held at
 127 with the mantissa saturated to 32767 or -32768. Complex values are pairs
-of such numbers, and a real times a complex value multiplies both parts. A sum becomes a moment by norm(sum, -f - 10 - NCODE),
-where f is the fraction width of its term, so that M21 is the mean of q and
-so on.
+of such numbers, and a real times a complex value multiplies both parts. A
+sum becomes a moment by norm(sum, -f - 10 - NCODE), where f is the fraction
+width of its term, so that M21 is the mean of q and so on.
 
 Noise at the symbol input
 -------------------------
@@ -167,7 +186,9 @@ The job names the tree bank that the lane latched at its block start. The
 walk starts at node 0. A node whose feature is at or above its threshold goes
 to its TRUE target, otherwise to its FALSE target. A target with bit 5 set is
 a leaf whose bits 3:0 give the class (15 for reject). The walk is limited to
-32 nodes, after which the result is a reject. The node format is the register
+32 nodes, after which the result is a reject. A leaf with a class code other
+than BPSK to 64QAM (1 to 7) is a reject as well. Feature codes 8 to 15 compare
+the value 0. The node format is the register
 format of the TREE_NODE registers. Each step reads one node through
 ``cum_reg_node_addr`` and ``reg_cum_node`` and takes two cycles, so a walk
 takes at most 64 cycles.
@@ -233,6 +254,12 @@ LEAF       last node visited
 STATUS     OK, REJECT, SHORT (block closed early, CLS is REJECT) or ABORT
 ========== =====================================================================
 
+STATUS is OK exactly when CLS is a class. A tree reject (reject leaf, other
+leaf code or walk limit) carries NOISE, GAIN and LEAF. A reject because
+c21s <= 0 and the results SHORT and ABORT have CLS REJECT and zero NOISE, GAIN
+and LEAF. NOISE is zero when e + 31 < 0 and saturates to mantissa 65535 with
+exponent 63 when e + 31 > 63.
+
 The gain uses a table RS(i) = round(2^18 / sqrt(i + 0.5)) for i = 64 .. 255.
 With c21s = (m, e), the mantissa is doubled and e lowered by one when e is
 odd, giving (m', e') with m' in [2^14, 2^16). Then i = m' >> 8 and
@@ -245,8 +272,31 @@ A job starts at the handshake ``sch_cum_job_valid`` and ``cum_sch_job_ready``
 and returns its result at most 480 cycles later, inside the cumulant budget of
 512 cycles. The engine has one 16 x 16 multiplier with normalization (two
 stages) and one aligner and adder (three stages), and issues one operation
-per cycle when its operands are ready. The job is aborted by
-``sch_cum_abort``, and then returns STATUS ABORT in the next cycle.
+per cycle when its operands are ready.
+
+The evaluation order above is a fixed program of 103 operations in a
+generated ROM (``rtl/cum/tkd_cum_program.v``). Values are held in a register
+file of 56 flip-flop words of 24 bits, and the constants 2, 3, 9, 12, 15, 30
+and 35 are wired. An operation is issued in order when none of its operands
+and its destination has a result pending, and its operands are registered at
+issue, so a dependent operation can follow a product after three cycles and a
+sum after four. The moments and the noise terms nl, W and G enter through the
+normalization of the adder. The reciprocal of c21s is requested as soon as
+c21s is known, and the higher cumulants are formed while it is computed.
+After the program the features are converted in one cycle, the gain is
+looked up in the next, and the walk follows. The two tables X(i) and RS(i)
+and the program are written by ``scripts/gen_cum_tables.py``, which checks the
+table entries for ties.
+
+The job is aborted by ``sch_cum_abort``, and then returns STATUS ABORT in the
+next cycle. A job runs from the cycle after its handshake to the cycle before its result
+is valid, and an abort outside that window is ignored. Every job returns
+exactly one result. A job whose lane holds no closed block of the job's epoch
+returns STATUS ABORT, and a short block returns STATUS SHORT, each two cycles
+after the handshake. ``cum_sch_job_ready`` stays low after a result until the
+engine has emptied its pipelines and any reciprocal request of the job has
+been answered, which after an abort can take 15 cycles when the shared
+reciprocal is busy.
 
 Ports
 -----
@@ -258,7 +308,11 @@ Port                      Dir Width                      Meaning
 ``rst_n``                 in  1                          asynchronous reset, active low
 ``car_sym_valid``         in  1                          symbol token valid
 ``car_sym_token``         in  TKD_SY_W                   symbol token
-``car_cum_eqg_*``         in                             noise gain of the held taps, see tkd_car
+``car_cum_eqg_valid``     in  1                          noise gain of the held taps valid
+``car_cum_eqg_lane``      in  TKD_LANE_W                 its lane
+``car_cum_eqg_epoch``     in  TKD_EPOCH_W                its epoch
+``car_cum_eqg_mant``      in  TKD_EQG_MANT_W             gain mantissa
+``car_cum_eqg_exp``       in  TKD_EQG_EXP_W              gain exponent
 ``sch_cum_epoch``         in  TKD_LANES x TKD_EPOCH_W    current epoch per lane
 ``sch_cum_floor``         in  TKD_LANES x 12             floor latched at tuning, Q6.6 log2
 ``sch_cum_fcode``         in  TKD_LANES x 3              tkd_psd period code latched with the floor
@@ -269,14 +323,32 @@ Port                      Dir Width                      Meaning
 ``cum_sch_block_done``    out TKD_LANES                  block closed, one-cycle pulse per lane
 ``sch_cum_job_valid``     in  1                          job request
 ``cum_sch_job_ready``     out 1                          engine idle
-``sch_cum_job``           in  lane, epoch, tree bank     job parameters
+``sch_cum_job``           in  TKD_CUJ_W (8)              job word, see below
 ``sch_cum_abort``         in  1                          abort the running job
 ``cum_sch_valid``         out 1                          result valid
 ``cum_sch_result``        out TKD_CMR_W                  result token
 ``cum_reg_node_addr``     out 6                          tree node to read, bank in bit 5, node in bits 4:0
 ``reg_cum_node``          in  TKD_NODE_W                 the node, valid in the cycle after its address
-``cum_recip_*``           out                            request port of the shared reciprocal
+``cum_recip_req``         out 1                          reciprocal request, held until acknowledged
+``cum_recip_x``           out 24                         reciprocal input x
+``recip_cum_ack``         in  1                          ``ack`` of this port of ``tkd_recip_share``
+``recip_cum_valid``       in  1                          ``out_valid`` with ``out_port`` naming this port
+``recip_cum_mant``        in  16                         ``out_mant``
+``recip_cum_exp``         in  6                          ``out_exp``
 ========================= === ========================== ==========================================
+
+The job word holds the lane in bits 2:0, the epoch in bits 6:3 and the tree
+bank in bit 7 (``TKD_CUJ_*``). The reciprocal port uses no tag, because the
+unit has at most one request in flight. The top level ties its tag input of
+``tkd_recip_share`` to zero and decodes ``recip_cum_valid`` from
+``out_valid`` and ``out_port``.
+
+Storage
+-------
+
+The sums take 8 x 13 x 33 bits and the block states with their latched
+settings 8 x 116 bits. Both are flip-flops, because each is below the 4,096
+bits from which the RAM wrappers map to macros.
 
 Reset
 -----
@@ -286,6 +358,11 @@ the job engine. Sums are cleared at each block start.
 
 Open numbers
 ------------
+
+Synthesis of the unit (``make synth TOP=tkd_cum``, slow corner, before
+placement, ideal clock) meets 2.222 ns with a worst slack of +369 ps, on the
+tree step from ``reg_cum_node`` with the input delay of the constraints. It
+gives 108,999 cells and 12,903 um2. No layout has been run.
 
 The confusion matrices come from the symbol-level run. The chain run is too
 small for a 95% figure, and the noise path from the tkd_psd floor (K0, B, LD,

@@ -1,0 +1,869 @@
+#include <cstdio>
+#include <cstring>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+
+#include "Vtb_cum_top.h"
+#include "tb_common.h"
+#include "tb_cum_symbols.h"
+#include "tkd_cum_model.h"
+
+namespace {
+
+using tkd_cum::LaneSettings;
+using tkd_cum::Result;
+using tkd_cum::Symbol;
+using Tree = std::array<uint32_t, tkd_cum::kNodes>;
+
+constexpr int kLanes = tkd_cum::kLanes;
+constexpr long kJobLimit = 480;
+constexpr long kJobWatchdog = 4000;
+constexpr long kBlockWatchdog = 200;
+
+// symbol token fields
+constexpr int kSyQ = 16;
+constexpr int kSyEpoch = 74;
+constexpr int kSyLane = 78;
+constexpr int kSyFlag = 81;
+
+struct Outcome {
+    bool valid = false;
+    Result result;
+    long cycles = 0;
+};
+
+class Bench {
+  public:
+    Bench(const std::string& name, uint64_t seed, int argc, char** argv) : rng_(seed) {
+        context_ = std::make_unique<VerilatedContext>();
+        context_->commandArgs(argc, argv);
+        context_->randSeed(int(seed));
+        context_->fatalOnError(false);
+        top_ = std::make_unique<Vtb_cum_top>(context_.get(), "tb_cum_top");
+        result_ = std::make_unique<TbResult>(context_.get(), name);
+        for (auto& tree : trees_) tree.fill(0xBEF00000u);
+        top_->clk = 0;
+        top_->rst_n = 0;
+        top_->sym_valid = 0;
+        top_->eqg_valid = 0;
+        top_->job_valid = 0;
+        top_->job_abort = 0;
+        top_->node_we = 0;
+        top_->other_req = 0;
+        apply_settings();
+        top_->eval();
+    }
+
+    ~Bench() { top_->final(); }
+
+    TbResult& result() { return *result_; }
+    std::mt19937_64& rng() { return rng_; }
+    LaneSettings& lane(unsigned index) { return lanes_[index]; }
+    const Tree& tree(unsigned bank) const { return trees_[bank]; }
+    const tkd_cum::LaneAccumulator& accumulator(unsigned index) const { return accumulators_[index]; }
+
+    void reset(int cycles) {
+        top_->rst_n = 0;
+        for (int i = 0; i < cycles; ++i) tick();
+        top_->rst_n = 1;
+        for (int i = 0; i < 4; ++i) tick();
+        for (auto& acc : accumulators_) acc.restart();
+        closed_valid_.fill(false);
+        eqg_.fill({0, 0});
+
+        // node registers come out of reset rejecting every carrier
+        Tree reset_tree;
+        reset_tree.fill(0xBEF00000u);
+        write_tree(0, reset_tree);
+        write_tree(1, reset_tree);
+    }
+
+    void write_tree(unsigned bank, const Tree& tree) {
+        trees_[bank] = tree;
+        for (unsigned n = 0; n < tree.size(); ++n) {
+            top_->node_we = 1;
+            top_->node_waddr = (bank << 5) | n;
+            top_->node_wdata = tree[n];
+            tick();
+        }
+        top_->node_we = 0;
+    }
+
+    // an epoch start drops the lane's blocks and its equalizer gain
+    void set_epoch(unsigned index, unsigned epoch) {
+        if (lanes_[index].epoch != epoch) {
+            accumulators_[index].restart();
+            closed_valid_[index] = false;
+            eqg_[index] = {0, 0};
+        }
+        lanes_[index].epoch = epoch;
+    }
+
+    void send_eqg(unsigned index, unsigned epoch) {
+        if (epoch == lanes_[index].epoch) eqg_[index] = {lanes_[index].eqg_mant, lanes_[index].eqg_exp};
+        top_->eqg_valid = 1;
+        top_->eqg_lane = index;
+        top_->eqg_epoch = epoch;
+        top_->eqg_mant = lanes_[index].eqg_mant;
+        top_->eqg_exp = lanes_[index].eqg_exp;
+        tick();
+        top_->eqg_valid = 0;
+    }
+
+    // one token, the model takes it only with the lane's epoch
+    void send(const Symbol& symbol) {
+        top_->sym_valid = 1;
+        uint32_t words[3] = {0, 0, 0};
+        words[0] = uint32_t(uint16_t(symbol.re)) | uint32_t(uint16_t(symbol.im)) << kSyQ;
+        words[2] |= (symbol.epoch & 0xFu) << (kSyEpoch - 64);
+        words[2] |= (symbol.lane & 0x7u) << (kSyLane - 64);
+        words[2] |= (symbol.flags & 0xFu) << (kSyFlag - 64);
+        words[1] = uint32_t(rng_() & 0x3FFu) << 10;
+        top_->sym_token[0] = words[0];
+        top_->sym_token[1] = words[1];
+        top_->sym_token[2] = words[2];
+        if (symbol.epoch == lanes_[symbol.lane].epoch) {
+            if (symbol.flags & tkd_cum::kFlagBlock) block_settings_[symbol.lane] = lanes_[symbol.lane];
+            if (accumulators_[symbol.lane].token(symbol, lanes_[symbol.lane].ncode)) {
+                expected_done_[symbol.lane]++;
+                closed_valid_[symbol.lane] = true;
+            }
+        }
+        tick();
+        top_->sym_valid = 0;
+    }
+
+    void idle(int cycles) {
+        for (int i = 0; i < cycles; ++i) tick();
+    }
+
+    // an abort while no job runs must be ignored
+    void idle_abort(int cycles) {
+        top_->job_abort = 1;
+        for (int i = 0; i < cycles; ++i) {
+            top_->eval();
+            if (top_->result_valid) result_->fail("result after an abort while idle");
+            tick();
+        }
+        top_->job_abort = 0;
+        result_->count_check();
+    }
+
+    // block_done pulses seen against the blocks the model closed
+    bool check_done(const char* what) {
+        idle(int(kBlockWatchdog));
+        bool same = true;
+        for (int l = 0; l < kLanes; ++l) {
+            if (done_[l] != expected_done_[l]) {
+                result_->fail("%s: lane %d block_done pulses %d, expected %d", what, l, done_[l], expected_done_[l]);
+                same = false;
+            }
+            done_[l] = expected_done_[l] = 0;
+        }
+        result_->count_check();
+        return same;
+    }
+
+    Outcome run_job(unsigned index, unsigned epoch, unsigned bank, long abort_at = -1) {
+        Outcome outcome;
+        top_->job_valid = 1;
+        top_->job_lane = index;
+        top_->job_epoch = epoch;
+        top_->job_bank = bank;
+        long waited = 0;
+        while (true) {
+            top_->eval();
+            const bool taken = top_->job_ready;
+            tick();
+            if (taken) break;
+            if (++waited > kJobWatchdog) {
+                result_->fail("job not taken within %ld cycles", kJobWatchdog);
+                top_->job_valid = 0;
+                return outcome;
+            }
+        }
+        top_->job_valid = 0;
+        const long start = cycle_;
+        while (cycle_ - start < kJobWatchdog) {
+            const long elapsed = cycle_ - start;
+            top_->job_abort = abort_at >= 0 && elapsed == abort_at;
+            top_->other_req = unsigned(rng_() & 3) & unsigned(-int(recip_noise_));
+            top_->eval();
+            if (top_->result_valid) {
+                outcome.valid = true;
+                outcome.cycles = elapsed;
+                outcome.result = Result::unpack(top_->result);
+                tick();
+                break;
+            }
+            tick();
+        }
+        top_->job_abort = 0;
+        top_->other_req = 0;
+        if (!outcome.valid) result_->fail("no result within %ld cycles of the job start", kJobWatchdog);
+        for (int i = 0; i < 16; ++i) {
+            top_->eval();
+            if (top_->result_valid) result_->fail("extra result after the job of lane %u", index);
+            tick();
+        }
+        return outcome;
+    }
+
+    // settings as latched at the BLOCK token, the equalizer gain as last taken
+    Result expected(unsigned index, unsigned epoch, unsigned bank) const {
+        if (!closed_valid_[index] || epoch != lanes_[index].epoch) {
+            Result aborted;
+            aborted.status = tkd_cum::kAbort;
+            aborted.lane = index;
+            aborted.epoch = epoch;
+            return aborted;
+        }
+        const tkd_cum::Block& block = accumulators_[index].closed();
+        LaneSettings settings = block_settings_[index];
+        settings.eqg_mant = eqg_[index].first;
+        settings.eqg_exp = eqg_[index].second;
+        return tkd_cum::evaluate(block.sums, block.ncode, block.is_short, settings, trees_[bank], index, epoch);
+    }
+
+    bool compare(const Outcome& outcome, unsigned index, unsigned epoch, unsigned bank, const std::string& what,
+                 bool check_time = true) {
+        const Result want = expected(index, epoch, bank);
+        const bool same = outcome.valid && tkd_cum::same_result(want, outcome.result);
+        result_->check(same, (what + ": result differs from the model").c_str());
+        if (!same) {
+            print("expected", want);
+            if (outcome.valid) print("seen    ", outcome.result);
+        }
+        if (check_time) result_->check(outcome.valid && outcome.cycles <= kJobLimit, (what + ": job over 480 cycles").c_str());
+        return same;
+    }
+
+    static void print(const char* tag, const Result& r) {
+        std::printf("    %s: cls %u status %u leaf %u noise %04x/%u gain %u lane %u epoch %u\n", tag, r.cls, r.status,
+                    r.leaf, r.noise_mant, r.noise_exp, r.gain, r.lane, r.epoch);
+    }
+
+    void set_recip_noise(bool on) { recip_noise_ = on; }
+    int finish(long min_checks) { return result_->finish(min_checks); }
+
+  private:
+    void apply_settings() {
+        for (int l = 0; l < kLanes; ++l) {
+            const LaneSettings& s = lanes_[l];
+            set_field(top_->lane_epoch, l * 4, 4, s.epoch);
+            set_field(top_->lane_floor, l * 12, 12, s.floor);
+            set_field(top_->lane_fcode, l * 3, 3, s.fcode);
+            set_field(top_->lane_gain, l * 16, 16, s.gain);
+            set_field(top_->lane_dcode, l * 3, 3, s.dcode);
+            set_field(top_->lane_rate, l * 32, 32, s.rate);
+            set_field(top_->lane_ncode, l * 2, 2, s.ncode);
+        }
+    }
+
+    template <typename T>
+    static void set_field(T& port, int lsb, int width, uint64_t value) {
+        if constexpr (std::is_integral<T>::value) {
+            const T mask = T(((uint64_t(1) << width) - 1) << lsb);
+            port = T((port & ~mask) | (T(value << lsb) & mask));
+        } else {
+            for (int b = 0; b < width; ++b) {
+                const int bit = lsb + b;
+                uint32_t& word = port[bit / 32];
+                word = (word & ~(1u << (bit % 32))) | (uint32_t((value >> b) & 1) << (bit % 32));
+            }
+        }
+    }
+
+    void tick() {
+        apply_settings();
+        top_->clk = 1;
+        top_->eval();
+        context_->timeInc(1);
+        top_->clk = 0;
+        top_->eval();
+        context_->timeInc(1);
+        for (int l = 0; l < kLanes; ++l)
+            if ((top_->block_done >> l) & 1) ++done_[l];
+        ++cycle_;
+    }
+
+    std::unique_ptr<VerilatedContext> context_;
+    std::unique_ptr<Vtb_cum_top> top_;
+    std::unique_ptr<TbResult> result_;
+    std::mt19937_64 rng_;
+    long cycle_ = 0;
+    std::array<LaneSettings, kLanes> lanes_{};
+    std::array<LaneSettings, kLanes> block_settings_{};
+    std::array<std::pair<unsigned, unsigned>, kLanes> eqg_{};
+    std::array<bool, kLanes> closed_valid_{};
+    std::array<tkd_cum::LaneAccumulator, kLanes> accumulators_{};
+    std::array<Tree, 2> trees_{};
+    std::array<int, kLanes> done_{};
+    std::array<int, kLanes> expected_done_{};
+    bool recip_noise_ = true;
+};
+
+// a block of one lane: BLOCK on the first symbol (or on a MARK token ahead of it) and BOUNDARY on the last
+std::vector<Symbol> block_tokens(const CumBurst& burst, unsigned lane, unsigned epoch, size_t symbols, bool block_mark,
+                                 bool boundary_mark) {
+    std::vector<Symbol> tokens;
+    if (block_mark) tokens.push_back({0, 0, epoch, lane, tkd_cum::kFlagBlock | tkd_cum::kFlagMark});
+    for (size_t k = 0; k < symbols; ++k) {
+        Symbol s{burst.re[k], burst.im[k], epoch, lane, tkd_cum::kFlagAcq};
+        if (k == 0 && !block_mark) s.flags |= tkd_cum::kFlagBlock;
+        if (k + 1 == symbols && !boundary_mark) s.flags |= tkd_cum::kFlagBoundary;
+        tokens.push_back(s);
+    }
+    if (boundary_mark) tokens.push_back({0, 0, epoch, lane, tkd_cum::kFlagBoundary | tkd_cum::kFlagMark});
+    return tokens;
+}
+
+// settings with random dcode, fcode and gain word, the floor word fitted to the noise
+void random_settings(std::mt19937_64& rng, LaneSettings& lane, double noise, unsigned ncode) {
+    std::uniform_real_distribution<double> unit(0.0, 1.0);
+    lane.ncode = ncode;
+    lane.rate = uint32_t(std::ldexp(0.75 + 1.2 * unit(rng), 30));
+    cum_eqg(0.3 + 3.0 * unit(rng), lane.eqg_mant, lane.eqg_exp);
+    lane.dcode = unsigned(rng() % 7);
+    lane.fcode = unsigned(rng() % 8);
+    lane.gain = unsigned(64 + rng() % 4000);
+    const int b_table[8] = {1082, 674, 436, 290, 196, 134, 93, 65};
+    const double w = double((uint64_t(lane.rate) + (1u << 15)) >> 16) / 16384.0;
+    const double g = std::ldexp(double(lane.eqg_mant), int(lane.eqg_exp) - 40);
+    const double ls = 1024.0 * std::log2(noise / (w * g));
+    const double rest = 3497 + b_table[lane.fcode] + 32.0 * (tkd_log2_q6(lane.gain) - 512) + 6144 -
+                        1024.0 * (lane.dcode + 32);
+    lane.floor = unsigned(std::min(4095L, std::max(0L, std::lround((ls - rest) / 16.0))));
+}
+
+// random gaps, one token per cycle at most
+void send_all(Bench& bench, const std::vector<Symbol>& tokens, double gap_share) {
+    std::uniform_real_distribution<double> unit(0.0, 1.0);
+    for (const Symbol& s : tokens) {
+        while (gap_share > 0.0 && unit(bench.rng()) < gap_share) bench.idle(1);
+        bench.send(s);
+    }
+}
+
+Tree probe_tree(const std::array<int, tkd_cum::kFeatures>& features, unsigned final_class) {
+    Tree tree;
+    tree.fill(0xBEF00000u);
+    for (unsigned f = 0; f < tkd_cum::kFeatures; ++f) {
+        const unsigned node = 2 * f;
+        const unsigned next = f + 1 < tkd_cum::kFeatures ? node + 2 : tkd_cum::leaf_target(final_class);
+        tree[node] = tkd_cum::node_word(f, features[f], tkd_cum::leaf_target(tkd_cum::kReject), node + 1);
+        if (features[f] < 32767) tree[node + 1] = tkd_cum::node_word(f, features[f] + 1, next, tkd_cum::leaf_target(tkd_cum::kReject));
+        else tree[node + 1] = tkd_cum::node_word(f, features[f], tkd_cum::leaf_target(tkd_cum::kReject), next);
+    }
+    return tree;
+}
+
+int test_bitexact(const std::string& name, uint64_t seed, int argc, char** argv) {
+    Bench bench(name, seed, argc, argv);
+    bench.reset(8);
+    bench.write_tree(0, tkd_cum::default_tree());
+    std::mt19937_64 rng(seed * 3 + 1);
+    int jobs = 0;
+    for (const std::string& cls : cum_classes()) {
+        const unsigned lane = unsigned(rng() % kLanes);
+        const unsigned ncode = unsigned(rng() % 3);
+        const double esn0 = 8.0 + double(rng() % 10);
+        const CumBurst burst = cum_burst(rng, cls, esn0, int(1024u << ncode));
+        bench.set_epoch(lane, unsigned(rng() & 15));
+        random_settings(rng, bench.lane(lane), burst.noise, ncode);
+        bench.send_eqg(lane, bench.lane(lane).epoch);
+        send_all(bench, block_tokens(burst, lane, bench.lane(lane).epoch, burst.re.size(), rng() & 1, rng() & 1), 0.2);
+        bench.check_done(cls.c_str());
+        const Outcome outcome = bench.run_job(lane, bench.lane(lane).epoch, 0);
+        bench.compare(outcome, lane, bench.lane(lane).epoch, 0, cls);
+        std::printf("  %s at %.0f dB, N %u: decided %u in %ld cycles\n", cls.c_str(), esn0, 1024u << ncode,
+                    outcome.result.cls, outcome.cycles);
+        ++jobs;
+    }
+
+    // pure noise gives a reject with its fields
+    const CumBurst noise = cum_noise_burst(rng, 1024);
+    bench.set_epoch(2, 3);
+    random_settings(rng, bench.lane(2), noise.noise, 0);
+    bench.send_eqg(2, 3);
+    send_all(bench, block_tokens(noise, 2, 3, 1024, false, false), 0.0);
+    bench.check_done("noise");
+    bench.compare(bench.run_job(2, 3, 0), 2, 3, 0, "noise");
+    return bench.finish(3 * (jobs + 1));
+}
+
+int test_features_exact(const std::string& name, uint64_t seed, int argc, char** argv) {
+    Bench bench(name, seed, argc, argv);
+    bench.reset(8);
+    std::mt19937_64 rng(seed * 5 + 2);
+    unsigned bank = 0;
+    for (const std::string& cls : cum_classes()) {
+        const unsigned lane = unsigned(rng() % kLanes);
+        const CumBurst burst = cum_burst(rng, cls, 6.0 + double(rng() % 14), 1024);
+        bench.set_epoch(lane, unsigned(rng() & 15));
+        random_settings(rng, bench.lane(lane), burst.noise * (0.5 + 0.5 * (rng() % 3)), 0);
+        bench.send_eqg(lane, bench.lane(lane).epoch);
+        send_all(bench, block_tokens(burst, lane, bench.lane(lane).epoch, 1024, false, false), 0.0);
+        bench.check_done(cls.c_str());
+
+        // every feature must hit its own threshold exactly, so the walk ends at node 15
+        const Result want = bench.expected(lane, bench.lane(lane).epoch, 0);
+        if (!want.c21s_positive) {
+            std::printf("  %s: c21s not positive in the model, block skipped\n", cls.c_str());
+            continue;
+        }
+        bank ^= 1;
+        bench.write_tree(bank, probe_tree(want.features, cum_class_code(cls)));
+        const Outcome outcome = bench.run_job(lane, bench.lane(lane).epoch, bank);
+        bench.compare(outcome, lane, bench.lane(lane).epoch, bank, cls);
+        bench.result().check(outcome.valid && outcome.result.leaf == 15 && outcome.result.cls == cum_class_code(cls),
+                             "probe walk did not reach its last node");
+        if (outcome.valid && outcome.result.leaf != 15)
+            std::printf("  %s: probe walk left at node %u, feature %u differs from the model\n", cls.c_str(),
+                        outcome.result.leaf, outcome.result.leaf / 2);
+        std::printf("  %s features:", cls.c_str());
+        for (int f : want.features) std::printf(" %d", f);
+        std::printf("\n");
+    }
+    return bench.finish(20);
+}
+
+// the floor word 0 at the largest dcode and fcode leaves s2 far below one LSB of M21
+int test_moments_exact(const std::string& name, uint64_t seed, int argc, char** argv) {
+    Bench bench(name, seed, argc, argv);
+    bench.reset(8);
+    std::mt19937_64 rng(seed * 23 + 9);
+    unsigned bank = 0;
+    for (const std::string& cls : cum_classes()) {
+        const unsigned lane = unsigned(rng() % kLanes);
+        const unsigned ncode = unsigned(rng() % 3);
+        const CumBurst burst = cum_burst(rng, cls, 20.0, int(1024u << ncode));
+        bench.set_epoch(lane, unsigned(rng() & 15));
+        LaneSettings& settings = bench.lane(lane);
+        settings = LaneSettings{settings.epoch, 0, 7, 1, 6, 0x40000000u, ncode, 0x8000, 0};
+        bench.send_eqg(lane, settings.epoch);
+        send_all(bench, block_tokens(burst, lane, settings.epoch, burst.re.size(), false, false), 0.0);
+        bench.check_done(cls.c_str());
+        const Result want = bench.expected(lane, settings.epoch, 0);
+        bank ^= 1;
+        bench.write_tree(bank, probe_tree(want.features, cum_class_code(cls)));
+        const Outcome outcome = bench.run_job(lane, settings.epoch, bank);
+        bench.compare(outcome, lane, settings.epoch, bank, cls);
+        if (outcome.valid && outcome.result.leaf != 15)
+            std::printf("  %s: probe walk left at node %u, feature %u differs from the model\n", cls.c_str(),
+                        outcome.result.leaf, outcome.result.leaf / 2);
+        std::printf("  %s c21s (%d, %d) s2 (%d, %d) features:", cls.c_str(), want.c21s.m, want.c21s.e, want.s2.m,
+                    want.s2.e);
+        for (int f : want.features) std::printf(" %d", f);
+        std::printf("\n");
+    }
+    return bench.finish(14);
+}
+
+// the same symbols as a new block for every change of one noise input, so a mismatch names its input
+int test_noise_path(const std::string& name, uint64_t seed, int argc, char** argv) {
+    Bench bench(name, seed, argc, argv);
+    bench.reset(8);
+    bench.write_tree(0, tkd_cum::default_tree());
+    std::mt19937_64 rng(seed * 29 + 11);
+    const CumBurst burst = cum_burst(rng, "QPSK", 8.0, 1024);
+    bench.set_epoch(3, 7);
+    LaneSettings& lane = bench.lane(3);
+    lane = cum_settings(rng, burst.noise, 1.0);
+    lane.epoch = 7;
+    lane.ncode = 0;
+    const LaneSettings base = lane;
+    int mismatches = 0;
+    int jobs = 0;
+    auto job = [&](const char* what, unsigned value) {
+        bench.idle(4);
+        bench.send_eqg(3, 7);
+        send_all(bench, block_tokens(burst, 3, 7, 1024, false, false), 0.0);
+        bench.check_done(what);
+        const Outcome outcome = bench.run_job(3, 7, 0);
+        if (!bench.compare(outcome, 3, 7, 0, std::string(what) + " " + std::to_string(value))) ++mismatches;
+        ++jobs;
+        lane = base;
+    };
+    job("base", 0);
+    for (unsigned f = 0; f < 8; ++f) {
+        lane.fcode = f;
+        lane.floor = base.floor - 2 * f;
+        job("fcode", f);
+    }
+    for (unsigned d = 0; d < 7; ++d) {
+        lane.dcode = d;
+        lane.floor = base.floor + 64 * d;
+        job("dcode", d);
+    }
+    for (unsigned g : {256u, 257u, 300u, 511u, 512u, 1000u, 128u, 65535u}) {
+        lane.gain = g;
+        lane.floor = unsigned(int(base.floor) - 2 * (tkd_log2_q6(g) - 512));
+        job("gain", g);
+    }
+    for (int step : {1, 3, 16, 17, 63, 64, 65, 200}) {
+        lane.floor = base.floor + step;
+        job("floor step", unsigned(step));
+    }
+    for (uint32_t rate : {0x30000000u, 0x40008000u, 0x4000FFFFu, 0x7FFF0000u}) {
+        lane.rate = rate;
+        job("rate", rate);
+    }
+    for (double g : {0.3, 0.5, 0.999, 2.0, 7.5}) {
+        cum_eqg(g, lane.eqg_mant, lane.eqg_exp);
+        job("eqg", unsigned(g * 1000));
+    }
+    std::printf("  %d of %d jobs differ\n", mismatches, jobs);
+    return bench.finish(3 * jobs);
+}
+
+int test_tree_banks(const std::string& name, uint64_t seed, int argc, char** argv) {
+    Bench bench(name, seed, argc, argv);
+    bench.reset(8);
+    std::mt19937_64 rng(seed * 7 + 3);
+    const CumBurst burst = cum_burst(rng, "16QAM", 15.0, 1024);
+    bench.set_epoch(4, 9);
+    random_settings(rng, bench.lane(4), burst.noise, 0);
+    bench.send_eqg(4, 9);
+    send_all(bench, block_tokens(burst, 4, 9, 1024, false, false), 0.0);
+    bench.check_done("block");
+
+    // reset value of the nodes rejects
+    bench.compare(bench.run_job(4, 9, 0), 4, 9, 0, "reset tree");
+    bench.compare(bench.run_job(4, 9, 1), 4, 9, 1, "reset tree bank 1");
+
+    // default tree in bank 1, a one-leaf tree in bank 0
+    bench.write_tree(1, tkd_cum::default_tree());
+    Tree single;
+    single.fill(0xBEF00000u);
+    single[0] = tkd_cum::node_word(tkd_cum::kC42, -32768, tkd_cum::leaf_target(1), tkd_cum::leaf_target(tkd_cum::k64qam));
+    bench.write_tree(0, single);
+    const Outcome by_default = bench.run_job(4, 9, 1);
+    bench.compare(by_default, 4, 9, 1, "default tree");
+    bench.result().check(by_default.result.cls == tkd_cum::k16qam, "default tree on 16QAM at 15 dB");
+    const Outcome by_single = bench.run_job(4, 9, 0);
+    bench.compare(by_single, 4, 9, 0, "one-leaf tree");
+    bench.result().check(by_single.result.cls == tkd_cum::k64qam && by_single.result.leaf == 0, "one-leaf tree");
+
+    // a loop through every node runs into the walk limit
+    Tree loop;
+    for (unsigned n = 0; n < loop.size(); ++n)
+        loop[n] = tkd_cum::node_word(unsigned(n % 8), int(rng() % 65536) - 32768, (n + 1) % 32, (n + 1) % 32);
+    bench.write_tree(1, loop);
+    const Outcome limited = bench.run_job(4, 9, 1);
+    bench.compare(limited, 4, 9, 1, "walk limit");
+    bench.result().check(limited.result.cls == tkd_cum::kReject, "walk limit gives a reject");
+
+    // random trees over every feature and leaf class
+    for (int round = 0; round < 6; ++round) {
+        Tree random_tree;
+        for (unsigned n = 0; n < random_tree.size(); ++n) {
+            auto target = [&]() {
+                const unsigned pick = unsigned(rng() % 4);
+                return pick == 0 ? tkd_cum::leaf_target(unsigned(rng() % 8))
+                                 : pick == 1 ? tkd_cum::leaf_target(tkd_cum::kReject) : unsigned(rng() % 32);
+            };
+            const int threshold = int(rng() % 2 ? int(rng() % 65536) - 32768 : int(rng() % 8192) - 4096);
+            random_tree[n] = tkd_cum::node_word(unsigned(rng() % 8), threshold, target(), target());
+        }
+        const unsigned bank = unsigned(round & 1);
+        bench.write_tree(bank, random_tree);
+        bench.compare(bench.run_job(4, 9, bank), 4, 9, bank, "random tree " + std::to_string(round));
+    }
+    return bench.finish(20);
+}
+
+int test_short_block(const std::string& name, uint64_t seed, int argc, char** argv) {
+    Bench bench(name, seed, argc, argv);
+    bench.reset(8);
+    bench.write_tree(0, tkd_cum::default_tree());
+    std::mt19937_64 rng(seed * 11 + 4);
+    const CumBurst burst = cum_burst(rng, "QPSK", 12.0, 1024);
+    bench.set_epoch(1, 2);
+    random_settings(rng, bench.lane(1), burst.noise, 0);
+    bench.send_eqg(1, 2);
+    send_all(bench, block_tokens(burst, 1, 2, 700, false, false), 0.1);
+    bench.check_done("short block");
+    const Outcome outcome = bench.run_job(1, 2, 0);
+    bench.compare(outcome, 1, 2, 0, "short block");
+    bench.result().check(outcome.result.status == tkd_cum::kShort && outcome.result.cls == tkd_cum::kReject,
+                         "short block gives SHORT and REJECT");
+
+    // symbols beyond N are not counted, and a marked boundary closes the full block
+    const CumBurst longer = cum_burst(rng, "8PSK", 14.0, 1300);
+    send_all(bench, block_tokens(longer, 1, 2, 1300, true, true), 0.1);
+    bench.check_done("long block");
+    bench.compare(bench.run_job(1, 2, 0), 1, 2, 0, "block longer than N");
+    return bench.finish(5);
+}
+
+int test_abort(const std::string& name, uint64_t seed, int argc, char** argv) {
+    Bench bench(name, seed, argc, argv);
+    bench.reset(8);
+    bench.write_tree(0, tkd_cum::default_tree());
+    std::mt19937_64 rng(seed * 13 + 5);
+    for (long at : {0L, 1L, 7L, 40L, 120L, 300L}) {
+        const unsigned lane = unsigned(rng() % kLanes);
+        const CumBurst burst = cum_burst(rng, cum_classes()[rng() % 7], 15.0, 1024);
+        bench.set_epoch(lane, unsigned(rng() & 15));
+        random_settings(rng, bench.lane(lane), burst.noise, 0);
+        bench.send_eqg(lane, bench.lane(lane).epoch);
+        send_all(bench, block_tokens(burst, lane, bench.lane(lane).epoch, 1024, false, false), 0.0);
+        bench.check_done("block");
+        const Outcome aborted = bench.run_job(lane, bench.lane(lane).epoch, 0, at);
+        if (aborted.valid && aborted.cycles < at) {
+            std::printf("  job ended at cycle %ld before the abort at %ld\n", aborted.cycles, at);
+            bench.compare(aborted, lane, bench.lane(lane).epoch, 0, "job before its abort");
+        } else {
+            bench.result().check(aborted.valid && aborted.result.status == tkd_cum::kAbort &&
+                                     aborted.result.lane == lane && aborted.result.epoch == bench.lane(lane).epoch,
+                                 "abort gives no ABORT result of the job's lane and epoch");
+            bench.result().check(aborted.valid && aborted.cycles <= at + 1, "ABORT later than the next cycle");
+            std::printf("  abort at cycle %ld: status %u in cycle %ld\n", at, aborted.result.status, aborted.cycles);
+        }
+
+        // the same block again must give the full result
+        bench.idle_abort(int(rng() % 30));
+        bench.compare(bench.run_job(lane, bench.lane(lane).epoch, 0), lane, bench.lane(lane).epoch, 0,
+                      "job after an abort");
+    }
+    return bench.finish(24);
+}
+
+int test_stale_epoch(const std::string& name, uint64_t seed, int argc, char** argv) {
+    Bench bench(name, seed, argc, argv);
+    bench.reset(8);
+    bench.write_tree(0, tkd_cum::default_tree());
+    std::mt19937_64 rng(seed * 17 + 6);
+
+    // stale tokens and a stale noise gain interleaved with a block
+    const CumBurst burst = cum_burst(rng, "16APSK", 15.0, 1024);
+    const CumBurst junk = cum_burst(rng, "BPSK", 20.0, 1024);
+    bench.set_epoch(6, 4);
+    random_settings(rng, bench.lane(6), burst.noise, 0);
+    bench.send_eqg(6, 4);
+    auto tokens = block_tokens(burst, 6, 4, 1024, false, false);
+    auto stale = block_tokens(junk, 6, 3, 1024, false, false);
+    std::vector<Symbol> mixed;
+    for (size_t k = 0; k < tokens.size(); ++k) {
+        mixed.push_back(tokens[k]);
+        if (k % 3 == 0) mixed.push_back(stale[k]);
+    }
+    mixed.insert(mixed.begin() + 500, stale.back());
+    send_all(bench, mixed, 0.0);
+    const unsigned kept_mant = bench.lane(6).eqg_mant, kept_exp = bench.lane(6).eqg_exp;
+    bench.lane(6).eqg_mant = 0x8000;
+    bench.lane(6).eqg_exp = 20;
+    bench.send_eqg(6, 3);
+    bench.lane(6).eqg_mant = kept_mant;
+    bench.lane(6).eqg_exp = kept_exp;
+    bench.check_done("block with stale tokens");
+    bench.compare(bench.run_job(6, 4, 0), 6, 4, 0, "block with stale tokens");
+
+    // an epoch change in mid-block clears the lane, the old block never closes
+    const CumBurst cut = cum_burst(rng, "QPSK", 15.0, 1024);
+    auto first = block_tokens(cut, 6, 4, 1024, false, false);
+    first.resize(600);
+    send_all(bench, first, 0.0);
+    bench.set_epoch(6, 5);
+    bench.idle(2);
+    auto rest = block_tokens(cut, 6, 4, 1024, false, false);
+    send_all(bench, std::vector<Symbol>(rest.begin() + 600, rest.end()), 0.0);
+    bench.check_done("block cut by an epoch change");
+    const CumBurst fresh = cum_burst(rng, "8PSK", 15.0, 1024);
+    bench.send_eqg(6, 5);
+    send_all(bench, block_tokens(fresh, 6, 5, 1024, false, false), 0.0);
+    bench.check_done("block of the new epoch");
+    bench.compare(bench.run_job(6, 5, 0), 6, 5, 0, "block of the new epoch");
+
+    // jobs of a stale epoch, and of a lane that never closed a block, give ABORT
+    const Outcome stale_job = bench.run_job(6, 4, 0);
+    bench.compare(stale_job, 6, 4, 0, "job of a stale epoch");
+    bench.result().check(stale_job.valid && stale_job.cycles <= 1, "ABORT of a job without a block later than two cycles");
+    bench.set_epoch(0, 2);
+    bench.idle(2);
+    bench.compare(bench.run_job(0, 2, 0), 0, 2, 0, "job of a lane without a block");
+
+    // an epoch change after the block closed drops it
+    bench.set_epoch(6, 6);
+    bench.idle(2);
+    bench.compare(bench.run_job(6, 6, 0), 6, 6, 0, "job after the epoch moved on");
+    return bench.finish(14);
+}
+
+int test_lane_isolation(const std::string& name, uint64_t seed, int argc, char** argv) {
+    Bench bench(name, seed, argc, argv);
+    bench.reset(8);
+    bench.write_tree(0, tkd_cum::default_tree());
+    bench.write_tree(1, tkd_cum::default_tree());
+    std::mt19937_64 rng(seed * 19 + 7);
+    for (int round = 0; round < 2; ++round) {
+        std::vector<std::vector<Symbol>> queues;
+        std::vector<unsigned> lanes;
+        for (unsigned lane = 0; lane < kLanes; ++lane) {
+            if (round == 0 && lane % 2) continue;
+            const std::string cls = cum_classes()[rng() % 7];
+            const unsigned ncode = unsigned(rng() % 2);
+            const CumBurst burst = cum_burst(rng, cls, 10.0 + double(rng() % 8), int(1024u << ncode));
+            bench.set_epoch(lane, unsigned(rng() & 15));
+            random_settings(rng, bench.lane(lane), burst.noise, ncode);
+            bench.send_eqg(lane, bench.lane(lane).epoch);
+            queues.push_back(block_tokens(burst, lane, bench.lane(lane).epoch, burst.re.size(), rng() & 1, rng() & 1));
+            lanes.push_back(lane);
+        }
+
+        // tokens of all lanes interleaved at random, so that blocks close within a few cycles
+        std::vector<size_t> next(queues.size(), 0);
+        size_t left = 0;
+        for (const auto& q : queues) left += q.size();
+        std::vector<Symbol> mixed;
+        while (left) {
+            const size_t pick = size_t(rng() % queues.size());
+            if (next[pick] >= queues[pick].size()) continue;
+            mixed.push_back(queues[pick][next[pick]++]);
+            --left;
+        }
+        send_all(bench, mixed, 0.05);
+        bench.check_done("interleaved blocks");
+        for (unsigned lane : lanes) {
+            const unsigned bank = unsigned(rng() & 1);
+            bench.compare(bench.run_job(lane, bench.lane(lane).epoch, bank), lane, bench.lane(lane).epoch, bank,
+                          "lane " + std::to_string(lane));
+        }
+    }
+    return bench.finish(24);
+}
+
+// one block through the unit on a lane of its own epoch, the unit's decision compared with the model
+unsigned classify_block(Bench& bench, const CumBurst& burst, unsigned lane, const std::string& what) {
+    bench.send_eqg(lane, bench.lane(lane).epoch);
+    send_all(bench, block_tokens(burst, lane, bench.lane(lane).epoch, burst.re.size(), false, false), 0.0);
+    bench.check_done(what.c_str());
+    const Outcome outcome = bench.run_job(lane, bench.lane(lane).epoch, 0);
+    bench.compare(outcome, lane, bench.lane(lane).epoch, 0, what);
+    return outcome.valid ? outcome.result.cls : 0;
+}
+
+int test_classify(const std::string& name, uint64_t seed, int argc, char** argv, int bursts) {
+    Bench bench(name, seed, argc, argv);
+    bench.reset(8);
+    bench.write_tree(0, tkd_cum::default_tree());
+    std::mt19937_64 rng(20261220);
+    std::uniform_real_distribution<double> unit(0.0, 1.0);
+    bool ok = true;
+    unsigned lane = 0;
+    for (double esn0 : {8.0, 11.0, 15.0}) {
+        std::printf("  Es/N0 %.0f dB, %d bursts per class, rows sent, columns decided\n  %-7s", esn0, bursts, "sent");
+        for (const auto& cls : cum_classes()) std::printf("%8s", cls.c_str());
+        std::printf("%8s%8s\n", "reject", "other");
+        for (const auto& cls : cum_classes()) {
+            std::array<int, 9> row{};
+            for (int b = 0; b < bursts; ++b) {
+                const CumBurst burst = cum_burst(rng, cls, esn0, 4096);
+                lane = (lane + 1) % kLanes;
+                const unsigned epoch = bench.lane(lane).epoch;
+                bench.lane(lane) = cum_settings(rng, burst.noise, 0.5 + 3.5 * unit(rng));
+                bench.lane(lane).epoch = epoch;
+                const unsigned decided = classify_block(bench, burst, lane, cls);
+                ++row[decided >= 1 && decided <= 7 ? decided - 1 : decided == tkd_cum::kReject ? 7 : 8];
+            }
+            std::printf("  %-7s", cls.c_str());
+            for (int v : row) std::printf("%8d", v);
+            std::printf("\n");
+            const int right = row[cum_class_code(cls) - 1];
+            if (esn0 == 15.0 && right < 0.95 * bursts) {
+                std::printf("  %s: %d of %d correct at 15 dB, target 95%%\n", cls.c_str(), right, bursts);
+                ok = false;
+            }
+        }
+    }
+
+    // pure noise
+    int taken = 0;
+    for (int b = 0; b < bursts; ++b) {
+        const CumBurst burst = cum_noise_burst(rng, 4096);
+        lane = (lane + 1) % kLanes;
+        const unsigned epoch = bench.lane(lane).epoch;
+        bench.lane(lane) = cum_settings(rng, burst.noise, 0.5 + 3.5 * unit(rng));
+        bench.lane(lane).epoch = epoch;
+        const unsigned decided = classify_block(bench, burst, lane, "noise");
+        if (decided != tkd_cum::kReject) ++taken;
+    }
+    std::printf("  pure noise decided as a class: %d of %d\n", taken, bursts);
+    bench.result().check(ok, "a class below 95% at 15 dB");
+    bench.result().check(taken == 0, "pure noise decided as a class");
+    return bench.finish(long(bursts) * 7 * 3 * 3);
+}
+
+// the floor stays latched from the 6 dB state, tkd_car reports the noise gain of its new taps
+int test_noise_step(const std::string& name, uint64_t seed, int argc, char** argv, int trials) {
+    Bench bench(name, seed, argc, argv);
+    bench.reset(8);
+    bench.write_tree(0, tkd_cum::default_tree());
+    std::mt19937_64 rng(8);
+    std::uniform_real_distribution<double> unit(0.0, 1.0);
+    const auto tree = tkd_cum::default_tree();
+    int right_before = 0, right_after = 0, right_stale = 0;
+    for (int t = 0; t < trials; ++t) {
+        const unsigned lane = unsigned(t % kLanes);
+        const CumBurst before = cum_burst(rng, "QPSK", 6.0, 4096);
+        const CumBurst after = cum_burst(rng, "32APSK", 16.0, 4096);
+        const double eq_before = before.gain / std::sqrt(std::pow(10.0, 0.6));
+        const double eq_after = after.gain / std::sqrt(std::pow(10.0, 1.6));
+        const double filter_gain = 0.25 + 0.5 * unit(rng);
+
+        bench.set_epoch(lane, unsigned(t + 1) & 15);
+        const unsigned epoch = bench.lane(lane).epoch;
+        bench.lane(lane) = cum_settings(rng, before.noise, filter_gain);
+        bench.lane(lane).epoch = epoch;
+        right_before += classify_block(bench, before, lane, "QPSK at 6 dB") == tkd_cum::kQpsk;
+
+        LaneSettings stale = bench.lane(lane);
+        cum_eqg(filter_gain * (eq_after * eq_after) / (eq_before * eq_before), bench.lane(lane).eqg_mant,
+                bench.lane(lane).eqg_exp);
+        right_after += classify_block(bench, after, lane, "32APSK at 16 dB") == tkd_cum::k32apsk;
+
+        // what the old noise gain would give, from the model only
+        tkd_cum::Sums sums;
+        for (size_t k = 0; k < after.re.size(); ++k) tkd_cum::accumulate(sums, after.re[k], after.im[k]);
+        right_stale += tkd_cum::evaluate(sums, stale.ncode, false, stale, tree, lane, epoch).cls == tkd_cum::k32apsk;
+    }
+    std::printf("  QPSK at 6 dB right %d of %d, 32APSK at 16 dB after the step right %d of %d; with the noise gain "
+                "of the 6 dB state the model gets %d of %d right\n",
+                right_before, trials, right_after, trials, right_stale, trials);
+    bench.result().check(right_before == trials, "QPSK at 6 dB misclassified");
+    bench.result().check(right_after == trials, "32APSK after the step misclassified");
+    return bench.finish(long(trials) * 6);
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+    const uint64_t seed = tb_seed(argc, argv);
+    std::string test;
+    for (int i = 1; i < argc; ++i)
+        if (std::strncmp(argv[i], "+test=", 6) == 0) test = argv[i] + 6;
+
+    std::map<std::string, std::function<int()>> tests;
+    tests["cum_bitexact"] = [&]() { return test_bitexact("cum_bitexact", seed, argc, argv); };
+    tests["cum_features_exact"] = [&]() { return test_features_exact("cum_features_exact", seed, argc, argv); };
+    tests["cum_moments_exact"] = [&]() { return test_moments_exact("cum_moments_exact", seed, argc, argv); };
+    tests["cum_noise_path"] = [&]() { return test_noise_path("cum_noise_path", seed, argc, argv); };
+    tests["cum_classify"] = [&]() { return test_classify("cum_classify", seed, argc, argv, 100); };
+    tests["cum_noise_step_reclass"] = [&]() { return test_noise_step("cum_noise_step_reclass", seed, argc, argv, 20); };
+    tests["cum_tree_banks"] = [&]() { return test_tree_banks("cum_tree_banks", seed, argc, argv); };
+    tests["cum_short_block"] = [&]() { return test_short_block("cum_short_block", seed, argc, argv); };
+    tests["cum_abort"] = [&]() { return test_abort("cum_abort", seed, argc, argv); };
+    tests["cum_stale_epoch"] = [&]() { return test_stale_epoch("cum_stale_epoch", seed, argc, argv); };
+    tests["cum_lane_isolation"] = [&]() { return test_lane_isolation("cum_lane_isolation", seed, argc, argv); };
+
+    auto found = tests.find(test);
+    if (found == tests.end()) {
+        std::printf("FAIL %s\n", test.empty() ? "cum_unknown_test" : test.c_str());
+        return 1;
+    }
+    return found->second();
+}

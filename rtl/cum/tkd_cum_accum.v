@@ -1,0 +1,100 @@
+module tkd_cum_accum (
+    clk,
+    rst_n,
+    in_valid,
+    in_lane,
+    in_epoch,
+    in_add,
+    in_first,
+    in_close,
+    in_terms,
+    lane_epoch,
+    block_done,
+    rd_lane,
+    rd_term,
+    rd_hi,
+    rd_lo,
+    rd_carry
+);
+
+  `include "tkd_defs.vh"
+  `include "tkd_cum_defs.vh"
+
+  localparam H = CUM_HALF_W;
+  localparam CELLS = TKD_LANES * CUM_TERMS;
+
+  input wire clk;
+  input wire rst_n;
+  input wire in_valid;
+  input wire [TKD_LANE_W-1:0] in_lane;
+  input wire [TKD_EPOCH_W-1:0] in_epoch;
+  input wire in_add;
+  input wire in_first;
+  input wire in_close;
+  input wire [CUM_TERMS*CUM_TERM_W-1:0] in_terms;
+  input wire [TKD_LANES*TKD_EPOCH_W-1:0] lane_epoch;
+  output reg [TKD_LANES-1:0] block_done;
+  input wire [TKD_LANE_W-1:0] rd_lane;
+  input wire [3:0] rd_term;
+  output wire [H-1:0] rd_hi;
+  output wire [H-1:0] rd_lo;
+  output wire rd_carry;
+
+  integer lane;
+  integer term;
+
+  // sums held as high half, low half and a carry not yet added to the high half
+  reg [H-1:0] acc_hi[0:CELLS-1];
+  reg [H-1:0] acc_lo[0:CELLS-1];
+  reg [CELLS-1:0] acc_carry;
+
+  wire [6:0] acc_base = {4'd0, in_lane} * CUM_TERMS[6:0];
+  reg [H:0] acc_low_sum[0:CUM_TERMS-1];
+  reg [H-1:0] acc_high_sum[0:CUM_TERMS-1];
+  reg [H-1:0] acc_term[0:CUM_TERMS-1];
+
+  // the high half adds the sign of the term and the carry left by the last one
+  always @(*) begin
+    for (term = 0; term < CUM_TERMS; term = term + 1) begin
+      acc_term[term] = in_terms[term*CUM_TERM_W+:CUM_TERM_W];
+      acc_low_sum[term] = {1'b0, acc_lo[acc_base+term[6:0]]} + {1'b0, acc_term[term]};
+      acc_high_sum[term] = acc_hi[acc_base+term[6:0]] + {H{acc_term[term][H-1]}}
+          + {{H - 1{1'b0}}, acc_carry[acc_base+term[6:0]]};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (in_valid && in_add) begin
+      for (term = 0; term < CUM_TERMS; term = term + 1) begin
+        if (in_first) begin
+          acc_lo[acc_base+term[6:0]] <= acc_term[term];
+          acc_hi[acc_base+term[6:0]] <= {H{acc_term[term][H-1]}};
+          acc_carry[acc_base+term[6:0]] <= 1'b0;
+        end else begin
+          acc_lo[acc_base+term[6:0]] <= acc_low_sum[term][H-1:0];
+          acc_hi[acc_base+term[6:0]] <= acc_high_sum[term];
+          acc_carry[acc_base+term[6:0]] <= acc_low_sum[term][H];
+        end
+      end
+    end
+  end
+
+  // block end once its last symbol is summed, not for a stale epoch
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_done <= {TKD_LANES{1'b0}};
+    end else begin
+      for (lane = 0; lane < TKD_LANES; lane = lane + 1) begin
+        block_done[lane] <= in_valid && in_close && in_lane == lane[TKD_LANE_W-1:0]
+            && in_epoch == lane_epoch[lane*TKD_EPOCH_W+:TKD_EPOCH_W];
+      end
+    end
+  end
+
+  wire [6:0] rd_cell = {4'd0, rd_lane} * CUM_TERMS[6:0] + {3'd0, rd_term};
+
+  assign rd_hi = acc_hi[rd_cell];
+  assign rd_lo = acc_lo[rd_cell];
+  assign rd_carry = acc_carry[rd_cell];
+
+endmodule
