@@ -22,12 +22,52 @@ Job and passes
 --------------
 
 A job carries the lane, its epoch, CLEN, the decimation code and the occupied
-bandwidth B in bins of fs/4096 from tkd_psd. The unit asks tkd_cap for the
-capture twice. Each pass presents 4,096 sample pairs to the prefilter: the C
-capture samples x(0) to x(C-1) in order, two per cycle, then zeros generated
-inside the unit. tkd_cap must keep the capture protected until the second
-read has ended. The second pass follows the first without a gap, and 4,138
-zero pairs follow the second pass to push its last frame out of the cores.
+bandwidth B in bins of fs/4096 from tkd_psd. The job word is ``TKD_CYJ_*``
+in ``rtl/include/tkd_pipe_defs.vh``:
+
+========= ====== ===================================================
+Field     Bits   Meaning
+========= ====== ===================================================
+LANE      2:0    lane
+EPOCH     6:3    epoch of the job, returned with the result
+CLEN      8:7    capture length code, C = 2,048 << CLEN (0 to 2)
+DCODE     11:9   decimation code, D = 4 << DCODE
+B         24:12  occupied bandwidth in bins of fs/4096 (13 bits)
+========= ====== ===================================================
+
+The job is taken in a cycle with ``sch_cyc_job_valid`` and
+``cyc_sch_job_ready`` both high. tkd_sch starts the capture stream of tkd_cap
+in the same cycle (``sch_cap_ana_start``), and tkd_cap reads the capture twice.
+Each pass presents 4,096 sample pairs to the prefilter: the C capture samples
+x(0) to x(C-1) in order, two per cycle, then zeros generated inside the unit.
+After the second pass the unit generates 4,144 zero pairs, of which the first
+six complete the prefilter window of the last pairs of pass 2 and the other
+4,138 push the last frame out of the cores.
+
+Capture stream
+--------------
+
+A pair on ``cap_cyc_data`` is taken when ``cap_cyc_valid`` is high, a job
+runs, and ``cap_cyc_lane`` and ``cap_cyc_epoch`` equal those of the job.
+Other pairs are ignored. A pass starts with a pair marked ``cap_cyc_first``
+and holds C/2 pairs. A pair that arrives when the unit expects the start of a
+pass and is not marked first is dropped. ``cap_cyc_last`` marks the last pair
+of each pass and is checked by the bound checker only. Gaps within and
+between the passes only delay the job. Taken pairs pass through an input
+FIFO of eight pairs.
+
+tkd_cap has no backpressure, and the unit cannot take pass 2 while it still
+feeds the zero pairs that complete pass 1 (4,096 - C/2 of them for
+C < 8,192). The unit therefore paces the second pass with
+``cyc_cap_next``. It is a one-cycle pulse, sent once per job in the cycle
+after the first cycle in which at most four zero pairs of pass 1 remain to
+be fed. For C = 8,192 there are none, and the pulse comes three cycles after
+the cycle in which the job was taken. tkd_cap latches
+the pulse, and issues the first read of pass 2 only after it has issued the
+last read of pass 1 and seen the pulse. The first pair of pass 2 must arrive
+at least three cycles after the pulse, which the read latency of tkd_cap
+guarantees. tkd_cap releases the capture when the last read of pass 2 has
+been issued, so the unit has no release output.
 
 Prefilter
 ---------
@@ -119,10 +159,20 @@ For each spectrum the search keeps the largest P(k) in its window (the lowest
 signed index on ties), the sum S of P over the window and the window size
 n_w. Bins stream in bit-reversed order, which the search does not need.
 
+The window of ``|x|^2`` is empty when (bw 43691) >> 16 exceeds 4,094
+(see LOW_SPS below) or when the clamped bounds cross, which happens only for
+B = 0. k_n, the peak of x^n, is the signed index s in c - h .. c + h of the
+bin s modulo 8,192 that holds the peak. It is not reduced to -4,096 .. 4,095,
+so the offset is the n-th root nearest the centroid. The window size is
+n_w = 2h + 1.
+
 The complex bins 0 to 4,095 of the ``|x|^2`` spectrum are written into the
 spectrum store, a tkd_ram_1r1w of 4,096 words of 48 bits addressed by k,
-during pass 1. During pass 2 the unit reads X(k-1), X(k) and X(k+1) for the
-interpolation and the local background for the line quality from it.
+as they leave core A in its first frame. Once the rate peak is known, the
+unit reads bins k - 64 to k + 64 (within 1 to 4,095) back, one a cycle, for
+X(k-1), X(k) and X(k+1) of the interpolation and for the local background
+of the line quality. This happens during the flush, long before the last
+bin of pass 2.
 
 Rate interpolation
 ------------------
@@ -141,8 +191,11 @@ G corrects the estimator for the zero padding and holds 1.0, 2.4849 and
 3.5500 for C = 8,192, 4,096 and 2,048 (BFP (16384, -14), (20356, -13) and
 (29082, -13)). The factors are fitted on a tone by
 ``python3 tkd_float_cyc.py corr``, and the residual bias after the fit is
-below 0.002 bin. The value of delta in Q.19 is m shifted by e + 19 and
-truncated.
+below 0.002 bin. The value of delta in Q.19 is m shifted left by e + 19, or
+right by -(e + 19) with trn, before the clamp. The products of num and den
+are exact (the unit forms them from 15 x 15 partial products), and rec uses
+the shared reciprocal with x = m of den. When den is zero, f is zero and the
+reciprocal is not asked.
 
 The x^n peaks are not interpolated. The offset they give is accurate to half
 a bin over n, at most 3e-5 cycles per lane sample for x^2, which is below
@@ -154,9 +207,14 @@ Quality, hint and offset
 
 The line quality of a spectrum is the peak over the mean of a background, in
 Q.6 log2, with L the function of the tkd_psd page applied to the unsigned
-integer. For ``|x|^2`` the background is local: the n_b bins j with
-4 <= ``|j - k|`` <= 64 and 1 <= j <= 4095, read back from the spectrum store, with
-the sum S_b of their P(j), and Q = L(P(k)) - L(S_b) + L(n_b). The spectrum of
+integer. Q is 0 when the peak power is 0, so that a spectrum without power
+(an all-zero capture) shows no line. Otherwise Q is given by the formulas
+below. Q is a 16-bit two's complement value and can be negative. It is
+compared as a signed number with the unsigned threshold register, and Q
+reaches a threshold when Q >= threshold. For ``|x|^2`` the background is
+local: the n_b bins j with 4 <= ``|j - k|`` <= 64 and 1 <= j <= 4095, read
+back from the spectrum store, with the sum S_b of their P(j), and
+Q = L(P(k)) - L(S_b) + L(n_b). The spectrum of
 ``|x|^2`` is not flat across the window, and a mean over the whole window
 let spurious peaks at roll-off 0.05 through. For x^n the background is the
 window, Q = L(Pmax) - L(S) + L(n_w). The hint is PSK2 when Q of x^2
@@ -172,10 +230,23 @@ PSK8         k8 << 16                           LINE
 NONE         a << 16                            CENTROID
 ============ ================================== ========
 
-k_n is the signed peak bin of x^n. a is the CORDIC angle of tkd_car applied
-to R1, with both parts shifted right by the same amount until they fit 16
-bits, as a signed 16-bit fraction of a turn. For a spectrum symmetric about
-its centre, the angle of R1 is exactly 2 pi times the centre frequency.
+k_n is the signed peak bin of x^n defined under Search windows, and the
+offset is taken modulo 2^32. a is the CORDIC angle of tkd_car applied to R1,
+as a signed 16-bit fraction of a turn. For a spectrum symmetric about its
+centre, the angle of R1 is exactly 2 pi times the centre frequency. The
+angle is computed as follows, with t(i) = round(2^16 atan(2^-i) / (2 pi)) =
+8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1:
+
+::
+
+   a = 0                                       if R1 = 0
+   s = max(0, max(nb(R1_re), nb(R1_im)) - 15)  nb as on the tkd_cum page
+   I = R1_re >> s,  Q = R1_im >> s             arithmetic shifts, 18-bit I and Q
+   z = 0, or z = 2^15 with I = -I, Q = -Q      when I < 0
+   for i = 0 .. 13
+       if Q >= 0:  I, Q, z = I + (Q >> i), Q - (I >> i), z + t(i)
+       else:       I, Q, z = I - (Q >> i), Q + (I >> i), z - t(i)
+   a = z modulo 2^16, as a signed value
 
 Result and unknown rate
 -----------------------
@@ -196,10 +267,32 @@ LOW_QUALITY   Q of ``|x|^2`` below the rate threshold (weak line, roll-off 0.05)
 OK            otherwise
 ============= ===================================================================
 
+An empty window for B = 0 gives BANDWIDTH.
+
 With status OK the roll-off bank is the number of b in 0 .. 5 for which
 40 BW >= rate (43 + 2b), that is alpha rounded to the nearest bank from the
-ratio of the occupied bandwidth to the rate. The QUAL field carries Q of
-``|x|^2``. An aborted job (``sch_cyc_abort``) returns ABORT in the next cycle.
+ratio of the occupied bandwidth to the rate. The result fields are:
+
+====== ===================================================================
+Field  Value
+====== ===================================================================
+RATE   rate word, also with a status other than OK. 0 for an empty window
+OFFSET offset of the hint table, for every status
+QUAL   Q of ``|x|^2``, 0 for an empty window
+HINT   hint, for every status
+BANK   roll-off bank with status OK, otherwise 0
+STATUS OK, LOW_QUALITY, BANDWIDTH, LOW_SPS or ABORT
+SRC    LINE or CENTROID, with the hint
+EPOCH  epoch of the job
+LANE   lane of the job
+====== ===================================================================
+
+``sch_cyc_abort`` is taken while a job runs, that is while
+``cyc_sch_job_ready`` is low. The unit then returns a result with status
+ABORT, the lane and epoch of the job and all other fields zero in the next
+cycle, and is ready again in that cycle. An abort while the unit is idle, or
+in the cycle of a normal result, is ignored. A normal result is valid for one
+cycle, and ``cyc_sch_job_ready`` is high from that cycle on.
 
 The thresholds are registers in Q.6 log2. The rate threshold should be
 11 dB (234), the lowest value tried at which no roll-off 0.05 capture of the
@@ -259,6 +352,19 @@ Threshold C = 8,192, 6 dB,     roll-off 0.05, 15 dB, reported
 11.5 dB   0.937                0
 ========= ==================== =================================
 
+The bit-true unit test (``make -C dv/unit/cyc run``, test
+``cyc_rate_accuracy``, rate threshold 234, 300 captures per row) gave these
+figures on the RTL, every result equal to the bit-true model:
+
+====== ====== ============ ========== =======
+C      Es/N0  within       95th pct   unknown
+====== ====== ============ ========== =======
+8,192  6 dB   0.980        9.7e-5     6
+4,096  6 dB   0.873        unknown    30
+2,048  6 dB   0.513        unknown    114
+8,192  10 dB  1.000        5.2e-5     0
+====== ====== ============ ========== =======
+
 Without a threshold the line search and the interpolation meet the target
 at C = 8,192, so the quality statistic is the weak point. At C = 2,048 the
 line is often too weak at 6 dB, and the residual rate error left to the
@@ -267,17 +373,40 @@ Gardner loop is up to about 5e-4 at 10 dB.
 Cycles
 ------
 
-The prefilter takes six stages per sample (pre-add, multiply, three adder
-levels, rounding), pass 2 of the generator nine (three squarings of multiply,
-sum and rounding), the bin power two and the search two. The interpolation
-and the centroid angle run sequentially on one BFP multiplier and the
-CORDIC of the unit while pass 2 streams.
+The prefilter takes six stages per pair (pre-add, multiply, three adder
+levels, rounding) after a lookahead of six pairs. Pass 1 of the generator
+takes three stages. k is known seven cycles after the last pair of pass 1
+has entered the generator, so pass 2 passes an eight-cycle delay before the
+shift and then takes ten stages (the shift and three squarings of multiply,
+sum and rounding). x^4 is delayed to leave
+with x^8, so both cores take their input in the same cycles. The bin power
+takes five stages (magnitudes, 12 x 12 partial products, two sums and a
+carry), the search three. The centroid angle is ready about 25 cycles after
+the last capture pair of pass 1, while the cores still wait for their first
+bin. The interpolation, the background sum and the line qualities run
+sequentially during the flush, and only the x^4 and x^8 qualities, the hint
+and the result remain after the last bin.
 
+The prefilter input sees 12,336 pairs (two passes of 4,096 and the flush of
+4,144). With a capture pair in every cycle from the first cycle of the job,
+the pipeline and the final steps add less than 64 cycles, so a job ends at
+most 12,400 cycles after its start, below the required 13,000 and the
+default budget of 16,384. Every cycle in which the unit waits for a capture
+pair delays the result by one cycle. The bound checker asserts the 12,400
+cycles plus the waiting cycles.
 
-Pass 1 and pass 2 take 4,096 cycles each and the flush 4,138. The prefilter,
-generator, FFT output, search and interpolation add at most 70 cycles, so a
-job ends at most 12,400 cycles after its start, below the 13,000 of the
-plan and the default budget of 16,384.
+Every stage holds at most one product of 16 x 16 bits or less (the
+prefilter products are 17 bits by a constant tap) and, with the exceptions
+below, one sum of at most 32 bits. Powers and window sums are split at bit
+24 or 31 and their carries are added a cycle later. These paths are wider
+and need their timing confirmed at synthesis:
+
+* the search compares 48-bit powers in one stage, for the better bin of a
+  pair and against the running peak, which is a loop and cannot be split;
+* the lag-one sum adds 33 and 34 bits in one stage each;
+* the one-shot steps of the interpolation count the leading sign bits of a
+  64-bit sum in one stage and shift it in the next, and the log2 of a window
+  sum does the same over 61 bits.
 
 Ports
 -----
@@ -293,29 +422,48 @@ Port                      Dir Width                           Meaning
 ``sch_cyc_abort``         in  1                               abort the running job
 ``cyc_sch_valid``         out 1                               result valid
 ``cyc_sch_result``        out TKD_CYR_W                       result token
-``cyc_cap_req``           out 1                               start a capture read (one per pass)
-``cyc_cap_lane``          out TKD_LANE_W                      lane to read
 ``cap_cyc_valid``         in  1                               a sample pair is present
-``cap_cyc_data``          in  2 x TKD_CPX_W                   samples 2n and 2n + 1
-``cyc_cap_done``          out 1                               second read ended, capture may be released
+``cap_cyc_data``          in  2 x TKD_CPX_W                   samples 2n (low half) and 2n + 1
+``cap_cyc_first``         in  1                               first pair of a pass
+``cap_cyc_last``          in  1                               last pair of a pass
+``cap_cyc_lane``          in  TKD_LANE_W                      lane of the pair
+``cap_cyc_epoch``         in  TKD_EPOCH_W                     epoch of the pair
+``cyc_cap_next``          out 1                               pulse, tkd_cap may start pass 2
 ``reg_cyc_rate_th``       in  16                              rate quality threshold, Q.6 log2, latched at job start
 ``reg_cyc_hint_th``       in  16                              hint quality threshold, Q.6 log2, latched at job start
-``cyc_recip_*``           out                                 request port of the shared reciprocal
+``cyc_recip_req``         out 1                               reciprocal request, held until acknowledged
+``cyc_recip_x``           out 24                              x of the request (m of den)
+``cyc_recip_tag``         out 8                               tag, bit 0 tells the job from the previous one
+``recip_cyc_ack``         in  1                               ``ack`` of this port of tkd_recip_share
+``recip_cyc_valid``       in  1                               ``out_valid`` of tkd_recip_share for this port
+``recip_cyc_tag``         in  8                               ``out_tag``
+``recip_cyc_zero``        in  1                               ``out_zero``
+``recip_cyc_mant``        in  16                              ``out_mant``
+``recip_cyc_exp``         in  6                               ``out_exp``
 ========================= === =============================== ===========================================
 
-The capture read interface is to be agreed with tkd_cap. Gaps in
-``cap_cyc_valid`` only delay the job.
+A reciprocal request is held until it is acknowledged, also across an abort,
+and a result whose tag is not that of the running job is ignored.
 
 Reset
 -----
 
 ``rst_n`` clears the job state, the pass counters and the pipeline valid
-bits. The FFT cores are reset with the unit.
+bits. The FFT cores are reset with the unit. The start of a job and an abort
+clear the same state synchronously. The cores are not cleared by an abort,
+because the first pair of the next job carries ``in_first`` and resyncs
+them, and bins of an earlier job are ignored until the next job has fed its
+first pair.
 
 Open numbers
 ------------
 
 The centroid bias from the coloured lane noise has not been run. The quality
 statistic does not fully separate weak 6 dB lines from the spurious peaks at
-roll-off 0.05, and the rate target at 6 dB is missed by 1% (see Rate
-accuracy).
+roll-off 0.05. In the prototype the rate target at 6 dB is missed by 1%,
+while the bit-true test (see Rate accuracy) meets it. In ``cyc_unknown_rate``
+of ``make -C dv/unit/cyc run``, one roll-off 0.05 capture of 300 at 15 dB
+passed the rate threshold of 234 with a rate error above 2.5e-3 (296 were
+reported unknown), the RTL being equal to the bit-true model, where the
+prototype run had none at 11 dB. The threshold has not been changed, because
+a higher one costs accuracy at 6 dB.

@@ -1,0 +1,568 @@
+#include <algorithm>
+#include <cmath>
+#include <complex>
+#include <cstdio>
+#include <cstring>
+#include <deque>
+#include <functional>
+#include <limits>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+
+#include "Vtb_cyc_top.h"
+#include "tb_common.h"
+#include "tb_cyc_channel.h"
+#include "tkd_cyc_model.h"
+
+namespace {
+
+constexpr long kJobWatchdog = 60000;
+constexpr long kBudget = 16384;
+constexpr long kReadLatency = 3;
+constexpr long kCycleTarget = 13000;
+
+struct Outcome {
+    bool valid = false;
+    tkd_cyc::Result result;
+    long cycles = 0;
+};
+
+class Bench {
+  public:
+    Bench(const std::string& name, uint64_t seed, int argc, char** argv) : rng_(seed) {
+        context_ = std::make_unique<VerilatedContext>();
+        context_->commandArgs(argc, argv);
+        context_->randSeed(int(seed));
+        context_->fatalOnError(false);
+        top_ = std::make_unique<Vtb_cyc_top>(context_.get(), "tb_cyc_top");
+        result_ = std::make_unique<TbResult>(context_.get(), name);
+        top_->clk = 0;
+        top_->rst_n = 0;
+        idle_inputs();
+        top_->eval();
+    }
+
+    ~Bench() { top_->final(); }
+
+    TbResult& result() { return *result_; }
+    long cycle() const { return cycle_; }
+    std::mt19937_64& rng() { return rng_; }
+
+    void reset(int cycles) {
+        top_->rst_n = 0;
+        for (int i = 0; i < cycles; ++i) tick();
+        top_->rst_n = 1;
+        for (int i = 0; i < 4; ++i) tick();
+    }
+
+    // capture stream of the analysis port, gap_share of the cycles without a pair
+    void set_gaps(double share) { gap_share_ = share; }
+    // pairs of an old stream still in flight when the next job starts
+    void add_stale(unsigned lane, unsigned epoch, int pairs) {
+        for (int i = 0; i < pairs; ++i) stale_.push_back({lane, epoch});
+    }
+
+    void set_thresholds(int rate, int hint) {
+        top_->rate_th = uint16_t(rate);
+        top_->hint_th = uint16_t(hint);
+    }
+
+    // runs one job to its result, abort_at counts cycles from the job handshake (negative for none)
+    Outcome run_job(const std::vector<tkd_cyc::Sample>& capture, const tkd_cyc::Job& job, long abort_at = -1) {
+        Outcome outcome;
+        capture_ = &capture;
+        passes_.clear();
+        unexpected_results_ = 0;
+
+        // job handshake
+        top_->job_valid = 1;
+        top_->job_lane = job.lane;
+        top_->job_epoch = job.epoch;
+        top_->job_clen = job.clen;
+        top_->job_dcode = job.dcode;
+        top_->job_bandwidth = job.bandwidth;
+        long waited = 0;
+        while (true) {
+            top_->eval();
+            const bool taken = top_->job_ready;
+            tick();
+            if (taken) break;
+            if (++waited > kJobWatchdog) {
+                result_->fail("job not taken within %ld cycles", kJobWatchdog);
+                top_->job_valid = 0;
+                return outcome;
+            }
+        }
+        top_->job_valid = 0;
+        const long start = cycle_;
+        start_stream(job);
+
+        // stream and wait
+        while (cycle_ - start < kJobWatchdog) {
+            const long elapsed = cycle_ - start;
+            // a job past the default budget is aborted, as tkd_sch does, so that later jobs can run
+            if (elapsed == kBudget && abort_at < 0) {
+                result_->fail("no result within the budget of %ld cycles, job aborted", kBudget);
+                abort_at = kBudget;
+            }
+            top_->job_abort = abort_at >= 0 && elapsed == abort_at;
+            drive_stream();
+            top_->eval();
+            if (top_->cap_next && !next_seen_) {
+                next_seen_ = true;
+                next_release_ = cycle_ + kReadLatency;
+            }
+            if (top_->result_valid) {
+                outcome.valid = true;
+                outcome.cycles = elapsed;
+                std::array<uint32_t, 3> words = {top_->result[0], top_->result[1], top_->result[2]};
+                outcome.result = tkd_cyc::Result::unpack(words);
+                tick();
+                top_->job_abort = 0;
+                cap_idle();
+                break;
+            }
+            tick();
+        }
+        top_->job_abort = 0;
+        cap_idle();
+        if (!outcome.valid) result_->fail("no result within %ld cycles of the job start", kJobWatchdog);
+
+        // a second result for the same job is a fault
+        for (int i = 0; i < 64; ++i) {
+            top_->eval();
+            if (top_->result_valid) ++unexpected_results_;
+            tick();
+        }
+        result_->check(unexpected_results_ == 0, "extra result after the job");
+        capture_ = nullptr;
+        return outcome;
+    }
+
+    // an abort while no job runs must be ignored
+    void idle_abort(int cycles) {
+        top_->job_abort = 1;
+        idle(cycles);
+        top_->job_abort = 0;
+        result_->count_check();
+    }
+
+    void idle(int cycles) {
+        for (int i = 0; i < cycles; ++i) {
+            top_->eval();
+            if (top_->result_valid) result_->fail("result without a job at cycle %ld", cycle_);
+            tick();
+        }
+    }
+
+    int finish(long min_checks) { return result_->finish(min_checks); }
+
+  private:
+    void idle_inputs() {
+        top_->job_valid = 0;
+        top_->job_lane = 0;
+        top_->job_epoch = 0;
+        top_->job_clen = 0;
+        top_->job_dcode = 0;
+        top_->job_bandwidth = 0;
+        top_->job_abort = 0;
+        top_->rate_th = tkd_cyc::kRateThreshold;
+        top_->hint_th = tkd_cyc::kHintThreshold;
+        top_->other_req = 0;
+        cap_idle();
+    }
+
+    void cap_idle() {
+        top_->cap_valid = 0;
+        top_->cap_first = 0;
+        top_->cap_last = 0;
+        top_->cap_data = uint64_t(rng_());
+        top_->cap_lane = unsigned(rng_() & 7);
+        top_->cap_epoch = unsigned(rng_() & 15);
+    }
+
+    // both passes follow one start, the second no earlier than the read latency after cyc_cap_next
+    void start_stream(const tkd_cyc::Job& job) {
+        const unsigned pairs = job.samples() / 2;
+        for (int pass = 0; pass < 2; ++pass)
+            for (unsigned p = 0; p < pairs; ++p) passes_.push_back(p);
+        pairs_ = pairs;
+        lead_ = int(kReadLatency);
+        lane_ = job.lane;
+        epoch_ = job.epoch;
+        next_seen_ = false;
+    }
+
+    void drive_stream() {
+        cap_idle();
+        top_->other_req = unsigned(rng_() & 3) & unsigned(-int(gap_share_ > 0.0));
+        if (!stale_.empty()) {
+            top_->cap_valid = 1;
+            top_->cap_lane = stale_.front().first;
+            top_->cap_epoch = stale_.front().second;
+            stale_.pop_front();
+            return;
+        }
+        if (lead_ > 0) {
+            --lead_;
+            return;
+        }
+        if (passes_.empty() || capture_ == nullptr) return;
+        std::uniform_real_distribution<double> unit(0.0, 1.0);
+        if (gap_share_ > 0.0 && unit(rng_) < gap_share_) return;
+        const unsigned pair = passes_.front();
+        if (passes_.size() == pairs_ && (!next_seen_ || cycle_ < next_release_)) return;
+        passes_.pop_front();
+        const auto& a = (*capture_)[2 * pair];
+        const auto& b = (*capture_)[2 * pair + 1];
+        top_->cap_valid = 1;
+        top_->cap_lane = lane_;
+        top_->cap_epoch = epoch_;
+        top_->cap_first = pair == 0;
+        top_->cap_last = pair == pairs_ - 1;
+        top_->cap_data = uint64_t(uint16_t(a.re)) | uint64_t(uint16_t(a.im)) << 16 | uint64_t(uint16_t(b.re)) << 32 |
+                         uint64_t(uint16_t(b.im)) << 48;
+    }
+
+    void tick() {
+        top_->clk = 1;
+        top_->eval();
+        context_->timeInc(1);
+        top_->clk = 0;
+        top_->eval();
+        context_->timeInc(1);
+        ++cycle_;
+    }
+
+    std::unique_ptr<VerilatedContext> context_;
+    std::unique_ptr<Vtb_cyc_top> top_;
+    std::unique_ptr<TbResult> result_;
+    std::mt19937_64 rng_;
+    long cycle_ = 0;
+    double gap_share_ = 0.0;
+    const std::vector<tkd_cyc::Sample>* capture_ = nullptr;
+    std::deque<unsigned> passes_;
+    unsigned pairs_ = 0;
+    int lead_ = 0;
+    unsigned lane_ = 0;
+    unsigned epoch_ = 0;
+    std::deque<std::pair<unsigned, unsigned>> stale_;
+    bool next_seen_ = false;
+    long next_release_ = 0;
+
+    int unexpected_results_ = 0;
+};
+
+struct Case {
+    std::string label;
+    CycCapture capture;
+    tkd_cyc::Job job;
+};
+
+Case make_case(std::mt19937_64& rng, const std::string& label, const std::string& cls, unsigned clen, double esn0,
+               double alpha_low, double alpha_high, double offset_max = 0.01, int dcode_max = 2) {
+    Case c;
+    c.label = label;
+    c.capture = cyc_capture(rng, int(2048u << clen), esn0, alpha_low, alpha_high, cls, offset_max, dcode_max);
+    c.job.clen = clen;
+    c.job.dcode = c.capture.dcode;
+    c.job.bandwidth = c.capture.bins;
+    c.job.lane = unsigned(rng() & 7);
+    c.job.epoch = unsigned(rng() & 15);
+    return c;
+}
+
+void print_result(const char* tag, const tkd_cyc::Result& r) {
+    std::printf("    %s: status %u rate %08x offset %08x qual %d hint %u bank %u src %u lane %u epoch %u\n", tag, r.status,
+                r.rate, r.offset, r.quality, r.hint, r.bank, r.source, r.lane, r.epoch);
+}
+
+bool compare(Bench& bench, const Case& c, const Outcome& outcome) {
+    const tkd_cyc::Result expected = tkd_cyc::analyse(c.capture.samples, c.job);
+    const bool same = outcome.valid && tkd_cyc::same_result(expected, outcome.result);
+    bench.result().check(same, ("result of " + c.label + " differs from the model").c_str());
+    if (!same) {
+        print_result("expected", expected);
+        if (outcome.valid) print_result("seen    ", outcome.result);
+    }
+    return same;
+}
+
+std::vector<Case> directed_cases(std::mt19937_64& rng) {
+    std::vector<Case> cases;
+    cases.push_back(make_case(rng, "qpsk 10 dB C 8192", "QPSK", 2, 10.0, 0.2, 0.35));
+    cases.push_back(make_case(rng, "bpsk 8 dB C 4096", "BPSK", 1, 8.0, 0.2, 0.35, 0.05, 4));
+    cases.push_back(make_case(rng, "8psk 15 dB C 2048", "8PSK", 0, 15.0, 0.2, 0.35));
+    cases.push_back(make_case(rng, "16qam 12 dB C 8192", "16QAM", 2, 12.0, 0.25, 0.35, 0.02, 3));
+    cases.push_back(make_case(rng, "qpsk roll-off 0.05 C 8192", "QPSK", 2, 15.0, 0.05, 0.05));
+    Case wide = make_case(rng, "qpsk bandwidth beyond the window", "QPSK", 1, 10.0, 0.2, 0.35);
+    wide.job.bandwidth = 1000u >> wide.job.dcode;
+    cases.push_back(wide);
+    Case narrow = make_case(rng, "qpsk bandwidth far too small", "QPSK", 2, 10.0, 0.2, 0.35);
+    narrow.job.bandwidth = std::max(1u, narrow.job.bandwidth / 3);
+    cases.push_back(narrow);
+    cases.push_back(make_case(rng, "8psk 15 dB C 8192", "8PSK", 2, 15.0, 0.2, 0.35));
+
+    // edge cases of the arithmetic: nothing at all, and a tone near full scale that saturates the powers
+    Case silent = make_case(rng, "all-zero capture", "QPSK", 2, 10.0, 0.2, 0.35);
+    for (auto& sample : silent.capture.samples) sample = {0, 0};
+    cases.push_back(silent);
+    Case tone = make_case(rng, "tone at full scale", "QPSK", 1, 10.0, 0.2, 0.35);
+    for (size_t n = 0; n < tone.capture.samples.size(); ++n) {
+        const std::complex<double> z = std::polar(0.97, 2.0 * M_PI * 0.0123 * double(n));
+        tone.capture.samples[n] = {cyc_quantize(z.real()), cyc_quantize(z.imag())};
+    }
+    cases.push_back(tone);
+    return cases;
+}
+
+int test_bitexact(const std::string& name, uint64_t seed, int argc, char** argv, double gaps) {
+    Bench bench(name, seed, argc, argv);
+    bench.reset(8);
+    bench.set_gaps(gaps);
+    std::mt19937_64 rng(seed * 7 + 1);
+    auto cases = directed_cases(rng);
+    if (gaps > 0.0) cases.resize(3);
+    std::map<unsigned, int> statuses;
+    for (const Case& c : cases) {
+        const Outcome outcome = bench.run_job(c.capture.samples, c.job);
+        compare(bench, c, outcome);
+        statuses[outcome.result.status]++;
+        std::printf("  %s: status %u, hint %u, bank %u, %ld cycles\n", c.label.c_str(), outcome.result.status,
+                    outcome.result.hint, outcome.result.bank, outcome.cycles);
+        bench.idle(int(rng() % 20));
+    }
+    return bench.finish(long(cases.size()) * 2);
+}
+
+int test_cycles(const std::string& name, uint64_t seed, int argc, char** argv) {
+    Bench bench(name, seed, argc, argv);
+    bench.reset(8);
+    std::mt19937_64 rng(seed * 11 + 3);
+    long worst = 0;
+    for (unsigned clen : {2u, 1u, 0u}) {
+        const Case c = make_case(rng, "C " + std::to_string(2048u << clen), "QPSK", clen, 10.0, 0.2, 0.35);
+        const Outcome outcome = bench.run_job(c.capture.samples, c.job);
+        compare(bench, c, outcome);
+        std::printf("  cycles per analysis at C %u: %ld (target %ld)\n", 2048u << clen, outcome.cycles, kCycleTarget);
+
+        bench.result().check(outcome.valid && outcome.cycles <= kCycleTarget, "cycles per analysis above 13,000");
+        worst = std::max(worst, outcome.cycles);
+    }
+    std::printf("  cycles per analysis, worst %ld\n", worst);
+    return bench.finish(6);
+}
+
+int test_abort(const std::string& name, uint64_t seed, int argc, char** argv) {
+    Bench bench(name, seed, argc, argv);
+    bench.reset(8);
+    std::mt19937_64 rng(seed * 13 + 5);
+    for (long at : {0L, 5L, 1500L, 4100L, 6000L, 9000L, 11000L, 12200L}) {
+        Case c = make_case(rng, "aborted job", "QPSK", unsigned(rng() % 3), 10.0, 0.2, 0.35);
+        const Outcome aborted = bench.run_job(c.capture.samples, c.job, at);
+        if (aborted.valid && aborted.cycles < at) {
+            std::printf("  job ended at cycle %ld before the abort at %ld\n", aborted.cycles, at);
+            compare(bench, c, aborted);
+        } else {
+            tkd_cyc::Result expected;
+            expected.status = tkd_cyc::kAbort;
+            expected.source = tkd_cyc::kLine;
+            expected.lane = c.job.lane;
+            expected.epoch = c.job.epoch;
+            bench.result().check(aborted.valid && tkd_cyc::same_result(expected, aborted.result),
+                                 "abort gives no ABORT result of the job's lane and epoch with other fields zero");
+            bench.result().check(aborted.valid && aborted.cycles <= at + 1, "ABORT later than the next cycle");
+            std::printf("  abort at cycle %ld: status %u in cycle %ld\n", at, aborted.result.status, aborted.cycles);
+        }
+
+        // an abort while idle is ignored, and the next job must be untouched by the aborted one
+        bench.idle_abort(int(rng() % 20));
+        const Case next = make_case(rng, "job after an abort", "BPSK", unsigned(rng() % 3), 12.0, 0.2, 0.35);
+        compare(bench, next, bench.run_job(next.capture.samples, next.job));
+    }
+
+    // an abort in the cycle of a normal result is ignored
+    const Case c = make_case(rng, "abort with the result", "QPSK", 2, 10.0, 0.2, 0.35);
+    const Outcome first = bench.run_job(c.capture.samples, c.job);
+    compare(bench, c, first);
+    const Outcome again = bench.run_job(c.capture.samples, c.job, first.cycles);
+    compare(bench, c, again);
+    return bench.finish(30);
+}
+
+// tkd_cap may still deliver a few pairs of an aborted stream after the next job has started
+int test_stale_epoch(const std::string& name, uint64_t seed, int argc, char** argv) {
+    Bench bench(name, seed, argc, argv);
+    bench.reset(8);
+    std::mt19937_64 rng(seed * 17 + 7);
+    Case first = make_case(rng, "epoch 15", "QPSK", 2, 10.0, 0.2, 0.35);
+    first.job.lane = 5;
+    first.job.epoch = 15;
+    const Outcome aborted = bench.run_job(first.capture.samples, first.job, 3000);
+    bench.result().check(aborted.valid && aborted.result.status == tkd_cyc::kAbort && aborted.result.epoch == 15,
+                         "abort of the old epoch");
+
+    // same lane, the epoch wraps to 0 with a new capture
+    Case second = make_case(rng, "epoch 0 after stale pairs of epoch 15", "8PSK", 2, 15.0, 0.2, 0.35);
+    second.job.lane = 5;
+    second.job.epoch = 0;
+    bench.add_stale(5, 15, 6);
+    compare(bench, second, bench.run_job(second.capture.samples, second.job));
+    bench.idle(200);
+
+    // another lane's pairs ahead of the stream
+    Case third = make_case(rng, "epoch 1 after stale pairs of lane 2", "QPSK", 2, 12.0, 0.2, 0.35);
+    third.job.lane = 5;
+    third.job.epoch = 1;
+    bench.add_stale(2, 1, 4);
+    compare(bench, third, bench.run_job(third.capture.samples, third.job));
+    return bench.finish(5);
+}
+
+struct Row {
+    int within = 0;
+    int unknown = 0;
+    int wrong = 0;
+    int count = 0;
+    int differ = 0;
+    std::vector<double> errors;
+};
+
+// a capture reported as unknown counts as outside, every result is also compared with the model
+Row sweep(Bench& bench, uint64_t seed, unsigned clen, double esn0_db, double alpha_low, double alpha_high, int captures) {
+    std::mt19937_64 rng(seed);
+    Row row;
+    for (int i = 0; i < captures; ++i) {
+        Case c = make_case(rng, "capture " + std::to_string(i), "QPSK", clen, esn0_db, alpha_low, alpha_high);
+        const Outcome outcome = bench.run_job(c.capture.samples, c.job);
+        if (!compare(bench, c, outcome)) ++row.differ;
+        ++row.count;
+        if (!outcome.valid || outcome.result.status != tkd_cyc::kOk) {
+            ++row.unknown;
+            row.errors.push_back(std::numeric_limits<double>::infinity());
+            continue;
+        }
+        const double error = std::fabs(outcome.result.rate / 4294967296.0 - c.capture.rate) / c.capture.rate;
+        row.errors.push_back(error);
+        if (error <= 2.5e-4) ++row.within;
+        if (error > 2.5e-3) ++row.wrong;
+    }
+    std::sort(row.errors.begin(), row.errors.end());
+    return row;
+}
+
+void print_row(unsigned clen, double esn0_db, const Row& row) {
+    const double p95 = row.errors[size_t(std::ceil(0.95 * row.count)) - 1];
+    char text[32] = "unknown";
+    if (std::isfinite(p95)) std::snprintf(text, sizeof text, "%.2e", p95);
+    std::printf("  captures C %5u Es/N0 %4.1f dB: within 2.5e-4 %.3f (%d of %d), 95th percentile %s, unknown %d, "
+                "differing from the model %d\n",
+                2048u << clen, esn0_db, double(row.within) / row.count, row.within, row.count, text, row.unknown,
+                row.differ);
+}
+
+int test_rate_accuracy(const std::string& name, uint64_t seed, int argc, char** argv, int captures) {
+    Bench bench(name, seed, argc, argv);
+    bench.reset(8);
+    for (double esn0 : {6.0, 10.0}) {
+        for (unsigned clen : {2u, 1u, 0u}) {
+            if (esn0 > 6.0 && clen != 2) continue;
+            const Row row = sweep(bench, 20261221 + clen * 1000 + unsigned(esn0), clen, esn0, 0.2, 0.35, captures);
+            print_row(clen, esn0, row);
+            if (clen == 2) bench.result().check(row.within >= 0.95 * row.count, "C 8192 below 95% within 2.5e-4");
+        }
+    }
+    return bench.finish(long(captures) * 4 * 2 + 2);
+}
+
+int test_unknown_rate(const std::string& name, uint64_t seed, int argc, char** argv, int captures) {
+    Bench bench(name, seed, argc, argv);
+    bench.reset(8);
+    const Row row = sweep(bench, 5, 2, 15.0, 0.05, 0.05, captures);
+    std::printf("  captures roll-off 0.05, C 8192, 15 dB: unknown %d, within 2.5e-4 %d, reported with an error above "
+                "2.5e-3 %d, of %d, differing from the model %d\n",
+                row.unknown, row.within, row.wrong, row.count, row.differ);
+    bench.result().check(row.wrong == 0, "roll-off 0.05 reported with a wrong rate");
+    return bench.finish(long(captures) * 2 + 1);
+}
+
+// two adjacent carriers of equal power inside one occupied bandwidth
+int test_merged_carriers(const std::string& name, uint64_t seed, int argc, char** argv, int captures) {
+    Bench bench(name, seed, argc, argv);
+    bench.reset(8);
+    std::mt19937_64 rng(seed * 31 + 9);
+    std::uniform_real_distribution<double> unit(0.0, 1.0);
+    std::normal_distribution<double> gauss(0.0, 1.0);
+    int unknown = 0, one_rate = 0, wrong = 0, differ = 0;
+    for (int i = 0; i < captures; ++i) {
+        double rate[2], alpha[2], width[2];
+        for (int k = 0; k < 2; ++k) {
+            alpha[k] = 0.2 + 0.15 * unit(rng);
+            width[k] = 0.16 + 0.08 * unit(rng);
+            rate[k] = width[k] / (1.0 + alpha[k]);
+        }
+        const double total = width[0] + width[1];
+        const double centre[2] = {-total / 2 + width[0] / 2, total / 2 - width[1] / 2};
+        Case c;
+        c.label = "merged carriers " + std::to_string(i);
+        c.job.clen = 2;
+        c.job.dcode = unsigned(rng() % 3);
+        c.job.lane = unsigned(rng() & 7);
+        c.job.epoch = unsigned(rng() & 15);
+        c.job.bandwidth = unsigned(std::lround(total * (1.0 + 0.03 * gauss(rng)) * (1024 >> c.job.dcode)));
+        std::vector<std::complex<double>> x(8192, 0.0);
+        for (int k = 0; k < 2; ++k) {
+            const double sps = 1.0 / rate[k];
+            const auto part = cyc_waveform(rng, "QPSK", int(8192 / sps) + 60, sps, alpha[k], k ? 60.0 : 15.0, unit(rng),
+                                           centre[k], 0.25 / std::sqrt(2.0));
+            for (int n = 0; n < 8192; ++n) x[n] += part[n];
+        }
+        c.capture.samples.resize(8192);
+        for (int n = 0; n < 8192; ++n) c.capture.samples[n] = {cyc_quantize(x[n].real()), cyc_quantize(x[n].imag())};
+        const Outcome outcome = bench.run_job(c.capture.samples, c.job);
+        if (!compare(bench, c, outcome)) ++differ;
+        if (!outcome.valid || outcome.result.status != tkd_cyc::kOk) {
+            ++unknown;
+            continue;
+        }
+        const double seen = outcome.result.rate / 4294967296.0;
+        const bool near = std::fabs(seen - rate[0]) <= 2.5e-3 * rate[0] || std::fabs(seen - rate[1]) <= 2.5e-3 * rate[1];
+        near ? ++one_rate : ++wrong;
+    }
+    std::printf("  captures two merged carriers, C 8192, 15 dB: unknown %d, OK with the rate of one carrier %d, OK with "
+                "a wrong rate %d, of %d, differing from the model %d\n",
+                unknown, one_rate, wrong, captures, differ);
+    bench.result().check(wrong == 0, "merged carriers reported with a wrong rate");
+    return bench.finish(long(captures) * 2 + 1);
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+    const uint64_t seed = tb_seed(argc, argv);
+    std::string test;
+    int captures = 300;
+    for (int i = 1; i < argc; ++i) {
+        if (std::strncmp(argv[i], "+test=", 6) == 0) test = argv[i] + 6;
+        if (std::strncmp(argv[i], "+captures=", 10) == 0) captures = std::atoi(argv[i] + 10);
+    }
+
+    std::map<std::string, std::function<int()>> tests;
+    tests["cyc_bitexact"] = [&]() { return test_bitexact("cyc_bitexact", seed, argc, argv, 0.0); };
+    tests["cyc_gaps"] = [&]() { return test_bitexact("cyc_gaps", seed + 1, argc, argv, 0.3); };
+    tests["cyc_rate_accuracy"] = [&]() { return test_rate_accuracy("cyc_rate_accuracy", seed, argc, argv, captures); };
+    tests["cyc_unknown_rate"] = [&]() { return test_unknown_rate("cyc_unknown_rate", seed, argc, argv, captures); };
+    tests["cyc_merged_carriers"] = [&]() { return test_merged_carriers("cyc_merged_carriers", seed, argc, argv, 50); };
+    tests["cyc_cycles_per_analysis"] = [&]() { return test_cycles("cyc_cycles_per_analysis", seed, argc, argv); };
+    tests["cyc_abort"] = [&]() { return test_abort("cyc_abort", seed, argc, argv); };
+    tests["cyc_stale_epoch"] = [&]() { return test_stale_epoch("cyc_stale_epoch", seed, argc, argv); };
+
+    auto found = tests.find(test);
+    if (found == tests.end()) {
+        std::printf("FAIL %s\n", test.empty() ? "cyc_unknown_test" : test.c_str());
+        return 1;
+    }
+    return found->second();
+}

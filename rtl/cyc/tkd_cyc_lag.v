@@ -1,0 +1,122 @@
+module tkd_cyc_lag (
+    clk,
+    rst_n,
+    clear,
+    in_valid,
+    in_last,
+    in_data,
+    out_valid,
+    out_re,
+    out_im
+);
+
+  `include "tkd_defs.vh"
+  `include "tkd_cyc_defs.vh"
+
+  localparam PROD_W = 2 * CYC_SMP_W;
+  localparam TERM_W = PROD_W + 1;
+  localparam PAIR_W = TERM_W + 1;
+  localparam LOW_W = 23;
+  localparam HIGH_W = CYC_R1_W - LOW_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire clear;
+  input wire in_valid;
+  input wire in_last;
+  input wire [2*TKD_CPX_W-1:0] in_data;
+  output reg out_valid;
+  output wire [CYC_R1_W-1:0] out_re;
+  output wire [CYC_R1_W-1:0] out_im;
+
+  integer part;
+
+  // x(2m-1), zero before the first pair
+  reg [TKD_CPX_W-1:0] lag_prev;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lag_prev <= {TKD_CPX_W{1'b0}};
+    end else if (clear) begin
+      lag_prev <= {TKD_CPX_W{1'b0}};
+    end else if (in_valid) begin
+      lag_prev <= in_data[TKD_CPX_W+:TKD_CPX_W];
+    end
+  end
+
+  wire signed [CYC_SMP_W-1:0] prev_re = lag_prev[0+:CYC_SMP_W];
+  wire signed [CYC_SMP_W-1:0] prev_im = lag_prev[CYC_SMP_W+:CYC_SMP_W];
+  wire signed [CYC_SMP_W-1:0] even_re = in_data[0+:CYC_SMP_W];
+  wire signed [CYC_SMP_W-1:0] even_im = in_data[CYC_SMP_W+:CYC_SMP_W];
+  wire signed [CYC_SMP_W-1:0] odd_re = in_data[TKD_CPX_W+:CYC_SMP_W];
+  wire signed [CYC_SMP_W-1:0] odd_im = in_data[TKD_CPX_W+CYC_SMP_W+:CYC_SMP_W];
+
+  // x(n) conj(x(n-1)) for n = 2m and 2m + 1
+  reg signed [PROD_W-1:0] lag_prod_s1[0:7];
+  reg signed [TERM_W-1:0] lag_term_s2[0:3];
+  reg signed [PAIR_W-1:0] lag_pair_s3[0:1];
+  reg [2:0] lag_valid;
+  reg [3:0] lag_last;
+
+  always @(posedge clk) begin
+    lag_prod_s1[0] <= even_re * prev_re;
+    lag_prod_s1[1] <= even_im * prev_im;
+    lag_prod_s1[2] <= even_im * prev_re;
+    lag_prod_s1[3] <= even_re * prev_im;
+    lag_prod_s1[4] <= odd_re * even_re;
+    lag_prod_s1[5] <= odd_im * even_im;
+    lag_prod_s1[6] <= odd_im * even_re;
+    lag_prod_s1[7] <= odd_re * even_im;
+    lag_term_s2[0] <= {lag_prod_s1[0][PROD_W-1], lag_prod_s1[0]} + {lag_prod_s1[1][PROD_W-1], lag_prod_s1[1]};
+    lag_term_s2[1] <= {lag_prod_s1[2][PROD_W-1], lag_prod_s1[2]} - {lag_prod_s1[3][PROD_W-1], lag_prod_s1[3]};
+    lag_term_s2[2] <= {lag_prod_s1[4][PROD_W-1], lag_prod_s1[4]} + {lag_prod_s1[5][PROD_W-1], lag_prod_s1[5]};
+    lag_term_s2[3] <= {lag_prod_s1[6][PROD_W-1], lag_prod_s1[6]} - {lag_prod_s1[7][PROD_W-1], lag_prod_s1[7]};
+    lag_pair_s3[0] <= {lag_term_s2[0][TERM_W-1], lag_term_s2[0]} + {lag_term_s2[2][TERM_W-1], lag_term_s2[2]};
+    lag_pair_s3[1] <= {lag_term_s2[1][TERM_W-1], lag_term_s2[1]} + {lag_term_s2[3][TERM_W-1], lag_term_s2[3]};
+  end
+
+  // 46-bit sums with the carry of the low half taken a cycle later
+  reg [LOW_W:0] lag_low[0:1];
+  reg [HIGH_W-1:0] lag_high[0:1];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lag_valid <= 3'd0;
+      lag_last  <= 4'd0;
+      out_valid <= 1'b0;
+      for (part = 0; part < 2; part = part + 1) begin
+        lag_low[part]  <= {(LOW_W + 1) {1'b0}};
+        lag_high[part] <= {HIGH_W{1'b0}};
+      end
+    end else if (clear) begin
+      lag_valid <= 3'd0;
+      lag_last  <= 4'd0;
+      out_valid <= 1'b0;
+      for (part = 0; part < 2; part = part + 1) begin
+        lag_low[part]  <= {(LOW_W + 1) {1'b0}};
+        lag_high[part] <= {HIGH_W{1'b0}};
+      end
+    end else begin
+      lag_valid <= {lag_valid[1:0], in_valid};
+      lag_last  <= {lag_last[2:0], in_valid && in_last};
+      for (part = 0; part < 2; part = part + 1) begin
+        if (lag_valid[2]) begin
+          lag_low[part] <= {1'b0, lag_low[part][LOW_W-1:0]} + {1'b0, lag_pair_s3[part][LOW_W-1:0]};
+          lag_high[part] <= lag_high[part] + {{(HIGH_W - PAIR_W + LOW_W) {lag_pair_s3[part][PAIR_W-1]}},
+                                              lag_pair_s3[part][PAIR_W-1:LOW_W]}
+              + {{(HIGH_W - 1) {1'b0}}, lag_low[part][LOW_W]};
+        end else if (lag_last[3]) begin
+          lag_low[part]  <= {1'b0, lag_low[part][LOW_W-1:0]};
+          lag_high[part] <= lag_high[part] + {{(HIGH_W - 1) {1'b0}}, lag_low[part][LOW_W]};
+        end
+      end
+      if (lag_last[3]) begin
+        out_valid <= 1'b1;
+      end
+    end
+  end
+
+  assign out_re = {lag_high[0], lag_low[0][LOW_W-1:0]};
+  assign out_im = {lag_high[1], lag_low[1][LOW_W-1:0]};
+
+endmodule
