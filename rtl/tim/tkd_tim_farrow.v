@@ -1,0 +1,227 @@
+module tkd_tim_farrow (
+    clk,
+    far_valid_s5,
+    far_first_s5,
+    far_lane_s5,
+    far_re_s5,
+    far_im_s5,
+    far_count_s5,
+    far_res_a_s5,
+    far_res_b_s5,
+    far_index_s5,
+    far_recip_s5,
+    far_count_s14,
+    far_index_s14,
+    far_a_re_s14,
+    far_a_im_s14,
+    far_b_re_s14,
+    far_b_im_s14
+);
+
+  `include "tkd_defs.vh"
+  `include "tkd_tim_defs.vh"
+
+  localparam D_W = TKD_SMP_W + 4;
+
+  input wire clk;
+  input wire far_valid_s5;
+  input wire far_first_s5;
+  input wire [TKD_LANE_W-1:0] far_lane_s5;
+  input wire [TKD_SMP_W-1:0] far_re_s5;
+  input wire [TKD_SMP_W-1:0] far_im_s5;
+  input wire [1:0] far_count_s5;
+  input wire [TIM_RECIP_W-1:0] far_res_a_s5;
+  input wire [TIM_RECIP_W-2:0] far_res_b_s5;
+  input wire [1:0] far_index_s5;
+  input wire [TIM_RECIP_W-1:0] far_recip_s5;
+  output wire [1:0] far_count_s14;
+  output wire [1:0] far_index_s14;
+  output wire [TKD_SMP_W-1:0] far_a_re_s14;
+  output wire [TKD_SMP_W-1:0] far_a_im_s14;
+  output wire [TKD_SMP_W-1:0] far_b_re_s14;
+  output wire [TKD_SMP_W-1:0] far_b_im_s14;
+
+  integer stage;
+
+  // history x(n-3), x(n-2), x(n-1) per lane, read and written in s5
+  reg [TKD_CPX_W-1:0] far_hist0[0:TKD_LANES-1];
+  reg [TKD_CPX_W-1:0] far_hist1[0:TKD_LANES-1];
+  reg [TKD_CPX_W-1:0] far_hist2[0:TKD_LANES-1];
+  wire [TKD_CPX_W-1:0] far_x0_s5;
+  wire [TKD_CPX_W-1:0] far_x1_s5;
+  wire [TKD_CPX_W-1:0] far_x2_s5;
+  wire [TKD_CPX_W-1:0] far_x3_s5;
+
+  assign far_x0_s5 = far_first_s5 ? {TKD_CPX_W{1'b0}} : far_hist0[far_lane_s5];
+  assign far_x1_s5 = far_first_s5 ? {TKD_CPX_W{1'b0}} : far_hist1[far_lane_s5];
+  assign far_x2_s5 = far_first_s5 ? {TKD_CPX_W{1'b0}} : far_hist2[far_lane_s5];
+  assign far_x3_s5 = {far_im_s5, far_re_s5};
+
+  always @(posedge clk) begin
+    if (far_valid_s5) begin
+      far_hist0[far_lane_s5] <= far_x1_s5;
+      far_hist1[far_lane_s5] <= far_x2_s5;
+      far_hist2[far_lane_s5] <= far_x3_s5;
+    end
+  end
+
+  // twice the keys coefficients, exact
+  function automatic [3*D_W-1:0] differences;
+    input [TKD_SMP_W-1:0] x0;
+    input [TKD_SMP_W-1:0] x1;
+    input [TKD_SMP_W-1:0] x2;
+    input [TKD_SMP_W-1:0] x3;
+    reg signed [D_W-1:0] e0;
+    reg signed [D_W-1:0] e1;
+    reg signed [D_W-1:0] e2;
+    reg signed [D_W-1:0] e3;
+    reg signed [D_W-1:0] d1;
+    reg signed [D_W-1:0] d2;
+    reg signed [D_W-1:0] d3;
+    begin
+      e0 = $signed({{4{x0[TKD_SMP_W-1]}}, x0});
+      e1 = $signed({{4{x1[TKD_SMP_W-1]}}, x1});
+      e2 = $signed({{4{x2[TKD_SMP_W-1]}}, x2});
+      e3 = $signed({{4{x3[TKD_SMP_W-1]}}, x3});
+      d1 = e2 - e0;
+      d2 = (e0 <<< 1) - (e1 <<< 2) - e1 + (e2 <<< 2) - e3;
+      d3 = e3 - e0 + (e1 <<< 1) + e1 - (e2 <<< 1) - e2;
+      differences = {d3, d2, d1};
+    end
+  endfunction
+
+  reg [3*D_W-1:0] far_d_re_s6;
+  reg [3*D_W-1:0] far_d_im_s6;
+  reg [TKD_CPX_W-1:0] far_x1_s6;
+  reg [2*TIM_RECIP_W-1:0] far_mprod_a_s6;
+  reg [2*TIM_RECIP_W-1:0] far_mprod_b_s6;
+
+  // m = trn(r, 15) recip
+  always @(posedge clk) begin
+    far_d_re_s6 <= differences(far_x0_s5[TKD_SMP_W-1:0], far_x1_s5[TKD_SMP_W-1:0],
+                               far_x2_s5[TKD_SMP_W-1:0], far_x3_s5[TKD_SMP_W-1:0]);
+    far_d_im_s6 <= differences(far_x0_s5[TKD_CPX_W-1:TKD_SMP_W], far_x1_s5[TKD_CPX_W-1:TKD_SMP_W],
+                               far_x2_s5[TKD_CPX_W-1:TKD_SMP_W], far_x3_s5[TKD_CPX_W-1:TKD_SMP_W]);
+    far_x1_s6 <= far_x1_s5;
+    far_mprod_a_s6 <= far_res_a_s5 * far_recip_s5;
+    far_mprod_b_s6 <= {1'b0, far_res_b_s5} * far_recip_s5;
+  end
+
+  wire far_unused_fraction;
+
+  assign far_unused_fraction = ^{far_d_re_s6[2*D_W+:2], far_d_re_s6[D_W+:2], far_d_re_s6[0+:2],
+                                 far_d_im_s6[2*D_W+:2], far_d_im_s6[D_W+:2], far_d_im_s6[0+:2],
+                                 far_mprod_a_s6[14:0], far_mprod_b_s6[14:0]};
+
+  // sat(rnd(d, 3), 16)
+  function automatic [TKD_SMP_W-1:0] coef;
+    input [D_W-1:2] d;
+    reg signed [D_W-3:0] rounded;
+    begin
+      rounded = $signed({d[D_W-1], d[D_W-1:3]}) + $signed({{D_W - 3{1'b0}}, d[2]});
+      if (rounded > 18'sd32767) begin
+        coef = 16'h7fff;
+      end else if (rounded < -18'sd32768) begin
+        coef = 16'h8000;
+      end else begin
+        coef = rounded[TKD_SMP_W-1:0];
+      end
+    end
+  endfunction
+
+  // mu = clamp(32768 - m, 0, 32767)
+  function automatic [TIM_MU_W-1:0] mu_clamp;
+    input [2*TIM_RECIP_W-1:15] product;
+    reg signed [TIM_MU_W+2:0] value;
+    begin
+      value = $signed(19'd32768) - $signed({2'b00, product[2*TIM_RECIP_W-1:15]});
+      if (value < 0) begin
+        mu_clamp = {TIM_MU_W{1'b0}};
+      end else if (value > 19'sd32767) begin
+        mu_clamp = 16'd32767;
+      end else begin
+        mu_clamp = value[TIM_MU_W-1:0];
+      end
+    end
+  endfunction
+
+  reg [TKD_SMP_W-1:0] far_c1_re_s7;
+  reg [TKD_SMP_W-1:0] far_c2_re_s7;
+  reg [TKD_SMP_W-1:0] far_c3_re_s7;
+  reg [TKD_SMP_W-1:0] far_c1_im_s7;
+  reg [TKD_SMP_W-1:0] far_c2_im_s7;
+  reg [TKD_SMP_W-1:0] far_c3_im_s7;
+  reg [TKD_CPX_W-1:0] far_x1_s7;
+  reg [TIM_MU_W-1:0] far_mu_a_s7;
+  reg [TIM_MU_W-1:0] far_mu_b_s7;
+
+  always @(posedge clk) begin
+    far_c1_re_s7 <= coef(far_d_re_s6[2+:D_W-2]);
+    far_c2_re_s7 <= coef(far_d_re_s6[D_W+2+:D_W-2]);
+    far_c3_re_s7 <= coef(far_d_re_s6[2*D_W+2+:D_W-2]);
+    far_c1_im_s7 <= coef(far_d_im_s6[2+:D_W-2]);
+    far_c2_im_s7 <= coef(far_d_im_s6[D_W+2+:D_W-2]);
+    far_c3_im_s7 <= coef(far_d_im_s6[2*D_W+2+:D_W-2]);
+    far_x1_s7 <= far_x1_s6;
+    far_mu_a_s7 <= mu_clamp(far_mprod_a_s6[2*TIM_RECIP_W-1:15]);
+    far_mu_b_s7 <= mu_clamp(far_mprod_b_s6[2*TIM_RECIP_W-1:15]);
+  end
+
+  // two horner chains per part
+  tkd_tim_horner u_a_re (
+      .clk(clk),
+      .horner_c1_s7(far_c1_re_s7),
+      .horner_c2_s7(far_c2_re_s7),
+      .horner_c3_s7(far_c3_re_s7),
+      .horner_x1_s7(far_x1_s7[TKD_SMP_W-1:0]),
+      .horner_mu_s7(far_mu_a_s7),
+      .horner_u_s14(far_a_re_s14)
+  );
+
+  tkd_tim_horner u_a_im (
+      .clk(clk),
+      .horner_c1_s7(far_c1_im_s7),
+      .horner_c2_s7(far_c2_im_s7),
+      .horner_c3_s7(far_c3_im_s7),
+      .horner_x1_s7(far_x1_s7[TKD_CPX_W-1:TKD_SMP_W]),
+      .horner_mu_s7(far_mu_a_s7),
+      .horner_u_s14(far_a_im_s14)
+  );
+
+  tkd_tim_horner u_b_re (
+      .clk(clk),
+      .horner_c1_s7(far_c1_re_s7),
+      .horner_c2_s7(far_c2_re_s7),
+      .horner_c3_s7(far_c3_re_s7),
+      .horner_x1_s7(far_x1_s7[TKD_SMP_W-1:0]),
+      .horner_mu_s7(far_mu_b_s7),
+      .horner_u_s14(far_b_re_s14)
+  );
+
+  tkd_tim_horner u_b_im (
+      .clk(clk),
+      .horner_c1_s7(far_c1_im_s7),
+      .horner_c2_s7(far_c2_im_s7),
+      .horner_c3_s7(far_c3_im_s7),
+      .horner_x1_s7(far_x1_s7[TKD_CPX_W-1:TKD_SMP_W]),
+      .horner_mu_s7(far_mu_b_s7),
+      .horner_u_s14(far_b_im_s14)
+  );
+
+  // instant count and output index
+  reg [1:0] far_count_delay[6:14];
+  reg [1:0] far_index_delay[6:14];
+
+  always @(posedge clk) begin
+    far_count_delay[6] <= far_valid_s5 ? far_count_s5 : 2'd0;
+    far_index_delay[6] <= far_index_s5;
+    for (stage = 7; stage <= 14; stage = stage + 1) begin
+      far_count_delay[stage] <= far_count_delay[stage-1];
+      far_index_delay[stage] <= far_index_delay[stage-1];
+    end
+  end
+
+  assign far_count_s14 = far_count_delay[14];
+  assign far_index_s14 = far_index_delay[14];
+
+endmodule

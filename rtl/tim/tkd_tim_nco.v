@@ -1,0 +1,160 @@
+module tkd_tim_nco (
+    clk,
+    rst_n,
+    nco_first_s3,
+    nco_lane_s3,
+    nco_rate_s3,
+    nco_valid_s4,
+    nco_first_s4,
+    nco_lane_s4,
+    gar_queue_we,
+    gar_queue_lane,
+    gar_queue_index,
+    gar_queue_corr,
+    nco_count_s5,
+    nco_res_a_s5,
+    nco_res_b_s5,
+    nco_index_s5
+);
+
+  `include "tkd_defs.vh"
+  `include "tkd_tim_defs.vh"
+
+  // a correction is due once 4 (k + 16) + 1 outputs exist, the count runs
+  // from minus that threshold for k = 1
+  localparam [TIM_DUE_W-1:0] DUE_LEAD = 4 * TIM_DELAY_SYMBOLS + 5;
+  localparam [TIM_DUE_W-1:0] DUE_START = ~DUE_LEAD + 1'b1;
+  localparam [TIM_DUE_W-1:0] DUE_STEP = 4;
+
+  input wire clk;
+  input wire rst_n;
+  input wire nco_first_s3;
+  input wire [TKD_LANE_W-1:0] nco_lane_s3;
+  input wire [TIM_STEP_W-1:0] nco_rate_s3;
+  input wire nco_valid_s4;
+  input wire nco_first_s4;
+  input wire [TKD_LANE_W-1:0] nco_lane_s4;
+  input wire gar_queue_we;
+  input wire [TKD_LANE_W-1:0] gar_queue_lane;
+  input wire [TIM_QUEUE_W-1:0] gar_queue_index;
+  input wire [TIM_CORR_W-1:0] gar_queue_corr;
+  output reg [1:0] nco_count_s5;
+  output reg [TIM_RECIP_W-1:0] nco_res_a_s5;
+  output reg [TIM_RECIP_W-2:0] nco_res_b_s5;
+  output reg [1:0] nco_index_s5;
+
+  // lane state, read and written in s4, queue written by the loop filter
+  reg [TIM_ACC_W-1:0] nco_acc[0:TKD_LANES-1];
+  reg [TIM_DUE_W-1:0] nco_due[0:TKD_LANES-1];
+  reg [TIM_QUEUE_W-1:0] nco_read[0:TKD_LANES-1];
+  reg [TIM_CORR_W-1:0] nco_corr[0:TKD_LANES-1];
+  reg [1:0] nco_index[0:TKD_LANES-1];
+  reg [TIM_CORR_W-1:0] nco_queue[0:TKD_LANES*TIM_QUEUE_DEPTH-1];
+
+  always @(posedge clk) begin
+    if (gar_queue_we) begin
+      nco_queue[{gar_queue_lane, gar_queue_index}] <= gar_queue_corr;
+    end
+  end
+
+  // weff = clamp(rate + corr, 2^29, 2^31 - 1)
+  function automatic [TIM_STEP_W-1:0] step_clamp;
+    input [TIM_STEP_W-1:0] rate;
+    input [TIM_CORR_W-1:0] corr;
+    reg signed [TIM_STEP_W+1:0] sum;
+    begin
+      sum = $signed({2'b00, rate}) + $signed({{2{corr[TIM_CORR_W-1]}}, corr});
+      if (sum < $signed({2'b00, TIM_WEFF_MIN})) begin
+        step_clamp = TIM_WEFF_MIN;
+      end else if (sum > $signed({2'b00, TIM_WEFF_MAX})) begin
+        step_clamp = TIM_WEFF_MAX;
+      end else begin
+        step_clamp = sum[TIM_STEP_W-1:0];
+      end
+    end
+  endfunction
+
+  // step candidates for the queue head and the correction in force
+  wire nco_restart_s3;
+  wire [TIM_QUEUE_W-1:0] nco_read_s3;
+  wire [TIM_CORR_W-1:0] nco_head_s3;
+  wire [TIM_CORR_W-1:0] nco_corr_s3;
+  reg [TIM_STEP_W-1:0] nco_step_head_s4;
+  reg [TIM_STEP_W-1:0] nco_step_corr_s4;
+  reg [TIM_CORR_W-1:0] nco_head_s4;
+  reg nco_forward_s4;
+  wire nco_pop_s4;
+
+  // the first sample of an epoch in s4 clears the state after s3 has read it
+  assign nco_restart_s3 = nco_first_s3 || (nco_valid_s4 && nco_first_s4 && nco_lane_s4 == nco_lane_s3);
+  assign nco_read_s3 = nco_restart_s3 ? {TIM_QUEUE_W{1'b0}} : nco_read[nco_lane_s3];
+  assign nco_head_s3 = nco_queue[{nco_lane_s3, nco_read_s3}];
+  assign nco_corr_s3 = nco_restart_s3 ? {TIM_CORR_W{1'b0}} : nco_corr[nco_lane_s3];
+
+  // a pop in s4 by the previous sample of the lane changes the correction
+  // after s3 has read it, so that sample's head is taken instead
+  always @(posedge clk) begin
+    nco_step_head_s4 <= step_clamp(nco_rate_s3, nco_head_s3);
+    nco_step_corr_s4 <= step_clamp(nco_rate_s3, nco_corr_s3);
+    nco_head_s4 <= nco_head_s3;
+    nco_forward_s4 <= nco_pop_s4 && nco_lane_s4 == nco_lane_s3 && !nco_first_s3;
+  end
+
+  // nco step, t = acc + weff
+  wire [TIM_DUE_W-1:0] nco_due_s4;
+  wire [TIM_DUE_W-1:0] nco_due_base_s4;
+  wire [TIM_ACC_W-1:0] nco_acc_s4;
+  wire [TIM_QUEUE_W-1:0] nco_read_s4;
+  wire [TIM_CORR_W-1:0] nco_corr_s4;
+  wire [1:0] nco_index_s4;
+  wire [TIM_STEP_W-1:0] nco_weff_s4;
+  wire [TIM_STEP_W-1:0] nco_sum_s4;
+  wire [1:0] nco_count_s4;
+  reg [TIM_DUE_W-1:0] nco_due_next_s4;
+
+  assign nco_due_s4 = nco_first_s4 ? DUE_START : nco_due[nco_lane_s4];
+  assign nco_acc_s4 = nco_first_s4 ? {TIM_ACC_W{1'b0}} : nco_acc[nco_lane_s4];
+  assign nco_read_s4 = nco_first_s4 ? {TIM_QUEUE_W{1'b0}} : nco_read[nco_lane_s4];
+  assign nco_corr_s4 = nco_first_s4 ? {TIM_CORR_W{1'b0}} : nco_corr[nco_lane_s4];
+  assign nco_index_s4 = nco_first_s4 ? 2'd0 : nco_index[nco_lane_s4];
+  assign nco_pop_s4 = nco_valid_s4 && !nco_due_s4[TIM_DUE_W-1];
+  assign nco_weff_s4 = (nco_pop_s4 || nco_forward_s4) ? nco_step_head_s4 : nco_step_corr_s4;
+  assign nco_sum_s4 = {2'b00, nco_acc_s4} + nco_weff_s4;
+  assign nco_count_s4 = nco_sum_s4[TIM_STEP_W-1:TIM_ACC_W];
+  assign nco_due_base_s4 = nco_pop_s4 ? nco_due_s4 - DUE_STEP : nco_due_s4;
+
+  // the due count moves by the instant count, chosen after the add
+  always @(*) begin
+    case (nco_count_s4)
+      2'd1: nco_due_next_s4 = nco_due_base_s4 + 8'd1;
+      2'd2: nco_due_next_s4 = nco_due_base_s4 + 8'd2;
+      default: nco_due_next_s4 = nco_due_base_s4;
+    endcase
+  end
+
+  always @(posedge clk) begin
+    if (nco_valid_s4) begin
+      nco_acc[nco_lane_s4] <= nco_sum_s4[TIM_ACC_W-1:0];
+      nco_due[nco_lane_s4] <= nco_due_next_s4;
+      nco_read[nco_lane_s4] <= nco_read_s4 + {{TIM_QUEUE_W - 1{1'b0}}, nco_pop_s4};
+      nco_corr[nco_lane_s4] <= nco_pop_s4 ? nco_head_s4 : nco_corr_s4;
+      nco_index[nco_lane_s4] <= nco_index_s4 + nco_count_s4;
+    end
+  end
+
+  // trn(r, 15) of the residues r = t - j 2^30
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nco_count_s5 <= 2'd0;
+    end else begin
+      nco_count_s5 <= nco_valid_s4 ? nco_count_s4 : 2'd0;
+    end
+  end
+
+  always @(posedge clk) begin
+    nco_res_a_s5 <= {nco_sum_s4[TIM_STEP_W-1], nco_sum_s4[TIM_ACC_W-1:15]};
+    nco_res_b_s5 <= nco_sum_s4[TIM_ACC_W-1:15];
+    nco_index_s5 <= nco_index_s4;
+  end
+
+endmodule
