@@ -99,31 +99,33 @@ Normal operation
 tkd_sch starts a lane with RESTART, which carries the new demodulator epoch,
 the tuning epoch, the capture start, the anchor and clen. A retry without a
 retune keeps tkd_ddc running in its old epoch, so the two epochs differ. The
-lane takes the first sample with the tuning epoch and an index at or after the capture start as c, reports
-``cap_sch_capture_done`` once C samples are stored, and skips to the anchor.
-RESTART sets ``wr_seq`` to the capture start, and every later sample with the
-tuning epoch sets it to its own index plus one, in any phase.
-Samples from the anchor on are stored whether or not the demod reader has
-started, so the ring fills while the lane waits for its analysis result and
-for slots.
+lane takes the first sample with the tuning epoch and an index at or after the
+capture start as c, reports ``cap_sch_capture_done`` once C samples are
+stored, and skips to the anchor. RESTART sets ``wr_seq`` to the capture start,
+and every later sample with the tuning epoch sets it to its own index plus
+one, in any phase. Samples from the anchor on are stored whether or not the
+demod reader has started, so the ring fills while the lane waits for its
+analysis result and for slots.
 
-The analysis port serves one capture at a time. ``sch_cap_ana_start`` names the
-lane, and the port reads the capture words in order twice, because tkd_cyc
-makes two passes over the capture, and streams two samples a cycle to
-tkd_cyc. ``cap_cyc_first`` marks the first pair and ``cap_cyc_last`` the last
-pair of each pass. Gaps can occur within and between the passes when the
-SRAM is busy, and tkd_cyc skips invalid cycles. tkd_cyc must push zeros into
-its FFT cores between the passes, so the first read of the second pass waits
-for ``cyc_cap_next``. The pulse is latched, because it can come while the
-first pass is still streaming. The capture stays protected
-until the read of its last word in the second pass has been issued
-(``cap_held``). An abort leaves the capture protected. ``sch_cap_ana_abort`` stops the
-stream, and a RESET or RESTART of the lane stops it too. A stop or a new
-start in cycle t clears the output buffer and the reads in flight, so
-``cap_cyc_valid`` is low from cycle t + 1 until the new stream delivers. A
-start for a lane whose capture is not complete is ignored.
-``cap_sch_ana_busy`` is high from the cycle after the start while words
-remain to be read, are in flight or buffered, or a pair is on the output.
+The analysis port serves one capture at a time. ``sch_cap_ana_start`` names
+the lane, and the port reads the capture words in order twice, because tkd_cyc
+makes two passes over the capture, and streams two samples a cycle to tkd_cyc.
+``cap_cyc_first`` marks the first pair and ``cap_cyc_last`` the last pair of
+each pass. Gaps can occur within and between the passes when the SRAM is busy,
+and tkd_cyc skips invalid cycles. tkd_cyc must push zeros into its FFT cores
+between the passes, so the first read of the second pass waits for
+``cyc_cap_next``. The pulse is latched, because it can come while the first
+pass is still streaming. A pulse in the cycle of ``sch_cap_ana_start`` belongs
+to the new job, and a pulse while no job is running is ignored. The capture
+stays protected until the read of its last word in the second pass has been
+issued (``cap_held``). An abort leaves the capture protected.
+``sch_cap_ana_abort`` stops the stream, and a RESET or RESTART of the lane
+stops it too. A stop or a new start in cycle t clears the output buffer and
+the reads in flight, so ``cap_cyc_valid`` is low from cycle t + 1 until the
+new stream delivers. A start for a lane whose capture is not complete is
+ignored. ``cap_sch_ana_busy`` is high from the cycle after the start while
+words remain to be read, are in flight or buffered, or a pair is on the
+output.
 
 DEMOD enables the demod reader at the anchor. The reader requests the word
 holding ``rd_seq`` when the lane has samples in the SRAM beyond ``rd_seq``, is
@@ -132,22 +134,25 @@ samples from ``rd_seq`` to the end of the word, to ``wr_top``, or to the
 pending boundary, whichever comes first. ``rd_seq`` and the credit are updated
 at the request. The samples enter the prefetch FIFO when the data returns, and
 the credit is given back then. Note that samples still in the staging register
-cannot be read, so a live lane lags its writer by up to one word.
+cannot be read, so a live lane lags its writer by up to one word. The prefetch
+FIFO is a register file of 16 samples per lane that takes up to 8 samples of a
+returning read in one cycle, which ``tkd_fifo`` cannot, and it stores each
+sample with its two flags.
 
 tkd_tim pops at most one sample a cycle over all lanes (``tim_cap_pop`` with
 ``tim_cap_lane``), and the sample arrives on ``cap_tim_sample`` in the next
 cycle. ``cap_tim_ready`` is a registered level. It is high in cycle t when the
-lane's FIFO, after the pops up to cycle t - 1 and the returns up to cycle
-t - 1, holds a sample, so a pop in cycle t - 1 is already accounted for. A pop
-of a lane that is not ready is ignored. The prefetch FIFO is a register file
-of 16 samples per lane that takes up to 8 samples of a returning read in one
-cycle, which ``tkd_fifo`` cannot, and it stores the sample and its two flags. Replay and live only change which calendar slots
-pop a lane, because the lane has one read pointer and one FIFO. The handover
-is decided in tkd_sch from ``cap_sch_backlog``, the number of samples the lane
-has accepted and tkd_tim has not yet popped. Accepted samples are those from
-the anchor on that have entered the staging register, up to ``wr_top`` after
-an overflow and up to b after an end boundary. The backlog is zero before the
-anchor and lags the pointers by two cycles.
+lane's FIFO, after the pops up to cycle t - 1 and the returns up to cycle t -
+1, holds a sample, so a pop in cycle t - 1 is already accounted for. A pop of
+a lane that is not ready is ignored. Replay and live only change which
+calendar slots pop a lane, because the lane has one read pointer and one FIFO.
+The handover is decided in tkd_sch from ``cap_sch_backlog``, the number of
+samples the lane has accepted and tkd_tim has not yet popped. Accepted samples
+are those from the anchor on that have entered the staging register, up to
+``wr_top`` after an overflow and up to b after an end boundary. The backlog is
+zero before the anchor. It is computed in two register stages from the lane
+pointers, so the value in cycle t counts the samples with ``ddc_cap_valid`` up
+to cycle t - 3 and the pops up to cycle t - 3.
 
 Boundaries and pauses
 ---------------------
@@ -169,7 +174,11 @@ BLOCK gives the index s of the first sample of a cumulant block, and the
 reader sets ``TKD_DS_FLAG_BLOCK`` on it. It is checked and answered like BND,
 with its own register, so a block start and a boundary can be pending
 together. It is accepted when no block start is pending and sample s has not
-been requested yet. A block start does not stop a read.
+been requested yet. A block start does not stop a read. Both checks use the
+phase after the demod read and the SRAM write of the same cycle and before its
+samples, so BND and BLOCK are refused in the cycle of an overflowing write, in
+the cycle of the read that ends the lane at an end boundary, and in the cycle
+in which the anchor sample arrives.
 
 ``cap_sch_boundary`` is asserted together with ``cap_tim_valid`` of the
 flagged sample, one cycle after the pop, also for a pop in the cycle of a
@@ -246,7 +255,9 @@ first RESTART. A request is also refused when its quota is below
 ``TKD_RING_MIN_UNITS``, when base plus quota exceeds 32, or while the lane's
 held ring has not been released, so a lane holds at most one old ring. A
 granted request replaces a pending ring of the lane. RESET drops the pending
-ring and keeps the active and held rings. The held ring is released in the
+ring and turns the active ring into a held ring, which is released as below,
+so after a lane reset the lane has no ring, as in tkd_reg, and needs a granted
+RING before its next RESTART. The held ring is released in the
 first cycle in which no read of the lane is in the read pipeline and the
 analysis port is not busy on the lane, and ``cap_reg_release`` is pulsed in
 the next cycle. A RESTART that does not change the ring, or the first ring of
@@ -277,9 +288,9 @@ Commands in each phase
    * - RING
      - Taken in every phase, answered one cycle later.
 
-A command in a phase not listed is a protocol error of tkd_sch, flagged by
-the checker, and tkd_cap ignores it. DEMOD also needs the capture to be
-complete and released by the analysis port. tkd_sch issues at most one command a cycle.
+A command in a phase not listed is a protocol error of tkd_sch, flagged by the
+checker, and tkd_cap ignores it. DEMOD also needs the capture to be complete
+and released by the analysis port. tkd_sch issues at most one command a cycle.
 
 The encodings are localparams in ``rtl/include/tkd_cap_defs.vh``.
 
@@ -342,10 +353,13 @@ The design has exactly these stalls and bypasses:
 - A read that returns with a stale epoch is dropped, and its credit is cleared
   with the lane at RESET.
 
-The arbiter drives the SRAM from registered state in the cycle of the
-request. Each lane keeps its boundary and block distances from ``rd_seq``
-and subtracts the length of a read one cycle late, so that no path holds more
-than one 32-bit add or compare. The ring check compares 32-bit unit masks.
+The arbiter drives the SRAM from registered state in the cycle of the request,
+so a stop of the analysis stream in that cycle does not cancel its read. The
+read is dropped in the read pipeline instead. Each lane keeps its boundary and
+block distances from ``rd_seq`` and subtracts the length of a read one cycle
+late, so that no path holds more than one 32-bit add or compare. The ring
+check compares 32-bit unit masks.
+
 Ports
 -----
 
@@ -518,6 +532,46 @@ parameters.
      - out
      - ``TKD_LANES``
      - The lane's held ring has been released.
+
+Bound checker
+-------------
+
+``dv/checkers/tkd_cap_chk.sv`` binds three checkers, to ``tkd_cap``, to each
+lane and to the ring table. Every property is a concurrent assertion with
+the reset as disable condition.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Assertion
+     - Fails when
+   * - ``a_restart``, ``a_demod``, ``a_resume``, ``a_end``
+     - a command arrives in a phase in which the table above does not take it
+   * - ``a_restart_ring``
+     - RESTART comes for a lane with neither an active nor a pending ring
+   * - ``a_pop_ready``
+     - tkd_tim pops a lane whose ``cap_tim_ready`` is low
+   * - ``a_ana_start``
+     - the analysis port is started for a lane without a complete capture, or while busy
+   * - ``a_answer``, ``a_answer_only``
+     - BND, BLOCK or RING is not answered in the next cycle, or an answer comes without one
+   * - ``a_one_access``
+     - more than one of write, demod read and analysis read reaches the SRAM in a cycle
+   * - ``a_write_in_ring``, ``a_read_in_ring``
+     - a lane writes or reads outside its active ring
+   * - ``a_ana_in_capture``
+     - an analysis read falls outside the capture words of its lane
+   * - ``a_read_written``
+     - a demod read asks for a word that has not been written
+   * - ``a_write_lost``
+     - a staging word is complete while the write buffer is still full
+   * - ``a_credit``, ``a_return_credit``
+     - a read is issued without 8 samples of credit, or returns without credit taken
+   * - ``a_fifo_overflow``, ``a_fifo_underflow``
+     - the prefetch FIFO would hold more than 16 samples, or is popped empty
+   * - ``a_disjoint``
+     - the active, pending and held rings of two lanes overlap
 
 Model checking
 --------------
