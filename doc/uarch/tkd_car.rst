@@ -9,9 +9,10 @@ stream. While a lane acquires, the equalizer adapts blind with CMA and the
 phase loop is off. After the first class commit the equalizer adapts with
 decision-directed LMS and the phase loop runs. During a cumulant block both
 hold, and at the block start the unit computes the noise gain of the held taps
-for tkd_cum. For the APSK classes it also measures the residual carrier
-offset over the block, because the cyclic unit gives no usable offset for
-them.
+for tkd_cum. Over every block it also measures the phase of the
+constellation, which starts the phase loop at the decision, and for the APSK
+classes the residual carrier offset, because the cyclic unit gives no usable
+offset for them.
 
 Arithmetic follows the conventions of the tkd_tim page. The symbol token is
 defined in ``rtl/include/tkd_pipe_defs.vh`` (fields ``TKD_SY_*``). One
@@ -30,30 +31,51 @@ RUN          decision-directed LMS        running               ACQ clear
 HOLD         held                         omega only            as before
 ============ ============================ ===================== ==============
 
-A lane enters ACQ with the start state at the first token of a new epoch
-(``sch_car_epoch``, tokens of other epochs are dropped). A token with the
-BLOCK flag moves ACQ or RUN into HOLD. A token with the BOUNDARY flag makes
-the lane latch ``sch_car_cls``, the step shifts and the loop gains for the
-next token on. The boundary that ends a block (the lane is in HOLD) is the
-class decision, and there the lane also:
+A token whose epoch differs from ``sch_car_epoch`` of its lane in the cycle
+it is on the port is dropped without any effect. A lane enters ACQ with the
+start state at the first token of a new epoch. A token with the BLOCK flag
+moves ACQ or RUN into HOLD from its own symbol on, and a BLOCK token that
+finds the lane already in HOLD changes nothing. The lane settings are latched
+by the first token of an epoch and by the first token after a token with the
+BOUNDARY flag, sampled in the cycle that token is on the port:
+
+=================== ===========================================================
+Setting             Source
+=================== ===========================================================
+class               ``sch_car_cls`` (NONE at the first token of an epoch)
+tap gain            ``sch_car_gain``, used only at a class decision
+bank                ``sch_car_bank``
+step shifts         ``reg_car_cma_shift``, ``reg_car_lms_shift``
+loop gains          ``reg_car_kpc``, ``reg_car_kic``
+=================== ===========================================================
+
+A boundary token that finds the lane in HOLD (after its own BLOCK flag, if
+it has one) ends the block, and the first token of the lane after it is the
+class decision. That token latches the settings above and, before its own
+symbol is formed, the lane also:
 
 * scales the taps by ``sch_car_gain``, the signal gain that tkd_cum returns
   with the class, as f(n) = sat(rnd(f(n) gain, 14), 16) and F(n) = f(n) 2^16;
-* clears phi and the phi history, and sets omega to zero, or to the offset
-  estimate of the block (below) for an APSK class;
-* enters RUN for a class of BPSK to 64QAM, or ACQ for NONE and REJECT.
+* loads phi and the phi history with the phase of the block for BPSK to
+  64QAM except the APSK classes, or clears them, and sets omega to zero, or to
+  the offset estimate of the block for an APSK class (both below);
+* enters RUN for a class of BPSK to 64QAM, or ACQ for any other class code.
 
 Any other boundary (maximum burst length, a software commit) changes nothing
-but the latched settings, so timing, taps and phase stay locked.
+but the latched settings, so timing, taps and phase stay locked. The symbol
+of the boundary token itself belongs to the old burst and uses the old
+settings.
 
-The start state is: all taps zero except f5 = 4.0, phase and omega zero,
-class NONE, symbol count zero, T/2 history zero.
+The start state is: all taps zero except F5 = 2^30 (f5 = 4.0) in the real
+part, phase and omega zero, class NONE, symbol and sample counts zero, T/2
+history zero, no pending update.
 
 Equalizer
 ---------
 
-T/2 samples z(t) are numbered per epoch from zero, as in tkd_tim, and
-z(t) of negative index is zero. The output for symbol k is formed when z(2k+5)
+T/2 samples z(t) are numbered per epoch from zero, as in tkd_tim, counting
+every token without MARK, and z(t) of negative index is zero. The STROBE flag
+is not used. The output for symbol k is formed when z(2k+5)
 arrives, so that with the start taps y(k) = 4 z(2k):
 
 ::
@@ -73,8 +95,10 @@ symbol order. An update from the error err(j) of symbol j is:
    p(n)  = err(j) conj(z(2j+5-n))                         Q3.29, exact
    F(n)  = sat(F(n) + rnd(p(n), s + 1), 32)               per part
 
-where s is ``cma_shift`` in ACQ and ``lms_shift`` in RUN, both latched at the
-boundary (register defaults 12 and 10). The errors are:
+where s is ``cma_shift`` in ACQ and ``lms_shift`` in RUN (register defaults
+12 and 10). The mode, s and the loop gains are those in force when the update
+is applied at symbol j + 16, which always has the mode of symbol j when the
+update is not discarded. The errors are:
 
 ::
 
@@ -107,17 +131,29 @@ forms from the held taps:
 
 G times 2^-40 is the factor by which the equalizer and the filter bank raise
 white noise of unit density per lane sample, not counting the factor W that
-the Farrow adds, which tkd_cum applies. The result goes to tkd_cum on the
-``car_cum_eqg`` port with the lane and epoch. It is computed sequentially in
-at most 64 cycles, well before the block ends.
+the Farrow adds, which tkd_cum applies. A negative G (possible only for taps
+near zero) gives mant = 0 and exp = 0. The result goes to tkd_cum on the
+``car_cum_eqg`` port with the lane and epoch of the BLOCK token, using the
+bank latched for the lane.
+
+The BLOCK token that moves a lane into HOLD requests the computation once it
+has passed the tap write. One sequential engine serves the requests, lowest
+lane first, and takes 52 cycles per job, so a result leaves at most about
+420 cycles after its request. The engine reads the taps of the lane when its
+job starts, so the block must not end before that, which every block of
+1,024 symbols or more meets.
 
 Derotation and phase loop
 -------------------------
 
 The phase loop holds a 32-bit phase phi (cycles times 2^32) and a 32-bit
 signed frequency omega (cycles per symbol times 2^36). Symbol k is derotated
-by theta(k) = phi(k - 15), which is zero in ACQ and for the first 15
-symbols after a class decision:
+by theta(k) = phi(k - 15). The decision loads phi and its history with
+phi0, the phase of the block, so with k0 the first symbol after the
+decision, phi(k0) = phi0, omega(k0) is the loaded omega, and
+theta(k0 + i) = phi0 for i = 0 .. 15. theta is also zero in ACQ and
+in a HOLD entered from ACQ, where the loop state does not move. In a HOLD
+entered from RUN the loop keeps running with e = 0:
 
 ::
 
@@ -129,21 +165,28 @@ symbols after a class decision:
 
 Both errors of symbol j are discarded (no tap update, and e(j) = 0) when j
 is one of the 16 symbols before the first symbol of a block, or lies between
-the first symbol of a block and the boundary that ends it. The updates of the
-16 symbols before the block are still pending when the BLOCK token arrives
-and are dropped then. The phase error is also zero in ACQ and for the first
-symbol after a class decision. With this rule the taps and omega are
-constant over a block, and phi only advances by omega, and the error of symbol j first acts on symbol j + 16
-for both the taps and the phase. The pipeline from the arrival of z(2j+5) to
+the first symbol of a block and the boundary that ends it. The first symbol
+of a block is the symbol of the BLOCK token, or the next symbol when the
+BLOCK token completes none. The updates of the 16 symbols before the block
+are still pending when the BLOCK token arrives and are dropped then. In
+exact terms, the update of symbol j is applied at the token that completes
+symbol j + 16 when symbol j was not in HOLD and no token with a BLOCK flag
+that moved the lane into HOLD was taken after the token of symbol j, up to
+and including the token of symbol j + 16. The phase error is also zero in
+ACQ and for the first symbol after a class decision, which is the first
+symbol completed at or after the decision token. With this rule the taps
+and omega are constant over a block, phi only advances by omega, and the
+error of symbol j first acts on symbol j + 16 for both the taps and the
+phase. The pipeline from the arrival of z(2j+5) to
 an update that the equalizer and the derotator can use must fit within 31
 cycles, because z(2j+37) arrives at least 32 cycles later.
 
-KPC and KIC are 16-bit unsigned registers latched at the boundary. The phase
-detector gain is one per radian for a unit-energy constellation. The delay of
-16 symbols costs about 12 degrees of phase margin at the crossover of about
-0.013 rad per symbol. The defaults
-give BnT = 0.005 at damping 0.707 from the loop equations
-Kp = 4 zeta theta_n and Ki = 4 theta_n^2 with theta_n = BnT / (zeta + 1/(4 zeta)):
+KPC and KIC are 16-bit unsigned registers, latched with the other lane
+settings. The phase detector gain is one per radian for a unit-energy
+constellation. The delay of 16 symbols costs about 12 degrees of phase
+margin at the crossover of about 0.013 rad per symbol. The defaults give
+BnT = 0.005 at damping 0.707 from the loop equations Kp = 4 zeta theta_n and
+Ki = 4 theta_n^2 with theta_n = BnT / (zeta + 1/(4 zeta)):
 
 ======= ======== ===================================================
 Gain    Default  Meaning
@@ -200,9 +243,45 @@ the multiples of 15 and 22.5 degrees:
    s_re = sat(rnd(r Ucos, 15), 16),  s_im = sat(rnd(r Usin, 15), 16)
 
 Ring radii are Q2.14 values of the lane's active bank at unit mean energy,
-two for 16APSK (r1, r2) and three for 32APSK (r1, r2, r3). Each lane latches
-them at the first symbol of every block and at the start of the epoch.
-Software must write radii that give unit mean energy.
+two for 16APSK (r1, r2) and three for 32APSK (r1, r2, r3), read as unsigned
+16-bit values as in tkd_llr. Each lane latches them from the BLOCK token
+that moves it into HOLD, for that token's symbol on, and from the first
+token of the epoch. Software must write radii that give unit mean energy.
+
+Phase of the block
+------------------
+
+After CMA the constellation sits at an arbitrary phase, and a square QAM
+pulled in by its decision-directed detector alone can take thousands of
+symbols from near 45 degrees. The unit therefore measures the phase of every
+block from the M-th power of the equalizer output and starts the phase loop
+there. Over the block symbols (as defined for the APSK estimate below) it
+forms:
+
+::
+
+   p2(k) = y(k) y(k),  p4(k) = p2(k) p2(k),  p8(k) = p4(k) p4(k)
+   each part of each product: sat(rnd(re or im of the exact product, 15), 16)
+   S2, S4, S8 = sums of p2, p4, p8 over the block, exact in 32 bits per part
+
+After the boundary that ends the block, v2, v4 and v8 are the CORDIC angles
+of S2, S4 and S8, each shifted first by the least amount, zero or more, that
+puts both parts in the signed 16-bit range. A block without symbols gives
+zero sums. The decision loads, in units of 2^-32 cycles:
+
+======================== =====================================================
+Class                    phi0
+======================== =====================================================
+BPSK                     v2 << 15
+QPSK, 16QAM, 64QAM       ((v4 - 2^15) mod 2^16) << 14
+8PSK                     v8 << 13
+any other                0
+======================== =====================================================
+
+The half turn for the M = 4 classes is the phase of the mean of s^4, which
+is negative and real for QPSK and the square QAMs. phi0 is the phase at the
+middle of the block, and it is correct only up to the M-fold symmetry of the
+constellation, which the decision-directed loop has as well.
 
 APSK offset estimate
 --------------------
@@ -246,8 +325,9 @@ accumulated, because the class is not known until the block ends.
        omega = w
 
 The accumulators are 28 bits per
-part, 20 of them per lane, held with the lagged angles and gates in a
-tkd_ram_1r1w because they would take the lane context past 4,096 bits. The
+part, 20 of them per lane, held in a tkd_ram_1r1w with one 1,120-bit word
+per lane because they would take the lane context past 4,096 bits. The
+lagged angles and gates (288 bits per lane) stay in flip-flops. The
 CORDIC takes the vector to the right half plane (adding half a turn when I
 is negative), then runs 14 iterations i = 0 .. 13, rotating by
 +-atan(2^-i) toward the positive axis with the angle table
@@ -255,6 +335,33 @@ round(2^16 atan(2^-i) / (2 pi)), with 18-bit I and Q and arithmetic shifts.
 87381 is round(2^20 / 12). The residual after the coarse offset must be
 below 1/(2M) of the symbol rate (0.042 for 16APSK, 0.031 for 32APSK) and
 below the omega range of 0.031.
+
+The following rules complete the description above.
+
+* The block symbols are the symbols formed in HOLD, from the first symbol of
+  the block to the last symbol at or before the boundary token. q(k) and the
+  windows use every symbol of the epoch, and P is zero when no window has
+  completed before the block. The window of symbol k is k >> 8.
+* T12 uses r1 and r2 of ``reg_car_r16`` and T16 uses r2 and r3 of
+  ``reg_car_r32``, both as latched by the BLOCK token. A gate g(k) compares
+  q(k) with T as unsigned values.
+* The CORDIC negates I and Q and starts from 2^15 when I is negative,
+  otherwise from 0. In iteration i, when Q is zero or positive it forms
+  I + (Q >> i), Q - (I >> i) and adds the table angle, otherwise
+  I - (Q >> i), Q + (I >> i) and subtracts it. The angle is taken mod 2^16.
+* The normalizing shift is the least shift, zero or more, after which both
+  parts lie in the signed 16-bit range. An accumulator of a block without
+  symbols is zero.
+* w is kept exact, d is the 16-bit two's complement value of (v - p) mod
+  2^16, and the loaded omega is sat(w, 32).
+
+w12, w16, v2, v4 and v8 are formed after the boundary token that ends the
+block, by one sequential engine that serves the lanes lowest first in 49
+cycles each. The decision token therefore must not reach tkd_car earlier
+than 512 cycles after the boundary token of its lane when it commits a class
+from BPSK to 64QAM. The pause for the cumulant job is expected to cover
+this, and the bound checker reports estimates that are not ready at their
+decision.
 
 Error of the estimate in cycles per symbol, from the symbol-level prototype
 (``make -C dv/model/py apsk``, 200 blocks per row, residual offset uniform
@@ -286,12 +393,78 @@ noise at the lane (up to 1.8e-2 of the rate at 6 dB, below 1.3e-2 from
 Pipeline
 --------
 
-The equalizer takes eight stages (history select, products, five adder
-levels, rounding), the derotator five, the slicer nine (products, two adds,
-six comparison levels for up to 64 points), the phase error two and the loop
-update two. The latency from a T/2 token to its symbol token is fixed at 27
-cycles. The CORDIC has 16 stages and serves one symbol per cycle for the
-APSK estimate.
+The token pipeline is a single path of fixed length, and every piece of lane
+state is read and written in one stage, so two tokens of one lane in
+consecutive cycles see each other's updates in token order without
+forwarding. Cycle t is the cycle in which the T/2 token is on the port.
+
+=========== ===================================================================
+Cycle       Step
+=========== ===================================================================
+t           epoch check, settings of the lane sampled
+t + 1       context step: flags, mode, latches, history shift, queue read
+t + 2       update products err(k - 16) conj(z), loop filter products
+t + 3       update sums, phase loop step (phi, omega, theta)
+t + 4       update rounding rnd(p, s + 1), tap gain products at a decision
+t + 5       tap write (start taps, gain scaling or update), history select
+t + 6       equalizer products
+t + 7       to t + 11, five adder levels
+t + 12      equalizer rounding, y(k)
+t + 13      derotator table address, CMA error and slicer points beside it
+t + 14      table output
+t + 15      rotation products
+t + 16      rotation sums
+t + 17      rotation rounding, y'(k)
+t + 18      slicer products with every coordinate value
+t + 19      energy and correlation per point
+t + 20      distances D
+t + 21      to t + 25, minimum tree, five levels
+t + 26      label and decision point
+t + 27      symbol token on ``car_sym_token``
+t + 28      d - y', phase detector products
+t + 29      LMS rotation products, phase error sum
+t + 30      rounding, errors written to the queue entry k mod 16
+=========== ===================================================================
+
+The APSK estimate takes y(k) at t + 13 into a 15-stage CORDIC and the
+power q(k) beside it, and the powers p2, p4 and p8 are formed in six stages
+from t + 13 and added to the block sums at t + 31. At t + 29 the window power is updated and P latched,
+at t + 30 the gate products are formed, and at t + 31 the thresholds, the
+gates, the lag history (16 angles and gate pairs per lane, in flip-flops)
+and the ten angle differences are formed and the lane's accumulator word is
+read. The unit vectors follow at t + 32 and the accumulation and write-back
+at t + 33. The read at t + 31 does not see the write of a token of the same
+lane two cycles earlier, so that word is bypassed from a register.
+
+The latency from a T/2 token to its symbol token is 27 cycles. The errors
+of symbol j are written in cycle t + 30 and read by the token of symbol
+j + 16, which is on the port at least 32 cycles after the token of
+symbol j. The equalizer has 48 multipliers, the update another 48.
+
+Lane contexts
+-------------
+
+Every context is held in flip-flops, and only the APSK accumulators are in
+a RAM.
+
+=============================== ======= ==========================================
+Field                           Bits    Contents
+=============================== ======= ==========================================
+T/2 history                     1,376   z(t - 1) to z(t - 43)
+taps                            768     F(n), 12 complex, 32 bits per part
+correction queue                832     16 entries of err, e, generation, valid
+phase loop                      69      phi, omega, settle count
+settings                        129     class, shifts, gains, bank, radii
+control                         26      epoch, mode, flags, counts, generation
+block estimates                 688     APSK lag history, thresholds, window
+                                        power, power sums S2 to S8, results
+                                        and flags
+total                           3,888
+=============================== ======= ==========================================
+
+The generation counts the entries into HOLD. An update is applied only when
+its entry carries the generation in force, which implements the discard
+rule above.
 
 Ports
 -----
@@ -323,8 +496,11 @@ Port                      Dir Width                    Meaning
 ========================= === ======================== ============================================
 
 ``sch_car_cls`` and ``sch_car_gain`` must hold the committed values when
-the boundary token of the lane reaches tkd_car. The lane is paused at that
-boundary until the decision is known, so this is met by tkd_sch.
+the first token after the decision boundary reaches tkd_car, which must be
+at least 512 cycles after the boundary token (see the APSK offset estimate). The boundary
+token itself passes tkd_car before the decision exists, because tkd_cum
+closes the block on it. tkd_cap resumes the lane only after the commit, so
+this is met by tkd_sch.
 
 Symbol tokens
 -------------
@@ -332,15 +508,18 @@ Symbol tokens
 Each T/2 token gives at most one symbol token: a symbol when it completes one,
 or a MARK token when it carries BOUNDARY or BLOCK without one. BOUNDARY and
 BLOCK move to the symbol token produced from the same T/2 token. The symbol
-token carries y'(k), the decision label (zero in ACQ), the class in force,
-and the SEQ of the T/2 token.
+token carries y'(k), the decision label, the class in force, and the SEQ,
+EPOCH and LANE of the T/2 token. The ACQ flag is set in ACQ and in a HOLD
+entered from ACQ, and the label is zero whenever ACQ is set. A MARK token
+has zero data and label, and the class and ACQ flag as a symbol would.
 
 Reset
 -----
 
-``rst_n`` clears the context epochs (to an invalid value), the modes and the
-pipeline valid bits. Taps and history are loaded at the first token of an
-epoch and need no reset.
+``rst_n`` clears the context epochs (to an invalid value), the modes, the
+valid bits of the correction queue, the noise gain and APSK engines and the
+pipeline valid bits. Taps, history and accumulators are loaded at the first
+token of an epoch or block and need no reset.
 
 Open numbers
 ------------
@@ -350,3 +529,18 @@ and 16QAM at 6 dB get no line from tkd_cyc and start from the centroid
 offset, whose error (about 1e-2 of the rate) is beyond the lock-in range of
 the phase loop. Extending the estimate above to M = 8 on all symbols and
 M = 4 on the QAM corner points would cover them, and is not specified yet.
+
+The phase of the block removes the slow pull-in of the square QAMs from an
+arbitrary CMA phase, but the frequency still starts from zero at the
+decision for every class but APSK. In ``make -C dv/unit/car run SEED=3`` a
+64QAM lane with a residual offset of 6e-5 cycles per symbol reaches an MER
+of 19 dB only from 3,000 symbols after the decision, against the 2,500 of
+the MER runs under tkd_llr.
+
+The unit has been linted and elaborated but not synthesized, so its area
+and timing are not measured. Several stages go beyond one 32-bit add or one
+16 x 16 multiply: the phase step adds three terms, the update rounding adds
+and shifts in one stage, the slicer selects one of 17 products before its
+add and compares 35-bit distances, the noise gain engine adds 58-bit values
+and normalizes in one stage, and the APSK lag chain adds 50-bit values. The
+APSK path holds 20 copies of the rotator table for the unit vectors.

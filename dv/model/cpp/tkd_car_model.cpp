@@ -1,0 +1,466 @@
+#include "tkd_car_model.h"
+
+#include <cmath>
+
+namespace tkd_car {
+
+using tkd_tim::rnd;
+using tkd_tim::sat;
+using tkd_tim::trn;
+
+namespace {
+
+// sign-extends the low w bits, as a register of w bits holds them
+int64_t wrap(int64_t x, int w) {
+    const uint64_t mask = (uint64_t(1) << w) - 1;
+    uint64_t value = uint64_t(x) & mask;
+    if (value >> (w - 1)) value |= ~mask;
+    return int64_t(value);
+}
+
+int32_t unit(double degrees, bool sine) {
+    const double value = 32767.0 * (sine ? std::sin(degrees * M_PI / 180.0) : std::cos(degrees * M_PI / 180.0));
+    return int32_t(std::floor(value + 0.5));
+}
+
+std::pair<int32_t, int32_t> ring_point(int32_t radius, double degrees) {
+    return {int32_t(sat(rnd(int64_t(radius) * unit(degrees, false), 15), 16)),
+            int32_t(sat(rnd(int64_t(radius) * unit(degrees, true), 15), 16))};
+}
+
+std::array<int32_t, 2> unsigned_radii(const std::array<int32_t, 2>& r) {
+    return {int32_t(uint16_t(r[0])), int32_t(uint16_t(r[1]))};
+}
+
+std::array<int32_t, 3> unsigned_radii(const std::array<int32_t, 3>& r) {
+    return {int32_t(uint16_t(r[0])), int32_t(uint16_t(r[1])), int32_t(uint16_t(r[2]))};
+}
+
+int32_t coordinate(double value) { return int32_t(std::floor(16384.0 * value + 0.5)); }
+
+const unsigned kOuter12[12] = {0x0, 0x1, 0x5, 0x7, 0x3, 0xB, 0x9, 0x8, 0xA, 0x2, 0x6, 0x4};
+const unsigned kInner4[4] = {0xC, 0xD, 0xF, 0xE};
+const int kLags[5] = {1, 2, 4, 8, 16};
+
+}  // namespace
+
+std::vector<std::pair<int32_t, int32_t>> class_points(unsigned cls, const std::array<int32_t, 2>& r16,
+                                                      const std::array<int32_t, 3>& r32) {
+    std::vector<std::pair<int32_t, int32_t>> points;
+    switch (cls) {
+        case kBpsk:
+            points = {{16384, 0}, {-16384, 0}};
+            break;
+        case kQpsk:
+            points.resize(4);
+            for (unsigned label = 0; label < 4; ++label)
+                points[label] = {(label & 2) ? -11585 : 11585, (label & 1) ? -11585 : 11585};
+            break;
+        case k8psk:
+            points.resize(8);
+            for (unsigned m = 0; m < 8; ++m) {
+                const unsigned label = m ^ (m >> 1);
+                if (m % 2) {
+                    points[label] = {(m == 1 || m == 7) ? 11585 : -11585, (m == 1 || m == 3) ? 11585 : -11585};
+                } else {
+                    const double angle = 2.0 * M_PI * m / 8.0;
+                    points[label] = {coordinate(std::round(std::cos(angle))), coordinate(std::round(std::sin(angle)))};
+                }
+            }
+            break;
+        case k16qam:
+        case k64qam: {
+            const unsigned bits = cls == k16qam ? 2 : 3;
+            const unsigned levels = 1u << bits;
+            const double scale = cls == k16qam ? std::sqrt(10.0) : std::sqrt(42.0);
+            points.resize(levels * levels);
+            for (unsigned i = 0; i < levels; ++i)
+                for (unsigned q = 0; q < levels; ++q)
+                    points[((i ^ (i >> 1)) << bits) | (q ^ (q >> 1))] = {
+                        coordinate((2.0 * i - levels + 1) / scale), coordinate((2.0 * q - levels + 1) / scale)};
+            break;
+        }
+        case k16apsk:
+            points.resize(16);
+            for (unsigned m = 0; m < 4; ++m) points[kInner4[m]] = ring_point(r16[0], 45.0 + 90.0 * m);
+            for (unsigned m = 0; m < 12; ++m) points[kOuter12[m]] = ring_point(r16[1], 15.0 + 30.0 * m);
+            break;
+        case k32apsk:
+            points.resize(32);
+            for (unsigned m = 0; m < 4; ++m) points[0x10 | kInner4[m]] = ring_point(r32[0], 45.0 + 90.0 * m);
+            for (unsigned m = 0; m < 12; ++m) points[0x10 | kOuter12[m]] = ring_point(r32[1], 15.0 + 30.0 * m);
+            for (unsigned m = 0; m < 16; ++m) points[m ^ (m >> 1)] = ring_point(r32[2], 22.5 * m);
+            break;
+        default:
+            break;
+    }
+    return points;
+}
+
+unsigned slice(const std::vector<std::pair<int32_t, int32_t>>& points, int32_t re, int32_t im) {
+    unsigned best = 0;
+    int64_t best_distance = 0;
+    for (unsigned i = 0; i < points.size(); ++i) {
+        const int64_t s_re = points[i].first;
+        const int64_t s_im = points[i].second;
+        const int64_t distance = s_re * s_re + s_im * s_im - 2 * (int64_t(re) * s_re + int64_t(im) * s_im);
+        if (i == 0 || distance < best_distance) {
+            best = i;
+            best_distance = distance;
+        }
+    }
+    return best;
+}
+
+// 16-bit angle, 2^16 per turn, with 18-bit i and q
+int32_t cordic_angle(int64_t re, int64_t im) {
+    static const std::array<int32_t, 14> table = [] {
+        std::array<int32_t, 14> values{};
+        for (int i = 0; i < 14; ++i) values[i] = int32_t(std::floor(65536.0 * std::atan(std::ldexp(1.0, -i)) / (2.0 * M_PI) + 0.5));
+        return values;
+    }();
+    int64_t x = re;
+    int64_t y = im;
+    int64_t angle = 0;
+    if (x < 0) {
+        x = -x;
+        y = -y;
+        angle = 32768;
+    }
+    for (int i = 0; i < 14; ++i) {
+        const int64_t dx = y >> i;
+        const int64_t dy = x >> i;
+        if (y >= 0) {
+            x = wrap(x + dx, 18);
+            y = wrap(y - dy, 18);
+            angle += table[i];
+        } else {
+            x = wrap(x - dx, 18);
+            y = wrap(y + dy, 18);
+            angle -= table[i];
+        }
+    }
+    return int32_t(angle & 0xFFFF);
+}
+
+int64_t noise_coefficient(unsigned bank, int lag) {
+    const auto& g = tkd_tim::rrc_taps(bank);
+    int64_t sum = 0;
+    for (int i = 0; i + 2 * lag < tkd_tim::kTaps; ++i) sum += int64_t(g[i]) * g[i + 2 * lag];
+    return rnd(sum, 14);
+}
+
+void Model::reset() {
+    for (auto& lane : lanes_) lane = Lane();
+    gains.clear();
+    for (auto& list : omega_loaded) list.clear();
+}
+
+void Model::start(Lane& lane, unsigned epoch, const LaneSettings& port, const Globals& globals) {
+    lane = Lane();
+    lane.valid = true;
+    lane.epoch = epoch;
+    lane.latched = globals;
+    lane.bank = port.bank;
+    lane.r16 = unsigned_radii(port.r16);
+    lane.r32 = unsigned_radii(port.r32);
+    lane.taps_re[5] = int64_t(4) << 28;
+}
+
+void Model::apply_updates(Lane& lane, uint64_t k) {
+    while (!lane.pending.empty() && lane.pending.front().symbol + kUpdateDelay <= k) {
+        const Pending& update = lane.pending.front();
+        const unsigned shift = lane.mode == kRun ? lane.latched.lms_shift : lane.latched.cma_shift;
+        for (int n = 0; n < kTaps; ++n) {
+            const int64_t index = int64_t(2 * update.symbol + 5) - n;
+            const int64_t z_re = index >= 0 ? lane.history_re[std::size_t(index)] : 0;
+            const int64_t z_im = index >= 0 ? lane.history_im[std::size_t(index)] : 0;
+            const int64_t p_re = int64_t(update.err_re) * z_re + int64_t(update.err_im) * z_im;
+            const int64_t p_im = int64_t(update.err_im) * z_re - int64_t(update.err_re) * z_im;
+            lane.taps_re[n] = sat(lane.taps_re[n] + rnd(p_re, int(shift) + 1), 32);
+            lane.taps_im[n] = sat(lane.taps_im[n] + rnd(p_im, int(shift) + 1), 32);
+        }
+        lane.pending.pop_front();
+    }
+}
+
+// theta(k) = phi(k - 15), with the loop advanced from errors that are at least 16 symbols old
+uint32_t Model::theta_for(Lane& lane, uint64_t k) {
+    if (k < lane.loop_base + kPhaseDelay) return lane.phi_start;
+    const uint64_t target = k - kPhaseDelay;
+    while (lane.loop_index < target) {
+        int64_t e = 0;
+        for (const Pending& entry : lane.pending_phase)
+            if (entry.symbol == lane.loop_index) e = entry.phase_error;
+        const int64_t phase_step = int64_t(lane.latched.kpc) * e;
+        const int64_t freq_step = int64_t(lane.latched.kic) * e;
+        lane.phi = uint32_t(int64_t(lane.phi) + rnd(lane.omega, 4) + phase_step);
+        lane.omega = sat(lane.omega + freq_step, 32);
+        ++lane.loop_index;
+        while (!lane.pending_phase.empty() && lane.pending_phase.front().symbol < lane.loop_index)
+            lane.pending_phase.pop_front();
+    }
+    return lane.phi;
+}
+
+void Model::apsk_accumulate(Lane& lane, int32_t y_re, int32_t y_im, int64_t q) {
+    int64_t p_re = y_re;
+    int64_t p_im = y_im;
+    for (int power = 0; power < 3; ++power) {
+        const int64_t next_re = sat(rnd(p_re * p_re - p_im * p_im, 15), 16);
+        const int64_t next_im = sat(rnd(2 * p_re * p_im, 15), 16);
+        p_re = next_re;
+        p_im = next_im;
+        lane.power_re[power] = wrap(lane.power_re[power] + p_re, 32);
+        lane.power_im[power] = wrap(lane.power_im[power] + p_im, 32);
+    }
+
+    const int32_t angle = cordic_angle(y_re, y_im);
+    const std::array<bool, 2> gate = {q >= lane.gate12, q >= lane.gate16};
+    const int orders[2] = {12, 16};
+    for (int o = 0; o < 2; ++o) {
+        if (!gate[o]) continue;
+        for (int l = 0; l < 5; ++l) {
+            const std::size_t back = std::size_t(kLags[l]);
+            if (back > lane.angles.size()) continue;
+            const auto& earlier = lane.angles[lane.angles.size() - back];
+            if (!earlier.second[o]) continue;
+            const uint32_t b = uint32_t(orders[o] * (angle - earlier.first)) & 0xFFFFu;
+            int32_t c = 0;
+            int32_t s = 0;
+            tkd_tim::cos_sin(b << 16, c, s);
+            lane.acc_re[o][l] = wrap(lane.acc_re[o][l] + (c >> 4), 28);
+            lane.acc_im[o][l] = wrap(lane.acc_im[o][l] + (s >> 4), 28);
+        }
+    }
+    lane.angles.push_back({angle, gate});
+    if (lane.angles.size() > 16) lane.angles.pop_front();
+}
+
+int64_t Model::apsk_estimate(const Lane& lane, unsigned cls) const {
+    const int o = cls == k16apsk ? 0 : 1;
+    const int64_t order = cls == k16apsk ? 12 : 16;
+    int64_t w = 0;
+    for (int l = 0; l < 5; ++l) {
+        int64_t a_re = lane.acc_re[o][l];
+        int64_t a_im = lane.acc_im[o][l];
+        while (a_re < -32768 || a_re > 32767 || a_im < -32768 || a_im > 32767) {
+            a_re >>= 1;
+            a_im >>= 1;
+        }
+        const int64_t v = cordic_angle(a_re, a_im);
+        const int64_t p = (order * kLags[l] * w) >> 20;
+        const int64_t d = wrap(v - p, 16);
+        if (order == 16) {
+            w += d * (int64_t(1) << (16 - l));
+        } else {
+            w += l == 0 ? d * 87381 : rnd(d * 87381, l);
+        }
+    }
+    return w;
+}
+
+uint32_t Model::block_phase(const Lane& lane, unsigned cls) const {
+    int power = -1;
+    if (cls == kBpsk) power = 0;
+    if (cls == kQpsk || cls == k16qam || cls == k64qam) power = 1;
+    if (cls == k8psk) power = 2;
+    if (power < 0) return 0;
+    int64_t s_re = lane.power_re[power];
+    int64_t s_im = lane.power_im[power];
+    while (s_re < -32768 || s_re > 32767 || s_im < -32768 || s_im > 32767) {
+        s_re >>= 1;
+        s_im >>= 1;
+    }
+    const uint32_t v = uint32_t(cordic_angle(s_re, s_im));
+    if (power == 0) return v << 15;
+    if (power == 1) return ((v - 32768u) & 0xFFFFu) << 14;
+    return v << 13;
+}
+
+void Model::block_start(Lane& lane, unsigned lane_index, const LaneSettings& port) {
+    lane.mode = kHold;
+    lane.pending.clear();
+    lane.pending_phase.clear();
+    lane.r16 = unsigned_radii(port.r16);
+    lane.r32 = unsigned_radii(port.r32);
+
+    // noise gain of the held taps
+    std::array<int64_t, kTaps> f_re{};
+    std::array<int64_t, kTaps> f_im{};
+    for (int n = 0; n < kTaps; ++n) {
+        f_re[n] = trn(lane.taps_re[n], 16);
+        f_im[n] = trn(lane.taps_im[n], 16);
+    }
+    int64_t total = 0;
+    for (int l = 0; l < kTaps; ++l) {
+        int64_t s = 0;
+        for (int m = 0; m + l < kTaps; ++m) s += f_re[m] * f_re[m + l] + f_im[m] * f_im[m + l];
+        total += (l == 0 ? 1 : 2) * noise_coefficient(lane.bank, l) * s;
+    }
+    int bits = 0;
+    for (int64_t value = total > 0 ? total : 0; value; value >>= 1) ++bits;
+    const int exp = bits > 16 ? bits - 16 : 0;
+    NoiseGain gain;
+    gain.lane = lane_index;
+    gain.epoch = lane.epoch;
+    gain.mant = total > 0 ? unsigned((total >> exp) & 0xFFFF) : 0;
+    gain.exp = unsigned(exp);
+    gains.push_back(gain);
+
+    // apsk gates from the last complete power window
+    const int64_t power = lane.last_window >> 8;
+    const int64_t inner16 = int64_t(lane.r16[0]) + lane.r16[1];
+    const int64_t outer32 = int64_t(lane.r32[1]) + lane.r32[2];
+    lane.gate12 = rnd(power * rnd(inner16 * inner16, 16), 14);
+    lane.gate16 = rnd(power * rnd(outer32 * outer32, 16), 14);
+    lane.angles.clear();
+    for (auto& order : lane.acc_re) order.fill(0);
+    for (auto& order : lane.acc_im) order.fill(0);
+    lane.power_re.fill(0);
+    lane.power_im.fill(0);
+}
+
+void Model::decide(Lane& lane, unsigned lane_index, unsigned gain) {
+    for (int n = 0; n < kTaps; ++n) {
+        const int64_t f_re = sat(rnd(trn(lane.taps_re[n], 16) * int64_t(gain), 14), 16);
+        const int64_t f_im = sat(rnd(trn(lane.taps_im[n], 16) * int64_t(gain), 14), 16);
+        lane.taps_re[n] = f_re * 65536;
+        lane.taps_im[n] = f_im * 65536;
+    }
+    lane.pending.clear();
+    lane.pending_phase.clear();
+    lane.phi_start = block_phase(lane, lane.cls);
+    lane.phi = lane.phi_start;
+    lane.loop_index = lane.symbols;
+    lane.loop_base = lane.symbols;
+    lane.omega = 0;
+    if (lane.cls == k16apsk || lane.cls == k32apsk) {
+        lane.omega = sat(apsk_estimate(lane, lane.cls), 32);
+        omega_loaded[lane_index].push_back(lane.omega);
+    }
+    const bool run = lane.cls >= kBpsk && lane.cls <= k64qam;
+    lane.mode = run ? kRun : kAcq;
+    lane.acq_flag = !run;
+    lane.first_after_decision = run;
+}
+
+void Model::symbol(Lane& lane, uint64_t k, Symbol& out) {
+    apply_updates(lane, k);
+
+    // equalizer
+    int64_t sum_re = 0;
+    int64_t sum_im = 0;
+    for (int n = 0; n < kTaps; ++n) {
+        const int64_t index = int64_t(2 * k + 5) - n;
+        const int64_t z_re = index >= 0 ? lane.history_re[std::size_t(index)] : 0;
+        const int64_t z_im = index >= 0 ? lane.history_im[std::size_t(index)] : 0;
+        const int64_t f_re = trn(lane.taps_re[n], 16);
+        const int64_t f_im = trn(lane.taps_im[n], 16);
+        sum_re += f_re * z_re - f_im * z_im;
+        sum_im += f_re * z_im + f_im * z_re;
+    }
+    const int32_t y_re = int32_t(sat(rnd(sum_re, 13), 16));
+    const int32_t y_im = int32_t(sat(rnd(sum_im, 13), 16));
+    const int64_t q = rnd(int64_t(y_re) * y_re + int64_t(y_im) * y_im, 14);
+
+    // derotation
+    const uint32_t theta = lane.acq_flag ? 0 : theta_for(lane, k);
+    int32_t d_re = 0;
+    int32_t d_im = 0;
+    tkd_tim::rotate(y_re, y_im, theta, 1, d_re, d_im);
+
+    // slicer
+    unsigned label = 0;
+    int32_t s_re = 0;
+    int32_t s_im = 0;
+    if (!lane.acq_flag) {
+        const auto points = class_points(lane.cls, lane.r16, lane.r32);
+        if (!points.empty()) {
+            label = slice(points, d_re, d_im);
+            s_re = points[label].first;
+            s_im = points[label].second;
+        }
+    }
+
+    // errors, discarded in hold
+    if (lane.mode == kAcq) {
+        const int64_t w = sat(16384 - q, 16);
+        Pending update;
+        update.symbol = k;
+        update.err_re = int32_t(sat(rnd(int64_t(y_re) * w, 14), 16));
+        update.err_im = int32_t(sat(rnd(int64_t(y_im) * w, 14), 16));
+        lane.pending.push_back(update);
+    } else if (lane.mode == kRun) {
+        const int32_t x_re = int32_t(sat(int64_t(s_re) - d_re, 16));
+        const int32_t x_im = int32_t(sat(int64_t(s_im) - d_im, 16));
+        Pending update;
+        update.symbol = k;
+        tkd_tim::rotate(x_re, x_im, theta, -1, update.err_re, update.err_im);
+        lane.pending.push_back(update);
+        int64_t e = sat(rnd(int64_t(d_im) * s_re - int64_t(d_re) * s_im, 14), 16);
+        if (lane.first_after_decision) e = 0;
+        Pending phase;
+        phase.symbol = k;
+        phase.phase_error = e;
+        lane.pending_phase.push_back(phase);
+    }
+    lane.first_after_decision = false;
+
+    // apsk power windows and block accumulation
+    if (lane.mode == kHold) apsk_accumulate(lane, y_re, y_im, q);
+    lane.window_sum += q;
+    if (k % kWindow == kWindow - 1) {
+        lane.last_window = lane.window_sum;
+        lane.window_sum = 0;
+    }
+
+    out.re = int16_t(d_re);
+    out.im = int16_t(d_im);
+    out.dec = label;
+}
+
+bool Model::token(const HalfToken& in, const LaneSettings& port, const Globals& globals, Symbol& out) {
+    if (in.lane >= kLanes || in.epoch != port.epoch) return false;
+    Lane& lane = lanes_[in.lane];
+    if (!lane.valid || lane.epoch != in.epoch) start(lane, in.epoch, port, globals);
+
+    // the first token after a boundary latches the settings, and after a block it is the class decision
+    if (lane.latch_next) {
+        lane.cls = port.cls;
+        lane.bank = port.bank;
+        lane.latched = globals;
+        if (lane.decision_next) decide(lane, in.lane, port.gain);
+        lane.latch_next = false;
+        lane.decision_next = false;
+    }
+
+    if ((in.flags & kFlagBlock) && lane.mode != kHold) block_start(lane, in.lane, port);
+
+    out = Symbol();
+    out.seq = in.seq;
+    out.epoch = in.epoch;
+    out.lane = in.lane;
+    out.flags = in.flags & (kFlagBoundary | kFlagBlock);
+    bool have = false;
+    if (!(in.flags & kFlagMark)) {
+        lane.history_re.push_back(in.re);
+        lane.history_im.push_back(in.im);
+        const uint64_t t = lane.halves++;
+        if (t >= 5 && (t - 5) % 2 == 0) {
+            symbol(lane, lane.symbols++, out);
+            have = true;
+        }
+    }
+    out.cls = lane.cls;
+    if (lane.acq_flag) out.flags |= kFlagAcq;
+    if (!have) out.flags |= kFlagMark;
+
+    if (in.flags & kFlagBoundary) {
+        lane.latch_next = true;
+        lane.decision_next = lane.mode == kHold;
+    }
+    return have || (in.flags & (kFlagBoundary | kFlagBlock));
+}
+
+}  // namespace tkd_car

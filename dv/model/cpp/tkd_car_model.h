@@ -1,0 +1,181 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <vector>
+
+#include "tkd_tim_model.h"
+
+namespace tkd_car {
+
+constexpr int kLanes = 8;
+constexpr int kTaps = 12;
+constexpr int kUpdateDelay = 16;
+constexpr int kPhaseDelay = 15;
+constexpr int kWindow = 256;
+
+enum Class : unsigned {
+    kNone = 0,
+    kBpsk = 1,
+    kQpsk = 2,
+    k8psk = 3,
+    k16apsk = 4,
+    k32apsk = 5,
+    k16qam = 6,
+    k64qam = 7,
+    kReject = 15,
+};
+
+// symbol token flags
+constexpr unsigned kFlagAcq = 1u << 0;
+constexpr unsigned kFlagBoundary = 1u << 1;
+constexpr unsigned kFlagBlock = 1u << 2;
+constexpr unsigned kFlagMark = 1u << 3;
+
+enum Mode { kAcq, kRun, kHold };
+
+struct Globals {
+    unsigned cma_shift = 12;
+    unsigned lms_shift = 10;
+    unsigned kpc = 556;
+    unsigned kic = 59;
+};
+
+struct LaneSettings {
+    unsigned epoch = 0;
+    unsigned cls = kNone;
+    unsigned gain = 1u << 14;
+    unsigned bank = 6;
+    std::array<int32_t, 2> r16{};
+    std::array<int32_t, 3> r32{};
+};
+
+struct HalfToken {
+    int16_t re = 0;
+    int16_t im = 0;
+    uint32_t seq = 0;
+    unsigned epoch = 0;
+    unsigned lane = 0;
+    unsigned flags = 0;
+};
+
+struct Symbol {
+    int16_t re = 0;
+    int16_t im = 0;
+    unsigned dec = 0;
+    unsigned cls = 0;
+    uint32_t seq = 0;
+    unsigned epoch = 0;
+    unsigned lane = 0;
+    unsigned flags = 0;
+    bool operator==(const Symbol& other) const {
+        return re == other.re && im == other.im && dec == other.dec && cls == other.cls && seq == other.seq &&
+               epoch == other.epoch && lane == other.lane && flags == other.flags;
+    }
+    bool operator!=(const Symbol& other) const { return !(*this == other); }
+};
+
+struct NoiseGain {
+    unsigned lane = 0;
+    unsigned epoch = 0;
+    unsigned mant = 0;
+    unsigned exp = 0;
+    bool operator==(const NoiseGain& other) const {
+        return lane == other.lane && epoch == other.epoch && mant == other.mant && exp == other.exp;
+    }
+};
+
+struct Pending {
+    uint64_t symbol = 0;
+    int32_t err_re = 0;
+    int32_t err_im = 0;
+    int64_t phase_error = 0;
+};
+
+struct Lane {
+    bool valid = false;
+    unsigned epoch = 0;
+    Mode mode = kAcq;
+    bool acq_flag = true;
+    unsigned cls = kNone;
+    unsigned bank = 0;
+    Globals latched;
+    bool latch_next = false;
+    bool decision_next = false;
+    std::array<int32_t, 2> r16{};
+    std::array<int32_t, 3> r32{};
+    std::array<int64_t, kTaps> taps_re{};
+    std::array<int64_t, kTaps> taps_im{};
+    uint64_t halves = 0;
+    uint64_t symbols = 0;
+    std::deque<int32_t> history_re;
+    std::deque<int32_t> history_im;
+    std::deque<Pending> pending;
+    std::deque<Pending> pending_phase;
+
+    // phase loop state at symbol loop_index, phi history before it is zero
+    uint64_t loop_index = 0;
+    uint64_t loop_base = 0;
+    uint32_t phi = 0;
+    int64_t omega = 0;
+    uint32_t phi_start = 0;
+    bool first_after_decision = false;
+
+    // apsk estimate
+    int64_t window_sum = 0;
+    int64_t last_window = 0;
+    int64_t gate12 = 0;
+    int64_t gate16 = 0;
+    std::deque<std::pair<int32_t, std::array<bool, 2>>> angles;
+    std::array<std::array<int64_t, 5>, 2> acc_re{};
+    std::array<std::array<int64_t, 5>, 2> acc_im{};
+
+    // phase of the block from the second, fourth and eighth powers
+    std::array<int64_t, 3> power_re{};
+    std::array<int64_t, 3> power_im{};
+};
+
+// constellation points of a class in Q2.14, indexed by label
+std::vector<std::pair<int32_t, int32_t>> class_points(unsigned cls, const std::array<int32_t, 2>& r16,
+                                                      const std::array<int32_t, 3>& r32);
+unsigned slice(const std::vector<std::pair<int32_t, int32_t>>& points, int32_t re, int32_t im);
+int32_t cordic_angle(int64_t re, int64_t im);
+int64_t noise_coefficient(unsigned bank, int lag);
+
+class Model {
+  public:
+    Model() { reset(); }
+    void reset();
+
+    // one T/2 token with the lane's inputs of its arrival cycle, true if a symbol token is sent
+    bool token(const HalfToken& in, const LaneSettings& port, const Globals& globals, Symbol& out);
+
+    // the token takes the lane settings, or the radii only, in its arrival cycle
+    bool latches(const HalfToken& in, unsigned port_epoch) const {
+        const Lane& state = lanes_[in.lane % kLanes];
+        return in.epoch == port_epoch && (!state.valid || state.epoch != in.epoch || state.latch_next);
+    }
+    bool takes_radii(const HalfToken& in, unsigned port_epoch) const {
+        const Lane& state = lanes_[in.lane % kLanes];
+        return latches(in, port_epoch) || (in.epoch == port_epoch && (in.flags & kFlagBlock) && state.mode != kHold);
+    }
+
+    const Lane& lane(unsigned index) const { return lanes_[index]; }
+    std::deque<NoiseGain> gains;
+    std::array<std::vector<int64_t>, kLanes> omega_loaded;
+
+  private:
+    void start(Lane& lane, unsigned epoch, const LaneSettings& port, const Globals& globals);
+    void block_start(Lane& lane, unsigned lane_index, const LaneSettings& port);
+    void decide(Lane& lane, unsigned lane_index, unsigned gain);
+    void apply_updates(Lane& lane, uint64_t k);
+    uint32_t theta_for(Lane& lane, uint64_t k);
+    void symbol(Lane& lane, uint64_t k, Symbol& out);
+    void apsk_accumulate(Lane& lane, int32_t y_re, int32_t y_im, int64_t q);
+    int64_t apsk_estimate(const Lane& lane, unsigned cls) const;
+    uint32_t block_phase(const Lane& lane, unsigned cls) const;
+    std::array<Lane, kLanes> lanes_;
+};
+
+}  // namespace tkd_car

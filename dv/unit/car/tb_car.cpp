@@ -1,0 +1,606 @@
+#include <cmath>
+#include <cstdio>
+#include <cstring>
+
+#include "tb_car_bench.h"
+
+namespace {
+
+using tkd_car::kFlagAcq;
+using tkd_car::kFlagMark;
+
+constexpr long kWatchdog = 1500000;
+constexpr double kEsN0 = 20.0;
+
+bool is_apsk(unsigned cls) { return cls == tkd_car::k16apsk || cls == tkd_car::k32apsk; }
+
+// 95th percentile of the tkd_cyc line offset error, in cycles per symbol, for the line the class gives
+double line_error(unsigned cls) {
+    if (cls == tkd_car::kBpsk) return 1.3e-4;
+    if (cls == tkd_car::k8psk) return 3e-5;
+    return 6e-5;
+}
+
+LaneSpec lock_spec(unsigned cls, int variant) {
+    struct Variant {
+        double sps;
+        unsigned bank;
+        double tau;
+        double residual;
+        double apsk_residual;
+    };
+    const Variant variants[4] = {{2.4, 3, 0.3, 1.0, 0.005},
+                                 {3.1, 4, -0.2, -1.0, -0.008},
+                                 {4.0, 3, 0.45, 0.5, 0.003},
+                                 {5.3, 6, -0.4, -0.5, -0.011}};
+    const Variant& v = variants[variant % 4];
+    LaneSpec spec;
+    spec.cls = cls;
+    spec.bank = v.bank;
+    spec.residual = is_apsk(cls) ? v.apsk_residual : v.residual * line_error(cls);
+    spec.channel.sps = v.sps;
+    spec.channel.tau = v.tau;
+    spec.channel.drift = 5e-5 * (variant % 2 ? -1.0 : 1.0);
+    spec.channel.offset = 0.013 * (variant + 1);
+    spec.channel.esn0_db = kEsN0;
+    spec.block_at = 2000;
+    spec.block_symbols = is_apsk(cls) ? 4096 : 1024;
+    spec.channel.symbols = spec.block_at + spec.block_symbols + 5200;
+    return spec;
+}
+
+// mer of the run symbols from 2,500 symbols after the decision, lock at the first 250-symbol window above threshold
+void measure_lock(Bench& bench, int lane, const LaneStream& stream, double threshold, const char* name) {
+    long first = -1;
+    const auto values = run_symbols(bench.rtl[lane], &first);
+    bench.result().check(first >= 0 && values.size() > std::size_t(first) + 3500, "run symbols after the decision");
+    if (first < 0 || values.size() <= std::size_t(first) + 3500) return;
+    const std::vector<std::complex<double>> tail(values.end() - 1000, values.end());
+    int lag = 0;
+    mer_db(tail, stream.sent, int(values.size()) + 200, &lag);
+    lag -= int(values.size()) - 1000;
+    const std::vector<std::complex<double>> run(values.begin() + first, values.end());
+    const WindowMer windows = windowed_mer(run, stream.sent, lag + int(first), 250, 2500);
+    const double mer = 10.0 * std::log10(windows.signal / windows.error);
+    long lock = -1;
+    for (std::size_t i = 0; i < windows.mer.size() && lock < 0; ++i)
+        if (windows.mer[i] >= threshold) lock = long(i * 250);
+    std::printf("  lane %d %s sps %.2f: mer %.2f dB, lock within %ld symbols of the decision\n", lane, name,
+                stream.sps, mer, lock);
+    bench.result().check(mer >= threshold, "run mer within 1 dB of Es/N0");
+    bench.result().check(lock >= 0 && lock <= 2500, "lock within 2,500 symbols of the decision");
+}
+
+int run_lock(Bench& bench, unsigned cls, const char* name) {
+    std::array<LaneStream, 4> streams;
+    for (int variant = 0; variant < 4; ++variant) {
+        const unsigned lane = unsigned(2 * variant + (cls % 2));
+        const LaneSpec spec = lock_spec(cls, variant);
+        streams[variant] = make_lane_stream(bench.rng, spec, lane);
+        bench.settings[lane].bank = spec.bank;
+        bench.add(lane, streams[variant], cls);
+    }
+    bench.run(kWatchdog);
+    bench.compare(name);
+    for (int variant = 0; variant < 4; ++variant)
+        measure_lock(bench, 2 * variant + int(cls % 2), streams[variant], kEsN0 - 1.0, name);
+    for (int lane = 0; lane < kLanes; ++lane) {
+        for (int64_t omega : bench.model().omega_loaded[lane])
+            std::printf("  lane %d: apsk offset estimate %.6f cycles per symbol\n", lane, double(omega) / 68719476736.0);
+    }
+    return 0;
+}
+
+int test_lock_bpsk(Bench& bench) { return run_lock(bench, tkd_car::kBpsk, "bpsk"); }
+int test_lock_qpsk(Bench& bench) { return run_lock(bench, tkd_car::kQpsk, "qpsk"); }
+int test_lock_8psk(Bench& bench) { return run_lock(bench, tkd_car::k8psk, "8psk"); }
+int test_lock_16apsk(Bench& bench) { return run_lock(bench, tkd_car::k16apsk, "16apsk"); }
+int test_lock_32apsk(Bench& bench) { return run_lock(bench, tkd_car::k32apsk, "32apsk"); }
+int test_lock_16qam(Bench& bench) { return run_lock(bench, tkd_car::k16qam, "16qam"); }
+int test_lock_64qam(Bench& bench) { return run_lock(bench, tkd_car::k64qam, "64qam"); }
+
+// the apsk estimate of the block against the residual offset, at the es/n0 where the page quotes it
+int test_apsk_estimate(Bench& bench) {
+    std::array<double, kLanes> residual{};
+    for (int lane = 0; lane < kLanes; ++lane) {
+        const unsigned cls = lane < 4 ? tkd_car::k16apsk : tkd_car::k32apsk;
+        LaneSpec spec = lock_spec(cls, lane % 4);
+        spec.residual = -0.015 + 0.03 * double(bench.rng() % 10001) / 10000.0;
+        spec.channel.esn0_db = cls == tkd_car::k16apsk ? 13.0 : 16.0;
+        spec.channel.symbols = spec.block_at + spec.block_symbols + 600;
+        residual[lane] = spec.residual;
+        bench.settings[lane].bank = spec.bank;
+        bench.add(unsigned(lane), make_lane_stream(bench.rng, spec, unsigned(lane)), cls);
+    }
+    bench.run(kWatchdog);
+    bench.compare("apsk offset");
+    for (int lane = 0; lane < kLanes; ++lane) {
+        const auto& loaded = bench.model().omega_loaded[lane];
+        bench.result().check(loaded.size() == 1, "one estimate per lane");
+        if (loaded.empty()) continue;
+        const double estimate = double(loaded[0]) / 68719476736.0;
+        const double error = std::fabs(estimate - residual[lane]);
+        std::printf("  lane %d %s: residual %.6f, estimate %.6f, error %.2e cycles per symbol\n", lane,
+                    lane < 4 ? "16apsk 13 dB" : "32apsk 16 dB", residual[lane], estimate, error);
+        bench.result().check(error < 6e-4, "apsk estimate within 6e-4 cycles per symbol");
+    }
+    return 0;
+}
+
+// cma until the decision, then decision-directed for a class, acquisition again for none and reject
+int test_cma_to_dd(Bench& bench) {
+    const unsigned first[4] = {tkd_car::kQpsk, tkd_car::kNone, tkd_car::kReject, tkd_car::kNone};
+    const unsigned second[4] = {tkd_car::kQpsk, tkd_car::kNone, tkd_car::kReject, tkd_car::k16qam};
+    for (int lane = 0; lane < 4; ++lane) {
+        LaneSpec spec = lock_spec(lane == 3 ? tkd_car::k16qam : tkd_car::kQpsk, lane);
+        spec.extra_blocks = 1;
+        spec.extra_spacing = 1500;
+        spec.channel.symbols = spec.block_at + 2 * spec.block_symbols + 1500 + 3000;
+        bench.settings[lane].bank = spec.bank;
+        bench.add(unsigned(lane), make_lane_stream(bench.rng, spec, unsigned(lane)), first[lane]);
+        bench.feeds[lane].decision_classes = {first[lane], second[lane]};
+    }
+    bench.run(kWatchdog);
+    bench.compare("cma to dd");
+
+    // mode flags on the rtl tokens against the decisions
+    for (int lane = 0; lane < 4; ++lane) {
+        int decisions = 0;
+        unsigned cls = tkd_car::kNone;
+        long wrong = 0;
+        long acq = 0;
+        long run = 0;
+        for (const auto& timed : bench.rtl[lane]) {
+            const Symbol& symbol = timed.symbol;
+            const bool in_acq = decisions == 0 || !(cls >= tkd_car::kBpsk && cls <= tkd_car::k64qam);
+            if (!(symbol.flags & kFlagMark)) {
+                if (bool(symbol.flags & kFlagAcq) != in_acq || symbol.cls != cls || (in_acq && symbol.dec != 0)) ++wrong;
+                in_acq ? ++acq : ++run;
+            }
+            if (symbol.flags & tkd_car::kFlagBoundary) {
+                if (decisions < 2) cls = decisions == 0 ? first[lane] : second[lane];
+                ++decisions;
+            }
+        }
+        std::printf("  lane %d: %ld acquisition and %ld run symbols, %ld with wrong flags\n", lane, acq, run, wrong);
+        bench.result().check(wrong == 0, "acq flag, class and label follow the decisions");
+        bench.result().check(decisions >= 2 && acq > 2000, "decisions seen");
+        bench.result().check((lane == 0 || lane == 3) ? run > 2000 : run == 0, "run symbols only after a class");
+    }
+    return 0;
+}
+
+double float_noise_gain(const tkd_car::Lane& lane, unsigned bank) {
+    const auto& g = tkd_tim::rrc_taps(bank);
+    double total = 0.0;
+    for (int l = 0; l < tkd_car::kTaps; ++l) {
+        double a = 0.0;
+        for (int i = 0; i + 2 * l < tkd_tim::kTaps; ++i) a += double(g[i]) * g[i + 2 * l];
+        double s = 0.0;
+        for (int m = 0; m + l < tkd_car::kTaps; ++m) {
+            s += std::floor(lane.taps_re[m] / 65536.0) * std::floor(lane.taps_re[m + l] / 65536.0) +
+                 std::floor(lane.taps_im[m] / 65536.0) * std::floor(lane.taps_im[m + l] / 65536.0);
+        }
+        total += (l == 0 ? 1.0 : 2.0) * a / 16384.0 * s;
+    }
+    return total;
+}
+
+// taps and omega stay constant over a block, and the noise gain matches a floating-point evaluation
+int run_hold(Bench& bench, bool mixed) {
+    for (int lane = 0; lane < kLanes; ++lane) {
+        const unsigned cls = mixed ? unsigned(1 + bench.rng() % 7) : (lane % 2 ? tkd_car::k8psk : tkd_car::k16apsk);
+        LaneSpec spec = lock_spec(cls, lane % 4);
+        spec.block_symbols = 1024;
+        spec.extra_blocks = 2;
+        spec.extra_spacing = 1200;
+        if (mixed) {
+            spec.block_at = 300 + int(bench.rng() % 2000);
+            spec.channel.esn0_db = 10.0 + double(bench.rng() % 20);
+            spec.channel.level = 0.12 + 0.002 * double(bench.rng() % 100);
+            spec.bank = unsigned(bench.rng() % 7);
+        }
+        spec.channel.symbols = spec.block_at + 3 * (spec.block_symbols + 1200) + 300;
+        bench.settings[lane].bank = mixed ? unsigned(bench.rng() % 7) : unsigned(lane % 7);
+        bench.add(unsigned(lane), make_lane_stream(bench.rng, spec, unsigned(lane)), cls);
+        if (mixed) {
+            for (int d = 0; d < 3; ++d) {
+                bench.feeds[lane].decision_classes.push_back(d == 1 ? tkd_car::kNone : unsigned(1 + bench.rng() % 7));
+                bench.feeds[lane].decision_banks.push_back(unsigned(bench.rng() % 7));
+            }
+        }
+    }
+    std::array<tkd_car::Lane, kLanes> held;
+    std::array<bool, kLanes> holding{};
+    std::array<std::vector<double>, kLanes> reference;
+    long hold_symbols = 0;
+    long changed = 0;
+    bench.run(kWatchdog, [&](Bench& b, long) {
+        for (int lane = 0; lane < kLanes; ++lane) {
+            const tkd_car::Lane& now = b.model().lane(unsigned(lane));
+            if (now.mode != tkd_car::kHold) {
+                holding[lane] = false;
+                continue;
+            }
+            if (!holding[lane]) {
+                held[lane] = now;
+                holding[lane] = true;
+                reference[lane].push_back(float_noise_gain(now, now.bank));
+                continue;
+            }
+            ++hold_symbols;
+            if (now.taps_re != held[lane].taps_re || now.taps_im != held[lane].taps_im ||
+                (!now.acq_flag && now.omega != held[lane].omega))
+                ++changed;
+        }
+    });
+    bench.compare(mixed ? "noise gain" : "hold");
+    std::printf("  %ld lane cycles in hold, %ld with taps or omega changed\n", hold_symbols, changed);
+    bench.result().check(hold_symbols > 10000 && changed == 0, "taps and omega held over every block");
+
+    // noise gain of the held taps against a floating-point evaluation with unrounded coefficients
+    long matched = 0;
+    std::array<std::size_t, kLanes> next{};
+    for (const auto& timed : bench.expected_gains) {
+        const unsigned lane = timed.gain.lane;
+        if (next[lane] >= reference[lane].size()) continue;
+        const double want = reference[lane][next[lane]++];
+        const double got = double(timed.gain.mant) * std::ldexp(1.0, int(timed.gain.exp));
+        matched += std::fabs(got - want) <= 2e-3 * std::fabs(want);
+    }
+    std::printf("  %ld of %zu noise gains within 0.2 %% of the floating-point value\n", matched,
+                bench.expected_gains.size());
+    bench.result().check(matched == long(bench.expected_gains.size()) && matched >= 3 * kLanes,
+                         "noise gains match the floating-point evaluation");
+    return 0;
+}
+
+int test_hold(Bench& bench) { return run_hold(bench, false); }
+
+// noise gains over random classes, banks, levels and decisions
+int test_noise_gain(Bench& bench) { return run_hold(bench, true); }
+
+std::array<LaneStream, kLanes> mixed_streams(Bench& bench, int symbols) {
+    std::array<LaneStream, kLanes> streams;
+    for (int lane = 0; lane < kLanes; ++lane) {
+        const unsigned cls = unsigned(1 + lane % 7);
+        LaneSpec spec = lock_spec(cls, lane % 4);
+        spec.block_at = 600;
+        spec.block_symbols = 512;
+        spec.channel.symbols = symbols;
+        bench.settings[lane].bank = spec.bank;
+        streams[lane] = make_lane_stream(bench.rng, spec, unsigned(lane));
+    }
+    return streams;
+}
+
+// tokens of one lane back to back against the same tokens spread
+int test_back_to_back(Bench& bench) {
+    const auto streams = mixed_streams(bench, 2500);
+    for (int lane = 0; lane < kLanes; ++lane) bench.add(unsigned(lane), streams[lane], unsigned(1 + lane % 7));
+    bench.valid_percent = 100;
+    bench.burst_percent = 97;
+    bench.run(kWatchdog);
+    bench.compare("back to back");
+    const auto first = bench.rtl;
+
+    bench.reset(3);
+    for (auto& list : bench.rtl) list.clear();
+    for (auto& list : bench.expected) list.clear();
+    for (auto& list : bench.model_symbols) list.clear();
+    bench.rtl_gains.clear();
+    bench.expected_gains.clear();
+    for (int lane = 0; lane < kLanes; ++lane) {
+        bench.feeds[lane] = LaneFeed();
+        bench.settings[lane].cls = 0;
+        bench.add(unsigned(lane), streams[lane], unsigned(1 + lane % 7));
+    }
+    bench.valid_percent = 40;
+    bench.burst_percent = 0;
+    bench.run(kWatchdog);
+    bench.compare("spread");
+    for (int lane = 0; lane < kLanes; ++lane) {
+        bool same = first[lane].size() == bench.rtl[lane].size() && !first[lane].empty();
+        for (std::size_t i = 0; same && i < first[lane].size(); ++i)
+            same = first[lane][i].symbol == bench.rtl[lane][i].symbol;
+        bench.result().check(same, "lane output identical for back-to-back and spread tokens");
+    }
+    return 0;
+}
+
+// a new epoch with stale tokens still queued, which must be dropped
+int test_epoch_change(Bench& bench) {
+    const auto streams = mixed_streams(bench, 2600);
+    for (int lane = 0; lane < kLanes; ++lane) {
+        auto stream = streams[lane];
+        for (auto& token : stream.tokens) token.epoch = 9;
+        bench.settings[lane].epoch = 9;
+        bench.add(unsigned(lane), stream, unsigned(1 + lane % 7));
+    }
+    LaneSpec spec = lock_spec(tkd_car::k8psk, 1);
+    spec.block_at = 700;
+    spec.block_symbols = 512;
+    spec.channel.symbols = 2200;
+    spec.epoch = 10;
+    const LaneStream fresh = make_lane_stream(bench.rng, spec, 3);
+    long stale = -1;
+    bench.run(kWatchdog, [&](Bench& b, long cycle) {
+        // lane 3 is held back around the change so that no token meets the epoch edge
+        if (cycle == 4000) b.lane_weight[3] = 0;
+        if (cycle == 4040) {
+            stale = long(b.feeds[3].tokens.size());
+            b.settings[3].epoch = 10;
+            b.settings[3].cls = 0;
+            b.feeds[3].decisions.clear();
+            b.add(3, fresh, tkd_car::k8psk);
+        }
+        if (cycle == 4080) b.lane_weight[3] = 1;
+    });
+    bench.compare("epoch change");
+    std::printf("  %ld stale tokens of lane 3 queued at the change\n", stale);
+    bench.result().check(stale > 500, "stale tokens were still queued");
+    bench.result().check(!bench.rtl[3].empty() && bench.rtl[3].back().symbol.epoch == 10, "lane 3 ends in the new epoch");
+    return 0;
+}
+
+// the first token of a new epoch right behind a burst of old-epoch tokens of the lane, on lane 2 a MARK
+int test_epoch_back_to_back(Bench& bench) {
+    const int lanes[2] = {2, 5};
+    std::array<std::size_t, 2> old_length{};
+    for (int i = 0; i < 2; ++i) {
+        const unsigned lane = unsigned(lanes[i]);
+        const unsigned cls = i == 0 ? tkd_car::kQpsk : tkd_car::k16qam;
+        LaneSpec old_spec = lock_spec(cls, i);
+        old_spec.block_at = 400;
+        old_spec.block_symbols = 512;
+        old_spec.channel.symbols = 1700;
+        old_spec.epoch = 4;
+        LaneSpec new_spec = lock_spec(cls, i + 2);
+        new_spec.block_at = 300;
+        new_spec.block_symbols = 512;
+        new_spec.channel.symbols = 1500;
+        new_spec.epoch = 5;
+        const LaneStream old_stream = make_lane_stream(bench.rng, old_spec, lane);
+        LaneStream new_stream = make_lane_stream(bench.rng, new_spec, lane);
+        if (i == 0) {
+            HalfToken mark = new_stream.tokens.front();
+            mark.re = 0;
+            mark.im = 0;
+            mark.flags = tkd_car::kFlagMark;
+            new_stream.tokens.insert(new_stream.tokens.begin(), mark);
+            for (auto& index : new_stream.decisions) ++index;
+        }
+        old_length[i] = old_stream.tokens.size();
+        bench.settings[lane].epoch = 4;
+        bench.settings[lane].bank = old_spec.bank;
+        bench.add(lane, old_stream, cls);
+        bench.add(lane, new_stream, cls);
+    }
+    int active = -1;
+    std::array<bool, 2> switched{};
+    std::array<bool, 2> done{};
+    const int running = bench.valid_percent;
+    bench.run(kWatchdog, [&](Bench& b, long) {
+        for (int i = 0; i < 2; ++i) {
+            LaneFeed& feed = b.feeds[lanes[i]];
+            if (active < 0 && !done[i] && feed.sent + 24 >= old_length[i]) {
+                active = i;
+                for (int lane = 0; lane < kLanes; ++lane) b.lane_weight[lane] = lane == lanes[i] ? 1 : 0;
+                b.valid_percent = 100;
+            }
+            if (active == i && !switched[i] && feed.sent == old_length[i]) {
+                b.settings[lanes[i]].epoch = 5;
+                switched[i] = true;
+            }
+            if (active == i && switched[i] && feed.sent >= old_length[i] + 40) {
+                b.lane_weight.fill(1);
+                b.valid_percent = running;
+                done[i] = true;
+                active = -1;
+            }
+        }
+    });
+    bench.compare("epoch back to back");
+    for (int i = 0; i < 2; ++i) {
+        bench.result().check(switched[i], "epoch switched right behind the old tokens");
+        const auto& list = bench.rtl[lanes[i]];
+        bench.result().check(!list.empty() && list.back().symbol.epoch == 5, "lane ends in the new epoch");
+    }
+    return 0;
+}
+
+// flag corners: BLOCK inside a block, BLOCK on a MARK, BLOCK and BOUNDARY on one token, a boundary in ACQ
+int test_flag_corners(Bench& bench) {
+    for (int lane = 0; lane < 4; ++lane) {
+        const unsigned cls = unsigned(1 + lane);
+        LaneSpec spec = lock_spec(cls, lane);
+        spec.block_at = 900;
+        spec.block_symbols = 1024;
+        spec.channel.symbols = 3400;
+        LaneStream stream = make_lane_stream(bench.rng, spec, unsigned(lane));
+        const std::size_t block_end = stream.decisions.front();
+        auto& tokens = stream.tokens;
+        if (lane == 0) {
+            // a second BLOCK in the middle of the block changes nothing
+            tokens[block_end - 600].flags |= tkd_car::kFlagBlock;
+            tokens[block_end - 300].flags |= tkd_car::kFlagBlock;
+        } else if (lane == 1) {
+            // a MARK that carries BLOCK starts the block ahead of the flagged sample
+            HalfToken mark = tokens[block_end - 2300];
+            mark.re = 0;
+            mark.im = 0;
+            mark.flags = tkd_car::kFlagMark | tkd_car::kFlagBlock;
+            tokens.insert(tokens.begin() + long(block_end - 2300), mark);
+            for (auto& index : stream.decisions) ++index;
+        } else if (lane == 2) {
+            // a boundary in ACQ only latches, then BLOCK and BOUNDARY on one token make a block of one symbol
+            tokens[400].flags |= tkd_car::kFlagBoundary;
+            const std::size_t both = 1200;
+            tokens[both].flags |= tkd_car::kFlagBlock | tkd_car::kFlagBoundary;
+            stream.decisions.insert(stream.decisions.begin(), both);
+        } else {
+            // BOUNDARY on the token right after the one that ends the block
+            tokens[block_end + 1].flags |= tkd_car::kFlagBoundary;
+        }
+        bench.settings[lane].bank = spec.bank;
+        bench.add(unsigned(lane), stream, cls);
+        bench.feeds[lane].decision_classes = {lane == 2 ? tkd_car::kNone : cls, cls};
+    }
+    bench.run(kWatchdog);
+    bench.compare("flag corners");
+    long marks = 0;
+    for (const auto& list : bench.rtl)
+        for (const auto& timed : list) marks += (timed.symbol.flags & kFlagMark) != 0;
+    std::printf("  %ld mark tokens, %zu noise gains\n", marks, bench.expected_gains.size());
+    bench.result().check(bench.expected_gains.size() == 5, "one noise gain per block start, none for a BLOCK in HOLD");
+    return 0;
+}
+
+// global reset in the middle of traffic, each lane starts again at its next token
+int test_reset_mid_traffic(Bench& bench) {
+    const auto streams = mixed_streams(bench, 2600);
+    for (int lane = 0; lane < kLanes; ++lane) bench.add(unsigned(lane), streams[lane], unsigned(1 + lane % 7));
+    for (int i = 0; i < 9000; ++i) bench.step();
+    bench.reset_mid_traffic(3);
+
+    // a token in the first cycle after reset
+    const long first = bench.cycle();
+    const int running = bench.valid_percent;
+    bench.valid_percent = 100;
+    bench.step();
+    bench.valid_percent = running;
+    bench.result().check(bench.last_sent_cycle == first, "token in the first cycle after reset");
+    bench.run(kWatchdog);
+    bench.compare("after reset");
+    return 0;
+}
+
+// boundaries in run that are not decisions, with the loop settings changed between them
+int run_commit_boundary(Bench& bench) {
+    for (int lane = 0; lane < kLanes; ++lane) {
+        const unsigned cls = unsigned(1 + lane % 7);
+        LaneSpec spec = lock_spec(cls, lane % 4);
+        spec.block_at = 800;
+        spec.block_symbols = 1024;
+        spec.commit_every = 700;
+        spec.channel.symbols = 6000;
+        bench.settings[lane].bank = spec.bank;
+        bench.add(unsigned(lane), make_lane_stream(bench.rng, spec, unsigned(lane)), cls);
+    }
+    // the stream stops after a boundary token, the registers change, and the stream goes on, so the lane
+    // must take the values present at its next token
+    long changes = 0;
+    long stopped_at = -1;
+    const int running = bench.valid_percent;
+    bench.run(kWatchdog, [&](Bench& b, long) {
+        if (stopped_at < 0 && b.last_sent_cycle == b.cycle() - 1 && (b.last_flags & tkd_car::kFlagBoundary)) {
+            stopped_at = b.cycle();
+            b.valid_percent = 0;
+        }
+        if (stopped_at >= 0 && b.cycle() == stopped_at + 40) {
+            b.globals.lms_shift = 8 + unsigned(b.rng() % 5);
+            b.globals.cma_shift = 10 + unsigned(b.rng() % 5);
+            b.globals.kpc = 300 + unsigned(b.rng() % 600);
+            b.globals.kic = 20 + unsigned(b.rng() % 80);
+            ++changes;
+        }
+        if (stopped_at >= 0 && b.cycle() == stopped_at + 80) {
+            b.valid_percent = running;
+            stopped_at = -1;
+        }
+    });
+    bench.compare("commit boundary");
+    long boundaries = 0;
+    for (const auto& list : bench.rtl)
+        for (const auto& timed : list) boundaries += (timed.symbol.flags & tkd_car::kFlagBoundary) != 0;
+    std::printf("  %ld register changes, %ld boundary tokens\n", changes, boundaries);
+    bench.result().check(changes > 5 && boundaries > 5 * kLanes, "commits and register changes seen");
+    return 0;
+}
+
+int test_commit_boundary(Bench& bench) { return run_commit_boundary(bench); }
+
+// settings and registers carry noise except in the cycles in which a token latches them
+int test_settings_scrambled(Bench& bench) {
+    bench.scramble_settings = true;
+    return run_commit_boundary(bench);
+}
+
+// random classes, decisions, gaps and bursts over eight lanes
+int test_random(Bench& bench) {
+    for (int lane = 0; lane < kLanes; ++lane) {
+        const unsigned cls = unsigned(1 + bench.rng() % 7);
+        LaneSpec spec = lock_spec(cls, int(bench.rng() % 4));
+        spec.block_at = 300 + int(bench.rng() % 800);
+        spec.block_symbols = 256 << (bench.rng() % 3);
+        spec.extra_blocks = int(bench.rng() % 3);
+        spec.extra_spacing = 200 + int(bench.rng() % 600);
+        spec.commit_every = bench.rng() % 2 ? 0 : 300 + int(bench.rng() % 500);
+        spec.channel.esn0_db = 8.0 + double(bench.rng() % 25);
+        spec.channel.level = 0.1 + 0.002 * double(bench.rng() % 150);
+        spec.channel.symbols = spec.block_at + (spec.extra_blocks + 1) * (spec.block_symbols + spec.extra_spacing) + 400;
+        spec.epoch = unsigned(bench.rng() % 16);
+        bench.settings[lane].epoch = spec.epoch;
+        bench.settings[lane].bank = unsigned(bench.rng() % 7);
+        bench.add(unsigned(lane), make_lane_stream(bench.rng, spec, unsigned(lane)), cls);
+        const unsigned choices[4] = {cls, tkd_car::kNone, tkd_car::kReject, unsigned(1 + bench.rng() % 7)};
+        for (int d = 0; d <= spec.extra_blocks; ++d) bench.feeds[lane].decision_classes.push_back(choices[bench.rng() % 4]);
+        bench.lane_weight[lane] = 1 + int(bench.rng() % 4);
+    }
+    bench.globals.cma_shift = 10 + unsigned(bench.rng() % 5);
+    bench.globals.lms_shift = 8 + unsigned(bench.rng() % 5);
+    bench.valid_percent = 70;
+    bench.burst_percent = 30;
+    bench.run(kWatchdog);
+    bench.compare("random");
+    return 0;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+    const uint64_t seed = tb_seed(argc, argv);
+    const char* test = nullptr;
+    for (int i = 1; i < argc; ++i)
+        if (std::strncmp(argv[i], "+test=", 6) == 0) test = argv[i] + 6;
+    if (!test) {
+        std::printf("FAIL no test named\n");
+        return 1;
+    }
+
+    struct Entry {
+        const char* name;
+        int (*run)(Bench&);
+        long min_checks;
+    };
+    const Entry tests[] = {
+        {"car_lock_bpsk", test_lock_bpsk, 20000},
+        {"car_lock_qpsk", test_lock_qpsk, 20000},
+        {"car_lock_8psk", test_lock_8psk, 20000},
+        {"car_lock_16apsk", test_lock_16apsk, 20000},
+        {"car_lock_32apsk", test_lock_32apsk, 20000},
+        {"car_lock_16qam", test_lock_16qam, 20000},
+        {"car_lock_64qam", test_lock_64qam, 20000},
+        {"car_apsk_offset", test_apsk_estimate, 20000},
+        {"car_cma_to_dd", test_cma_to_dd, 20000},
+        {"car_hold", test_hold, 20000},
+        {"car_noise_gain", test_noise_gain, 20000},
+        {"car_back_to_back", test_back_to_back, 20000},
+        {"car_epoch_change", test_epoch_change, 10000},
+        {"car_epoch_back_to_back", test_epoch_back_to_back, 5000},
+        {"car_reset_mid_traffic", test_reset_mid_traffic, 10000},
+        {"car_commit_boundary", test_commit_boundary, 20000},
+        {"car_settings_scrambled", test_settings_scrambled, 20000},
+        {"car_flag_corners", test_flag_corners, 10000},
+        {"car_random", test_random, 10000},
+    };
+    for (const Entry& entry : tests) {
+        if (std::strcmp(entry.name, test) != 0) continue;
+        Bench bench(entry.name, seed, argc, argv);
+        bench.reset(4);
+        entry.run(bench);
+        return bench.result().finish(entry.min_checks);
+    }
+    std::printf("FAIL %s\n", test);
+    return 1;
+}

@@ -1,0 +1,111 @@
+module tkd_car_phase (
+    clk,
+    rst_n,
+    in_phase_err,
+    in_kpc,
+    in_kic,
+    step_valid,
+    step_lane,
+    step_first,
+    step_decide,
+    step_symbol,
+    step_on,
+    step_omega,
+    step_phi,
+    out_theta
+);
+
+  `include "tkd_defs.vh"
+  `include "tkd_car_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire signed [TKD_SMP_W-1:0] in_phase_err;
+  input wire [CAR_GAIN_W-1:0] in_kpc;
+  input wire [CAR_GAIN_W-1:0] in_kic;
+  input wire step_valid;
+  input wire [TKD_LANE_W-1:0] step_lane;
+  input wire step_first;
+  input wire step_decide;
+  input wire step_symbol;
+  input wire step_on;
+  input wire [CAR_PHASE_W-1:0] step_omega;
+  input wire [CAR_PHASE_W-1:0] step_phi;
+  output reg [CAR_PHASE_W-1:0] out_theta;
+
+  integer i;
+
+  // loop filter products
+  reg signed [2*CAR_GAIN_W-1:0] c3_prop;
+  reg signed [2*CAR_GAIN_W-1:0] c3_integ;
+
+  always @(posedge clk) begin
+    c3_prop <= $signed({1'b0, in_kpc}) * in_phase_err;
+    c3_integ <= $signed({1'b0, in_kic}) * in_phase_err;
+  end
+
+  // loop step, read and written in one stage
+  reg [CAR_PHASE_W-1:0] ph_phi[0:TKD_LANES-1];
+  reg signed [CAR_PHASE_W-1:0] ph_omega[0:TKD_LANES-1];
+  reg [CAR_SETTLE_W-1:0] ph_settle[0:TKD_LANES-1];
+
+  reg [CAR_PHASE_W-1:0] c3_phi;
+  reg signed [CAR_PHASE_W-1:0] c3_omega;
+  reg [CAR_SETTLE_W-1:0] c3_settle;
+  reg [CAR_PHASE_W-1:0] c3_theta;
+  reg signed [CAR_PHASE_W+1:0] c3_omega_sum;
+
+  always @(*) begin
+    c3_phi = ph_phi[step_lane];
+    c3_omega = ph_omega[step_lane];
+    c3_settle = ph_settle[step_lane];
+    if (step_first) begin
+      c3_phi = {CAR_PHASE_W{1'b0}};
+      c3_omega = {CAR_PHASE_W{1'b0}};
+      c3_settle = {CAR_SETTLE_W{1'b0}};
+    end else if (step_decide) begin
+      c3_phi = step_phi;
+      c3_omega = step_omega;
+      c3_settle = CAR_DELAY[CAR_SETTLE_W-1:0];
+    end
+    c3_theta = {CAR_PHASE_W{1'b0}};
+    c3_omega_sum = {CAR_PHASE_W + 2{1'b0}};
+    if (step_symbol && step_on) begin
+      if (c3_settle != {CAR_SETTLE_W{1'b0}}) begin
+        c3_settle = c3_settle - {{CAR_SETTLE_W - 1{1'b0}}, 1'b1};
+        c3_theta = c3_phi;
+      end else begin
+        c3_omega_sum = {{2{c3_omega[CAR_PHASE_W-1]}}, c3_omega} + {{2{c3_integ[2*CAR_GAIN_W-1]}}, c3_integ};
+        c3_phi = c3_phi + {{4{c3_omega[CAR_PHASE_W-1]}}, c3_omega[CAR_PHASE_W-1:4]}
+               + {{CAR_PHASE_W - 1{1'b0}}, c3_omega[3]} + c3_prop;
+        if (c3_omega_sum > $signed({3'b000, {CAR_PHASE_W - 1{1'b1}}})) begin
+          c3_omega = {1'b0, {CAR_PHASE_W - 1{1'b1}}};
+        end else if (c3_omega_sum < -$signed({3'b001, {CAR_PHASE_W - 1{1'b0}}})) begin
+          c3_omega = {1'b1, {CAR_PHASE_W - 1{1'b0}}};
+        end else begin
+          c3_omega = c3_omega_sum[CAR_PHASE_W-1:0];
+        end
+        c3_theta = c3_phi;
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (i = 0; i < TKD_LANES; i = i + 1) begin
+        ph_settle[i] <= {CAR_SETTLE_W{1'b0}};
+      end
+    end else if (step_valid) begin
+      ph_settle[step_lane] <= c3_settle;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (step_valid) begin
+      ph_phi[step_lane] <= c3_phi;
+      ph_omega[step_lane] <= c3_omega;
+    end
+    out_theta <= c3_theta;
+  end
+
+endmodule
