@@ -37,7 +37,7 @@ Architecture review
      - High
      - Two FFT cores fed from one capture read, peaks searched as the bins
        stream out, at most 13,000 cycles per analysis.
-     - ``cyc_cycles_per_analysis`` (planned)
+     - ``cyc_cycles_per_analysis`` (exists)
    * - 3
      - At Es/N0 6 dB and roll-off 0.2 the Cramér-Rao bound gives 4.3e-4
        relative rate error at C = 2,048 and 1.5e-4 at 4,096, so the target of
@@ -47,8 +47,8 @@ Architecture review
      - C is chosen per lane (2K, 4K or 8K). The target is met at 8,192 and the
        accuracy of shorter captures is stated, the Gardner loop absorbing the
        rest.
-     - ``cyc_rate_accuracy_8k`` (planned), ``cyc_rate_accuracy_short``
-       (planned)
+     - ``cyc_rate_accuracy`` (exists, C = 8,192 checked, 2,048 and 4,096
+       reported)
    * - 4
      - A Farrow at two samples per symbol ahead of the matched filter folds
        noise into the band, 2.5 dB more at roll-off 0.35 and 5.3 samples per
@@ -89,7 +89,7 @@ Architecture review
      - High
      - tkd_car supplies the noise gain of the held taps with each block, and
        tkd_cum scales the latched floor by it and by the chain's fixed gains.
-     - ``cum_noise_step_reclass`` (planned)
+     - ``cum_noise_step_reclass`` (exists)
    * - 9
      - Using the NCO residue as the Farrow interval puts the instant up to
        0.63 input samples early at 5.4 samples per symbol, about 0.023 T rms
@@ -97,7 +97,7 @@ Architecture review
      - High
      - tkd_sch computes 1/W through the reciprocal at commit, and tkd_tim uses
        the residue times 1/W.
-     - ``tim_farrow_instant`` (planned), ``top_mer_apsk32_qam64`` (planned)
+     - ``tim_farrow_instant`` (exists), ``top_mer_apsk32_qam64`` (planned)
    * - 10
      - A lane reset or an AXI error response could hang the shared master.
        Dropping a reset lane's data strands the rest of an accepted burst,
@@ -157,7 +157,7 @@ the design now carries a fix for each.
        symbols raised to the 12th or 16th power, on top of the coarse
        spectral estimate, and loads it at the class commit, before LLRs
        start.
-     - ``car_apsk_offset`` (planned), ``top_apsk_offset_lock`` (planned)
+     - ``car_apsk_offset`` (exists), ``top_apsk_offset_lock`` (planned)
    * - 14
      - On a retune or overflow the epoch advanced while the flagged last
        sample was still in tkd_tim and tkd_car, so every unit dropped it,
