@@ -381,7 +381,7 @@ shift and then takes ten stages (the shift and three squarings of multiply,
 sum and rounding). x^4 is delayed to leave
 with x^8, so both cores take their input in the same cycles. The bin power
 takes five stages (magnitudes, 12 x 12 partial products, two sums and a
-carry), the search three. The centroid angle is ready about 25 cycles after
+carry), the search four. The centroid angle is ready about 25 cycles after
 the last capture pair of pass 1, while the cores still wait for their first
 bin. The interpolation, the background sum and the line qualities run
 sequentially during the flush, and only the x^4 and x^8 qualities, the hint

@@ -231,6 +231,7 @@ module tkd_cyc_interp (
   reg signed [DIFF_W-1:0] mac_b[0:1];
   reg signed [2*PART_W-1:0] mac_prod[0:1];
   reg [5:0] mac_shift;
+  reg mac_op_valid;
   reg mac_prod_valid;
   reg [MAC_W/2:0] mac_lo[0:1];
   reg [MAC_W/2-1:0] mac_hi[0:1];
@@ -265,11 +266,19 @@ module tkd_cyc_interp (
     end
   endgenerate
 
+  // operands are registered ahead of the multiplier
+  reg signed [PART_W-1:0] mac_op_a[0:1];
+  reg signed [PART_W-1:0] mac_op_b[0:1];
+  reg [5:0] mac_op_shift;
+
   always @(posedge clk) begin
     for (unit = 0; unit < 2; unit = unit + 1) begin
-      mac_prod[unit] <= part_of(mac_a[unit], mac_part[1]) * part_of(mac_b[unit], mac_part[0]);
+      mac_op_a[unit] <= part_of(mac_a[unit], mac_part[1]);
+      mac_op_b[unit] <= part_of(mac_b[unit], mac_part[0]);
+      mac_prod[unit] <= mac_op_a[unit] * mac_op_b[unit];
     end
-    mac_shift <= (mac_part == 2'd0) ? 6'd0 : (mac_part == 2'd3) ? 6'd28 : 6'd14;
+    mac_op_shift <= (mac_part == 2'd0) ? 6'd0 : (mac_part == 2'd3) ? 6'd28 : 6'd14;
+    mac_shift    <= mac_op_shift;
   end
 
   // norm results and the multiplier
@@ -311,17 +320,20 @@ module tkd_cyc_interp (
       interp_state   <= ST_IDLE;
       store_re       <= 1'b0;
       done           <= 1'b0;
+      mac_op_valid   <= 1'b0;
       mac_prod_valid <= 1'b0;
       step           <= 4'd0;
     end else if (clear) begin
       interp_state   <= ST_IDLE;
       store_re       <= 1'b0;
       done           <= 1'b0;
+      mac_op_valid   <= 1'b0;
       mac_prod_valid <= 1'b0;
       step           <= 4'd0;
     end else begin
       done <= 1'b0;
-      mac_prod_valid <= interp_state == ST_MAC && step < 4'd8;
+      mac_op_valid   <= interp_state == ST_MAC && step < 4'd8;
+      mac_prod_valid <= mac_op_valid;
       case (interp_state)
         ST_IDLE: begin
           if (start) begin
