@@ -11,3 +11,4 @@ common/tkd_recip_seed.v
 common/tkd_drr.v
 common/tkd_recip_share.v
 common/tkd_log2_rom.v
+common/tkd_cos_rom.v

@@ -1,5 +1,4 @@
 -F common.f
-car/tkd_car_cos_rom.v
 car/tkd_car_point_rom.v
 car/tkd_car_noise_rom.v
 car/tkd_car_update.v

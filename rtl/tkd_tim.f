@@ -1,5 +1,4 @@
 -F common.f
-tim/tkd_tim_cos_rom.v
 tim/tkd_tim_rrc_rom.v
 tim/tkd_tim_rot.v
 tim/tkd_tim_nco.v

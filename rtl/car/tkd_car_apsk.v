@@ -361,11 +361,11 @@ module tkd_car_apsk (
   genvar r;
   generate
     for (r = 0; r < CAR_ACCS; r = r + 1) begin : g_unit
-      tkd_car_cos_rom u_direct (
+      tkd_cos_rom u_direct (
           .index(h4_phase[CAR_ANGLE_W*r+4+:10]),
           .value(unit_direct[r])
       );
-      tkd_car_cos_rom u_mirror (
+      tkd_cos_rom u_mirror (
           .index(~h4_phase[CAR_ANGLE_W*r+4+:10]),
           .value(unit_mirror[r])
       );

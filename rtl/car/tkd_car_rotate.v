@@ -52,12 +52,12 @@ module tkd_car_rotate (
   wire [14:0] rot_direct;
   wire [14:0] rot_mirror;
 
-  tkd_car_cos_rom u_rom_direct (
+  tkd_cos_rom u_rom_direct (
       .index(rot_index_s1),
       .value(rot_direct)
   );
 
-  tkd_car_cos_rom u_rom_mirror (
+  tkd_cos_rom u_rom_mirror (
       .index(~rot_index_s1),
       .value(rot_mirror)
   );

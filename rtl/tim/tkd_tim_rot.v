@@ -56,12 +56,12 @@ module tkd_tim_rot (
   reg signed [TKD_SMP_W-1:0] rot_re_s2;
   reg signed [TKD_SMP_W-1:0] rot_im_s2;
 
-  tkd_tim_cos_rom u_near (
+  tkd_cos_rom u_near (
       .index(rot_index_s1),
       .value(rot_near_s1)
   );
 
-  tkd_tim_cos_rom u_far (
+  tkd_cos_rom u_far (
       .index(~rot_index_s1),
       .value(rot_far_s1)
   );
