@@ -120,39 +120,98 @@ tkd_cap
      - Checks
      - Review
      - Status
-   * - ``cap_ring_order``
-     - every written sample is popped exactly once and in order, eight lanes
-       at mixed D
-     - 
-     - planned
-   * - ``cap_capture_anchor``
-     - capture protected until read, nothing stored from the capture end to
-       the anchor, writes from the anchor on
+   * - ``cap_ring_order``, ``cap_clen``, ``cap_capture_anchor``
+     - every lane sample from the anchor is popped exactly once and in order,
+       eight lanes at D of 4 to 256, capture lengths 2K, 4K and 8K (the 8K
+       job with ``cyc_cap_next`` in its first cycle), the capture streamed
+       twice and nothing stored between its end and the anchor, every SRAM
+       word written at its ring address
      - D1
-     - planned
-   * - ``cap_overflow``
-     - overflow at the last intact sample, boundary flag, other lanes untouched
-     - D14
-     - planned
-   * - ``cap_pause_resume``
-     - no sample after a block end delivered before resume
+     - exists
+   * - ``cap_capture_held``
+     - the capture protected while the second pass waits for
+       ``cyc_cap_next`` and after an abort, and reused by the ring once read
+     - D1
+     - exists
+   * - ``cap_latency``
+     - read to ``cap_tim_ready``, pop to ``cap_tim_valid``, read to the first
+       capture pair, command to answer, RESET to drained
      - 
-     - planned
+     - exists
+   * - ``cap_boundary_commit``, ``cap_block``, ``cap_pause_resume``,
+       ``cap_boundary_end``
+     - boundary and block flags at their index, refusal of a late or second
+       request, nothing past a pause before RESUME, no drained pulse while
+       the flagged sample waits in the prefetch FIFO
+     - 
+     - exists
    * - ``cap_ring_release``
-     - old region released only after the boundary and its readers end
+     - RING refused on overlap with any active, pending or held ring, on a
+       bad quota and while the lane's own ring is held, two requests in
+       consecutive cycles, held ring released after RESTART and RESET
      - D12
-     - planned
+     - exists
+   * - ``cap_overflow``, ``cap_overflow_demod``, ``cap_overflow_pause``,
+       ``cap_overflow_boundary``
+     - overflow onto an unread capture with drained in the same cycle, burst
+       ending at the last intact sample, at the pause point or at a pending
+       boundary, other lanes untouched
+     - D14
+     - exists
+   * - ``cap_end_reset``, ``cap_demod_after_overflow``,
+       ``cap_end_after_overflow``, ``cap_reset_analysis``,
+       ``cap_reset_in_flight``
+     - Murphi counterexamples 2 and 4 to 7 scaled to the real ring (1 is in
+       ``cap_overflow``, 3 in ``cap_boundary_end``): pulses of the shown
+       epoch, commands ignored after an overflow, capture stream stopped by
+       repeated resets, resets in the cycle of an analysis read and of a
+       prefetch read and in the next cycle
+     - 
+     - exists
+   * - ``cap_lane_reset``, ``cap_reset_backlog``, ``cap_global_reset``,
+       ``cap_stale_epoch``, ``cap_analysis_abort``
+     - lane resets in mid-traffic with a pop in the cycle of the reset and a
+       command in the first cycle after it, backlog through a reset, global
+       reset in mid-traffic with a command and samples in the first cycle
+       after it,
+       samples of a stale tuning epoch or before the capture start dropped,
+       abort of a capture stream
+     - 
+     - exists
+   * - ``cap_random_*``
+     - eight lanes with random boundaries, pauses, block starts, ends,
+       aborts, retunes, ring moves, lane resets and pop backpressure
+     - 
+     - exists
+   * - ``cap_macro_ring_order``, ``cap_macro_overflow_demod``,
+       ``cap_macro_random_0``
+     - the same tests with the capture SRAM built from the ASAP7 fakeram
+       models
+     - 
+     - exists
    * - ``model_cap_ring``
      - Murphi model of ring ownership, capture protection, pause and replay
      - 
      - exists
 
-Cover points: write and both reads to one macro in one cycle, prefetch FIFO
-full, capture read of a lane while its ring wraps.
+Cover points: a write, a demod read and an analysis read wanted in one cycle,
+prefetch FIFO full, capture read of a lane while its ring wraps. They are not
+measured yet.
 
 tkd_cyc
 -------
 
+The testbench (``dv/unit/cyc``) acts as the analysis port of tkd_cap and
+shares a ``tkd_recip_share`` with two requesters of random traffic. Every
+result is compared with the bit-true model ``dv/model/cpp/tkd_cyc_model.cpp``.
+The statistical tests run the RTL and the model on every capture, so their
+figures are RTL figures, and a capture whose result differs from the model
+fails the test. Captures come from a seeded C++ channel generator in the
+testbench (QPSK unless stated, RRC pulse at the exact instants, AWGN, random
+rate inside the decimation rule, timing, offset and dcode 0 to 2, occupied
+bandwidth known to 3% rms). The second pass starts three cycles after
+``cyc_cap_next`` at the earliest, as tkd_cap issues it.
+
 .. list-table::
    :header-rows: 1
    :widths: 26 52 10 12
@@ -161,34 +220,84 @@ tkd_cyc
      - Checks
      - Review
      - Status
+   * - ``cyc_bitexact``
+     - ten captures (BPSK, QPSK, 8PSK at C = 2,048 and 8,192, 16QAM,
+       roll-off 0.05, bandwidth beyond the window, bandwidth far too small,
+       an all-zero capture, a tone near full scale, C = 8,192, 4,096 and
+       2,048), every result field against the model
+     - 
+     - exists
+   * - ``cyc_gaps``
+     - three captures (C = 8,192, 4,096 and 2,048) with 30% gaps in
+       ``cap_cyc_valid``
+     - 
+     - exists
    * - ``cyc_cycles_per_analysis``
-     - cycles per analysis at most 13,000
+     - cycles from the job handshake to the result without gaps, at most
+       13,000, at C = 8,192, 4,096 and 2,048
      - D2
-     - planned
-   * - ``cyc_rate_accuracy_8k``
-     - rate within 2.5e-4 relative on at least 95% of 300 captures, C = 8,192,
-       Es/N0 6 dB or more, roll-off 0.2 to 0.35
+     - exists
+   * - ``cyc_rate_accuracy``
+     - rate within 2.5e-4 relative on at least 95% of 300 captures at
+       C = 8,192, Es/N0 6 dB and 10 dB, roll-off 0.2 to 0.35, rate threshold
+       234 and hint threshold 298. Reports 300 captures at C = 4,096 and
+       2,048 at 6 dB, without a target
      - D3
-     - planned
-   * - ``cyc_rate_accuracy_short``
-     - reports the accuracy at C = 2,048 and 4,096 against the figures of the
-       tkd_cyc page
-     - D3
-     - planned
+     - exists
    * - ``cyc_unknown_rate``
-     - roll-off 0.05 and two merged carriers report unknown, not a wrong rate
+     - 300 captures at roll-off 0.05, 15 dB, C = 8,192: none reported OK with
+       a relative error above 2.5e-3
      - 
-     - planned
+     - exists
+   * - ``cyc_merged_carriers``
+     - 50 captures of two adjacent QPSK carriers of equal power inside one
+       occupied bandwidth, 15 dB, C = 8,192: none reported OK with a rate
+       further than 2.5e-3 from both carriers
+     - 
+     - exists
    * - ``cyc_abort``
-     - abort in every phase of a job leaves the unit ready for the next job
+     - abort at eight points from the first cycle to the flush gives ABORT with
+       the job's lane and epoch and other fields zero in the next cycle, an
+       abort while idle or in the cycle of a normal result is ignored, and the
+       following job matches the model
      - 
-     - planned
+     - exists
+   * - ``cyc_stale_epoch``
+     - pairs of an aborted stream (old epoch, or another lane) ahead of the
+       next job's stream are ignored, epoch wrap from 15 to 0
+     - 
+     - exists
 
 Cover points: every result status, every hint, every roll-off bank.
+
+Figures of ``make -C dv/unit/cyc run`` (seed 1, RTL, every result equal to
+the model). A capture reported as unknown counts as outside.
+
+====== ====== ============== ========== ======= ========
+C      Es/N0  within 2.5e-4  95th pct   unknown target
+====== ====== ============== ========== ======= ========
+8,192  6 dB   0.980          9.7e-5     6       met
+8,192  10 dB  1.000          5.2e-5     0       met
+4,096  6 dB   0.873          unknown    30      none
+2,048  6 dB   0.513          unknown    114     none
+====== ====== ============== ========== ======= ========
+
+At roll-off 0.05 (15 dB, C = 8,192) 296 of 300 captures are unknown, 3 are
+within 2.5e-4 and 1 is reported OK with a relative error above 2.5e-3, so
+``cyc_unknown_rate`` fails. All 50 captures of two merged carriers are
+reported unknown. An analysis takes 12,387 cycles at C = 8,192
+and 12,388 at 4,096 and 2,048 without gaps (``cyc_cycles_per_analysis``).
 
 tkd_sch
 -------
 
+The testbench (``dv/unit/sch``) drives tkd_sch alone. Behavioural stand-ins
+answer its handshakes as the pages of tkd_cap, tkd_cyc, tkd_cum, tkd_llr,
+tkd_dma, tkd_reg, tkd_psd and the shared reciprocal describe them, with one
+lane sample per D cycles and a calendar read-back from the writes to tkd_tim.
+Expected indices, slot classes and record fields come from
+``dv/model/cpp/tkd_sch_model.cpp``.
+
 .. list-table::
    :header-rows: 1
    :widths: 26 52 10 12
@@ -197,67 +306,146 @@ tkd_sch
      - Checks
      - Review
      - Status
+   * - ``sch_model``
+     - model arithmetic against hand-worked values: dcode rule, RW table,
+       A, R, G, c', reject distance, recip, block placement, buddy order of
+       seven D = 8 lanes, the repack of the fragmentation case, claim order,
+       record packing
+     - 
+     - exists
+   * - ``sch_lifecycle``
+     - one fixed lane from the commit to RUN: dcode and NCO word, RESTART
+       with c = 0 and a = c + A, cyclic job fields, reciprocal input, BLOCK,
+       BND (pause) and DEMOD in order at the model indices, RESUME, tkd_tim
+       rate and recip, class and noise, calendar class, acquisition record
+     - 
+     - exists, fails (record FIRST_SEQ, see below)
    * - ``sch_anchor``
-     - A for every C and D and budget extremes, against the formula
+     - anchor of the first RESTART for every C and dcode 0 to 6 at budget and
+       spacing extremes, and the dcode of each bandwidth
      - D1
-     - planned
+     - exists, fails (dcode 6)
    * - ``sch_drr``
      - job order and deficits with saturated requests and random weights
      - 
      - planned
-   * - ``sch_budget_abort``
-     - a job at its budget is aborted and counted as a failure
+   * - ``sch_drr_wait``
+     - eight searching lanes with weights 1 to 15 and jobs near the budget,
+       every queued item starts within seven job budgets
      - 
-     - planned
+     - exists
+   * - ``sch_budget_abort``
+     - a cyclic job is aborted SCH_CYC_BUDGET cycles after its handshake and
+       the retry follows c' with x = a
+     - 
+     - exists
+   * - ``sch_cum_abort``
+     - a cumulant job is aborted SCH_CUM_BUDGET cycles after its handshake,
+       the paused lane is stopped and the retry follows c' with x = a
+     - 
+     - exists
    * - ``sch_stale_result``
-     - a result of a restarted or reset lane is discarded
+     - a cyclic result of another epoch leaves the lane in ANALYSE with no
+       reciprocal request, the next result of the lane's epoch is taken
      - D12
-     - planned
+     - exists, fails (record FIRST_SEQ)
+   * - ``sch_retry_backoff``
+     - c' after unknown rates with backoff doubling and cap, retry anchor,
+       records of failures before admission (FIRST_SEQ = c, no token)
+     - D6
+     - exists
+   * - ``sch_retry_reject``
+     - rejects with backoff: RESET of the paused lane, c' with
+       x = e + ceil((512 + 8 x SCH_CUM_BUDGET) / D), reject records
+     - D6
+     - exists, fails (record FIRST_SEQ)
+   * - ``sch_axi_error``
+     - an AXI error in RUN: end boundary, record with ERROR, restart without
+       a retune at c' with x the next sample to be written, new epoch
+     - D6
+     - exists
    * - ``sch_retry_timing``
-     - c' for every failure kind, backoff doubling and cap
+     - c' for a late result and an overflow
      - D6
      - planned
    * - ``sch_retry_weight_share``
      - two searching lanes with weights 3 and 1 share 64 jobs 48 to 16 within
-       two jobs, and equal weights at different D stay equal
+       two jobs, and every retry capture is at the model c'
      - D17
-     - planned
+     - exists
+   * - ``sch_retry_share_dcode``
+     - two searching lanes of equal weight at D = 4 and D = 8 share 32 jobs
+       16 to 16 within two jobs
+     - D17
+     - exists
+   * - ``sch_admission_limit``
+     - eight lanes at D = 8, seven admitted in the model classes, the eighth
+       refused with a refusal event and left in ADMIT, 56 slots written
+     - 
+     - exists
    * - ``sch_admission_buddy``
-     - granted class against a buddy model for random request sequences,
-       56-slot limit
+     - random commits at D = 4 to 32 and lane resets, the calendar equals the
+       buddy model after every step, a lane left in ADMIT is refused by the
+       model
      - 
-     - planned
+     - exists
    * - ``sch_admission_repack``
-     - seven lanes at D = 8, three end, a D = 4 lane is admitted after a move
-       at a calendar wrap, every lane keeps n slots in every period
+     - seven lanes at D = 8, the three in residues 4 to 6 are reset, a D = 4
+       lane is admitted and the calendar equals the model repack
      - D18
-     - planned
+     - exists
    * - ``sch_handover``
-     - replay above the threshold, live at or below it
+     - replay of two admitted lanes follows a backlog above the threshold
+       within two cycles, and both replay and live are seen
      - 
-     - planned
+     - exists
    * - ``sch_commit_lock``
-     - commit accepted before, in and after the lock cycle of a boundary
+     - a commit pending before a lock is taken in the lock cycle and switches
+       NCODE, a commit arriving in the lock cycle waits for the next lock
      - 
-     - planned
+     - exists, fails (lock cycle)
    * - ``sch_max_burst``
-     - boundaries every SCH_MAX_BURST samples in RUN, none inside a block
+     - commit boundaries every SCH_MAX_BURST.LENGTH x 1,024 samples in RUN,
+       sent no earlier than b - 2,048, and their records. Blocks are not
+       overlapped in this test
      - D16
-     - planned
-   * - ``sch_drain_epoch``
-     - demodulator epoch advances only after the record token has left
-       tkd_llr, for retune, overflow and AXI error
-     - D14
-     - planned
-   * - ``sch_lane_reset_close``
-     - close token to tkd_llr in the cycle the lane reset starts, both epoch
-       views advance
-     - D14
-     - planned
-   * - ``sch_auto_claim``
-     - strongest unclaimed entry, two lanes claiming in one cycle
+     - exists
+   * - ``sch_reclass``
+     - a request of tkd_llr in RUN gives a block at max(q + 512, b + 1) and
+       its end, RECLASS, the new class, and the record of the burst before it
      - 
-     - planned
+     - exists
+   * - ``sch_drain_epoch``
+     - a retune in RUN: end boundary at ``cap_sch_wr_seq`` + 1, DRAIN, the
+       demodulator epoch advances only after the record token has left
+       tkd_llr, record of the burst, back to RUN. Overflow and AXI error are
+       not covered
+     - D14
+     - exists
+   * - ``sch_lane_reset_close``
+     - lane reset with two lanes in RUN: close token in the first cycle, every
+       demodulator view with the new epoch in the next, RESET to tkd_cap,
+       slots released, the other lane untouched, a commit in the first cycle
+       after the reset is taken and the lane reaches RUN again
+     - D14
+     - exists
+   * - ``sch_global_reset``
+     - ``rst_n`` with three lanes active: no command, job, record or calendar
+       write in reset, every lane OFF with epoch 0, then a full acquisition
+       checked as in ``sch_lifecycle``
+     - 
+     - exists, fails (record FIRST_SEQ)
+   * - ``sch_auto_claim``
+     - three auto lanes claim the strongest unclaimed entries in lane order,
+       ties to the lowest entry, NCO word and dcode of the entry, claim field
+     - 
+     - exists
+
+Four failing tests (``sch_lifecycle``, ``sch_stale_result``,
+``sch_global_reset``, ``sch_retry_reject``) expect the acquisition record of
+the interface page (FIRST_SEQ = c, SAMPLE_COUNT = e - c), while the tkd_sch
+page and the RTL use a to e. ``sch_anchor`` fails at dcode 6 and
+``sch_commit_lock`` for a commit that arrives in the lock cycle.
 
 Cover points: every state and every transition of the state table, refusal
 followed by admission, repack with a lane in replay, a reclassification
@@ -266,6 +454,14 @@ request during a pending commit.
 tkd_tim
 -------
 
+The testbench (``dv/unit/tim``) plays tkd_cap and tkd_sch: per-lane sample
+queues behind ``cap_tim_ready`` with random readiness, the sample one cycle
+after its pop, calendar writes and lane settings. Every pop is checked
+against the calendar rules, and every token against the bit-true model
+``dv/model/cpp/tkd_tim_model.cpp`` in data, flags and a latency of 26 cycles.
+Samples come from an RRC channel generator that evaluates the pulse at the
+exact instants.
+
 .. list-table::
    :header-rows: 1
    :widths: 26 52 10 12
@@ -274,22 +470,65 @@ tkd_tim
      - Checks
      - Review
      - Status
-   * - ``tim_calendar``
-     - slot priority, spare round robin, reserved slot never given away
+   * - ``tim_rates``
+     - W from 0.5 to 2, the rate 2^31 on the decimation boundary clamped by
+       the NCO, at most 17 corrections waiting
      - 
-     - planned
+     - exists
+   * - ``tim_steps``
+     - rotator steps 0, 1, 2^31, 2^32 - 1 and random, full-scale inputs
+     - 
+     - exists
+   * - ``tim_banks``
+     - every roll-off bank
+     - 
+     - exists
    * - ``tim_farrow_instant``
-     - interpolation instant across the step range against the model
+     - mu within 6 LSBs of 32768 (1 - r/W) over the rate range
      - D9
-     - planned
-   * - ``tim_back_to_back``
-     - two samples of one lane in consecutive cycles
+     - exists
+   * - ``tim_mu_clamp``
+     - mu clamped only to 32767 at the top and by less than
+       2^15 (weff - W) / W at the bottom
      - 
-     - planned
-   * - ``tim_epoch``
-     - samples of a stale epoch dropped, context cleared at a new epoch
+     - exists
+   * - ``tim_gardner_lock``
+     - timing offset up to half a symbol and drift up to 2e-4 at
+       Es/N0 = 20 dB, on-time MER within 1 dB of Es/N0 from symbol 3,000
+     - 
+     - exists
+   * - ``tim_back_to_back``, ``tim_one_lane``, ``tim_one_lane_rotated``
+     - samples of one lane in consecutive cycles give the tokens of spread
+       samples
+     - 
+     - exists
+   * - ``tim_replay``, ``tim_calendar_writes``
+     - spare round robin, slot owner in replay, writes in the cycle of their
+       slot
+     - 
+     - exists
+   * - ``tim_epoch``, ``tim_epoch_back_to_back``
+     - stale samples dropped, a new epoch right behind the old one, an epoch
+       that returns to its old number
      - D14
-     - planned
+     - exists
+   * - ``tim_boundary``
+     - BOUNDARY, BLOCK and MARK tokens, settings taken after a boundary
+     - 
+     - exists
+   * - ``tim_settings_scrambled``
+     - settings inputs carry noise except in the arrival cycle of a sample
+       that loads them (also in ``tim_random_2``)
+     - 
+     - exists
+   * - ``tim_reset_mid_traffic``, ``tim_reset_first_cycle``
+     - global reset in traffic, pop and calendar write in the first cycle
+     - 
+     - exists
+   * - ``tim_random``, ``tim_random_2``
+     - random settings, readiness, replay and calendar over eight lanes
+     - 
+     - exists
 
 Cover points: every roll-off bank, k = 0, 1 and 2 instants per sample, a
 calendar write in the cycle its slot is used.
@@ -297,6 +536,21 @@ calendar write in the cycle its slot is used.
 tkd_car
 -------
 
+The testbench (``dv/unit/car``) feeds T/2 tokens that the tkd_tim model makes
+from RRC channel samples, and plays tkd_sch at each class decision: the lane
+waits 512 cycles after the boundary token, and the class and a tap gain of
+one over the RMS of the last 1,024 symbols are driven before its next token.
+Every symbol token is compared with ``dv/model/cpp/tkd_car_model.cpp`` in
+data, label, class, flags and a latency of 27 cycles, and every noise gain per
+lane within 421 cycles of its BLOCK token. The lock tests use Es/N0 = 20 dB
+and residual offsets of the tkd_cyc line error for PSK and QAM, and of up to
+0.011 cycles per symbol for APSK, and a timing drift of 5e-5. Their
+threshold, a MER within 1 dB of Es/N0 from 2,500 symbols after the decision
+with one complex gain fitted over that range as in the prototype, rests on
+the loss of at most 0.41 dB of the prototype (tkd_llr page, soft-output
+accuracy). Lock time is the first 250-symbol window after the decision that
+meets the threshold with that gain.
+
 .. list-table::
    :header-rows: 1
    :widths: 26 52 10 12
@@ -305,20 +559,62 @@ tkd_car
      - Checks
      - Review
      - Status
-   * - ``car_bit_true``
-     - equalizer, derotator, loop and slicers against the model for every
-       class and mode
+   * - ``car_lock_<class>``
+     - one test per class, four lanes with timing offset and drift, MER and
+       lock time printed
      - 
-     - planned
-   * - ``car_noise_gain``
-     - noise gain of held taps against the model
-     - D8
-     - planned
+     - exists
    * - ``car_apsk_offset``
-     - 16APSK and 32APSK with residual offsets inside the unambiguous range,
-       fine offset loaded at the class commit against the model
+     - 16APSK at 13 dB and 32APSK at 16 dB over 4,096-symbol blocks,
+       residual within +-0.015, estimate within 6e-4 cycles per symbol
      - D13
-     - planned
+     - exists
+   * - ``car_cma_to_dd``
+     - ACQ flag, label and class across decisions to a class, NONE and REJECT
+     - 
+     - exists
+   * - ``car_hold``
+     - taps and omega constant over every block
+     - 
+     - exists
+   * - ``car_noise_gain``
+     - noise gain of the held taps against the model and within 0.2 % of a
+       floating-point evaluation, banks changed at decisions
+     - D8
+     - exists
+   * - ``car_back_to_back``
+     - tokens of one lane in consecutive cycles give the symbols of spread
+       tokens
+     - 
+     - exists
+   * - ``car_epoch_change``, ``car_epoch_back_to_back``
+     - stale tokens dropped, the first token of a new epoch (data or a MARK)
+       right behind a burst of old-epoch tokens in RUN
+     - 
+     - exists
+   * - ``car_reset_mid_traffic``
+     - global reset in traffic, a token in the first cycle after it
+     - 
+     - exists
+   * - ``car_commit_boundary``
+     - boundaries in RUN with the step shifts and loop gains changed between
+       the boundary token and the next token
+     - 
+     - exists
+   * - ``car_settings_scrambled``
+     - lane settings, radii and registers carry noise except in the cycle of
+       a token that latches them
+     - 
+     - exists
+   * - ``car_flag_corners``
+     - BLOCK in HOLD, BLOCK on a MARK, BLOCK and BOUNDARY on one token, a
+       boundary in ACQ and on the decision token
+     - 
+     - exists
+   * - ``car_random``
+     - random classes, decisions, block lengths, gaps and bursts
+     - 
+     - exists
 
 Cover points: ACQ, RUN and HOLD, boundary with NONE and REJECT, accumulator
 shift in the APSK estimate.
@@ -326,6 +622,18 @@ shift in the APSK estimate.
 tkd_cum
 -------
 
+The testbench (``dv/unit/cum``) drives symbol tokens, the equalizer gain and
+the lane settings of tkd_sch, holds the two tree banks in a register model
+and shares a ``tkd_recip_share`` with two requesters of random traffic. Every
+result is compared with the bit-true model ``dv/model/cpp/tkd_cum_model.cpp``,
+also in the statistical tests, whose figures are RTL figures. Bursts come
+from a seeded symbol-level generator in the testbench, as the equalized
+output of tkd_car would give them (CMA scale, AWGN, residual offset up to
+1e-5 of the rate, 3e-3 for APSK). The floor word is fitted to the true noise
+with a random error of 0.25 dB rms, through the noise path of the tkd_cum
+page. The model latches the lane settings at the BLOCK token and takes the
+last equalizer gain of the lane's epoch, as the unit does.
+
 .. list-table::
    :header-rows: 1
    :widths: 26 52 10 12
@@ -334,21 +642,86 @@ tkd_cum
      - Checks
      - Review
      - Status
-   * - ``cum_classify``
-     - at least 95% of 100 bursts per class of 4,096 symbols at Es/N0 15 dB,
-       confusion matrices printed at 8 and 11 dB
+   * - ``cum_bitexact``
+     - one block per class, random lane, epoch, NCODE 0 to 2, dcode, fcode,
+       gain and rate, 20% gaps, marked and unmarked BLOCK and BOUNDARY, plus
+       pure noise, result and job time (at most 480 cycles) against the model
      - 
-     - planned
-   * - ``cum_noise_step_reclass``
-     - QPSK at 6 dB then 32APSK at 16 dB classified right after the step
-     - D8
-     - planned
+     - exists
+   * - ``cum_moments_exact``
+     - the noise made negligible, every feature checked through a probe tree
+     - 
+     - exists
+   * - ``cum_noise_path``
+     - one input of the noise path changed per block (every fcode and dcode,
+       gain words, floor steps, rate words, equalizer gains)
+     - 
+     - exists
+   * - ``cum_features_exact``
+     - a probe tree built from the model's features compares every feature
+       against its own value and its value plus one
+     - 
+     - exists
    * - ``cum_tree_banks``
-     - bank latched per lane at block start, BUSY, reject leaf
+     - reset value of the nodes, bank selection per job, a one-node tree,
+       walk limit in a loop of 32 nodes, six random trees
      - 
-     - planned
+     - exists
+   * - ``cum_short_block``
+     - block closed after 700 of 1,024 symbols gives SHORT and REJECT,
+       symbols beyond N are not counted
+     - 
+     - exists
+   * - ``cum_abort``
+     - abort at six points of a job gives ABORT in the next cycle, an abort
+       while idle is ignored, and the block then gives its full result
+     - 
+     - exists
+   * - ``cum_stale_epoch``
+     - tokens and an equalizer gain of a stale epoch interleaved with a block,
+       an epoch change in mid-block or after the close drops the block, and
+       jobs of a stale epoch or without a closed block give ABORT two cycles
+       after the handshake
+     - 
+     - exists
+   * - ``cum_lane_isolation``
+     - four and then eight lanes with tokens interleaved at random, blocks
+       closing together, both banks
+     - 
+     - exists
+   * - ``cum_classify``
+     - at least 95% of 100 bursts per class of 4,096 symbols at Es/N0 15 dB
+       with the default tree, confusion matrices printed at 8, 11 and 15 dB,
+       100 bursts of pure noise all rejected
+     - 
+     - exists
+   * - ``cum_noise_step_reclass``
+     - 20 trials of a QPSK block at 6 dB and then a 32APSK block at 16 dB on
+       one lane, the floor kept from the 6 dB state and the equalizer gain
+       following the CMA scale, both classified right
+     - D8
+     - exists
 
 Cover points: every feature selector, every leaf class, walk limit reached.
+
+Figures of ``make -C dv/unit/cum run`` (seed 1, RTL, every result equal to
+the model), default tree, 100 bursts of 4,096 symbols per class, rows sent,
+columns decided. No burst was rejected.
+
+========= ==== ==== ==== ====== ====== ===== =====
+Sent      BPSK QPSK 8PSK 16APSK 32APSK 16QAM 64QAM
+========= ==== ==== ==== ====== ====== ===== =====
+15 dB     100  100  100  100    100    100   100
+11 dB     100  100  100  100    100    100   98
+8 dB      100  100  100  100    100    94    96
+========= ==== ==== ==== ====== ====== ===== =====
+
+The errors are two 64QAM bursts taken for 16QAM at 11 dB, and six 16QAM
+bursts taken for 64QAM and four 64QAM bursts taken for 16QAM at 8 dB. All
+100 bursts of pure noise were rejected. In ``cum_noise_step_reclass`` all 20
+QPSK blocks at 6 dB and all 20 32APSK blocks at 16 dB after the step were
+classified right. With the equalizer gain of the 6 dB state the model
+classifies none of the 32APSK blocks right.
 
 tkd_llr
 -------
