@@ -226,8 +226,11 @@ last sample before the boundary. tkd_cap holds one pending boundary and one
 pending block start per lane, and tkd_sch sends the next BND only after
 ``cap_sch_boundary`` of the previous one. A boundary has a kind: pause at a
 block end, commit at the maximum burst length, and end for a retune, a ring
-change or an AXI error. At admission tkd_sch sends DEMOD, the acquisition
-block start and its end.
+change or an AXI error. After the grant tkd_sch waits until the anchor has
+been written, so that tkd_cap has the lane in run, and then sends the
+acquisition block start (BLOCK), its end (BND, pause) and DEMOD, in this
+order. The reader is not enabled before DEMOD, so both are accepted. A
+refusal of either is a failure with x the next sample to be written.
 
 With ``recip`` the 1/W value in U1.15 (so that 4 x recip / 2^15 is the number
 of lane samples per symbol), the acquisition block starts at
@@ -351,14 +354,24 @@ Per-lane buses are packed with lane 0 in the least significant field.
      - in
      - TKD_LANES
      - the pending bank changes a retuning field
-   * - ``reg_sch_pend_*``
+   * - ``reg_sch_pend_enable``, ``_auto``, ``_clen``, ``_centre``,
+       ``_bandwidth``, ``_ring_base``, ``_ring_quota``, ``_weight``,
+       ``_ncode``, ``_gain``
      - in
      - TKD_LANES x field
-     - pending bank fields MODE, CENTRE, BANDWIDTH, RING, WEIGHT, BLOCK, GAIN
-   * - ``reg_sch_cfg_*``
+     - pending bank fields MODE, CENTRE, BANDWIDTH, RING, WEIGHT.LANE,
+       BLOCK.NCODE, GAIN
+   * - ``reg_sch_cfg_cyc_quantum``, ``_cum_quantum``, ``_cyc_budget``,
+       ``_cum_budget``, ``_backoff_base``, ``_backoff_cap``,
+       ``_anchor_spacing``, ``_retry_period``, ``_handover``,
+       ``_max_burst``, ``_settle``, ``_tree_select``
      - in
      - field
      - SCH_* registers and TREE_CTRL.SELECT
+   * - ``reg_psd_fcode``
+     - in
+     - 3
+     - PSD_CTRL.FCODE, latched with the floor at tuning for ``sch_cum_fcode``
    * - ``sch_reg_take``
      - out
      - TKD_LANES
@@ -418,7 +431,9 @@ Per-lane buses are packed with lane 0 in the least significant field.
        ``cap_sch_ana_busy``
      - out, out, out, in
      - 1, TKD_LANE_W, 1, 1
-     - capture stream to tkd_cyc
+     - capture stream to tkd_cyc. The start is high in the cycle of the
+       cyclic job handshake and the abort with ``sch_cyc_abort``.
+       ``sch_cyc_job_valid`` is held low while ``cap_sch_ana_busy`` is high
    * - ``cap_sch_epoch``, ``cap_sch_drained``
      - in
      - TKD_LANES x TKD_EPOCH_W, TKD_LANES
@@ -520,23 +535,189 @@ Per-lane buses are packed with lane 0 in the least significant field.
      - in
      - TKD_LANES each
      - nothing of the lane outstanding, AXI error pulse
-   * - ``sch_recip_*``
-     - out, in
-     - as tkd_recip
-     - request port of the shared reciprocal
+   * - ``sch_recip_req``, ``sch_recip_x``, ``sch_recip_tag``
+     - out
+     - 1, 24, TKD_LANE_W
+     - request port of tkd_recip_share, the tag is the lane
+   * - ``recip_sch_ack``, ``recip_sch_valid``, ``recip_sch_tag``,
+       ``recip_sch_zero``, ``recip_sch_mant``, ``recip_sch_exp``
+     - in
+     - 1, 1, TKD_LANE_W, 1, 16, 6
+     - acknowledge and result of tkd_recip_share, valid already decoded for
+       the tkd_sch port
 
 Timing and structure
 --------------------
 
-The per-lane state machines are time-multiplexed over one shared datapath
-for the sample index arithmetic (A, R, G, c', block ends), one lane per
-cycle, so every formula above has eight cycles to complete. The products
-PERIOD x RW[w] and N x recip are formed by a shift-and-add over 17 cycles at
-the capture start and at the block start, well before they are used. The
-allocator compares 127 class flags derived from the 64-bit slot map and picks
-with a priority encoder over at most 64 candidates in a three-stage pipeline.
-Calendar writes, commands to tkd_cap and record fields each leave through a
-small FIFO, one per cycle.
+The per-lane state machines (``tkd_sch_lane``) are eight instances. The
+sample index arithmetic (A, R, G, c', the acquisition block start, the
+block length and the reject distance) is one shared pipeline
+(``tkd_sch_idx``) that visits one lane per cycle, so every lane's results
+are refreshed once per eight cycles. The products PERIOD x RW[w] and
+SETTLE.COUNT x recip are formed in one pipeline stage of two 16 x 17 and one
+16 x 16 multipliers instead of a shift-and-add, and N x recip is a shift. A
+lane uses the results only after 20 cycles without a change of its operands,
+which covers one sweep and the six pipeline stages.
+
+Each scheduler (``tkd_sch_job``) is a tkd_drr with a job register. The job
+word is latched at the grant and held until the handshake. A job whose lane
+is restarted before the handshake is still handed over and aborted in the
+next cycle, so the handshake is never withdrawn. The budget timer starts at
+the handshake.
+
+The allocator (``tkd_sch_alloc``) derives the 127 class flags from the
+registered slot map, registers the maximal free classes, picks the level and
+the lowest residue, and grants in the third cycle. It serves one request at
+a time, lowest lane first. A repack runs the same search over a scratch
+map, the largest classes first and lanes in increasing order within a size,
+in three cycles per lane. The scratch map and the new classes are taken
+over in the cycle in which the slot counter is 62, and the whole calendar is
+rewritten from slot 0 in the following period. A release of a lane that
+takes part, or the requesting lane leaving ADMIT, abandons the repack, and
+the request is searched again. Commands to tkd_cap, record fields and reciprocal
+requests are picked by lowest lane number among the lanes that hold one, one
+a cycle, instead of leaving through FIFOs. A lane holds at most one of each.
+Calendar entries are kept in a shadow with a dirty bit per slot, and slot s
+is written when the slot counter is s.
+
+``make synth TOP=tkd_sch`` gives a worst slack of +145 ps at 2.222 ns in
+the slow corner before placement, with a cell area of 16,069 um2. The
+critical path runs from ``psd_det_count`` through the claim search.
+
+Bound checker
+-------------
+
+``dv/checkers/tkd_sch_chk.sv`` binds ``tkd_sch_chk`` to ``tkd_sch`` and
+``tkd_sch_alloc_chk`` to ``tkd_sch_alloc``. Every property is a concurrent
+assertion with the reset as disable condition. The phase of each lane is
+rebuilt from the commands and the lane pulses of tkd_cap.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Assertion
+     - Fails when
+   * - ``a_restart``
+     - RESTART comes for a lane that was started and has not drained since
+       END, RESET, an accepted end boundary or an overflow
+   * - ``a_demod``, ``a_end``
+     - DEMOD or END comes for a lane without a capture, after DEMOD, or
+       while the lane is stopping
+   * - ``a_resume``
+     - RESUME comes for a lane that is not paused at a boundary
+   * - ``a_bnd_one``
+     - BND comes while an accepted boundary of the lane has not popped
+   * - ``a_cyc_hold``, ``a_cum_hold``
+     - a job is withdrawn or its word changes before the handshake
+   * - ``a_cyc_one``, ``a_cum_one``
+     - a job is offered while one runs
+   * - ``a_cyc_abort``, ``a_cum_abort``
+     - an abort comes without a running job
+   * - ``a_ana_start``, ``a_ana_abort``
+     - the capture stream starts outside the cyclic handshake, or its abort
+       differs from ``sch_cyc_abort``
+   * - ``a_close``
+     - a close token comes outside the first cycle of a lane reset
+   * - ``a_slots_max``, ``a_slots_total``
+     - more than 56 slots are reserved, or the map and the total differ
+   * - ``a_slots_disjoint``, ``a_slots_map``
+     - two granted lanes hold the same slot, or the map is not the union of
+       the granted classes
+   * - ``a_slots_count``, ``a_slots_keep``
+     - a lane's class does not hold its slot count, or a granted lane loses
+       or changes its count without a release
+
+Decisions of the built design
+-----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Rule
+   * - Stopping a paused lane
+     - A reject, a short or aborted decision, and a retune or AXI error seen
+       in DECIDE end the attempt at the pause. tkd_sch waits until the
+       record token of the burst has left tkd_llr and then sends RESET with
+       the new epoch, because tkd_cap takes no END after DEMOD and a paused
+       lane never drains by itself. Both views advance with the RESET.
+   * - Ring after a RESET
+     - tkd_cap drops the active ring at RESET, so tkd_sch sends RING again
+       before the next RESTART. A refused RING is sent again after 32 cycles.
+   * - Overflow before DEMOD
+     - No END is sent, because tkd_cap has already stopped the lane and
+       reports it drained with the overflow.
+   * - Retune before DEMOD
+     - In CAPTURE, ANALYSE and ADMIT the retuning commit is taken at once and
+       the lane is stopped with END. Between the cyclic result and DEMOD only
+       commits that do not retune are taken, and a retune waits for the lock
+       of the acquisition block end.
+   * - Retune in ACQUIRE or RECLASS
+     - The commit is taken at the lock of the block end, and the lane stops
+       as in the first row.
+   * - Failure index x
+     - For an overflow x is ``cap_sch_wr_seq`` in the cycle of the overflow
+       pulse. For a late result and an AXI error it is ``cap_sch_wr_seq`` in
+       the cycle the failure is seen. A cumulant ABORT uses the anchor, a
+       SHORT block counts as a reject.
+   * - Stale results
+     - A result of another epoch is ignored and is not a failure. Every
+       epoch advance aborts the lane's job, so only aborted jobs return
+       stale results.
+   * - Late restart
+     - RESTART is sent when ``cap_sch_wr_seq`` is at most 64 samples before
+       c'. If c' has already been written the capture starts at
+       ``cap_sch_wr_seq`` + 64.
+   * - Epochs at a drain
+     - The current view advances when the drain starts and the demodulator
+       view follows when it ends. A retune then advances both once more.
+   * - Claims
+     - An entry is claimed while an enabled auto lane past TUNE is tuned to
+       its centre value, recomputed every cycle from the published table.
+       Requests are served one at a time, lowest lane first, about eight
+       cycles each.
+   * - Maximum burst
+     - SCH_MAX_BURST.LENGTH = 0 places no maximum burst boundaries.
+   * - Reclassification refused
+     - A refused BLOCK drops the request and the lane stays in RUN. A
+       refused block end BND ends the burst like an AXI error.
+   * - Records
+     - A failure before admission gives FIRST_SEQ = c, SAMPLE_COUNT = 0,
+       ACQUISITION and ERROR set and TOKEN clear. The acquisition burst runs
+       from a to e. CLASS is the class in force during the burst. Burst
+       numbers restart at zero with every demodulator epoch, as in tkd_llr.
+   * - Resume after a decision
+     - RESUME is sent no earlier than 512 cycles after the lock of the block
+       end, so that tkd_car has the fine offset of an APSK block ready
+       before the next sample of the lane. The decision itself is committed
+       when the result arrives.
+   * - Sample counts at an overflow
+     - SAMPLE_COUNT of a burst ended by an overflow counts to
+       ``cap_sch_wr_seq`` at the overflow pulse, so it can exceed the samples
+       delivered. A lane that overflows while still paused after a decision
+       sends the new burst with zero samples and TOKEN clear.
+   * - Reset held across its end
+     - A lane reset starts on the rising edge of ``reg_sch_lane_reset``, and
+       again when the level is still high in the cycle after
+       ``sch_reg_reset_done`` (a new CTRL.RESET write in the cycle the last
+       reset ended).
+   * - Events
+     - RESTART pulses at every RESTART except the first capture after a
+       tuning. LOCK pulses at the first class of every acquisition.
+   * - T0
+     - ``ddc_sch_adc_count`` in the cycle after the ``sch_ddc_commit``
+       pulse.
+   * - Status
+     - STATUS.EPOCH shows the current view. ``sch_cum_gain`` is GAIN in
+       force.
+
+Not built
+---------
+
+* The band power of the claimed entry is not latched, because no output
+  carries it.
 
 Reset
 -----

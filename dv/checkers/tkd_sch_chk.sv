@@ -1,0 +1,318 @@
+module tkd_sch_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic [  7:0] reg_sch_lane_reset,
+    input logic [  7:0] sch_reg_reset_done,
+    input logic         sch_cap_cmd_valid,
+    input logic [  2:0] sch_cap_cmd_op,
+    input logic [  2:0] sch_cap_cmd_lane,
+    input logic [  1:0] sch_cap_cmd_kind,
+    input logic         cap_sch_cmd_done,
+    input logic         cap_sch_cmd_accept,
+    input logic [  7:0] cap_sch_boundary,
+    input logic [  7:0] cap_sch_drained,
+    input logic [  7:0] cap_sch_overflow,
+    input logic [ 31:0] cap_sch_epoch_flat,
+    input logic         sch_cap_ana_start,
+    input logic         sch_cap_ana_abort,
+    input logic         sch_cyc_job_valid,
+    input logic         cyc_sch_job_ready,
+    input logic [ 24:0] sch_cyc_job,
+    input logic         sch_cyc_abort,
+    input logic         cyc_sch_valid,
+    input logic         sch_cum_job_valid,
+    input logic         cum_sch_job_ready,
+    input logic [  7:0] sch_cum_job,
+    input logic         sch_cum_abort,
+    input logic         cum_sch_valid,
+    input logic         sch_llr_close_valid
+);
+
+  localparam logic [2:0] OP_RESTART = 3'd0;
+  localparam logic [2:0] OP_DEMOD = 3'd1;
+  localparam logic [2:0] OP_BND = 3'd2;
+  localparam logic [2:0] OP_BLOCK = 3'd3;
+  localparam logic [2:0] OP_RESUME = 3'd4;
+  localparam logic [2:0] OP_END = 3'd5;
+  localparam logic [2:0] OP_RESET = 3'd6;
+  localparam logic [1:0] KIND_PAUSE = 2'd1;
+  localparam logic [1:0] KIND_END = 2'd2;
+
+  // lane phase as tkd_sch has commanded it
+  logic [7:0] live;
+  logic [7:0] demod;
+  logic [7:0] stopping;
+  logic [7:0] bnd_pending;
+  logic [7:0] bnd_pause;
+  logic [7:0] paused;
+  logic       answer_due;
+  logic [2:0] answer_lane;
+  logic [2:0] answer_op;
+  logic [1:0] answer_kind;
+  logic [7:0] reset_seen;
+  logic [7:0] reset_ended;
+
+  wire [7:0] cmd_lane_bit = 8'd1 << sch_cap_cmd_lane;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      live <= 8'd0;
+      demod <= 8'd0;
+      stopping <= 8'd0;
+      bnd_pending <= 8'd0;
+      bnd_pause <= 8'd0;
+      paused <= 8'd0;
+      answer_due <= 1'b0;
+      answer_lane <= 3'd0;
+      answer_op <= 3'd0;
+      answer_kind <= 2'd0;
+      reset_seen <= 8'd0;
+      reset_ended <= 8'd0;
+    end else begin
+      reset_seen <= reg_sch_lane_reset;
+      reset_ended <= sch_reg_reset_done;
+      answer_due <= sch_cap_cmd_valid && ((sch_cap_cmd_op == OP_BND) || (sch_cap_cmd_op == OP_BLOCK)
+                                          || (sch_cap_cmd_op == 3'd7));
+      answer_lane <= sch_cap_cmd_lane;
+      answer_op <= sch_cap_cmd_op;
+      answer_kind <= sch_cap_cmd_kind;
+      for (int l = 0; l < 8; l++) begin
+        if (cap_sch_boundary[l] && bnd_pending[l]) begin
+          bnd_pending[l] <= 1'b0;
+          paused[l] <= bnd_pause[l];
+        end
+        if (cap_sch_overflow[l] && live[l]) begin
+          stopping[l] <= 1'b1;
+        end
+        if (cap_sch_drained[l] && stopping[l]) begin
+          live[l] <= 1'b0;
+          stopping[l] <= 1'b0;
+        end
+      end
+      if (answer_due && cap_sch_cmd_done && cap_sch_cmd_accept && (answer_op == OP_BND)) begin
+        bnd_pending[answer_lane] <= 1'b1;
+        bnd_pause[answer_lane] <= (answer_kind == KIND_PAUSE);
+        if (answer_kind == KIND_END) stopping[answer_lane] <= 1'b1;
+      end
+      if (sch_cap_cmd_valid) begin
+        case (sch_cap_cmd_op)
+          OP_RESTART: begin
+            live <= live | cmd_lane_bit;
+            demod <= demod & ~cmd_lane_bit;
+            stopping <= stopping & ~cmd_lane_bit;
+            bnd_pending <= bnd_pending & ~cmd_lane_bit;
+            paused <= paused & ~cmd_lane_bit;
+          end
+          OP_DEMOD: demod <= demod | cmd_lane_bit;
+          OP_RESUME: paused <= paused & ~cmd_lane_bit;
+          OP_END: stopping <= stopping | cmd_lane_bit;
+          OP_RESET: begin
+            stopping <= stopping | cmd_lane_bit;
+            live <= live | cmd_lane_bit;
+            bnd_pending <= bnd_pending & ~cmd_lane_bit;
+            paused <= paused & ~cmd_lane_bit;
+            demod <= demod & ~cmd_lane_bit;
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // commands per lane phase
+  a_restart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (sch_cap_cmd_valid && (sch_cap_cmd_op == OP_RESTART)) |-> !live[sch_cap_cmd_lane])
+  else $error("tkd_sch: RESTART for lane %0d before it drained", sch_cap_cmd_lane);
+
+  a_demod :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (sch_cap_cmd_valid && (sch_cap_cmd_op == OP_DEMOD))
+    |-> (live[sch_cap_cmd_lane] && !demod[sch_cap_cmd_lane] && !stopping[sch_cap_cmd_lane]))
+  else $error("tkd_sch: DEMOD for lane %0d outside a capture", sch_cap_cmd_lane);
+
+  a_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (sch_cap_cmd_valid && (sch_cap_cmd_op == OP_END))
+    |-> (live[sch_cap_cmd_lane] && !demod[sch_cap_cmd_lane] && !stopping[sch_cap_cmd_lane]))
+  else $error("tkd_sch: END for lane %0d after DEMOD or outside a capture", sch_cap_cmd_lane);
+
+  a_resume :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (sch_cap_cmd_valid && (sch_cap_cmd_op == OP_RESUME)) |-> paused[sch_cap_cmd_lane])
+  else $error("tkd_sch: RESUME for lane %0d that is not paused", sch_cap_cmd_lane);
+
+  a_bnd_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (sch_cap_cmd_valid && (sch_cap_cmd_op == OP_BND)) |-> !bnd_pending[sch_cap_cmd_lane])
+  else $error("tkd_sch: BND for lane %0d while one is pending", sch_cap_cmd_lane);
+
+  // cyclic job handshake
+  logic cyc_running;
+  logic cum_running;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cyc_running <= 1'b0;
+      cum_running <= 1'b0;
+    end else begin
+      if (sch_cyc_job_valid && cyc_sch_job_ready) cyc_running <= 1'b1;
+      else if (cyc_sch_valid) cyc_running <= 1'b0;
+      if (sch_cum_job_valid && cum_sch_job_ready) cum_running <= 1'b1;
+      else if (cum_sch_valid) cum_running <= 1'b0;
+    end
+  end
+
+  a_cyc_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (sch_cyc_job_valid && !cyc_sch_job_ready) |=> (sch_cyc_job_valid && $stable(sch_cyc_job)))
+  else $error("tkd_sch: cyclic job withdrawn or changed before it was taken");
+
+  a_cyc_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_cyc_abort |-> cyc_running)
+  else $error("tkd_sch: cyclic abort without a running job");
+
+  a_cyc_one :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_cyc_job_valid |-> !cyc_running)
+  else $error("tkd_sch: cyclic job offered while one runs");
+
+  a_ana_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sch_cap_ana_start |-> (sch_cyc_job_valid && cyc_sch_job_ready))
+  else $error("tkd_sch: capture stream started without the cyclic handshake");
+
+  a_ana_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_cap_ana_abort == sch_cyc_abort)
+  else $error("tkd_sch: capture stream abort differs from the cyclic abort");
+
+  a_cum_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (sch_cum_job_valid && !cum_sch_job_ready) |=> (sch_cum_job_valid && $stable(sch_cum_job)))
+  else $error("tkd_sch: cumulant job withdrawn or changed before it was taken");
+
+  a_cum_abort :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_cum_abort |-> cum_running)
+  else $error("tkd_sch: cumulant abort without a running job");
+
+  a_cum_one :
+  assert property (@(posedge clk) disable iff (!rst_n) sch_cum_job_valid |-> !cum_running)
+  else $error("tkd_sch: cumulant job offered while one runs");
+
+  // close token only in the first cycle of a lane reset, a reset level held across the end starts anew
+  a_close :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sch_llr_close_valid |-> |(reg_sch_lane_reset & (~reset_seen | reset_ended)))
+  else $error("tkd_sch: close token without a lane reset starting");
+
+  wire chk_unused = ^{cap_sch_epoch_flat};
+
+endmodule
+
+module tkd_sch_alloc_chk (
+    input logic          clk,
+    input logic          rst_n,
+    input logic [  63:0] alloc_map,
+    input logic [   6:0] alloc_total,
+    input logic [   7:0] alloc_granted,
+    input logic [   7:0] lane_release,
+    input logic [ 511:0] lane_masks,
+    input logic [  55:0] lane_counts
+);
+
+  function automatic int ones(input logic [63:0] value);
+    int n = 0;
+    for (int i = 0; i < 64; i++) n += value[i];
+    return n;
+  endfunction
+
+  logic [63:0] union_mask;
+  logic        overlap;
+  logic        counts_match;
+
+  always_comb begin
+    union_mask = 64'd0;
+    overlap = 1'b0;
+    counts_match = 1'b1;
+    for (int l = 0; l < 8; l++) begin
+      if (alloc_granted[l]) begin
+        if (|(union_mask & lane_masks[l*64+:64])) overlap = 1'b1;
+        union_mask = union_mask | lane_masks[l*64+:64];
+        if (ones(lane_masks[l*64+:64]) != int'(lane_counts[l*7+:7])) counts_match = 1'b0;
+      end
+    end
+  end
+
+  a_slots_max :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_total <= 7'd56)
+  else $error("tkd_sch: %0d slots reserved", alloc_total);
+
+  a_slots_total :
+  assert property (@(posedge clk) disable iff (!rst_n) ones(alloc_map) == int'(alloc_total))
+  else $error("tkd_sch: slot map and reserved total differ");
+
+  a_slots_disjoint :
+  assert property (@(posedge clk) disable iff (!rst_n) !overlap)
+  else $error("tkd_sch: two lanes hold the same slot");
+
+  a_slots_map :
+  assert property (@(posedge clk) disable iff (!rst_n) union_mask == alloc_map)
+  else $error("tkd_sch: slot map is not the union of the granted classes");
+
+  a_slots_count :
+  assert property (@(posedge clk) disable iff (!rst_n) counts_match)
+  else $error("tkd_sch: a lane class does not hold its slot count");
+
+  genvar g;
+  generate
+    for (g = 0; g < 8; g++) begin : g_keep
+      a_slots_keep :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        (alloc_granted[g] && !lane_release[g]) |=> (alloc_granted[g] && $stable(lane_counts[g*7+:7])))
+      else $error("tkd_sch: lane %0d lost or changed its slots without a release", g);
+    end
+  endgenerate
+
+endmodule
+
+bind tkd_sch tkd_sch_chk u_tkd_sch_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .reg_sch_lane_reset(reg_sch_lane_reset),
+    .sch_reg_reset_done(sch_reg_reset_done),
+    .sch_cap_cmd_valid(sch_cap_cmd_valid),
+    .sch_cap_cmd_op(sch_cap_cmd_op),
+    .sch_cap_cmd_lane(sch_cap_cmd_lane),
+    .sch_cap_cmd_kind(sch_cap_cmd_kind),
+    .cap_sch_cmd_done(cap_sch_cmd_done),
+    .cap_sch_cmd_accept(cap_sch_cmd_accept),
+    .cap_sch_boundary(cap_sch_boundary),
+    .cap_sch_drained(cap_sch_drained),
+    .cap_sch_overflow(cap_sch_overflow),
+    .cap_sch_epoch_flat(cap_sch_epoch),
+    .sch_cap_ana_start(sch_cap_ana_start),
+    .sch_cap_ana_abort(sch_cap_ana_abort),
+    .sch_cyc_job_valid(sch_cyc_job_valid),
+    .cyc_sch_job_ready(cyc_sch_job_ready),
+    .sch_cyc_job(sch_cyc_job),
+    .sch_cyc_abort(sch_cyc_abort),
+    .cyc_sch_valid(cyc_sch_valid),
+    .sch_cum_job_valid(sch_cum_job_valid),
+    .cum_sch_job_ready(cum_sch_job_ready),
+    .sch_cum_job(sch_cum_job),
+    .sch_cum_abort(sch_cum_abort),
+    .cum_sch_valid(cum_sch_valid),
+    .sch_llr_close_valid(sch_llr_close_valid)
+);
+
+bind tkd_sch_alloc tkd_sch_alloc_chk u_tkd_sch_alloc_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .alloc_map(alloc_map),
+    .alloc_total(alloc_total),
+    .alloc_granted(alloc_granted),
+    .lane_release(lane_release),
+    .lane_masks({alloc_lane_mask[7], alloc_lane_mask[6], alloc_lane_mask[5], alloc_lane_mask[4],
+                 alloc_lane_mask[3], alloc_lane_mask[2], alloc_lane_mask[1], alloc_lane_mask[0]}),
+    .lane_counts({alloc_lane_count[7], alloc_lane_count[6], alloc_lane_count[5], alloc_lane_count[4],
+                  alloc_lane_count[3], alloc_lane_count[2], alloc_lane_count[1], alloc_lane_count[0]})
+);
