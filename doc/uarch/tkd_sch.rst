@@ -325,6 +325,12 @@ token, and tkd_dma writes their record with zero symbols. The fields of a
 burst are sent when its end is known, at the lock of its boundary or at the
 decision for a block end.
 
+The acquisition burst starts at the capture start c of its attempt and ends
+at the block end e, so its record has FIRST_SEQ = c, SAMPLE_COUNT = e - c and
+the timestamp T0 + D x c. The samples from the end of the capture to the
+anchor are counted although they were never stored. Every later burst of the
+epoch starts where the previous one ended.
+
 Ports
 -----
 
@@ -637,6 +643,13 @@ Decisions of the built design
 
    * - Case
      - Rule
+   * - Turning a lane off
+     - A commit that clears ENABLE stops the lane as the state table says,
+       and then tkd_sch sends tkd_cap a RESET with the next epoch before the
+       lane enters OFF. tkd_cap frees an active ring only at RESET or at a
+       RESTART onto a pending ring, so without it the region of a disabled
+       lane would stay held in tkd_cap and its release would never reach
+       tkd_reg.
    * - Stopping a paused lane
      - A reject, a short or aborted decision, and a retune or AXI error seen
        in DECIDE end the attempt at the pause. tkd_sch waits until the
@@ -685,8 +698,8 @@ Decisions of the built design
        refused block end BND ends the burst like an AXI error.
    * - Records
      - A failure before admission gives FIRST_SEQ = c, SAMPLE_COUNT = 0,
-       ACQUISITION and ERROR set and TOKEN clear. The acquisition burst runs
-       from a to e. CLASS is the class in force during the burst. Burst
+       ACQUISITION and ERROR set and TOKEN clear. CLASS is the class in force
+       during the burst. Burst
        numbers restart at zero with every demodulator epoch, as in tkd_llr.
    * - Resume after a decision
      - RESUME is sent no earlier than 512 cycles after the lock of the block

@@ -161,6 +161,7 @@ module tkd_sch_lane (
   localparam [4:0] ST_HALT = 5'd21;
   localparam [4:0] ST_RESET = 5'd22;
   localparam [4:0] ST_STOP = 5'd23;
+  localparam [4:0] ST_OFF_RESET = 5'd24;
 
   // what follows a stop
   localparam [1:0] AFTER_TUNE = 2'd0;
@@ -452,6 +453,17 @@ module tkd_sch_lane (
 
   assign pending_seen = reg_pending && !take;
 
+  // a bank accepted in the lock cycle waits for the next boundary
+  reg pending_last;
+  wire pending_held;
+
+  assign pending_held = pending_seen && pending_last;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) pending_last <= 1'b0;
+    else pending_last <= pending_seen;
+  end
+
   // reset request edge
   wire reset_start;
 
@@ -713,7 +725,7 @@ module tkd_sch_lane (
       end
       if (pulse_boundary && bnd_out) begin
         bnd_out <= 1'b0;
-        if (pending_seen) begin
+        if (pending_held) begin
           take_bank;
           if (reg_retune) retune_due <= 1'b1;
         end
@@ -767,7 +779,7 @@ module tkd_sch_lane (
               take_bank;
               if (reg_retune) begin
                 after_stop <= pend_enable ? AFTER_TUNE : AFTER_OFF;
-                step <= pend_enable ? (pend_auto ? ST_TUNE : ST_TUNING) : ST_OFF;
+                step <= pend_enable ? (pend_auto ? ST_TUNE : ST_TUNING) : ST_OFF_RESET;
                 tune_centre <= pend_centre;
               end
             end else if (claim_grant) begin
@@ -1019,7 +1031,7 @@ module tkd_sch_lane (
                 if (cmd_ack) begin
                   cmd_step <= CS_IDLE;
                   demod_on <= 1'b1;
-                  burst_first <= anchor;
+                  burst_first <= capture_start;
                   step <= ST_ACQUIRE;
                 end
               end
@@ -1151,11 +1163,11 @@ module tkd_sch_lane (
               if (bnd_out_kind == TKD_CAP_KIND_END) begin
                 build_record(burst_first, bnd_out_index - burst_first, 1'b1, 1'b0, 1'b0, error_due);
                 idx_fail_seq <= cap_wr_seq;
-                tune_centre <= (pending_seen && reg_retune) ? pend_centre : act_centre;
+                tune_centre <= (pending_held && reg_retune) ? pend_centre : act_centre;
                 retune_due <= 1'b0;
                 error_due <= 1'b0;
                 start_drain(error_due ? AFTER_FAIL :
-                            ((pending_seen && reg_retune) ? (pend_enable ? AFTER_TUNE : AFTER_OFF)
+                            ((pending_held && reg_retune) ? (pend_enable ? AFTER_TUNE : AFTER_OFF)
                                                          : (act_enable ? AFTER_TUNE : AFTER_OFF)));
               end else begin
                 build_record(burst_first, bnd_out_index - burst_first, 1'b1, 1'b0, 1'b0, 1'b0);
@@ -1212,7 +1224,7 @@ module tkd_sch_lane (
                   end else begin
                     ddc_enable <= 1'b0;
                     ddc_commit <= 1'b1;
-                    step <= ST_OFF;
+                    step <= ST_OFF_RESET;
                   end
                 end
               end
@@ -1253,7 +1265,7 @@ module tkd_sch_lane (
               take_bank;
               if (reg_retune) begin
                 tune_centre <= pend_centre;
-                step <= pend_enable ? (pend_auto ? ST_TUNE : ST_TUNING) : ST_OFF;
+                step <= pend_enable ? (pend_auto ? ST_TUNE : ST_TUNING) : ST_OFF_RESET;
                 ddc_enable <= pend_enable;
                 ddc_commit <= !pend_enable;
                 cmd_step <= CS_IDLE;
@@ -1291,7 +1303,7 @@ module tkd_sch_lane (
                 AFTER_OFF: begin
                   ddc_enable <= 1'b0;
                   ddc_commit <= 1'b1;
-                  step <= ST_OFF;
+                  step <= ST_OFF_RESET;
                 end
                 default: begin
                   idx_fails <= (idx_fails == {SCH_FAIL_W{1'b1}}) ? idx_fails : idx_fails + 1'b1;
@@ -1323,6 +1335,27 @@ module tkd_sch_lane (
                   step <= ST_DRAIN;
                 end
               end
+            endcase
+          end
+
+          ST_OFF_RESET: begin
+            // tkd_cap frees the ring of a disabled lane only at RESET
+            state <= SCH_OFF;
+            case (cmd_step)
+              CS_IDLE: begin
+                cmd_epoch <= epoch_cur + 1'b1;
+                send_cmd(TKD_CAP_OP_RESET, capture_start, TKD_CAP_KIND_END);
+              end
+              CS_SEND: begin
+                if (cmd_ack) begin
+                  cmd_step <= CS_IDLE;
+                  epoch_cur <= epoch_cur + 1'b1;
+                  epoch_dem <= epoch_cur + 1'b1;
+                  ring_valid <= 1'b0;
+                  step <= ST_OFF;
+                end
+              end
+              default: cmd_step <= CS_IDLE;
             endcase
           end
 

@@ -1,0 +1,39 @@
+include ../../verilator.mk
+
+BUILD ?= $(TKD_ROOT)/build/unit/sch
+
+MODEL := $(TKD_ROOT)/dv/model/cpp
+COMMON_TB := $(TKD_ROOT)/dv/unit/common
+TESTS := sch_model sch_lifecycle sch_admission_limit sch_admission_repack sch_retry_weight_share sch_drr_wait sch_retry_backoff \
+	sch_stale_result sch_lane_reset_close sch_global_reset sch_auto_claim \
+	sch_anchor sch_budget_abort sch_retry_reject sch_max_burst sch_handover sch_retry_share_dcode sch_reclass \
+	sch_drain_epoch sch_commit_lock sch_admission_buddy sch_axi_error sch_cum_abort sch_overflow_refused
+SOURCES := tb_sch.cpp tb_sch_bench.cpp
+CHECKERS := $(TKD_CHECKERS)/tkd_sch_chk.sv
+
+$(BUILD)/Vtkd_sch: $(wildcard $(TKD_RTL)/sch/*.v $(TKD_RTL)/common/*.v $(TKD_RTL)/include/*.vh) \
+		$(TKD_RTL)/tkd_sch.f $(CHECKERS) $(wildcard *.h) $(SOURCES) \
+		$(MODEL)/tkd_sch_model.cpp $(MODEL)/tkd_sch_model.h
+	@mkdir -p $(BUILD)
+	@rm -f $@
+	@$(call tkd_verilate,$(BUILD),tkd_sch,-Wno-fatal -F $(TKD_RTL)/tkd_sch.f $(CHECKERS) \
+		-CFLAGS -std=c++17 -CFLAGS -I$(MODEL) -CFLAGS -I$(COMMON_TB) -CFLAGS -I$(CURDIR) \
+		$(addprefix $(CURDIR)/,$(SOURCES)) $(MODEL)/tkd_sch_model.cpp) \
+		> $(BUILD)/build.log 2>&1 || (tail -30 $(BUILD)/build.log; exit 1)
+
+.PHONY: run build
+build: $(BUILD)/Vtkd_sch
+
+# every test runs in its own process, so one crash fails only that test
+run:
+	@mkdir -p $(BUILD)
+	@if $(MAKE) --no-print-directory build; then \
+		status=0; \
+		for test in $(TESTS); do \
+			timeout 600 $(BUILD)/Vtkd_sch $(TKD_RUN_ARGS) +test=$$test > $(BUILD)/$$test.log 2>&1; code=$$?; \
+			grep -E '^(PASS|FAIL) ' $(BUILD)/$$test.log | grep -q " $$test$$" || echo "FAIL $$test"; \
+			grep -E '^(PASS|FAIL) ' $(BUILD)/$$test.log; \
+			if [ $$code -ne 0 ]; then status=1; grep -v -E '^(PASS|FAIL) ' $(BUILD)/$$test.log | head -20; fi; \
+		done; \
+		exit $$status; \
+	else for test in $(TESTS); do echo "FAIL $$test"; done; exit 1; fi
