@@ -271,11 +271,13 @@ Other boundaries are:
 * AXI error: as a retune, followed by a failure restart.
 
 A boundary is locked in the cycle in which tkd_cap reports its flagged
-sample popped from the ring (``cap_sch_boundary``). In that cycle a pending
-commit that tkd_reg holds from an earlier cycle is taken (``sch_reg_take``),
+sample popped from the ring (``cap_sch_boundary``). A commit that is
+pending in that cycle (``reg_sch_pending`` high) is taken (``sch_reg_take``),
 and tkd_sch switches the lane's settings outputs so that they are stable
-before the flagged sample reaches tkd_tim. A commit accepted in the lock
-cycle waits for the next boundary. A lane without a demodulated stream (OFF,
+before the flagged sample reaches tkd_tim. tkd_reg raises
+``reg_sch_pending`` in the cycle after it accepts a commit, so a commit
+accepted in the lock cycle is not yet seen and waits for the next boundary.
+A lane without a demodulated stream (OFF,
 TUNE, CAPTURE, ANALYSE, ADMIT, BACKOFF) takes a pending commit in the cycle
 after it was accepted.
 
@@ -606,7 +608,8 @@ rebuilt from the commands and the lane pulses of tkd_cap.
      - Fails when
    * - ``a_restart``
      - RESTART comes for a lane that was started and has not drained since
-       END, RESET, an accepted end boundary or an overflow
+       END, RESET, an accepted end boundary or an overflow. A drain reported
+       in the cycle of the overflow counts.
    * - ``a_demod``, ``a_end``
      - DEMOD or END comes for a lane without a capture, after DEMOD, or
        while the lane is stopping

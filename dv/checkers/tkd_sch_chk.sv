@@ -84,7 +84,8 @@ module tkd_sch_chk (
         if (cap_sch_overflow[l] && live[l]) begin
           stopping[l] <= 1'b1;
         end
-        if (cap_sch_drained[l] && stopping[l]) begin
+        // tkd_cap may report an overflow before DEMOD together with its drain
+        if (cap_sch_drained[l] && (stopping[l] || (cap_sch_overflow[l] && live[l]))) begin
           live[l] <= 1'b0;
           stopping[l] <= 1'b0;
         end
@@ -315,4 +316,37 @@ bind tkd_sch_alloc tkd_sch_alloc_chk u_tkd_sch_alloc_chk (
                  alloc_lane_mask[3], alloc_lane_mask[2], alloc_lane_mask[1], alloc_lane_mask[0]}),
     .lane_counts({alloc_lane_count[7], alloc_lane_count[6], alloc_lane_count[5], alloc_lane_count[4],
                   alloc_lane_count[3], alloc_lane_count[2], alloc_lane_count[1], alloc_lane_count[0]})
+);
+
+// slot moves, also proved by dv/formal/tkd_sch_alloc.sby
+
+module tkd_sch_alloc_move_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic [  7:0] alloc_granted,
+    input logic [  7:0] lane_release,
+    input logic         rp_swap,
+    input logic [511:0] lane_masks
+);
+
+  genvar g;
+  generate
+    for (g = 0; g < 8; g++) begin : g_move
+      a_slots_move :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        (alloc_granted[g] && !lane_release[g] && !rp_swap) |=> $stable(lane_masks[g*64+:64]))
+      else $error("tkd_sch: lane %0d slots moved outside a repack", g);
+    end
+  endgenerate
+
+endmodule
+
+bind tkd_sch_alloc tkd_sch_alloc_move_chk u_tkd_sch_alloc_move_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .alloc_granted(alloc_granted),
+    .lane_release(lane_release),
+    .rp_swap(rp_swap),
+    .lane_masks({alloc_lane_mask[7], alloc_lane_mask[6], alloc_lane_mask[5], alloc_lane_mask[4],
+                 alloc_lane_mask[3], alloc_lane_mask[2], alloc_lane_mask[1], alloc_lane_mask[0]})
 );

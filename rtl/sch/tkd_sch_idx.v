@@ -164,6 +164,11 @@ module tkd_sch_idx (
 
   assign idx_prod_s2 = {20'd0, idx_prod_lo_s2} + {4'd0, idx_prod_hi_s2, 16'd0};
 
+  // log2 D reaches 8 at dcode 6, one bit wider than dcode
+  wire [TKD_DCODE_W:0] idx_dlog_s2;
+
+  assign idx_dlog_s2 = {1'b0, idx_dcode_s2} + 4'd2;
+
   reg [TKD_LANE_W-1:0] idx_lane_s3;
   reg [S-1:0] idx_start_s3;
   reg [S-1:0] idx_fail_s3;
@@ -180,8 +185,8 @@ module tkd_sch_idx (
     idx_start_s3 <= idx_start_s2;
     idx_fail_s3 <= idx_fail_s2;
     idx_retry_s3 <= idx_prod_s2[18+:S] >> idx_dcode_s2;
-    idx_wait_s3 <= idx_wait_s2 >> (idx_dcode_s2 + 3'd2);
-    idx_reject_s3 <= idx_reject_s2 >> (idx_dcode_s2 + 3'd2);
+    idx_wait_s3 <= idx_wait_s2 >> idx_dlog_s2;
+    idx_reject_s3 <= idx_reject_s2 >> idx_dlog_s2;
     idx_backoff_s3 <= idx_backoff_s2[2+:S] >> idx_dcode_s2;
     idx_settle_s3 <= {13'd0, idx_settle_prod_s2[31:13]};
     idx_span_s3 <= idx_span_s2;

@@ -453,17 +453,6 @@ module tkd_sch_lane (
 
   assign pending_seen = reg_pending && !take;
 
-  // a bank accepted in the lock cycle waits for the next boundary
-  reg pending_last;
-  wire pending_held;
-
-  assign pending_held = pending_seen && pending_last;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) pending_last <= 1'b0;
-    else pending_last <= pending_seen;
-  end
-
   // reset request edge
   wire reset_start;
 
@@ -725,7 +714,7 @@ module tkd_sch_lane (
       end
       if (pulse_boundary && bnd_out) begin
         bnd_out <= 1'b0;
-        if (pending_held) begin
+        if (pending_seen) begin
           take_bank;
           if (reg_retune) retune_due <= 1'b1;
         end
@@ -1163,11 +1152,11 @@ module tkd_sch_lane (
               if (bnd_out_kind == TKD_CAP_KIND_END) begin
                 build_record(burst_first, bnd_out_index - burst_first, 1'b1, 1'b0, 1'b0, error_due);
                 idx_fail_seq <= cap_wr_seq;
-                tune_centre <= (pending_held && reg_retune) ? pend_centre : act_centre;
+                tune_centre <= (pending_seen && reg_retune) ? pend_centre : act_centre;
                 retune_due <= 1'b0;
                 error_due <= 1'b0;
                 start_drain(error_due ? AFTER_FAIL :
-                            ((pending_held && reg_retune) ? (pend_enable ? AFTER_TUNE : AFTER_OFF)
+                            ((pending_seen && reg_retune) ? (pend_enable ? AFTER_TUNE : AFTER_OFF)
                                                          : (act_enable ? AFTER_TUNE : AFTER_OFF)));
               end else begin
                 build_record(burst_first, bnd_out_index - burst_first, 1'b1, 1'b0, 1'b0, 1'b0);

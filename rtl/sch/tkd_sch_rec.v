@@ -37,6 +37,8 @@ module tkd_sch_rec (
 
   // the lane puts T0 in the time field, D x FIRST_SEQ is added in two halves
   wire [TKD_DR_W-1:0] rec_picked;
+  // log2 D is 8 at dcode 6, one bit wider than dcode
+  wire [TKD_DCODE_W:0] rec_dlog;
   wire [39:0] rec_span;
   reg rec_valid_s1;
   reg [TKD_DR_W-1:0] rec_fields_s1;
@@ -44,7 +46,8 @@ module tkd_sch_rec (
   reg [7:0] rec_high_add_s1;
 
   assign rec_picked = lane_rec_fields[rec_pick*TKD_DR_W+:TKD_DR_W];
-  assign rec_span = {8'd0, rec_picked[TKD_DR_FIRST_SEQ_LSB+:S]} << (rec_picked[TKD_DR_DCODE_LSB+:TKD_DCODE_W] + 3'd2);
+  assign rec_dlog = {1'b0, rec_picked[TKD_DR_DCODE_LSB+:TKD_DCODE_W]} + 4'd2;
+  assign rec_span = {8'd0, rec_picked[TKD_DR_FIRST_SEQ_LSB+:S]} << rec_dlog;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

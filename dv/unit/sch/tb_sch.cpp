@@ -949,12 +949,14 @@ int test_commit_lock(uint64_t seed, int argc, char** argv) {
     b.step();
     r.check(b.cum_ncode(3) == 1, "NCODE switched at the lock");
 
-    // in the lock cycle
+    // in the lock cycle; tkd_reg raises reg_sch_pending one cycle after it
+    // accepts a commit, so the pending bit of this commit appears after the lock
     b.wait_for([&] { return b.boundary_next(3); }, 20000, "next lock");
+    const uint64_t lock_cycle = b.cycle();
+    b.step();
     bank.ncode = 2;
     b.commit(3, bank);
     const unsigned takes_before = b.take_count[3];
-    const uint64_t lock_cycle = b.cycle();
     b.step();
     r.check(b.take_count[3] == takes_before, "commit of the lock cycle not taken");
     b.run(2);
