@@ -263,7 +263,18 @@ def draw(args):
     return 0
 
 
+def known_issues():
+    path = os.path.join(ROOT, "dv", "known_issues.list")
+    if not os.path.exists(path):
+        return set()
+    with open(path) as handle:
+        return {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
+
+
 def run_one(row, timeout, baseline=False):
+    # a test that already fails on main would count every mutant as killed
+    if row["test"] in known_issues():
+        return "ERROR", "test is on the known-issues list"
     work = tempfile.mkdtemp(prefix=f"tkd_mutant_{row['id']}_", dir="/tmp")
     try:
         for folder in ("rtl", "dv", "sw"):
@@ -321,10 +332,39 @@ def run_one(row, timeout, baseline=False):
         shutil.rmtree(work, ignore_errors=True)
 
 
+def prove(row):
+    # equivalence of a survivor with its original line, by the eqy script dv/mutants/<id>.eqy
+    script = os.path.join(ROOT, "dv", "mutants", f"{row['id']}.eqy")
+    if not os.path.exists(script):
+        return None
+    work = os.path.join(BUILD, "eqy", row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    shutil.copytree(os.path.join(ROOT, "rtl", "include"), os.path.join(work, "include"))
+    shutil.copy(os.path.join(ROOT, row["file"]), os.path.join(work, "gold.v"))
+    with open(os.path.join(work, "gold.v")) as handle:
+        lines = handle.read().split("\n")
+    number = int(row["line"])
+    if lines[number - 1].strip() != row["old_text"]:
+        return False
+    indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+    lines[number - 1] = indent + row["new_text"]
+    with open(os.path.join(work, "mutant.v"), "w") as handle:
+        handle.write("\n".join(lines))
+    shutil.copy(script, work)
+    with open(os.path.join(work, "eqy.log"), "w") as log:
+        result = subprocess.run(["eqy", "-f", os.path.basename(script)], cwd=work, stdout=log,
+                                stderr=subprocess.STDOUT)
+    with open(os.path.join(work, "eqy.log")) as handle:
+        text = handle.read()
+    return result.returncode == 0 and "Successfully proved designs equivalent" in text
+
+
 def run(args):
     rows = read_table()
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids]
+    if args.test:
+        rows = [dict(row, test=args.test) for row in rows]
     waived = {}
     if os.path.exists(WAIVERS):
         with open(WAIVERS) as handle:
@@ -344,8 +384,15 @@ def run(args):
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             verdict, reason = future.result()
+            if verdict == "SURVIVED" and not args.baseline:
+                proved = prove(row)
+                if proved is not None:
+                    reason = "equivalent, proved by eqy" if proved else "eqy did not prove equivalence"
             counts[verdict] = counts.get(verdict, 0) + 1
             note = " waived" if verdict == "SURVIVED" and row["id"] in waived else ""
+            if reason == "equivalent, proved by eqy":
+                note = " equivalent"
+                reason = "proved by eqy"
             if args.baseline:
                 failed = failed or verdict != "PASS"
                 print(f"{verdict} {row['id']} unmutated {row['test']}" + (f" {reason}" if reason else ""), flush=True)
@@ -370,6 +417,7 @@ def main():
     running.add_argument("ids", nargs="*")
     running.add_argument("-j", "--jobs", type=int, default=4)
     running.add_argument("--timeout", type=int, default=600)
+    running.add_argument("--test", help="run this test instead of the one in the table")
     running.add_argument("--baseline", action="store_true", help="run each row's test on the unmutated copy")
     args = parser.parse_args()
     if args.command == "draw" and args.list:

@@ -232,6 +232,35 @@ int test_saturation(uint64_t seed, int argc, char** argv) {
     return finish(bench, 500);
 }
 
+// exact points of constant-modulus classes for more than three windows, so the window estimate of the
+// noise is one unit and the scale from the third window on clamps at 0xFFFF
+int test_scale_clamp(uint64_t seed, int argc, char** argv) {
+    Bench bench("llr_scale_clamp", seed, argc, argv);
+    std::mt19937_64 rng(seed * 31 + 3);
+    bench.reset(4);
+
+    std::vector<std::deque<Step>> queues(3);
+    const unsigned classes[3] = {kQpsk, kBpsk, k8psk};
+    const unsigned gains[3] = {0x10, 0x40, 0xFF};
+    for (int lane = 0; lane < 3; ++lane) {
+        Stream stream{unsigned(lane), unsigned(lane + 3), uint32_t(500 * lane)};
+        bench.epochs[lane] = stream.epoch;
+        BurstSpec spec;
+        spec.cls = classes[lane];
+        spec.symbols = 3300 + 50 * lane;
+        spec.n0 = 0.0;
+        spec.noise_setting = 0.05;
+        spec.gain = gains[lane];
+        add_burst(rng, stream, queues[lane], spec, bench.lane_settings[lane], &bench.lane_settings[lane]);
+        bench.result().check(tkd_llr::scale_from(1, gains[lane]) == 0xFFFF, "model scale clamped for a unit noise");
+    }
+
+    bench.run(interleave(rng, queues, 30));
+    bench.drain(400);
+    bench.compare("llr_scale_clamp");
+    return finish(bench, 1000);
+}
+
 // bursts of every length class for 1 to 6 bits per symbol
 int test_packing(uint64_t seed, int argc, char** argv) {
     Bench bench("llr_packing", seed, argc, argv);
@@ -952,6 +981,7 @@ int main(int argc, char** argv) {
     }
     tests["llr_points_exact"] = [&]() { return test_points_exact(seed, argc, argv); };
     tests["llr_saturation"] = [&]() { return test_saturation(seed, argc, argv); };
+    tests["llr_scale_clamp"] = [&]() { return test_scale_clamp(seed, argc, argv); };
     tests["llr_packing"] = [&]() { return test_packing(seed, argc, argv); };
     tests["llr_boundary"] = [&]() { return test_boundary(seed, argc, argv); };
     tests["llr_close"] = [&]() { return test_close(seed, argc, argv); };
