@@ -47,7 +47,7 @@ define lint_items
 	done
 endef
 
-.PHONY: all lint elab test model ci synth tools-lint tools-elab tools-test
+.PHONY: all lint elab test model mutants ci synth formal tools-lint tools-elab tools-test
 
 all: ci
 
@@ -112,6 +112,19 @@ test: tools-test
 
 model:
 	$(MAKE) -C dv/murphi run
+
+# symbiyosys proofs of dv/formal, one line per proof
+FORMAL_ORDER := tkd_fifo tkd_drr tkd_sch_alloc tkd_cap_ring
+FORMAL_PROOFS := $(wildcard $(foreach name,$(FORMAL_ORDER),dv/formal/$(name).sby)) \
+	$(filter-out $(foreach name,$(FORMAL_ORDER),dv/formal/$(name).sby),$(sort $(wildcard dv/formal/*.sby)))
+formal:
+	@[ -n "$(FORMAL_PROOFS)" ] || { echo "formal: no proofs in dv/formal"; exit 1; }
+	@python3 scripts/formal.py --build build/formal/make $(FORMAL_PROOFS)
+
+# planted faults of dv/mutants/mutants.tsv, each on its own copy of rtl/
+MUTANT_JOBS ?= 4
+mutants: tools-test
+	python3 scripts/mutants.py run -j $(MUTANT_JOBS)
 
 # stock OpenROAD synthesis of one shipped build, then static timing of the
 # netlist at the slow corner before placement (make synth TOP=tkd_ddc)

@@ -271,3 +271,81 @@ bind tkd_cap_ring tkd_cap_ring_chk #(
     .act_valid   (act_valid),
     .pend_valid  (pend_valid)
 );
+
+// ring spans from base and quota, also proved by dv/formal/tkd_cap_ring.sby
+
+module tkd_cap_ring_span_chk #(
+    parameter int LANES = 8
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic [ LANES*5-1:0] active_base,
+    input logic [ LANES*6-1:0] active_quota,
+    input logic [   LANES-1:0] restart_take,
+    input logic [   LANES-1:0] reset_take,
+    input logic [   LANES-1:0] lane_busy,
+    input logic [   LANES-1:0] act_valid,
+    input logic [   LANES-1:0] pend_valid
+);
+
+  function automatic logic [31:0] span(input logic [4:0] base, input logic [5:0] quota);
+    span = '0;
+    for (int u = 0; u < 32; u++) span[u] = (u >= int'(base)) && (u < int'(base) + int'(quota));
+  endfunction
+
+  logic [31:0] ring[LANES];
+  logic [31:0] held[LANES];
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) ring[l] = span(active_base[l*5+:5], active_quota[l*6+:6]);
+  end
+
+  // a replaced ring stays held until the lane has no read in flight
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int l = 0; l < LANES; l++) held[l] <= '0;
+    end else begin
+      for (int l = 0; l < LANES; l++) begin
+        held[l] <= (lane_busy[l] ? held[l] : '0)
+            | (act_valid[l] && ((restart_take[l] && pend_valid[l]) || reset_take[l]) ? ring[l] : '0);
+      end
+    end
+  end
+
+  for (genvar a = 0; a < LANES; a++) begin : g_a
+    a_ring_inside :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        act_valid[a] |-> int'(active_base[a*5+:5]) + int'(active_quota[a*6+:6]) <= 32
+            && active_quota[a*6+:6] >= 6'd2)
+    else $error("tkd_cap: ring of lane %0d outside the RAM or below two units", a);
+
+    for (genvar b = 0; b < LANES; b++) begin : g_b
+      if (a != b) begin : g_other
+        a_ring_apart :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            act_valid[a] && act_valid[b] |-> (ring[a] & ring[b]) == 32'd0)
+        else $error("tkd_cap: active rings of lanes %0d and %0d overlap", a, b);
+
+        a_ring_held :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            act_valid[a] |-> (ring[a] & held[b]) == 32'd0)
+        else $error("tkd_cap: ring of lane %0d overlaps the held ring of lane %0d", a, b);
+      end
+    end
+  end
+
+endmodule
+
+bind tkd_cap_ring tkd_cap_ring_span_chk #(
+    .LANES(LANES)
+) u_tkd_cap_ring_span_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .active_base (active_base),
+    .active_quota(active_quota),
+    .restart_take(restart_take),
+    .reset_take  (reset_take),
+    .lane_busy   (lane_busy),
+    .act_valid   (act_valid),
+    .pend_valid  (pend_valid)
+);

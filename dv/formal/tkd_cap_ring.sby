@@ -1,0 +1,15 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -I . tkd_cap_ring.v tkd_cap_ring_formal.sv --top tkd_cap_ring_formal
+prep -top tkd_cap_ring_formal
+
+[files]
+../../rtl/cap/tkd_cap_ring.v
+../../rtl/include/tkd_defs.vh
+../../rtl/include/tkd_cap_defs.vh
+tkd_cap_ring_formal.sv
