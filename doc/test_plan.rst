@@ -262,6 +262,13 @@ bandwidth known to 3% rms). The second pass starts three cycles after
        following job matches the model
      - 
      - exists
+   * - ``cyc_job_clear``
+     - every job is offered in the cycle after the previous result, an 8PSK
+       capture is followed by an all-zero capture, and twelve aborts in the
+       last twelve cycles before the result are each followed at once by a
+       new job, every result against the model
+     - 
+     - exists
    * - ``cyc_stale_epoch``
      - pairs of an aborted stream (old epoch, or another lane) ahead of the
        next job's stream are ignored, epoch wrap from 15 to 0
@@ -364,8 +371,13 @@ Expected indices, slot classes and record fields come from
        a retune at c' with x the next sample to be written, new epoch
      - D6
      - exists
+   * - ``sch_overflow_refused``
+     - eight lanes at D = 8, the refused lane overflows its ring before DEMOD,
+       retry at c' with x the first sample not written, failure record
+     - D6
+     - exists, fails (bound checker)
    * - ``sch_retry_timing``
-     - c' for a late result and an overflow
+     - c' for a late result and for an overflow after DEMOD
      - D6
      - planned
    * - ``sch_retry_weight_share``
@@ -446,6 +458,9 @@ Four failing tests (``sch_lifecycle``, ``sch_stale_result``,
 the interface page (FIRST_SEQ = c, SAMPLE_COUNT = e - c), while the tkd_sch
 page and the RTL use a to e. ``sch_anchor`` fails at dcode 6 and
 ``sch_commit_lock`` for a commit that arrives in the lock cycle.
+``sch_overflow_refused`` fails on the bound assertion ``a_restart``, which
+does not accept the overflow and drained pulses in one cycle that the
+tkd_cap page allows, while every check of the test itself holds.
 
 Cover points: every state and every transition of the state table, refusal
 followed by admission, repack with a lane in replay, a reclassification
@@ -744,6 +759,11 @@ tkd_llr
        symbol, straddling groups
      - D7
      - exists
+   * - ``llr_scale_clamp``
+     - window scale clamped at 0xFFFF after exact points of QPSK, BPSK and
+       8PSK over three windows
+     - 
+     - exists
    * - ``llr_boundary``, ``llr_boundary_crowd``
      - flush and padding at a boundary, record token with SNR, counts and
        flags, eight lanes closing within a few cycles
@@ -934,6 +954,49 @@ Top level
      - Checks
      - Review
      - Status
+   * - ``top_reg_access``
+     - reset value of every register of the global page and of all eight
+       lane pages, identification, SLVERR and zero data on unmapped offsets
+       and pages 9 to 15, read-back of every RW field with random channel
+       delays, partial strobes, RO and WO writes, node writes to the busy
+       and the free tree bank, TIME_LO against the valid ADC beats since
+       reset, write and read response timing on every access
+     - 
+     - exists
+   * - ``top_global_reset``
+     - ``rst_n`` asserted with ADC beats, register accesses and a
+       descriptor fetch in flight, every ready, valid and ``irq`` output low
+       up to cycle 0, a read and a write presented in cycle 0 and taken in
+       cycle 1, the read returning the reset value, TIME_LO counting beats
+       from cycle 0, reset values afterwards and no master transaction
+       until a ring is enabled
+     - 
+     - exists
+   * - ``top_lane_reset_idle``
+     - soft reset of an idle lane with an accepted and a refused commit
+       behind it, STATUS, EVENT, counters and active bank at reset values
+       in the first reads after CTRL.RESET reads 0, EPOCH advanced by one,
+       shadow bank, EVENT_ENABLE and ring registers kept, ``irq`` cleared,
+       the next commit checked by the ordinary rules
+     - 
+     - exists
+   * - ``top_psd_detect``
+     - two-carrier scenario stream with valid gaps, published table read
+       over the register port with a consistent PUBLISH, one entry per
+       carrier with the centre within 2 + 0.02 W bins and the width within
+       4 + 0.03 W bins of the occupied bandwidth W, entries above COUNT
+       zero, power difference within 1 dB, ``irq`` on INT_STATUS.PSD and
+       its W1C
+     - 
+     - exists
+   * - ``top_one_lane_smoke``
+     - one lane in auto mode on one QPSK carrier leaves OFF and reaches
+       CAPTURE and ANALYSE, the claim flags and DCODE of the claimed entry,
+       ANALYSE left within the anchor distance, RATE within 1% when the
+       rate is known, AXI4 attributes, fetch window and every completion,
+       record and LLR group that appears checked by format
+     - 
+     - exists
    * - ``top_blind_lock``
      - three bursts per class, random rate, roll-off, timing and offset, LLRs
        equal to the bit-true model
@@ -1038,3 +1101,384 @@ Formal
      - every request is granted within its bound
      - D17
      - planned
+
+Formal proofs
+~~~~~~~~~~~~~
+
+``make formal`` runs every SymbiYosys proof of ``dv/formal`` and prints one
+line per proof, ``PASS <name> (<mode> <engine>, depth N)`` or
+``FAIL <name>``. A proof that ends undecided, times out or cannot start
+(``sby`` missing) is a FAIL. A proof by ``abc pdr`` is complete and shows
+depth unbounded. A bounded proof names its depth. Each proof has a harness
+module ``dv/formal/<name>_formal.sv`` that instantiates the design at a small
+size, starts from reset, constrains the inputs where its page sets a protocol
+and holds the immediate assertions. Every property is also a concurrent
+assertion in a bound checker, so the unit tests check it in simulation.
+The target is not part of ``ci``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 40 18 14 12
+
+   * - Proof
+     - Properties
+     - Size
+     - Mode
+     - Result
+   * - ``tkd_fifo``
+     - a tracked word chosen by the solver leaves at its turn with its value
+       and only once, ``count``, ``empty`` and ``full`` follow the handshakes
+     - ``WIDTH`` 4, ``DEPTH_LOG2`` 2
+     - abc pdr, unbounded
+     - PASS
+   * - ``tkd_drr``
+     - no lane waits for more than ``LANES - 1`` jobs of other lanes while it
+       is eligible, one item at a time, a grant goes only to a lane eligible
+       in the cycle before
+     - ``LANES`` 4, ``COST_W``, ``WEIGHT_W`` and ``BASE_W`` 2
+     - abc pdr, unbounded
+     - PASS
+   * - ``tkd_sch_alloc``
+     - total at most 56 and equal to the map population, the map is the
+       union of the granted classes, granted classes are disjoint and hold
+       their slot count, a granted lane keeps its count until its release and
+       its slots move only at a repack
+     - full size (8 lanes, 64 slots)
+     - bmc, depth 10
+     - PASS
+   * - ``tkd_cap_ring``
+     - an active ring lies inside the RAM and holds at least two units, the
+       active rings of two lanes never share a unit, and no lane's active
+       ring covers a ring that another lane still holds for a read in flight
+     - ``LANES`` 2, 32 units
+     - abc pdr, unbounded
+     - PASS
+
+The concurrent counterparts are ``a_order_kept`` and ``a_order_head`` of
+``dv/checkers/tkd_fifo_order_chk.sv`` (bound in the FIFO tests of
+``dv/unit/common``), ``a_start_bound``, ``a_one_item`` and
+``a_grant_requester`` of ``tkd_drr_chk``, and ``a_slots_*`` of
+``tkd_sch_alloc_chk`` with ``a_slots_move`` of ``tkd_sch_alloc_move_chk``
+in ``dv/checkers/tkd_sch_chk.sv``, and ``a_ring_inside``, ``a_ring_apart``
+and ``a_ring_held`` of ``tkd_cap_ring_span_chk`` in
+``dv/checkers/tkd_cap_chk.sv``.
+
+The proofs leave out the following:
+
+* The start bound of ``tkd_drr`` is proved in jobs, as the page states it,
+  under its condition that the base covers every item cost. The base is held
+  constant after reset, because a base that changes between the quantum and
+  check steps ends a turn without a job. No bound in cycles is proved, since
+  that needs a bound on the engine latency that the page does not give.
+* ``tkd_sch_alloc`` has no size parameters and is checked at full size by
+  BMC only. Ten cycles from reset allow at most two grants and no repack,
+  because a repack is taken over only when the slot counter is 62. The
+  56-slot limit, releases after several grants and the repack are therefore
+  checked only by the concurrent assertions in the unit tests. A run of abc
+  pdr on the same harness was stopped undecided after 20 minutes. The calendar
+  shadow, the writes to tkd_tim and the class chosen by the buddy rule are
+  not checked.
+* Of tkd_cap only the ring allocator ``tkd_cap_ring`` is proved, with free
+  commands, lane pulses and ``lane_busy``. That the lanes write and read only
+  inside their own rings, and the sample order through replay
+  (``formal_sample_order`` and ``formal_ownership`` above), are not proved
+  and stay planned. tkd_cap elaborates with two lanes and ``UNIT_LOG2`` 0,
+  which gives 16-sample minimum rings, but its RAM keeps 32 words of 256 bits
+  at any parameter setting.
+* The FIFO and arbiter are proved at one small size each. ``tkd_fifo`` is
+  also used with ``DEPTH_LOG2`` 4 and wider words, which the proof does not
+  cover.
+
+Mutants
+-------
+
+Planted faults measure whether the unit tests catch a wrong line. Each fault
+is a deliberate test bug that changes exactly one RTL line, and it is applied
+only to a temporary copy of ``rtl/``, never to the product. The faults are
+kept in ``dv/mutants/mutants.tsv`` with the unit, file, line, class, operator,
+old text, new text, test area and the test that should catch it.
+
+``python3 scripts/mutants.py draw`` lists the candidate lines. These are the
+statement lines in the module bodies of ``rtl/<unit>/*.v`` outside reset
+branches, without ports, declarations, comments, includes, localparams, loop
+headers, instance connections or generated ROM files. Operators are not
+applied inside part selects, widths or replication counts, so that a fault
+still builds. A line is control when it is an ``if`` condition or when its
+target names state, a valid, ready, enable, flag, count, pointer or a similar
+handshake signal, and datapath otherwise. The candidates of each class are
+shuffled by ``shuf`` with a random source made from the fixed seed
+``teakwood-mutants-1`` (SHA-256 blocks), so the draw is reproducible with GNU
+coreutils 9.7. Taking lines in shuffled order with at most two per unit and
+class gives 15 control and 15 datapath rows. A later draw only adds rows for
+units that have none, numbered after the last row.
+
+Each line takes the first operator of this list that matches it.
+
+============== =========================================
+Operator       Change
+============== =========================================
+eq_to_ne       ``==`` to ``!=``
+ne_to_eq       ``!=`` to ``==``
+lt_to_le       ``<`` to ``<=``
+gt_to_ge       ``>`` to ``>=``
+le_to_lt       ``<=`` as a comparison to ``<``
+and_to_or      ``&&`` to ``||``
+or_to_and      ``||`` to ``&&``
+add_to_sub     ``+`` to ``-``
+sub_to_add     ``-`` to ``+``
+drop_not       a ``~`` or ``!`` removed
+bit_flip       ``1'b1`` to ``1'b0`` and back
+const_inc      a decimal constant n to n + 1
+swap_ternary   the two arms of ``? :`` swapped
+shift_inc      ``>> k`` to ``>> k+1``
+============== =========================================
+
+``make mutants`` runs ``python3 scripts/mutants.py run -j 4``. Every row is
+applied to its own copy of ``rtl/`` and ``dv/`` under ``/tmp``, the unit's
+testbench is built in ``build/mutants/<id>`` and the named test is run on seed
+1. A row whose old text is no longer at its line reports ``ERROR <id> NOT
+APPLIED``. A failing test or a cycle watchdog is a kill, while a build error
+or the wall-clock limit of 600 s is an error, and an error fails the target.
+A surviving row is answered by a new test, by an eqy proof of equivalence in
+``dv/mutants/<id>.eqy`` that the script runs on the survivor, or by one of at
+most two waivers in ``dv/mutants/waivers.tsv``. The target fails on any other
+survivor. ``run --baseline`` runs each row's test on an unmutated copy, and
+every row test passed there.
+
+The table gives the result of each row in the second run of
+``make mutants``, on seed 1.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 8 14 14 30 26
+
+   * - Id
+     - Unit
+     - Class
+     - Operator
+     - Test
+     - Result
+   * - m001
+     - ddc
+     - control
+     - bit_flip
+     - ``ddc_retune``
+     - killed
+   * - m002
+     - ddc
+     - control
+     - and_to_or
+     - ``ddc_decimation``
+     - killed
+   * - m003
+     - psd
+     - control
+     - eq_to_ne
+     - ``psd_exact``
+     - killed
+   * - m004
+     - psd
+     - control
+     - eq_to_ne
+     - ``psd_exact``
+     - killed
+   * - m005
+     - psd
+     - datapath
+     - bit_flip
+     - ``psd_exact``
+     - killed
+   * - m006
+     - psd
+     - datapath
+     - bit_flip
+     - ``psd_exact``
+     - killed
+   * - m007
+     - reg
+     - datapath
+     - bit_flip
+     - ``reg_lane_reset``
+     - killed
+   * - m008
+     - reg
+     - control
+     - and_to_or
+     - ``reg_ring_race``
+     - killed
+   * - m009
+     - dma
+     - datapath
+     - sub_to_add
+     - ``dma_ring_wrap``
+     - killed
+   * - m010
+     - dma
+     - control
+     - bit_flip
+     - ``dma_outstanding``
+     - killed
+   * - m011
+     - dma
+     - control
+     - add_to_sub
+     - ``dma_completion_order``
+     - killed
+   * - m012
+     - dma
+     - datapath
+     - sub_to_add
+     - ``dma_records``
+     - killed
+   * - m013
+     - llr
+     - datapath
+     - eq_to_ne
+     - ``llr_packing``
+     - killed
+   * - m014
+     - llr
+     - datapath
+     - bit_flip
+     - ``llr_monitor_qpsk_8psk``
+     - killed
+   * - m015
+     - llr
+     - control
+     - bit_flip
+     - ``llr_scale_clamp``
+     - killed
+   * - m016
+     - llr
+     - control
+     - and_to_or
+     - ``llr_packing``
+     - killed
+   * - m017
+     - cap
+     - datapath
+     - add_to_sub
+     - ``cap_ring_order``
+     - survived
+   * - m018
+     - cap
+     - control
+     - bit_flip
+     - ``cap_ring_order``
+     - killed
+   * - m019
+     - cap
+     - datapath
+     - add_to_sub
+     - ``cap_random_0``
+     - killed
+   * - m020
+     - cap
+     - control
+     - bit_flip
+     - ``cap_boundary_commit``
+     - killed
+   * - m021
+     - tim
+     - datapath
+     - add_to_sub
+     - ``tim_banks``
+     - killed
+   * - m022
+     - car
+     - datapath
+     - add_to_sub
+     - ``car_apsk_offset``
+     - killed
+   * - m023
+     - car
+     - control
+     - gt_to_ge
+     - ``car_random``
+     - survived, equivalent (eqy)
+   * - m024
+     - car
+     - datapath
+     - add_to_sub
+     - ``car_noise_gain``
+     - killed
+   * - m025
+     - cyc
+     - control
+     - bit_flip
+     - ``cyc_abort``
+     - survived, waived
+   * - m026
+     - cyc
+     - datapath
+     - bit_flip
+     - ``cyc_abort``
+     - killed
+   * - m027
+     - cyc
+     - datapath
+     - bit_flip
+     - ``cyc_abort``
+     - survived, waived
+   * - m028
+     - cyc
+     - control
+     - bit_flip
+     - ``cyc_job_clear``
+     - killed
+   * - m029
+     - cum
+     - datapath
+     - eq_to_ne
+     - ``cum_features_exact``
+     - killed
+   * - m030
+     - cum
+     - control
+     - eq_to_ne
+     - ``cum_bitexact``
+     - killed
+
+The run took 807 s with four jobs on a shared machine (392 s in the first
+run), so ``make mutants`` is not part of ``make ci``. Row m015 survived
+``llr_saturation`` in the first run and is caught by ``llr_scale_clamp``,
+which was added for it. Row m023 changes ``shifted > 32767`` to
+``shifted >= 32767`` in the saturation of ``tkd_car_error.v``, and eqy proves
+the module unchanged because the value 32767 saturates to itself. Row m025 is
+waived because ``bin_last`` is only read together with ``bin_valid``, which
+is cleared in the same cycle and shifts in step with it. Row m027 sets
+``pw_mark_s5`` of ``tkd_cyc_gen.v`` on a job clear and is waived. The mark
+only loads ``gen_k``, and the pass 1 mark of the job loads it again before
+the first pass 2 sample is shifted (``gen_k_valid`` is unconnected). A probe
+copy of the RTL that reports a valid pass 2 sample ahead of the job's own
+mark stayed silent in ``cyc_bitexact``, ``cyc_gaps``,
+``cyc_cycles_per_analysis``, ``cyc_abort``, ``cyc_stale_epoch`` and
+``cyc_merged_carriers``.
+
+Row m028 sets ``quality_valid`` of ``tkd_cyc_quality.v`` on a job clear and
+survived every test that leaves at least 64 idle cycles between jobs. The
+spurious outputs then carry only the x^8 id, which marks the x^8 quality as
+known from the start of the next job, and the result comes one cycle earlier
+with unchanged fields. ``cyc_job_clear`` was added for it. It starts every job in the cycle after the
+previous result, also after aborts in the last twelve cycles before a result,
+when the spurious outputs carry the ids of the line qualities still in
+flight. On m028 four results of that test differ from the model in the hint
+and the offset.
+
+The rows m017, m027 and m028 were run again with
+``python3 scripts/mutants.py run m017 m027 m028`` after ``cyc_job_clear`` was
+added.
+
+One row survives without an answer, so ``make mutants`` fails. Row m017
+changes the demod return rotation of ``tkd_cap.v`` from ``j + ret_shift`` to
+``j - ret_shift``. The read offset ``rd_off`` and the FIFO write pointer both
+advance by the length of every read and are cleared together by RESTART and
+RESET, and the FIFO holds 16 samples, so ``ret_shift`` is 0 in every return
+that is pushed. A read still in flight at RESTART or RESET is pushed only
+when the new epoch equals the old one, which tkd_sch never sends because it
+advances the epoch at every restart and lane reset. The two lines therefore
+differ only outside that rule, so no test that keeps it can kill the row. A
+probe copy of the RTL that reports a demod return with a nonzero
+``ret_shift`` stayed silent in all 27 array tests of ``dv/unit/cap``. No eqy
+script is given, because the equivalence holds only under the epoch rule and
+not at the ports of ``tkd_cap``, and the second waiver is taken by m027.

@@ -64,6 +64,9 @@ class Bench {
         for (int i = 0; i < pairs; ++i) stale_.push_back({lane, epoch});
     }
 
+    // cycles watched for a second result after each job, 0 lets the next job follow at once
+    void set_tail(int cycles) { tail_ = cycles; }
+
     void set_thresholds(int rate, int hint) {
         top_->rate_th = uint16_t(rate);
         top_->hint_th = uint16_t(hint);
@@ -131,7 +134,7 @@ class Bench {
         if (!outcome.valid) result_->fail("no result within %ld cycles of the job start", kJobWatchdog);
 
         // a second result for the same job is a fault
-        for (int i = 0; i < 64; ++i) {
+        for (int i = 0; i < tail_; ++i) {
             top_->eval();
             if (top_->result_valid) ++unexpected_results_;
             tick();
@@ -253,6 +256,7 @@ class Bench {
     long next_release_ = 0;
 
     int unexpected_results_ = 0;
+    int tail_ = 64;
 };
 
 struct Case {
@@ -389,6 +393,50 @@ int test_abort(const std::string& name, uint64_t seed, int argc, char** argv) {
     compare(bench, c, first);
     const Outcome again = bench.run_job(c.capture.samples, c.job, first.cycles);
     compare(bench, c, again);
+    return bench.finish(30);
+}
+
+// every job follows the previous result in the next cycle, so the job clear meets a busy pipeline
+int test_job_clear(const std::string& name, uint64_t seed, int argc, char** argv) {
+    Bench bench(name, seed, argc, argv);
+    bench.reset(8);
+    bench.set_tail(0);
+    std::mt19937_64 rng(seed * 19 + 11);
+
+    // back to back after normal results
+    const Case lead = make_case(rng, "8psk ahead of a silent capture", "8PSK", 2, 15.0, 0.2, 0.35);
+    const Outcome reference = bench.run_job(lead.capture.samples, lead.job);
+    compare(bench, lead, reference);
+    Case silent = make_case(rng, "silent capture right after a result", "QPSK", 2, 10.0, 0.2, 0.35);
+    for (auto& sample : silent.capture.samples) sample = {0, 0};
+    compare(bench, silent, bench.run_job(silent.capture.samples, silent.job));
+    const Case bpsk = make_case(rng, "bpsk right after a result", "BPSK", 1, 10.0, 0.2, 0.35, 0.05, 4);
+    compare(bench, bpsk, bench.run_job(bpsk.capture.samples, bpsk.job));
+
+    // aborts while the last qualities are in flight, each followed at once by the next job
+    int aborted_jobs = 0;
+    for (long back = 1; back <= 12; ++back) {
+        const long at = reference.cycles - back;
+        const Outcome aborted = bench.run_job(lead.capture.samples, lead.job, at);
+        if (aborted.valid && aborted.result.status != tkd_cyc::kAbort) {
+            compare(bench, lead, aborted);
+        } else {
+            tkd_cyc::Result expected;
+            expected.status = tkd_cyc::kAbort;
+            expected.source = tkd_cyc::kLine;
+            expected.lane = lead.job.lane;
+            expected.epoch = lead.job.epoch;
+            bench.result().check(aborted.valid && tkd_cyc::same_result(expected, aborted.result),
+                                 "abort gives no ABORT result of the job's lane and epoch with other fields zero");
+            ++aborted_jobs;
+        }
+        const char* classes[3] = {"QPSK", "8PSK", "BPSK"};
+        const Case next = make_case(rng, "job right after an abort", classes[back % 3], unsigned(rng() % 3), 12.0,
+                                    0.2, 0.35);
+        compare(bench, next, bench.run_job(next.capture.samples, next.job));
+    }
+    std::printf("  %d of 12 late aborts taken\n", aborted_jobs);
+    bench.result().check(aborted_jobs >= 10, "late aborts taken");
     return bench.finish(30);
 }
 
@@ -558,6 +606,7 @@ int main(int argc, char** argv) {
     tests["cyc_cycles_per_analysis"] = [&]() { return test_cycles("cyc_cycles_per_analysis", seed, argc, argv); };
     tests["cyc_abort"] = [&]() { return test_abort("cyc_abort", seed, argc, argv); };
     tests["cyc_stale_epoch"] = [&]() { return test_stale_epoch("cyc_stale_epoch", seed, argc, argv); };
+    tests["cyc_job_clear"] = [&]() { return test_job_clear("cyc_job_clear", seed, argc, argv); };
 
     auto found = tests.find(test);
     if (found == tests.end()) {
