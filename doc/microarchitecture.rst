@@ -140,7 +140,8 @@ qualifier without backpressure, "level" a value held until it changes, and
    * - tkd_sch
      - tkd_cap
      - ``sch_cap_cmd_valid``, ``sch_cap_cmd_op``, ``_lane``, ``_epoch``,
-       ``_index``, ``_anchor``, ``_clen``, ``_kind``, ``_base``, ``_quota``
+       ``_tune_epoch``, ``_index``, ``_anchor``, ``_clen``, ``_kind``,
+       ``_base``, ``_quota``
      - RESTART, DEMOD, BND, BLOCK, RESUME, END, RESET, RING (tkd_cap page)
      - valid, one command per cycle, answered by ``cap_sch_cmd_done`` and
        ``cap_sch_cmd_accept`` one cycle later for BND, BLOCK and RING
@@ -301,8 +302,9 @@ qualifier without backpressure, "level" a value held until it changes, and
    * - tkd_reg
      - tkd_sch
      - ``reg_sch_pending``, ``reg_sch_retune``, ``reg_sch_pend_*``,
-       ``reg_sch_cfg_*``
-     - pending bank per lane, SCH_* fields and TREE_CTRL.SELECT
+       ``reg_sch_cfg_*``, ``reg_psd_fcode``
+     - pending bank per lane, SCH_* fields, TREE_CTRL.SELECT and
+       PSD_CTRL.FCODE
      - level
    * - tkd_sch
      - tkd_reg
@@ -310,8 +312,8 @@ qualifier without backpressure, "level" a value held until it changes, and
        ``_event``, ``_claim``, ``_reset_done``, ``_tree_busy``
      - tkd_sch page
      - pulse and level
-   * - tkd_sch, tkd_cum
-     - tkd_recip
+   * - tkd_sch, tkd_cyc, tkd_cum
+     - tkd_recip_share
      - request ports of the shared reciprocal (tkd_llr has its own)
      - tkd_common page
      - request and fixed-latency result
@@ -435,6 +437,45 @@ lane at acquisition, other changes keep timing and carrier lock. The
 placement of each boundary and block, the lock cycle and the epoch rules at a
 restart are on the tkd_sch page, and the view from the registers is on the
 interface page.
+
+Top level
+---------
+
+``tkd_top`` (``rtl/tkd_top.v``, build list ``rtl/tkd_top.f``) holds the
+eleven units, the reset synchronizer and the shared reciprocal, and no logic
+apart from the port decode of the reciprocal result. Every unit connection
+follows the table above and every unit takes the synchronized reset
+``rst_n_sync`` of ``tkd_rst_sync``.
+
+The shared reciprocal is one ``tkd_recip_share`` with three ports and an
+8-bit tag.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - Port
+     - Unit
+     - Tag
+   * - 0
+     - tkd_sch
+     - the lane in bits 2:0, bits 7:3 zero
+   * - 1
+     - tkd_cyc
+     - all 8 bits
+   * - 2
+     - tkd_cum
+     - zero, the unit has one request in flight
+
+The ``valid`` input of each unit is ``out_valid`` gated with ``out_port``
+equal to the unit's port, and the result fields go to all three units.
+
+tkd_llr reads the APSK radii on ``reg_llr_r16`` and ``reg_llr_r32``, which
+the top level drives from ``reg_car_r16`` and ``reg_car_r32`` of tkd_reg,
+because the values are the same. Four unit outputs have no destination in
+the block: ``reg_cap_lane_reset`` (tkd_cap learns of a lane reset from
+tkd_sch) and ``psd_spec_valid``, ``psd_spec_bin`` and ``psd_spec_power``,
+which are observed by the tkd_psd checker.
 
 .. include:: uarch/tkd_common.rst
 

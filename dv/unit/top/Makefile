@@ -1,0 +1,50 @@
+include ../../verilator.mk
+
+BUILD ?= $(TKD_ROOT)/build/unit/top
+JOBS ?= 5
+
+MODEL := $(TKD_ROOT)/dv/model/cpp
+COMMON_TB := $(TKD_ROOT)/dv/unit/common
+TOP_TB := $(TKD_ROOT)/dv/tb
+CASES := $(TKD_ROOT)/dv/tests/cases
+CHANNEL := $(TKD_ROOT)/dv/model/py/tkd_channel.py
+PYTHON ?= python3
+
+SCENARIOS := top_two_carrier top_one_qpsk
+TESTS := top_reg_access top_global_reset top_lane_reset_idle top_psd_detect top_one_lane_smoke
+TOP_F ?= $(TKD_RTL)/tkd_top.f
+CHECKERS ?= $(wildcard $(TKD_CHECKERS)/*_chk.sv)
+
+$(BUILD)/Vtkd_top: $(wildcard $(TKD_RTL)/*/*.v $(TKD_RTL)/*.v $(TKD_RTL)/include/*.vh $(TKD_RTL)/*.f) $(CHECKERS) \
+		tb_top.cpp $(wildcard $(TOP_TB)/*.h) $(COMMON_TB)/tb_common.h $(TKD_ROOT)/sw/tkd_regs.h
+	@mkdir -p $(BUILD)
+	@rm -f $@
+	@$(call tkd_verilate,$(BUILD),tkd_top,-Wno-fatal -F $(TOP_F) $(CHECKERS) \
+		-CFLAGS -std=c++17 -CFLAGS -I$(TOP_TB) -CFLAGS -I$(COMMON_TB) -CFLAGS -I$(TKD_ROOT)/sw \
+		-CFLAGS -DCASE_DIR='\"$(BUILD)/cases\"' $(CURDIR)/tb_top.cpp) \
+		> $(BUILD)/build.log 2>&1 || (tail -30 $(BUILD)/build.log; exit 1)
+
+$(BUILD)/cases/%.bin: $(CASES)/%.json $(CHANNEL)
+	@mkdir -p $(BUILD)/cases
+	@$(PYTHON) $(CHANNEL) $< $@ --truth-text $(BUILD)/cases/$*.txt
+
+.PHONY: run build cases
+build: $(BUILD)/Vtkd_top
+cases: $(foreach scenario,$(SCENARIOS),$(BUILD)/cases/$(scenario).bin)
+
+# each test in its own process, up to JOBS at once, results printed in list order.
+# a scenario that fails to generate fails its test inside the binary.
+run:
+	@mkdir -p $(BUILD)
+	@$(MAKE) --no-print-directory -k cases || true
+	@if $(MAKE) --no-print-directory build; then \
+		echo $(TESTS) | tr ' ' '\n' | xargs -P $(JOBS) -I{} sh -c \
+			'timeout 1800 $(BUILD)/Vtkd_top $(TKD_RUN_ARGS) +test={} > $(BUILD)/{}.log 2>&1; echo $$? > $(BUILD)/{}.code'; \
+		status=0; \
+		for test in $(TESTS); do \
+			grep -E '^(PASS|FAIL) ' $(BUILD)/$$test.log | grep -q " $$test$$" || echo "FAIL $$test"; \
+			grep -E '^(PASS|FAIL) ' $(BUILD)/$$test.log; \
+			if [ "$$(cat $(BUILD)/$$test.code)" != 0 ]; then status=1; grep -v -E '^(PASS|FAIL) ' $(BUILD)/$$test.log | head -20; fi; \
+		done; \
+		exit $$status; \
+	else for test in $(TESTS); do echo "FAIL $$test"; done; exit 1; fi
