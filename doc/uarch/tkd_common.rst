@@ -212,8 +212,9 @@ above it, which the last stage corrects.
 Shared reciprocal
 ~~~~~~~~~~~~~~~~~
 
-``tkd_recip_share`` puts ``PORTS`` request ports (default 3, for tkd_sch,
-tkd_cum and tkd_llr) in front of one ``tkd_recip``. A port raises ``req`` with
+``tkd_recip_share`` puts ``PORTS`` request ports (default 3) in front of one
+``tkd_recip``. In tkd_top port 0 serves tkd_sch, port 1 tkd_cyc and port 2
+tkd_cum, and tkd_llr has a reciprocal of its own. A port raises ``req`` with
 its ``x`` and tag and holds all three until ``ack`` is high for it. At most
 one port is acknowledged per cycle, in round robin order from the port after
 the last one served, so a requesting port is acknowledged after at most
