@@ -130,7 +130,7 @@ Architecture review
        releasing ring and held from the request. The old region is released
        after the boundary and its readers end. The epoch advances at every
        restart and the running job is aborted.
-     - ``reg_ring_race`` (exists), ``sch_stale_result`` (planned)
+     - ``reg_ring_race`` (exists), ``sch_stale_result`` (exists)
 
 Second review
 -------------
@@ -167,9 +167,10 @@ the design now carries a fix for each.
      - The demodulator epoch advances only after the burst's record token
        has left tkd_llr. A lane reset sends tkd_llr a close token that is
        exempt from the epoch check.
-     - ``llr_close``, ``llr_close_crowd`` (exist, tkd_llr side of the lane
-       reset), ``top_retune_record``, ``top_overflow_record``,
-       ``top_lane_reset_close`` (all planned)
+     - ``llr_close``, ``llr_close_crowd``, ``sch_lane_reset_close``,
+       ``sch_drain_epoch``, ``cap_boundary_end``, ``cap_overflow_demod``
+       (exist), ``top_retune_record``, ``top_overflow_record``,
+       ``top_lane_reset_close`` (planned)
    * - 15
      - A step down from 8PSK to QPSK or from QPSK to BPSK is never noticed,
        because the smaller constellation's points coincide with points of
@@ -197,7 +198,7 @@ the design now carries a fix for each.
      - A searching lane's retry spacing is a common period in cycles divided
        by its weight, expressed in lane samples, so its request rate follows
        its weight whatever the traffic.
-     - ``sch_retry_weight_share`` (planned), ``top_analysis_share``
+     - ``sch_retry_weight_share`` (exists), ``top_analysis_share``
        (planned)
    * - 18
      - Calendar fragmentation locks out a fast carrier. Seven lanes at D = 8
@@ -209,5 +210,5 @@ the design now carries a fix for each.
      - When the total fits but no class is free, tkd_sch moves the live
        reservations into a packed assignment at a calendar wrap, which LLRs
        do not depend on.
-     - ``sch_admission_repack`` (planned), ``top_admission_repack``
+     - ``sch_admission_repack`` (exists), ``top_admission_repack``
        (planned)
