@@ -237,10 +237,10 @@ where d is the point of the decision label DEC of the token, in the table of
 the token's class. At the end of a judged window it raises a request when
 either holds:
 
-* error: E > 16 N0q Te, which is rnd(256 N0q Te, 4), where
-  N0q = usat(trn(mant, 18 - exp), 16) is the latched decision noise in Q.14
-  (a left shift when 18 - exp < 0) and Te is the latched error threshold
-  (U4.4, register default 2.0). The reason is ERROR.
+* error: E > 16 N0f Te, which is rnd(256 N0f Te, 4), where
+  N0f = max(N0q, 32) and N0q = usat(trn(mant, 18 - exp), 16) is the latched
+  decision noise in Q.14 (a left shift when 18 - exp < 0). Te is the latched
+  error threshold (U4.4, register default 2.0). The reason is ERROR.
 * points, for QPSK and 8PSK only: the number of labels with
   cnt(i) >= 128 / M is at most M / 2. The reason is POINTS. This catches a
   step from 8PSK to QPSK or from QPSK to BPSK, where the transmitted points
@@ -249,6 +249,17 @@ either holds:
   6 of the 256 decisions on each unused point, against the threshold of 16,
   and about 58 on each used point. The larger classes have no step down onto
   their own points, so no counts are kept for them.
+
+The floor of 32 (2^-9, an Es/N0 of 27.1 dB) is needed because at high SNR
+the error of a steady carrier is set by the implementation, not by the
+decision noise. The worst loss in the soft-output accuracy table below
+(0.41 dB at 20 dB) corresponds to an implementation noise of about
+-29.7 dB, and Q.14 truncates a decision noise below 2^-14 (42.1 dB) to zero.
+Without the floor the threshold falls below that error or to zero, and a
+steady carrier is reclassified at the end of its first judged window. A
+change of class still gives a mean error far above the floor (about 0.29 for
+8PSK points on a QPSK slicer), and the steps onto a subset of the points are
+caught by the point rule.
 
 When both hold the reason is ERROR. A request carries the SEQ of the last
 symbol of the window, the lane, the epoch and the reason. After a request the

@@ -52,6 +52,7 @@ localparam LLR_MON_LOG2 = 8;
 localparam LLR_MON_ERR_W = 21;
 localparam LLR_MON_SUM_W = 30;
 localparam LLR_MON_THR_W = 30;
+localparam [15:0] LLR_MON_N0_MIN = 16'd32;
 localparam LLR_CNT_W = 9;
 localparam LLR_CNT_LABELS = 8;
 

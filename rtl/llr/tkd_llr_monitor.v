@@ -139,6 +139,12 @@ module tkd_llr_monitor (
     noise_wide = {{LLR_NOISE_EXP_W + 19{1'b0}}, noise_mant} << noise_exp;
     noise_q14 = (|noise_wide[LLR_NOISE_MANT_W+LLR_NOISE_EXP_W+18:LLR_NOISE_MANT_W+18])
         ? {LLR_NOISE_MANT_W{1'b1}} : noise_wide[LLR_NOISE_MANT_W+17:18];
+
+    // floor the noise term, because at high snr the error of a steady carrier comes from the
+    // implementation and not from the latched decision noise
+    if (noise_q14 < LLR_MON_N0_MIN) begin
+      noise_q14 = LLR_MON_N0_MIN;
+    end
   end
 
   wire monitor_unused = ^noise_wide[17:0];
@@ -163,7 +169,7 @@ module tkd_llr_monitor (
     judge_te_j1 <= in_te;
   end
 
-  // judge stage 2: threshold 16 n0q te, and points in use
+  // judge stage 2: threshold 16 n0f te, and points in use
   reg judge_valid_j2;
   reg [TKD_LANE_W-1:0] judge_lane_j2;
   reg judge_generation_j2;

@@ -383,7 +383,8 @@ void Model::monitor(Lane& lane, const Symbol& symbol) {
         const int shift = 18 - int(lane.settings.noise_exp);
         const int64_t mant = lane.settings.noise_mant;
         const int64_t n0q = usat(shift >= 0 ? (mant >> shift) : (mant << -shift), 16);
-        const int64_t threshold = rnd(256 * n0q * int64_t(global_.err_th), 4);
+        const int64_t n0f = std::max(n0q, kMonitorNoiseFloor);
+        const int64_t threshold = rnd(256 * n0f * int64_t(global_.err_th), 4);
         unsigned reason = 0;
         unsigned used = 0;
         for (unsigned count : lane.counts)

@@ -12,6 +12,7 @@ constexpr int kLanes = 8;
 constexpr int kGroup = 64;
 constexpr int kM2m4Window = 1024;
 constexpr int kMonitorWindow = 256;
+constexpr int64_t kMonitorNoiseFloor = 32;
 
 enum Class : unsigned {
     kNone = 0,

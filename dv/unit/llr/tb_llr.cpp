@@ -652,6 +652,41 @@ int test_monitor_steady(uint64_t seed, int argc, char** argv) {
     return finish(bench, 100);
 }
 
+// no request on a steady carrier at high snr, where the latched noise is near or below one lsb of q.14
+int test_monitor_steady_high_snr(uint64_t seed, int argc, char** argv) {
+    Bench bench("llr_monitor_steady_high_snr", seed, argc, argv);
+    std::mt19937_64 rng(seed);
+    bench.reset(4);
+
+    // lanes 3 and 5 truncate the latched noise to one and zero lsb, lane 4 latches a noise below the true one
+    const unsigned classes[8] = {kQpsk, k16qam, k64qam, kQpsk, kQpsk, kQpsk, k64qam, k8psk};
+    const double noise[8] = {1e-4, 1e-4, 1e-4, 1.2e-4, 7.08e-5, 1e-5, 2e-5, 1e-4};
+    const double latched[8] = {1e-4, 1e-4, 1e-4, 1.2e-4, 1.8e-5, 1e-5, 2e-5, 1e-4};
+    std::vector<std::deque<Step>> queues(8);
+    for (int lane = 0; lane < 8; ++lane) {
+        Stream stream{unsigned(lane), 5, 0};
+        bench.epochs[lane] = 5;
+        BurstSpec spec;
+        spec.cls = classes[lane];
+        spec.symbols = 3000;
+        spec.n0 = noise[lane];
+        spec.noise_setting = latched[lane];
+        add_burst(rng, stream, queues[lane], spec, bench.lane_settings[lane], &bench.lane_settings[lane]);
+    }
+
+    bench.run(interleave(rng, queues, 30));
+    bench.drain(400);
+    bench.compare("llr_monitor_steady_high_snr");
+    for (int lane = 0; lane < 8; ++lane) {
+        bench.result().check(bench.rtl().requests[lane].empty(), "no request from the rtl on a steady carrier");
+        bench.result().check(bench.expected().requests[lane].empty(), "no request from the model on a steady carrier");
+        if (!bench.rtl().requests[lane].empty())
+            std::printf("  llr_monitor_steady_high_snr lane %d: request at symbol %ld, reason %u\n", lane,
+                        long(bench.rtl().requests[lane][0].seq / 2), bench.rtl().requests[lane][0].reason);
+    }
+    return finish(bench, 100);
+}
+
 // record snr on both sides of SNR_LOW, and monitor error sums on both sides of the threshold
 int test_thresholds(uint64_t seed, int argc, char** argv) {
     Bench bench("llr_thresholds", seed, argc, argv);
@@ -1001,6 +1036,10 @@ int main(int argc, char** argv) {
         return test_monitor_step("llr_monitor_qpsk_bpsk", kQpsk, kBpsk, 0.1, seed, argc, argv);
     };
     tests["llr_monitor_steady"] = [&]() { return test_monitor_steady(seed, argc, argv); };
+    tests["llr_monitor_qpsk_8psk_high_snr"] = [&]() {
+        return test_monitor_step("llr_monitor_qpsk_8psk_high_snr", kQpsk, k8psk, 1e-4, seed, argc, argv);
+    };
+    tests["llr_monitor_steady_high_snr"] = [&]() { return test_monitor_steady_high_snr(seed, argc, argv); };
     tests["llr_block"] = [&]() { return test_block(seed, argc, argv); };
     tests["llr_boundary_crowd"] = [&]() { return test_boundary_crowd(seed, argc, argv); };
     tests["llr_close_crowd"] = [&]() { return test_close_crowd(seed, argc, argv); };
