@@ -51,7 +51,17 @@ endef
 
 all: ci
 
-ci: lint elab test
+# lint and elab run beside the tests, their logs are printed when all three end
+ci:
+	@mkdir -p build/ci
+	@$(MAKE) --no-print-directory lint > build/ci/lint.log 2>&1 & lint_pid=$$!; \
+	$(MAKE) --no-print-directory elab > build/ci/elab.log 2>&1 & elab_pid=$$!; \
+	$(MAKE) --no-print-directory test; test_status=$$?; \
+	wait $$lint_pid; lint_status=$$?; \
+	wait $$elab_pid; elab_status=$$?; \
+	cat build/ci/lint.log build/ci/elab.log; \
+	echo "ci: lint exit $$lint_status, elab exit $$elab_status, test exit $$test_status"; \
+	[ $$lint_status -eq 0 ] && [ $$elab_status -eq 0 ] && [ $$test_status -eq 0 ]
 
 tools-lint:
 	@for tool in verilator slang; do \
