@@ -99,6 +99,7 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | tkd_car MER at Es/N0 20 dB from 2,500 symbols after the decision, every class | test threshold 19 dB | 19.1 dB or more on seed 1 | `make test` (`car_lock_*`) |
 | tkd_sch jobs over 64, weights 3 and 1, unknown rates only | within 3% of weight | 48 and 16 | `make test` (`sch_retry_weight_share`) |
 | tkd_sch wait of a requesting lane for its job | within seven job budgets (8,024 cycles here) | 6,719 cycles | `make test` (`sch_drr_wait`) |
+| One lane in auto mode on a QPSK carrier through `tkd_top` | none yet (use case 1 needs the block model) | lane reaches RUN, RATE off by 9.1e-7 relative, acquisition and QPSK records with LLR data written | `make test` (`top_one_lane_smoke`) |
 | Planted faults, 30 rows | every row killed, proved or waived (at most two) | 26 killed, 1 proved equivalent, 2 waived, 1 open (m017) | `make mutants` |
 | SymbiYosys proofs at small sizes | proved | FIFO order, DRR start bound and capture ring table proved unbounded, slot allocator to depth 10 | `make formal` |
 | tkd_psd synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 138,390 cells (95 regfile macros), worst slack +425 ps | `make synth TOP=tkd_psd` |
