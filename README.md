@@ -110,6 +110,7 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | tkd_cum synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 108,999 cells, worst slack +369 ps | `make synth TOP=tkd_cum` |
 | tkd_tim synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 328,670 cells, worst slack +349 ps | `make synth TOP=tkd_tim` |
 | tkd_car synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 657,791 cells, worst slack +172 ps (run before its rotator table moved to `rtl/common`, table unchanged) | `make synth TOP=tkd_car` |
+| tkd_cap synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 93,046 cells (16 SRAM macros), worst slack +493 ps | `make synth TOP=tkd_cap` |
 | tkd_sch synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 16,069 um2, worst slack +145 ps (before the last tkd_sch fixes) | `make synth TOP=tkd_sch` |
 
 No layout has been run. The synthesis figures time data pins only, with ideal
@@ -183,8 +184,8 @@ clocks and no wire load, so they say little about the routed design.
   35-bit slicer compares, 58-bit noise-gain adds and a 50-bit APSK chain in
   single stages, tkd_tim sums four or five 20-bit terms in the Farrow and
   reads a 256-to-1 queue before a 34-bit add, and tkd_cyc compares 48-bit
-  powers and counts 64-bit leading signs in one stage. tkd_cap, tkd_cyc and
-  tkd_top have no synthesis figure, and no unit has been placed. tkd_car takes
+  powers and counts 64-bit leading signs in one stage. tkd_cyc and tkd_top
+  have no synthesis figure, and no unit has been placed. tkd_car takes
   657,791 cells, largely because its APSK estimate holds 20 copies of the
   rotator table.
 - `tkd_sch_lane.v` (about 1,340 lines), `tkd_cyc.v` and `tkd_car.v` are longer
