@@ -68,6 +68,8 @@ make mutants # planted faults of dv/mutants/mutants.tsv, outside CI for now
 make synth TOP=tkd_psd   # OpenROAD synthesis and slow-corner timing of one build
 ```
 
+On an eight-core machine `.ci/run` on a clean clone took 20 minutes, most of
+it the Yosys read of `tkd_top` and the Verilator build of the top-level bench.
 Unit logs are in `build/unit/<area>.log`. Expected failures are listed with a
 reason in `dv/known_issues.list`.
 
