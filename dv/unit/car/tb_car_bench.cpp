@@ -15,16 +15,6 @@ constexpr int kSyEpoch = 74;
 constexpr int kSyLane = 78;
 constexpr int kSyFlag = 81;
 
-template <std::size_t N>
-uint64_t field(const VlWide<N>& port, int lsb, int width) {
-    uint64_t value = 0;
-    for (int bit = 0; bit < width; ++bit) {
-        const int index = lsb + bit;
-        value |= uint64_t((port[index / 32] >> (index % 32)) & 1u) << bit;
-    }
-    return value;
-}
-
 }  // namespace
 
 std::vector<std::complex<double>> run_symbols(const std::vector<TimedSymbol>& list, long* first_run) {
@@ -185,14 +175,14 @@ void Bench::step() {
         if (top_->car_sym_valid) {
             TimedSymbol seen;
             seen.cycle = cycle_;
-            seen.symbol.re = int16_t(field(top_->car_sym_token, 0, 16));
-            seen.symbol.im = int16_t(field(top_->car_sym_token, 16, 16));
-            seen.symbol.dec = unsigned(field(top_->car_sym_token, kSyDec, 6));
-            seen.symbol.cls = unsigned(field(top_->car_sym_token, kSyCls, 4));
-            seen.symbol.seq = uint32_t(field(top_->car_sym_token, kSySeq, 32));
-            seen.symbol.epoch = unsigned(field(top_->car_sym_token, kSyEpoch, 4));
-            seen.symbol.lane = unsigned(field(top_->car_sym_token, kSyLane, 3));
-            seen.symbol.flags = unsigned(field(top_->car_sym_token, kSyFlag, 4));
+            seen.symbol.re = int16_t(port_get_field(top_->car_sym_token, 0, 16));
+            seen.symbol.im = int16_t(port_get_field(top_->car_sym_token, 16, 16));
+            seen.symbol.dec = unsigned(port_get_field(top_->car_sym_token, kSyDec, 6));
+            seen.symbol.cls = unsigned(port_get_field(top_->car_sym_token, kSyCls, 4));
+            seen.symbol.seq = uint32_t(port_get_field(top_->car_sym_token, kSySeq, 32));
+            seen.symbol.epoch = unsigned(port_get_field(top_->car_sym_token, kSyEpoch, 4));
+            seen.symbol.lane = unsigned(port_get_field(top_->car_sym_token, kSyLane, 3));
+            seen.symbol.flags = unsigned(port_get_field(top_->car_sym_token, kSyFlag, 4));
             rtl[seen.symbol.lane].push_back(seen);
             last_activity_ = cycle_;
         }

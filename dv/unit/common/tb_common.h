@@ -105,6 +105,17 @@ inline std::vector<uint32_t> random_word(std::mt19937_64& rng, int width) {
     return words;
 }
 
+// one field of a wide port, up to 64 bits
+template <std::size_t N>
+inline uint64_t port_get_field(const VlWide<N>& port, int lsb, int width) {
+    uint64_t value = 0;
+    for (int bit = 0; bit < width; ++bit) {
+        const int index = lsb + bit;
+        value |= uint64_t((port[index / 32] >> (index % 32)) & 1u) << bit;
+    }
+    return value;
+}
+
 // one field of a packed per-lane port
 template <typename T>
 inline void port_set_field(T& port, int lsb, int width, uint32_t value) {

@@ -16,16 +16,6 @@ constexpr int kDsSeq = 32;
 constexpr int kDsEpoch = 64;
 constexpr int kDsFlag = 68;
 
-template <std::size_t N>
-uint64_t field(const VlWide<N>& port, int lsb, int width) {
-    uint64_t value = 0;
-    for (int bit = 0; bit < width; ++bit) {
-        const int index = lsb + bit;
-        value |= uint64_t((port[index / 32] >> (index % 32)) & 1u) << bit;
-    }
-    return value;
-}
-
 }  // namespace
 
 std::vector<Sample> lane_samples(const std::vector<int16_t>& re, const std::vector<int16_t>& im, unsigned epoch,
@@ -197,12 +187,12 @@ void Bench::step() {
         if (top_->tim_car_valid) {
             Timed seen;
             seen.cycle = cycle_;
-            seen.token.re = int16_t(field(top_->tim_car_token, kHsI, 16));
-            seen.token.im = int16_t(field(top_->tim_car_token, kHsQ, 16));
-            seen.token.seq = uint32_t(field(top_->tim_car_token, kHsSeq, 32));
-            seen.token.epoch = unsigned(field(top_->tim_car_token, kHsEpoch, 4));
-            seen.token.lane = unsigned(field(top_->tim_car_token, kHsLane, 3));
-            seen.token.flags = unsigned(field(top_->tim_car_token, kHsFlag, 4));
+            seen.token.re = int16_t(port_get_field(top_->tim_car_token, kHsI, 16));
+            seen.token.im = int16_t(port_get_field(top_->tim_car_token, kHsQ, 16));
+            seen.token.seq = uint32_t(port_get_field(top_->tim_car_token, kHsSeq, 32));
+            seen.token.epoch = unsigned(port_get_field(top_->tim_car_token, kHsEpoch, 4));
+            seen.token.lane = unsigned(port_get_field(top_->tim_car_token, kHsLane, 3));
+            seen.token.flags = unsigned(port_get_field(top_->tim_car_token, kHsFlag, 4));
             rtl[seen.token.lane].push_back(seen);
             last_activity_ = cycle_;
         }
