@@ -12,3 +12,4 @@ common/tkd_drr.v
 common/tkd_recip_share.v
 common/tkd_log2_rom.v
 common/tkd_cos_rom.v
+common/tkd_point_values.v

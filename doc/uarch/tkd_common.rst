@@ -238,6 +238,14 @@ Port             Dir   Meaning
 ``out_exp``      out   as ``tkd_recip``
 ================ ===== ============================================================
 
+Constellation coordinates
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tkd_point_values`` gives the coordinate values of a class two cycles after
+the class and the APSK radii, registered at both stages. tkd_llr's demapper
+and tkd_car's slicer share it, so both use the values and rounding of the
+tkd_llr page.
+
 Deficit round robin arbiter
 ---------------------------
 

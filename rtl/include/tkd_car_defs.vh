@@ -33,14 +33,7 @@ localparam CAR_VALUES = 17;
 localparam CAR_VIDX_W = 5;
 localparam CAR_LABEL_W = 6;
 localparam CAR_DIST_W = 35;
-localparam CAR_RING_PRODS = 8;
 localparam CAR_RADIUS_W = 16;
-localparam CAR_U_C45 = 16'd23170;
-localparam CAR_U_C15 = 16'd31650;
-localparam CAR_U_C75 = 16'd8481;
-localparam CAR_U_C0 = 16'd32767;
-localparam CAR_U_C22 = 16'd30273;
-localparam CAR_U_C67 = 16'd12539;
 
 // noise gain of the held taps
 localparam CAR_LAG_W = 4;

@@ -10,15 +10,6 @@ localparam LLR_D16_W = 16;
 localparam LLR_SCALE_W = 16;
 localparam LLR_MAX = 31;
 
-// apsk ring products, radius times a unit-vector magnitude
-localparam LLR_RING_PRODS = 8;
-localparam LLR_U_C45 = 16'd23170;
-localparam LLR_U_C15 = 16'd31650;
-localparam LLR_U_C75 = 16'd8481;
-localparam LLR_U_C0 = 16'd32767;
-localparam LLR_U_C22 = 16'd30273;
-localparam LLR_U_C67 = 16'd12539;
-
 // lane settings latched at a burst start
 localparam LLR_GAIN_W = 8;
 localparam LLR_NOISE_W = 22;

@@ -77,12 +77,11 @@ module tkd_llr_demap (
     end
   end
 
-  // s1: ring products and symbol power
+  // s1: symbol power
   reg [TKD_CLS_W-1:0] demap_cls_s1;
   reg signed [TKD_SY_DATA_W-1:0] demap_re_s1;
   reg signed [TKD_SY_DATA_W-1:0] demap_im_s1;
   reg [TKD_SY_DEC_W-1:0] demap_label_s1;
-  reg [2*LLR_RADIUS_W-1:0] demap_ring_s1[0:LLR_RING_PRODS-1];
   reg [2*TKD_SY_DATA_W-1:0] demap_re2_s1;
   reg [2*TKD_SY_DATA_W-1:0] demap_im2_s1;
 
@@ -91,110 +90,48 @@ module tkd_llr_demap (
     demap_re_s1 <= in_re;
     demap_im_s1 <= in_im;
     demap_label_s1 <= in_label;
-    demap_ring_s1[0] <= in_r1 * LLR_U_C45;
-    demap_ring_s1[1] <= in_r2 * LLR_U_C15;
-    demap_ring_s1[2] <= in_r2 * LLR_U_C45;
-    demap_ring_s1[3] <= in_r2 * LLR_U_C75;
-    demap_ring_s1[4] <= in_r3 * LLR_U_C0;
-    demap_ring_s1[5] <= in_r3 * LLR_U_C22;
-    demap_ring_s1[6] <= in_r3 * LLR_U_C45;
-    demap_ring_s1[7] <= in_r3 * LLR_U_C67;
     demap_re2_s1 <= $signed(in_re) * $signed(in_re);
     demap_im2_s1 <= $signed(in_im) * $signed(in_im);
   end
 
   // s2: coordinate values of the class
-  // the ring products are non-negative, so rnd(v, 15) is v >> 15 plus bit 14
-  function signed [TKD_SY_DATA_W-1:0] round_pos;
-    input [2*LLR_RADIUS_W-1:14] product;
-    reg [2*LLR_RADIUS_W-15:0] sum;
-    begin
-      sum = {1'b0, product[2*LLR_RADIUS_W-1:15]} + {17'd0, product[14]};
-      if (|sum[2*LLR_RADIUS_W-15:15]) begin
-        round_pos = 16'sh7fff;
-      end else begin
-        round_pos = sum[15:0];
-      end
-    end
-  endfunction
+  wire [LLR_VALUES*TKD_SY_DATA_W-1:0] demap_values_s2;
 
-  function signed [TKD_SY_DATA_W-1:0] round_neg;
-    input [2*LLR_RADIUS_W-1:0] product;
-    reg signed [2*LLR_RADIUS_W+1:0] sum;
-    begin
-      sum = (1 << 14) - $signed({2'b00, product});
-      if (sum < -(34'sd1 <<< 30)) begin
-        round_neg = 16'sh8000;
-      end else begin
-        round_neg = sum[30:15];
-      end
-    end
-  endfunction
+  tkd_point_values #(
+      .VALUES  (LLR_VALUES),
+      .RADIUS_W(LLR_RADIUS_W),
+      .VALUE_W (TKD_SY_DATA_W)
+  ) u_values (
+      .clk   (clk),
+      .cls   (in_cls),
+      .r1    (in_r1),
+      .r2    (in_r2),
+      .r3    (in_r3),
+      .values(demap_values_s2)
+  );
 
   reg signed [TKD_SY_DATA_W-1:0] demap_value_s2[0:LLR_VALUES-1];
+
+  always @(*) begin
+    for (k = 0; k < LLR_VALUES; k = k + 1) begin
+      demap_value_s2[k] = demap_values_s2[TKD_SY_DATA_W*k+:TKD_SY_DATA_W];
+    end
+  end
+
   reg signed [TKD_SY_DATA_W-1:0] demap_re_s2;
   reg signed [TKD_SY_DATA_W-1:0] demap_im_s2;
   reg [TKD_CLS_W-1:0] demap_cls_s2;
   reg [TKD_SY_DEC_W-1:0] demap_label_s2;
   reg [LLR_Q_W-1:0] demap_q_s2;
-  reg signed [TKD_SY_DATA_W-1:0] demap_value[0:LLR_VALUES-1];
   reg [2*TKD_SY_DATA_W:0] demap_power;
   reg [2*TKD_SY_DATA_W+2:0] demap_err_sum;
   wire demap_unused = ^{demap_power[13:0], demap_err_sum[13:0]};
-
-  always @(*) begin
-    for (k = 0; k < LLR_VALUES; k = k + 1) begin
-      demap_value[k] = 16'sd0;
-    end
-    case (demap_cls_s1)
-      TKD_CLS_BPSK: begin
-        demap_value[1] = 16'sd16384;
-        demap_value[2] = -16'sd16384;
-      end
-      TKD_CLS_QPSK: begin
-        demap_value[1] = 16'sd11585;
-        demap_value[2] = -16'sd11585;
-      end
-      TKD_CLS_8PSK: begin
-        demap_value[1] = 16'sd16384;
-        demap_value[2] = -16'sd16384;
-        demap_value[3] = 16'sd11585;
-        demap_value[4] = -16'sd11585;
-      end
-      TKD_CLS_16QAM: begin
-        demap_value[1] = -16'sd15543;
-        demap_value[2] = -16'sd5181;
-        demap_value[3] = 16'sd5181;
-        demap_value[4] = 16'sd15543;
-      end
-      TKD_CLS_64QAM: begin
-        demap_value[1] = -16'sd17697;
-        demap_value[2] = -16'sd12641;
-        demap_value[3] = -16'sd7584;
-        demap_value[4] = -16'sd2528;
-        demap_value[5] = 16'sd2528;
-        demap_value[6] = 16'sd7584;
-        demap_value[7] = 16'sd12641;
-        demap_value[8] = 16'sd17697;
-      end
-      TKD_CLS_16APSK, TKD_CLS_32APSK: begin
-        for (k = 0; k < LLR_RING_PRODS; k = k + 1) begin
-          demap_value[2*k+1] = round_pos(demap_ring_s1[k][2*LLR_RADIUS_W-1:14]);
-          demap_value[2*k+2] = round_neg(demap_ring_s1[k]);
-        end
-      end
-      default: ;
-    endcase
-  end
 
   always @(*) begin
     demap_power = {1'b0, demap_re2_s1} + {1'b0, demap_im2_s1} + (1 << 13);
   end
 
   always @(posedge clk) begin
-    for (k = 0; k < LLR_VALUES; k = k + 1) begin
-      demap_value_s2[k] <= demap_value[k];
-    end
     demap_re_s2 <= demap_re_s1;
     demap_im_s2 <= demap_im_s1;
     demap_cls_s2 <= demap_cls_s1;
