@@ -10,18 +10,21 @@ CASES := $(TKD_ROOT)/dv/tests/cases
 CHANNEL := $(TKD_ROOT)/dv/model/py/tkd_channel.py
 PYTHON ?= python3
 
-SCENARIOS := top_two_carrier top_one_qpsk
-TESTS := top_reg_access top_global_reset top_lane_reset_idle top_psd_detect top_one_lane_smoke
+# every dv/tests/cases/top_*.json is generated; tests are listed by the binary itself (+list)
+SCENARIOS := $(basename $(notdir $(wildcard $(CASES)/top_*.json)))
+SOURCES := $(sort $(wildcard $(CURDIR)/*.cpp))
+# reference model sources linked into the bench
+TOP_MODELS :=
 TOP_F ?= $(TKD_RTL)/tkd_top.f
 CHECKERS ?= $(wildcard $(TKD_CHECKERS)/*_chk.sv)
 
 $(BUILD)/Vtkd_top: $(wildcard $(TKD_RTL)/*/*.v $(TKD_RTL)/*.v $(TKD_RTL)/include/*.vh $(TKD_RTL)/*.f) $(CHECKERS) \
-		tb_top.cpp $(wildcard $(TOP_TB)/*.h) $(COMMON_TB)/tb_common.h $(TKD_ROOT)/sw/tkd_regs.h
+		$(SOURCES) $(wildcard *.h) $(wildcard $(TOP_TB)/*.h) $(wildcard $(MODEL)/*.h $(MODEL)/*.cpp) $(COMMON_TB)/tb_common.h $(TKD_ROOT)/sw/tkd_regs.h
 	@mkdir -p $(BUILD)
 	@rm -f $@
 	@$(call tkd_verilate,$(BUILD),tkd_top,-Wno-fatal -F $(TOP_F) $(CHECKERS) \
-		-CFLAGS -std=c++17 -CFLAGS -I$(TOP_TB) -CFLAGS -I$(COMMON_TB) -CFLAGS -I$(TKD_ROOT)/sw \
-		-CFLAGS -DCASE_DIR='\"$(BUILD)/cases\"' $(CURDIR)/tb_top.cpp) \
+		-CFLAGS -std=c++17 -CFLAGS -I$(TOP_TB) -CFLAGS -I$(COMMON_TB) -CFLAGS -I$(TKD_ROOT)/sw -CFLAGS -I$(MODEL) \
+		-CFLAGS -DCASE_DIR='\"$(BUILD)/cases\"' $(SOURCES) $(TOP_MODELS)) \
 		> $(BUILD)/build.log 2>&1 || (tail -30 $(BUILD)/build.log; exit 1)
 
 $(BUILD)/cases/%.bin: $(CASES)/%.json $(CHANNEL)
@@ -37,14 +40,14 @@ cases: $(foreach scenario,$(SCENARIOS),$(BUILD)/cases/$(scenario).bin)
 run:
 	@mkdir -p $(BUILD)
 	@$(MAKE) --no-print-directory -k cases || true
-	@if $(MAKE) --no-print-directory build; then \
-		echo $(TESTS) | tr ' ' '\n' | xargs -P $(JOBS) -I{} sh -c \
+	@if $(MAKE) --no-print-directory build && tests="$$($(BUILD)/Vtkd_top +list)" && [ -n "$$tests" ]; then \
+		echo $$tests | tr ' ' '\n' | xargs -P $(JOBS) -I{} sh -c \
 			'timeout 1800 $(BUILD)/Vtkd_top $(TKD_RUN_ARGS) +test={} > $(BUILD)/{}.log 2>&1; echo $$? > $(BUILD)/{}.code'; \
 		status=0; \
-		for test in $(TESTS); do \
+		for test in $$tests; do \
 			grep -E '^(PASS|FAIL) ' $(BUILD)/$$test.log | grep -q " $$test$$" || echo "FAIL $$test"; \
 			grep -E '^(PASS|FAIL) ' $(BUILD)/$$test.log; \
 			if [ "$$(cat $(BUILD)/$$test.code)" != 0 ]; then status=1; grep -v -E '^(PASS|FAIL) ' $(BUILD)/$$test.log | head -20; fi; \
 		done; \
 		exit $$status; \
-	else for test in $(TESTS); do echo "FAIL $$test"; done; exit 1; fi
+	else echo "FAIL top_build"; exit 1; fi

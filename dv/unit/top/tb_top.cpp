@@ -3,16 +3,12 @@
 #include <string>
 #include <vector>
 
-#include "tb_top.h"
-#include "tkd_regs.h"
+#include "top_tests.h"
 
 using namespace tkd;
 
 namespace {
 
-constexpr int kLanes = 8;
-constexpr double kFs = 450e6;
-constexpr double kBinHz = kFs / 4096;
 
 enum Access { kRo, kRw, kW1c, kW1s, kWo };
 
@@ -90,7 +86,6 @@ const std::vector<RegSpec> kLaneRegs = {
 
 constexpr uint32_t kTreeNodeReset = 0xBEF00000;
 
-uint16_t lane_addr(int lane, uint16_t offset) { return uint16_t(TKD_REG_LANE_BASE + lane * TKD_REG_LANE_STRIDE + offset); }
 
 // shadow and active bank, with the active copy at +0x40
 std::vector<RegSpec> lane_map() {
@@ -108,9 +103,7 @@ void check_reset_values(TopBench& bench) {
     }
 }
 
-uint32_t field(uint32_t value, int lsb, int width) { return (value >> lsb) & ((width >= 32) ? ~0u : ((1u << width) - 1)); }
 
-int state_of(uint32_t status) { return int(field(status, 0, 4)); }
 
 // reset values, identification and the access rules of every register
 int test_reg_access(TopBench& bench) {
@@ -199,41 +192,6 @@ int test_reg_access(TopBench& bench) {
     bench.expect_read(0x014, 0, 0xFFFFFFFF, "TIME_HI");
     bench.result.check(!bench.irq_level && bench.irq_edges.empty(), "irq stays low");
     return 0;
-}
-
-struct Background {
-    std::vector<uint16_t> reads;
-    std::vector<uint16_t> writes;
-};
-
-void keep_busy(TopBench& bench, const Background& traffic) {
-    while (bench.axil.queued() < 2) {
-        if (bench.rng() % 2) {
-            bench.issue_read(traffic.reads[bench.rng() % traffic.reads.size()]);
-        } else {
-            bench.issue_write(traffic.writes[bench.rng() % traffic.writes.size()], uint32_t(bench.rng()) & 0xFFF);
-        }
-    }
-}
-
-// lane in fixed mode, its ring enabled separately so that the first fetch comes when wanted
-void start_fixed_lane(TopBench& bench, int lane) {
-    bench.program(lane_addr(lane, 0x004), 0x10000000);
-    bench.program(lane_addr(lane, 0x008), 120);
-    bench.program(lane_addr(lane, 0x00C), 4u << 8);
-    bench.program(lane_addr(lane, 0x000), 0x1);
-    bench.program(lane_addr(lane, 0x080), 0x1);
-}
-
-RingHost& enable_ring(TopBench& bench, int lane, uint64_t ring_base, unsigned log2_size, unsigned descriptors,
-                      uint64_t buffers, uint32_t buffer_len, bool write_tail = true) {
-    RingHost& ring = bench.add_ring(unsigned(lane), ring_base, log2_size);
-    bench.program(lane_addr(lane, 0x0C0), uint32_t(ring_base) & 0xFFFFFFF0);
-    bench.program(lane_addr(lane, 0x0C4), uint32_t(ring_base >> 32) & 0xFF);
-    bench.program(lane_addr(lane, 0x0C8), log2_size | 0x100);
-    ring.give(bench.memory, descriptors, buffers, buffer_len);
-    if (write_tail) bench.program(lane_addr(lane, 0x0D0), ring.tail());
-    return ring;
 }
 
 // reset in mid traffic, then accesses presented from cycle 0
@@ -429,84 +387,6 @@ int test_lane_reset_idle(TopBench& bench) {
     return 0;
 }
 
-struct Scenario {
-    AdcStream stream;
-    Truth truth;
-    bool loaded = false;
-};
-
-Scenario load_scenario(TopBench& bench, const std::string& name) {
-    Scenario scenario;
-    const std::string base = std::string(CASE_DIR) + "/" + name;
-    scenario.loaded = load_stream(base + ".bin", scenario.stream) && load_truth(base + ".txt", scenario.truth);
-    bench.result.count_check();
-    if (!scenario.loaded) bench.result.fail("scenario %s not generated", name.c_str());
-    return scenario;
-}
-
-// on 20 dB, off 6 dB and dip 8 dB above the floor in Q4.6 octaves, 16 frames per period, so that
-// the in-band ripple of the averaged spectrum stays well below the dip depth
-void start_psd(TopBench& bench) {
-    bench.program(0x044, 0x008001A9);
-    bench.program(0x048, 0x000800AA);
-    bench.program(0x040, 0x31);
-}
-
-struct Entry {
-    int centre;
-    unsigned width;
-    unsigned power;
-    uint32_t flags;
-};
-
-// a table is consistent when PUBLISH reads the same before and after the entries
-bool read_table(TopBench& bench, uint32_t& status, uint32_t& floor, std::vector<Entry>& entries) {
-    for (int attempt = 0; attempt < 4 && bench.alive(); ++attempt) {
-        const uint32_t before = bench.read(0x050);
-        floor = bench.read(0x04C);
-        entries.clear();
-        for (int e = 0; e < 16; ++e) {
-            const uint16_t base = uint16_t(0x400 + 0x10 * e);
-            const uint32_t centre = bench.read(base);
-            const int signed_centre = int(centre & 0xFFF) - ((centre & 0x800) ? 4096 : 0);
-            entries.push_back({signed_centre, bench.read(base + 4), bench.read(base + 8), bench.read(base + 12)});
-            if (centre & ~0xFFFu) bench.result.fail("entry %d: DET_CENTRE reserved bits 0x%08x", e, centre);
-        }
-        status = bench.read(0x050);
-        if (field(before, 16, 16) == field(status, 16, 16)) return true;
-    }
-    bench.result.fail("detection table never read consistently");
-    return false;
-}
-
-// detection tolerances: centre within 2 + 2% of the width, width within 4 + 3%
-int match_carriers(TopBench& bench, const Truth& truth, const std::vector<Entry>& entries, unsigned count,
-                   std::vector<int>& matched) {
-    int found = 0;
-    for (const Carrier& carrier : truth.carriers) {
-        const double centre = carrier.offset_hz / kBinHz;
-        const double width = carrier.symbol_rate * (1 + carrier.rolloff) / kBinHz;
-        int hit = -1;
-        for (unsigned e = 0; e < count && e < entries.size(); ++e) {
-            if (std::fabs(entries[e].centre - centre) <= 2 + 0.02 * width) hit = int(e);
-        }
-        bench.result.count_check();
-        if (hit < 0) {
-            bench.result.fail("carrier at %.1f bins, width %.1f: no entry", centre, width);
-            matched.push_back(-1);
-            continue;
-        }
-        std::printf("  carrier at %.1f bins width %.1f: entry %d centre %d width %u power 0x%03x\n", centre, width, hit,
-                    entries[hit].centre, entries[hit].width, entries[hit].power);
-        bench.result.count_check();
-        if (std::fabs(double(entries[hit].width) - width) > 4 + 0.03 * width) {
-            bench.result.fail("carrier at %.1f bins: width %u, expected %.1f", centre, entries[hit].width, width);
-        }
-        matched.push_back(hit);
-        ++found;
-    }
-    return found;
-}
 
 int test_psd_detect(TopBench& bench) {
     Scenario scenario = load_scenario(bench, "top_two_carrier");
@@ -569,15 +449,6 @@ int test_psd_detect(TopBench& bench) {
     return 0;
 }
 
-// decimation code from the claimed width
-unsigned dcode_for(unsigned width) {
-    if (width > 512) return 0;
-    unsigned dcode = 0;
-    for (unsigned d = 0; d <= 6; ++d) {
-        if (width <= (512u >> d)) dcode = d;
-    }
-    return dcode;
-}
 
 int test_one_lane_smoke(TopBench& bench) {
     Scenario scenario = load_scenario(bench, "top_one_qpsk");
@@ -710,33 +581,29 @@ int test_one_lane_smoke(TopBench& bench) {
     return 0;
 }
 
-struct TestEntry {
-    const char* name;
-    int (*body)(TopBench&);
-    long watchdog;
-    long min_checks;
-};
-
-const TestEntry kTests[] = {
-    {"top_reg_access", test_reg_access, 400000, 900},
-    {"top_global_reset", test_global_reset, 200000, 150},
-    {"top_lane_reset_idle", test_lane_reset_idle, 100000, 40},
-    {"top_psd_detect", test_psd_detect, 300000, 30},
-    {"top_one_lane_smoke", test_one_lane_smoke, 900000, 10},
-};
+const TopTestAdd kRegAccess("top_reg_access", test_reg_access, 400000, 900, 0);
+const TopTestAdd kGlobalReset("top_global_reset", test_global_reset, 200000, 150, 1);
+const TopTestAdd kLaneResetIdle("top_lane_reset_idle", test_lane_reset_idle, 100000, 40, 2);
+const TopTestAdd kPsdDetect("top_psd_detect", test_psd_detect, 300000, 30, 3);
+const TopTestAdd kOneLaneSmoke("top_one_lane_smoke", test_one_lane_smoke, 900000, 10, 4);
 
 }  // namespace
 
+// +list prints the registered tests, +test=NAME runs one of them
 int main(int argc, char** argv) {
     const uint64_t seed = tb_seed(argc, argv);
     std::string only;
     for (int i = 1; i < argc; ++i) {
+        if (std::strcmp(argv[i], "+list") == 0) {
+            for (const TopTest& test : top_tests()) std::printf("%s\n", test.name);
+            return 0;
+        }
         if (std::strncmp(argv[i], "+test=", 6) == 0) only = argv[i] + 6;
     }
 
     int failures = 0;
     bool found = false;
-    for (const TestEntry& test : kTests) {
+    for (const TopTest& test : top_tests()) {
         if (!only.empty() && only != test.name) continue;
         found = true;
         auto context = std::make_unique<VerilatedContext>();
@@ -744,7 +611,7 @@ int main(int argc, char** argv) {
         context->fatalOnError(false);
         TbResult result(context.get(), test.name);
         {
-            TopBench bench(context.get(), result, seed * 1000 + uint64_t(&test - kTests), test.watchdog);
+            TopBench bench(context.get(), result, seed * 1000 + test.seed_offset, test.watchdog);
             test.body(bench);
         }
         failures += result.finish(test.min_checks);
