@@ -79,7 +79,8 @@ struct DemodBurst {
     bool reject = false;
     bool error = false;
 
-    // zero LLRs that pad the last group
+    // class of the last LLR symbol and the zero LLRs that pad the last group, from the record token
+    unsigned llr_cls = 0;
     unsigned pad = 0;
 
     // 48 bytes per group of 64 LLRs, in bus byte order, beats 0 to 2
@@ -91,6 +92,7 @@ struct Decision {
     bool acquisition = true;
     uint32_t block_start = 0;
     uint32_t block_end = 0;
+    unsigned symbols = 0;
     tkd_cum::Result result;
 };
 
@@ -105,23 +107,26 @@ struct ReclassRequest {
 
 class LaneDemod {
   public:
+    enum State { kIdle, kAcquire, kRun, kReclass, kStopped };
+
     void start(const LaneConfig& config);
 
     // one lane sample in sequence order, from the anchor on
     void push(int16_t re, int16_t im, uint32_t seq);
 
-    // lane soft reset, the close token of tkd_llr
+    // lane soft reset, the close token of tkd_llr, whose record tkd_dma discards
     void close();
 
     // a reject decision ends the attempt, and samples pushed after it are ignored
     bool rejected() const { return rejected_; }
 
-    // lane sample index where the stream stops when rejected (the block end e)
+    // lane sample index at which the stream stops after a reject (the block end e)
     uint32_t stop_seq() const { return stop_seq_; }
 
+    State state() const { return state_; }
     bool committed() const { return committed_; }
     unsigned cls() const { return cls_; }
-    uint32_t next_boundary() const { return next_boundary_; }
+    uint32_t next_seq() const { return expected_seq_; }
 
     std::vector<DemodBurst> take_bursts();
     const std::vector<Decision>& decisions() const { return decisions_; }
@@ -132,18 +137,9 @@ class LaneDemod {
     std::vector<tkd_car::Symbol> symbols;
 
   private:
-    struct Flagged {
-        tkd_tim::Sample sample;
-        unsigned flags = 0;
-    };
-
-    void feed(const tkd_tim::Sample& sample);
-    void car_token(const tkd_tim::Token& token);
-    void llr_symbol(const tkd_car::Symbol& symbol);
-    void decide();
-    void place_reclass(uint32_t request_seq);
+    void place_reclass(uint32_t request_seq, unsigned reason);
+    void lock_boundary(bool block_end);
     void collect();
-    void close_burst(bool reject, bool error);
 
     LaneConfig config_;
     tkd_tim::Model tim_;
@@ -157,32 +153,32 @@ class LaneDemod {
     tkd_cum::LaneSettings cum_settings_;
     tkd_llr::LaneSettings llr_settings_;
 
-    bool started_ = false;
+    State state_ = kIdle;
     bool rejected_ = false;
     bool committed_ = false;
-    bool in_block_ = false;
-    bool block_acquisition_ = true;
     unsigned cls_ = tkd_cum::kNone;
     uint32_t expected_seq_ = 0;
     uint32_t stop_seq_ = 0;
 
-    uint32_t block_start_ = 0;
-    uint32_t block_end_ = 0;
+    // pending block start, block end and maximum burst boundary
     bool block_pending_ = false;
-    uint32_t next_boundary_ = 0;
-    bool boundary_pending_ = false;
-    uint32_t burst_length_ = 0;
+    uint32_t block_start_ = 0;
+    bool end_pending_ = false;
+    uint32_t block_end_ = 0;
+    bool block_closed_ = false;
+    bool max_pending_ = false;
+    uint32_t max_boundary_ = 0;
 
+    // fields of the open burst as tkd_sch keeps them
     uint32_t burst_first_seq_ = 0;
     unsigned burst_cls_ = tkd_cum::kNone;
     bool burst_acquisition_ = true;
-    std::deque<DemodBurst> open_fields_;
+    std::deque<DemodBurst> sch_fields_;
 
     std::vector<Decision> decisions_;
     std::vector<ReclassRequest> requests_;
     std::vector<DemodBurst> bursts_;
     std::size_t records_taken_ = 0;
-    std::size_t requests_taken_ = 0;
     std::vector<uint8_t> group_bytes_;
 };
 

@@ -1,0 +1,302 @@
+#include "tkd_demod_model.h"
+
+#include <stdexcept>
+#include <string>
+
+namespace tkd_demod {
+
+namespace {
+
+uint32_t block_samples(unsigned ncode, uint32_t recip) {
+    return uint32_t((uint64_t(1024u << (ncode & 3)) * (recip & 0xFFFFu)) >> 13);
+}
+
+// true when a comes at or before b in the wrapping sample index
+bool not_after(uint32_t a, uint32_t b) { return int32_t(a - b) <= 0; }
+
+}  // namespace
+
+void LaneDemod::start(const LaneConfig& config) {
+    config_ = config;
+    tim_.reset();
+    car_.reset();
+    llr_.reset();
+    accumulator_.restart();
+    symbols.clear();
+
+    tim_settings_.rot = config.rot;
+    tim_settings_.rate = config.rate;
+    tim_settings_.recip = config.recip & 0xFFFFu;
+    tim_settings_.bank = config.bank;
+
+    car_settings_ = tkd_car::LaneSettings();
+    car_settings_.epoch = config.epoch;
+    car_settings_.cls = tkd_car::kNone;
+    car_settings_.bank = config.bank;
+    car_settings_.r16 = config.r16;
+    car_settings_.r32 = config.r32;
+    car_globals_.cma_shift = config.cma_shift;
+    car_globals_.lms_shift = config.lms_shift;
+    car_globals_.kpc = config.kpc;
+    car_globals_.kic = config.kic;
+
+    cum_settings_ = tkd_cum::LaneSettings();
+    cum_settings_.epoch = config.epoch;
+    cum_settings_.floor = config.floor;
+    cum_settings_.fcode = config.fcode;
+    cum_settings_.gain = config.gain;
+    cum_settings_.dcode = config.dcode;
+    cum_settings_.rate = config.rate;
+    cum_settings_.ncode = config.ncode & 3;
+
+    // no decision yet, so tkd_sch drives a zero noise word
+    llr_settings_ = tkd_llr::LaneSettings();
+    llr_settings_.gain = config.llr_gain & 0xFFu;
+    llr_settings_.noise_mant = 0;
+    llr_settings_.noise_exp = 0;
+    llr_settings_.r16 = {int(config.r16[0]), int(config.r16[1])};
+    llr_settings_.r32 = {int(config.r32[0]), int(config.r32[1]), int(config.r32[2])};
+    tkd_llr::GlobalSettings global;
+    global.err_th = config.err_th;
+    global.snr_low = config.snr_low;
+    global.k16 = config.k16;
+    global.k32 = config.k32;
+    llr_.set_global(global);
+
+    state_ = kAcquire;
+    rejected_ = false;
+    committed_ = false;
+    cls_ = tkd_cum::kNone;
+    expected_seq_ = config.anchor;
+    stop_seq_ = 0;
+
+    // acquisition block from the settle count after the anchor
+    block_start_ = config.anchor + uint32_t((uint64_t(config.settle & 0xFFFFu) * tim_settings_.recip) >> 13);
+    block_end_ = block_start_ + block_samples(config.ncode, tim_settings_.recip);
+    block_pending_ = true;
+    end_pending_ = true;
+    block_closed_ = false;
+    max_pending_ = false;
+    max_boundary_ = 0;
+
+    burst_first_seq_ = config.capture_start;
+    burst_cls_ = tkd_cum::kNone;
+    burst_acquisition_ = true;
+    sch_fields_.clear();
+    decisions_.clear();
+    requests_.clear();
+    bursts_.clear();
+    records_taken_ = 0;
+    group_bytes_.clear();
+}
+
+void LaneDemod::push(int16_t re, int16_t im, uint32_t seq) {
+    if (state_ == kIdle || state_ == kStopped) return;
+    if (seq != expected_seq_)
+        throw std::runtime_error("tkd_demod: lane sample " + std::to_string(seq) + " pushed where " +
+                                 std::to_string(expected_seq_) + " was expected");
+    ++expected_seq_;
+
+    // flags that tkd_cap puts on the popped sample
+    tkd_tim::Sample sample;
+    sample.re = re;
+    sample.im = im;
+    sample.seq = seq;
+    sample.epoch = config_.epoch;
+    const bool at_block = block_pending_ && seq == block_start_;
+    const bool at_end = end_pending_ && seq + 1 == block_end_;
+    const bool at_max = max_pending_ && seq + 1 == max_boundary_;
+    if (at_block) {
+        sample.flags |= tkd_tim::kSampleBlock;
+        block_pending_ = false;
+    }
+    if (at_end || at_max) sample.flags |= tkd_tim::kSampleBoundary;
+
+    // tkd_tim, tkd_car, then tkd_cum and tkd_llr on the same symbol token
+    tkd_tim::Token token;
+    if (tim_.sample(config_.lane, sample, config_.epoch, tim_settings_, token)) {
+        tkd_car::HalfToken half;
+        half.re = token.re;
+        half.im = token.im;
+        half.seq = token.seq;
+        half.epoch = token.epoch;
+        half.lane = token.lane;
+        half.flags = token.flags;
+        tkd_car::Symbol symbol;
+        if (car_.token(half, car_settings_, car_globals_, symbol)) {
+            if (keep_symbols) symbols.push_back(symbol);
+
+            tkd_cum::Symbol cum_symbol;
+            cum_symbol.re = symbol.re;
+            cum_symbol.im = symbol.im;
+            cum_symbol.epoch = symbol.epoch;
+            cum_symbol.lane = symbol.lane;
+            cum_symbol.flags = symbol.flags;
+            if (accumulator_.token(cum_symbol, cum_settings_.ncode)) block_closed_ = true;
+
+            tkd_llr::Symbol llr_symbol;
+            llr_symbol.re = symbol.re;
+            llr_symbol.im = symbol.im;
+            llr_symbol.dec = symbol.dec;
+            llr_symbol.cls = symbol.cls;
+            llr_symbol.seq = symbol.seq;
+            llr_symbol.epoch = symbol.epoch;
+            llr_symbol.lane = symbol.lane;
+            llr_symbol.flags = symbol.flags;
+            llr_.symbol(llr_symbol, config_.epoch, llr_settings_);
+        }
+    }
+
+    // the boundary locks when its flagged sample is popped, ahead of the request of the same token
+    if (at_end || at_max) lock_boundary(at_end);
+
+    while (!llr_.requests.empty()) {
+        const tkd_llr::Request request = llr_.requests.front();
+        llr_.requests.pop_front();
+        place_reclass(request.seq, request.reason);
+    }
+    collect();
+}
+
+void LaneDemod::lock_boundary(bool block_end) {
+    const uint32_t boundary = block_end ? block_end_ : max_boundary_;
+    const uint32_t length = (config_.max_burst ? config_.max_burst : 1u) * 1024u;
+
+    DemodBurst fields;
+    fields.lane = config_.lane;
+    fields.epoch = config_.epoch;
+    fields.first_seq = burst_first_seq_;
+    fields.sample_count = boundary - burst_first_seq_;
+    fields.cls = burst_cls_;
+    fields.acquisition = burst_acquisition_;
+
+    if (!block_end) {
+        max_pending_ = false;
+        if (state_ == kRun) {
+            max_boundary_ = boundary + length;
+            max_pending_ = true;
+        }
+        sch_fields_.push_back(fields);
+        burst_first_seq_ = boundary;
+        burst_acquisition_ = false;
+        return;
+    }
+
+    // decision on the block that the boundary token closed
+    end_pending_ = false;
+    if (!block_closed_) throw std::logic_error("tkd_demod: block end without a closed block");
+    block_closed_ = false;
+    cum_settings_.eqg_mant = 0;
+    cum_settings_.eqg_exp = 0;
+    for (const tkd_car::NoiseGain& gain : car_.gains) {
+        if (gain.lane != config_.lane || gain.epoch != config_.epoch) continue;
+        cum_settings_.eqg_mant = gain.mant;
+        cum_settings_.eqg_exp = gain.exp;
+    }
+    car_.gains.clear();
+    const tkd_cum::Block& block = accumulator_.closed();
+    Decision decision;
+    decision.acquisition = state_ == kAcquire;
+    decision.block_start = block_start_;
+    decision.block_end = block_end_;
+    decision.symbols = block.count;
+    decision.result = tkd_cum::evaluate(block.sums, block.ncode, block.is_short, cum_settings_, config_.tree,
+                                        config_.lane, config_.epoch);
+    decisions_.push_back(decision);
+
+    if (decision.result.status != tkd_cum::kOk) {
+        fields.reject = true;
+        sch_fields_.push_back(fields);
+        rejected_ = true;
+        stop_seq_ = boundary;
+        state_ = kStopped;
+        max_pending_ = false;
+        return;
+    }
+
+    // commit at e, in force from the first token after the boundary
+    cls_ = decision.result.cls;
+    committed_ = true;
+    car_settings_.cls = cls_;
+    car_settings_.gain = decision.result.gain;
+    llr_settings_.noise_mant = decision.result.noise_mant;
+    llr_settings_.noise_exp = decision.result.noise_exp;
+    sch_fields_.push_back(fields);
+    burst_first_seq_ = boundary;
+    burst_cls_ = cls_;
+    burst_acquisition_ = false;
+    state_ = kRun;
+    max_boundary_ = boundary + length;
+    max_pending_ = true;
+}
+
+// a maximum burst boundary is taken as pending in tkd_cap once the writer could have reached b - 2048,
+// which for the request at q is assumed when b - 2048 <= q
+void LaneDemod::place_reclass(uint32_t request_seq, unsigned reason) {
+    ReclassRequest request;
+    request.seq = request_seq;
+    request.reason = reason;
+    if (state_ != kRun) {
+        requests_.push_back(request);
+        return;
+    }
+
+    uint32_t pending = 0;
+    if (max_pending_ && not_after(max_boundary_ - 2048u, request_seq)) pending = max_boundary_;
+    else max_pending_ = false;
+    uint32_t start = request_seq + 512u;
+    if (pending && not_after(start, pending)) start = pending + 1;
+
+    block_start_ = start;
+    block_end_ = start + block_samples(config_.ncode, tim_settings_.recip);
+    block_pending_ = true;
+    end_pending_ = true;
+    state_ = kReclass;
+    request.placed = true;
+    request.block_start = block_start_;
+    request.block_end = block_end_;
+    requests_.push_back(request);
+}
+
+void LaneDemod::collect() {
+    for (const tkd_llr::Beat& beat : llr_.beats) {
+        if (beat.kind == 0) {
+            for (uint32_t word : beat.data)
+                for (int byte = 0; byte < 4; ++byte) group_bytes_.push_back(uint8_t(word >> (8 * byte)));
+            continue;
+        }
+        if (records_taken_ >= llr_.records.size() || sch_fields_.empty())
+            throw std::logic_error("tkd_demod: record token without its burst fields");
+        const tkd_llr::Record& record = llr_.records[records_taken_++];
+        DemodBurst burst = sch_fields_.front();
+        sch_fields_.pop_front();
+        burst.burst = record.burst;
+        burst.first_symbol = record.first;
+        burst.symbol_count = record.count;
+        burst.snr = record.snr;
+        burst.flags = record.flags;
+        burst.llr_cls = record.cls;
+        burst.pad = record.pad;
+        burst.llr_bytes.swap(group_bytes_);
+        group_bytes_.clear();
+        bursts_.push_back(std::move(burst));
+    }
+    llr_.beats.clear();
+}
+
+void LaneDemod::close() {
+    if (state_ == kIdle) return;
+    llr_.close(config_.lane);
+    llr_.beats.clear();
+    group_bytes_.clear();
+    sch_fields_.clear();
+    state_ = kStopped;
+}
+
+std::vector<DemodBurst> LaneDemod::take_bursts() {
+    std::vector<DemodBurst> out;
+    out.swap(bursts_);
+    return out;
+}
+
+}  // namespace tkd_demod

@@ -1,0 +1,32 @@
+include ../../verilator.mk
+
+BUILD ?= $(TKD_ROOT)/build/unit/demod
+
+MODEL := $(TKD_ROOT)/dv/model/cpp
+TESTS := demod_classify_15db demod_acq_block_length demod_ber_20db demod_burst_rules demod_reject_noise demod_snr_20db demod_reclass_step
+MODEL_SOURCES := $(addprefix $(MODEL)/,tkd_tim_model.cpp tkd_car_model.cpp tkd_cum_model.cpp tkd_llr_model.cpp \
+	tkd_demod_model.cpp)
+CXX ?= g++
+CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -I$(MODEL) -I$(TKD_ROOT)/dv/unit/tim
+
+$(BUILD)/tb_demod: tb_demod.cpp $(MODEL_SOURCES) $(wildcard $(MODEL)/*.h) $(TKD_ROOT)/dv/unit/tim/tb_channel.h
+	@mkdir -p $(BUILD)
+	@$(CXX) $(CXXFLAGS) -o $@ tb_demod.cpp $(MODEL_SOURCES) > $(BUILD)/build.log 2>&1 || (tail -30 $(BUILD)/build.log; exit 1)
+
+.PHONY: run build
+build: $(BUILD)/tb_demod
+
+# every test runs in its own process, so one crash fails only that test
+run:
+	@mkdir -p $(BUILD)
+	@if $(MAKE) --no-print-directory build; then \
+		status=0; \
+		for test in $(TESTS); do \
+			timeout 120 $(BUILD)/tb_demod +seed=$(SEED) +test=$$test > $(BUILD)/$$test.log 2>&1; code=$$?; \
+			grep -E '^(PASS|FAIL) ' $(BUILD)/$$test.log | grep -q " $$test$$" || { echo "FAIL $$test"; code=1; }; \
+			grep -v -E '^(PASS|FAIL) ' $(BUILD)/$$test.log; \
+			grep -E '^(PASS|FAIL) ' $(BUILD)/$$test.log; \
+			if [ $$code -ne 0 ]; then status=1; fi; \
+		done; \
+		exit $$status; \
+	else for test in $(TESTS); do echo "FAIL $$test"; done; exit 1; fi

@@ -1,0 +1,703 @@
+#include <algorithm>
+#include <cmath>
+#include <complex>
+#include <cstdarg>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <functional>
+#include <map>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "tb_channel.h"
+#include "tkd_demod_model.h"
+
+namespace {
+
+class Result {
+  public:
+    explicit Result(std::string name) : name_(std::move(name)) {}
+
+    void fail(const char* format, ...) __attribute__((format(printf, 2, 3))) {
+        if (errors_ < 20) {
+            va_list args;
+            va_start(args, format);
+            std::printf("  %s: ", name_.c_str());
+            std::vprintf(format, args);
+            std::printf("\n");
+            va_end(args);
+        }
+        ++errors_;
+    }
+
+    bool check(bool condition, const char* format, ...) __attribute__((format(printf, 3, 4))) {
+        ++checks_;
+        if (condition) return true;
+        if (errors_ < 20) {
+            va_list args;
+            va_start(args, format);
+            std::printf("  %s: ", name_.c_str());
+            std::vprintf(format, args);
+            std::printf("\n");
+            va_end(args);
+        }
+        ++errors_;
+        return false;
+    }
+
+    // a run with too few checks fails, so a test that stops early cannot pass
+    int finish(long min_checks) {
+        const bool ok = errors_ == 0 && checks_ >= min_checks;
+        if (checks_ < min_checks) std::printf("  %s: only %ld checks, %ld needed\n", name_.c_str(), checks_, min_checks);
+        std::printf("%s %s\n", ok ? "PASS" : "FAIL", name_.c_str());
+        std::fflush(stdout);
+        return ok ? 0 : 1;
+    }
+
+  private:
+    std::string name_;
+    long checks_ = 0;
+    long errors_ = 0;
+};
+
+const char* class_name(unsigned cls) {
+    static const char* names[] = {"NONE", "BPSK", "QPSK", "8PSK", "16APSK", "32APSK", "16QAM", "64QAM"};
+    return cls < 8 ? names[cls] : (cls == 15 ? "REJECT" : "?");
+}
+
+unsigned class_bits(unsigned cls) {
+    static const unsigned bits[] = {0, 1, 2, 3, 4, 5, 4, 6};
+    return cls < 8 ? bits[cls] : 0;
+}
+
+// the constellation symmetry that a decision-directed loop cannot resolve
+unsigned class_symmetry(unsigned cls) {
+    if (cls == kChannelBpsk) return 2;
+    if (cls == kChannel8psk) return 8;
+    return 4;
+}
+
+// K = round(2^14 / (2 - kappa)) from the radii that software writes, kappa = sum n r^4 / M
+unsigned kappa_word(const std::vector<int32_t>& radii, const std::vector<int>& counts) {
+    double sum4 = 0.0;
+    double total = 0.0;
+    for (std::size_t i = 0; i < radii.size(); ++i) {
+        const double r = radii[i] / 16384.0;
+        sum4 += counts[i] * r * r * r * r;
+        total += counts[i];
+    }
+    return unsigned(std::lround(16384.0 / (2.0 - sum4 / total)));
+}
+
+// floor word that tkd_psd would latch for a lane noise of n0 (complex variance per lane sample, full scale),
+// inverting Ls = 16 FL + K0 + B(fcode) + 32 (Lg - 512) + LD(dcode) - 1024 (dcode + 32) with GAIN = 256
+unsigned floor_word(double n0, unsigned dcode, unsigned fcode) {
+    static const int b_floor[8] = {1082, 674, 436, 290, 196, 134, 93, 65};
+    const double ls = 1024.0 * std::log2(n0);
+    const double fl = (ls - 3497.0 - b_floor[fcode & 7] - 6144.0 + 1024.0 * (dcode + 32.0)) / 16.0;
+    return unsigned(std::max(0L, std::min(4095L, std::lround(fl))));
+}
+
+struct RunSpec {
+    unsigned cls = kChannelQpsk;
+    double esn0_db = 15.0;
+    double sps = 3.1;
+    unsigned bank = 4;
+    int symbols = 12000;
+    unsigned ncode = 2;
+    unsigned settle = 1500;
+    unsigned max_burst = 4;
+    unsigned dcode = 2;
+    uint32_t capture_start = 0;
+    uint32_t anchor = 2048;
+    double offset = 0.004;
+    double residual = 1e-5;
+    bool noise_only = false;
+    int attempts = 3;
+    // a second class sent from this symbol on, 0 for none
+    int switch_at = 0;
+    unsigned switch_cls = 0;
+};
+
+// one acquisition attempt of the lane
+struct Attempt {
+    tkd_demod::LaneConfig config;
+    std::vector<tkd_demod::Decision> decisions;
+    std::vector<tkd_demod::ReclassRequest> requests;
+    bool rejected = false;
+};
+
+struct Run {
+    RunSpec spec;
+    ChannelOut channel;
+    std::vector<Attempt> attempts;
+
+    // the last attempt
+    tkd_demod::LaneConfig config;
+    tkd_demod::LaneDemod demod;
+    std::vector<tkd_demod::DemodBurst> bursts;
+    uint32_t pushed_end = 0;
+};
+
+void make_run(std::mt19937_64& rng, const RunSpec& spec, Run& run) {
+    run.spec = spec;
+    ChannelSpec channel;
+    channel.cls = spec.cls;
+    channel.symbols = spec.symbols;
+    channel.sps = spec.sps;
+    channel.alpha = 0.05 * (spec.bank + 1);
+    channel.esn0_db = spec.esn0_db;
+    channel.tau = std::uniform_real_distribution<double>(0.0, 1.0)(rng);
+    channel.offset = spec.offset;
+    run.channel = make_channel(rng, channel);
+
+    // a class change keeps the level and noise, so the second part is generated alike and spliced in
+    if (spec.switch_at > 0) {
+        ChannelSpec second = channel;
+        second.cls = spec.switch_cls;
+        std::mt19937_64 other(rng());
+        ChannelOut tail = make_channel(other, second);
+        const std::size_t from = std::size_t(spec.switch_at * spec.sps);
+        for (std::size_t n = from; n < run.channel.re.size() && n < tail.re.size(); ++n) {
+            run.channel.re[n] = tail.re[n];
+            run.channel.im[n] = tail.im[n];
+        }
+        for (std::size_t k = std::size_t(spec.switch_at); k < run.channel.symbols.size(); ++k)
+            run.channel.symbols[k] = tail.symbols[k];
+    }
+
+    const double es = channel.level * channel.level * spec.sps;
+    const double n0 = es / std::pow(10.0, spec.esn0_db / 10.0);
+    if (spec.noise_only) {
+        std::normal_distribution<double> normal(0.0, std::sqrt(n0 / 2.0));
+        for (std::size_t n = 0; n < run.channel.re.size(); ++n) {
+            run.channel.re[n] = int16_t(std::lround(normal(rng) * 32768.0));
+            run.channel.im[n] = int16_t(std::lround(normal(rng) * 32768.0));
+        }
+    }
+
+    tkd_demod::LaneConfig config;
+    config.lane = 5;
+    config.epoch = 9;
+    config.dcode = spec.dcode;
+    config.capture_start = spec.capture_start;
+    config.anchor = spec.anchor;
+    config.rate = uint32_t(std::llround(4294967296.0 / spec.sps));
+    config.recip = sch_recip(config.rate);
+    config.bank = spec.bank;
+    const double removed = spec.offset - spec.residual / spec.sps;
+    config.rot = uint32_t(int64_t(std::llround(removed * 4294967296.0)));
+    config.ncode = spec.ncode;
+    config.settle = spec.settle;
+    config.max_burst = spec.max_burst;
+    config.tree = tkd_cum::default_tree();
+    config.floor = floor_word(n0, spec.dcode, 0);
+    config.fcode = 0;
+
+    const auto r16 = apsk_radii(kChannel16apsk);
+    const auto r32 = apsk_radii(kChannel32apsk);
+    config.r16 = {int32_t(std::lround(r16[0] * 16384.0)), int32_t(std::lround(r16[1] * 16384.0))};
+    config.r32 = {int32_t(std::lround(r32[0] * 16384.0)), int32_t(std::lround(r32[1] * 16384.0)),
+                  int32_t(std::lround(r32[2] * 16384.0))};
+    config.k16 = kappa_word({config.r16[0], config.r16[1]}, {4, 12});
+    config.k32 = kappa_word({config.r32[0], config.r32[1], config.r32[2]}, {4, 12, 16});
+
+    // a rejected attempt is followed by a capture 1,024 samples after its block end, with the next epoch,
+    // as tkd_sch retries with a backoff
+    for (int attempt = 0; attempt < spec.attempts; ++attempt) {
+        run.config = config;
+        run.demod.keep_symbols = true;
+        run.demod.start(config);
+        for (std::size_t n = config.anchor; n < run.channel.re.size(); ++n) {
+            if (run.demod.rejected()) break;
+            run.demod.push(run.channel.re[n], run.channel.im[n], uint32_t(n));
+            run.pushed_end = uint32_t(n + 1);
+        }
+        run.bursts = run.demod.take_bursts();
+        Attempt record;
+        record.config = config;
+        record.decisions = run.demod.decisions();
+        record.requests = run.demod.requests();
+        record.rejected = run.demod.rejected();
+        run.attempts.push_back(record);
+        if (!run.demod.rejected()) break;
+        config.epoch = (config.epoch + 1) & 15;
+        config.capture_start = run.demod.stop_seq() + 1024;
+        config.anchor = config.capture_start + 2048;
+    }
+}
+
+uint32_t acquisition_end(const tkd_demod::LaneConfig& config) {
+    const uint32_t start = config.anchor + uint32_t((uint64_t(config.settle) * config.recip) >> 13);
+    return start + uint32_t((uint64_t(1024u << config.ncode) * config.recip) >> 13);
+}
+
+// LLRs of a burst in stream order, with the padding of the last group kept
+std::vector<int> unpack_llrs(const std::vector<uint8_t>& bytes) {
+    std::vector<int> llrs;
+    for (std::size_t group = 0; group + 48 <= bytes.size(); group += 48) {
+        for (int j = 0; j < 64; ++j) {
+            int value = 0;
+            for (int bit = 0; bit < 6; ++bit) {
+                const int position = 6 * j + bit;
+                if (bytes[group + std::size_t(position / 8)] >> (position % 8) & 1) value |= 1 << bit;
+            }
+            llrs.push_back(value >= 32 ? value - 64 : value);
+        }
+    }
+    return llrs;
+}
+
+unsigned nearest_label(const std::vector<std::complex<double>>& points, std::complex<double> value) {
+    unsigned best = 0;
+    double distance = 1e300;
+    for (unsigned i = 0; i < points.size(); ++i) {
+        const double d = std::norm(points[i] - value);
+        if (d < distance) {
+            distance = d;
+            best = i;
+        }
+    }
+    return best;
+}
+
+// bit error rate of the ideal slicer on the same constellation in white noise
+double ideal_ber(unsigned cls, double esn0_db, long symbols, uint64_t seed) {
+    std::mt19937_64 rng(seed);
+    const auto points = class_points(cls);
+    const unsigned bits = class_bits(cls);
+    std::uniform_int_distribution<unsigned> pick(0, unsigned(points.size()) - 1);
+    std::normal_distribution<double> normal(0.0, std::sqrt(std::pow(10.0, -esn0_db / 10.0) / 2.0));
+    long errors = 0;
+    for (long i = 0; i < symbols; ++i) {
+        const unsigned label = pick(rng);
+        const std::complex<double> y = points[label] + std::complex<double>(normal(rng), normal(rng));
+        errors += __builtin_popcount(label ^ nearest_label(points, y));
+    }
+    return double(errors) / double(symbols * long(bits));
+}
+
+std::vector<RunSpec> class_specs(double esn0_db) {
+    const unsigned classes[] = {kChannelBpsk,  kChannelQpsk,  kChannel8psk, kChannel16apsk,
+                                kChannel32apsk, kChannel16qam, kChannel64qam};
+    const double rates[] = {3.1, 2.7, 4.0, 3.1, 4.0, 2.7, 3.1};
+    const unsigned banks[] = {4, 6, 3, 4, 3, 6, 4};
+    std::vector<RunSpec> specs;
+    for (int i = 0; i < 7; ++i) {
+        RunSpec spec;
+        spec.cls = classes[i];
+        spec.esn0_db = esn0_db;
+        spec.sps = rates[i];
+        spec.bank = banks[i];
+        specs.push_back(spec);
+    }
+    return specs;
+}
+
+// class decided on the first complete acquisition block
+int test_classify(uint64_t seed) {
+    Result r("demod_classify_15db");
+    std::mt19937_64 rng(seed);
+    for (RunSpec spec : class_specs(15.0)) {
+        spec.symbols = 26000;
+        Run run;
+        make_run(rng, spec, run);
+        const tkd_demod::Decision* decision = nullptr;
+        for (const Attempt& attempt : run.attempts) {
+            for (const auto& seen : attempt.decisions) {
+                std::printf("  %-6s epoch %u decided %-6s status %u symbols %u features", class_name(spec.cls),
+                            attempt.config.epoch, class_name(seen.result.cls), seen.result.status, seen.symbols);
+                for (int value : seen.result.features) std::printf(" %d", value);
+                std::printf("\n");
+                if (!decision && seen.result.status != tkd_cum::kShort) decision = &seen;
+            }
+        }
+        if (!r.check(decision != nullptr, "%s: no complete acquisition block", class_name(spec.cls))) continue;
+        r.check(decision->result.cls == spec.cls, "%s sent, %s decided", class_name(spec.cls),
+                class_name(decision->result.cls));
+        r.check(!run.demod.rejected(), "%s rejected", class_name(spec.cls));
+    }
+    return r.finish(14);
+}
+
+// every acquisition block holds N symbols, so that tkd_cum does not mark it short
+int test_block_length(uint64_t seed) {
+    Result r("demod_acq_block_length");
+    std::mt19937_64 rng(seed);
+    int short_blocks = 0;
+    int blocks = 0;
+    for (int round = 0; round < 4; ++round) {
+        for (RunSpec spec : class_specs(15.0)) {
+            spec.attempts = 1;
+            spec.symbols = 7000;
+            Run run;
+            make_run(rng, spec, run);
+            const auto& decisions = run.attempts.front().decisions;
+            if (!r.check(!decisions.empty(), "%s: no decision", class_name(spec.cls))) continue;
+            const tkd_demod::Decision& decision = decisions.front();
+            const uint32_t rate = run.config.rate;
+            const double held = double(decision.block_end - decision.block_start) * rate / 4294967296.0;
+            ++blocks;
+            if (decision.symbols < (1024u << spec.ncode)) ++short_blocks;
+            r.check(decision.symbols == (1024u << spec.ncode) && decision.result.status != tkd_cum::kShort,
+                    "%s at %.2f samples per symbol: block of %u samples (%.3f symbol periods) holds %u symbols, "
+                    "status %u",
+                    class_name(spec.cls), spec.sps, decision.block_end - decision.block_start, held,
+                    decision.symbols, decision.result.status);
+        }
+    }
+    std::printf("  %d of %d acquisition blocks short\n", short_blocks, blocks);
+    return r.finish(28);
+}
+
+// burst and tiling rules of the records
+void check_bursts(Result& r, const Run& run) {
+    const auto& config = run.config;
+    const char* name = class_name(run.spec.cls);
+    if (!r.check(run.bursts.size() >= 3, "%s: %zu bursts", name, run.bursts.size())) return;
+    const uint32_t acq_end = acquisition_end(config);
+    const uint32_t length = (config.max_burst ? config.max_burst : 1u) * 1024u;
+    const unsigned bits = class_bits(run.spec.cls);
+    const double symbols_per_sample = double(config.rate) / 4294967296.0;
+
+    // acquisition burst from the capture start to the block end
+    const auto& first = run.bursts.front();
+    r.check(first.acquisition && (first.flags & tkd_demod::kLlrFlagAcq), "%s: first burst not an acquisition", name);
+    r.check(first.first_seq == config.capture_start && first.sample_count == acq_end - config.capture_start,
+            "%s: acquisition burst %u+%u, expected %u+%u", name, first.first_seq, first.sample_count,
+            config.capture_start, acq_end - config.capture_start);
+    r.check(first.first_symbol == 0 && first.burst == 0, "%s: first burst symbol %u burst %u", name,
+            first.first_symbol, first.burst);
+    r.check(first.llr_bytes.empty() && first.cls == 0 && first.snr == 0, "%s: acquisition burst carries LLRs",
+            name);
+    const double acq_symbols = (acq_end - config.anchor) * symbols_per_sample;
+    r.check(std::fabs(double(first.symbol_count) - acq_symbols) <= 3.0, "%s: acquisition burst %u symbols, %.1f expected",
+            name, first.symbol_count, acq_symbols);
+
+    for (std::size_t i = 1; i < run.bursts.size(); ++i) {
+        const auto& previous = run.bursts[i - 1];
+        const auto& burst = run.bursts[i];
+        r.check(burst.first_seq == previous.first_seq + previous.sample_count, "%s: burst %zu FIRST_SEQ %u after %u+%u",
+                name, i, burst.first_seq, previous.first_seq, previous.sample_count);
+        r.check(burst.first_symbol == previous.first_symbol + previous.symbol_count,
+                "%s: burst %zu FIRST_SYMBOL %u after %u+%u", name, i, burst.first_symbol, previous.first_symbol,
+                previous.symbol_count);
+        r.check(burst.burst == i, "%s: burst number %u at %zu", name, burst.burst, i);
+        r.check(!burst.acquisition && !(burst.flags & tkd_demod::kLlrFlagAcq), "%s: burst %zu marked acquisition",
+                name, i);
+        r.check(burst.sample_count == length, "%s: burst %zu has %u samples, %u expected", name, i,
+                burst.sample_count, length);
+        r.check(burst.cls == run.spec.cls && burst.llr_cls == run.spec.cls, "%s: burst %zu class %u/%u", name, i,
+                burst.cls, burst.llr_cls);
+        r.check(std::fabs(double(burst.symbol_count) - length * symbols_per_sample) <= 2.0,
+                "%s: burst %zu has %u symbols, %.1f expected", name, i, burst.symbol_count, length * symbols_per_sample);
+
+        // every symbol after the commit gives its LLRs, packed to whole groups
+        const uint64_t llrs = uint64_t(burst.symbol_count) * bits;
+        const uint64_t groups = (llrs + 63) / 64;
+        r.check(burst.llr_bytes.size() == 48 * groups, "%s: burst %zu %zu bytes for %llu LLRs", name, i,
+                burst.llr_bytes.size(), (unsigned long long)llrs);
+        r.check(burst.pad == groups * 64 - llrs, "%s: burst %zu PAD %u for %llu LLRs", name, i, burst.pad,
+                (unsigned long long)llrs);
+        const std::vector<int> values = unpack_llrs(burst.llr_bytes);
+        bool padded_zero = true;
+        bool in_range = true;
+        for (std::size_t j = 0; j < values.size(); ++j) {
+            if (j >= llrs && values[j] != 0) padded_zero = false;
+            if (values[j] < -31 || values[j] > 31) in_range = false;
+        }
+        r.check(padded_zero && in_range, "%s: burst %zu padding or LLR range", name, i);
+    }
+}
+
+struct BitErrors {
+    long bits = 0;
+    long errors = 0;
+    long zeros = 0;
+    int lag = 0;
+    long bursts = 0;
+};
+
+// hard decisions from the LLR signs against the sent symbols. The lag is fitted once. The rotation is fitted
+// per burst, because a decision at a block end may lock the loop onto another point of the symmetry.
+BitErrors hard_decisions(const Run& run, uint32_t settle) {
+    const unsigned cls = run.spec.cls;
+    const unsigned bits = class_bits(cls);
+    const auto points = class_points(cls);
+    const unsigned symmetry = class_symmetry(cls);
+
+    struct Counted {
+        uint32_t symbol = 0;
+        std::vector<unsigned> labels;
+        std::vector<bool> zero;
+    };
+    std::vector<Counted> counted;
+    uint32_t commit_symbol = 0;
+    for (const auto& burst : run.bursts) {
+        if (burst.acquisition) continue;
+        for (const auto& decision : run.demod.decisions())
+            if (decision.block_end == burst.first_seq) commit_symbol = burst.first_symbol;
+        const std::vector<int> values = unpack_llrs(burst.llr_bytes);
+        Counted part;
+        for (uint32_t k = 0; k < burst.symbol_count; ++k) {
+            if (burst.first_symbol + k < commit_symbol + settle) continue;
+            if (part.labels.empty()) part.symbol = burst.first_symbol + k;
+            unsigned label = 0;
+            bool any_zero = false;
+            for (unsigned b = 0; b < bits; ++b) {
+                const int llr = values[std::size_t(k) * bits + b];
+                label = (label << 1) | (llr < 0 ? 1u : 0u);
+                if (llr == 0) any_zero = true;
+            }
+            part.labels.push_back(label);
+            part.zero.push_back(any_zero);
+        }
+        if (part.labels.size() >= 256) counted.push_back(part);
+    }
+
+    BitErrors out;
+    if (counted.empty()) return out;
+    auto matches = [&](const Counted& part, int lag, unsigned rot, std::size_t count) {
+        const std::complex<double> turn = std::polar(1.0, 2.0 * M_PI * rot / symmetry);
+        long match = 0;
+        for (std::size_t i = 0; i < count && i < part.labels.size(); ++i) {
+            const long k = long(part.symbol) + long(i) + lag;
+            if (k < 0 || k >= long(run.channel.symbols.size())) continue;
+            if (nearest_label(points, run.channel.symbols[std::size_t(k)] * turn) == part.labels[i]) ++match;
+        }
+        return match;
+    };
+
+    // symbol k of the lane is near sent symbol anchor / sps + k
+    const int centre = int(std::lround(run.config.anchor / run.spec.sps));
+    long best = -1;
+    for (int lag = centre - 64; lag <= centre + 64; ++lag) {
+        for (unsigned rot = 0; rot < symmetry; ++rot) {
+            const long match = matches(counted.front(), lag, rot, 256);
+            if (match > best) {
+                best = match;
+                out.lag = lag;
+            }
+        }
+    }
+
+    for (const Counted& part : counted) {
+        unsigned rotation = 0;
+        long most = -1;
+        for (unsigned rot = 0; rot < symmetry; ++rot) {
+            const long match = matches(part, out.lag, rot, 256);
+            if (match > most) {
+                most = match;
+                rotation = rot;
+            }
+        }
+        const std::complex<double> turn = std::polar(1.0, 2.0 * M_PI * rotation / symmetry);
+        for (std::size_t i = 0; i < part.labels.size(); ++i) {
+            const long k = long(part.symbol) + long(i) + out.lag;
+            if (k < 0 || k + 40 >= long(run.channel.symbols.size())) continue;
+            const unsigned expected = nearest_label(points, run.channel.symbols[std::size_t(k)] * turn);
+            out.errors += __builtin_popcount(expected ^ part.labels[i]);
+            if (part.zero[i]) ++out.zeros;
+            out.bits += bits;
+        }
+        ++out.bursts;
+    }
+    return out;
+}
+
+// hard decisions of the LLR signs after the loops have settled
+int test_ber(uint64_t seed) {
+    Result r("demod_ber_20db");
+    std::mt19937_64 rng(seed);
+    for (RunSpec spec : class_specs(20.0)) {
+        spec.symbols = 36000;
+        Run run;
+        make_run(rng, spec, run);
+        if (!r.check(run.demod.committed() && run.demod.cls() == spec.cls, "%s: decided %s", class_name(spec.cls),
+                     class_name(run.demod.cls())))
+            continue;
+
+        // the loops are given 3,000 symbols after the commit, as the slowest case of the tkd_car page needs
+        const BitErrors measured = hard_decisions(run, 3000);
+        std::printf("  %-6s %zu bursts, samples up to %u of %zu, decisions", class_name(spec.cls), run.bursts.size(),
+                    run.pushed_end, run.channel.re.size());
+        for (const Attempt& attempt : run.attempts)
+            for (const auto& seen : attempt.decisions)
+                std::printf(" %s (status %u, %u symbols)", class_name(seen.result.cls), seen.result.status, seen.symbols);
+        std::printf("\n");
+        for (const Attempt& attempt : run.attempts)
+            for (const auto& request : attempt.requests)
+                std::printf("  %-6s epoch %u request at sample %u reason %u placed %d, block end at %u\n",
+                            class_name(spec.cls), attempt.config.epoch, request.seq, request.reason, request.placed,
+                            attempt.decisions.empty() ? 0u : attempt.decisions.front().block_end);
+        const double bound = ideal_ber(spec.cls, 19.0, 400000, seed + spec.cls);
+        const double ber = measured.bits ? double(measured.errors) / double(measured.bits) : 1.0;
+        std::printf("  %-6s bits %ld errors %ld (zero LLRs in %ld symbols) ber %.2e bound %.2e, %ld bursts\n",
+                    class_name(spec.cls), measured.bits, measured.errors, measured.zeros, ber, bound,
+                    measured.bursts);
+        r.check(measured.bits >= 8000L * long(class_bits(spec.cls)), "%s: only %ld bits compared",
+                class_name(spec.cls), measured.bits);
+        r.check(measured.errors <= long(std::ceil(bound * double(measured.bits))) + 3,
+                "%s: %ld bit errors, bound %.2e of %ld bits", class_name(spec.cls), measured.errors, bound,
+                measured.bits);
+    }
+    return r.finish(21);
+}
+
+int test_burst_rules(uint64_t seed) {
+    Result r("demod_burst_rules");
+    std::mt19937_64 rng(seed);
+    for (RunSpec spec : class_specs(20.0)) {
+        spec.symbols = 20000;
+        spec.max_burst = 2;
+        Run run;
+        make_run(rng, spec, run);
+        check_bursts(r, run);
+    }
+    return r.finish(7 * 20);
+}
+
+// noise alone is rejected at the end of the acquisition block
+int test_reject(uint64_t seed) {
+    Result r("demod_reject_noise");
+    std::mt19937_64 rng(seed);
+    RunSpec spec;
+    spec.noise_only = true;
+    spec.attempts = 1;
+    spec.esn0_db = 10.0;
+    spec.symbols = 8000;
+    Run run;
+    make_run(rng, spec, run);
+    const uint32_t end = acquisition_end(run.config);
+    r.check(run.demod.rejected(), "noise not rejected");
+    r.check(run.demod.stop_seq() == end, "stop at %u, block end %u", run.demod.stop_seq(), end);
+    r.check(run.pushed_end == end, "samples taken up to %u, block end %u", run.pushed_end, end);
+    r.check(run.bursts.size() == 1, "%zu bursts", run.bursts.size());
+    if (!run.bursts.empty()) {
+        const auto& burst = run.bursts.front();
+        r.check(burst.acquisition && burst.reject && (burst.flags & tkd_demod::kLlrFlagAcq),
+                "flags acq %d reject %d llr %x", burst.acquisition, burst.reject, burst.flags);
+        r.check(burst.first_seq == run.config.capture_start && burst.sample_count == end - run.config.capture_start,
+                "burst %u+%u", burst.first_seq, burst.sample_count);
+        r.check(burst.llr_bytes.empty() && burst.cls == 0, "LLRs or class in a rejected acquisition");
+    }
+    return r.finish(7);
+}
+
+// record SNR of the M2M4 windows against the channel Es/N0
+int test_snr(uint64_t seed) {
+    Result r("demod_snr_20db");
+    std::mt19937_64 rng(seed);
+    for (RunSpec spec : class_specs(20.0)) {
+        if (spec.cls != kChannelQpsk && spec.cls != kChannel8psk && spec.cls != kChannelBpsk) continue;
+        spec.symbols = 30000;
+        spec.max_burst = 16;
+        Run run;
+        make_run(rng, spec, run);
+        for (std::size_t i = 1; i < run.bursts.size(); ++i) {
+            const auto& burst = run.bursts[i];
+            if (burst.flags & tkd_demod::kLlrFlagShort) continue;
+            const double snr = burst.snr / 256.0;
+            std::printf("  %-6s burst %zu SNR %.2f dB\n", class_name(spec.cls), i, snr);
+            r.check(snr > spec.esn0_db - 1.5 && snr < spec.esn0_db + 1.0, "%s: burst %zu SNR %.2f dB at %.1f dB",
+                    class_name(spec.cls), i, snr, spec.esn0_db);
+        }
+    }
+    return r.finish(3);
+}
+
+// a step from 8PSK to QPSK is caught by the point count and decided again
+int test_reclass(uint64_t seed) {
+    Result r("demod_reclass_step");
+    std::mt19937_64 rng(seed);
+    RunSpec spec;
+    spec.cls = kChannel8psk;
+    spec.sps = 3.1;
+    spec.bank = 4;
+    spec.esn0_db = 20.0;
+    spec.symbols = 40000;
+    spec.switch_at = 20000;
+    spec.switch_cls = kChannelQpsk;
+    spec.max_burst = 4;
+    Run run;
+    make_run(rng, spec, run);
+    const auto& requests = run.demod.requests();
+    const auto& decisions = run.demod.decisions();
+    r.check(decisions.size() >= 2, "%zu decisions", decisions.size());
+    if (decisions.size() >= 2) {
+        r.check(decisions[0].result.cls == kChannel8psk, "first decision %s", class_name(decisions[0].result.cls));
+        r.check(decisions[1].result.cls == kChannelQpsk, "second decision %s", class_name(decisions[1].result.cls));
+    }
+    const tkd_demod::ReclassRequest* placed = nullptr;
+    for (const auto& request : requests)
+        if (request.placed && !placed) placed = &request;
+    if (r.check(placed != nullptr, "no request placed")) {
+        const double switch_seq = spec.switch_at * spec.sps;
+        std::printf("  request at %u reason %u, block %u to %u, class change at sample %.0f\n", placed->seq,
+                    placed->reason, placed->block_start, placed->block_end, switch_seq);
+        r.check(placed->seq > switch_seq && placed->seq < switch_seq + 513 * 2 * spec.sps,
+                "request at %u, change at %.0f", placed->seq, switch_seq);
+        r.check(placed->block_start >= placed->seq + 512, "block start %u for request %u", placed->block_start,
+                placed->seq);
+    }
+
+    // the burst that ends at the reclassification block end carries RECLASS and the old class
+    bool seen_reclass = false;
+    for (std::size_t i = 1; i < run.bursts.size(); ++i) {
+        const auto& burst = run.bursts[i];
+        r.check(burst.first_seq == run.bursts[i - 1].first_seq + run.bursts[i - 1].sample_count,
+                "burst %zu FIRST_SEQ %u", i, burst.first_seq);
+        r.check(burst.first_symbol == run.bursts[i - 1].first_symbol + run.bursts[i - 1].symbol_count,
+                "burst %zu FIRST_SYMBOL %u", i, burst.first_symbol);
+        if (placed && burst.first_seq + burst.sample_count == placed->block_end) {
+            seen_reclass = true;
+            r.check(burst.cls == kChannel8psk, "burst ending at the block has class %u", burst.cls);
+            if (burst.first_seq <= placed->seq)
+                r.check(burst.flags & tkd_demod::kLlrFlagReclass, "RECLASS flag missing");
+        }
+        if (placed && burst.first_seq >= placed->block_end)
+            r.check(burst.cls == kChannelQpsk && burst.llr_cls == kChannelQpsk, "burst %zu after the block class %u/%u",
+                    i, burst.cls, burst.llr_cls);
+    }
+    r.check(seen_reclass, "no burst ends at the reclassification block end");
+    return r.finish(10);
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+    uint64_t seed = 1;
+    std::string name;
+    for (int i = 1; i < argc; ++i) {
+        if (std::strncmp(argv[i], "+seed=", 6) == 0) seed = std::strtoull(argv[i] + 6, nullptr, 10);
+        else if (std::strncmp(argv[i], "+test=", 6) == 0) name = argv[i] + 6;
+    }
+    std::map<std::string, std::function<int()>> tests = {
+        {"demod_classify_15db", [&] { return test_classify(seed); }},
+        {"demod_acq_block_length", [&] { return test_block_length(seed); }},
+        {"demod_ber_20db", [&] { return test_ber(seed); }},
+        {"demod_burst_rules", [&] { return test_burst_rules(seed); }},
+        {"demod_reject_noise", [&] { return test_reject(seed); }},
+        {"demod_snr_20db", [&] { return test_snr(seed); }},
+        {"demod_reclass_step", [&] { return test_reclass(seed); }},
+    };
+    if (name.empty()) {
+        for (const auto& test : tests) std::printf("%s\n", test.first.c_str());
+        return 0;
+    }
+    const auto found = tests.find(name);
+    if (found == tests.end()) {
+        std::printf("FAIL %s\n", name.c_str());
+        std::printf("  no such test\n");
+        return 1;
+    }
+    try {
+        return found->second();
+    } catch (const std::exception& error) {
+        std::printf("  exception: %s\n", error.what());
+        std::printf("FAIL %s\n", name.c_str());
+        return 1;
+    }
+}
