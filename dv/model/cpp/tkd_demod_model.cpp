@@ -78,6 +78,10 @@ void LaneDemod::start(const LaneConfig& config) {
     block_closed_ = false;
     max_pending_ = false;
     max_boundary_ = 0;
+    stop_pending_ = false;
+    stop_boundary_ = 0;
+    stop_error_ = false;
+    bank_pending_ = false;
 
     burst_first_seq_ = config.capture_start;
     burst_cls_ = tkd_cum::kNone;
@@ -106,11 +110,12 @@ void LaneDemod::push(int16_t re, int16_t im, uint32_t seq) {
     const bool at_block = block_pending_ && seq == block_start_;
     const bool at_end = end_pending_ && seq + 1 == block_end_;
     const bool at_max = max_pending_ && seq + 1 == max_boundary_;
+    const bool at_stop = stop_pending_ && seq + 1 == stop_boundary_;
     if (at_block) {
         sample.flags |= tkd_tim::kSampleBlock;
         block_pending_ = false;
     }
-    if (at_end || at_max) sample.flags |= tkd_tim::kSampleBoundary;
+    if (at_end || at_max || at_stop) sample.flags |= tkd_tim::kSampleBoundary;
 
     // tkd_tim, tkd_car, then tkd_cum and tkd_llr on the same symbol token
     tkd_tim::Token token;
@@ -148,7 +153,23 @@ void LaneDemod::push(int16_t re, int16_t im, uint32_t seq) {
     }
 
     // the boundary locks when its flagged sample is popped, ahead of the request of the same token
-    if (at_end || at_max) lock_boundary(at_end);
+    if (at_stop) {
+        DemodBurst fields;
+        fields.lane = config_.lane;
+        fields.epoch = config_.epoch;
+        fields.first_seq = burst_first_seq_;
+        fields.sample_count = stop_boundary_ - burst_first_seq_;
+        fields.cls = burst_cls_;
+        fields.acquisition = burst_acquisition_;
+        fields.error = stop_error_;
+        sch_fields_.push_back(fields);
+        stop_pending_ = false;
+        stop_seq_ = stop_boundary_;
+        state_ = kStopped;
+        llr_.requests.clear();
+    } else if (at_end || at_max) {
+        lock_boundary(at_end);
+    }
 
     while (!llr_.requests.empty()) {
         const tkd_llr::Request request = llr_.requests.front();
@@ -179,6 +200,7 @@ void LaneDemod::lock_boundary(bool block_end) {
         sch_fields_.push_back(fields);
         burst_first_seq_ = boundary;
         burst_acquisition_ = false;
+        take_bank();
         return;
     }
 
@@ -215,6 +237,7 @@ void LaneDemod::lock_boundary(bool block_end) {
     }
 
     // commit at e, in force from the first token after the boundary
+    take_bank();
     cls_ = decision.result.cls;
     committed_ = true;
     car_settings_.cls = cls_;
@@ -282,6 +305,41 @@ void LaneDemod::collect() {
         bursts_.push_back(std::move(burst));
     }
     llr_.beats.clear();
+}
+
+void LaneDemod::take_bank() {
+    if (!bank_pending_) return;
+    bank_pending_ = false;
+    config_.ncode = bank_.ncode & 3;
+    config_.llr_gain = bank_.llr_gain & 0xFFu;
+    config_.r16 = bank_.r16;
+    config_.r32 = bank_.r32;
+    config_.gain = bank_.gain & 0xFFFFu;
+    cum_settings_.ncode = config_.ncode;
+    cum_settings_.gain = config_.gain;
+    car_settings_.r16 = config_.r16;
+    car_settings_.r32 = config_.r32;
+    llr_settings_.gain = config_.llr_gain;
+    llr_settings_.r16 = {int(config_.r16[0]), int(config_.r16[1])};
+    llr_settings_.r32 = {int(config_.r32[0]), int(config_.r32[1]), int(config_.r32[2])};
+}
+
+void LaneDemod::commit(const LaneBank& bank) {
+    bank_ = bank;
+    bank_pending_ = true;
+}
+
+// the end replaces a block or a maximum burst boundary that has not been reached
+void LaneDemod::end_at(uint32_t boundary, bool error) {
+    if (state_ == kIdle || state_ == kStopped) return;
+    if (!not_after(expected_seq_ + 1, boundary))
+        throw std::runtime_error("tkd_demod: end boundary " + std::to_string(boundary) + " already passed");
+    stop_pending_ = true;
+    stop_boundary_ = boundary;
+    stop_error_ = error;
+    if (max_pending_ && !not_after(max_boundary_, boundary)) max_pending_ = false;
+    if (end_pending_ && !not_after(block_end_, boundary)) end_pending_ = false;
+    if (block_pending_ && !not_after(block_start_ + 1, boundary)) block_pending_ = false;
 }
 
 void LaneDemod::close() {

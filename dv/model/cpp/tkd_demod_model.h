@@ -87,6 +87,15 @@ struct DemodBurst {
     std::vector<uint8_t> llr_bytes;
 };
 
+// lane bank fields that a commit without a retune changes
+struct LaneBank {
+    unsigned ncode = 0;
+    unsigned llr_gain = 0x10;
+    std::array<int32_t, 2> r16{0x196A, 0x486E};
+    std::array<int32_t, 3> r32{0x0F81, 0x2C09, 0x51B7};
+    unsigned gain = 0x100;
+};
+
 // outcome of one cumulant block
 struct Decision {
     bool acquisition = true;
@@ -117,6 +126,15 @@ class LaneDemod {
     // lane soft reset, the close token of tkd_llr, whose record tkd_dma discards
     void close();
 
+    // a commit pending in tkd_reg, taken at the next boundary lock
+    void commit(const LaneBank& bank);
+
+    // tree bank content latched by the blocks placed from now on
+    void set_tree(const std::array<uint32_t, tkd_cum::kNodes>& tree) { config_.tree = tree; }
+
+    // end boundary at b for a retune, a ring change or an AXI error, after which the lane drains
+    void end_at(uint32_t boundary, bool error);
+
     // a reject decision ends the attempt, and samples pushed after it are ignored
     bool rejected() const { return rejected_; }
 
@@ -139,6 +157,7 @@ class LaneDemod {
   private:
     void place_reclass(uint32_t request_seq, unsigned reason);
     void lock_boundary(bool block_end);
+    void take_bank();
     void collect();
 
     LaneConfig config_;
@@ -168,6 +187,11 @@ class LaneDemod {
     bool block_closed_ = false;
     bool max_pending_ = false;
     uint32_t max_boundary_ = 0;
+    bool stop_pending_ = false;
+    uint32_t stop_boundary_ = 0;
+    bool stop_error_ = false;
+    bool bank_pending_ = false;
+    LaneBank bank_;
 
     // fields of the open burst as tkd_sch keeps them
     uint32_t burst_first_seq_ = 0;

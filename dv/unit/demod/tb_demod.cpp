@@ -114,6 +114,8 @@ struct RunSpec {
     uint32_t anchor = 2048;
     double offset = 0.004;
     double residual = 1e-5;
+    // carrier phase at the anchor in degrees, or negative to leave the phase of the offset
+    double phase = -1.0;
     bool noise_only = false;
     int attempts = 3;
     // a second class sent from this symbol on, 0 for none
@@ -126,6 +128,7 @@ struct Attempt {
     tkd_demod::LaneConfig config;
     std::vector<tkd_demod::Decision> decisions;
     std::vector<tkd_demod::ReclassRequest> requests;
+    std::vector<tkd_demod::DemodBurst> bursts;
     bool rejected = false;
 };
 
@@ -166,6 +169,18 @@ void make_run(std::mt19937_64& rng, const RunSpec& spec, Run& run) {
         }
         for (std::size_t k = std::size_t(spec.switch_at); k < run.channel.symbols.size(); ++k)
             run.channel.symbols[k] = tail.symbols[k];
+    }
+
+    if (spec.phase >= 0.0) {
+        const double turn = 2.0 * M_PI * (spec.phase / 360.0 - spec.offset * double(spec.anchor));
+        const double c = std::cos(turn);
+        const double s = std::sin(turn);
+        for (std::size_t n = 0; n < run.channel.re.size(); ++n) {
+            const double re = run.channel.re[n];
+            const double im = run.channel.im[n];
+            run.channel.re[n] = int16_t(std::max(-32768.0, std::min(32767.0, std::round(re * c - im * s))));
+            run.channel.im[n] = int16_t(std::max(-32768.0, std::min(32767.0, std::round(re * s + im * c))));
+        }
     }
 
     const double es = channel.level * channel.level * spec.sps;
@@ -220,6 +235,7 @@ void make_run(std::mt19937_64& rng, const RunSpec& spec, Run& run) {
         record.config = config;
         record.decisions = run.demod.decisions();
         record.requests = run.demod.requests();
+        record.bursts = run.bursts;
         record.rejected = run.demod.rejected();
         run.attempts.push_back(record);
         if (!run.demod.rejected()) break;
@@ -352,18 +368,22 @@ int test_block_length(uint64_t seed) {
     return r.finish(28);
 }
 
-// burst and tiling rules of the records
-void check_bursts(Result& r, const Run& run) {
-    const auto& config = run.config;
-    const char* name = class_name(run.spec.cls);
-    if (!r.check(run.bursts.size() >= 3, "%s: %zu bursts", name, run.bursts.size())) return;
+// burst and tiling rules of the records of one attempt, which returns the bursts checked after the commit
+long check_bursts(Result& r, const RunSpec& spec, const Attempt& attempt, uint32_t pushed_end) {
+    const auto& config = attempt.config;
+    const auto& bursts = attempt.bursts;
+    const char* name = class_name(spec.cls);
     const uint32_t acq_end = acquisition_end(config);
+
+    // an attempt whose block end lies past the last sample has written no record yet
+    if (acq_end > pushed_end && bursts.empty()) return 0;
+    if (!r.check(!bursts.empty(), "%s epoch %u: no burst", name, config.epoch)) return 0;
     const uint32_t length = (config.max_burst ? config.max_burst : 1u) * 1024u;
-    const unsigned bits = class_bits(run.spec.cls);
+    const unsigned bits = class_bits(spec.cls);
     const double symbols_per_sample = double(config.rate) / 4294967296.0;
 
     // acquisition burst from the capture start to the block end
-    const auto& first = run.bursts.front();
+    const auto& first = bursts.front();
     r.check(first.acquisition && (first.flags & tkd_demod::kLlrFlagAcq), "%s: first burst not an acquisition", name);
     r.check(first.first_seq == config.capture_start && first.sample_count == acq_end - config.capture_start,
             "%s: acquisition burst %u+%u, expected %u+%u", name, first.first_seq, first.sample_count,
@@ -372,13 +392,17 @@ void check_bursts(Result& r, const Run& run) {
             first.first_symbol, first.burst);
     r.check(first.llr_bytes.empty() && first.cls == 0 && first.snr == 0, "%s: acquisition burst carries LLRs",
             name);
+    r.check(first.reject == (attempt.rejected && bursts.size() == 1),
+            "%s: REJECT %d on the acquisition burst", name, first.reject);
     const double acq_symbols = (acq_end - config.anchor) * symbols_per_sample;
-    r.check(std::fabs(double(first.symbol_count) - acq_symbols) <= 3.0, "%s: acquisition burst %u symbols, %.1f expected",
-            name, first.symbol_count, acq_symbols);
+    r.check(std::fabs(double(first.symbol_count) - acq_symbols) <= 3.0,
+            "%s: acquisition burst %u symbols, %.1f expected", name, first.symbol_count, acq_symbols);
 
-    for (std::size_t i = 1; i < run.bursts.size(); ++i) {
-        const auto& previous = run.bursts[i - 1];
-        const auto& burst = run.bursts[i];
+    long checked = 0;
+    for (std::size_t i = 1; i < bursts.size(); ++i) {
+        const auto& previous = bursts[i - 1];
+        const auto& burst = bursts[i];
+        const uint32_t end = burst.first_seq + burst.sample_count;
         r.check(burst.first_seq == previous.first_seq + previous.sample_count, "%s: burst %zu FIRST_SEQ %u after %u+%u",
                 name, i, burst.first_seq, previous.first_seq, previous.sample_count);
         r.check(burst.first_symbol == previous.first_symbol + previous.symbol_count,
@@ -387,12 +411,20 @@ void check_bursts(Result& r, const Run& run) {
         r.check(burst.burst == i, "%s: burst number %u at %zu", name, burst.burst, i);
         r.check(!burst.acquisition && !(burst.flags & tkd_demod::kLlrFlagAcq), "%s: burst %zu marked acquisition",
                 name, i);
-        r.check(burst.sample_count == length, "%s: burst %zu has %u samples, %u expected", name, i,
-                burst.sample_count, length);
-        r.check(burst.cls == run.spec.cls && burst.llr_cls == run.spec.cls, "%s: burst %zu class %u/%u", name, i,
-                burst.cls, burst.llr_cls);
-        r.check(std::fabs(double(burst.symbol_count) - length * symbols_per_sample) <= 2.0,
-                "%s: burst %zu has %u symbols, %.1f expected", name, i, burst.symbol_count, length * symbols_per_sample);
+
+        // a burst ends at the maximum length or at the end of a reclassification block
+        bool at_block_end = false;
+        for (const auto& decision : attempt.decisions)
+            if (!decision.acquisition && decision.block_end == end) at_block_end = true;
+        r.check(burst.sample_count == length || (at_block_end && burst.sample_count > 512),
+                "%s: burst %zu has %u samples, %u expected", name, i, burst.sample_count, length);
+        r.check(burst.reject == (attempt.rejected && i + 1 == bursts.size()), "%s: burst %zu REJECT %d", name, i,
+                burst.reject);
+        r.check(burst.cls == spec.cls && burst.llr_cls == spec.cls, "%s: burst %zu class %u/%u", name, i, burst.cls,
+                burst.llr_cls);
+        r.check(std::fabs(double(burst.symbol_count) - burst.sample_count * symbols_per_sample) <= 2.0,
+                "%s: burst %zu has %u symbols, %.1f expected", name, i, burst.symbol_count,
+                burst.sample_count * symbols_per_sample);
 
         // every symbol after the commit gives its LLRs, packed to whole groups
         const uint64_t llrs = uint64_t(burst.symbol_count) * bits;
@@ -409,7 +441,9 @@ void check_bursts(Result& r, const Run& run) {
             if (values[j] < -31 || values[j] > 31) in_range = false;
         }
         r.check(padded_zero && in_range, "%s: burst %zu padding or LLR range", name, i);
+        ++checked;
     }
+    return checked;
 }
 
 struct BitErrors {
@@ -550,13 +584,15 @@ int test_burst_rules(uint64_t seed) {
     Result r("demod_burst_rules");
     std::mt19937_64 rng(seed);
     for (RunSpec spec : class_specs(20.0)) {
-        spec.symbols = 20000;
+        spec.symbols = 30000;
         spec.max_burst = 2;
         Run run;
         make_run(rng, spec, run);
-        check_bursts(r, run);
+        long checked = 0;
+        for (const Attempt& attempt : run.attempts) checked += check_bursts(r, spec, attempt, run.pushed_end);
+        r.check(checked >= 5, "%s: only %ld bursts after a commit", class_name(spec.cls), checked);
     }
-    return r.finish(7 * 20);
+    return r.finish(7 * 60);
 }
 
 // noise alone is rejected at the end of the acquisition block
@@ -608,6 +644,39 @@ int test_snr(uint64_t seed) {
     return r.finish(3);
 }
 
+// a steady carrier raises no reclassification request, since its first window is not judged
+int test_steady(uint64_t seed) {
+    Result r("demod_steady_no_reclass");
+    std::mt19937_64 rng(seed);
+    for (double phase : {0.0, 15.0, 30.0, 45.0}) {
+        for (RunSpec spec : class_specs(20.0)) {
+            spec.symbols = 26000;
+            spec.phase = phase;
+            Run run;
+            make_run(rng, spec, run);
+            for (const Attempt& attempt : run.attempts)
+                for (const auto& seen : attempt.decisions)
+                    if (seen.result.cls != spec.cls)
+                        std::printf("  %-6s phase %.0f epoch %u block %u to %u decided %s status %u, %u symbols\n",
+                                    class_name(spec.cls), phase, attempt.config.epoch, seen.block_start,
+                                    seen.block_end, class_name(seen.result.cls), seen.result.status, seen.symbols);
+            for (const Attempt& attempt : run.attempts) {
+                for (const auto& request : attempt.requests) {
+                    const uint32_t commit = attempt.decisions.front().block_end;
+                    r.fail("%s at phase %.0f degrees: request at sample %u (%.0f symbols after the commit), reason %u",
+                           class_name(spec.cls), phase, request.seq, (request.seq - commit) / spec.sps,
+                           request.reason);
+                }
+            }
+            if (!r.check(run.demod.committed(), "%s: no class committed", class_name(spec.cls))) continue;
+            const uint32_t commit = run.demod.decisions().front().block_end;
+            r.check(run.pushed_end > commit + 4000 * spec.sps, "%s: too few symbols after the commit",
+                    class_name(spec.cls));
+        }
+    }
+    return r.finish(56);
+}
+
 // a step from 8PSK to QPSK is caught by the point count and decided again
 int test_reclass(uint64_t seed) {
     Result r("demod_reclass_step");
@@ -623,46 +692,158 @@ int test_reclass(uint64_t seed) {
     spec.max_burst = 4;
     Run run;
     make_run(rng, spec, run);
-    const auto& requests = run.demod.requests();
-    const auto& decisions = run.demod.decisions();
-    r.check(decisions.size() >= 2, "%zu decisions", decisions.size());
-    if (decisions.size() >= 2) {
-        r.check(decisions[0].result.cls == kChannel8psk, "first decision %s", class_name(decisions[0].result.cls));
-        r.check(decisions[1].result.cls == kChannelQpsk, "second decision %s", class_name(decisions[1].result.cls));
+    for (const Attempt& attempt : run.attempts) {
+        for (const auto& seen : attempt.decisions)
+            std::printf("  epoch %u block %u to %u decided %s status %u, %u symbols\n", attempt.config.epoch,
+                        seen.block_start, seen.block_end, class_name(seen.result.cls), seen.result.status,
+                        seen.symbols);
+        for (const auto& request : attempt.requests)
+            std::printf("  epoch %u request at %u reason %u placed %d, block %u to %u\n", attempt.config.epoch,
+                        request.seq, request.reason, request.placed, request.block_start, request.block_end);
     }
+
+    // the attempt that sees the change
+    const Attempt* seen_change = nullptr;
     const tkd_demod::ReclassRequest* placed = nullptr;
-    for (const auto& request : requests)
-        if (request.placed && !placed) placed = &request;
-    if (r.check(placed != nullptr, "no request placed")) {
-        const double switch_seq = spec.switch_at * spec.sps;
-        std::printf("  request at %u reason %u, block %u to %u, class change at sample %.0f\n", placed->seq,
-                    placed->reason, placed->block_start, placed->block_end, switch_seq);
-        r.check(placed->seq > switch_seq && placed->seq < switch_seq + 513 * 2 * spec.sps,
-                "request at %u, change at %.0f", placed->seq, switch_seq);
-        r.check(placed->block_start >= placed->seq + 512, "block start %u for request %u", placed->block_start,
-                placed->seq);
+    for (const Attempt& attempt : run.attempts)
+        for (const auto& request : attempt.requests)
+            if (request.placed && !placed) {
+                placed = &request;
+                seen_change = &attempt;
+            }
+    if (!r.check(placed != nullptr, "no request placed")) return r.finish(10);
+    const double switch_seq = spec.switch_at * spec.sps;
+    r.check(placed->reason == tkd_llr::kReasonPoints, "reason %u", placed->reason);
+    r.check(placed->seq > switch_seq && placed->seq < switch_seq + 513 * spec.sps, "request at %u, change at %.0f",
+            placed->seq, switch_seq);
+    r.check(placed->block_start == placed->seq + 512 || placed->block_start > placed->seq + 512,
+            "block start %u for request %u", placed->block_start, placed->seq);
+    r.check(placed->block_end - placed->block_start ==
+                uint32_t((uint64_t(1024u << spec.ncode) * seen_change->config.recip) >> 13),
+            "block %u to %u", placed->block_start, placed->block_end);
+    const auto& decisions = seen_change->decisions;
+    r.check(!decisions.empty() && decisions.front().result.cls == kChannel8psk, "first decision %s",
+            decisions.empty() ? "none" : class_name(decisions.front().result.cls));
+
+    // the block decides QPSK, or is rejected as short and the retry decides QPSK
+    const tkd_demod::Decision* again = nullptr;
+    for (const auto& decision : decisions)
+        if (decision.block_start == placed->block_start) again = &decision;
+    if (r.check(again != nullptr, "no decision on the reclassification block")) {
+        if (again->symbols == (1024u << spec.ncode)) {
+            r.check(again->result.cls == kChannelQpsk, "reclassified to %s", class_name(again->result.cls));
+        } else {
+            r.check(again->result.status == tkd_cum::kShort && seen_change->rejected, "short block status %u",
+                    again->result.status);
+            const Attempt& last = run.attempts.back();
+            r.check(&last != seen_change && !last.decisions.empty() &&
+                        last.decisions.front().result.cls == kChannelQpsk,
+                    "no retry decides QPSK");
+        }
     }
 
     // the burst that ends at the reclassification block end carries RECLASS and the old class
-    bool seen_reclass = false;
-    for (std::size_t i = 1; i < run.bursts.size(); ++i) {
-        const auto& burst = run.bursts[i];
-        r.check(burst.first_seq == run.bursts[i - 1].first_seq + run.bursts[i - 1].sample_count,
-                "burst %zu FIRST_SEQ %u", i, burst.first_seq);
-        r.check(burst.first_symbol == run.bursts[i - 1].first_symbol + run.bursts[i - 1].symbol_count,
+    bool seen_end = false;
+    const auto& bursts = seen_change->bursts;
+    for (std::size_t i = 1; i < bursts.size(); ++i) {
+        const auto& burst = bursts[i];
+        r.check(burst.first_seq == bursts[i - 1].first_seq + bursts[i - 1].sample_count, "burst %zu FIRST_SEQ %u", i,
+                burst.first_seq);
+        r.check(burst.first_symbol == bursts[i - 1].first_symbol + bursts[i - 1].symbol_count,
                 "burst %zu FIRST_SYMBOL %u", i, burst.first_symbol);
-        if (placed && burst.first_seq + burst.sample_count == placed->block_end) {
-            seen_reclass = true;
+        if (burst.first_seq + burst.sample_count == placed->block_end) {
+            seen_end = true;
             r.check(burst.cls == kChannel8psk, "burst ending at the block has class %u", burst.cls);
-            if (burst.first_seq <= placed->seq)
-                r.check(burst.flags & tkd_demod::kLlrFlagReclass, "RECLASS flag missing");
+            if (burst.first_seq <= placed->seq) r.check(burst.flags & tkd_demod::kLlrFlagReclass, "RECLASS flag missing");
         }
-        if (placed && burst.first_seq >= placed->block_end)
+        if (burst.first_seq >= placed->block_end)
             r.check(burst.cls == kChannelQpsk && burst.llr_cls == kChannelQpsk, "burst %zu after the block class %u/%u",
                     i, burst.cls, burst.llr_cls);
     }
-    r.check(seen_reclass, "no burst ends at the reclassification block end");
+    r.check(seen_end, "no burst ends at the reclassification block end");
     return r.finish(10);
+}
+
+// a commit taken at the next boundary doubles the LLR gain, and an end boundary closes the lane with ERROR
+int test_commit_end(uint64_t seed) {
+    Result r("demod_commit_end");
+    std::mt19937_64 rng(seed);
+    RunSpec spec;
+    spec.cls = kChannelQpsk;
+    spec.sps = 4.0;
+    spec.bank = 6;
+    spec.esn0_db = 10.0;
+    spec.symbols = 20000;
+    spec.max_burst = 4;
+    spec.attempts = 1;
+    spec.phase = 0.0;
+
+    Run run;
+    make_run(rng, spec, run);
+    tkd_demod::LaneConfig config = run.config;
+    config.llr_gain = 0x08;
+    tkd_demod::LaneDemod demod;
+    demod.start(config);
+    const uint32_t commit_at = 40000;
+    const uint32_t end_boundary = 60001;
+    for (std::size_t n = config.anchor; n < run.channel.re.size(); ++n) {
+        if (n == commit_at) {
+            tkd_demod::LaneBank bank;
+            bank.ncode = config.ncode;
+            bank.llr_gain = 0x10;
+            bank.r16 = config.r16;
+            bank.r32 = config.r32;
+            bank.gain = config.gain;
+            demod.commit(bank);
+        }
+        if (n == 55000) demod.end_at(end_boundary, true);
+        demod.push(run.channel.re[n], run.channel.im[n], uint32_t(n));
+    }
+    const auto bursts = demod.take_bursts();
+    if (!r.check(demod.committed() && bursts.size() >= 4, "%zu bursts, class %s", bursts.size(),
+                 class_name(demod.cls())))
+        return r.finish(8);
+
+    // the burst that holds the commit keeps the old gain, the next one takes the new gain
+    double before = 0.0;
+    double after = 0.0;
+    long count_before = 0;
+    long count_after = 0;
+    for (const auto& burst : bursts) {
+        if (burst.acquisition) continue;
+        const std::vector<int> values = unpack_llrs(burst.llr_bytes);
+        const std::size_t used = std::size_t(burst.symbol_count) * 2;
+        const bool old_gain = burst.first_seq + burst.sample_count <= commit_at;
+        const bool new_gain = burst.first_seq > commit_at;
+        for (std::size_t j = 0; j < used; ++j) {
+            if (old_gain) {
+                before += std::abs(values[j]);
+                ++count_before;
+            } else if (new_gain) {
+                after += std::abs(values[j]);
+                ++count_after;
+            }
+        }
+    }
+    const double ratio = count_before && count_after ? (after / count_after) / (before / count_before) : 0.0;
+    std::printf("  mean |LLR| %.2f before and %.2f after the commit, ratio %.3f\n",
+                count_before ? before / count_before : 0.0, count_after ? after / count_after : 0.0, ratio);
+    r.check(ratio > 1.8 && ratio < 2.2, "LLR gain ratio %.3f across the commit", ratio);
+
+    // the lane ends at the end boundary and takes no sample after it
+    const auto& last = bursts.back();
+    r.check(last.first_seq + last.sample_count == end_boundary, "last burst ends at %u, boundary %u",
+            last.first_seq + last.sample_count, end_boundary);
+    r.check(last.error && !last.reject, "last burst ERROR %d REJECT %d", last.error, last.reject);
+    r.check(demod.state() == tkd_demod::LaneDemod::kStopped && demod.next_seq() == end_boundary,
+            "lane not stopped at the end boundary");
+    for (std::size_t i = 1; i < bursts.size(); ++i) {
+        r.check(bursts[i].first_seq == bursts[i - 1].first_seq + bursts[i - 1].sample_count, "burst %zu FIRST_SEQ", i);
+        r.check(bursts[i].first_symbol == bursts[i - 1].first_symbol + bursts[i - 1].symbol_count,
+                "burst %zu FIRST_SYMBOL", i);
+        if (i + 1 < bursts.size()) r.check(!bursts[i].error, "burst %zu ERROR", i);
+    }
+    return r.finish(8);
 }
 
 }  // namespace
@@ -682,6 +863,8 @@ int main(int argc, char** argv) {
         {"demod_reject_noise", [&] { return test_reject(seed); }},
         {"demod_snr_20db", [&] { return test_snr(seed); }},
         {"demod_reclass_step", [&] { return test_reclass(seed); }},
+        {"demod_steady_no_reclass", [&] { return test_steady(seed); }},
+        {"demod_commit_end", [&] { return test_commit_end(seed); }},
     };
     if (name.empty()) {
         for (const auto& test : tests) std::printf("%s\n", test.first.c_str());
