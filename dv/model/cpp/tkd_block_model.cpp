@@ -1,0 +1,263 @@
+#include "tkd_block_model.h"
+
+namespace tkd_block {
+
+PsdTrack::PsdTrack(const AdcSource& adc, const GlobalSettings& settings) : adc_(adc), settings_(settings) {}
+
+// frames start at ADC beat 0 and every frame is enabled, so period p holds frames p F to p F + F - 1
+void PsdTrack::next_pass() {
+    const int points = TkdPsdModel::kPoints;
+    std::vector<int> i(points);
+    std::vector<int> q(points);
+    for (;;) {
+        for (int n = 0; n < points; ++n) {
+            i[n] = adc_.re(frame_ * points + n);
+            q[n] = adc_.im(frame_ * points + n);
+        }
+        ++frame_;
+        if (!model_.output_frame(model_.frame_power(i, q), true, settings_.psd_fcode)) continue;
+
+        TkdPsdPass pass;
+        model_.start_pass(settings_.psd, &pass);
+        model_.update_floor(pass.floor_estimate);
+        if (pass.published) {
+            tables_.push_back(pass.table);
+            return;
+        }
+    }
+}
+
+const TkdPsdTable& PsdTrack::table(unsigned count) {
+    while (tables_.size() < count) next_pass();
+    return tables_.at(count - 1);
+}
+
+Tuning tune_fixed(const LaneBank& bank, unsigned floor) {
+    Tuning tuning;
+    tuning.word = bank.centre;
+    tuning.width = bank.bandwidth;
+    tuning.dcode = tkd_sch::decimation_code(bank.bandwidth);
+    tuning.floor = floor;
+    return tuning;
+}
+
+std::vector<Tuning> tune_auto(const TkdPsdTable& table, const std::vector<int>& lanes,
+                              std::array<int, tkd_sch::kDetMax>& claims) {
+    std::vector<tkd_sch::Detection> detections;
+    for (const TkdPsdEntry& entry : table.entries) detections.push_back({entry.center, entry.width, entry.power});
+    const std::vector<int> chosen = tkd_sch::claim_entries(detections, table.count, lanes, claims);
+
+    std::vector<Tuning> tunings;
+    for (int entry : chosen) {
+        Tuning tuning;
+        tuning.entry = entry;
+        tuning.floor = table.floor;
+        if (entry >= 0) {
+            tuning.word = table.entries[entry].center << 20;
+            tuning.width = table.entries[entry].width;
+            tuning.dcode = tkd_sch::decimation_code(tuning.width);
+            tuning.band_power = table.entries[entry].power;
+        }
+        tunings.push_back(tuning);
+    }
+    return tunings;
+}
+
+LaneModel::LaneModel(unsigned lane, const GlobalSettings& settings) : lane_(lane), settings_(settings) {}
+
+void LaneModel::tune(const LaneBank& bank, const Tuning& tuning, uint64_t t0, unsigned epoch) {
+    bank_ = bank;
+    tuning_ = tuning;
+    t0_ = t0;
+    next_beat_ = t0;
+    next_seq_ = 0;
+    epoch_ = epoch & 15;
+    failures_ = 0;
+    attempts_.clear();
+    bursts_.clear();
+
+    TkdLaneTuning ddc;
+    ddc.enable = true;
+    ddc.word = tuning.word;
+    ddc.dcode = tuning.dcode;
+    ddc.gain = bank.gain;
+    ddc.epoch = epoch_;
+    ddc_.commit(ddc);
+    start_capture(0);
+}
+
+void LaneModel::run(const AdcSource& adc, uint64_t end) {
+    TkdLaneSample sample;
+    while (next_beat_ < end) {
+        const uint64_t beat = next_beat_++;
+        if (!ddc_.push(adc.re(beat), adc.im(beat), &sample)) continue;
+        next_seq_ = sample.seq + 1;
+        lane_sample(sample);
+    }
+}
+
+void LaneModel::start_capture(uint32_t start) {
+    capture_start_ = start;
+    capture_.clear();
+    phase_ = Phase::kCapture;
+}
+
+void LaneModel::lane_sample(const TkdLaneSample& sample) {
+    if (phase_ == Phase::kDemod) {
+        if (sample.seq >= attempts_.back().anchor) {
+            demod_->push(int16_t(sample.i), int16_t(sample.q), sample.seq);
+            collect();
+        }
+        return;
+    }
+    if (phase_ == Phase::kWait && sample.seq == capture_start_) phase_ = Phase::kCapture;
+    if (phase_ != Phase::kCapture || sample.seq < capture_start_) return;
+
+    capture_.push_back({int16_t(sample.i), int16_t(sample.q)});
+    if (capture_.size() == tkd_sch::capture_length(bank_.clen)) analyse();
+}
+
+void LaneModel::analyse() {
+    Attempt attempt;
+    attempt.epoch = epoch_;
+    attempt.capture_start = capture_start_;
+    attempt.anchor = capture_start_ + tkd_sch::anchor_distance(bank_.clen, tuning_.dcode, settings_.cyc_budget,
+                                                               settings_.anchor_spacing);
+
+    tkd_cyc::Job job;
+    job.lane = lane_;
+    job.epoch = epoch_;
+    job.clen = bank_.clen;
+    job.dcode = tuning_.dcode;
+    job.bandwidth = tuning_.width;
+    job.rate_threshold = settings_.cyc_rate_threshold;
+    job.hint_threshold = settings_.cyc_hint_threshold;
+    attempt.analysis = tkd_cyc::analyse(capture_, job);
+    attempt.rate_known = attempt.analysis.status == tkd_cyc::kOk;
+    attempts_.push_back(attempt);
+
+    if (!attempt.rate_known) {
+        fail(attempt.anchor, true);
+        return;
+    }
+
+    // acquisition block from the settle distance, in lane samples at 4 recip / 2^15 per symbol
+    Attempt& admitted = attempts_.back();
+    admitted.recip = tkd_sch::recip_of_rate(admitted.analysis.rate);
+    admitted.block_start = tkd_sch::acquisition_start(admitted.anchor, settings_.settle, admitted.recip);
+    admitted.block_end = tkd_sch::block_end(admitted.block_start, bank_.ncode, admitted.recip);
+    start_demod(admitted);
+}
+
+void LaneModel::start_demod(const Attempt& attempt) {
+    tkd_demod::LaneConfig config;
+    config.lane = lane_;
+    config.epoch = epoch_;
+    config.dcode = tuning_.dcode;
+    config.capture_start = attempt.capture_start;
+    config.anchor = attempt.anchor;
+    config.rot = attempt.analysis.offset;
+    config.rate = attempt.analysis.rate;
+    config.recip = attempt.recip;
+    config.bank = attempt.analysis.bank;
+
+    config.ncode = bank_.ncode;
+    config.llr_gain = bank_.llr_scale & 0xFF;
+    config.r16 = {int32_t(bank_.apsk16 & 0xFFFF), int32_t(bank_.apsk16 >> 16)};
+    config.r32 = {int32_t(bank_.apsk32_a & 0xFFFF), int32_t(bank_.apsk32_a >> 16), int32_t(bank_.apsk32_b & 0xFFFF)};
+    config.gain = bank_.gain & 0xFFFF;
+
+    config.cma_shift = settings_.car_step & 0x1F;
+    config.lms_shift = (settings_.car_step >> 8) & 0x1F;
+    config.kpc = settings_.car_loop & 0xFFFF;
+    config.kic = settings_.car_loop >> 16;
+    config.err_th = settings_.llr_monitor & 0xFF;
+    config.snr_low = int16_t(settings_.llr_monitor >> 16);
+    config.k16 = settings_.llr_kappa & 0xFFFF;
+    config.k32 = settings_.llr_kappa >> 16;
+    config.settle = settings_.settle & 0xFFFF;
+    config.max_burst = settings_.max_burst & 0xFFFF;
+    config.tree = settings_.tree[settings_.tree_select & 1];
+
+    config.floor = tuning_.floor;
+    config.fcode = settings_.psd_fcode;
+    config.band_power = tuning_.band_power;
+
+    demod_.reset(new tkd_demod::LaneDemod);
+    demod_->start(config);
+    phase_ = Phase::kDemod;
+}
+
+// records of the bursts the back end has closed, and a reject that ends the attempt
+void LaneModel::collect() {
+    Attempt& attempt = attempts_.back();
+    if (demod_->decisions().size() != attempt.decisions.size()) attempt.decisions = demod_->decisions();
+    for (tkd_demod::DemodBurst& closed : demod_->take_bursts()) {
+        Burst burst;
+        BurstRecord& record = burst.record;
+        record = record_base(closed.first_seq);
+        record.epoch = closed.epoch;
+        record.sample_count = closed.sample_count;
+        record.first_symbol = closed.first_symbol;
+        record.symbol_count = closed.symbol_count;
+        record.first_drop = uint32_t(closed.llr_bytes.size() / 48);
+        record.rate = attempt.analysis.rate;
+        record.offset = attempt.analysis.offset;
+        record.snr = closed.snr;
+        record.burst = closed.burst;
+        record.snr_low = (closed.flags & tkd_demod::kLlrFlagSnrLow) != 0;
+        record.reclass = (closed.flags & tkd_demod::kLlrFlagReclass) != 0;
+        record.short_window = (closed.flags & tkd_demod::kLlrFlagShort) != 0;
+        record.acquisition = closed.acquisition;
+        record.reject = closed.reject;
+        record.error = closed.error;
+        record.cls = closed.cls;
+        burst.llr_bytes = std::move(closed.llr_bytes);
+        bursts_.push_back(std::move(burst));
+    }
+    if (demod_->committed()) failures_ = 0;
+    if (demod_->rejected()) {
+        fail(tkd_sch::reject_index(demod_->stop_seq(), settings_.cum_budget, tuning_.dcode), false);
+        demod_.reset();
+    }
+}
+
+BurstRecord LaneModel::record_base(uint32_t first_seq) const {
+    BurstRecord record;
+    record.timestamp = timestamp(first_seq);
+    record.first_seq = first_seq;
+    record.epoch = epoch_;
+    record.lane = lane_;
+    record.dcode = tuning_.dcode;
+    return record;
+}
+
+// a failure known at lane sample x and the retry capture it schedules. Before admission no token follows, so the
+// record is written here with zero symbols.
+void LaneModel::fail(uint32_t known_at, bool before_admission) {
+    if (before_admission) {
+        Burst burst;
+        burst.record = record_base(capture_start_);
+        burst.record.acquisition = true;
+        burst.record.error = true;
+        burst.record.rate = attempts_.back().analysis.rate;
+        burst.record.offset = attempts_.back().analysis.offset;
+        bursts_.push_back(burst);
+    }
+
+    ++failures_;
+    const uint32_t spacing = tkd_sch::retry_spacing(settings_.retry_period, bank_.weight_lane, tuning_.dcode);
+    const uint32_t gap = tkd_sch::backoff(settings_.backoff_base, settings_.backoff_cap, failures_, tuning_.dcode);
+    capture_start_ = tkd_sch::next_capture(capture_start_, known_at, spacing, gap);
+    capture_.clear();
+    epoch_ = (epoch_ + 1) & 15;
+    phase_ = Phase::kWait;
+}
+
+const char* class_name(unsigned cls) {
+    static const char* names[] = {"none", "bpsk", "qpsk", "8psk", "16apsk", "32apsk", "16qam", "64qam"};
+    if (cls < 8) return names[cls];
+    return cls == 15 ? "reject" : "invalid";
+}
+
+}  // namespace tkd_block
