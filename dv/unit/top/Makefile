@@ -14,7 +14,7 @@ PYTHON ?= python3
 SCENARIOS := $(basename $(notdir $(wildcard $(CASES)/top_*.json)))
 SOURCES := $(sort $(wildcard $(CURDIR)/*.cpp))
 # reference model sources linked into the bench
-TOP_MODELS :=
+TOP_MODELS := $(addprefix $(MODEL)/,tkd_block_model.cpp tkd_demod_model.cpp tkd_psd_model.cpp tkd_fft_model.cpp tkd_ddc_model.cpp tkd_cyc_model.cpp tkd_sch_model.cpp tkd_tim_model.cpp tkd_car_model.cpp tkd_cum_model.cpp tkd_llr_model.cpp)
 TOP_F ?= $(TKD_RTL)/tkd_top.f
 CHECKERS ?= $(wildcard $(TKD_CHECKERS)/*_chk.sv)
 

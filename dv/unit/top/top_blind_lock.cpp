@@ -1,0 +1,484 @@
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
+#include <map>
+#include <string>
+#include <vector>
+
+#include "tkd_block_model.h"
+#include "tkd_cum_model.h"
+#include "top_tests.h"
+
+using namespace tkd;
+
+namespace {
+
+struct LockCase {
+    const char* test;
+    const char* scenario;
+    unsigned clen;
+    unsigned quota;
+    unsigned bursts;
+};
+
+// max burst of 1,024 lane samples, so that the data bursts close within a short run
+constexpr uint32_t kMaxBurst = 1;
+constexpr int kLane = 0;
+constexpr uint64_t kRingBase = 0x80F0000000ull;
+constexpr uint64_t kBufferBase = 0x8100000000ull;
+constexpr uint32_t kBufferLength = 1024;
+
+// data and record descriptors of one lane as completed, with the LLR bytes of each burst
+class BurstCollector {
+  public:
+    BurstCollector(TopBench& bench, unsigned lane, uint64_t ring_base, unsigned log2_size)
+        : lane_(lane), base_(ring_base), size_(1u << log2_size) {
+        auto earlier = bench.memory.on_write;
+        bench.memory.on_write = [this, earlier, &bench](const AxiWrite& write) {
+            if (earlier) earlier(write);
+            take(write, bench);
+        };
+    }
+
+    struct Seen {
+        Record record;
+        std::vector<uint8_t> llr_bytes;
+        bool data_error = false;
+    };
+
+    std::vector<Seen> bursts;
+
+    unsigned data_bursts() const {
+        unsigned count = 0;
+        for (const Seen& seen : bursts) count += !seen.record.acquisition;
+        return count;
+    }
+
+  private:
+    void take(const AxiWrite& write, TopBench& bench) {
+        if (write.addr < base_ || write.addr >= base_ + 16ull * size_ || write.id != lane_) return;
+        const Completion completion = parse_completion(write.beats.at(0));
+        if (completion.record) {
+            if (completion.error || completion.bytes != 48) return;
+            Beat beats[3] = {bench.memory.line(completion.addr), bench.memory.line(completion.addr + 16),
+                             bench.memory.line(completion.addr + 32)};
+            Seen seen;
+            seen.record = parse_record(beats);
+
+            // a merged record covers the data of BURST_COUNT consecutive burst numbers
+            for (unsigned k = 0; k < std::max(1u, seen.record.burst_count); ++k) {
+                const unsigned burst = (seen.record.burst + k) & 0xFFFF;
+                seen.llr_bytes.insert(seen.llr_bytes.end(), data_[burst].begin(), data_[burst].end());
+                seen.data_error |= data_error_[burst];
+                data_.erase(burst);
+                data_error_.erase(burst);
+            }
+            bursts.push_back(std::move(seen));
+            return;
+        }
+        if (completion.error) data_error_[completion.burst] = true;
+        std::vector<uint8_t>& bytes = data_[completion.burst];
+        for (uint32_t offset = 0; offset < completion.bytes; offset += 16) {
+            const Beat beat = bench.memory.line(completion.addr + offset);
+            for (int word = 0; word < 4; ++word) {
+                for (int byte = 0; byte < 4; ++byte) bytes.push_back(uint8_t(beat[word] >> (8 * byte)));
+            }
+        }
+    }
+
+    unsigned lane_;
+    uint64_t base_;
+    unsigned size_;
+    std::map<unsigned, std::vector<uint8_t>> data_;
+    std::map<unsigned, bool> data_error_;
+};
+
+struct FieldCheck {
+    TopBench& bench;
+    const char* scenario;
+    size_t index;
+    unsigned mismatches = 0;
+
+    void same(const char* name, uint64_t want, uint64_t seen) {
+        bench.result.count_check();
+        if (want == seen) return;
+        ++mismatches;
+        bench.result.fail("%s burst %zu: %s 0x%" PRIx64 ", expected 0x%" PRIx64, scenario, index, name, seen, want);
+    }
+};
+
+// six-bit LLR k of a stream of 48-byte groups, bit j of a group at bit j mod 8 of byte j / 8
+int llr_at(const std::vector<uint8_t>& bytes, size_t k) {
+    const size_t bit = (k / 64) * 384 + (k % 64) * 6;
+    unsigned value = 0;
+    for (int b = 0; b < 6; ++b) value |= unsigned((bytes[(bit + b) / 8] >> ((bit + b) % 8)) & 1u) << b;
+    return value >= 32 ? int(value) - 64 : int(value);
+}
+
+unsigned bits_per_symbol(unsigned cls) {
+    static const unsigned bits[] = {0, 1, 2, 3, 4, 5, 4, 6};
+    return cls < 8 ? bits[cls] : 0;
+}
+
+unsigned class_code(const std::string& modulation) {
+    static const char* names[] = {"none", "bpsk", "qpsk", "8psk", "16apsk", "32apsk", "16qam", "64qam"};
+    for (unsigned cls = 1; cls < 8; ++cls) {
+        if (modulation == names[cls]) return cls;
+    }
+    return 0;
+}
+
+// the modulation is the last part of the scenario name
+std::string scenario_modulation(const LockCase& test) {
+    const std::string name = test.scenario;
+    return name.substr(name.rfind('_') + 1);
+}
+
+void compare_table(TopBench& bench, const char* scenario, const TkdPsdTable& want, uint32_t status, uint32_t floor,
+                   const std::vector<Entry>& entries) {
+    bench.result.count_check();
+    if (field(status, 0, 5) != want.count || field(status, 8, 1) != unsigned(want.overflow)) {
+        bench.result.fail("%s: DET_STATUS 0x%08x, model count %u overflow %d", scenario, status, want.count,
+                          want.overflow);
+    }
+    bench.result.count_check();
+    if (field(floor, 0, 12) != want.floor) {
+        bench.result.fail("%s: PSD_FLOOR 0x%03x, model 0x%03x", scenario, field(floor, 0, 12), want.floor);
+    }
+    for (unsigned e = 0; e < 16 && e < entries.size(); ++e) {
+        const TkdPsdEntry& model = want.entries[e];
+        const unsigned centre = unsigned(entries[e].centre) & 0xFFF;
+        bench.result.count_check();
+        if (centre != model.center || entries[e].width != model.width || entries[e].power != model.power) {
+            bench.result.fail("%s: entry %u centre 0x%03x width %u power 0x%03x, model 0x%03x %u 0x%03x", scenario, e,
+                              centre, entries[e].width, entries[e].power, model.center, model.width, model.power);
+        }
+    }
+}
+
+// the model's record of bursts first to first + count - 1 as tkd_dma merges them
+tkd_block::Burst merged(const std::vector<tkd_block::Burst>& bursts, size_t first, size_t count) {
+    tkd_block::Burst result = bursts[first];
+    if (count <= 1) return result;
+    tkd_block::BurstRecord& record = result.record;
+    for (size_t k = first + 1; k < first + count; ++k) {
+        const tkd_block::BurstRecord& later = bursts[k].record;
+        record.rate = later.rate;
+        record.offset = later.offset;
+        record.snr = later.snr;
+        record.cls = later.cls;
+        record.dcode = later.dcode;
+        record.epoch = later.epoch;
+        record.sample_count += later.sample_count;
+        record.symbol_count += later.symbol_count;
+        record.first_drop += later.first_drop;
+        record.snr_low |= later.snr_low;
+        record.reclass |= later.reclass;
+        record.short_window |= later.short_window;
+        record.error |= later.error;
+        record.acquisition |= later.acquisition;
+        record.reject |= later.reject;
+        result.llr_bytes.insert(result.llr_bytes.end(), bursts[k].llr_bytes.begin(), bursts[k].llr_bytes.end());
+    }
+    record.burst_count = unsigned(std::min<size_t>(count, 255));
+    record.merged = true;
+    return result;
+}
+
+// returns 1 on any difference, after printing the first differing LLR
+unsigned compare_burst(TopBench& bench, const char* scenario, size_t index, const tkd_block::Burst& want,
+                       const BurstCollector::Seen& seen) {
+    const tkd_block::BurstRecord& w = want.record;
+    const Record& r = seen.record;
+    FieldCheck check{bench, scenario, index};
+    check.same("TIMESTAMP", w.timestamp, r.timestamp);
+    check.same("FIRST_SEQ", w.first_seq, r.first_seq);
+    check.same("SAMPLE_COUNT", w.sample_count, r.sample_count);
+    check.same("FIRST_SYMBOL", w.first_symbol, r.first_symbol);
+    check.same("SYMBOL_COUNT", w.symbol_count, r.symbol_count);
+    check.same("RATE", w.rate, r.rate);
+    check.same("OFFSET", w.offset, r.offset);
+    check.same("SNR", uint16_t(w.snr), uint16_t(r.snr));
+    check.same("BURST", w.burst, r.burst);
+    check.same("BURST_COUNT", w.burst_count, r.burst_count);
+    check.same("SNR_LOW", w.snr_low, r.snr_low);
+    check.same("RECLASS", w.reclass, r.reclass);
+    check.same("SHORT", w.short_window, r.short_window);
+    check.same("ERROR", w.error, r.error);
+    check.same("ACQUISITION", w.acquisition, r.acquisition);
+    check.same("REJECT", w.reject, r.reject);
+    check.same("MERGED", w.merged, r.merged);
+    check.same("EPOCH", w.epoch, r.epoch);
+    check.same("CLASS", w.cls, r.cls);
+    check.same("LANE", w.lane, r.lane);
+    check.same("DCODE", w.dcode, r.dcode);
+
+    // dropped groups depend on descriptor traffic, so only the groups before the first drop are compared
+    if (r.truncated) {
+        std::printf("  %s burst %zu: TRUNCATED, %u groups dropped after %u\n", scenario, index, r.drop_count,
+                    r.first_drop);
+        check.same("FIRST_DROP", 1, r.first_drop <= w.first_drop);
+    } else {
+        check.same("FIRST_DROP", w.first_drop, r.first_drop);
+        check.same("DROP_COUNT", 0, r.drop_count);
+    }
+    const size_t bytes = r.truncated ? size_t(r.first_drop) * 48 : want.llr_bytes.size();
+    bench.result.count_check();
+    if (seen.data_error) {
+        ++check.mismatches;
+        bench.result.fail("%s burst %zu: a data descriptor completed with ERROR", scenario, index);
+    } else if (seen.llr_bytes.size() < bytes || want.llr_bytes.size() < bytes ||
+               (!r.truncated && seen.llr_bytes.size() != bytes)) {
+        ++check.mismatches;
+        bench.result.fail("%s burst %zu: %zu LLR bytes written, model %zu", scenario, index, seen.llr_bytes.size(),
+                          want.llr_bytes.size());
+    } else {
+        for (size_t llr = 0; llr < bytes / 48 * 64; ++llr) {
+            const int want_llr = llr_at(want.llr_bytes, llr);
+            const int seen_llr = llr_at(seen.llr_bytes, llr);
+            if (want_llr == seen_llr) continue;
+            ++check.mismatches;
+            const unsigned bits = bits_per_symbol(w.cls);
+            bench.result.fail("%s burst %zu: LLR %zu (symbol %zu of the burst) %d, expected %d", scenario, index, llr,
+                              bits ? llr / bits : 0, seen_llr, want_llr);
+            break;
+        }
+    }
+    return check.mismatches ? 1 : 0;
+}
+
+int run_blind_lock(TopBench& bench, const LockCase& test) {
+    Scenario scenario = load_scenario(bench, test.scenario);
+    if (!scenario.loaded) return 1;
+    bench.reset();
+    bench.adc.stream = &scenario.stream;
+    bench.adc.valid_probability = 0.95;
+    bench.adc.running = true;
+    bench.memory.knobs = {0.7, 0.7, 0.7, 0.8, 8, 8};
+
+    tkd_block::GlobalSettings settings;
+    settings.psd = {0x1A9, 0x080, 0x0AA, 8};
+    settings.psd_fcode = 3;
+    settings.max_burst = kMaxBurst;
+    settings.retry_period = 0;
+    settings.backoff_base = 4096;
+    settings.tree[1] = tkd_cum::default_tree();
+    settings.tree_select = 1;
+
+    // spectrum first, so that frame 0 is the first enabled frame
+    start_psd(bench);
+    bench.result.count_check();
+    if (bench.adc.beats_since_reset >= 4096) {
+        bench.result.fail("PSD_CTRL written at beat %" PRIu64 ", after the first frame", bench.adc.beats_since_reset);
+    }
+    for (int node = 0; node < tkd_block::kTreeNodes; ++node) bench.program(uint16_t(0x280 + 4 * node), settings.tree[1][node]);
+    bench.program(0x0C0, settings.tree_select);
+    bench.program(0x0A0, settings.max_burst);
+
+    // a reject retries a few hundred lane samples after its reject index instead of a whole retry period later
+    bench.program(0x098, settings.retry_period);
+    bench.program(0x090, settings.backoff_base | (settings.backoff_cap << 24));
+
+    tkd_block::LaneBank bank;
+    bank.enable = true;
+    bank.automatic = true;
+    bank.clen = test.clen;
+    RingHost& ring = enable_ring(bench, kLane, kRingBase, 6, 63, kBufferBase, kBufferLength);
+    BurstCollector collector(bench, kLane, kRingBase, 6);
+
+    // wait for a published table and check it against the model
+    bench.program(0x024, 0x100);
+    if (!bench.wait_until([&] { return bench.irq_level; }, 400000, "irq after a published table")) return 1;
+    bench.program(0x024, 0);
+    bench.program(0x020, 0x100);
+    uint32_t det_status = 0;
+    uint32_t floor = 0;
+    std::vector<Entry> entries;
+    if (!read_table(bench, det_status, floor, entries)) return 1;
+    const unsigned publish = field(det_status, 16, 16);
+
+    tkd_block::AdcSource adc{&scenario.stream.i, &scenario.stream.q, 0};
+    tkd_block::PsdTrack psd(adc, settings);
+    const TkdPsdTable& table = psd.table(publish);
+    compare_table(bench, test.scenario, table, det_status, floor, entries);
+    std::array<int, tkd_sch::kDetMax> claims;
+    claims.fill(-1);
+    const tkd_block::Tuning tuning = tkd_block::tune_auto(table, {kLane}, claims)[0];
+    bench.result.count_check();
+    if (tuning.entry < 0) {
+        bench.result.fail("%s: model finds no entry to claim in table %u", test.scenario, publish);
+        return 1;
+    }
+    std::printf("  table %u: lane %d claims entry %d, centre 0x%03x width %u dcode %u\n", publish, kLane,
+                tuning.entry, table.entries[tuning.entry].center, tuning.width, tuning.dcode);
+
+    // commit the lane in auto mode
+    bench.program(lane_addr(kLane, 0x00C), test.quota << 8);
+    bench.program(lane_addr(kLane, 0x000), 0x3 | (test.clen << 4));
+    const uint64_t commit_beats = bench.adc.beats_since_reset;
+    bench.program(lane_addr(kLane, 0x080), 0x1);
+
+    uint64_t capture_beats = 0;
+    int last_state = -1;
+    long last_progress = bench.cycle;
+    size_t last_count = 0;
+    while (bench.alive() && collector.data_bursts() < test.bursts) {
+        const unsigned added = ring.give(bench.memory, 8, kBufferBase, kBufferLength);
+        if (added) bench.program(lane_addr(kLane, 0x0D4), added);
+        const uint32_t status = bench.read(lane_addr(kLane, 0x084));
+        const int state = state_of(status);
+        if (state != last_state) {
+            std::printf("  cycle %ld beat %" PRIu64 ": STATE %d status 0x%08x\n", bench.cycle,
+                        bench.adc.beats_since_reset, state, status);
+            if (state == 2 && capture_beats == 0) {
+                capture_beats = bench.adc.beats_since_reset;
+                const uint32_t now = bench.read(0x050);
+                bench.result.count_check();
+                if (field(now, 16, 16) != publish) {
+                    bench.result.fail("%s: table %u published during the claim, model used %u", test.scenario,
+                                      field(now, 16, 16), publish);
+                }
+            }
+            last_state = state;
+        }
+        if (collector.bursts.size() != last_count) {
+            last_count = collector.bursts.size();
+            last_progress = bench.cycle;
+        }
+        if (bench.cycle - last_progress > 3000000) {
+            bench.result.fail("%s: no record for 3,000,000 cycles", test.scenario);
+            break;
+        }
+    }
+    const uint32_t rate_register = bench.read(lane_addr(kLane, 0x088));
+    const uint32_t offset_register = bench.read(lane_addr(kLane, 0x08C));
+    const uint64_t end_beat = bench.adc.beats_since_reset;
+    std::printf("  %zu records, %u with data, %ld cycles, %" PRIu64 " beats\n", collector.bursts.size(),
+                collector.data_bursts(), bench.cycle, end_beat);
+    bench.result.count_check();
+    if (collector.bursts.empty()) {
+        bench.result.fail("%s: no record written", test.scenario);
+        return 1;
+    }
+
+    // T0 is the ADC index of the lane's first beat, a latency the pages leave to the design, so it is taken from
+    // the first record and checked to lie between the commit write and the first CAPTURE seen
+    const Record& first = collector.bursts[0].record;
+    const uint64_t t0 = first.timestamp - uint64_t(4u << first.dcode) * first.first_seq;
+    std::printf("  T0 %" PRIu64 ", commit written at beat %" PRIu64 ", CAPTURE seen at beat %" PRIu64 "\n", t0,
+                commit_beats, capture_beats);
+    bench.result.count_check();
+    if (t0 < commit_beats || capture_beats == 0 || t0 > capture_beats) {
+        bench.result.fail("%s: T0 %" PRIu64 " outside beats %" PRIu64 " to %" PRIu64, test.scenario, t0, commit_beats,
+                          capture_beats);
+    }
+
+    bench.result.count_check();
+    if (bench.adc.position % scenario.stream.size() != end_beat % scenario.stream.size()) {
+        bench.result.fail("%s: stream position %zu is not beat %" PRIu64 " of the stream", test.scenario,
+                          bench.adc.position, end_beat);
+    }
+
+    tkd_block::LaneModel model(kLane, settings);
+    model.tune(bank, tuning, t0, 1);
+    model.run(adc, end_beat);
+    for (const tkd_block::Attempt& attempt : model.attempts()) {
+        std::printf("  model attempt epoch %u: capture %u anchor %u status %u rate 0x%08x offset 0x%08x bank %u "
+                    "block %u to %u\n", attempt.epoch, attempt.capture_start, attempt.anchor, attempt.analysis.status,
+                    attempt.analysis.rate, attempt.analysis.offset, attempt.analysis.bank, attempt.block_start,
+                    attempt.block_end);
+        for (const tkd_demod::Decision& decision : attempt.decisions) {
+            std::printf("    decision at %u: %s, status %u, leaf %u, C20 %.3f C40 %.3f C42 %.3f C63 %.3f C80 %.3f\n",
+                        decision.block_end, tkd_block::class_name(decision.result.cls), decision.result.status,
+                        decision.result.leaf, decision.result.features[0] / 4096.0,
+                        decision.result.features[1] / 4096.0, decision.result.features[3] / 4096.0,
+                        decision.result.features[5] / 4096.0, decision.result.features[6] / 4096.0);
+        }
+    }
+
+    // the back end must close each acquisition burst at the block end the tkd_sch rules give
+    for (const tkd_block::Attempt& attempt : model.attempts()) {
+        for (const tkd_block::Burst& burst : model.bursts()) {
+            if (!attempt.rate_known || !burst.record.acquisition || burst.record.epoch != attempt.epoch) continue;
+            bench.result.count_check();
+            if (burst.record.first_seq != attempt.capture_start ||
+                burst.record.sample_count != attempt.block_end - attempt.capture_start) {
+                bench.result.fail("%s: model acquisition burst %u + %u, block end %u", test.scenario,
+                                  burst.record.first_seq, burst.record.sample_count, attempt.block_end);
+            }
+        }
+    }
+
+    // RATE and OFFSET of the admitted attempt
+    const tkd_block::Attempt* admitted = nullptr;
+    for (const tkd_block::Attempt& attempt : model.attempts()) {
+        if (attempt.rate_known) admitted = &attempt;
+    }
+    bench.result.count_check();
+    if (!admitted) {
+        bench.result.fail("%s: the model admits no attempt", test.scenario);
+    } else if (rate_register != admitted->analysis.rate || offset_register != admitted->analysis.offset) {
+        bench.result.fail("%s: RATE 0x%08x OFFSET 0x%08x, model 0x%08x 0x%08x", test.scenario, rate_register,
+                          offset_register, admitted->analysis.rate, admitted->analysis.offset);
+    }
+
+    // records in order, every field, and the LLR bytes of every burst
+    const std::vector<tkd_block::Burst>& want = model.bursts();
+    bench.result.count_check();
+    if (want.size() < collector.bursts.size()) {
+        bench.result.fail("%s: %zu records written, the model closes only %zu by beat %" PRIu64, test.scenario,
+                          collector.bursts.size(), want.size(), end_beat);
+    }
+    size_t next = 0;
+    unsigned mismatched = 0;
+    for (size_t k = 0; k < collector.bursts.size() && next < want.size(); ++k) {
+        const BurstCollector::Seen& seen = collector.bursts[k];
+        const size_t covered = std::max<size_t>(1, seen.record.burst_count);
+        const tkd_block::Burst expected = merged(want, next, std::min(covered, want.size() - next));
+        next += covered;
+        mismatched += compare_burst(bench, test.scenario, k, expected, seen);
+        if (mismatched > 4) break;
+    }
+
+    // the class the lane locks to is the modulation of the scenario
+    const unsigned cls = class_code(scenario_modulation(test));
+    unsigned locked = 0;
+    for (const BurstCollector::Seen& seen : collector.bursts) {
+        if (!seen.record.acquisition && seen.record.cls == cls) ++locked;
+    }
+    bench.result.count_check();
+    if (locked < test.bursts) {
+        bench.result.fail("%s: %u data bursts of class %s, %u wanted", test.scenario, locked,
+                          tkd_block::class_name(cls), test.bursts);
+    }
+    return 0;
+}
+
+const LockCase kCases[] = {
+    {"top_blind_lock_one_qpsk", "top_one_qpsk", 0, 4, 3},
+    {"top_blind_lock_bpsk", "top_blind_lock_bpsk", 0, 4, 3},
+    {"top_blind_lock_qpsk", "top_blind_lock_qpsk", 0, 4, 3},
+    {"top_blind_lock_8psk", "top_blind_lock_8psk", 0, 4, 3},
+    {"top_blind_lock_16apsk", "top_blind_lock_16apsk", 0, 4, 3},
+    {"top_blind_lock_32apsk", "top_blind_lock_32apsk", 0, 4, 3},
+    {"top_blind_lock_16qam", "top_blind_lock_16qam", 0, 4, 3},
+    {"top_blind_lock_64qam", "top_blind_lock_64qam", 0, 4, 3},
+};
+
+template <int N>
+int lock_case(TopBench& bench) {
+    return run_blind_lock(bench, kCases[N]);
+}
+
+constexpr long kWatchdog = 4000000;
+constexpr long kMinChecks = 60;
+const TopTestAdd kLock0(kCases[0].test, lock_case<0>, kWatchdog, kMinChecks);
+const TopTestAdd kLock1(kCases[1].test, lock_case<1>, kWatchdog, kMinChecks);
+const TopTestAdd kLock2(kCases[2].test, lock_case<2>, kWatchdog, kMinChecks);
+const TopTestAdd kLock3(kCases[3].test, lock_case<3>, kWatchdog, kMinChecks);
+const TopTestAdd kLock4(kCases[4].test, lock_case<4>, kWatchdog, kMinChecks);
+const TopTestAdd kLock5(kCases[5].test, lock_case<5>, kWatchdog, kMinChecks);
+const TopTestAdd kLock6(kCases[6].test, lock_case<6>, kWatchdog, kMinChecks);
+const TopTestAdd kLock7(kCases[7].test, lock_case<7>, kWatchdog, kMinChecks);
+
+}  // namespace
