@@ -248,6 +248,7 @@ LaneSettings Model::latched(const Lane& lane) const {
 void Model::start_burst(Lane& lane, const LaneSettings& settings) {
     lane.burst_open = true;
     lane.settings = settings;
+    lane.global = global_;
     lane.first = lane.symbol_index;
     lane.count = 0;
     lane.llr_cls = kNone;
@@ -311,7 +312,7 @@ void Model::end_burst(unsigned lane_index) {
     } else {
         record.snr = lane.snr;
         if (!lane.from_window) record.flags |= kRecordShort;
-        if (record.snr < global_.snr_low) record.flags |= kRecordSnrLow;
+        if (record.snr < lane.global.snr_low) record.flags |= kRecordSnrLow;
     }
     if (lane.reclass) record.flags |= kRecordReclass;
     records.push_back(record);
@@ -351,7 +352,7 @@ void Model::m2m4(Lane& lane, const Symbol& symbol) {
 
     const __int128 m2 = lane.m2s;
     const __int128 dx = 2 * m2 * m2 - (__int128(lane.m4s) << 10);
-    const __int128 product = dx * __int128(kappa_k(symbol.cls, global_));
+    const __int128 product = dx * __int128(kappa_k(symbol.cls, lane.global));
     __int128 s2 = product >> 14;
     if (s2 < 0) s2 = 0;
     const uint64_t sg = isqrt(uint64_t(s2));
@@ -384,7 +385,7 @@ void Model::monitor(Lane& lane, const Symbol& symbol) {
         const int64_t mant = lane.settings.noise_mant;
         const int64_t n0q = usat(shift >= 0 ? (mant >> shift) : (mant << -shift), 16);
         const int64_t n0f = std::max(n0q, kMonitorNoiseFloor);
-        const int64_t threshold = rnd(256 * n0f * int64_t(global_.err_th), 4);
+        const int64_t threshold = rnd(256 * n0f * int64_t(lane.global.err_th), 4);
         unsigned reason = 0;
         unsigned used = 0;
         for (unsigned count : lane.counts)

@@ -140,6 +140,7 @@ class Model {
         unsigned epoch = 0;
         bool burst_open = false;
         LaneSettings settings;
+        GlobalSettings global;
         unsigned burst = 0;
         uint32_t symbol_index = 0;
         uint32_t first = 0;
