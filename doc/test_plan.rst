@@ -943,6 +943,99 @@ Register map
      - 
      - exists
 
+Demodulation back end
+---------------------
+
+The back end of the whole-block model (``dv/model/cpp/tkd_demod_model.cpp``)
+takes one lane's samples from the anchor on and composes the tkd_tim,
+tkd_car, tkd_cum and tkd_llr models. It places the block start, the block
+end and the maximum burst boundaries in lane sample indices as the tkd_sch
+page does, decides at each block end and returns the records and LLR bytes
+of every burst. The tests in ``dv/unit/demod`` drive it with lane samples
+from the RRC channel generator of ``dv/unit/tim`` (pulse at the exact
+instants, AWGN, a carrier offset that the front rotator removes down to
+1e-5 cycles per symbol). The floor word is derived from the channel noise by
+the noise formula of the tkd_cum page, with GAIN 256 and fcode 0. Blocks are
+4,096 symbols long, with 1,500 symbols from the anchor, as in the chain run
+of the tkd_cum page. A rejected attempt is followed by a new capture 1,024
+samples after its block end, with the next epoch. No RTL is involved, so
+these are model figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 52 10 12
+
+   * - Test
+     - Checks
+     - Review
+     - Status
+   * - ``demod_classify_15db``
+     - the first complete acquisition block of every class at 15 dB decides
+       the class sent
+     - 
+     - exists
+   * - ``demod_acq_block_length``
+     - every acquisition block holds N symbols, 28 blocks over seven classes
+       and four rates
+     - 
+     - exists, fails (see below)
+   * - ``demod_ber_20db``
+     - bit errors of the LLR signs at 20 dB from 3,000 symbols after each
+       commit, against the sent symbols with the lag fitted once and the
+       rotation per burst, at most the ideal slicer rate at 19 dB plus three
+       errors
+     - 
+     - exists
+   * - ``demod_burst_rules``
+     - acquisition burst from c to e, burst lengths of SCH_MAX_BURST.LENGTH x
+       1,024 samples or to a reclassification block end, FIRST_SEQ,
+       FIRST_SYMBOL and burst number tiling, symbol counts against the rate,
+       LLR bytes, PAD and zero padding, REJECT only on the last burst
+     - 
+     - exists
+   * - ``demod_reject_noise``
+     - noise alone is rejected at e, with one record that has ACQUISITION,
+       REJECT and no LLRs
+     - 
+     - exists
+   * - ``demod_snr_20db``
+     - record SNR of BPSK, QPSK and 8PSK bursts whose window result took
+       effect lies between 18.5 and 21 dB at 20 dB
+     - 
+     - exists
+   * - ``demod_reclass_step``
+     - a step from 8PSK to QPSK is requested with reason POINTS within 512
+       symbols, the block starts at q + 512 or later and decides QPSK (or is
+       short and the retry decides QPSK), the burst ending at the block keeps
+       8PSK with RECLASS
+     - D15
+     - exists
+   * - ``demod_steady_no_reclass``
+     - no reclassification request for any class at 20 dB with the carrier
+       phase at the anchor at 0, 15, 30 and 45 degrees
+     - 
+     - exists, fails (see below)
+   * - ``demod_commit_end``
+     - a commit taken at the next boundary doubles the mean LLR magnitude of
+       the following bursts, an end boundary closes the lane with ERROR at b
+     - 
+     - exists
+
+Two tests fail on the specification as it stands. In
+``demod_acq_block_length`` 2 of 28 blocks hold 4,095 symbols. The block end
+e = s + ((N x recip) >> 13) lies up to 0.4 symbol periods short of N symbols,
+because recip and the shift both truncate, so tkd_cum marks the block SHORT
+and the attempt is rejected. ``demod_steady_no_reclass`` fails for 16APSK at
+3.1 samples per symbol, where ERROR requests come 512 to 11,347 symbols after
+a commit. ``demod_ber_20db`` fails for the same 16APSK lanes at SEED=7 with
+a bit error rate of 5.5e-2.
+
+The model takes a maximum burst boundary b as pending in tkd_cap for a
+request at q when b - 2,048 <= q. tkd_sch decides this from the writer
+position, which can lie ahead of q by the samples in flight and the backlog,
+so a request within that distance of b - 2,048 can place its block
+differently in the RTL.
+
 Top level
 ---------
 
