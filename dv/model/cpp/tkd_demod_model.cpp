@@ -208,8 +208,7 @@ void LaneDemod::lock_boundary(bool block_end) {
     end_pending_ = false;
     if (!block_closed_) throw std::logic_error("tkd_demod: block end without a closed block");
     block_closed_ = false;
-    cum_settings_.eqg_mant = 0;
-    cum_settings_.eqg_exp = 0;
+    // tkd_cum keeps the last noise gain of the epoch
     for (const tkd_car::NoiseGain& gain : car_.gains) {
         if (gain.lane != config_.lane || gain.epoch != config_.epoch) continue;
         cum_settings_.eqg_mant = gain.mant;
