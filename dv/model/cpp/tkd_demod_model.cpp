@@ -181,6 +181,8 @@ void LaneDemod::push(int16_t re, int16_t im, uint32_t seq) {
 
 void LaneDemod::lock_boundary(bool block_end) {
     const uint32_t boundary = block_end ? block_end_ : max_boundary_;
+
+    // a LENGTH of 0 is taken as 1, as the register defines it
     const uint32_t length = (config_.max_burst ? config_.max_burst : 1u) * 1024u;
 
     DemodBurst fields;
@@ -252,8 +254,9 @@ void LaneDemod::lock_boundary(bool block_end) {
     max_pending_ = true;
 }
 
-// a maximum burst boundary is taken as pending in tkd_cap once the writer could have reached b - 2048,
-// which for the request at q is assumed when b - 2048 <= q
+// a maximum burst boundary b counts as pending in tkd_cap only when b - 2048 <= q. tkd_sch sends it when its
+// writer reaches b - 2048, which can lie ahead of q by the samples in flight, so a request close to that point
+// can place its block differently in the design
 void LaneDemod::place_reclass(uint32_t request_seq, unsigned reason) {
     ReclassRequest request;
     request.seq = request_seq;
