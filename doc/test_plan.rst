@@ -1005,9 +1005,9 @@ these are model figures.
      - exists
    * - ``demod_reclass_step``
      - a step from 8PSK to QPSK is requested with reason POINTS within 512
-       symbols, the block starts at q + 512 or later and decides QPSK (or is
-       short and the retry decides QPSK), the burst ending at the block keeps
-       8PSK with RECLASS
+       symbols, the block starts at max(q + 512, b + 1) with a maximum burst
+       length of 4 and 16 and decides QPSK (or is short and the retry decides
+       QPSK), the burst ending at the block keeps 8PSK with RECLASS
      - D15
      - exists
    * - ``demod_steady_no_reclass``

@@ -681,87 +681,100 @@ int test_steady(uint64_t seed) {
 int test_reclass(uint64_t seed) {
     Result r("demod_reclass_step");
     std::mt19937_64 rng(seed);
-    RunSpec spec;
-    spec.cls = kChannel8psk;
-    spec.sps = 3.1;
-    spec.bank = 4;
-    spec.esn0_db = 20.0;
-    spec.symbols = 40000;
-    spec.switch_at = 20000;
-    spec.switch_cls = kChannelQpsk;
-    spec.max_burst = 4;
-    Run run;
-    make_run(rng, spec, run);
-    for (const Attempt& attempt : run.attempts) {
-        for (const auto& seen : attempt.decisions)
-            std::printf("  epoch %u block %u to %u decided %s status %u, %u symbols\n", attempt.config.epoch,
-                        seen.block_start, seen.block_end, class_name(seen.result.cls), seen.result.status,
-                        seen.symbols);
-        for (const auto& request : attempt.requests)
-            std::printf("  epoch %u request at %u reason %u placed %d, block %u to %u\n", attempt.config.epoch,
-                        request.seq, request.reason, request.placed, request.block_start, request.block_end);
-    }
+    for (unsigned max_burst : {4u, 16u}) {
+        RunSpec spec;
+        spec.cls = kChannel8psk;
+        spec.sps = 3.1;
+        spec.bank = 4;
+        spec.esn0_db = 20.0;
+        spec.symbols = 40000;
+        spec.switch_at = 20000;
+        spec.switch_cls = kChannelQpsk;
+        spec.max_burst = max_burst;
+        Run run;
+        make_run(rng, spec, run);
+        for (const Attempt& attempt : run.attempts) {
+            for (const auto& seen : attempt.decisions)
+                std::printf("  LENGTH %u epoch %u block %u to %u decided %s status %u, %u symbols\n", max_burst,
+                            attempt.config.epoch, seen.block_start, seen.block_end, class_name(seen.result.cls),
+                            seen.result.status, seen.symbols);
+            for (const auto& request : attempt.requests)
+                std::printf("  LENGTH %u epoch %u request at %u reason %u placed %d, block %u to %u\n", max_burst,
+                            attempt.config.epoch, request.seq, request.reason, request.placed, request.block_start,
+                            request.block_end);
+        }
 
-    // the attempt that sees the change
-    const Attempt* seen_change = nullptr;
-    const tkd_demod::ReclassRequest* placed = nullptr;
-    for (const Attempt& attempt : run.attempts)
-        for (const auto& request : attempt.requests)
-            if (request.placed && !placed) {
-                placed = &request;
-                seen_change = &attempt;
+        // the attempt that sees the change
+        const Attempt* seen_change = nullptr;
+        const tkd_demod::ReclassRequest* placed = nullptr;
+        for (const Attempt& attempt : run.attempts)
+            for (const auto& request : attempt.requests)
+                if (request.placed && !placed) {
+                    placed = &request;
+                    seen_change = &attempt;
+                }
+        if (!r.check(placed != nullptr, "no request placed")) continue;
+        const double switch_seq = spec.switch_at * spec.sps;
+        r.check(placed->reason == tkd_llr::kReasonPoints, "reason %u", placed->reason);
+        r.check(placed->seq > switch_seq && placed->seq < switch_seq + 513 * spec.sps, "request at %u, change at %.0f",
+                placed->seq, switch_seq);
+
+        // s = max(q + 512, b + 1) with b the next maximum burst boundary after the commit, pending once b - 2048 <= q
+        const auto& decisions = seen_change->decisions;
+        if (r.check(!decisions.empty(), "no decision before the request")) {
+            const uint32_t length = spec.max_burst * 1024u;
+            uint32_t next = decisions.front().block_end;
+            while (next <= placed->seq) next += length;
+            uint32_t start = placed->seq + 512;
+            if (next - 2048 <= placed->seq) start = std::max(start, next + 1);
+            r.check(placed->block_start == start, "block start %u for request %u, %u expected", placed->block_start,
+                    placed->seq, start);
+        }
+        r.check(placed->block_end - placed->block_start ==
+                    uint32_t((uint64_t(1024u << spec.ncode) * seen_change->config.recip) >> 13),
+                "block %u to %u", placed->block_start, placed->block_end);
+        r.check(!decisions.empty() && decisions.front().result.cls == kChannel8psk, "first decision %s",
+                decisions.empty() ? "none" : class_name(decisions.front().result.cls));
+
+        // the block decides QPSK, or is rejected as short and the retry decides QPSK
+        const tkd_demod::Decision* again = nullptr;
+        for (const auto& decision : decisions)
+            if (decision.block_start == placed->block_start) again = &decision;
+        if (r.check(again != nullptr, "no decision on the reclassification block")) {
+            if (again->symbols == (1024u << spec.ncode)) {
+                r.check(again->result.cls == kChannelQpsk, "reclassified to %s", class_name(again->result.cls));
+            } else {
+                r.check(again->result.status == tkd_cum::kShort && seen_change->rejected, "short block status %u",
+                        again->result.status);
+                const Attempt& last = run.attempts.back();
+                r.check(&last != seen_change && !last.decisions.empty() &&
+                            last.decisions.front().result.cls == kChannelQpsk,
+                        "no retry decides QPSK");
             }
-    if (!r.check(placed != nullptr, "no request placed")) return r.finish(10);
-    const double switch_seq = spec.switch_at * spec.sps;
-    r.check(placed->reason == tkd_llr::kReasonPoints, "reason %u", placed->reason);
-    r.check(placed->seq > switch_seq && placed->seq < switch_seq + 513 * spec.sps, "request at %u, change at %.0f",
-            placed->seq, switch_seq);
-    r.check(placed->block_start == placed->seq + 512 || placed->block_start > placed->seq + 512,
-            "block start %u for request %u", placed->block_start, placed->seq);
-    r.check(placed->block_end - placed->block_start ==
-                uint32_t((uint64_t(1024u << spec.ncode) * seen_change->config.recip) >> 13),
-            "block %u to %u", placed->block_start, placed->block_end);
-    const auto& decisions = seen_change->decisions;
-    r.check(!decisions.empty() && decisions.front().result.cls == kChannel8psk, "first decision %s",
-            decisions.empty() ? "none" : class_name(decisions.front().result.cls));
-
-    // the block decides QPSK, or is rejected as short and the retry decides QPSK
-    const tkd_demod::Decision* again = nullptr;
-    for (const auto& decision : decisions)
-        if (decision.block_start == placed->block_start) again = &decision;
-    if (r.check(again != nullptr, "no decision on the reclassification block")) {
-        if (again->symbols == (1024u << spec.ncode)) {
-            r.check(again->result.cls == kChannelQpsk, "reclassified to %s", class_name(again->result.cls));
-        } else {
-            r.check(again->result.status == tkd_cum::kShort && seen_change->rejected, "short block status %u",
-                    again->result.status);
-            const Attempt& last = run.attempts.back();
-            r.check(&last != seen_change && !last.decisions.empty() &&
-                        last.decisions.front().result.cls == kChannelQpsk,
-                    "no retry decides QPSK");
         }
-    }
 
-    // the burst that ends at the reclassification block end carries RECLASS and the old class
-    bool seen_end = false;
-    const auto& bursts = seen_change->bursts;
-    for (std::size_t i = 1; i < bursts.size(); ++i) {
-        const auto& burst = bursts[i];
-        r.check(burst.first_seq == bursts[i - 1].first_seq + bursts[i - 1].sample_count, "burst %zu FIRST_SEQ %u", i,
-                burst.first_seq);
-        r.check(burst.first_symbol == bursts[i - 1].first_symbol + bursts[i - 1].symbol_count,
-                "burst %zu FIRST_SYMBOL %u", i, burst.first_symbol);
-        if (burst.first_seq + burst.sample_count == placed->block_end) {
-            seen_end = true;
-            r.check(burst.cls == kChannel8psk, "burst ending at the block has class %u", burst.cls);
-            if (burst.first_seq <= placed->seq) r.check(burst.flags & tkd_demod::kLlrFlagReclass, "RECLASS flag missing");
+        // the burst that ends at the reclassification block end carries RECLASS and the old class
+        bool seen_end = false;
+        const auto& bursts = seen_change->bursts;
+        for (std::size_t i = 1; i < bursts.size(); ++i) {
+            const auto& burst = bursts[i];
+            r.check(burst.first_seq == bursts[i - 1].first_seq + bursts[i - 1].sample_count, "burst %zu FIRST_SEQ %u", i,
+                    burst.first_seq);
+            r.check(burst.first_symbol == bursts[i - 1].first_symbol + bursts[i - 1].symbol_count,
+                    "burst %zu FIRST_SYMBOL %u", i, burst.first_symbol);
+            if (burst.first_seq + burst.sample_count == placed->block_end) {
+                seen_end = true;
+                r.check(burst.cls == kChannel8psk, "burst ending at the block has class %u", burst.cls);
+                if (burst.first_seq <= placed->seq) r.check(burst.flags & tkd_demod::kLlrFlagReclass, "RECLASS flag missing");
+            }
+            if (burst.first_seq >= placed->block_end)
+                r.check(burst.cls == kChannelQpsk && burst.llr_cls == kChannelQpsk, "burst %zu after the block class %u/%u",
+                        i, burst.cls, burst.llr_cls);
         }
-        if (burst.first_seq >= placed->block_end)
-            r.check(burst.cls == kChannelQpsk && burst.llr_cls == kChannelQpsk, "burst %zu after the block class %u/%u",
-                    i, burst.cls, burst.llr_cls);
+        r.check(seen_end, "no burst ends at the reclassification block end");
+
     }
-    r.check(seen_end, "no burst ends at the reclassification block end");
-    return r.finish(10);
+    return r.finish(20);
 }
 
 // a commit taken at the next boundary doubles the LLR gain, and an end boundary closes the lane with ERROR
