@@ -3,13 +3,11 @@
 #include <stdexcept>
 #include <string>
 
+#include "tkd_sch_model.h"
+
 namespace tkd_demod {
 
 namespace {
-
-uint32_t block_samples(unsigned ncode, uint32_t recip) {
-    return uint32_t((uint64_t(1024u << (ncode & 3)) * (recip & 0xFFFFu)) >> 13);
-}
 
 // true when a comes at or before b in the wrapping sample index
 bool not_after(uint32_t a, uint32_t b) { return int32_t(a - b) <= 0; }
@@ -71,8 +69,8 @@ void LaneDemod::start(const LaneConfig& config) {
     stop_seq_ = 0;
 
     // acquisition block from the settle count after the anchor
-    block_start_ = config.anchor + uint32_t((uint64_t(config.settle & 0xFFFFu) * tim_settings_.recip) >> 13);
-    block_end_ = block_start_ + block_samples(config.ncode, tim_settings_.recip);
+    block_start_ = tkd_sch::acquisition_start(config.anchor, config.settle & 0xFFFFu, tim_settings_.recip);
+    block_end_ = tkd_sch::block_end(block_start_, config.ncode & 3, tim_settings_.recip);
     block_pending_ = true;
     end_pending_ = true;
     block_closed_ = false;
@@ -269,11 +267,8 @@ void LaneDemod::place_reclass(uint32_t request_seq, unsigned reason) {
     uint32_t pending = 0;
     if (max_pending_ && not_after(max_boundary_ - 2048u, request_seq)) pending = max_boundary_;
     else max_pending_ = false;
-    uint32_t start = request_seq + 512u;
-    if (pending && not_after(start, pending)) start = pending + 1;
-
-    block_start_ = start;
-    block_end_ = start + block_samples(config_.ncode, tim_settings_.recip);
+    block_start_ = tkd_sch::reclass_start(request_seq, pending);
+    block_end_ = tkd_sch::block_end(block_start_, config_.ncode & 3, tim_settings_.recip);
     block_pending_ = true;
     end_pending_ = true;
     state_ = kReclass;

@@ -5,7 +5,7 @@ BUILD ?= $(TKD_ROOT)/build/unit/demod
 MODEL := $(TKD_ROOT)/dv/model/cpp
 TESTS := demod_classify_15db demod_acq_block_length demod_ber_20db demod_burst_rules demod_reject_noise demod_snr_20db demod_reclass_step demod_steady_no_reclass \
 	demod_commit_end
-MODEL_SOURCES := $(addprefix $(MODEL)/,tkd_tim_model.cpp tkd_car_model.cpp tkd_cum_model.cpp tkd_llr_model.cpp \
+MODEL_SOURCES := $(addprefix $(MODEL)/,tkd_tim_model.cpp tkd_car_model.cpp tkd_cum_model.cpp tkd_llr_model.cpp tkd_sch_model.cpp \
 	tkd_demod_model.cpp)
 CXX ?= g++
 CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -I$(MODEL) -I$(TKD_ROOT)/dv/unit/tim
