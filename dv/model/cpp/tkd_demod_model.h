@@ -138,7 +138,7 @@ class LaneDemod {
     // a reject decision ends the attempt, and samples pushed after it are ignored
     bool rejected() const { return rejected_; }
 
-    // lane sample index at which the stream stops after a reject (the block end e)
+    // lane sample index at which the stream stopped, the block end of a reject or the end boundary
     uint32_t stop_seq() const { return stop_seq_; }
 
     State state() const { return state_; }
@@ -150,7 +150,7 @@ class LaneDemod {
     const std::vector<Decision>& decisions() const { return decisions_; }
     const std::vector<ReclassRequest>& requests() const { return requests_; }
 
-    // symbol tokens from tkd_car, kept when set before start
+    // symbol tokens from tkd_car, kept while set and cleared by start
     bool keep_symbols = false;
     std::vector<tkd_car::Symbol> symbols;
 
