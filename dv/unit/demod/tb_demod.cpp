@@ -338,6 +338,33 @@ int test_classify(uint64_t seed) {
     return r.finish(14);
 }
 
+// classification with the residual offset that tkd_cyc leaves at its 95th percentile for the line of the class
+int test_classify_residual(uint64_t seed) {
+    Result r("demod_classify_residual");
+    std::mt19937_64 rng(seed);
+    for (RunSpec spec : class_specs(15.0)) {
+        if (spec.cls == kChannelBpsk) spec.residual = 1.3e-4;
+        else if (spec.cls == kChannel8psk) spec.residual = 3e-5;
+        else if (spec.cls == kChannelQpsk || spec.cls == kChannel16qam || spec.cls == kChannel64qam) spec.residual = 6e-5;
+        else continue;
+        spec.symbols = 26000;
+        Run run;
+        make_run(rng, spec, run);
+        const tkd_demod::Decision* decision = nullptr;
+        for (const Attempt& attempt : run.attempts)
+            for (const auto& seen : attempt.decisions)
+                if (!decision && seen.result.status != tkd_cum::kShort) decision = &seen;
+        if (!r.check(decision != nullptr, "%s: no complete acquisition block", class_name(spec.cls))) continue;
+        std::printf("  %-6s residual %.1e cycles per symbol decided %-6s features", class_name(spec.cls), spec.residual,
+                    class_name(decision->result.cls));
+        for (int value : decision->result.features) std::printf(" %d", value);
+        std::printf("\n");
+        r.check(decision->result.cls == spec.cls, "%s sent with a residual of %.1e, %s decided", class_name(spec.cls),
+                spec.residual, class_name(decision->result.cls));
+    }
+    return r.finish(10);
+}
+
 // every acquisition block holds N symbols, so that tkd_cum does not mark it short
 int test_block_length(uint64_t seed) {
     Result r("demod_acq_block_length");
@@ -871,6 +898,7 @@ int main(int argc, char** argv) {
     std::map<std::string, std::function<int()>> tests = {
         {"demod_classify_15db", [&] { return test_classify(seed); }},
         {"demod_acq_block_length", [&] { return test_block_length(seed); }},
+        {"demod_classify_residual", [&] { return test_classify_residual(seed); }},
         {"demod_ber_20db", [&] { return test_ber(seed); }},
         {"demod_burst_rules", [&] { return test_burst_rules(seed); }},
         {"demod_reject_noise", [&] { return test_reject(seed); }},
