@@ -1100,11 +1100,16 @@ Top level
        record and LLR group that appears checked by format
      - 
      - exists
-   * - ``top_blind_lock``
-     - three bursts per class, random rate, roll-off, timing and offset, LLRs
-       equal to the bit-true model
+   * - ``top_blind_lock_<class>`` (seven classes), ``top_blind_lock_one_qpsk``
+     - one lane in auto mode on one seeded carrier per class, at 10 to 40
+       Msym/s with roll-off 0.2 to 0.35 and random timing phase, drift and
+       offset, with the tkd_cum default tree in bank 1 and maximum bursts of
+       1,024 lane samples. The published table equals the tkd_psd model, T0
+       lies between the commit write and the first CAPTURE, and RATE, OFFSET,
+       every record field and every LLR up to the third data burst equal the
+       block model. The data bursts carry the class of the scenario.
      - 
-     - planned
+     - exists
    * - ``top_acq_eight_lanes``
      - eight lanes at mixed D, one at D = 4, acquiring at once with 4K quotas,
        no overflow

@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <chrono>
 #include <cinttypes>
 #include <cstdio>
 #include <map>
@@ -248,6 +249,7 @@ unsigned compare_burst(TopBench& bench, const char* scenario, size_t index, cons
 }
 
 int run_blind_lock(TopBench& bench, const LockCase& test) {
+    const auto started = std::chrono::steady_clock::now();
     Scenario scenario = load_scenario(bench, test.scenario);
     if (!scenario.loaded) return 1;
     bench.reset();
@@ -353,8 +355,10 @@ int run_blind_lock(TopBench& bench, const LockCase& test) {
     const uint32_t rate_register = bench.read(lane_addr(kLane, 0x088));
     const uint32_t offset_register = bench.read(lane_addr(kLane, 0x08C));
     const uint64_t end_beat = bench.adc.beats_since_reset;
-    std::printf("  %zu records, %u with data, %ld cycles, %" PRIu64 " beats\n", collector.bursts.size(),
-                collector.data_bursts(), bench.cycle, end_beat);
+    const double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - started).count();
+    std::printf("  %zu records, %u with data, %ld cycles, %" PRIu64 " beats, %.0f s, %.0f cycles/s\n",
+                collector.bursts.size(), collector.data_bursts(), bench.cycle, end_beat, seconds,
+                bench.cycle / seconds);
     bench.result.count_check();
     if (collector.bursts.empty()) {
         bench.result.fail("%s: no record written", test.scenario);
@@ -463,6 +467,8 @@ const LockCase kCases[] = {
     {"top_blind_lock_32apsk", "top_blind_lock_32apsk", 0, 4, 3},
     {"top_blind_lock_16qam", "top_blind_lock_16qam", 0, 4, 3},
     {"top_blind_lock_64qam", "top_blind_lock_64qam", 0, 4, 3},
+    {"top_blind_lock_low_qpsk", "top_blind_lock_low_qpsk", 0, 4, 3},
+    {"top_blind_lock_low_8psk", "top_blind_lock_low_8psk", 0, 4, 3},
 };
 
 template <int N>
@@ -480,5 +486,7 @@ const TopTestAdd kLock4(kCases[4].test, lock_case<4>, kWatchdog, kMinChecks);
 const TopTestAdd kLock5(kCases[5].test, lock_case<5>, kWatchdog, kMinChecks);
 const TopTestAdd kLock6(kCases[6].test, lock_case<6>, kWatchdog, kMinChecks);
 const TopTestAdd kLock7(kCases[7].test, lock_case<7>, kWatchdog, kMinChecks);
+const TopTestAdd kLock8(kCases[8].test, lock_case<8>, kWatchdog, kMinChecks);
+const TopTestAdd kLock9(kCases[9].test, lock_case<9>, kWatchdog, kMinChecks);
 
 }  // namespace
