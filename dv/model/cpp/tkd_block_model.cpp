@@ -65,13 +65,13 @@ std::vector<Tuning> tune_auto(const TkdPsdTable& table, const std::vector<int>& 
 
 LaneModel::LaneModel(unsigned lane, const GlobalSettings& settings) : lane_(lane), settings_(settings) {}
 
-void LaneModel::tune(const LaneBank& bank, const Tuning& tuning, uint64_t t0, unsigned epoch) {
+void LaneModel::tune(const LaneBank& bank, const Tuning& tuning, uint64_t t0) {
     bank_ = bank;
     tuning_ = tuning;
     t0_ = t0;
     next_beat_ = t0;
     next_seq_ = 0;
-    epoch_ = epoch & 15;
+    epoch_ = (epoch_ + 1) & 15;
     failures_ = 0;
     attempts_.clear();
     bursts_.clear();
@@ -240,6 +240,8 @@ void LaneModel::fail(uint32_t known_at, bool before_admission) {
         burst.record = record_base(capture_start_);
         burst.record.acquisition = true;
         burst.record.error = true;
+
+        // the pages leave RATE and OFFSET of a failed attempt open, the analysis result is taken
         burst.record.rate = attempts_.back().analysis.rate;
         burst.record.offset = attempts_.back().analysis.offset;
         bursts_.push_back(burst);
@@ -252,6 +254,28 @@ void LaneModel::fail(uint32_t known_at, bool before_admission) {
     capture_.clear();
     epoch_ = (epoch_ + 1) & 15;
     phase_ = Phase::kWait;
+}
+
+BlockModel::BlockModel(const AdcSource& adc, const GlobalSettings& settings) : adc_(adc), psd_(adc, settings) {
+    for (unsigned lane = 0; lane < kLanes; ++lane) lanes_.emplace_back(lane, settings);
+    claims_.fill(-1);
+}
+
+Tuning BlockModel::claim(unsigned lane, unsigned publish) {
+    release(lane);
+    return tune_auto(psd_.table(publish), {int(lane)}, claims_).at(0);
+}
+
+void BlockModel::release(unsigned lane) {
+    for (int& holder : claims_) {
+        if (holder == int(lane)) holder = -1;
+    }
+}
+
+void BlockModel::run(uint64_t end) {
+    for (LaneModel& lane : lanes_) {
+        if (lane.tuned()) lane.run(adc_, end);
+    }
 }
 
 const char* class_name(unsigned cls) {

@@ -155,14 +155,16 @@ class LaneModel {
   public:
     LaneModel(unsigned lane, const GlobalSettings& settings);
 
-    // a tuning commit whose first lane input is ADC beat t0, with the epoch it advances to
-    void tune(const LaneBank& bank, const Tuning& tuning, uint64_t t0, unsigned epoch);
+    // a tuning commit whose first lane input is ADC beat t0, which advances the epoch
+    void tune(const LaneBank& bank, const Tuning& tuning, uint64_t t0);
 
     // feeds beats up to but not including the given ADC index
     void run(const AdcSource& adc, uint64_t end);
 
     unsigned lane() const { return lane_; }
     uint64_t t0() const { return t0_; }
+    unsigned epoch() const { return epoch_; }
+    bool tuned() const { return phase_ != Phase::kIdle; }
     unsigned dcode() const { return tuning_.dcode; }
     uint32_t decimation() const { return 4u << tuning_.dcode; }
     uint32_t next_seq() const { return next_seq_; }
@@ -201,6 +203,29 @@ class LaneModel {
     std::unique_ptr<tkd_demod::LaneDemod> demod_;
     std::vector<Attempt> attempts_;
     std::vector<Burst> bursts_;
+};
+
+// the block from its ports: one tkd_psd track, the auto claims and one model per lane
+class BlockModel {
+  public:
+    BlockModel(const AdcSource& adc, const GlobalSettings& settings);
+
+    const TkdPsdTable& table(unsigned publish) { return psd_.table(publish); }
+
+    // claim of one lane in auto mode from the table published as PUBLISH = publish
+    Tuning claim(unsigned lane, unsigned publish);
+
+    // the claims of a lane end with its tuning
+    void release(unsigned lane);
+
+    LaneModel& lane(unsigned index) { return lanes_.at(index); }
+    void run(uint64_t end);
+
+  private:
+    AdcSource adc_;
+    PsdTrack psd_;
+    std::vector<LaneModel> lanes_;
+    std::array<int, tkd_sch::kDetMax> claims_{};
 };
 
 const char* class_name(unsigned cls);

@@ -273,7 +273,9 @@ int run_blind_lock(TopBench& bench, const LockCase& test) {
     if (bench.adc.beats_since_reset >= 4096) {
         bench.result.fail("PSD_CTRL written at beat %" PRIu64 ", after the first frame", bench.adc.beats_since_reset);
     }
-    for (int node = 0; node < tkd_block::kTreeNodes; ++node) bench.program(uint16_t(0x280 + 4 * node), settings.tree[1][node]);
+    for (int node = 0; node < tkd_block::kTreeNodes; ++node) {
+        bench.program(uint16_t(0x280 + 4 * node), settings.tree[1][node]);
+    }
     bench.program(0x0C0, settings.tree_select);
     bench.program(0x0A0, settings.max_burst);
 
@@ -300,12 +302,10 @@ int run_blind_lock(TopBench& bench, const LockCase& test) {
     const unsigned publish = field(det_status, 16, 16);
 
     tkd_block::AdcSource adc{&scenario.stream.i, &scenario.stream.q, 0};
-    tkd_block::PsdTrack psd(adc, settings);
-    const TkdPsdTable& table = psd.table(publish);
+    tkd_block::BlockModel block(adc, settings);
+    const TkdPsdTable& table = block.table(publish);
     compare_table(bench, test.scenario, table, det_status, floor, entries);
-    std::array<int, tkd_sch::kDetMax> claims;
-    claims.fill(-1);
-    const tkd_block::Tuning tuning = tkd_block::tune_auto(table, {kLane}, claims)[0];
+    const tkd_block::Tuning tuning = block.claim(kLane, publish);
     bench.result.count_check();
     if (tuning.entry < 0) {
         bench.result.fail("%s: model finds no entry to claim in table %u", test.scenario, publish);
@@ -383,9 +383,9 @@ int run_blind_lock(TopBench& bench, const LockCase& test) {
                           bench.adc.position, end_beat);
     }
 
-    tkd_block::LaneModel model(kLane, settings);
-    model.tune(bank, tuning, t0, 1);
-    model.run(adc, end_beat);
+    tkd_block::LaneModel& model = block.lane(kLane);
+    model.tune(bank, tuning, t0);
+    block.run(end_beat);
     for (const tkd_block::Attempt& attempt : model.attempts()) {
         std::printf("  model attempt epoch %u: capture %u anchor %u status %u rate 0x%08x offset 0x%08x bank %u "
                     "block %u to %u\n", attempt.epoch, attempt.capture_start, attempt.anchor, attempt.analysis.status,
