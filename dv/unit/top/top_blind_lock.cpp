@@ -240,8 +240,8 @@ unsigned compare_burst(TopBench& bench, const char* scenario, size_t index, cons
             if (want_llr == seen_llr) continue;
             ++check.mismatches;
             const unsigned bits = bits_per_symbol(w.cls);
-            bench.result.fail("%s burst %zu: LLR %zu (symbol %zu of the burst) %d, expected %d", scenario, index, llr,
-                              bits ? llr / bits : 0, seen_llr, want_llr);
+            bench.result.fail("%s burst %zu: LLR %zu, lane symbol %zu, %d, expected %d", scenario, index, llr,
+                              size_t(w.first_symbol) + (bits ? llr / bits : 0), seen_llr, want_llr);
             break;
         }
     }
