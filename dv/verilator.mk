@@ -7,7 +7,14 @@ VERILATOR ?= verilator
 SEED ?= 1
 VFLAGS_EXTRA ?=
 
-TKD_VFLAGS = --cc --exe --build -j 2 --assert \
+# compile jobs for a Verilator build, 0 takes every core; on a shared machine pass TKD_JOBS=2
+TKD_JOBS ?= 0
+# statements per generated file and per function. Verilator concatenates the files into one unit per
+# job, and small functions keep each unit's compile time in proportion to its size.
+TKD_SPLIT ?= 3000
+
+TKD_VFLAGS = --cc --exe --build -j $(TKD_JOBS) --assert \
+	--output-split $(TKD_SPLIT) --output-split-cfuncs $(TKD_SPLIT) \
 	--x-assign unique --x-initial unique \
 	-O3 -CFLAGS -O2 \
 	+incdir+$(TKD_RTL)/include +incdir+$(TKD_CHECKERS) \
