@@ -21,6 +21,7 @@ struct AxiWrite {
     unsigned len = 0;
     std::vector<Beat> beats;
     long aw_cycle = -1;
+    long aw_first = -1;
     long b_cycle = -1;
     int resp = 0;
 };
@@ -30,6 +31,8 @@ struct AxiRead {
     uint64_t addr = 0;
     unsigned len = 0;
     long ar_cycle = -1;
+    long ar_first = -1;
+    long r_cycle = -1;
     int resp = 0;
     unsigned sent = 0;
     long ready_at = 0;
@@ -52,6 +55,8 @@ class AxiMemory {
 
     AxiMemoryKnobs knobs;
     int max_write_outstanding = 8;
+    // B responses of this ID are held back while it is set
+    int hold_b_id = -1;
     int max_read_outstanding = 8;
     unsigned max_id = 7;
 
@@ -83,10 +88,27 @@ class AxiMemory {
         b_queue_.clear();
         reads_.clear();
         r_active_ = -1;
+        b_pick_ = -1;
+        b_hold_ = -1;
+        r_hold_ = false;
+        aw_pending_ = false;
+        ar_pending_ = false;
     }
 
     int writes_outstanding() const { return int(aw_queue_.size() + b_queue_.size()); }
     int reads_outstanding() const { return int(reads_.size()); }
+
+    int writes_outstanding(unsigned id) const {
+        int count = 0;
+        for (const AxiWrite& write : aw_queue_) count += write.id == id;
+        for (const AxiWrite& write : b_queue_) count += write.id == id;
+        return count;
+    }
+    int reads_outstanding(unsigned id) const {
+        int count = 0;
+        for (const AxiRead& read : reads_) count += read.id == id;
+        return count;
+    }
 
     void drive(Dut& dut, long cycle) {
         dut.m_axi_awready = chance(knobs.awready);
@@ -98,7 +120,7 @@ class AxiMemory {
         b_pick_ = -1;
         std::vector<int> ready;
         for (std::size_t i = 0; i < b_queue_.size(); ++i) {
-            if (b_queue_[i].b_cycle > cycle) continue;
+            if (b_queue_[i].b_cycle > cycle || int(b_queue_[i].id) == hold_b_id) continue;
             bool older = false;
             for (std::size_t j = 0; j < i; ++j) older |= b_queue_[j].id == b_queue_[i].id;
             if (!older) ready.push_back(int(i));
@@ -170,6 +192,9 @@ class AxiMemory {
             if (dut.m_axi_rready) {
                 AxiRead& read = reads_[r_active_];
                 if (read.sent == read.len) {
+                    for (auto& logged : read_log) {
+                        if (logged.ar_cycle == read.ar_cycle && logged.id == read.id) logged.r_cycle = cycle;
+                    }
                     if (on_read) on_read(read);
                     reads_.erase(reads_.begin() + r_active_);
                     r_active_ = -1;
@@ -212,6 +237,7 @@ class AxiMemory {
         write.addr = uint64_t(dut.m_axi_awaddr);
         write.len = dut.m_axi_awlen;
         write.aw_cycle = cycle;
+        write.aw_first = aw_since_;
         check_attributes(cycle, true, write.id, write.addr, write.len, dut.m_axi_awsize, dut.m_axi_awburst,
                          dut.m_axi_awcache, dut.m_axi_awprot);
         aw_queue_.push_back(write);
@@ -265,6 +291,7 @@ class AxiMemory {
         read.addr = uint64_t(dut.m_axi_araddr);
         read.len = dut.m_axi_arlen;
         read.ar_cycle = cycle;
+        read.ar_first = ar_since_;
         check_attributes(cycle, false, read.id, read.addr, read.len, dut.m_axi_arsize, dut.m_axi_arburst,
                          dut.m_axi_arcache, dut.m_axi_arprot);
         int same_id = 0;
@@ -277,9 +304,12 @@ class AxiMemory {
         if (int(reads_.size()) > max_read_outstanding) error(cycle, "more than 8 reads outstanding", reads_.size());
     }
 
-    // a valid stays up with a stable payload until its handshake, and wvalid stays up within a burst
+    // a valid stays up with a stable payload until its handshake, and wvalid stays up within a burst.
+    // the first cycle of each valid is kept, so a test can tell when a transfer was presented
     void check_stable(Dut& dut, long cycle) {
         const bool aw_valid = dut.m_axi_awvalid;
+        if (aw_valid && !aw_pending_) aw_since_ = cycle;
+        if (dut.m_axi_arvalid && !ar_pending_) ar_since_ = cycle;
         if (aw_pending_ && !aw_valid) error(cycle, "awvalid dropped before awready", 0);
         if (aw_pending_ && aw_valid && uint64_t(dut.m_axi_awaddr) != aw_addr_) error(cycle, "awaddr changed before awready", aw_addr_);
         aw_pending_ = aw_valid && !dut.m_axi_awready;
@@ -317,6 +347,8 @@ class AxiMemory {
     bool ar_pending_ = false;
     uint64_t aw_addr_ = 0;
     uint64_t ar_addr_ = 0;
+    long aw_since_ = -1;
+    long ar_since_ = -1;
     long ready_errors_ = 0;
     long protocol_errors_ = 0;
 };

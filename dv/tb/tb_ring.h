@@ -101,6 +101,15 @@ class RingHost {
     uint64_t base() const { return base_; }
     unsigned log2_size() const { return log2_size_; }
     unsigned tail() const { return tail_; }
+    unsigned head() const { return head_; }
+
+    // a lane reset or an error ends the burst without a LAST buffer, and burst numbers restart
+    void epoch_break() {
+        stream_.clear();
+        in_burst_ = false;
+        groups_ = 0;
+        groups_by_burst_.clear();
+    }
 
     // writes descriptors at the tail, returns how many were given
     template <class Memory>
@@ -109,6 +118,7 @@ class RingHost {
         while (given < count && (tail_ + 1) % size_ != head_) {
             const uint64_t addr = buffer_base + uint64_t(next_buffer_++) * buffer_len;
             slots_[tail_] = {addr, buffer_len};
+            given_[addr] = buffer_len;
             memory.set_line(base_ + 16 * tail_, descriptor_beat(addr, buffer_len));
             memory.fill(addr, buffer_len, 0xDEADBEEF);
             tail_ = (tail_ + 1) % size_;
@@ -118,6 +128,14 @@ class RingHost {
     }
 
     bool in_ring(uint64_t addr) const { return addr >= base_ && addr < base_ + 16ull * size_; }
+
+    // start of the buffer ever given that holds an address, or ~0 when none does
+    uint64_t buffer_of(uint64_t addr) const {
+        auto it = given_.upper_bound(addr);
+        if (it == given_.begin()) return ~0ull;
+        --it;
+        return addr < it->first + it->second ? it->first : ~0ull;
+    }
     bool in_buffers(uint64_t addr, unsigned beats) const {
         for (unsigned k = 0; k < size_; ++k) {
             const Slot& slot = slots_[k];
@@ -157,6 +175,11 @@ class RingHost {
         } else if (in_buffers(write.addr, write.len + 1)) {
             if (write.id != lane_) result_.fail("lane %u: buffer write with id %u", lane_, write.id);
             ++buffer_writes;
+            for (const Slot& slot : slots_) {
+                if (slot.len && write.addr >= slot.addr && write.addr < slot.addr + slot.len) {
+                    issued_[slot.addr] += 16 * (write.len + 1);
+                }
+            }
         }
     }
 
@@ -167,6 +190,7 @@ class RingHost {
     long reads = 0;
     long records_checked = 0;
     std::vector<Record> record_log;
+    std::vector<Completion> completion_log;
 
   private:
     struct Slot {
@@ -191,6 +215,13 @@ class RingHost {
         }
         if (c.seq != seq_) result_.fail("lane %u: completion SEQ %u, expected %u", lane_, c.seq, seq_);
         if (c.bytes > slot.len || c.bytes % 16) result_.fail("lane %u: BYTES %u in a buffer of %u", lane_, c.bytes, slot.len);
+        if (c.bytes != issued_[slot.addr]) {
+            result_.fail("lane %u: completion %u BYTES %u, %u bytes written into the buffer", lane_, index, c.bytes,
+                         issued_[slot.addr]);
+        }
+        issued_.erase(slot.addr);
+        if (c.error && (c.last || c.truncated)) result_.fail("lane %u: ERROR completion %u with LAST or TRUNCATED", lane_, index);
+        completion_log.push_back(c);
         seq_ += 1;
         head_ = (head_ + 1) % size_;
 
@@ -292,6 +323,13 @@ class RingHost {
                 if (p.burst_count < 255 && r.burst != ((p.burst + p.burst_count) & 0xFFFF)) {
                     result_.fail("lane %u: BURST %u after %u + %u", lane_, r.burst, p.burst, p.burst_count);
                 }
+                // lane sample n has the timestamp T0 + D n
+                const uint64_t step = (uint64_t(4) << r.dcode) * uint32_t(r.first_seq - p.first_seq);
+                if (r.dcode == p.dcode && r.timestamp != p.timestamp + step) {
+                    result_.fail("lane %u: TIMESTAMP %llu after %llu, FIRST_SEQ %u after %u at D = %u", lane_,
+                                 (unsigned long long)r.timestamp, (unsigned long long)p.timestamp, r.first_seq,
+                                 p.first_seq, 4u << r.dcode);
+                }
             }
         }
         std::printf("  lane %u record: burst %u epoch %u class %u dcode %u samples %u symbols %u snr %.2f dB acq %d "
@@ -315,6 +353,8 @@ class RingHost {
     unsigned burst_ = 0;
     unsigned groups_ = 0;
     std::map<unsigned, unsigned> groups_by_burst_;
+    std::map<uint64_t, uint32_t> issued_;
+    std::map<uint64_t, uint32_t> given_;
 };
 
 }  // namespace tkd
