@@ -1,109 +1,17 @@
+#include <chrono>
 #include <cmath>
+#include <cstdio>
 #include <cstring>
 #include <string>
 #include <vector>
 
+#include "top_lanes.h"
+#include "top_regs.h"
 #include "top_tests.h"
 
 using namespace tkd;
 
 namespace {
-
-
-enum Access { kRo, kRw, kW1c, kW1s, kWo };
-
-struct RegSpec {
-    uint16_t offset;
-    uint32_t reset;
-    Access access;
-    uint32_t writable;
-    const char* name;
-};
-
-// reset values and writable bits as listed on the interface page
-const std::vector<RegSpec> kGlobalRegs = {
-    {0x000, 0x544B4430, kRo, 0, "ID"},
-    {0x004, 0x00000100, kRo, 0, "VERSION"},
-    {0x008, 0x20104008, kRo, 0, "CONFIG"},
-    {0x010, 0, kRo, 0, "TIME_LO"},
-    {0x014, 0, kRo, 0, "TIME_HI"},
-    {0x020, 0, kW1c, 0, "INT_STATUS"},
-    {0x024, 0, kRw, 0x000001FF, "INT_ENABLE"},
-    {0x040, 0x00000030, kRw, 0x00000071, "PSD_CTRL"},
-    {0x044, 0x00400080, kRw, 0x03FF03FF, "PSD_THRESHOLD"},
-    {0x048, 0x00040040, kRw, 0x1FFF03FF, "PSD_SHAPE"},
-    {0x04C, 0, kRo, 0, "PSD_FLOOR"},
-    {0x050, 0, kRo, 0, "DET_STATUS"},
-    {0x080, 16384, kRw, 0x00FFFFFF, "SCH_CYC_QUANTUM"},
-    {0x084, 512, kRw, 0x0000FFFF, "SCH_CUM_QUANTUM"},
-    {0x088, 16384, kRw, 0x00FFFFFF, "SCH_CYC_BUDGET"},
-    {0x08C, 512, kRw, 0x00000FFF, "SCH_CUM_BUDGET"},
-    {0x090, 0x04010000, kRw, 0x0FFFFFFF, "SCH_BACKOFF"},
-    {0x094, 1024, kRw, 0x0000FFFF, "SCH_ANCHOR"},
-    {0x098, 0x00100000, kRw, 0x0FFFFFFF, "SCH_RETRY"},
-    {0x09C, 32, kRw, 0x00000FFF, "SCH_HANDOVER"},
-    {0x0A0, 256, kRw, 0x0000FFFF, "SCH_MAX_BURST"},
-    {0x0A4, 256, kRw, 0x0000FFFF, "SCH_SETTLE"},
-    {0x0A8, 0x012A00EA, kRw, 0xFFFFFFFF, "CYC_THRESHOLD"},
-    {0x0B0, 0x003B022C, kRw, 0xFFFFFFFF, "CAR_LOOP"},
-    {0x0B4, 0x00000A0C, kRw, 0x00001F1F, "CAR_STEP"},
-    {0x0B8, 0x06000020, kRw, 0xFFFF00FF, "LLR_MONITOR"},
-    {0x0BC, 0x6D1453D3, kRw, 0xFFFFFFFF, "LLR_KAPPA"},
-    {0x0C0, 0x00000100, kRo, 0, "TREE_CTRL"},
-};
-
-const std::vector<RegSpec> kLaneRegs = {
-    {0x000, 0, kRw, 0x00000033, "MODE"},
-    {0x004, 0, kRw, 0xFFFFFFFF, "CENTRE"},
-    {0x008, 0, kRw, 0x00001FFF, "BANDWIDTH"},
-    {0x00C, 0, kRw, 0x00003F1F, "RING"},
-    {0x010, 0x00000101, kRw, 0x00000F0F, "WEIGHT"},
-    {0x014, 0, kRw, 0x00000003, "BLOCK"},
-    {0x018, 0x00000100, kRw, 0x0000FFFF, "GAIN"},
-    {0x01C, 0x00000010, kRw, 0x000000FF, "LLR_SCALE"},
-    {0x020, 0x486E196A, kRw, 0xFFFFFFFF, "APSK16"},
-    {0x024, 0x2C090F81, kRw, 0xFFFFFFFF, "APSK32_A"},
-    {0x028, 0x000051B7, kRw, 0x0000FFFF, "APSK32_B"},
-    {0x080, 0, kW1s, 0, "CTRL"},
-    {0x084, 0, kRo, 0, "STATUS"},
-    {0x088, 0, kRo, 0, "RATE"},
-    {0x08C, 0, kRo, 0, "OFFSET"},
-    {0x090, 0, kRo, 0, "SNR"},
-    {0x094, 0, kW1c, 0, "EVENT"},
-    {0x098, 0, kRw, 0x000003FF, "EVENT_ENABLE"},
-    {0x0A0, 0, kRo, 0, "CNT_OVERFLOW"},
-    {0x0A4, 0, kRo, 0, "CNT_DROP"},
-    {0x0A8, 0, kRo, 0, "CNT_RETRY"},
-    {0x0AC, 0, kRo, 0, "CNT_REFUSE"},
-    {0x0B0, 0, kRo, 0, "CNT_ERROR"},
-    {0x0C0, 0, kRw, 0xFFFFFFF0, "RING_BASE_LO"},
-    {0x0C4, 0, kRw, 0x000000FF, "RING_BASE_HI"},
-    {0x0C8, 0, kRw, 0x0000000F, "RING_CTRL"},
-    {0x0CC, 0, kRo, 0, "RING_HEAD"},
-    {0x0D0, 0, kRw, 0x00000FFF, "RING_TAIL"},
-    {0x0D4, 0, kWo, 0, "RING_DOORBELL"},
-};
-
-constexpr uint32_t kTreeNodeReset = 0xBEF00000;
-
-
-// shadow and active bank, with the active copy at +0x40
-std::vector<RegSpec> lane_map() {
-    std::vector<RegSpec> map = kLaneRegs;
-    for (const RegSpec& reg : kLaneRegs) {
-        if (reg.offset <= 0x028) map.push_back({uint16_t(reg.offset + 0x40), reg.reset, kRo, 0, reg.name});
-    }
-    return map;
-}
-
-void check_reset_values(TopBench& bench) {
-    for (const RegSpec& reg : kGlobalRegs) bench.expect_read(reg.offset, reg.reset, 0xFFFFFFFF, reg.name);
-    for (int lane = 0; lane < kLanes; ++lane) {
-        for (const RegSpec& reg : lane_map()) bench.expect_read(lane_addr(lane, reg.offset), reg.reset, 0xFFFFFFFF, reg.name);
-    }
-}
-
-
 
 // reset values, identification and the access rules of every register
 int test_reg_access(TopBench& bench) {
@@ -461,9 +369,7 @@ int test_one_lane_smoke(TopBench& bench) {
     bench.memory.knobs = {0.7, 0.7, 0.7, 0.8, 8, 8};
     bench.axil.max_delay = 2;
 
-    // bank 1 holds a one-node tree whose both targets are the QPSK leaf, so a decision leads to RUN
-    bench.program(0x280, (0x22u << 26) | (0x22u << 20));
-    bench.program(0x0C0, 0x1);
+    program_default_tree(bench);
     start_psd(bench);
     bench.program(lane_addr(lane, 0x098), 0x3FF);
     bench.program(0x024, 1u << lane);
@@ -482,6 +388,8 @@ int test_one_lane_smoke(TopBench& bench) {
     long analyse_end = -1;
     int after_analyse = -1;
     uint32_t status = 0;
+    uint32_t run_status = 0;
+    bool run_seen = false;
     bool claim_checked = false;
     const long limit = 8 * 16384 + 1024;
     while (bench.alive()) {
@@ -498,6 +406,10 @@ int test_one_lane_smoke(TopBench& bench) {
             if (last_state == 3) {
                 analyse_end = bench.cycle;
                 after_analyse = state;
+            }
+            if (state == kRun && !run_seen) {
+                run_seen = true;
+                run_status = status;
             }
             last_state = state;
         }
@@ -536,8 +448,8 @@ int test_one_lane_smoke(TopBench& bench) {
             bench.result.fail("lane still in ANALYSE %ld cycles after it entered", bench.cycle - analyse_start);
             break;
         }
-        // past the analysis, run on to see the later states and any records
-        if (analyse_end >= 0 && (bench.cycle - analyse_end > 400000 || ring.records_checked >= 2)) break;
+        // past the analysis, run on to RUN and two demodulated records
+        if (analyse_end >= 0 && (bench.cycle - analyse_end > 400000 || (run_seen && ring.records_checked >= 2))) break;
         if (state == 0 && bench.cycle - commit_cycle > 2000) {
             bench.result.fail("lane still OFF 2000 cycles after the commit");
             break;
@@ -555,6 +467,13 @@ int test_one_lane_smoke(TopBench& bench) {
     bench.result.check(seen_analyse, "lane reached ANALYSE");
     bench.result.check(analyse_end >= 0, "lane left ANALYSE");
     bench.expect_read(lane_addr(lane, 0x084), 0, 0x000F0000, "no refused commit");
+    bench.result.check(after_analyse == kAdmit, "rate known at the first analysis");
+    bench.result.check(run_seen, "lane reached RUN");
+    bench.result.count_check();
+    if (run_seen && (class_of(run_status) != kQpsk || !field(run_status, 8, 1))) {
+        bench.result.fail("STATUS 0x%08x in RUN, expected class QPSK (2) with LOCK", run_status);
+    }
+    bench.result.check(ring.records_checked >= 2, "two demodulated records with their data");
 
     if (after_analyse >= 4 && after_analyse <= 8) {
         const uint32_t rate = bench.read(lane_addr(lane, 0x088));
@@ -591,6 +510,8 @@ const TopTestAdd kOneLaneSmoke("top_one_lane_smoke", test_one_lane_smoke, 900000
 
 // +list prints the registered tests, +test=NAME runs one of them
 int main(int argc, char** argv) {
+    // line buffered, so that the log of a test killed by its time-out still shows how far it got
+    std::setvbuf(stdout, nullptr, _IOLBF, 0);
     const uint64_t seed = tb_seed(argc, argv);
     std::string only;
     for (int i = 1; i < argc; ++i) {
@@ -612,7 +533,10 @@ int main(int argc, char** argv) {
         TbResult result(context.get(), test.name);
         {
             TopBench bench(context.get(), result, seed * 1000 + test.seed_offset, test.watchdog);
+            const auto start = std::chrono::steady_clock::now();
             test.body(bench);
+            const double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
+            std::printf("  %ld cycles in %.1f s, %.0f cycles per second\n", bench.cycle, seconds, bench.cycle / seconds);
         }
         failures += result.finish(test.min_checks);
     }
