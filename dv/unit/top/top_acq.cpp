@@ -41,13 +41,14 @@ bool start_auto(TopBench& bench, AutoLane& auto_lane, const char* name, unsigned
     return true;
 }
 
-// OFFSET against the carrier left after tuning to the claimed bin, within the loosest centroid figure of
-// tkd_cyc, Offset accuracy
+// OFFSET against the carrier left after tuning to the claimed bin (tkd_cyc, Offset accuracy). With a hint
+// the offset comes from a line, and the loosest line figure applies, otherwise the loosest centroid figure.
 void check_offset(TopBench& bench, const Acquisition& acq, const Carrier& carrier) {
     if (!acq.run) return;
     const double lane_rate = kFs / (4 << dcode_of(acq.status));
     const double residual = (carrier.offset_hz - acq.claimed_centre * kBinHz) / lane_rate * 4294967296.0;
-    const double tolerance = 0.018 * carrier.symbol_rate / lane_rate * 4294967296.0;
+    const double share = field(acq.status, 12, 2) ? 1.3e-4 : 1.8e-2;
+    const double tolerance = share * carrier.symbol_rate / lane_rate * 4294967296.0;
     const double got = double(int32_t(acq.offset));
     std::printf("  OFFSET %.0f, residual after tuning to bin %d is %.0f (tolerance %.0f)\n", got, acq.claimed_centre,
                 residual, tolerance);
