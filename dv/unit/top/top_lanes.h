@@ -23,7 +23,6 @@ constexpr uint16_t kRate = 0x088;
 constexpr uint16_t kOffset = 0x08C;
 constexpr uint16_t kEvent = 0x094;
 constexpr uint16_t kEventEnable = 0x098;
-constexpr uint16_t kCntDrop = 0x0A4;
 constexpr uint16_t kCntRetry = 0x0A8;
 constexpr uint16_t kCntError = 0x0B0;
 constexpr uint16_t kRingHead = 0x0CC;

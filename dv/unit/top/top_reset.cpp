@@ -13,7 +13,9 @@ namespace {
 // a lane reset stops new bursts within a few cycles of its write, taken here as 8
 constexpr long kStopCycles = 8;
 
-// an attempt that ends in a reject is retried after about 130,000 cycles at D = 8 instead of a million
+// SCH_RETRY, so that an attempt that ends in a reject is retried after about 130,000 cycles at D = 8
+// instead of a million
+constexpr uint16_t kSchRetry = 0x098;
 constexpr uint32_t kRetryPeriod = 0x20000;
 
 // time for the acquisition and one retry
@@ -58,7 +60,7 @@ void start_traffic(TopBench& bench, const Scenario& scenario) {
     bench.axil.max_delay = 2;
     program_qpsk_tree(bench);
     bench.program(0x0A0, 2);
-    bench.program(0x098, kRetryPeriod);
+    bench.program(kSchRetry, kRetryPeriod);
     wait_for_floor(bench);
 }
 
@@ -404,7 +406,7 @@ int test_reset_first_access(TopBench& bench) {
     // the lane comes back on a fresh ring, its tuning the first epoch advance after reset
     program_qpsk_tree(bench);
     bench.program(0x0A0, 2);
-    bench.program(0x098, kRetryPeriod);
+    bench.program(kSchRetry, kRetryPeriod);
     wait_for_floor(bench);
     lane.setup.descriptors += 0x00100000;
     lane.setup.buffers += 0x01000000;
