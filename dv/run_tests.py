@@ -14,6 +14,9 @@ KNOWN_ISSUES = ROOT / "dv" / "known_issues.list"
 RESULT_LINE = re.compile(r"^(PASS|FAIL) (\S+)")
 # a test area that runs longer than this is killed and counted as failed
 AREA_TIMEOUT = 1800
+# compile jobs of each area's Verilator build, with up to eight areas building at once
+COMPILE_JOBS = max(2, (os.cpu_count() or 2) // 2)
+LONG_AREAS = ["top", "cyc", "cum", "cap", "car", "llr", "tim", "sch"]
 
 
 def read_known_issues():
@@ -34,7 +37,7 @@ def read_known_issues():
 def run_area(area):
     log_path = BUILD_DIR / f"{area.name}.log"
     build = BUILD_DIR / area.name
-    command = ["make", "-C", str(area), "run", f"BUILD={build}"]
+    command = ["make", "-C", str(area), "run", f"BUILD={build}", f"TKD_JOBS={COMPILE_JOBS}"]
     timed_out = False
     with open(log_path, "w") as log:
         process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
@@ -59,7 +62,10 @@ def run_area(area):
 
 def main():
     known = read_known_issues()
-    areas = sorted(path.parent for path in UNIT_DIR.glob("*/Makefile"))
+    # the longest areas start first, so that they do not start last in the pool
+    areas = sorted((path.parent for path in UNIT_DIR.glob("*/Makefile")),
+                   key=lambda area: (LONG_AREAS.index(area.name) if area.name in LONG_AREAS else len(LONG_AREAS),
+                                     area.name))
     if not areas:
         print("no test area found under dv/unit")
         print("0 passed, 0 failed")
