@@ -583,7 +583,8 @@ Global registers
      - 15:0
      - RW
      - 256
-     - maximum burst length in units of 1,024 lane samples, 0 is taken as 1
+     - maximum burst length in units of 1,024 lane samples, 0 sets no
+       maximum
    * - 0x0A4
      - SCH_SETTLE
      - COUNT
@@ -1513,7 +1514,8 @@ as the group word above.
      - sequence number of the first lane sample of the burst
    * - 127:96
      - SAMPLE_COUNT
-     - lane samples in the burst
+     - lane samples from FIRST_SEQ up to the last sample of the burst
+       delivered to the demodulator
    * - 159:128
      - FIRST_SYMBOL
      - lane symbol index of the first symbol of the burst

@@ -57,7 +57,8 @@ The state codes are those of STATUS.STATE on the interface page.
      - sample c' is about to be written
      - CAPTURE
    * - DRAIN
-     - the record token of the closing burst has left tkd_llr
+     - the record token of the closing burst has left tkd_llr, or the wait
+       expires
      - CAPTURE after tuning (retune), BACKOFF (failure), OFF (disable)
    * - RESET
      - tkd_dma reports the lane idle and no job of the lane runs
@@ -191,8 +192,10 @@ map, and serves one request at a time in lane order.
 
 A refused lane stays in ADMIT, counts the refusal (CNT_REFUSE) and asks again
 after the next change of the calendar. Its ring fills from the anchor, and
-an overflow ends the attempt. Slots are released when the lane drains,
-stops or is reset.
+an overflow ends the attempt. Slots are released when the drain ends, when
+the lane stops before DEMOD and when it is reset. A lane keeps its slots
+through DRAIN because after an overflow tkd_tim must still read the ring up
+to the end boundary, and it reads only lanes that hold slots.
 
 When the total fits but no class of modulus m is free, tkd_sch moves the
 live reservations instead of refusing. It reassigns every reservation and
@@ -259,7 +262,8 @@ tkd_llr monitor within 512 symbols.
 Other boundaries are:
 
 * max burst: in RUN the next boundary is b = the previous boundary plus
-  SCH_MAX_BURST.LENGTH x 1,024, latched at the previous boundary, and none is
+  SCH_MAX_BURST.LENGTH x 1,024. LENGTH is latched at the previous boundary,
+  so a new value takes effect at the next boundary of any kind. None is
   placed inside an open block (the block end serves instead). tkd_sch sends
   it when ``cap_sch_wr_seq`` reaches b - 2,048, so tkd_cap always accepts it,
   because the reader never passes the writer;
@@ -332,6 +336,65 @@ at the block end e, so its record has FIRST_SEQ = c, SAMPLE_COUNT = e - c and
 the timestamp T0 + D x c. The samples from the end of the capture to the
 anchor are counted although they were never stored. Every later burst of the
 epoch starts where the previous one ended.
+
+A burst cut by an overflow in ACQUIRE, RECLASS or RUN ends where tkd_cap ends
+it, so SAMPLE_COUNT covers only the samples delivered to tkd_tim. tkd_cap
+drops the overflowing word and ends the burst at a boundary that is pending
+at or before ``wr_top``, and otherwise at ``wr_top``. tkd_sch has no
+``wr_top`` port, so it forms the value from ``cap_sch_wr_seq`` w of the
+cycle before the overflow pulse, which is the cycle of the overflowing
+write:
+
+.. code-block:: none
+
+   wr_top = a + ((w - a) & ~7) - 8
+
+Here a is the anchor, from which tkd_cap fills its words of eight samples.
+The record is sent at the lock of that end in DRAIN, so the fields still come
+before the token. A commit boundary that tkd_cap has already read when the
+ring overflows is locked first, and the samples from it to ``wr_top`` form a
+second burst. Both records then have ERROR set, because tkd_sch cannot tell
+at the first lock whether a second one follows.
+
+Bounded waits
+-------------
+
+Two waits depend on other units and are bounded by constants of
+``tkd_sch_defs.vh``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - Wait
+     - Bound
+     - Reason for the value
+   * - DRAIN, including the token wait of a paused lane before its RESET
+     - 2^22 cycles from entry (``SCH_DRAIN_LIMIT_W``)
+     - a full ring of 32,768 samples read at one slot per 64 cycles takes
+       2^21 cycles
+   * - refused RING
+     - 1,024 refusals in a row (``SCH_RING_TRIES_W``), about 36,000 cycles
+     - the old ring of another lane can be held while its capture stream
+       feeds a cyclic job, which lasts up to SCH_CYC_BUDGET cycles (16,384
+       by default)
+
+When the DRAIN bound expires, tkd_sch sends tkd_cap a RESET with the current
+epoch, both epoch views become equal, the slots are released and the lane
+reports a failed attempt (``sch_reg_event`` bit 4, counted in CNT_RETRY). It
+then goes on as at the end of a drain, so a retune tunes, a disable turns
+the lane off and a failure restarts from BACKOFF with the failure count
+raised. Note that tkd_dma still holds the fields of the burst whose token
+was lost, and the expiry does not clear them.
+
+A longer refusal, from a ring that overlaps another lane's ring or from a
+larger cyclic budget, costs a failed attempt each time the bound expires.
+When the RING bound expires, the attempt fails without a record. Both views
+advance, the failure count is raised, bit 4 of ``sch_reg_event`` pulses and
+the lane waits in BACKOFF with x = c, where it takes a pending bank. Right
+after a tuning ``cap_sch_wr_seq`` still counts the old lane sequence, so
+BACKOFF then sends RING again as soon as c' is formed instead of checking for
+a late restart.
 
 Ports
 -----
@@ -661,7 +724,8 @@ Decisions of the built design
        lane never drains by itself. Both views advance with the RESET.
    * - Ring after a RESET
      - tkd_cap drops the active ring at RESET, so tkd_sch sends RING again
-       before the next RESTART. A refused RING is sent again after 32 cycles.
+       before the next RESTART. A refused RING is sent again after 32 cycles,
+       up to the bound of the section Bounded waits.
    * - Overflow before DEMOD
      - No END is sent, because tkd_cap has already stopped the lane and
        reports it drained with the overflow.
@@ -694,8 +758,6 @@ Decisions of the built design
        its centre value, recomputed every cycle from the published table.
        Requests are served one at a time, lowest lane first, about eight
        cycles each.
-   * - Maximum burst
-     - SCH_MAX_BURST.LENGTH = 0 places no maximum burst boundaries.
    * - Reclassification refused
      - A refused BLOCK drops the request and the lane stays in RUN. A
        refused block end BND ends the burst like an AXI error.
@@ -709,11 +771,9 @@ Decisions of the built design
        end, so that tkd_car has the fine offset of an APSK block ready
        before the next sample of the lane. The decision itself is committed
        when the result arrives.
-   * - Sample counts at an overflow
-     - SAMPLE_COUNT of a burst ended by an overflow counts to
-       ``cap_sch_wr_seq`` at the overflow pulse, so it can exceed the samples
-       delivered. A lane that overflows while still paused after a decision
-       sends the new burst with zero samples and TOKEN clear.
+   * - Overflow while paused
+     - A lane that overflows while still paused after a decision sends the
+       new burst with zero samples and TOKEN clear.
    * - Reset held across its end
      - A lane reset starts on the rising edge of ``reg_sch_lane_reset``, and
        again when the level is still high in the cycle after

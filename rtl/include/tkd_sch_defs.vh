@@ -84,5 +84,12 @@ localparam [31:0] SCH_BURST_LEAD = 32'd2048;
 localparam [31:0] SCH_RECLASS_GUARD = 32'd512;
 localparam [31:0] SCH_RESTART_LEAD = 32'd64;
 
+// lane samples in a ring word of tkd_cap
+localparam [31:0] SCH_CAP_WORD = 32'd8;
+
+// bounded waits, DRAIN and HALT in cycles, RING in refusals
+localparam SCH_DRAIN_LIMIT_W = 22;
+localparam SCH_RING_TRIES_W = 10;
+
 // calendar
 localparam SCH_SLOTS_W = 7;

@@ -162,6 +162,7 @@ module tkd_sch_lane (
   localparam [4:0] ST_RESET = 5'd22;
   localparam [4:0] ST_STOP = 5'd23;
   localparam [4:0] ST_OFF_RESET = 5'd24;
+  localparam [4:0] ST_EXPIRE = 5'd25;
 
   // what follows a stop
   localparam [1:0] AFTER_TUNE = 2'd0;
@@ -338,6 +339,7 @@ module tkd_sch_lane (
   reg [S-1:0] block_end;
   reg [S-1:0] burst_first;
   reg [S-1:0] burst_limit;
+  reg burst_open;
   reg [TKD_BURST_W-1:0] burst;
   reg [TKD_TS_W-1:0] time_zero;
   reg time_zero_due;
@@ -349,6 +351,21 @@ module tkd_sch_lane (
   reg [S-1:0] burst_trigger;
   reg [S-1:0] bnd_after;
   reg [SCH_CENTRE_W-1:0] tune_centre;
+
+  // bursts of an overflow, recorded at the locks of the drain
+  reg [S-1:0] anchor_word;
+  reg [S-4:0] wr_words;
+  reg ovf_open;
+  reg ovf_check;
+  reg ovf_recorded;
+  reg ovf_acq;
+  reg ovf_bnd_valid;
+  reg [S-1:0] ovf_bnd_index;
+  reg [S-1:0] ovf_top;
+
+  // bounded waits
+  reg [SCH_DRAIN_LIMIT_W-1:0] drain_count;
+  reg [SCH_RING_TRIES_W-1:0] ring_refusals;
 
   // lane pulses of the epoch shown by tkd_cap
   wire cap_current;
@@ -388,7 +405,7 @@ module tkd_sch_lane (
       .anchor(anchor),
       .restart_at(idx_start),
       .burst_trigger(burst_trigger),
-      .burst_enable(cfg_max_burst != {SCH_MAX_BURST_W{1'b0}}),
+      .burst_enable(burst_open),
       .reclass_guard(reclass_guard),
       .bnd_pending(bnd_out),
       .bnd_after(bnd_after),
@@ -398,6 +415,17 @@ module tkd_sch_lane (
       .burst_due(burst_due),
       .reclass_start(reclass_start)
   );
+
+  // end of the overflow burst, the pending boundary if it lies within the written words
+  wire [S-1:0] wr_from_anchor;
+  wire [S-1:0] ovf_beyond;
+  wire [S-1:0] ovf_end;
+  wire drain_expired;
+
+  assign wr_from_anchor = cap_wr_seq - anchor;
+  assign ovf_beyond = ovf_top - ovf_bnd_index;
+  assign ovf_end = ovf_bnd_valid ? ovf_bnd_index : ovf_top;
+  assign drain_expired = &drain_count;
 
   // decimation from the occupied bandwidth
   function [TKD_DCODE_W-1:0] pick_dcode;
@@ -531,10 +559,27 @@ module tkd_sch_lane (
       cum_req <= 1'b0;
       cum_cancel <= 1'b1;
       alloc_req <= 1'b0;
-      alloc_release <= 1'b1;
       tree_held <= 1'b0;
       step <= ST_DRAIN;
       cmd_step <= CS_IDLE;
+    end
+  endtask
+
+  // tkd_cap ends the burst at the pending boundary or at wr_top, the first
+  // sample of the overflowing word, which is the word below wr_seq of the
+  // overflowing write
+  task start_overflow;
+    input acq;
+    begin
+      ovf_open <= 1'b1;
+      ovf_check <= 1'b1;
+      ovf_recorded <= 1'b0;
+      ovf_acq <= acq;
+      ovf_bnd_valid <= bnd_out;
+      ovf_bnd_index <= bnd_out_index;
+      ovf_top <= anchor_word + {wr_words, 3'b000};
+      idx_fail_seq <= cap_wr_seq;
+      start_drain(AFTER_FAIL);
     end
   endtask
 
@@ -647,6 +692,7 @@ module tkd_sch_lane (
       block_end <= {S{1'b0}};
       burst_first <= {S{1'b0}};
       burst_limit <= {S{1'b0}};
+      burst_open <= 1'b0;
       burst <= {TKD_BURST_W{1'b0}};
       time_zero <= {TKD_TS_W{1'b0}};
       time_zero_due <= 1'b0;
@@ -658,6 +704,17 @@ module tkd_sch_lane (
       burst_trigger <= {S{1'b0}};
       bnd_after <= {S{1'b0}};
       tune_centre <= {SCH_CENTRE_W{1'b0}};
+      anchor_word <= {S{1'b0}};
+      wr_words <= {(S - 3) {1'b0}};
+      ovf_open <= 1'b0;
+      ovf_check <= 1'b0;
+      ovf_recorded <= 1'b0;
+      ovf_acq <= 1'b0;
+      ovf_bnd_valid <= 1'b0;
+      ovf_bnd_index <= {S{1'b0}};
+      ovf_top <= {S{1'b0}};
+      drain_count <= {SCH_DRAIN_LIMIT_W{1'b0}};
+      ring_refusals <= {SCH_RING_TRIES_W{1'b0}};
     end else begin
       take <= 1'b0;
       reset_done <= 1'b0;
@@ -695,6 +752,15 @@ module tkd_sch_lane (
       end
       if (dma_error && demod_on) begin
         error_due <= 1'b1;
+      end
+      wr_words <= wr_from_anchor[S-1:3];
+      if ((step == ST_DRAIN) || (step == ST_HALT)) begin
+        if (!drain_expired) drain_count <= drain_count + 1'b1;
+      end else begin
+        drain_count <= {SCH_DRAIN_LIMIT_W{1'b0}};
+      end
+      if (step != ST_RING) begin
+        ring_refusals <= {SCH_RING_TRIES_W{1'b0}};
       end
 
       // record tokens of the demodulator epoch leaving tkd_llr
@@ -743,6 +809,7 @@ module tkd_sch_lane (
         demod_on <= 1'b0;
         retune_due <= 1'b0;
         error_due <= 1'b0;
+        ovf_open <= 1'b0;
         ring_valid <= 1'b0;
         cmd_req <= 1'b1;
         cmd_op <= TKD_CAP_OP_RESET;
@@ -827,7 +894,16 @@ module tkd_sch_lane (
                       ring_base <= act_base;
                       ring_quota <= act_quota;
                       step <= ST_START;
+                    end else if (&ring_refusals) begin
+                      // a ring that tkd_cap keeps refusing ends the attempt, and BACKOFF takes a new bank
+                      epoch_cur <= epoch_cur + 1'b1;
+                      epoch_dem <= epoch_cur + 1'b1;
+                      idx_fails <= (idx_fails == {SCH_FAIL_W{1'b1}}) ? idx_fails : idx_fails + 1'b1;
+                      idx_fail_seq <= idx_start;
+                      events[SCH_EV_RETRY] <= 1'b1;
+                      step <= ST_BACKOFF;
                     end else begin
+                      ring_refusals <= ring_refusals + 1'b1;
                       retry_wait <= 5'd31;
                     end
                   end
@@ -850,6 +926,7 @@ module tkd_sch_lane (
                     && (idx_cum_budget == cfg_cum_budget) && (idx_settle == cfg_settle) && (clen == act_clen)) begin
                   capture_start <= idx_start;
                   anchor <= idx_anchor;
+                  anchor_word <= idx_anchor - SCH_CAP_WORD;
                   cmd_anchor <= idx_anchor;
                   cmd_epoch <= epoch_dem;
                   cmd_tune_epoch <= ddc_epoch;
@@ -1030,9 +1107,7 @@ module tkd_sch_lane (
           ST_ACQUIRE: begin
             state <= SCH_ACQUIRE;
             if (pulse_overflow) begin
-              build_record(burst_first, cap_wr_seq - burst_first, 1'b1, acq_burst, 1'b0, 1'b1);
-              idx_fail_seq <= cap_wr_seq;
-              start_drain(AFTER_FAIL);
+              start_overflow(acq_burst);
             end else if (pulse_boundary && bnd_out) begin
               step <= ST_DECIDE;
             end
@@ -1061,9 +1136,7 @@ module tkd_sch_lane (
               end
             end
             if (pulse_overflow) begin
-              build_record(burst_first, cap_wr_seq - burst_first, 1'b1, 1'b0, 1'b0, 1'b1);
-              idx_fail_seq <= cap_wr_seq;
-              start_drain(AFTER_FAIL);
+              start_overflow(1'b0);
             end else if (pulse_boundary && bnd_out) begin
               if (bnd_out_kind == TKD_CAP_KIND_PAUSE) begin
                 step <= ST_DECIDE;
@@ -1071,6 +1144,7 @@ module tkd_sch_lane (
                 build_record(burst_first, bnd_out_index - burst_first, 1'b1, 1'b0, 1'b0, 1'b0);
                 burst_first <= bnd_out_index;
                 burst_limit <= bnd_out_index + {6'd0, cfg_max_burst, 10'd0};
+                burst_open <= cfg_max_burst != {SCH_MAX_BURST_W{1'b0}};
                 burst_trigger <= bnd_out_index + {6'd0, cfg_max_burst, 10'd0} - SCH_BURST_LEAD;
               end
             end else if ((cmd_step == CS_IDLE) && !cmd_req && block_placed && !bnd_out) begin
@@ -1114,6 +1188,7 @@ module tkd_sch_lane (
                 acq_burst <= 1'b0;
                 burst_first <= block_end;
                 burst_limit <= block_end + {6'd0, cfg_max_burst, 10'd0};
+                burst_open <= cfg_max_burst != {SCH_MAX_BURST_W{1'b0}};
                 burst_trigger <= block_end + {6'd0, cfg_max_burst, 10'd0} - SCH_BURST_LEAD;
                 resume_due <= 1'b1;
                 step <= ST_RUN;
@@ -1141,12 +1216,13 @@ module tkd_sch_lane (
               cmd_step <= CS_IDLE;
               if (ans_accept) bnd_out <= 1'b1;
             end
-            if (pulse_overflow) begin
+            if (pulse_overflow && resume_due) begin
               // a lane still paused at the block end has no token for this burst
-              build_record(burst_first, resume_due ? {S{1'b0}} : cap_wr_seq - burst_first, !resume_due, 1'b0, 1'b0,
-                           1'b1);
+              build_record(burst_first, {S{1'b0}}, 1'b0, 1'b0, 1'b0, 1'b1);
               idx_fail_seq <= cap_wr_seq;
               start_drain(AFTER_FAIL);
+            end else if (pulse_overflow) begin
+              start_overflow(1'b0);
             end else if (pulse_boundary && bnd_out) begin
               // lock of a boundary placed in this state
               if (bnd_out_kind == TKD_CAP_KIND_END) begin
@@ -1162,6 +1238,7 @@ module tkd_sch_lane (
                 build_record(burst_first, bnd_out_index - burst_first, 1'b1, 1'b0, 1'b0, 1'b0);
                 burst_first <= bnd_out_index;
                 burst_limit <= bnd_out_index + {6'd0, cfg_max_burst, 10'd0};
+                burst_open <= cfg_max_burst != {SCH_MAX_BURST_W{1'b0}};
                 burst_trigger <= bnd_out_index + {6'd0, cfg_max_burst, 10'd0} - SCH_BURST_LEAD;
               end
             end else if ((cmd_step != CS_IDLE) || cmd_req) begin
@@ -1268,7 +1345,11 @@ module tkd_sch_lane (
                   end
                 end
                 default: begin
-                  if (idx_ready && restart_late) begin
+                  if (idx_ready && tuned_fresh) begin
+                    // no capture of this tuning yet, so cap_sch_wr_seq still counts the old sequence
+                    cmd_step <= CS_IDLE;
+                    step <= ST_RING;
+                  end else if (idx_ready && restart_late) begin
                     idx_start <= cap_wr_seq + SCH_RESTART_LEAD;
                   end else if (idx_ready && restart_near) begin
                     cmd_step <= CS_IDLE;
@@ -1281,7 +1362,27 @@ module tkd_sch_lane (
 
           ST_DRAIN: begin
             state <= SCH_DRAIN;
-            if (drained && (owed == 3'd0) && !llr_record_seen) begin
+            if (ovf_check) begin
+              ovf_check <= 1'b0;
+              if (ovf_beyond[S-1]) ovf_bnd_valid <= 1'b0;
+            end
+            if (ovf_open && pulse_boundary) begin
+              // a pending commit boundary already read is locked first, wr_top follows
+              build_record(burst_first, ovf_end - burst_first, 1'b1, ovf_acq, 1'b0, 1'b1);
+              burst_first <= ovf_end;
+              ovf_acq <= 1'b0;
+              ovf_recorded <= 1'b1;
+              ovf_bnd_valid <= 1'b0;
+              if (!ovf_bnd_valid) ovf_open <= 1'b0;
+            end else if (ovf_open && drained) begin
+              if (!ovf_recorded) build_record(burst_first, {S{1'b0}}, 1'b0, ovf_acq, 1'b0, 1'b1);
+              ovf_open <= 1'b0;
+            end else if (drain_expired) begin
+              ovf_open <= 1'b0;
+              step <= ST_EXPIRE;
+              cmd_step <= CS_IDLE;
+            end else if (drained && !ovf_open && (owed == 3'd0) && !llr_record_seen) begin
+              alloc_release <= 1'b1;
               epoch_dem <= epoch_cur;
               burst <= {TKD_BURST_W{1'b0}};
               demod_on <= 1'b0;
@@ -1309,7 +1410,9 @@ module tkd_sch_lane (
             state <= SCH_DRAIN;
             case (cmd_step)
               CS_IDLE: begin
-                if (owed == 3'd0 && !llr_record_seen) begin
+                if (drain_expired) begin
+                  step <= ST_EXPIRE;
+                end else if (owed == 3'd0 && !llr_record_seen) begin
                   cmd_epoch <= epoch_cur;
                   drained <= 1'b0;
                   send_cmd(TKD_CAP_OP_RESET, capture_start, TKD_CAP_KIND_END);
@@ -1322,6 +1425,44 @@ module tkd_sch_lane (
                   burst <= {TKD_BURST_W{1'b0}};
                   ring_valid <= 1'b0;
                   step <= ST_DRAIN;
+                end
+              end
+            endcase
+          end
+
+          ST_EXPIRE: begin
+            // no token or drain in time, tkd_cap is reset and the lane goes on as after the drain
+            state <= SCH_DRAIN;
+            case (cmd_step)
+              CS_IDLE: begin
+                cmd_epoch <= epoch_cur;
+                send_cmd(TKD_CAP_OP_RESET, capture_start, TKD_CAP_KIND_END);
+              end
+              default: begin
+                if (cmd_ack) begin
+                  cmd_step <= CS_IDLE;
+                  alloc_release <= 1'b1;
+                  epoch_dem <= epoch_cur;
+                  burst <= {TKD_BURST_W{1'b0}};
+                  owed <= 3'd0;
+                  demod_on <= 1'b0;
+                  drained <= 1'b0;
+                  ring_valid <= 1'b0;
+                  events[SCH_EV_RETRY] <= 1'b1;
+                  case (after_stop)
+                    AFTER_TUNE: begin
+                      step <= act_auto ? ST_TUNE : ST_TUNING;
+                    end
+                    AFTER_OFF: begin
+                      ddc_enable <= 1'b0;
+                      ddc_commit <= 1'b1;
+                      step <= ST_OFF_RESET;
+                    end
+                    default: begin
+                      idx_fails <= (idx_fails == {SCH_FAIL_W{1'b1}}) ? idx_fails : idx_fails + 1'b1;
+                      step <= ST_BACKOFF;
+                    end
+                  endcase
                 end
               end
             endcase
@@ -1376,7 +1517,7 @@ module tkd_sch_lane (
     end
   end
 
-  wire lane_unused = ^{ring_sent, block_start[0], alloc_granted, cyc_result[TKD_CYR_SRC_LSB],
+  wire lane_unused = ^{ring_sent, block_start[0], alloc_granted, wr_from_anchor[2:0], cyc_result[TKD_CYR_SRC_LSB],
                       cyc_result[TKD_CYR_QUAL_LSB+:TKD_CYR_QUAL_W], cum_result[TKD_CMR_LEAF_LSB+:TKD_CMR_LEAF_W]};
 
 endmodule

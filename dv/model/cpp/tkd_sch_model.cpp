@@ -111,6 +111,21 @@ uint32_t reclass_start(uint32_t request_seq, uint32_t pending_boundary) {
     return std::max(request_seq + 512, pending_boundary + 1);
 }
 
+bool max_burst_boundary(uint32_t previous, uint32_t length, uint32_t& boundary) {
+    if (length == 0) return false;
+    boundary = previous + (length << 10);
+    return true;
+}
+
+uint32_t overflow_top(uint32_t anchor, uint32_t wr_seq) {
+    // the overflowing word starts one word below the word of wr_seq, words counted from the anchor
+    return anchor + ((wr_seq - anchor) & ~7u) - 8;
+}
+
+uint32_t overflow_end(uint32_t top, bool pending, uint32_t boundary) {
+    return pending && int32_t(top - boundary) >= 0 ? boundary : top;
+}
+
 uint64_t SlotAllocator::class_mask(unsigned residue, unsigned modulus) {
     uint64_t mask = 0;
     for (unsigned s = residue; s < unsigned(kSlots); s += modulus) mask |= uint64_t(1) << s;

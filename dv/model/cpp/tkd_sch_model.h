@@ -58,6 +58,17 @@ uint32_t acquisition_start(uint32_t anchor, uint32_t settle, uint32_t recip);
 uint32_t block_end(uint32_t start, unsigned ncode, uint32_t recip);
 uint32_t reclass_start(uint32_t request_seq, uint32_t pending_boundary);
 
+// maximum burst boundary after the boundary at previous, none for LENGTH 0
+bool max_burst_boundary(uint32_t previous, uint32_t length, uint32_t& boundary);
+
+// end of a burst cut by an overflow, from wr_seq in the cycle of the overflowing write
+uint32_t overflow_top(uint32_t anchor, uint32_t wr_seq);
+uint32_t overflow_end(uint32_t top, bool pending, uint32_t boundary);
+
+// bounded waits
+constexpr uint64_t kDrainLimit = uint64_t(1) << 22;
+constexpr unsigned kRingTries = 1024;
+
 // slot allocator with buddy classes and repacking
 struct SlotClass {
     bool valid = false;

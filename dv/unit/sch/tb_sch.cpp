@@ -754,6 +754,64 @@ int test_max_burst(uint64_t seed, int argc, char** argv) {
     return finish(b, 10);
 }
 
+// LENGTH 0 places no maximum burst boundary, a new LENGTH takes effect at the next boundary
+int test_max_burst_zero(uint64_t seed, int argc, char** argv) {
+    Bench b("sch_max_burst_zero", seed, argc, argv);
+    TbResult& r = b.result();
+    b.reset();
+    b.config.max_burst = 0;
+    const Bank bank = fixed_bank(5, 300);
+    b.commit(5, bank);
+    b.wait_for([&] { return b.state(5) == kRun; }, 200000, "lane 5 in RUN");
+    const Acquisition acq = expected_acquisition(b, bank, 0, CycAnswer{}.rate);
+    uint32_t unused = 0;
+    r.check(!model::max_burst_boundary(acq.end, 0, unused), "model places no boundary for LENGTH 0");
+
+    // about 15 units of 1,024 samples at D = 4 without a boundary
+    b.run(60000);
+    r.check(b.cap[5].rd > acq.end + 8 * 1024, "lane read well past the block end");
+    r.check(commands_of(b, 5, kOpBnd).size() == 1, "only the acquisition block end with LENGTH 0");
+    size_t lane_records = 0;
+    for (auto& record : b.records) lane_records += record.second.lane == 5;
+    r.check(lane_records == 1, "only the acquisition record with LENGTH 0");
+
+    // the zero latched at the decision holds, so nothing is sent or refused
+    b.config.max_burst = 1;
+    b.run(20000);
+    const auto bnds_after = commands_of(b, 5, kOpBnd);
+    r.check(bnds_after.size() == 1, "no boundary before the next lock after LENGTH changes");
+    if (bnds_after.size() != 1)
+        std::printf("  %zu BND commands, last at %u accepted %d\n", bnds_after.size(), bnds_after.back()->index,
+                    bnds_after.back()->accepted);
+
+    // a reclassification block end latches LENGTH 1
+    const size_t mark = b.commands.size();
+    const uint32_t q = b.cap[5].rd;
+    b.request_reclass(5, b.llr_epoch(5), q);
+    b.wait_for([&] {
+        const auto list = commands_of(b, 5, kOpBnd);
+        return list.size() >= 4;
+    }, 200000, "two boundaries after the reclassification");
+    const CapCommand* block = find_command(b, 5, kOpBlock, mark);
+    const uint32_t start = model::reclass_start(q, 0);
+    const uint32_t end = model::block_end(start, bank.ncode, acq.recip);
+    r.check(block && block->index == start, "reclassification block start");
+    std::vector<const CapCommand*> later;
+    for (size_t i = mark; i < b.commands.size(); ++i)
+        if (b.commands[i].lane == 5 && b.commands[i].op == kOpBnd) later.push_back(&b.commands[i]);
+    uint32_t previous = end;
+    r.check(later.size() >= 3 && later[0]->index == end && later[0]->kind == kKindPause, "block end boundary");
+    for (size_t i = 1; i < later.size(); ++i) {
+        uint32_t expect = 0;
+        r.check(model::max_burst_boundary(previous, 1, expect), "model places a boundary for LENGTH 1");
+        r.check(later[i]->kind == kKindCommit && later[i]->index == expect && later[i]->accepted,
+                "commit boundary at the previous boundary + 1,024");
+        if (later[i]->index != expect) std::printf("  boundary %zu at %u expected %u\n", i, later[i]->index, expect);
+        previous = expect;
+    }
+    return finish(b, 12);
+}
+
 // replay while admitted and the backlog is above the threshold
 int test_handover(uint64_t seed, int argc, char** argv) {
     Bench b("sch_handover", seed, argc, argv);
@@ -1168,6 +1226,144 @@ int test_overflow_refused(uint64_t seed, int argc, char** argv) {
     return finish(b, 6);
 }
 
+// overflows in RUN, SAMPLE_COUNT ends at the sample tkd_cap delivers last
+int test_overflow_count(uint64_t seed, int argc, char** argv) {
+    Bench b("sch_overflow_count", seed, argc, argv);
+    TbResult& r = b.result();
+    b.reset();
+    b.allow_overflow = true;
+    b.config.max_burst = 4;
+    b.config.handover = 4000;
+    Bank pending_lane = fixed_bank(0, 300);
+    Bank open_lane = fixed_bank(1, 300);
+    open_lane.quota = 2;
+    b.commit(0, pending_lane);
+    b.commit(1, open_lane);
+    b.wait_for([&] { return b.state(0) == kRun && b.state(1) == kRun; }, 300000, "lanes 0 and 1 in RUN");
+    b.run(3000);
+
+    // lane 0 stops reading with a commit boundary pending, lane 1 with none
+    b.wait_for([&] { return b.cap[0].bnd_pending && b.cap[0].bnd_kind == kKindCommit; }, 100000,
+               "commit boundary pending on lane 0");
+    b.stall_reader[0] = true;
+    b.wait_for([&] { return !b.cap[1].bnd_pending; }, 100000, "no boundary pending on lane 1");
+    b.stall_reader[1] = true;
+    const unsigned epochs[2] = {b.llr_epoch(0), b.llr_epoch(1)};
+    const size_t mark = b.commands.size();
+    b.wait_for([&] { return b.overflow_ends.size() >= 2; }, 200000, "overflow of both lanes");
+    b.stall_reader.fill(false);
+    b.wait_for([&] {
+        return find_command(b, 0, kOpRestart, mark) != nullptr && find_command(b, 1, kOpRestart, mark) != nullptr;
+    }, 400000, "RESTART of both lanes after the drain");
+
+    for (const OverflowEnd& end : b.overflow_ends) {
+        if (end.lane > 1) continue;
+        const unsigned lane = end.lane;
+        r.check(!end.paused, "overflow while reading");
+        r.check(b.end_read[lane] == end.end, "stand-in read up to the end it placed");
+        const uint32_t expect = model::overflow_end(model::overflow_top(end.anchor, end.wr), end.pending, end.boundary);
+        r.check(expect == end.end, "model end of the overflow burst");
+        std::printf("  lane %u: wr_seq %u, boundary %s %u, end %u, model %u\n", lane, end.wr,
+                    end.pending ? "pending at" : "none,", end.boundary, end.end, expect);
+        std::vector<model::Record> seen;
+        for (auto& record : b.records)
+            if (record.second.lane == lane && record.second.epoch == epochs[lane]) seen.push_back(record.second);
+        r.check(seen.size() >= 2, "records of the epoch");
+        if (seen.size() < 2) continue;
+        const model::Record& last = seen.back();
+        const model::Record& before = seen[seen.size() - 2];
+        r.check(last.error && last.token && !last.acquisition, "overflow record flags");
+        r.check(last.first_seq == before.first_seq + before.samples, "overflow burst follows the previous burst");
+        r.check(last.first_seq + last.samples == end.end, "SAMPLE_COUNT ends at the last delivered sample");
+        if (last.first_seq + last.samples != end.end) {
+            print_record("seen", last);
+            std::printf("  lane %u delivered up to %u\n", lane, end.end);
+        }
+        const CapCommand* restart = find_command(b, lane, kOpRestart, mark);
+        r.check(restart && restart->epoch != epochs[lane], "retry with a new epoch");
+    }
+    const CapCommand* bnd0 = nullptr;
+    const uint64_t first_overflow = b.overflow_ends.empty() ? b.cycle() : b.overflow_ends.front().cycle;
+    for (const CapCommand* command : commands_of(b, 0, kOpBnd))
+        if (command->cycle < first_overflow && command->accepted) bnd0 = command;
+    for (const OverflowEnd& end : b.overflow_ends)
+        if (end.lane == 0) r.check(bnd0 && end.end == bnd0->index, "lane 0 ends at its pending boundary");
+    return finish(b, 16);
+}
+
+// a record token that never comes ends DRAIN after 2^22 cycles
+int test_drain_expire(uint64_t seed, int argc, char** argv) {
+    Bench b("sch_drain_expire", seed, argc, argv);
+    TbResult& r = b.result();
+    b.reset();
+    const Bank bank = fixed_bank(3, 300);
+    b.commit(3, bank);
+    b.wait_for([&] { return b.state(3) == kRun; }, 200000, "lane 3 in RUN");
+    b.run(3000);
+    const unsigned old_epoch = b.llr_epoch(3);
+    const size_t mark = b.commands.size();
+    b.drop_tokens[3] = true;
+    b.dma_error[3] = true;
+    b.wait_for([&] { return b.state(3) == kDrain; }, 20000, "DRAIN after the error");
+    const uint64_t entered = b.cycle();
+    const size_t retries = b.retry_events.size();
+    const uint64_t limit = model::kDrainLimit;
+    b.run(limit - 200);
+    r.check(b.state(3) == kDrain && b.llr_epoch(3) == old_epoch, "lane waits in DRAIN up to the bound");
+    r.check(b.retry_events.size() == retries, "no event before the bound");
+    b.wait_for([&] { return b.retry_events.size() > retries; }, 1000, "failed attempt event at the bound");
+    if (b.retry_events.size() > retries) {
+        const uint64_t at = b.retry_events[retries].first;
+        r.check(b.retry_events[retries].second == 3, "event of lane 3");
+        r.check(at >= entered + limit - 1 && at <= entered + limit + 16, "event 2^22 cycles after DRAIN");
+        std::printf("  event %llu cycles after DRAIN\n", (unsigned long long)(at - entered));
+    }
+    const CapCommand* reset = find_command(b, 3, kOpReset, mark);
+    r.check(reset != nullptr, "tkd_cap lane reset at the bound");
+    const unsigned new_epoch = b.llr_epoch(3);
+    r.check(new_epoch != old_epoch, "demodulator epoch moves on");
+    r.check(reset && reset->epoch == new_epoch, "RESET carries the new epoch");
+    b.drop_tokens[3] = false;
+    b.wait_for([&] { return find_command(b, 3, kOpRestart, mark) != nullptr; }, 300000, "RESTART after the bound");
+    const CapCommand* restart = find_command(b, 3, kOpRestart, mark);
+    r.check(restart && restart->epoch == new_epoch, "retry in the new epoch");
+    b.wait_for([&] { return b.state(3) == kRun; }, 300000, "lane 3 back in RUN");
+    r.check(b.calendar_total() == model::slots_needed(0), "slots held once after the retry");
+    return finish(b, 12);
+}
+
+// a ring that tkd_cap keeps refusing ends the attempt after 1,024 refusals
+int test_ring_expire(uint64_t seed, int argc, char** argv) {
+    Bench b("sch_ring_expire", seed, argc, argv);
+    TbResult& r = b.result();
+    b.reset();
+    Bank bank = fixed_bank(2, 300);
+    bank.quota = 1;
+    b.commit(2, bank);
+    b.wait_for([&] { return !b.retry_events.empty(); }, 100000, "failed attempt event");
+    const auto rings = commands_of(b, 2, kOpRing);
+    const uint64_t event_at = b.retry_events.empty() ? b.cycle() : b.retry_events.front().first;
+    if (!rings.empty()) std::printf("  event %llu cycles after the first RING\n", (unsigned long long)(event_at - rings.front()->cycle));
+    size_t refused = 0;
+    for (const CapCommand* ring : rings) refused += !ring->accepted && ring->cycle < event_at;
+    r.check(refused == model::kRingTries, "1,024 refusals before the event");
+    if (refused != model::kRingTries) std::printf("  %zu refusals before the event\n", refused);
+    r.check(b.status_epoch(2) != b.ddc_epoch(2), "new epoch after the event");
+    const size_t mark = b.commands.size();
+    b.wait_for([&] { return find_command(b, 2, kOpRing, mark) != nullptr; }, 20000, "RING sent again");
+    r.check(find_command(b, 2, kOpRestart) == nullptr, "no capture without a ring");
+
+    // a bank with a valid ring is taken in BACKOFF
+    bank.quota = 4;
+    b.commit(2, bank);
+    b.wait_for([&] { return b.state(2) == kRun; }, 300000, "lane 2 in RUN with the new ring");
+    r.check(b.retry_events.size() >= 2, "the attempt ended again before the bank was taken");
+    const CapCommand* restart = find_command(b, 2, kOpRestart);
+    r.check(restart && restart->epoch == b.ddc_epoch(2) && restart->tune_epoch == b.ddc_epoch(2),
+            "capture in the epoch of the retune");
+    return finish(b, 8);
+}
+
 // model arithmetic against hand-worked values
 int test_model(uint64_t seed, int argc, char** argv) {
     Bench b("sch_model", seed, argc, argv);
@@ -1191,6 +1387,13 @@ int test_model(uint64_t seed, int argc, char** argv) {
     r.check(model::acquisition_start(100, 256, 32768) == 100 + 1024, "four samples a symbol");
     r.check(model::block_end(0, 1, 16384) == 4096, "N = 2048 at two samples a symbol");
     r.check(model::reclass_start(1000, 0) == 1512 && model::reclass_start(1000, 2000) == 2001, "reclass start");
+    uint32_t boundary = 0;
+    r.check(!model::max_burst_boundary(1000, 0, boundary), "no maximum burst boundary for LENGTH 0");
+    r.check(model::max_burst_boundary(1000, 3, boundary) && boundary == 1000 + 3072, "LENGTH 3");
+    r.check(model::overflow_top(100, 111) == 100 && model::overflow_top(100, 116) == 108, "overflowing word");
+    r.check(model::overflow_end(108, true, 104) == 104 && model::overflow_end(108, true, 109) == 108 &&
+                model::overflow_end(108, false, 0) == 108,
+            "overflow end at a pending boundary within the written words");
 
     // buddy order of seven D = 8 lanes, then the repack of the fragmentation case
     model::SlotAllocator alloc;
@@ -1227,7 +1430,7 @@ int test_model(uint64_t seed, int argc, char** argv) {
     model::pack_record(record, words);
     r.check(model::same_record(model::unpack_record(words), record) && ((words[7] >> 1) & 1), "record packing");
     (void)seed;
-    return b.result().finish(18);
+    return b.result().finish(22);
 }
 
 }  // namespace
@@ -1253,6 +1456,7 @@ int main(int argc, char** argv) {
     tests["sch_budget_abort"] = [&]() { return test_budget_abort(seed, argc, argv); };
     tests["sch_retry_reject"] = [&]() { return test_retry_reject(seed, argc, argv); };
     tests["sch_max_burst"] = [&]() { return test_max_burst(seed, argc, argv); };
+    tests["sch_max_burst_zero"] = [&]() { return test_max_burst_zero(seed, argc, argv); };
     tests["sch_handover"] = [&]() { return test_handover(seed, argc, argv); };
     tests["sch_retry_share_dcode"] = [&]() { return test_share_dcode(seed, argc, argv); };
     tests["sch_reclass"] = [&]() { return test_reclass(seed, argc, argv); };
@@ -1262,6 +1466,9 @@ int main(int argc, char** argv) {
     tests["sch_axi_error"] = [&]() { return test_axi_error(seed, argc, argv); };
     tests["sch_cum_abort"] = [&]() { return test_cum_abort(seed, argc, argv); };
     tests["sch_overflow_refused"] = [&]() { return test_overflow_refused(seed, argc, argv); };
+    tests["sch_overflow_count"] = [&]() { return test_overflow_count(seed, argc, argv); };
+    tests["sch_drain_expire"] = [&]() { return test_drain_expire(seed, argc, argv); };
+    tests["sch_ring_expire"] = [&]() { return test_ring_expire(seed, argc, argv); };
     tests["sch_auto_claim"] = [&]() { return test_claim(seed, argc, argv); };
 
     auto found = tests.find(test);

@@ -259,6 +259,8 @@ void Bench::cap_command(const CapCommand& command) {
         c.capture_started = false;
         c.wr = command.index;
         c.rd = command.anchor;
+        c.top = command.anchor;
+        c.wbuf_valid = false;
         c.demod = c.paused = c.read_stopped = false;
         c.bnd_pending = c.blk_pending = false;
         c.drained_once = false;
@@ -328,12 +330,56 @@ void Bench::cap_command(const CapCommand& command) {
 
 void Bench::cap_samples() {
     for (int l = 0; l < kLanes; ++l) {
+        LaneCap& c = cap[l];
+
+        // word write, an overflow when the ring from the word holding rd is full
+        if (c.wbuf_valid && cycle_ >= c.wbuf_due && c.phase == kPhaseRun) {
+            c.wbuf_valid = false;
+            const uint32_t ring_words = 128u * active[l].quota;
+            const uint32_t read_word = (std::max(c.rd, c.anchor) - c.anchor) / 8;
+            const uint32_t write_word = (c.wbuf_first - c.anchor) / 8;
+            if (write_word - read_word >= ring_words) {
+                next_overflow[l] = true;
+                c.phase = kPhaseStop;
+                overflows.emplace_back(cycle_ + 1, unsigned(l), c.wr);
+                OverflowEnd end;
+                end.cycle = cycle_ + 1;
+                end.lane = unsigned(l);
+                end.paused = c.paused;
+                end.anchor = c.anchor;
+                end.wr = c.wr;
+                end.pending = c.bnd_pending;
+                end.boundary = c.bnd;
+                if (!c.demod) {
+                    c.read_stopped = true;
+                    next_drained[l] = true;
+                    c.drained_once = true;
+                } else if (c.paused) {
+                    c.read_stopped = true;
+                    c.drain_countdown = 2;
+                    end.end = c.rd;
+                } else if (c.bnd_pending && c.bnd <= c.wbuf_first) {
+                    c.bnd_kind = kKindEnd;
+                    end.end = c.bnd;
+                } else {
+                    c.bnd_pending = true;
+                    c.bnd = c.wbuf_first;
+                    c.bnd_kind = kKindEnd;
+                    end.end = c.wbuf_first;
+                }
+                overflow_ends.push_back(end);
+                if (!allow_overflow)
+                    result_->fail("ring overflow of lane %d at cycle %llu", l, (unsigned long long)cycle_);
+            } else {
+                c.top = c.wbuf_first + 8;
+            }
+        }
+
         LaneDdc& d = ddc[l];
         if (!d.enable) continue;
         if (--d.countdown != 0) continue;
         d.countdown = tkd_sch::decimation(d.dcode);
         const uint32_t seq = d.seq++;
-        LaneCap& c = cap[l];
         if (!c.tune_known || d.epoch != c.tune_epoch) continue;
         c.wr = seq + 1;
         if (c.phase == kPhaseCapture && seq >= c.start) {
@@ -349,18 +395,10 @@ void Bench::cap_samples() {
         } else if (c.phase == kPhaseSkip && seq >= c.anchor) {
             c.phase = kPhaseRun;
         }
-        if (c.phase == kPhaseRun && c.wr > c.rd && c.wr - c.rd > 1024u * active[l].quota) {
-            next_overflow[l] = true;
-            c.phase = kPhaseStop;
-            c.read_stopped = true;
-            overflows.emplace_back(cycle_ + 1, unsigned(l), c.wr);
-            if (c.demod) {
-                c.drain_countdown = 2;
-            } else {
-                next_drained[l] = true;
-                c.drained_once = true;
-            }
-            if (!allow_overflow) result_->fail("ring overflow of lane %d at cycle %llu", l, (unsigned long long)cycle_);
+        if (c.phase == kPhaseRun && (seq - c.anchor) % 8 == 7) {
+            c.wbuf_valid = true;
+            c.wbuf_first = seq - 7;
+            c.wbuf_due = cycle_ + 1 + seq % 3;
         }
     }
 }
@@ -369,8 +407,8 @@ void Bench::cap_reader() {
     const int slot = int(slot_ % tkd_sch::kSlots);
     auto ready = [&](int l) {
         const LaneCap& c = cap[l];
-        return l >= 0 && c.demod && !c.paused && !c.read_stopped &&
-               (c.phase == kPhaseRun || c.phase == kPhaseStop) && c.rd + 8 < c.wr;
+        return l >= 0 && c.demod && !c.paused && !c.read_stopped && !stall_reader[l] &&
+               (c.phase == kPhaseRun || c.phase == kPhaseStop) && c.rd < c.top;
     };
     int lane = -1;
     if (ready(calendar[slot])) {
@@ -390,11 +428,12 @@ void Bench::cap_reader() {
     if (c.bnd_pending && seq + 1 == c.bnd) {
         c.bnd_pending = false;
         next_boundary[lane] = true;
-        llr_records.push_back({cycle_ + 20, unsigned(lane), c.epoch, 0});
+        if (!drop_tokens[lane]) llr_records.push_back({cycle_ + 20, unsigned(lane), c.epoch, 0});
         if (c.bnd_kind == kKindPause) {
             c.paused = true;
             cum_block_done.push_back({cycle_ + 10, unsigned(lane), c.epoch, 0});
         } else if (c.bnd_kind == kKindEnd) {
+            end_read[lane] = seq + 1;
             c.read_stopped = true;
             c.phase = kPhaseStop;
             c.drain_countdown = 3;
@@ -540,6 +579,7 @@ void Bench::observe() {
     if (t.sch_tim_cal_we) calendar[t.sch_tim_cal_slot] = t.sch_tim_cal_valid ? int(t.sch_tim_cal_lane) : -1;
     for (int l = 0; l < kLanes; ++l) {
         if (field_of(t.sch_reg_event, 6 * l + 5, 1)) ++refusals[l];
+        if (field_of(t.sch_reg_event, 6 * l + 4, 1)) retry_events.emplace_back(cycle_, unsigned(l));
         if (field_of(t.sch_reg_take, l, 1)) {
             if (pending_valid[l]) active[l] = pending[l];
             pending_valid[l] = false;

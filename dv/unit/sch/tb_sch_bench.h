@@ -118,6 +118,22 @@ struct LaneCap {
     uint32_t blk = 0;
     int drain_countdown = -1;
     bool drained_once = false;
+    // ring words of eight samples from the anchor, written a few cycles after they fill
+    uint32_t top = 0;
+    bool wbuf_valid = false;
+    uint32_t wbuf_first = 0;
+    uint64_t wbuf_due = 0;
+};
+
+struct OverflowEnd {
+    uint64_t cycle = 0;
+    unsigned lane = 0;
+    uint32_t end = 0;
+    bool paused = false;
+    uint32_t anchor = 0;
+    uint32_t wr = 0;
+    bool pending = false;
+    uint32_t boundary = 0;
 };
 
 struct LaneDdc {
@@ -186,6 +202,11 @@ public:
     std::vector<std::pair<uint64_t, unsigned>> closes;
     bool allow_overflow = false;
     std::vector<std::tuple<uint64_t, unsigned, uint32_t>> overflows;
+    std::vector<OverflowEnd> overflow_ends;
+    std::array<bool, kLanes> stall_reader{};
+    std::array<bool, kLanes> drop_tokens{};
+    std::array<uint32_t, kLanes> end_read{};
+    std::vector<std::pair<uint64_t, unsigned>> retry_events;
     std::vector<uint64_t> cyc_aborts;
     std::vector<std::pair<uint64_t, unsigned>> locks;
     std::vector<uint64_t> cum_aborts;
