@@ -47,6 +47,7 @@ sch/tkd_sch_idx.v
 sch/tkd_sch_job.v
 sch/tkd_sch_alloc.v
 sch/tkd_sch_place.v
+sch/tkd_sch_lane_calc.v
 sch/tkd_sch_claim.v
 sch/tkd_sch_rec.v
 sch/tkd_sch_lane.v

@@ -620,7 +620,10 @@ Per-lane buses are packed with lane 0 in the least significant field.
 Timing and structure
 --------------------
 
-The per-lane state machines (``tkd_sch_lane``) are eight instances. The
+The per-lane state machines (``tkd_sch_lane``) are eight instances. Each
+holds its lane arithmetic in ``tkd_sch_lane_calc``: the decimation code of
+the bandwidth, 1/W from M and E, the readiness of the shared index results,
+the placement compares of ``tkd_sch_place`` and the overflow end. The
 sample index arithmetic (A, R, G, c', the acquisition block start, the
 block length and the reject distance) is one shared pipeline
 (``tkd_sch_idx``) that visits one lane per cycle, so every lane's results

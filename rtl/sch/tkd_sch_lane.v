@@ -319,7 +319,6 @@ module tkd_sch_lane (
   reg [STEP_W-1:0] step;
   reg [1:0] cmd_step;
   reg [1:0] after_stop;
-  reg [4:0] idx_wait;
   reg [4:0] retry_wait;
   reg reset_seen;
   reg retune_due;
@@ -354,7 +353,6 @@ module tkd_sch_lane (
 
   // bursts of an overflow, recorded at the locks of the drain
   reg [S-1:0] anchor_word;
-  reg [S-4:0] wr_words;
   reg ovf_open;
   reg ovf_check;
   reg ovf_recorded;
@@ -393,88 +391,66 @@ module tkd_sch_lane (
   assign cyc_status = cyc_result[TKD_CYR_STATUS_LSB+:TKD_CYR_STATUS_W];
   assign cum_status = cum_result[TKD_CMR_STATUS_LSB+:TKD_CMR_STATUS_W];
 
-  // boundary and restart placement
+  // lane arithmetic and index placement
+  wire [TKD_DCODE_W-1:0] tune_dcode;
+  wire [SCH_RECIP_W-1:0] recip_value;
+  wire idx_ready;
   wire anchor_written;
   wire restart_near;
   wire restart_late;
   wire burst_due;
   wire [S-1:0] reclass_start;
+  wire [S-1:0] wr_top;
+  wire [S-1:0] ovf_beyond;
+  wire [S-1:0] ovf_end;
 
-  tkd_sch_place u_place (
+  tkd_sch_lane_calc u_calc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .bandwidth(bandwidth),
+      .recip_zero(recip_zero),
+      .recip_mant(recip_mant),
+      .recip_exp(recip_exp),
+      .idx_start(idx_start),
+      .idx_fail_seq(idx_fail_seq),
+      .idx_fails(idx_fails),
+      .idx_settle(idx_settle),
+      .idx_cyc_budget(idx_cyc_budget),
+      .idx_spacing(idx_spacing),
+      .idx_cum_budget(idx_cum_budget),
+      .dcode(dcode),
+      .clen(clen),
+      .weight(weight),
+      .recip(recip),
+      .ncode(ncode),
       .cap_wr_seq(cap_wr_seq),
       .anchor(anchor),
-      .restart_at(idx_start),
+      .anchor_word(anchor_word),
       .burst_trigger(burst_trigger),
-      .burst_enable(burst_open),
+      .burst_open(burst_open),
       .reclass_guard(reclass_guard),
-      .bnd_pending(bnd_out),
+      .bnd_out(bnd_out),
       .bnd_after(bnd_after),
+      .ovf_top(ovf_top),
+      .ovf_bnd_valid(ovf_bnd_valid),
+      .ovf_bnd_index(ovf_bnd_index),
+      .tune_dcode(tune_dcode),
+      .recip_value(recip_value),
+      .idx_ready(idx_ready),
       .anchor_written(anchor_written),
       .restart_near(restart_near),
       .restart_late(restart_late),
       .burst_due(burst_due),
-      .reclass_start(reclass_start)
+      .reclass_start(reclass_start),
+      .wr_top(wr_top),
+      .ovf_beyond(ovf_beyond),
+      .ovf_end(ovf_end)
   );
 
-  // end of the overflow burst, the pending boundary if it lies within the written words
-  wire [S-1:0] wr_from_anchor;
-  wire [S-1:0] ovf_beyond;
-  wire [S-1:0] ovf_end;
   wire drain_expired;
 
-  assign wr_from_anchor = cap_wr_seq - anchor;
-  assign ovf_beyond = ovf_top - ovf_bnd_index;
-  assign ovf_end = ovf_bnd_valid ? ovf_bnd_index : ovf_top;
   assign drain_expired = &drain_count;
-
-  // decimation from the occupied bandwidth
-  function [TKD_DCODE_W-1:0] pick_dcode;
-    input [SCH_BW_W-1:0] w;
-    begin
-      if (w <= 13'd8) pick_dcode = 3'd6;
-      else if (w <= 13'd16) pick_dcode = 3'd5;
-      else if (w <= 13'd32) pick_dcode = 3'd4;
-      else if (w <= 13'd64) pick_dcode = 3'd3;
-      else if (w <= 13'd128) pick_dcode = 3'd2;
-      else if (w <= 13'd256) pick_dcode = 3'd1;
-      else pick_dcode = 3'd0;
-    end
-  endfunction
-
-  // 1/W in U1.15 from M and E
-  reg [SCH_RECIP_W-1:0] recip_value;
-  wire [5:0] recip_right;
-
-  assign recip_right = recip_exp - 6'd37;
-
-  always @(*) begin
-    if (recip_zero || (recip_exp < 6'd37)) recip_value = 16'hFFFF;
-    else recip_value = recip_mant >> recip_right;
-  end
-
   assign recip_x = rate[SCH_RATE_W-1:8];
-
-  // idx operands change, results are used after a full sweep
-  wire [S+S+SCH_FAIL_W+SCH_SETTLE_W+SCH_CYC_BUDGET_W+SCH_SPACING_W+SCH_CUM_BUDGET_W+TKD_DCODE_W
-        +TKD_CLEN_W+SCH_WEIGHT_W+SCH_RECIP_W+SCH_NCODE_W-1:0] idx_key;
-  reg [S+S+SCH_FAIL_W+SCH_SETTLE_W+SCH_CYC_BUDGET_W+SCH_SPACING_W+SCH_CUM_BUDGET_W+TKD_DCODE_W
-       +TKD_CLEN_W+SCH_WEIGHT_W+SCH_RECIP_W+SCH_NCODE_W-1:0] idx_key_last;
-  wire idx_ready;
-
-  assign idx_key = {idx_start, idx_fail_seq, idx_fails, idx_settle, idx_cyc_budget, idx_spacing, idx_cum_budget,
-                    dcode, clen, weight, recip, ncode};
-  assign idx_ready = (idx_wait == 5'd0) && (idx_key == idx_key_last);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      idx_key_last <= {$bits(idx_key) {1'b0}};
-      idx_wait <= 5'd0;
-    end else begin
-      idx_key_last <= idx_key;
-      if (idx_key != idx_key_last) idx_wait <= SCH_IDX_WAIT;
-      else if (idx_wait != 5'd0) idx_wait <= idx_wait - 1'b1;
-    end
-  end
 
   // the take shows in tkd_reg a cycle later, so a bank is never taken twice
   wire pending_seen;
@@ -577,7 +553,7 @@ module tkd_sch_lane (
       ovf_acq <= acq;
       ovf_bnd_valid <= bnd_out;
       ovf_bnd_index <= bnd_out_index;
-      ovf_top <= anchor_word + {wr_words, 3'b000};
+      ovf_top <= wr_top;
       idx_fail_seq <= cap_wr_seq;
       start_drain(AFTER_FAIL);
     end
@@ -705,7 +681,6 @@ module tkd_sch_lane (
       bnd_after <= {S{1'b0}};
       tune_centre <= {SCH_CENTRE_W{1'b0}};
       anchor_word <= {S{1'b0}};
-      wr_words <= {(S - 3) {1'b0}};
       ovf_open <= 1'b0;
       ovf_check <= 1'b0;
       ovf_recorded <= 1'b0;
@@ -753,7 +728,6 @@ module tkd_sch_lane (
       if (dma_error && demod_on) begin
         error_due <= 1'b1;
       end
-      wr_words <= wr_from_anchor[S-1:3];
       if ((step == ST_DRAIN) || (step == ST_HALT)) begin
         if (!drain_expired) drain_count <= drain_count + 1'b1;
       end else begin
@@ -855,9 +829,9 @@ module tkd_sch_lane (
             ddc_commit <= 1'b1;
             ddc_enable <= 1'b1;
             ddc_nco <= tune_centre;
-            ddc_dcode <= pick_dcode(bandwidth);
+            ddc_dcode <= tune_dcode;
             ddc_gain <= gain;
-            dcode <= pick_dcode(bandwidth);
+            dcode <= tune_dcode;
             floor_level <= psd_floor;
             fcode <= psd_fcode;
             idx_start <= {S{1'b0}};
@@ -1517,7 +1491,7 @@ module tkd_sch_lane (
     end
   end
 
-  wire lane_unused = ^{ring_sent, block_start[0], alloc_granted, wr_from_anchor[2:0], cyc_result[TKD_CYR_SRC_LSB],
+  wire lane_unused = ^{ring_sent, block_start[0], alloc_granted, cyc_result[TKD_CYR_SRC_LSB],
                       cyc_result[TKD_CYR_QUAL_LSB+:TKD_CYR_QUAL_W], cum_result[TKD_CMR_LEAF_LSB+:TKD_CMR_LEAF_W]};
 
 endmodule
