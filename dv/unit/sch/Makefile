@@ -8,7 +8,7 @@ TESTS := sch_model sch_lifecycle sch_admission_limit sch_admission_repack sch_re
 	sch_stale_result sch_lane_reset_close sch_global_reset sch_auto_claim \
 	sch_anchor sch_budget_abort sch_retry_reject sch_max_burst sch_max_burst_zero sch_handover sch_retry_share_dcode sch_reclass \
 	sch_drain_epoch sch_commit_lock sch_admission_buddy sch_axi_error sch_cum_abort sch_overflow_refused \
-	sch_overflow_count sch_drain_expire sch_ring_expire
+	sch_overflow_count sch_drain_expire sch_halt_expire sch_ring_expire
 SOURCES := tb_sch.cpp tb_sch_bench.cpp
 CHECKERS := $(TKD_CHECKERS)/tkd_sch_chk.sv
 

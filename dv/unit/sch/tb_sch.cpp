@@ -1332,6 +1332,49 @@ int test_drain_expire(uint64_t seed, int argc, char** argv) {
     return finish(b, 12);
 }
 
+// a paused lane whose block end token never comes leaves the wait for RESET at the bound
+int test_halt_expire(uint64_t seed, int argc, char** argv) {
+    Bench b("sch_halt_expire", seed, argc, argv);
+    TbResult& r = b.result();
+    b.reset();
+    // the paused lane stops reading, so its ring overflows while it waits
+    b.allow_overflow = true;
+    b.cum_answer = [](unsigned, unsigned) {
+        CumAnswer a;
+        a.latency = 5000;
+        return a;
+    };
+    const Bank bank = fixed_bank(6, 300);
+    b.commit(6, bank);
+    b.wait_for([&] { return b.state(6) == kAcquire; }, 200000, "lane 6 in ACQUIRE");
+    b.drop_tokens[6] = true;
+    const unsigned old_epoch = b.llr_epoch(6);
+    const size_t mark = b.commands.size();
+    b.wait_for([&] { return !b.cum_aborts.empty(); }, 200000, "cumulant job aborted at its budget");
+    b.wait_for([&] { return b.state(6) == kDrain; }, 100, "waiting for the block end token");
+    const uint64_t entered = b.cycle();
+    const size_t retries = b.retry_events.size();
+    const uint64_t limit = model::kDrainLimit;
+    b.run(limit - 200);
+    r.check(b.state(6) == kDrain && b.llr_epoch(6) == old_epoch, "lane waits for the token up to the bound");
+    r.check(find_command(b, 6, kOpReset, mark) == nullptr, "no RESET before the bound");
+    b.wait_for([&] { return b.retry_events.size() > retries; }, 1000, "failed attempt event at the bound");
+    if (b.retry_events.size() > retries) {
+        const uint64_t at = b.retry_events[retries].first;
+        r.check(at >= entered + limit - 2 && at <= entered + limit + 16, "event 2^22 cycles after the wait began");
+        std::printf("  event %llu cycles after the wait began\n", (unsigned long long)(at - entered));
+    }
+    const CapCommand* reset = find_command(b, 6, kOpReset, mark);
+    const unsigned new_epoch = b.llr_epoch(6);
+    r.check(new_epoch != old_epoch, "demodulator epoch moves on");
+    r.check(reset && reset->epoch == new_epoch, "RESET with the new epoch at the bound");
+    b.drop_tokens[6] = false;
+    b.wait_for([&] { return find_command(b, 6, kOpRestart, mark) != nullptr; }, 300000, "RESTART after the bound");
+    const CapCommand* restart = find_command(b, 6, kOpRestart, mark);
+    r.check(restart && restart->epoch == new_epoch, "retry in the new epoch");
+    return finish(b, 9);
+}
+
 // a ring that tkd_cap keeps refusing ends the attempt after 1,024 refusals
 int test_ring_expire(uint64_t seed, int argc, char** argv) {
     Bench b("sch_ring_expire", seed, argc, argv);
@@ -1468,6 +1511,7 @@ int main(int argc, char** argv) {
     tests["sch_overflow_refused"] = [&]() { return test_overflow_refused(seed, argc, argv); };
     tests["sch_overflow_count"] = [&]() { return test_overflow_count(seed, argc, argv); };
     tests["sch_drain_expire"] = [&]() { return test_drain_expire(seed, argc, argv); };
+    tests["sch_halt_expire"] = [&]() { return test_halt_expire(seed, argc, argv); };
     tests["sch_ring_expire"] = [&]() { return test_ring_expire(seed, argc, argv); };
     tests["sch_auto_claim"] = [&]() { return test_claim(seed, argc, argv); };
 
