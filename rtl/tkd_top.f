@@ -48,6 +48,8 @@ sch/tkd_sch_job.v
 sch/tkd_sch_alloc.v
 sch/tkd_sch_place.v
 sch/tkd_sch_lane_calc.v
+sch/tkd_sch_lane_ctl.v
+sch/tkd_sch_lane_run.v
 sch/tkd_sch_claim.v
 sch/tkd_sch_rec.v
 sch/tkd_sch_lane.v

@@ -620,10 +620,34 @@ Per-lane buses are packed with lane 0 in the least significant field.
 Timing and structure
 --------------------
 
-The per-lane state machines (``tkd_sch_lane``) are eight instances. Each
-holds its lane arithmetic in ``tkd_sch_lane_calc``: the decimation code of
-the bandwidth, 1/W from M and E, the readiness of the shared index results,
-the placement compares of ``tkd_sch_place`` and the overflow end. The
+The per-lane state machines (``tkd_sch_lane``) are eight instances, each
+built from three modules:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Module
+     - Contents
+   * - ``tkd_sch_lane_ctl``
+     - the steps from OFF to the grant and after the stream (TUNE, CAPTURE,
+       ANALYSE, ADMIT, BACKOFF, OFF and RESET), the bank in force, the
+       tuning and rate settings, the epochs, the failure count and the
+       index operands
+   * - ``tkd_sch_lane_run``
+     - the steps from the grant to the end of the drain (the acquisition
+       block, DECIDE, RUN, RECLASS, DRAIN and the bounded waits), the
+       boundaries sent to tkd_cap, the burst records and numbers, the
+       record tokens owed and the overflow end
+   * - ``tkd_sch_lane_calc``
+     - the decimation code of the bandwidth, 1/W from M and E, the readiness
+       of the shared index results, the placement compares of
+       ``tkd_sch_place`` and the word arithmetic of ``wr_top``
+
+``tkd_sch_lane_run`` owns the command port to tkd_cap from the grant until
+its drain ends, and reports in the same cycle each event that changes a
+register of ``tkd_sch_lane_ctl`` (an epoch step, a bank take, a failure
+index, the slot release and the step that follows the stream). The
 sample index arithmetic (A, R, G, c', the acquisition block start, the
 block length and the reject distance) is one shared pipeline
 (``tkd_sch_idx``) that visits one lane per cycle, so every lane's results

@@ -87,6 +87,13 @@ localparam [31:0] SCH_RESTART_LEAD = 32'd64;
 // lane samples in a ring word of tkd_cap
 localparam [31:0] SCH_CAP_WORD = 32'd8;
 
+// step of the attempt control when the demodulated stream ends
+localparam [2:0] SCH_NEXT_TUNE = 3'd0;
+localparam [2:0] SCH_NEXT_OFF = 3'd1;
+localparam [2:0] SCH_NEXT_BACKOFF = 3'd2;
+localparam [2:0] SCH_NEXT_FAIL = 3'd3;
+localparam [2:0] SCH_NEXT_FAIL_END = 3'd4;
+
 // bounded waits, DRAIN and HALT in cycles, RING in refusals
 localparam SCH_DRAIN_LIMIT_W = 22;
 localparam SCH_RING_TRIES_W = 10;

@@ -1,0 +1,910 @@
+module tkd_sch_lane_ctl (
+    clk,
+    rst_n,
+    lane_id,
+    cfg_cyc_budget,
+    cfg_cum_budget,
+    cfg_spacing,
+    cfg_settle,
+    psd_floor,
+    psd_fcode,
+    ddc_adc_count,
+    reg_reset,
+    reg_pending,
+    reg_retune,
+    pend_enable,
+    pend_auto,
+    pend_clen,
+    pend_centre,
+    pend_bandwidth,
+    pend_base,
+    pend_quota,
+    pend_weight,
+    pend_ncode,
+    pend_gain,
+    take,
+    reset_done,
+    reset_start,
+    pending_seen,
+    events,
+    claim_want,
+    claim_grant,
+    claim_centre,
+    claim_width,
+    claimed,
+    claimed_centre,
+    ddc_commit,
+    ddc_enable,
+    ddc_nco,
+    ddc_dcode,
+    ddc_gain,
+    cmd_req,
+    cmd_op,
+    cmd_index,
+    cmd_anchor,
+    cmd_kind,
+    cmd_epoch,
+    cmd_tune_epoch,
+    cmd_clen,
+    cmd_base,
+    cmd_quota,
+    cmd_ack,
+    ans_valid,
+    ans_accept,
+    cap_epoch,
+    cap_capture_done,
+    cap_boundary,
+    cap_overflow,
+    cap_drained,
+    cap_wr_seq,
+    pulse_boundary,
+    pulse_overflow,
+    pulse_drained,
+    cyc_req,
+    cyc_grant,
+    cyc_cancel,
+    cyc_result_valid,
+    cyc_result,
+    job_busy,
+    recip_req,
+    recip_ack,
+    recip_valid,
+    recip_value,
+    alloc_req,
+    alloc_release,
+    alloc_grant,
+    alloc_granted,
+    dma_idle,
+    idx_start,
+    idx_fail_seq,
+    idx_fails,
+    idx_settle,
+    idx_cyc_budget,
+    idx_spacing,
+    idx_cum_budget,
+    idx_anchor,
+    idx_next,
+    idx_ready,
+    anchor_written,
+    restart_near,
+    restart_late,
+    tune_dcode,
+    state,
+    epoch_cur,
+    epoch_dem,
+    ddc_epoch,
+    dcode,
+    clen,
+    weight,
+    ncode,
+    bandwidth,
+    gain,
+    floor_level,
+    fcode,
+    rate,
+    offset,
+    bank,
+    hint,
+    recip,
+    act_enable,
+    capture_start,
+    anchor,
+    anchor_word,
+    time_zero,
+    bnd_out,
+    go,
+    tune_now,
+    fail_record,
+    reset_end,
+    run_code,
+    run_done,
+    run_next,
+    run_take,
+    run_centre,
+    run_epoch_next,
+    run_epoch_meet,
+    run_req_clear,
+    run_release,
+    run_ring_drop,
+    run_cmd_epoch_set,
+    run_fail_set,
+    run_fail_seq,
+    run_fails_clear
+);
+
+  `include "tkd_defs.vh"
+  `include "tkd_pipe_defs.vh"
+  `include "tkd_cap_defs.vh"
+  `include "tkd_sch_defs.vh"
+
+  localparam S = TKD_SEQ_W;
+
+  // steps up to the grant and after the stream
+  localparam STEP_W = 4;
+  localparam [3:0] ST_OFF = 4'd0;
+  localparam [3:0] ST_TUNE = 4'd1;
+  localparam [3:0] ST_TUNING = 4'd2;
+  localparam [3:0] ST_RING = 4'd3;
+  localparam [3:0] ST_START = 4'd4;
+  localparam [3:0] ST_CAPTURE = 4'd5;
+  localparam [3:0] ST_ANALYSE = 4'd6;
+  localparam [3:0] ST_RECIP = 4'd7;
+  localparam [3:0] ST_ADMIT = 4'd8;
+  localparam [3:0] ST_STREAM = 4'd9;
+  localparam [3:0] ST_STOP = 4'd10;
+  localparam [3:0] ST_FAIL_END = 4'd11;
+  localparam [3:0] ST_FAIL = 4'd12;
+  localparam [3:0] ST_BACKOFF = 4'd13;
+  localparam [3:0] ST_OFF_RESET = 4'd14;
+  localparam [3:0] ST_RESET = 4'd15;
+
+  // what follows a stop
+  localparam [1:0] AFTER_TUNE = 2'd0;
+  localparam [1:0] AFTER_OFF = 2'd1;
+
+  // command sub-steps
+  localparam [1:0] CS_IDLE = 2'd0;
+  localparam [1:0] CS_SEND = 2'd1;
+  localparam [1:0] CS_WAIT = 2'd2;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [TKD_LANE_W-1:0] lane_id;
+  input wire [SCH_CYC_BUDGET_W-1:0] cfg_cyc_budget;
+  input wire [SCH_CUM_BUDGET_W-1:0] cfg_cum_budget;
+  input wire [SCH_SPACING_W-1:0] cfg_spacing;
+  input wire [SCH_SETTLE_W-1:0] cfg_settle;
+  input wire [SCH_FLOOR_W-1:0] psd_floor;
+  input wire [SCH_FCODE_W-1:0] psd_fcode;
+  input wire [TKD_TS_W-1:0] ddc_adc_count;
+  input wire reg_reset;
+  input wire reg_pending;
+  input wire reg_retune;
+  input wire pend_enable;
+  input wire pend_auto;
+  input wire [TKD_CLEN_W-1:0] pend_clen;
+  input wire [SCH_CENTRE_W-1:0] pend_centre;
+  input wire [SCH_BW_W-1:0] pend_bandwidth;
+  input wire [SCH_BASE_W-1:0] pend_base;
+  input wire [SCH_QUOTA_W-1:0] pend_quota;
+  input wire [SCH_WEIGHT_W-1:0] pend_weight;
+  input wire [SCH_NCODE_W-1:0] pend_ncode;
+  input wire [SCH_GAIN_W-1:0] pend_gain;
+  output reg take;
+  output reg reset_done;
+  output wire reset_start;
+  output wire pending_seen;
+  output reg [SCH_EVENT_W-1:0] events;
+  output wire claim_want;
+  input wire claim_grant;
+  input wire [SCH_DET_CENTRE_W-1:0] claim_centre;
+  input wire [SCH_DET_WIDTH_W-1:0] claim_width;
+  output wire claimed;
+  output reg [SCH_DET_CENTRE_W-1:0] claimed_centre;
+  output reg ddc_commit;
+  output reg ddc_enable;
+  output reg [TKD_NCO_W-1:0] ddc_nco;
+  output reg [TKD_DCODE_W-1:0] ddc_dcode;
+  output reg [SCH_DDC_GAIN_W-1:0] ddc_gain;
+  output reg cmd_req;
+  output reg [TKD_CAP_OP_W-1:0] cmd_op;
+  output reg [S-1:0] cmd_index;
+  output reg [S-1:0] cmd_anchor;
+  output reg [TKD_CAP_KIND_W-1:0] cmd_kind;
+  output reg [TKD_EPOCH_W-1:0] cmd_epoch;
+  output reg [TKD_EPOCH_W-1:0] cmd_tune_epoch;
+  output reg [TKD_CLEN_W-1:0] cmd_clen;
+  output reg [SCH_BASE_W-1:0] cmd_base;
+  output reg [SCH_QUOTA_W-1:0] cmd_quota;
+  input wire cmd_ack;
+  input wire ans_valid;
+  input wire ans_accept;
+  input wire [TKD_EPOCH_W-1:0] cap_epoch;
+  input wire cap_capture_done;
+  input wire cap_boundary;
+  input wire cap_overflow;
+  input wire cap_drained;
+  input wire [S-1:0] cap_wr_seq;
+  output wire pulse_boundary;
+  output wire pulse_overflow;
+  output wire pulse_drained;
+  output reg cyc_req;
+  input wire cyc_grant;
+  output reg cyc_cancel;
+  input wire cyc_result_valid;
+  input wire [TKD_CYR_W-1:0] cyc_result;
+  input wire job_busy;
+  output reg recip_req;
+  input wire recip_ack;
+  input wire recip_valid;
+  input wire [SCH_RECIP_W-1:0] recip_value;
+  output reg alloc_req;
+  output reg alloc_release;
+  input wire alloc_grant;
+  input wire alloc_granted;
+  input wire dma_idle;
+  output reg [S-1:0] idx_start;
+  output reg [S-1:0] idx_fail_seq;
+  output reg [SCH_FAIL_W-1:0] idx_fails;
+  output reg [SCH_SETTLE_W-1:0] idx_settle;
+  output reg [SCH_CYC_BUDGET_W-1:0] idx_cyc_budget;
+  output reg [SCH_SPACING_W-1:0] idx_spacing;
+  output reg [SCH_CUM_BUDGET_W-1:0] idx_cum_budget;
+  input wire [S-1:0] idx_anchor;
+  input wire [S-1:0] idx_next;
+  input wire idx_ready;
+  input wire anchor_written;
+  input wire restart_near;
+  input wire restart_late;
+  input wire [TKD_DCODE_W-1:0] tune_dcode;
+  output reg [SCH_STATE_W-1:0] state;
+  output reg [TKD_EPOCH_W-1:0] epoch_cur;
+  output reg [TKD_EPOCH_W-1:0] epoch_dem;
+  output reg [TKD_EPOCH_W-1:0] ddc_epoch;
+  output reg [TKD_DCODE_W-1:0] dcode;
+  output reg [TKD_CLEN_W-1:0] clen;
+  output reg [SCH_WEIGHT_W-1:0] weight;
+  output reg [SCH_NCODE_W-1:0] ncode;
+  output reg [SCH_BW_W-1:0] bandwidth;
+  output reg [SCH_GAIN_W-1:0] gain;
+  output reg [SCH_FLOOR_W-1:0] floor_level;
+  output reg [SCH_FCODE_W-1:0] fcode;
+  output reg [SCH_RATE_W-1:0] rate;
+  output reg [SCH_OFFSET_W-1:0] offset;
+  output reg [TKD_BANK_W-1:0] bank;
+  output reg [TKD_HINT_W-1:0] hint;
+  output reg [SCH_RECIP_W-1:0] recip;
+  output reg act_enable;
+  output reg [S-1:0] capture_start;
+  output reg [S-1:0] anchor;
+  output reg [S-1:0] anchor_word;
+  output reg [TKD_TS_W-1:0] time_zero;
+  input wire bnd_out;
+  output wire go;
+  output wire tune_now;
+  output wire fail_record;
+  output wire reset_end;
+  input wire [SCH_STATE_W-1:0] run_code;
+  input wire run_done;
+  input wire [2:0] run_next;
+  input wire run_take;
+  input wire run_centre;
+  input wire run_epoch_next;
+  input wire run_epoch_meet;
+  input wire run_req_clear;
+  input wire run_release;
+  input wire run_ring_drop;
+  input wire run_cmd_epoch_set;
+  input wire run_fail_set;
+  input wire [S-1:0] run_fail_seq;
+  input wire run_fails_clear;
+
+  // bank in force
+  reg act_auto;
+  reg [SCH_CENTRE_W-1:0] act_centre;
+  reg [SCH_BASE_W-1:0] act_base;
+  reg [SCH_QUOTA_W-1:0] act_quota;
+  reg [TKD_CLEN_W-1:0] act_clen;
+
+  // ring known to tkd_cap
+  reg ring_valid;
+  reg ring_sent;
+  reg [SCH_BASE_W-1:0] ring_base;
+  reg [SCH_QUOTA_W-1:0] ring_quota;
+
+  // step and sequence state
+  reg [STEP_W-1:0] step;
+  reg [1:0] cmd_step;
+  reg [1:0] after_stop;
+  reg [4:0] retry_wait;
+  reg [SCH_RING_TRIES_W-1:0] ring_refusals;
+  reg reset_seen;
+  reg drained;
+  reg tuned_fresh;
+  reg time_zero_due;
+  reg [SCH_CENTRE_W-1:0] tune_centre;
+
+  // lane pulses of the epoch shown by tkd_cap
+  wire cap_current;
+  wire pulse_capture;
+
+  assign cap_current = (cap_epoch == epoch_dem);
+  assign pulse_capture = cap_capture_done && cap_current;
+  assign pulse_boundary = cap_boundary && cap_current;
+  assign pulse_overflow = cap_overflow && cap_current;
+  assign pulse_drained = cap_drained && cap_current;
+
+  // cyclic results of this lane and epoch
+  wire cyc_mine;
+  wire [TKD_CYR_STATUS_W-1:0] cyc_status;
+
+  assign cyc_mine = cyc_result_valid && (cyc_result[TKD_CYR_LANE_LSB+:TKD_LANE_W] == lane_id)
+                    && (cyc_result[TKD_CYR_EPOCH_LSB+:TKD_EPOCH_W] == epoch_cur);
+  assign cyc_status = cyc_result[TKD_CYR_STATUS_LSB+:TKD_CYR_STATUS_W];
+
+  // the take shows in tkd_reg a cycle later, so a bank is never taken twice
+  assign pending_seen = reg_pending && !take;
+
+  // reset request edge
+  assign reset_start = reg_reset && !reset_seen;
+
+  assign claim_want = (step == ST_TUNE) && !reg_reset;
+  assign claimed = act_enable && act_auto && (step != ST_OFF) && (step != ST_TUNE) && (step != ST_RESET);
+
+  // steps that tkd_sch_lane_run follows in the same cycle
+  assign go = !reset_start && (step == ST_ADMIT) && !(pending_seen && reg_retune) && !pulse_overflow && alloc_grant;
+  assign tune_now = !reset_start && (step == ST_TUNING);
+  assign fail_record = !reset_start && (step == ST_FAIL) && (drained || pulse_drained);
+  assign reset_end = !reset_start && (step == ST_RESET) && (cmd_step != CS_SEND) && dma_idle && !job_busy;
+
+  // command to tkd_cap
+  task send_cmd;
+    input [TKD_CAP_OP_W-1:0] op;
+    input [S-1:0] index;
+    input [TKD_CAP_KIND_W-1:0] kind;
+    begin
+      cmd_req <= 1'b1;
+      cmd_op <= op;
+      cmd_index <= index;
+      cmd_kind <= kind;
+      cmd_step <= CS_SEND;
+    end
+  endtask
+
+  // stop of the attempt before the demod reader runs
+  task fail_early;
+    input [S-1:0] fail_at;
+    input end_needed;
+    begin
+      idx_fail_seq <= fail_at;
+      cyc_req <= 1'b0;
+      cyc_cancel <= 1'b1;
+      alloc_req <= 1'b0;
+      alloc_release <= 1'b1;
+      step <= end_needed ? ST_FAIL_END : ST_FAIL;
+      cmd_step <= CS_IDLE;
+    end
+  endtask
+
+  // latch the pending bank
+  task take_bank;
+    begin
+      take <= 1'b1;
+      act_enable <= pend_enable;
+      act_auto <= pend_auto;
+      act_centre <= pend_centre;
+      act_base <= pend_base;
+      act_quota <= pend_quota;
+      act_clen <= pend_clen;
+      bandwidth <= pend_bandwidth;
+      weight <= pend_weight;
+      ncode <= pend_ncode;
+      gain <= pend_gain;
+    end
+  endtask
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state <= SCH_OFF;
+      step <= ST_OFF;
+      cmd_step <= CS_IDLE;
+      after_stop <= AFTER_OFF;
+      take <= 1'b0;
+      reset_done <= 1'b0;
+      reset_seen <= 1'b0;
+      events <= {SCH_EVENT_W{1'b0}};
+      claimed_centre <= {SCH_DET_CENTRE_W{1'b0}};
+      ddc_commit <= 1'b0;
+      ddc_enable <= 1'b0;
+      ddc_nco <= {TKD_NCO_W{1'b0}};
+      ddc_dcode <= {TKD_DCODE_W{1'b0}};
+      ddc_gain <= {SCH_DDC_GAIN_W{1'b0}};
+      cmd_req <= 1'b0;
+      cmd_op <= TKD_CAP_OP_RESTART;
+      cmd_index <= {S{1'b0}};
+      cmd_anchor <= {S{1'b0}};
+      cmd_kind <= TKD_CAP_KIND_COMMIT;
+      cmd_epoch <= {TKD_EPOCH_W{1'b0}};
+      cmd_tune_epoch <= {TKD_EPOCH_W{1'b0}};
+      cmd_clen <= {TKD_CLEN_W{1'b0}};
+      cmd_base <= {SCH_BASE_W{1'b0}};
+      cmd_quota <= {SCH_QUOTA_W{1'b0}};
+      cyc_req <= 1'b0;
+      cyc_cancel <= 1'b0;
+      recip_req <= 1'b0;
+      alloc_req <= 1'b0;
+      alloc_release <= 1'b0;
+      idx_start <= {S{1'b0}};
+      idx_fail_seq <= {S{1'b0}};
+      idx_fails <= {SCH_FAIL_W{1'b0}};
+      idx_settle <= {SCH_SETTLE_W{1'b0}};
+      idx_cyc_budget <= {SCH_CYC_BUDGET_W{1'b0}};
+      idx_spacing <= {SCH_SPACING_W{1'b0}};
+      idx_cum_budget <= {SCH_CUM_BUDGET_W{1'b0}};
+      epoch_cur <= {TKD_EPOCH_W{1'b0}};
+      epoch_dem <= {TKD_EPOCH_W{1'b0}};
+      ddc_epoch <= {TKD_EPOCH_W{1'b0}};
+      dcode <= {TKD_DCODE_W{1'b0}};
+      clen <= {TKD_CLEN_W{1'b0}};
+      weight <= {SCH_WEIGHT_W{1'b0}};
+      ncode <= {SCH_NCODE_W{1'b0}};
+      bandwidth <= {SCH_BW_W{1'b0}};
+      gain <= {SCH_GAIN_W{1'b0}};
+      floor_level <= {SCH_FLOOR_W{1'b0}};
+      fcode <= {SCH_FCODE_W{1'b0}};
+      rate <= {SCH_RATE_W{1'b0}};
+      offset <= {SCH_OFFSET_W{1'b0}};
+      bank <= {TKD_BANK_W{1'b0}};
+      hint <= {TKD_HINT_W{1'b0}};
+      recip <= {SCH_RECIP_W{1'b0}};
+      act_enable <= 1'b0;
+      act_auto <= 1'b0;
+      act_centre <= {SCH_CENTRE_W{1'b0}};
+      act_base <= {SCH_BASE_W{1'b0}};
+      act_quota <= {SCH_QUOTA_W{1'b0}};
+      act_clen <= {TKD_CLEN_W{1'b0}};
+      ring_valid <= 1'b0;
+      ring_sent <= 1'b0;
+      ring_base <= {SCH_BASE_W{1'b0}};
+      ring_quota <= {SCH_QUOTA_W{1'b0}};
+      retry_wait <= 5'd0;
+      ring_refusals <= {SCH_RING_TRIES_W{1'b0}};
+      drained <= 1'b0;
+      tuned_fresh <= 1'b0;
+      capture_start <= {S{1'b0}};
+      anchor <= {S{1'b0}};
+      anchor_word <= {S{1'b0}};
+      time_zero <= {TKD_TS_W{1'b0}};
+      time_zero_due <= 1'b0;
+      tune_centre <= {SCH_CENTRE_W{1'b0}};
+    end else begin
+      take <= 1'b0;
+      reset_done <= 1'b0;
+      events <= {SCH_EVENT_W{1'b0}};
+      ddc_commit <= 1'b0;
+      cyc_cancel <= 1'b0;
+      alloc_release <= 1'b0;
+
+      // handshakes that run beside the steps
+      if (cmd_req && cmd_ack) begin
+        cmd_req <= 1'b0;
+      end
+      if (recip_req && recip_ack) begin
+        recip_req <= 1'b0;
+      end
+      if (cyc_grant) begin
+        cyc_req <= 1'b0;
+      end
+      time_zero_due <= ddc_commit && ddc_enable;
+      if (time_zero_due) begin
+        time_zero <= ddc_adc_count;
+      end
+      if (retry_wait != 5'd0) begin
+        retry_wait <= retry_wait - 1'b1;
+      end
+      if (pulse_drained) begin
+        drained <= 1'b1;
+      end
+      if (step != ST_RING) begin
+        ring_refusals <= {SCH_RING_TRIES_W{1'b0}};
+      end
+
+      // a commit pending at a boundary lock is taken
+      if (pulse_boundary && bnd_out && pending_seen) begin
+        take_bank;
+      end
+
+      if (reset_start) begin
+        // lane soft reset, wins over everything else
+        reset_seen <= 1'b1;
+        step <= ST_RESET;
+        state <= SCH_RESET;
+        epoch_cur <= epoch_cur + 1'b1;
+        epoch_dem <= epoch_cur + 1'b1;
+        cyc_req <= 1'b0;
+        cyc_cancel <= 1'b1;
+        alloc_req <= 1'b0;
+        alloc_release <= 1'b1;
+        recip_req <= 1'b0;
+        ddc_enable <= 1'b0;
+        idx_fails <= {SCH_FAIL_W{1'b0}};
+        ring_valid <= 1'b0;
+        cmd_req <= 1'b1;
+        cmd_op <= TKD_CAP_OP_RESET;
+        cmd_epoch <= epoch_cur + 1'b1;
+        cmd_step <= CS_SEND;
+      end else begin
+        // a reset written in the cycle the last one ends keeps the level high
+        if (!reg_reset || reset_done) reset_seen <= 1'b0;
+
+        case (step)
+          ST_OFF: begin
+            state <= SCH_OFF;
+            if (pending_seen) begin
+              take_bank;
+              if (pend_enable) step <= pend_auto ? ST_TUNE : ST_TUNING;
+              tune_centre <= pend_centre;
+            end
+          end
+
+          ST_TUNE: begin
+            state <= SCH_TUNE;
+            if (pending_seen) begin
+              take_bank;
+              if (reg_retune) begin
+                after_stop <= pend_enable ? AFTER_TUNE : AFTER_OFF;
+                step <= pend_enable ? (pend_auto ? ST_TUNE : ST_TUNING) : ST_OFF_RESET;
+                tune_centre <= pend_centre;
+              end
+            end else if (claim_grant) begin
+              claimed_centre <= claim_centre;
+              tune_centre <= {claim_centre, 20'd0};
+              bandwidth <= claim_width;
+              step <= ST_TUNING;
+            end
+          end
+
+          ST_TUNING: begin
+            // new epoch and lane sequence in tkd_ddc
+            state <= SCH_CAPTURE;
+            epoch_cur <= epoch_cur + 1'b1;
+            epoch_dem <= epoch_cur + 1'b1;
+            ddc_epoch <= epoch_cur + 1'b1;
+            ddc_commit <= 1'b1;
+            ddc_enable <= 1'b1;
+            ddc_nco <= tune_centre;
+            ddc_dcode <= tune_dcode;
+            ddc_gain <= gain;
+            dcode <= tune_dcode;
+            floor_level <= psd_floor;
+            fcode <= psd_fcode;
+            idx_start <= {S{1'b0}};
+            idx_fails <= {SCH_FAIL_W{1'b0}};
+            tuned_fresh <= 1'b1;
+            step <= ST_RING;
+            cmd_step <= CS_IDLE;
+          end
+
+          ST_RING: begin
+            state <= SCH_CAPTURE;
+            if (ring_valid && (ring_base == act_base) && (ring_quota == act_quota)) begin
+              step <= ST_START;
+            end else begin
+              case (cmd_step)
+                CS_IDLE: begin
+                  if (retry_wait == 5'd0) begin
+                    cmd_base <= act_base;
+                    cmd_quota <= act_quota;
+                    send_cmd(TKD_CAP_OP_RING, {S{1'b0}}, TKD_CAP_KIND_COMMIT);
+                  end
+                end
+                CS_SEND: begin
+                  if (cmd_ack) cmd_step <= CS_WAIT;
+                end
+                default: begin
+                  if (ans_valid) begin
+                    cmd_step <= CS_IDLE;
+                    if (ans_accept) begin
+                      ring_sent <= 1'b1;
+                      ring_valid <= 1'b1;
+                      ring_base <= act_base;
+                      ring_quota <= act_quota;
+                      step <= ST_START;
+                    end else if (&ring_refusals) begin
+                      // a ring that tkd_cap keeps refusing ends the attempt, and BACKOFF takes a new bank
+                      epoch_cur <= epoch_cur + 1'b1;
+                      epoch_dem <= epoch_cur + 1'b1;
+                      idx_fails <= (idx_fails == {SCH_FAIL_W{1'b1}}) ? idx_fails : idx_fails + 1'b1;
+                      idx_fail_seq <= idx_start;
+                      events[SCH_EV_RETRY] <= 1'b1;
+                      step <= ST_BACKOFF;
+                    end else begin
+                      ring_refusals <= ring_refusals + 1'b1;
+                      retry_wait <= 5'd31;
+                    end
+                  end
+                end
+              endcase
+            end
+          end
+
+          ST_START: begin
+            // settings of the capture, then RESTART once the anchor is known
+            state <= SCH_CAPTURE;
+            case (cmd_step)
+              CS_IDLE: begin
+                idx_cyc_budget <= cfg_cyc_budget;
+                idx_spacing <= cfg_spacing;
+                idx_cum_budget <= cfg_cum_budget;
+                idx_settle <= cfg_settle;
+                clen <= act_clen;
+                if (idx_ready && (idx_cyc_budget == cfg_cyc_budget) && (idx_spacing == cfg_spacing)
+                    && (idx_cum_budget == cfg_cum_budget) && (idx_settle == cfg_settle) && (clen == act_clen)) begin
+                  capture_start <= idx_start;
+                  anchor <= idx_anchor;
+                  anchor_word <= idx_anchor - SCH_CAP_WORD;
+                  cmd_anchor <= idx_anchor;
+                  cmd_epoch <= epoch_dem;
+                  cmd_tune_epoch <= ddc_epoch;
+                  cmd_clen <= clen;
+                  send_cmd(TKD_CAP_OP_RESTART, idx_start, TKD_CAP_KIND_COMMIT);
+                end
+              end
+              default: begin
+                if (cmd_ack) begin
+                  cmd_step <= CS_IDLE;
+                  drained <= 1'b0;
+                  step <= ST_CAPTURE;
+                  tuned_fresh <= 1'b0;
+                  events[SCH_EV_RESTART] <= !tuned_fresh;
+                end
+              end
+            endcase
+          end
+
+          ST_CAPTURE: begin
+            state <= SCH_CAPTURE;
+            if (pending_seen) begin
+              take_bank;
+              if (reg_retune) begin
+                after_stop <= pend_enable ? AFTER_TUNE : AFTER_OFF;
+                tune_centre <= pend_centre;
+                step <= ST_STOP;
+                cmd_step <= CS_IDLE;
+              end
+            end else if (pulse_overflow) begin
+              fail_early(cap_wr_seq, 1'b0);
+            end else if (pulse_capture) begin
+              cyc_req <= 1'b1;
+              step <= ST_ANALYSE;
+            end
+          end
+
+          ST_ANALYSE: begin
+            state <= SCH_ANALYSE;
+            if (pending_seen && reg_retune) begin
+              take_bank;
+              after_stop <= pend_enable ? AFTER_TUNE : AFTER_OFF;
+              tune_centre <= pend_centre;
+              cyc_req <= 1'b0;
+              cyc_cancel <= 1'b1;
+              step <= ST_STOP;
+              cmd_step <= CS_IDLE;
+            end else begin
+              if (pending_seen) take_bank;
+              if (pulse_overflow) begin
+                fail_early(cap_wr_seq, 1'b0);
+              end else if (cyc_mine) begin
+                if (cyc_status != TKD_CYS_OK) begin
+                  fail_early(anchor, 1'b1);
+                end else if (anchor_written) begin
+                  fail_early(cap_wr_seq, 1'b1);
+                end else begin
+                  rate <= cyc_result[TKD_CYR_RATE_LSB+:TKD_CYR_RATE_W];
+                  offset <= cyc_result[TKD_CYR_OFFSET_LSB+:TKD_CYR_OFFSET_W];
+                  bank <= cyc_result[TKD_CYR_BANK_LSB+:TKD_CYR_BANK_W];
+                  hint <= cyc_result[TKD_CYR_HINT_LSB+:TKD_HINT_W];
+                  recip_req <= 1'b1;
+                  step <= ST_RECIP;
+                end
+              end
+            end
+          end
+
+          ST_RECIP: begin
+            state <= SCH_ADMIT;
+            if (pending_seen && !reg_retune) take_bank;
+            if (pulse_overflow) begin
+              fail_early(cap_wr_seq, 1'b0);
+            end else if (recip_valid && !recip_req) begin
+              recip <= recip_value;
+              alloc_req <= 1'b1;
+              step <= ST_ADMIT;
+            end
+          end
+
+          ST_ADMIT: begin
+            state <= SCH_ADMIT;
+            if (pending_seen && reg_retune) begin
+              take_bank;
+              after_stop <= pend_enable ? AFTER_TUNE : AFTER_OFF;
+              tune_centre <= pend_centre;
+              alloc_req <= 1'b0;
+              alloc_release <= 1'b1;
+              step <= ST_STOP;
+              cmd_step <= CS_IDLE;
+            end else begin
+              if (pending_seen) take_bank;
+              if (pulse_overflow) begin
+                fail_early(cap_wr_seq, 1'b0);
+              end else if (alloc_grant) begin
+                step <= ST_STREAM;
+              end
+            end
+          end
+
+          ST_STREAM: begin
+            // acquisition block, decision, run and drain step in tkd_sch_lane_run
+            state <= run_code;
+            if (run_take) take_bank;
+            if (run_centre) tune_centre <= (pending_seen && reg_retune) ? pend_centre : act_centre;
+            if (run_epoch_next) epoch_cur <= epoch_cur + 1'b1;
+            if (run_epoch_meet) epoch_dem <= epoch_cur;
+            if (run_req_clear) alloc_req <= 1'b0;
+            if (run_release) alloc_release <= 1'b1;
+            if (run_ring_drop) ring_valid <= 1'b0;
+            if (run_cmd_epoch_set) cmd_epoch <= epoch_cur;
+            if (run_fail_set) idx_fail_seq <= run_fail_seq;
+            if (run_fails_clear) idx_fails <= {SCH_FAIL_W{1'b0}};
+            if (run_done) begin
+              case (run_next)
+                SCH_NEXT_FAIL: fail_early(run_fail_seq, 1'b0);
+                SCH_NEXT_FAIL_END: fail_early(run_fail_seq, 1'b1);
+                SCH_NEXT_TUNE: step <= act_auto ? ST_TUNE : ST_TUNING;
+                SCH_NEXT_OFF: begin
+                  ddc_enable <= 1'b0;
+                  ddc_commit <= 1'b1;
+                  step <= ST_OFF_RESET;
+                end
+                default: begin
+                  idx_fails <= (idx_fails == {SCH_FAIL_W{1'b1}}) ? idx_fails : idx_fails + 1'b1;
+                  step <= ST_BACKOFF;
+                  cmd_step <= CS_IDLE;
+                end
+              endcase
+            end
+          end
+
+          ST_STOP: begin
+            // retune before the demod reader runs
+            state <= SCH_DRAIN;
+            case (cmd_step)
+              CS_IDLE: send_cmd(TKD_CAP_OP_END, capture_start, TKD_CAP_KIND_END);
+              CS_SEND: if (cmd_ack) cmd_step <= CS_WAIT;
+              default: begin
+                if (drained || pulse_drained) begin
+                  cmd_step <= CS_IDLE;
+                  alloc_req <= 1'b0;
+                  alloc_release <= 1'b1;
+                  if (after_stop == AFTER_TUNE) begin
+                    step <= act_auto ? ST_TUNE : ST_TUNING;
+                  end else begin
+                    ddc_enable <= 1'b0;
+                    ddc_commit <= 1'b1;
+                    step <= ST_OFF_RESET;
+                  end
+                end
+              end
+            endcase
+          end
+
+          ST_FAIL_END: begin
+            state <= SCH_BACKOFF;
+            case (cmd_step)
+              CS_IDLE: send_cmd(TKD_CAP_OP_END, capture_start, TKD_CAP_KIND_END);
+              default: begin
+                if (cmd_ack) begin
+                  cmd_step <= CS_IDLE;
+                  step <= ST_FAIL;
+                end
+              end
+            endcase
+          end
+
+          ST_FAIL: begin
+            // record without token, both views move on, then c' is formed
+            state <= SCH_BACKOFF;
+            if (drained || pulse_drained) begin
+              epoch_cur <= epoch_cur + 1'b1;
+              epoch_dem <= epoch_cur + 1'b1;
+              idx_fails <= (idx_fails == {SCH_FAIL_W{1'b1}}) ? idx_fails : idx_fails + 1'b1;
+              events[SCH_EV_RETRY] <= 1'b1;
+              step <= ST_BACKOFF;
+              cmd_step <= CS_IDLE;
+            end
+          end
+
+          ST_BACKOFF: begin
+            state <= SCH_BACKOFF;
+            if (pending_seen) begin
+              take_bank;
+              if (reg_retune) begin
+                tune_centre <= pend_centre;
+                step <= pend_enable ? (pend_auto ? ST_TUNE : ST_TUNING) : ST_OFF_RESET;
+                ddc_enable <= pend_enable;
+                ddc_commit <= !pend_enable;
+                cmd_step <= CS_IDLE;
+              end
+            end else begin
+              case (cmd_step)
+                CS_IDLE: begin
+                  if (idx_ready) begin
+                    idx_start <= idx_next;
+                    cmd_step <= CS_WAIT;
+                  end
+                end
+                default: begin
+                  if (idx_ready && tuned_fresh) begin
+                    // no capture of this tuning yet, so cap_sch_wr_seq still counts the old sequence
+                    cmd_step <= CS_IDLE;
+                    step <= ST_RING;
+                  end else if (idx_ready && restart_late) begin
+                    idx_start <= cap_wr_seq + SCH_RESTART_LEAD;
+                  end else if (idx_ready && restart_near) begin
+                    cmd_step <= CS_IDLE;
+                    step <= ST_RING;
+                  end
+                end
+              endcase
+            end
+          end
+
+          ST_OFF_RESET: begin
+            // tkd_cap frees the ring of a disabled lane only at RESET
+            state <= SCH_OFF;
+            case (cmd_step)
+              CS_IDLE: begin
+                cmd_epoch <= epoch_cur + 1'b1;
+                send_cmd(TKD_CAP_OP_RESET, capture_start, TKD_CAP_KIND_END);
+              end
+              CS_SEND: begin
+                if (cmd_ack) begin
+                  cmd_step <= CS_IDLE;
+                  epoch_cur <= epoch_cur + 1'b1;
+                  epoch_dem <= epoch_cur + 1'b1;
+                  ring_valid <= 1'b0;
+                  step <= ST_OFF;
+                end
+              end
+              default: cmd_step <= CS_IDLE;
+            endcase
+          end
+
+          ST_RESET: begin
+            state <= SCH_RESET;
+            if (cmd_step == CS_SEND) begin
+              if (cmd_ack) cmd_step <= CS_IDLE;
+            end else if (dma_idle && !job_busy) begin
+              reset_done <= 1'b1;
+              step <= ST_OFF;
+              state <= SCH_OFF;
+              act_enable <= 1'b0;
+              act_auto <= 1'b0;
+              rate <= {SCH_RATE_W{1'b0}};
+              offset <= {SCH_OFFSET_W{1'b0}};
+              hint <= {TKD_HINT_W{1'b0}};
+              dcode <= {TKD_DCODE_W{1'b0}};
+            end
+          end
+
+          default: begin
+            step <= ST_OFF;
+          end
+        endcase
+      end
+    end
+  end
+
+  wire ctl_unused = ^{ring_sent, alloc_granted, cyc_result[TKD_CYR_SRC_LSB], cyc_result[TKD_CYR_QUAL_LSB+:TKD_CYR_QUAL_W]};
+
+endmodule

@@ -1,0 +1,821 @@
+module tkd_sch_lane_run (
+    clk,
+    rst_n,
+    lane_id,
+    cfg_max_burst,
+    cfg_tree_select,
+    go,
+    reset_start,
+    tune_now,
+    fail_record,
+    reset_end,
+    pending_seen,
+    reg_retune,
+    pend_enable,
+    act_enable,
+    capture_start,
+    anchor,
+    epoch_dem,
+    time_zero,
+    rate,
+    offset,
+    dcode,
+    cmd_ack,
+    ans_valid,
+    ans_accept,
+    cap_wr_seq,
+    pulse_boundary,
+    pulse_overflow,
+    pulse_drained,
+    cum_block_done,
+    cum_grant,
+    cum_result_valid,
+    cum_result,
+    llr_req_valid,
+    llr_req_seq,
+    llr_record_seen,
+    llr_record_snr,
+    dma_error,
+    rec_ack,
+    idx_ready,
+    idx_acq_start,
+    idx_span,
+    idx_reject_gap,
+    anchor_written,
+    burst_due,
+    reclass_start,
+    wr_top,
+    ovf_beyond,
+    ovf_end,
+    active,
+    code,
+    done,
+    done_next,
+    take,
+    centre,
+    epoch_next,
+    epoch_meet,
+    req_clear,
+    free_slots,
+    ring_drop,
+    cmd_epoch_set,
+    fail_set,
+    fail_seq,
+    fails_clear,
+    cmd_req,
+    cmd_op,
+    cmd_index,
+    cmd_kind,
+    rec_req,
+    rec_fields,
+    cum_req,
+    cum_cancel,
+    events,
+    cls,
+    cls_gain,
+    noise,
+    snr,
+    tree_bank,
+    tree_held,
+    bnd_out,
+    bnd_after,
+    burst_trigger,
+    burst_open,
+    reclass_guard,
+    ovf_top,
+    ovf_bnd_valid,
+    ovf_bnd_index
+);
+
+  `include "tkd_defs.vh"
+  `include "tkd_pipe_defs.vh"
+  `include "tkd_cap_defs.vh"
+  `include "tkd_dma_defs.vh"
+  `include "tkd_sch_defs.vh"
+
+  localparam S = TKD_SEQ_W;
+
+  // steps from the grant to the end of the drain
+  localparam [3:0] RS_IDLE = 4'd0;
+  localparam [3:0] RS_ANCHOR = 4'd1;
+  localparam [3:0] RS_ACQ_BLOCK = 4'd2;
+  localparam [3:0] RS_ACQ_BND = 4'd3;
+  localparam [3:0] RS_ACQ_DEMOD = 4'd4;
+  localparam [3:0] RS_ACQUIRE = 4'd5;
+  localparam [3:0] RS_DECIDE = 4'd6;
+  localparam [3:0] RS_RUN = 4'd7;
+  localparam [3:0] RS_RECLASS = 4'd8;
+  localparam [3:0] RS_DRAIN = 4'd9;
+  localparam [3:0] RS_HALT = 4'd10;
+  localparam [3:0] RS_EXPIRE = 4'd11;
+
+  // what follows the drain
+  localparam [1:0] AFTER_TUNE = 2'd0;
+  localparam [1:0] AFTER_OFF = 2'd1;
+  localparam [1:0] AFTER_FAIL = 2'd2;
+
+  // command sub-steps
+  localparam [1:0] CS_IDLE = 2'd0;
+  localparam [1:0] CS_SEND = 2'd1;
+  localparam [1:0] CS_WAIT = 2'd2;
+
+  input wire clk;
+  input wire rst_n;
+  input wire [TKD_LANE_W-1:0] lane_id;
+  input wire [SCH_MAX_BURST_W-1:0] cfg_max_burst;
+  input wire cfg_tree_select;
+  input wire go;
+  input wire reset_start;
+  input wire tune_now;
+  input wire fail_record;
+  input wire reset_end;
+  input wire pending_seen;
+  input wire reg_retune;
+  input wire pend_enable;
+  input wire act_enable;
+  input wire [S-1:0] capture_start;
+  input wire [S-1:0] anchor;
+  input wire [TKD_EPOCH_W-1:0] epoch_dem;
+  input wire [TKD_TS_W-1:0] time_zero;
+  input wire [SCH_RATE_W-1:0] rate;
+  input wire [SCH_OFFSET_W-1:0] offset;
+  input wire [TKD_DCODE_W-1:0] dcode;
+  input wire cmd_ack;
+  input wire ans_valid;
+  input wire ans_accept;
+  input wire [S-1:0] cap_wr_seq;
+  input wire pulse_boundary;
+  input wire pulse_overflow;
+  input wire pulse_drained;
+  input wire cum_block_done;
+  input wire cum_grant;
+  input wire cum_result_valid;
+  input wire [TKD_CMR_W-1:0] cum_result;
+  input wire llr_req_valid;
+  input wire [S-1:0] llr_req_seq;
+  input wire llr_record_seen;
+  input wire [SCH_SNR_W-1:0] llr_record_snr;
+  input wire dma_error;
+  input wire rec_ack;
+  input wire idx_ready;
+  input wire [S-1:0] idx_acq_start;
+  input wire [S-1:0] idx_span;
+  input wire [S-1:0] idx_reject_gap;
+  input wire anchor_written;
+  input wire burst_due;
+  input wire [S-1:0] reclass_start;
+  input wire [S-1:0] wr_top;
+  input wire [S-1:0] ovf_beyond;
+  input wire [S-1:0] ovf_end;
+  output wire active;
+  output reg [SCH_STATE_W-1:0] code;
+  output wire done;
+  output reg [2:0] done_next;
+  output wire take;
+  output wire centre;
+  output wire epoch_next;
+  output wire epoch_meet;
+  output wire req_clear;
+  output wire free_slots;
+  output wire ring_drop;
+  output wire cmd_epoch_set;
+  output wire fail_set;
+  output wire [S-1:0] fail_seq;
+  output wire fails_clear;
+  output reg cmd_req;
+  output reg [TKD_CAP_OP_W-1:0] cmd_op;
+  output reg [S-1:0] cmd_index;
+  output reg [TKD_CAP_KIND_W-1:0] cmd_kind;
+  output reg rec_req;
+  output reg [TKD_DR_W-1:0] rec_fields;
+  output reg cum_req;
+  output reg cum_cancel;
+  output reg [SCH_EVENT_W-1:0] events;
+  output reg [TKD_CLS_W-1:0] cls;
+  output reg [SCH_CAR_GAIN_W-1:0] cls_gain;
+  output reg [SCH_NOISE_W-1:0] noise;
+  output reg [SCH_SNR_W-1:0] snr;
+  output reg tree_bank;
+  output reg tree_held;
+  output reg bnd_out;
+  output reg [S-1:0] bnd_after;
+  output reg [S-1:0] burst_trigger;
+  output reg burst_open;
+  output reg [S-1:0] reclass_guard;
+  output reg [S-1:0] ovf_top;
+  output reg ovf_bnd_valid;
+  output reg [S-1:0] ovf_bnd_index;
+
+  reg [3:0] step;
+  reg [1:0] cmd_step;
+  reg [1:0] after_stop;
+  reg demod_on;
+  reg drained;
+  reg retune_due;
+  reg error_due;
+  reg [TKD_CAP_KIND_W-1:0] bnd_out_kind;
+  reg [S-1:0] bnd_out_index;
+  reg [2:0] owed;
+  reg acq_burst;
+  reg first_lock;
+  reg [S-1:0] block_start;
+  reg [S-1:0] block_end;
+  reg [S-1:0] burst_first;
+  reg [S-1:0] burst_limit;
+  reg [TKD_BURST_W-1:0] burst;
+  reg block_placed;
+  reg reclass_wait;
+  reg resume_due;
+  reg [9:0] pause_count;
+  reg ovf_open;
+  reg ovf_check;
+  reg ovf_recorded;
+  reg ovf_acq;
+  reg [SCH_DRAIN_LIMIT_W-1:0] drain_count;
+
+  // decision results of this lane and demodulator epoch
+  wire cum_mine;
+  wire [TKD_CMR_STATUS_W-1:0] cum_status;
+
+  assign cum_mine = cum_result_valid && (cum_result[TKD_CMR_LANE_LSB+:TKD_LANE_W] == lane_id)
+                    && (cum_result[TKD_CMR_EPOCH_LSB+:TKD_EPOCH_W] == epoch_dem);
+  assign cum_status = cum_result[TKD_CMR_STATUS_LSB+:TKD_CMR_STATUS_W];
+
+  // events that the attempt control acts on in the same cycle
+  wire retune_now = pending_seen && reg_retune;
+  wire stop_due = retune_due || error_due || retune_now;
+  wire drain_expired = &drain_count;
+  wire in_case = !reset_start;
+
+  wire anchor_fail = in_case && (step == RS_ANCHOR) && pulse_overflow;
+  wire acq_refused = in_case && ((step == RS_ACQ_BLOCK) || (step == RS_ACQ_BND)) && (cmd_step == CS_WAIT)
+                     && ans_valid && !ans_accept;
+  wire acq_overflow = in_case && (step == RS_ACQUIRE) && pulse_overflow;
+  wire reclass_overflow = in_case && (step == RS_RECLASS) && pulse_overflow;
+  wire decide_overflow = in_case && (step == RS_DECIDE) && pulse_overflow;
+  wire decide_stop = in_case && (step == RS_DECIDE) && !pulse_overflow && stop_due;
+  wire decide_result = in_case && (step == RS_DECIDE) && !pulse_overflow && !stop_due && cum_mine;
+  wire decide_ok = decide_result && (cum_status == TKD_CMS_OK);
+  wire decide_fail = decide_result && (cum_status != TKD_CMS_OK);
+  wire run_paused_overflow = in_case && (step == RS_RUN) && pulse_overflow && resume_due;
+  wire run_overflow = in_case && (step == RS_RUN) && pulse_overflow && !resume_due;
+  wire run_end_lock = in_case && (step == RS_RUN) && !pulse_overflow && pulse_boundary && bnd_out
+                      && (bnd_out_kind == TKD_CAP_KIND_END);
+  wire drain_exit = in_case && (step == RS_DRAIN) && !(ovf_open && (pulse_boundary || drained)) && !drain_expired
+                    && drained && !ovf_open && (owed == 3'd0) && !llr_record_seen;
+  wire halt_reset = in_case && (step == RS_HALT) && (cmd_step != CS_IDLE) && cmd_ack;
+  wire expire_reset = in_case && (step == RS_EXPIRE) && (cmd_step != CS_IDLE) && cmd_ack;
+  wire halt_send = in_case && (step == RS_HALT) && (cmd_step == CS_IDLE) && !drain_expired && (owed == 3'd0)
+                   && !llr_record_seen;
+  wire expire_send = in_case && (step == RS_EXPIRE) && (cmd_step == CS_IDLE);
+
+  assign active = step != RS_IDLE;
+  assign done = anchor_fail || acq_refused || drain_exit || expire_reset;
+  assign take = in_case && pending_seen && ((step == RS_ANCHOR) || decide_stop);
+  assign centre = decide_stop || run_end_lock;
+  assign epoch_next = acq_overflow || reclass_overflow || decide_overflow || decide_stop || decide_fail
+                      || run_paused_overflow || run_overflow || run_end_lock;
+  assign req_clear = epoch_next;
+  assign epoch_meet = halt_reset || drain_exit || expire_reset;
+  assign free_slots = drain_exit || expire_reset;
+  assign ring_drop = halt_reset || expire_reset;
+  assign cmd_epoch_set = halt_send || expire_send;
+  assign fail_set = anchor_fail || acq_refused || epoch_next;
+  assign fail_seq = !decide_fail ? cap_wr_seq
+                  : (cum_status == TKD_CMS_ABORT) ? anchor : block_end + idx_reject_gap;
+  assign fails_clear = decide_ok;
+
+  // the attempt control goes on with this step when the stream ends
+  always @(*) begin
+    if (anchor_fail) done_next = SCH_NEXT_FAIL;
+    else if (acq_refused) done_next = SCH_NEXT_FAIL_END;
+    else if (after_stop == AFTER_TUNE) done_next = SCH_NEXT_TUNE;
+    else if (after_stop == AFTER_OFF) done_next = SCH_NEXT_OFF;
+    else done_next = SCH_NEXT_BACKOFF;
+  end
+
+  // STATUS.STATE of each step
+  always @(*) begin
+    case (step)
+      RS_ANCHOR: code = SCH_ADMIT;
+      RS_ACQ_BLOCK, RS_ACQ_BND, RS_ACQ_DEMOD, RS_ACQUIRE: code = SCH_ACQUIRE;
+      RS_DECIDE: code = SCH_DECIDE;
+      RS_RUN: code = SCH_RUN;
+      RS_RECLASS: code = SCH_RECLASS;
+      default: code = SCH_DRAIN;
+    endcase
+  end
+
+  // record word
+  task build_record;
+    input [S-1:0] first;
+    input [S-1:0] count;
+    input token;
+    input acq;
+    input reject;
+    input error;
+    begin
+      rec_fields <= {TKD_DR_W{1'b0}};
+      rec_fields[TKD_DR_TIME_LSB+:TKD_TS_W] <= time_zero;
+      rec_fields[TKD_DR_FIRST_SEQ_LSB+:S] <= first;
+      rec_fields[TKD_DR_SAMPLES_LSB+:S] <= count;
+      rec_fields[TKD_DR_RATE_LSB+:SCH_RATE_W] <= rate;
+      rec_fields[TKD_DR_OFFSET_LSB+:SCH_OFFSET_W] <= offset;
+      rec_fields[TKD_DR_BURST_LSB+:TKD_BURST_W] <= burst;
+      rec_fields[TKD_DR_CLS_LSB+:TKD_CLS_W] <= cls;
+      rec_fields[TKD_DR_DCODE_LSB+:TKD_DCODE_W] <= dcode;
+      rec_fields[TKD_DR_LANE_LSB+:TKD_LANE_W] <= lane_id;
+      rec_fields[TKD_DR_EPOCH_LSB+:TKD_EPOCH_W] <= epoch_dem;
+      rec_fields[TKD_DR_TOKEN] <= token;
+      rec_fields[TKD_DR_ACQ] <= acq;
+      rec_fields[TKD_DR_REJECT] <= reject;
+      rec_fields[TKD_DR_ERROR] <= error;
+      rec_req <= 1'b1;
+      burst <= burst + 1'b1;
+    end
+  endtask
+
+  // command to tkd_cap
+  task send_cmd;
+    input [TKD_CAP_OP_W-1:0] op;
+    input [S-1:0] index;
+    input [TKD_CAP_KIND_W-1:0] kind;
+    begin
+      cmd_req <= 1'b1;
+      cmd_op <= op;
+      cmd_index <= index;
+      cmd_kind <= kind;
+      cmd_step <= CS_SEND;
+    end
+  endtask
+
+  // end of the demodulated stream, the attempt control moves the current epoch on
+  task start_drain;
+    input [1:0] next;
+    begin
+      reclass_wait <= 1'b0;
+      resume_due <= 1'b0;
+      after_stop <= next;
+      cum_req <= 1'b0;
+      cum_cancel <= 1'b1;
+      tree_held <= 1'b0;
+      step <= RS_DRAIN;
+      cmd_step <= CS_IDLE;
+    end
+  endtask
+
+  // tkd_cap ends the burst at the pending boundary or at wr_top, the first
+  // sample of the overflowing word, which is the word below wr_seq of the
+  // overflowing write
+  task start_overflow;
+    input acq;
+    begin
+      ovf_open <= 1'b1;
+      ovf_check <= 1'b1;
+      ovf_recorded <= 1'b0;
+      ovf_acq <= acq;
+      ovf_bnd_valid <= bnd_out;
+      ovf_bnd_index <= bnd_out_index;
+      ovf_top <= wr_top;
+      start_drain(AFTER_FAIL);
+    end
+  endtask
+
+  // boundary placed at the previous one plus the maximum burst length
+  task open_burst;
+    input [S-1:0] first;
+    begin
+      burst_first <= first;
+      burst_limit <= first + {6'd0, cfg_max_burst, 10'd0};
+      burst_open <= cfg_max_burst != {SCH_MAX_BURST_W{1'b0}};
+      burst_trigger <= first + {6'd0, cfg_max_burst, 10'd0} - SCH_BURST_LEAD;
+    end
+  endtask
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step <= RS_IDLE;
+      cmd_step <= CS_IDLE;
+      after_stop <= AFTER_FAIL;
+      cmd_req <= 1'b0;
+      cmd_op <= TKD_CAP_OP_RESTART;
+      cmd_index <= {S{1'b0}};
+      cmd_kind <= TKD_CAP_KIND_COMMIT;
+      rec_req <= 1'b0;
+      rec_fields <= {TKD_DR_W{1'b0}};
+      cum_req <= 1'b0;
+      cum_cancel <= 1'b0;
+      events <= {SCH_EVENT_W{1'b0}};
+      cls <= TKD_CLS_NONE;
+      cls_gain <= {SCH_CAR_GAIN_W{1'b0}};
+      noise <= {SCH_NOISE_W{1'b0}};
+      snr <= {SCH_SNR_W{1'b0}};
+      tree_bank <= 1'b0;
+      tree_held <= 1'b0;
+      demod_on <= 1'b0;
+      drained <= 1'b0;
+      retune_due <= 1'b0;
+      error_due <= 1'b0;
+      bnd_out <= 1'b0;
+      bnd_out_kind <= TKD_CAP_KIND_COMMIT;
+      bnd_out_index <= {S{1'b0}};
+      bnd_after <= {S{1'b0}};
+      owed <= 3'd0;
+      acq_burst <= 1'b0;
+      first_lock <= 1'b0;
+      block_start <= {S{1'b0}};
+      block_end <= {S{1'b0}};
+      burst_first <= {S{1'b0}};
+      burst_limit <= {S{1'b0}};
+      burst_open <= 1'b0;
+      burst_trigger <= {S{1'b0}};
+      burst <= {TKD_BURST_W{1'b0}};
+      block_placed <= 1'b0;
+      reclass_wait <= 1'b0;
+      resume_due <= 1'b0;
+      pause_count <= 10'd0;
+      reclass_guard <= {S{1'b0}};
+      ovf_open <= 1'b0;
+      ovf_check <= 1'b0;
+      ovf_recorded <= 1'b0;
+      ovf_acq <= 1'b0;
+      ovf_bnd_valid <= 1'b0;
+      ovf_bnd_index <= {S{1'b0}};
+      ovf_top <= {S{1'b0}};
+      drain_count <= {SCH_DRAIN_LIMIT_W{1'b0}};
+    end else begin
+      events <= {SCH_EVENT_W{1'b0}};
+      cum_cancel <= 1'b0;
+
+      // handshakes that run beside the steps
+      if (cmd_req && cmd_ack) begin
+        cmd_req <= 1'b0;
+      end
+      if (rec_req && rec_ack) begin
+        rec_req <= 1'b0;
+      end
+      if (cum_grant) begin
+        cum_req <= 1'b0;
+      end
+      if (pulse_drained) begin
+        drained <= 1'b1;
+      end
+      if (dma_error && demod_on) begin
+        error_due <= 1'b1;
+      end
+      if ((step == RS_DRAIN) || (step == RS_HALT)) begin
+        if (!drain_expired) drain_count <= drain_count + 1'b1;
+      end else begin
+        drain_count <= {SCH_DRAIN_LIMIT_W{1'b0}};
+      end
+
+      // record tokens of the demodulator epoch leaving tkd_llr
+      if (llr_record_seen) begin
+        snr <= llr_record_snr;
+        if (owed != 3'd0) owed <= owed - 1'b1;
+      end
+
+      // boundary lock
+      if (pulse_boundary) begin
+        owed <= owed + (llr_record_seen && (owed != 3'd0) ? 3'd0 : 3'd1);
+      end
+      if (pulse_boundary && bnd_out && (bnd_out_kind == TKD_CAP_KIND_PAUSE)) begin
+        pause_count <= 10'd0;
+      end else if (!pause_count[9]) begin
+        pause_count <= pause_count + 1'b1;
+      end
+      if (pulse_boundary && bnd_out) begin
+        bnd_out <= 1'b0;
+        if (retune_now) retune_due <= 1'b1;
+      end
+
+      // settings cleared by the attempt control
+      if (tune_now || reset_end) begin
+        cls <= TKD_CLS_NONE;
+      end
+      if (reset_end) begin
+        snr <= {SCH_SNR_W{1'b0}};
+      end
+      if (tune_now) begin
+        burst <= {TKD_BURST_W{1'b0}};
+      end
+      if (fail_record) begin
+        // failure before admission, no token and both views move on
+        build_record(capture_start, {S{1'b0}}, 1'b0, 1'b1, 1'b0, 1'b1);
+        burst <= {TKD_BURST_W{1'b0}};
+      end
+
+      if (reset_start) begin
+        step <= RS_IDLE;
+        cmd_step <= CS_IDLE;
+        cmd_req <= 1'b0;
+        cum_req <= 1'b0;
+        cum_cancel <= 1'b1;
+        tree_held <= 1'b0;
+        burst <= {TKD_BURST_W{1'b0}};
+        owed <= 3'd0;
+        bnd_out <= 1'b0;
+        demod_on <= 1'b0;
+        retune_due <= 1'b0;
+        error_due <= 1'b0;
+        ovf_open <= 1'b0;
+      end else begin
+        case (step)
+          RS_IDLE: begin
+            if (go) begin
+              drained <= 1'b0;
+              demod_on <= 1'b0;
+              owed <= 3'd0;
+              acq_burst <= 1'b1;
+              first_lock <= 1'b1;
+              step <= RS_ANCHOR;
+            end
+          end
+
+          RS_ANCHOR: begin
+            // the block and its end go to tkd_cap once the lane is in run
+            if (pulse_overflow) begin
+              step <= RS_IDLE;
+            end else if (idx_ready && anchor_written) begin
+              block_start <= idx_acq_start;
+              block_end <= idx_acq_start + idx_span;
+              tree_bank <= cfg_tree_select;
+              tree_held <= 1'b1;
+              step <= RS_ACQ_BLOCK;
+              cmd_step <= CS_IDLE;
+            end
+          end
+
+          RS_ACQ_BLOCK: begin
+            case (cmd_step)
+              CS_IDLE: send_cmd(TKD_CAP_OP_BLOCK, block_start, TKD_CAP_KIND_COMMIT);
+              CS_SEND: if (cmd_ack) cmd_step <= CS_WAIT;
+              default: begin
+                if (ans_valid) begin
+                  cmd_step <= CS_IDLE;
+                  if (ans_accept) begin
+                    step <= RS_ACQ_BND;
+                  end else begin
+                    tree_held <= 1'b0;
+                    step <= RS_IDLE;
+                  end
+                end
+              end
+            endcase
+          end
+
+          RS_ACQ_BND: begin
+            case (cmd_step)
+              CS_IDLE: send_cmd(TKD_CAP_OP_BND, block_end, TKD_CAP_KIND_PAUSE);
+              CS_SEND: if (cmd_ack) cmd_step <= CS_WAIT;
+              default: begin
+                if (ans_valid) begin
+                  cmd_step <= CS_IDLE;
+                  if (ans_accept) begin
+                    bnd_out <= 1'b1;
+                    bnd_out_kind <= TKD_CAP_KIND_PAUSE;
+                    bnd_out_index <= block_end;
+                    bnd_after <= block_end + 1'b1;
+                    step <= RS_ACQ_DEMOD;
+                  end else begin
+                    tree_held <= 1'b0;
+                    step <= RS_IDLE;
+                  end
+                end
+              end
+            endcase
+          end
+
+          RS_ACQ_DEMOD: begin
+            case (cmd_step)
+              CS_IDLE: send_cmd(TKD_CAP_OP_DEMOD, anchor, TKD_CAP_KIND_COMMIT);
+              default: begin
+                if (cmd_ack) begin
+                  cmd_step <= CS_IDLE;
+                  demod_on <= 1'b1;
+                  burst_first <= capture_start;
+                  step <= RS_ACQUIRE;
+                end
+              end
+            endcase
+          end
+
+          RS_ACQUIRE: begin
+            if (pulse_overflow) begin
+              start_overflow(acq_burst);
+            end else if (pulse_boundary && bnd_out) begin
+              step <= RS_DECIDE;
+            end
+          end
+
+          RS_RECLASS: begin
+            if ((cmd_step == CS_SEND) && cmd_ack) begin
+              cmd_step <= CS_WAIT;
+            end
+            if ((cmd_step == CS_WAIT) && ans_valid) begin
+              cmd_step <= CS_IDLE;
+              if (!block_placed) begin
+                block_placed <= ans_accept;
+              end else if (ans_accept) begin
+                bnd_out <= 1'b1;
+                bnd_out_kind <= TKD_CAP_KIND_PAUSE;
+                bnd_out_index <= block_end;
+                bnd_after <= block_end + 1'b1;
+              end else begin
+                error_due <= 1'b1;
+              end
+              if (!ans_accept) begin
+                tree_held <= 1'b0;
+                step <= RS_RUN;
+              end
+            end
+            if (pulse_overflow) begin
+              start_overflow(1'b0);
+            end else if (pulse_boundary && bnd_out) begin
+              if (bnd_out_kind == TKD_CAP_KIND_PAUSE) begin
+                step <= RS_DECIDE;
+              end else begin
+                build_record(burst_first, bnd_out_index - burst_first, 1'b1, 1'b0, 1'b0, 1'b0);
+                open_burst(bnd_out_index);
+              end
+            end else if ((cmd_step == CS_IDLE) && !cmd_req && block_placed && !bnd_out) begin
+              // the block end follows a boundary that was still pending
+              send_cmd(TKD_CAP_OP_BND, block_end, TKD_CAP_KIND_PAUSE);
+            end
+          end
+
+          RS_DECIDE: begin
+            if (cum_block_done) begin
+              cum_req <= 1'b1;
+            end
+            if (decide_overflow) begin
+              build_record(burst_first, block_end - burst_first, 1'b1, acq_burst, 1'b0, 1'b1);
+              start_drain(AFTER_FAIL);
+            end else if (decide_stop) begin
+              build_record(burst_first, block_end - burst_first, 1'b1, acq_burst, 1'b0, error_due);
+              retune_due <= 1'b0;
+              error_due <= 1'b0;
+              start_drain(error_due ? AFTER_FAIL :
+                          (retune_now ? (pend_enable ? AFTER_TUNE : AFTER_OFF) : (act_enable ? AFTER_TUNE : AFTER_OFF)));
+              step <= RS_HALT;
+            end else if (decide_ok) begin
+              tree_held <= 1'b0;
+              build_record(burst_first, block_end - burst_first, 1'b1, acq_burst, 1'b0, 1'b0);
+              cls <= cum_result[TKD_CMR_CLS_LSB+:TKD_CLS_W];
+              cls_gain <= cum_result[TKD_CMR_GAIN_LSB+:TKD_CMR_GAIN_W];
+              noise <= {cum_result[TKD_CMR_NOISE_EXP_LSB+:TKD_CMR_NOISE_EXP_W],
+                        cum_result[TKD_CMR_NOISE_MANT_LSB+:TKD_CMR_NOISE_MANT_W]};
+              events[SCH_EV_CLASS] <= 1'b1;
+              events[SCH_EV_LOCK] <= first_lock;
+              first_lock <= 1'b0;
+              acq_burst <= 1'b0;
+              open_burst(block_end);
+              resume_due <= 1'b1;
+              step <= RS_RUN;
+            end else if (decide_fail) begin
+              // reject, short block or abort ends the attempt at the pause
+              tree_held <= 1'b0;
+              build_record(burst_first, block_end - burst_first, 1'b1, acq_burst, cum_status != TKD_CMS_ABORT,
+                           cum_status == TKD_CMS_ABORT);
+              start_drain(AFTER_FAIL);
+              step <= RS_HALT;
+            end
+          end
+
+          RS_RUN: begin
+            if (llr_req_valid) begin
+              reclass_wait <= 1'b1;
+              reclass_guard <= llr_req_seq + SCH_RECLASS_GUARD;
+            end
+            if ((cmd_step == CS_SEND) && cmd_ack) begin
+              cmd_step <= (cmd_op == TKD_CAP_OP_BND) ? CS_WAIT : CS_IDLE;
+            end
+            if ((cmd_step == CS_WAIT) && ans_valid) begin
+              cmd_step <= CS_IDLE;
+              if (ans_accept) bnd_out <= 1'b1;
+            end
+            if (run_paused_overflow) begin
+              // a lane still paused at the block end has no token for this burst
+              build_record(burst_first, {S{1'b0}}, 1'b0, 1'b0, 1'b0, 1'b1);
+              start_drain(AFTER_FAIL);
+            end else if (run_overflow) begin
+              start_overflow(1'b0);
+            end else if (run_end_lock) begin
+              build_record(burst_first, bnd_out_index - burst_first, 1'b1, 1'b0, 1'b0, error_due);
+              retune_due <= 1'b0;
+              error_due <= 1'b0;
+              start_drain(error_due ? AFTER_FAIL :
+                          (retune_now ? (pend_enable ? AFTER_TUNE : AFTER_OFF) : (act_enable ? AFTER_TUNE : AFTER_OFF)));
+            end else if (pulse_boundary && bnd_out) begin
+              build_record(burst_first, bnd_out_index - burst_first, 1'b1, 1'b0, 1'b0, 1'b0);
+              open_burst(bnd_out_index);
+            end else if ((cmd_step != CS_IDLE) || cmd_req) begin
+              // one command of the lane at a time
+            end else if (resume_due) begin
+              // tkd_car needs 512 cycles after the block end before the next sample of the lane
+              if (pause_count[9]) begin
+                resume_due <= 1'b0;
+                send_cmd(TKD_CAP_OP_RESUME, block_end, TKD_CAP_KIND_COMMIT);
+              end
+            end else if (!bnd_out && stop_due) begin
+              bnd_out_kind <= TKD_CAP_KIND_END;
+              bnd_out_index <= cap_wr_seq + 1'b1;
+              bnd_after <= cap_wr_seq + 1'b1 + 1'b1;
+              send_cmd(TKD_CAP_OP_BND, cap_wr_seq + 1'b1, TKD_CAP_KIND_END);
+            end else if (reclass_wait && idx_ready && !stop_due && !(bnd_out && (bnd_out_kind == TKD_CAP_KIND_END))) begin
+              // reclassification block after the guard and after a pending boundary
+              block_start <= reclass_start;
+              block_end <= reclass_start + idx_span;
+              block_placed <= 1'b0;
+              tree_bank <= cfg_tree_select;
+              tree_held <= 1'b1;
+              events[SCH_EV_RECLASS] <= 1'b1;
+              reclass_wait <= 1'b0;
+              step <= RS_RECLASS;
+              send_cmd(TKD_CAP_OP_BLOCK, reclass_start, TKD_CAP_KIND_COMMIT);
+            end else if (!bnd_out && burst_due) begin
+              bnd_out_kind <= TKD_CAP_KIND_COMMIT;
+              bnd_out_index <= burst_limit;
+              bnd_after <= burst_limit + 1'b1;
+              send_cmd(TKD_CAP_OP_BND, burst_limit, TKD_CAP_KIND_COMMIT);
+            end
+          end
+
+          RS_DRAIN: begin
+            if (ovf_check) begin
+              ovf_check <= 1'b0;
+              if (ovf_beyond[S-1]) ovf_bnd_valid <= 1'b0;
+            end
+            if (ovf_open && pulse_boundary) begin
+              // a pending commit boundary already read is locked first, wr_top follows
+              build_record(burst_first, ovf_end - burst_first, 1'b1, ovf_acq, 1'b0, 1'b1);
+              burst_first <= ovf_end;
+              ovf_acq <= 1'b0;
+              ovf_recorded <= 1'b1;
+              ovf_bnd_valid <= 1'b0;
+              if (!ovf_bnd_valid) ovf_open <= 1'b0;
+            end else if (ovf_open && drained) begin
+              if (!ovf_recorded) build_record(burst_first, {S{1'b0}}, 1'b0, ovf_acq, 1'b0, 1'b1);
+              ovf_open <= 1'b0;
+            end else if (drain_expired) begin
+              ovf_open <= 1'b0;
+              step <= RS_EXPIRE;
+              cmd_step <= CS_IDLE;
+            end else if (drain_exit) begin
+              burst <= {TKD_BURST_W{1'b0}};
+              demod_on <= 1'b0;
+              events[SCH_EV_RETRY] <= after_stop == AFTER_FAIL;
+              step <= RS_IDLE;
+            end
+          end
+
+          RS_HALT: begin
+            // paused lane, tkd_cap is reset once the block end token has left
+            case (cmd_step)
+              CS_IDLE: begin
+                if (drain_expired) begin
+                  step <= RS_EXPIRE;
+                end else if (halt_send) begin
+                  drained <= 1'b0;
+                  send_cmd(TKD_CAP_OP_RESET, capture_start, TKD_CAP_KIND_END);
+                end
+              end
+              default: begin
+                if (cmd_ack) begin
+                  cmd_step <= CS_IDLE;
+                  burst <= {TKD_BURST_W{1'b0}};
+                  step <= RS_DRAIN;
+                end
+              end
+            endcase
+          end
+
+          RS_EXPIRE: begin
+            // no token or drain in time, tkd_cap is reset and the lane goes on as after the drain
+            case (cmd_step)
+              CS_IDLE: send_cmd(TKD_CAP_OP_RESET, capture_start, TKD_CAP_KIND_END);
+              default: begin
+                if (cmd_ack) begin
+                  cmd_step <= CS_IDLE;
+                  burst <= {TKD_BURST_W{1'b0}};
+                  owed <= 3'd0;
+                  demod_on <= 1'b0;
+                  drained <= 1'b0;
+                  events[SCH_EV_RETRY] <= 1'b1;
+                  step <= RS_IDLE;
+                end
+              end
+            endcase
+          end
+
+          default: begin
+            step <= RS_IDLE;
+          end
+        endcase
+      end
+    end
+  end
+
+  wire run_unused = ^{block_start[0], cum_result[TKD_CMR_LEAF_LSB+:TKD_CMR_LEAF_W]};
+
+endmodule
