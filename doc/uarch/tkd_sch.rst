@@ -387,14 +387,14 @@ the lane off and a failure restarts from BACKOFF with the failure count
 raised. Note that tkd_dma still holds the fields of the burst whose token
 was lost, and the expiry does not clear them.
 
-A longer refusal, from a ring that overlaps another lane's ring or from a
-larger cyclic budget, costs a failed attempt each time the bound expires.
 When the RING bound expires, the attempt fails without a record. Both views
 advance, the failure count is raised, bit 4 of ``sch_reg_event`` pulses and
 the lane waits in BACKOFF with x = c, where it takes a pending bank. Right
 after a tuning ``cap_sch_wr_seq`` still counts the old lane sequence, so
 BACKOFF then sends RING again as soon as c' is formed instead of checking for
-a late restart.
+a late restart. A longer refusal, from a ring that overlaps another lane's
+ring or from a larger cyclic budget, costs a failed attempt each time the
+bound expires.
 
 Ports
 -----
