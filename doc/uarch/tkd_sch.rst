@@ -678,9 +678,10 @@ a cycle, instead of leaving through FIFOs. A lane holds at most one of each.
 Calendar entries are kept in a shadow with a dirty bit per slot, and slot s
 is written when the slot counter is s.
 
-``make synth TOP=tkd_sch`` gives a worst slack of +145 ps at 2.222 ns in
-the slow corner before placement, with a cell area of 16,069 um2. The
-critical path runs from ``psd_det_count`` through the claim search.
+``make synth TOP=tkd_sch`` gave a worst slack of +145 ps at 2.222 ns in
+the slow corner before placement, with a cell area of 16,069 um2, on the RTL
+before the bounded waits, the overflow end and the lane split. The critical
+path then ran from ``psd_det_count`` through the claim search.
 
 Bound checker
 -------------
