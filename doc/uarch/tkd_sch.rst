@@ -238,11 +238,18 @@ refusal of either is a failure with x the next sample to be written.
 With ``recip`` the 1/W value in U1.15 (so that 4 x recip / 2^15 is the number
 of lane samples per symbol), the acquisition block starts at
 s = a + ((SCH_SETTLE.COUNT x recip) >> 13) and ends at the boundary
-e = s + ((N x recip) >> 13), with a the anchor and N = 1024 << NCODE. A
-reclassification block starts at s = max(q + 512, b + 1), where q is the
-sample index carried by the request of tkd_llr and b the index of a boundary
-still pending in tkd_cap (none counts as zero), and ends at
-e = s + ((N x recip) >> 13).
+e = s + L + (L >> 9) + 8, with L = (N x recip) >> 13, a the anchor and
+N = 1024 << NCODE. A reclassification block starts at s = max(q + 512, b + 1),
+where q is the sample index carried by the request of tkd_llr and b the index
+of a boundary still pending in tkd_cap (none counts as zero), and ends at the
+same e = s + L + (L >> 9) + 8.
+
+L alone can hold one symbol less than N, because recip and the shift both
+truncate, and the symbol clock of the lane runs off the nominal rate by the
+residual rate error. The margin of L/512 plus 8 lane samples covers a rate
+error of 1.9e-3 and both truncations, so that every block holds at least N
+symbols. tkd_cum takes the first N symbols of the block and ignores the rest,
+which belong to the burst that the block closes and carry no LLRs.
 The guard of 512 lane samples lies beyond every sample already in flight
 between tkd_cap and tkd_llr. During a reclassification block the equalizer
 and phase loop hold and the LLRs keep the old class. When tkd_sch places a

@@ -32,6 +32,9 @@ localparam SCH_PERIOD_W = 28;
 localparam SCH_HANDOVER_W = 12;
 localparam SCH_MAX_BURST_W = 16;
 localparam SCH_SETTLE_W = 16;
+// block span margin, 1/512 of the span plus 8 lane samples
+localparam SCH_SPAN_MARGIN_SHIFT = 9;
+localparam SCH_SPAN_MARGIN = 8;
 localparam SCH_FCODE_W = 3;
 localparam SCH_DATA_W = 32;
 localparam SCH_SNR_W = 16;

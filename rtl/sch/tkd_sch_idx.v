@@ -189,7 +189,7 @@ module tkd_sch_idx (
     idx_reject_s3 <= idx_reject_s2 >> idx_dlog_s2;
     idx_backoff_s3 <= idx_backoff_s2[2+:S] >> idx_dcode_s2;
     idx_settle_s3 <= {13'd0, idx_settle_prod_s2[31:13]};
-    idx_span_s3 <= idx_span_s2;
+    idx_span_s3 <= idx_span_s2 + (idx_span_s2 >> SCH_SPAN_MARGIN_SHIFT) + SCH_SPAN_MARGIN;
     idx_capture_s3 <= 32'd2048 << idx_clen_s2;
   end
 

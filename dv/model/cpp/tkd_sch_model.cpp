@@ -104,7 +104,8 @@ uint32_t acquisition_start(uint32_t anchor, uint32_t settle, uint32_t recip) {
 
 uint32_t block_end(uint32_t start, unsigned ncode, uint32_t recip) {
     const uint64_t symbols = 1024ull << ncode;
-    return start + uint32_t((symbols * recip) >> 13);
+    const uint32_t span = uint32_t((symbols * recip) >> 13);
+    return start + span + (span >> 9) + 8;
 }
 
 uint32_t reclass_start(uint32_t request_seq, uint32_t pending_boundary) {

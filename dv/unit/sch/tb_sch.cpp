@@ -1428,7 +1428,7 @@ int test_model(uint64_t seed, int argc, char** argv) {
             "recip of W = 1 and 2");
     r.check(model::recip_of_rate(0x60000000) == 21845, "recip of W = 1.5");
     r.check(model::acquisition_start(100, 256, 32768) == 100 + 1024, "four samples a symbol");
-    r.check(model::block_end(0, 1, 16384) == 4096, "N = 2048 at two samples a symbol");
+    r.check(model::block_end(0, 1, 16384) == 4096 + 8 + 8, "N = 2048 at two samples a symbol, with the margin");
     r.check(model::reclass_start(1000, 0) == 1512 && model::reclass_start(1000, 2000) == 2001, "reclass start");
     uint32_t boundary = 0;
     r.check(!model::max_burst_boundary(1000, 0, boundary), "no maximum burst boundary for LENGTH 0");
