@@ -180,9 +180,6 @@ void LaneDemod::push(int16_t re, int16_t im, uint32_t seq) {
 void LaneDemod::lock_boundary(bool block_end) {
     const uint32_t boundary = block_end ? block_end_ : max_boundary_;
 
-    // a LENGTH of 0 is taken as 1, as the register defines it
-    const uint32_t length = (config_.max_burst ? config_.max_burst : 1u) * 1024u;
-
     DemodBurst fields;
     fields.lane = config_.lane;
     fields.epoch = config_.epoch;
@@ -193,10 +190,7 @@ void LaneDemod::lock_boundary(bool block_end) {
 
     if (!block_end) {
         max_pending_ = false;
-        if (state_ == kRun) {
-            max_boundary_ = boundary + length;
-            max_pending_ = true;
-        }
+        if (state_ == kRun) max_pending_ = tkd_sch::max_burst_boundary(boundary, config_.max_burst, max_boundary_);
         sch_fields_.push_back(fields);
         burst_first_seq_ = boundary;
         burst_acquisition_ = false;
@@ -248,8 +242,7 @@ void LaneDemod::lock_boundary(bool block_end) {
     burst_cls_ = cls_;
     burst_acquisition_ = false;
     state_ = kRun;
-    max_boundary_ = boundary + length;
-    max_pending_ = true;
+    max_pending_ = tkd_sch::max_burst_boundary(boundary, config_.max_burst, max_boundary_);
 }
 
 // a maximum burst boundary b counts as pending in tkd_cap only when b - 2048 <= q. tkd_sch sends it when its

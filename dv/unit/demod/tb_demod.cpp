@@ -245,9 +245,15 @@ void make_run(std::mt19937_64& rng, const RunSpec& spec, Run& run) {
     }
 }
 
+// block span with its margin of 1/512 and 8 lane samples
+uint32_t block_span(unsigned ncode, uint32_t recip) {
+    const uint32_t span = uint32_t((uint64_t(1024u << ncode) * recip) >> 13);
+    return span + (span >> 9) + 8;
+}
+
 uint32_t acquisition_end(const tkd_demod::LaneConfig& config) {
     const uint32_t start = config.anchor + uint32_t((uint64_t(config.settle) * config.recip) >> 13);
-    return start + uint32_t((uint64_t(1024u << config.ncode) * config.recip) >> 13);
+    return start + block_span(config.ncode, config.recip);
 }
 
 // LLRs of a burst in stream order, with the padding of the last group kept
@@ -757,8 +763,7 @@ int test_reclass(uint64_t seed) {
             r.check(placed->block_start == start, "block start %u for request %u, %u expected", placed->block_start,
                     placed->seq, start);
         }
-        r.check(placed->block_end - placed->block_start ==
-                    uint32_t((uint64_t(1024u << spec.ncode) * seen_change->config.recip) >> 13),
+        r.check(placed->block_end - placed->block_start == block_span(spec.ncode, seen_change->config.recip),
                 "block %u to %u", placed->block_start, placed->block_end);
         r.check(!decisions.empty() && decisions.front().result.cls == kChannel8psk, "first decision %s",
                 decisions.empty() ? "none" : class_name(decisions.front().result.cls));
