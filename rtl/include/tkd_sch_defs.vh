@@ -32,6 +32,9 @@ localparam SCH_PERIOD_W = 28;
 localparam SCH_HANDOVER_W = 12;
 localparam SCH_MAX_BURST_W = 16;
 localparam SCH_SETTLE_W = 16;
+// block span margin, 1/512 of the span plus 8 lane samples
+localparam SCH_SPAN_MARGIN_SHIFT = 9;
+localparam SCH_SPAN_MARGIN = 8;
 localparam SCH_FCODE_W = 3;
 localparam SCH_DATA_W = 32;
 localparam SCH_SNR_W = 16;
@@ -83,6 +86,20 @@ localparam SCH_RW_W = 17;
 localparam [31:0] SCH_BURST_LEAD = 32'd2048;
 localparam [31:0] SCH_RECLASS_GUARD = 32'd512;
 localparam [31:0] SCH_RESTART_LEAD = 32'd64;
+
+// lane samples in a ring word of tkd_cap
+localparam [31:0] SCH_CAP_WORD = 32'd8;
+
+// step of the attempt control when the demodulated stream ends
+localparam [2:0] SCH_NEXT_TUNE = 3'd0;
+localparam [2:0] SCH_NEXT_OFF = 3'd1;
+localparam [2:0] SCH_NEXT_BACKOFF = 3'd2;
+localparam [2:0] SCH_NEXT_FAIL = 3'd3;
+localparam [2:0] SCH_NEXT_FAIL_END = 3'd4;
+
+// bounded waits, DRAIN and HALT in cycles, RING in refusals
+localparam SCH_DRAIN_LIMIT_W = 22;
+localparam SCH_RING_TRIES_W = 10;
 
 // calendar
 localparam SCH_SLOTS_W = 7;
