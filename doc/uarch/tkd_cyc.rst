@@ -381,7 +381,7 @@ shift and then takes ten stages (the shift and three squarings of multiply,
 sum and rounding). x^4 is delayed to leave
 with x^8, so both cores take their input in the same cycles. The bin power
 takes five stages (magnitudes, 12 x 12 partial products, two sums and a
-carry), the search four. The centroid angle is ready about 25 cycles after
+carry), the search five. The centroid angle is ready about 25 cycles after
 the last capture pair of pass 1, while the cores still wait for their first
 bin. The interpolation, the background sum and the line qualities run
 sequentially during the flush, and only the x^4 and x^8 qualities, the hint
@@ -396,17 +396,21 @@ pair delays the result by one cycle. The bound checker asserts the 12,400
 cycles plus the waiting cycles.
 
 Every stage holds at most one product of 16 x 16 bits or less (the
-prefilter products are 17 bits by a constant tap) and, with the exceptions
-below, one sum of at most 32 bits. Powers and window sums are split at bit
-24 or 31 and their carries are added a cycle later. These paths are wider
-and need their timing confirmed at synthesis:
+prefilter products are 17 bits by a constant tap) and, with the exception
+below, one sum of at most 32 bits. Powers and window sums are split at bit 24
+or 31 and their carries are added a cycle later.
 
-* the search compares 48-bit powers in one stage, for the better bin of a
-  pair and against the running peak, which is a loop and cannot be split;
-* the lag-one sum adds 33 and 34 bits in one stage each;
-* the one-shot steps of the interpolation count the leading sign bits of a
-  64-bit sum in one stage and shift it in the next, and the log2 of a window
-  sum does the same over 61 bits.
+The search compares a 48-bit power with its bin key as two 24-bit halves and
+the key, each giving greater and equal. For the better bin of a pair the
+partial results are registered and joined in the next stage. The compare
+against the running peak is a loop, so there the join follows the partial
+compares in the same stage. Leading-sign counts of the 64-bit interpolation
+sums and leading-one counts of the log2 inputs are taken per 16-bit part in
+one stage and joined in the next. The products of the interpolation
+multiplier fit 32 bits and are counted in one stage.
+
+The lag-one sum adds 33 and 34 bits in one stage each, and its timing must be
+confirmed at synthesis.
 
 Ports
 -----

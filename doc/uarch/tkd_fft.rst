@@ -249,17 +249,28 @@ read latency of two clock cycles and samples may arrive in consecutive
 cycles, each RAM delay line reads three samples ahead into a four-entry
 register queue, and the butterfly reads only that queue.
 
-Each complex multiply takes three register stages. The first forms the four
-real products. The second adds them in two parts split at the rounding point: a
-TW_W-bit low part that yields only a carry of -1 to 2, and a W(s) + 2 bit high
-part. The third adds the carry and saturates. No adder in the core is wider
-than W(s) + 2 bits. The twiddle ROM lookup runs four samples ahead of the data.
+Each complex multiply takes three register stages. For W(s) up to 16 bits
+the first stage forms the four real products. The second adds them in two
+parts split at the rounding point: a TW_W-bit low part that yields only a
+carry of -1 to 2, and a W(s) + 2 bit high part. The third adds the carry and
+saturates.
 
-The products are W(s) by TW_W bits. They exceed the 16 by 16 class whenever
-W(s) is over 16 bits. In ``tkd_psd`` (IN_W = 16, stages 8 to 11 halving) the
-five multipliers are 18, 20, 22, 24 and 24 bits by 16. These multipliers need
-their timing confirmed at synthesis, and SHIFT_MASK can bound W(s) where they
-do not meet it.
+Wider data is split so that every multiplier is at most 16 by 16 bits, which
+assumes TW_W = 16 as in every instance. Each data part becomes a signed
+upper part of W(s) - 15 bits and an unsigned lower part of 15 bits, and the
+first stage forms the eight partial products of the upper and lower parts
+with the twiddle. The second stage adds the upper
+products and the lower products separately. The lower sums fit 32 bits
+because their data part is positive and below 2^15. The third stage adds the
+upper sum, shifted left by one bit, to the lower sum shifted right by 14
+bits, with bit 13 of the lower sum as carry in for the rounding, and
+saturates. The result is the same as that of the full product. The split
+requires W(s) <= 31. In ``tkd_psd`` (IN_W = 16, stages 8 to 11 halving) the
+five multipliers take 18, 20, 22, 24 and 24-bit data, and in ``tkd_cyc`` the
+widest data word is 24 bits.
+
+No adder in the core is wider than 32 bits. The twiddle ROM lookup runs four
+samples ahead of the data.
 
 Assertions
 ----------

@@ -40,6 +40,10 @@ module tkd_cyc_interp (
   localparam POWER_LAT = 5;
   localparam BG_LAT = READ_LAT + POWER_LAT;
   localparam COUNT_W = 8;
+  localparam SIGN_PART_W = 16;
+  localparam SIGN_PARTS = MAC_W / SIGN_PART_W;
+  localparam SIGN_LEN_W = 5;
+  localparam PROD_W = 32;
 
   input wire clk;
   input wire rst_n;
@@ -77,17 +81,59 @@ module tkd_cyc_interp (
   localparam [3:0] ST_FRAC = 4'd9;
   localparam [3:0] ST_RATE = 4'd10;
 
-  // least n with -2^n <= x < 2^n
-  function [LEN_W-1:0] sign_length;
-    input [MAC_W-1:0] value;
-    reg [MAC_W-1:0] folded;
+  // least n with -2^n <= x < 2^n, counted per 16-bit part of the folded
+  // value and joined from the highest part that is not zero
+  function [SIGN_LEN_W-1:0] part_length;
+    input [SIGN_PART_W-1:0] folded;
     integer bit_index;
     begin
-      folded = value ^ {MAC_W{value[MAC_W-1]}};
-      sign_length = {LEN_W{1'b0}};
-      for (bit_index = 0; bit_index < MAC_W; bit_index = bit_index + 1) begin
+      part_length = {SIGN_LEN_W{1'b0}};
+      for (bit_index = 0; bit_index < SIGN_PART_W; bit_index = bit_index + 1) begin
         if (folded[bit_index]) begin
-          sign_length = bit_index[LEN_W-1:0] + 1'b1;
+          part_length = bit_index[SIGN_LEN_W-1:0] + 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  function [SIGN_PARTS*SIGN_LEN_W-1:0] sign_parts;
+    input [MAC_W-1:0] value;
+    reg [MAC_W-1:0] folded;
+    integer part;
+    begin
+      folded = value ^ {MAC_W{value[MAC_W-1]}};
+      sign_parts = {(SIGN_PARTS * SIGN_LEN_W) {1'b0}};
+      for (part = 0; part < SIGN_PARTS; part = part + 1) begin
+        sign_parts[part*SIGN_LEN_W+:SIGN_LEN_W] = part_length(folded[part*SIGN_PART_W+:SIGN_PART_W]);
+      end
+    end
+  endfunction
+
+  function [LEN_W-1:0] sign_join;
+    input [SIGN_PARTS*SIGN_LEN_W-1:0] parts;
+    integer part;
+    begin
+      sign_join = {LEN_W{1'b0}};
+      for (part = 0; part < SIGN_PARTS; part = part + 1) begin
+        if (parts[part*SIGN_LEN_W+:SIGN_LEN_W] != {SIGN_LEN_W{1'b0}}) begin
+          sign_join = (part[LEN_W-1:0] << $clog2(SIGN_PART_W))
+              + {{(LEN_W - SIGN_LEN_W) {1'b0}}, parts[part*SIGN_LEN_W+:SIGN_LEN_W]};
+        end
+      end
+    end
+  endfunction
+
+  // the products of the multiplier step fit 32 bits
+  function [LEN_W-1:0] prod_length;
+    input [PROD_W-1:0] value;
+    reg [PROD_W-1:0] folded;
+    integer bit_index;
+    begin
+      folded = value ^ {PROD_W{value[PROD_W-1]}};
+      prod_length = {LEN_W{1'b0}};
+      for (bit_index = 0; bit_index < PROD_W; bit_index = bit_index + 1) begin
+        if (folded[bit_index]) begin
+          prod_length = bit_index[LEN_W-1:0] + 1'b1;
         end
       end
     end
@@ -284,6 +330,8 @@ module tkd_cyc_interp (
   // norm results and the multiplier
   reg [MAC_W-1:0] num_value;
   reg [MAC_W-1:0] den_value;
+  reg [SIGN_PARTS*SIGN_LEN_W-1:0] num_parts;
+  reg [SIGN_PARTS*SIGN_LEN_W-1:0] den_parts;
   reg [LEN_W-1:0] num_len;
   reg [LEN_W-1:0] den_len;
   reg [15:0] num_m;
@@ -371,7 +419,7 @@ module tkd_cyc_interp (
         end
         ST_NORM: begin
           step <= step + 1'b1;
-          if (step == 4'd1) begin
+          if (step == 4'd2) begin
             interp_state <= ST_RECIP;
             step         <= 4'd0;
           end
@@ -466,8 +514,11 @@ module tkd_cyc_interp (
         if (step == 4'd0) begin
           num_value <= {mac_hi[0], mac_lo[0][MAC_W/2-1:0]};
           den_value <= {mac_hi[1], mac_lo[1][MAC_W/2-1:0]};
-          num_len   <= sign_length({mac_hi[0], mac_lo[0][MAC_W/2-1:0]});
-          den_len   <= sign_length({mac_hi[1], mac_lo[1][MAC_W/2-1:0]});
+          num_parts <= sign_parts({mac_hi[0], mac_lo[0][MAC_W/2-1:0]});
+          den_parts <= sign_parts({mac_hi[1], mac_lo[1][MAC_W/2-1:0]});
+        end else if (step == 4'd1) begin
+          num_len <= sign_join(num_parts);
+          den_len <= sign_join(den_parts);
         end else begin
           {num_m, num_e} <= num_norm;
           {den_m, den_e} <= den_norm;
@@ -491,7 +542,7 @@ module tkd_cyc_interp (
             mul_exp  <= mul_a_e + mul_b_e;
           end
           default: begin
-            mul_len <= sign_length(mul_prod);
+            mul_len <= prod_length(mul_prod[PROD_W-1:0]);
           end
         endcase
         if (step == 4'd3 || step == 4'd6) begin

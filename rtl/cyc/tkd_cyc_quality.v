@@ -15,7 +15,7 @@ module tkd_cyc_quality (
   `include "tkd_cyc_defs.vh"
 
   localparam ID_W = 2;
-  localparam LOG_STAGES = 3;
+  localparam LOG_STAGES = 4;
   localparam STAGES = LOG_STAGES + 2;
   localparam COUNT_W = CYC_BIN_W;
 

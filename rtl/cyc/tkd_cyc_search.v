@@ -30,6 +30,7 @@ module tkd_cyc_search (
   localparam LO_W = 31;
   localparam HI_W = CYC_SUM_W - LO_W;
   localparam PHI_W = CYC_POW_W - LO_W;
+  localparam CMP_W = CYC_POW_W / 2;
 
   input wire clk;
   input wire rst_n;
@@ -109,16 +110,46 @@ module tkd_cyc_search (
     end
   end
 
-  // stage 2, better bin of the pair
-  wire s1_take1 = s1_in1 && (!s1_in0 || s1_power1 > s1_power0
-      || (s1_power1 == s1_power0 && s1_key1 < s1_key0));
+  // power and key compares split into two 24-bit halves and the key, each
+  // giving greater and equal
+  function [1:0] order_half;
+    input [CMP_W-1:0] a;
+    input [CMP_W-1:0] b;
+    begin
+      order_half = {a > b, a == b};
+    end
+  endfunction
 
+  function [4:0] order_split;
+    input [CYC_POW_W-1:0] power_a;
+    input [CYC_BIN_W-1:0] key_a;
+    input [CYC_POW_W-1:0] power_b;
+    input [CYC_BIN_W-1:0] key_b;
+    begin
+      order_split = {order_half(power_a[CYC_POW_W-1:CMP_W], power_b[CYC_POW_W-1:CMP_W]),
+                     order_half(power_a[CMP_W-1:0], power_b[CMP_W-1:0]), key_a < key_b};
+    end
+  endfunction
+
+  // a before b, higher power first and the lower key on ties
+  function order_join;
+    input [4:0] order;
+    begin
+      order_join = order[4] || (order[3] && (order[2] || (order[1] && order[0])));
+    end
+  endfunction
+
+  // stage 2, pair compare halves
   reg s2_valid;
   reg s2_last;
   reg s2_frame;
-  reg s2_in;
-  reg [CYC_BIN_W-1:0] s2_key;
-  reg [CYC_POW_W-1:0] s2_power;
+  reg s2_in0;
+  reg s2_in1;
+  reg [CYC_BIN_W-1:0] s2_key0;
+  reg [CYC_BIN_W-1:0] s2_key1;
+  reg [CYC_POW_W-1:0] s2_power0;
+  reg [CYC_POW_W-1:0] s2_power1;
+  reg [4:0] s2_order;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -134,15 +165,49 @@ module tkd_cyc_search (
   end
 
   always @(posedge clk) begin
-    s2_frame <= s1_frame;
-    s2_in    <= s1_in0 || s1_in1;
-    s2_key   <= s1_take1 ? s1_key1 : s1_key0;
-    s2_power <= s1_take1 ? s1_power1 : s1_power0;
+    s2_frame  <= s1_frame;
+    s2_in0    <= s1_in0;
+    s2_in1    <= s1_in1;
+    s2_key0   <= s1_key0;
+    s2_key1   <= s1_key1;
+    s2_power0 <= s1_power0;
+    s2_power1 <= s1_power1;
+    s2_order  <= order_split(s1_power1, s1_key1, s1_power0, s1_key0);
+  end
+
+  // stage 3, better bin of the pair
+  wire s2_take1 = s2_in1 && (!s2_in0 || order_join(s2_order));
+
+  reg s3_valid;
+  reg s3_last;
+  reg s3_frame;
+  reg s3_in;
+  reg [CYC_BIN_W-1:0] s3_key;
+  reg [CYC_POW_W-1:0] s3_power;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_valid <= 1'b0;
+      s3_last  <= 1'b0;
+    end else if (clear) begin
+      s3_valid <= 1'b0;
+      s3_last  <= 1'b0;
+    end else begin
+      s3_valid <= s2_valid;
+      s3_last  <= s2_last;
+    end
+  end
+
+  always @(posedge clk) begin
+    s3_frame <= s2_frame;
+    s3_in    <= s2_in0 || s2_in1;
+    s3_key   <= s2_take1 ? s2_key1 : s2_key0;
+    s3_power <= s2_take1 ? s2_power1 : s2_power0;
   end
 
   // window sum, pair sums split at bit 31, the low carries added a cycle later
-  wire [CYC_POW_W-1:0] add0 = s1_in0 ? s1_power0 : {CYC_POW_W{1'b0}};
-  wire [CYC_POW_W-1:0] add1 = s1_in1 ? s1_power1 : {CYC_POW_W{1'b0}};
+  wire [CYC_POW_W-1:0] add0 = s2_in0 ? s2_power0 : {CYC_POW_W{1'b0}};
+  wire [CYC_POW_W-1:0] add1 = s2_in1 ? s2_power1 : {CYC_POW_W{1'b0}};
 
   reg [LO_W:0] pair_lo;
   reg [PHI_W:0] pair_hi;
@@ -173,13 +238,13 @@ module tkd_cyc_search (
       res_lo <= {(LO_W + 2) {1'b0}};
       res_hi <= {HI_W{1'b0}};
     end else begin
-      if (s2_valid && s2_last) begin
+      if (s3_valid && s3_last) begin
         acc_lo <= {(LO_W + 2) {1'b0}};
         acc_hi <= {HI_W{1'b0}};
         res_lo <= acc_lo_next;
         res_hi <= acc_hi_next;
       end else begin
-        if (s2_valid) begin
+        if (s3_valid) begin
           acc_lo <= acc_lo_next;
           acc_hi <= acc_hi_next;
         end
@@ -191,60 +256,62 @@ module tkd_cyc_search (
 
   assign sum = {res_hi, res_lo[LO_W-1:0]};
 
-  // running peak, lowest key on ties
+  // running peak, lowest key on ties. the compare against the held peak is
+  // a loop and cannot take a register, so its halves are joined in the same
+  // cycle
   reg have;
-  reg s3_last;
-  reg s3_frame;
-  reg s3_found;
+  reg s4_last;
+  reg s4_frame;
+  reg s4_found;
   reg [CYC_POW_W-1:0] max_power;
   reg [CYC_BIN_W-1:0] max_key;
 
-  wire better = s2_in && (!have || s2_power > max_power || (s2_power == max_power && s2_key < max_key));
-  wire final_have = have || s2_in;
-  wire [CYC_POW_W-1:0] final_power = better ? s2_power : max_power;
-  wire [CYC_BIN_W-1:0] final_key = better ? s2_key : max_key;
-  wire s2_rate = FRAME0_RATE != 0 && !s2_frame;
-  wire [CYC_IDX_W-1:0] final_start = s2_frame ? win1_start : win0_start;
+  wire better = s3_in && (!have || order_join(order_split(s3_power, s3_key, max_power, max_key)));
+  wire final_have = have || s3_in;
+  wire s4_rate = FRAME0_RATE != 0 && !s4_frame;
+  wire [CYC_IDX_W-1:0] s4_start = s4_frame ? win1_start : win0_start;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       have       <= 1'b0;
-      s3_last    <= 1'b0;
+      s4_last    <= 1'b0;
       done       <= 1'b0;
       done_frame <= 1'b0;
       found      <= 1'b0;
     end else if (clear) begin
       have       <= 1'b0;
-      s3_last    <= 1'b0;
+      s4_last    <= 1'b0;
       done       <= 1'b0;
       done_frame <= 1'b0;
       found      <= 1'b0;
     end else begin
-      s3_last <= s2_valid && s2_last;
-      done    <= s3_last;
-      if (s3_last) begin
-        done_frame <= s3_frame;
-        found      <= s3_found;
+      s4_last <= s3_valid && s3_last;
+      done    <= s4_last;
+      if (s4_last) begin
+        done_frame <= s4_frame;
+        found      <= s4_found;
       end
-      if (s2_valid && s2_last) begin
+      if (s3_valid && s3_last) begin
         have <= 1'b0;
-      end else if (s2_valid && better) begin
+      end else if (s3_valid && better) begin
         have <= 1'b1;
       end
     end
   end
 
+  // the held peak is final in the cycle after the last bin, and the next
+  // frame cannot replace it before then
   always @(posedge clk) begin
-    if (s2_valid && better) begin
-      max_power <= s2_power;
-      max_key   <= s2_key;
+    if (s3_valid && better) begin
+      max_power <= s3_power;
+      max_key   <= s3_key;
     end
-    s3_frame <= s2_frame;
-    s3_found <= final_have;
-    if (s2_valid && s2_last) begin
-      peak_power <= final_power;
-      peak_index <= s2_rate ? {{(CYC_IDX_W - CYC_BIN_W) {1'b0}}, final_key}
-          : final_start + {{(CYC_IDX_W - CYC_BIN_W) {1'b0}}, final_key};
+    s4_frame <= s3_frame;
+    s4_found <= final_have;
+    if (s4_last) begin
+      peak_power <= max_power;
+      peak_index <= s4_rate ? {{(CYC_IDX_W - CYC_BIN_W) {1'b0}}, max_key}
+          : s4_start + {{(CYC_IDX_W - CYC_BIN_W) {1'b0}}, max_key};
     end
   end
 
