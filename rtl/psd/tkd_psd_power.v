@@ -63,15 +63,15 @@ module tkd_psd_power (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pwr_valid_pipe <= {STAGES{1'b0}};
+      for (stage = 0; stage < STAGES; stage = stage + 1) begin
+        pwr_tag_pipe[stage] <= {TAG_W{1'b0}};
+      end
     end else begin
-      pwr_valid_pipe <= {pwr_valid_pipe[STAGES-2:0], in_valid};
-    end
-  end
-
-  always @(posedge clk) begin
-    pwr_tag_pipe[0] <= in_tag;
-    for (stage = 1; stage < STAGES; stage = stage + 1) begin
-      pwr_tag_pipe[stage] <= pwr_tag_pipe[stage-1];
+      pwr_valid_pipe  <= {pwr_valid_pipe[STAGES-2:0], in_valid};
+      pwr_tag_pipe[0] <= in_tag;
+      for (stage = 1; stage < STAGES; stage = stage + 1) begin
+        pwr_tag_pipe[stage] <= pwr_tag_pipe[stage-1];
+      end
     end
   end
 

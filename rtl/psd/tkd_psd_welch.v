@@ -168,16 +168,17 @@ module tkd_psd_welch (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       welch_valid_s0 <= 1'b0;
+      welch_tag_s0   <= {TAG_W{1'b0}};
     end else begin
       welch_valid_s0 <= fft_valid && welch_tag_acc;
+      welch_tag_s0[PSD_BIN_W-1:0] <= fft_bin;
+      welch_tag_s0[TAG_FIRST] <= welch_tag_first;
+      welch_tag_s0[TAG_END] <= welch_tag_last && fft_last;
+      welch_tag_s0[TAG_BANK] <= welch_tag_bank;
     end
   end
 
   always @(posedge clk) begin
-    welch_tag_s0[PSD_BIN_W-1:0] <= fft_bin;
-    welch_tag_s0[TAG_FIRST] <= welch_tag_first;
-    welch_tag_s0[TAG_END] <= welch_tag_last && fft_last;
-    welch_tag_s0[TAG_BANK] <= welch_tag_bank;
     welch_re_s0 <= fft_re;
     welch_im_s0 <= fft_im;
   end
@@ -206,19 +207,23 @@ module tkd_psd_welch (
       acc_valid_s2 <= 1'b0;
       acc_valid_s3 <= 1'b0;
       acc_valid_s4 <= 1'b0;
+      acc_tag_s1   <= {TAG_W{1'b0}};
+      acc_tag_s2   <= {TAG_W{1'b0}};
+      acc_tag_s3   <= {TAG_W{1'b0}};
+      acc_tag_s4   <= {TAG_W{1'b0}};
     end else begin
       acc_valid_s1 <= pwr_valid;
       acc_valid_s2 <= acc_valid_s1;
       acc_valid_s3 <= acc_valid_s2;
       acc_valid_s4 <= acc_valid_s3;
+      acc_tag_s1   <= pwr_tag;
+      acc_tag_s2   <= acc_tag_s1;
+      acc_tag_s3   <= acc_tag_s2;
+      acc_tag_s4   <= acc_tag_s3;
     end
   end
 
   always @(posedge clk) begin
-    acc_tag_s1 <= pwr_tag;
-    acc_tag_s2 <= acc_tag_s1;
-    acc_tag_s3 <= acc_tag_s2;
-    acc_tag_s4 <= acc_tag_s3;
     acc_pwr_s1 <= pwr_value;
     acc_pwr_s2 <= acc_pwr_s1;
   end
@@ -257,6 +262,10 @@ module tkd_psd_welch (
       pass_start <= 1'b0;
       pass_read_s1 <= 1'b0;
       pass_valid <= 1'b0;
+      pass_step_s1 <= {PSD_BIN_W{1'b0}};
+      pass_bank_s1 <= 1'b0;
+      pass_step <= {PSD_BIN_W{1'b0}};
+      pass_bank_s2 <= 1'b0;
     end else begin
       pass_start <= acc_period_done_s4;
       if (acc_period_done_s4) begin
@@ -272,14 +281,11 @@ module tkd_psd_welch (
       end
       pass_read_s1 <= pass_active;
       pass_valid   <= pass_read_s1;
+      pass_step_s1 <= pass_count;
+      pass_bank_s1 <= pass_bank;
+      pass_step    <= pass_step_s1;
+      pass_bank_s2 <= pass_bank_s1;
     end
-  end
-
-  always @(posedge clk) begin
-    pass_step_s1 <= pass_count;
-    pass_bank_s1 <= pass_bank;
-    pass_step <= pass_step_s1;
-    pass_bank_s2 <= pass_bank_s1;
   end
 
   assign pass_data = pass_bank_s2 ? bank1_rdata : bank0_rdata;

@@ -9,7 +9,7 @@ CHANNEL := $(TKD_ROOT)/dv/model/py/tkd_channel.py
 PYTHON ?= python3
 
 SCENARIOS := psd_single psd_multi psd_adjacent psd_wide psd_many psd_noise
-TESTS := psd_exact psd_reset psd_long psd_single psd_multi psd_wide psd_adjacent psd_many psd_noise psd_hysteresis
+TESTS := psd_exact psd_reset psd_reset_period_end psd_long psd_single psd_multi psd_wide psd_adjacent psd_many psd_noise psd_hysteresis
 
 $(BUILD)/Vtkd_psd: $(wildcard $(TKD_RTL)/psd/*.v $(TKD_RTL)/common/*.v $(TKD_RTL)/include/*.vh $(TKD_CHECKERS)/*.sv) $(wildcard *.sv) tb_psd.cpp $(wildcard $(MODEL)/tkd_psd_model.* $(MODEL)/tkd_fft_model.*)
 	@mkdir -p $(BUILD)

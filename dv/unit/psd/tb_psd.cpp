@@ -65,8 +65,8 @@ class PsdBench {
 
     // one segment from reset: the stream with random gaps, then idle cycles, or cut by the next reset
     void run(const Stream& stream, const SettingsSource& source, int gap_percent, std::mt19937_64& rng,
-             long reset_at = -1) {
-        reset(3);
+             long reset_at = -1, int reset_cycles = 3) {
+        reset(reset_cycles);
         segment_stream_ = &stream;
         segment_start_ = cycle_;
         sample_cycles_.clear();
@@ -762,6 +762,32 @@ int test_reset(VerilatedContext* context, uint64_t seed) {
     return result.finish(kPoints * 6);
 }
 
+// a one-cycle reset in each cycle from just before the last bin of a period leaves the core until just after
+// its pass has started, every segment after a reset running on until the pass of its first period is checked
+int test_reset_period_end(VerilatedContext* context, uint64_t seed) {
+    TbResult result(context, "psd_reset_period_end");
+    std::mt19937_64 rng(seed * 13 + 5);
+    Stream stream;
+    for (int n = 0; n < 6 * kPoints; ++n) {
+        stream.i.push_back(int(rng() % 4096) - 2048);
+        stream.q.push_back(int(rng() % 2048) - 1024);
+    }
+    Settings settings;
+    settings.thresholds = {to_units(3), to_units(1), to_units(2), 1};
+    const std::vector<Settings> schedule(7, settings);
+    const long first_end = kPoints + kLatency + kPoints - 1;
+    const long second_end = first_end + 2 * kPoints;
+    PsdBench bench(context, result);
+    for (long delay = 0; delay <= 24; ++delay) {
+        bench.run(stream, by_sample(schedule), 0, rng, second_end + delay, 1);
+    }
+    bench.run(stream, by_sample(schedule), 0, rng, -1, 1);
+    std::printf("  reset at period end: %ld passes, %zu tables\n", bench.passes_checked(), bench.publishes().size());
+    result.count_check();
+    if (bench.passes_checked() != 27) result.fail("%ld passes checked, 27 expected", bench.passes_checked());
+    return result.finish(kPoints * 27);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -775,6 +801,7 @@ int main(int argc, char** argv) {
     };
     run([&](VerilatedContext* c) { return test_exact(c, seed); });
     run([&](VerilatedContext* c) { return test_reset(c, seed); });
+    run([&](VerilatedContext* c) { return test_reset_period_end(c, seed); });
     run([&](VerilatedContext* c) { return test_long(c, seed); });
     run([&](VerilatedContext* c) { return test_carriers(c, seed, "psd_single", 1, 1, kNoSplitDb); });
     run([&](VerilatedContext* c) { return test_carriers(c, seed, "psd_multi", 4, 3, kDipDb); });
