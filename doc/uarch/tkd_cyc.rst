@@ -412,6 +412,36 @@ multiplier fit 32 bits and are counted in one stage.
 The lag-one sum adds 33 and 34 bits in one stage each, and its timing must be
 confirmed at synthesis.
 
+Structure
+---------
+
+``tkd_cyc`` holds the job and result registers, the capture of the search
+results, the start of the interpolation and the status and hint decision. The
+steps of the analysis are placed in these modules:
+
+======================== ===================================================
+Module                   Contents
+======================== ===================================================
+``tkd_cyc_input``        capture match, input FIFO, pass tags, zero pairs and
+                         ``cyc_cap_next``
+``tkd_cyc_lag``          lag-one sum R1
+``tkd_cyc_cordic``       centroid angle a
+``tkd_cyc_window``       search windows from B, the decimation code and a
+``tkd_cyc_prefilter``    half-band prefilter
+``tkd_cyc_gen``          power generator, block exponent k (with
+                         ``tkd_cyc_square``)
+``tkd_cyc_spectra``      the two FFT cores, the bin powers
+                         (``tkd_cyc_bin_power``) and the spectrum store
+``tkd_cyc_search``       window test, peak and window sum of one core, two
+                         instances
+``tkd_cyc_interp``       read-back of the spectrum store, local background
+                         and rate interpolation
+``tkd_cyc_lines``        issue of the four line qualities to
+                         ``tkd_cyc_quality`` (with ``tkd_cyc_log2``) and
+                         their results
+``tkd_cyc_bank``         roll-off bank
+======================== ===================================================
+
 Ports
 -----
 

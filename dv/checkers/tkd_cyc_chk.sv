@@ -229,5 +229,5 @@ bind tkd_cyc tkd_cyc_chk u_tkd_cyc_chk (
     .fifo_full(fifo_full),
     .head_wait(head_wait),
     .angle_valid(angle_valid),
-    .line_bins(core_valid[1] && core_fed)
+    .line_bins(line_bins)
 );

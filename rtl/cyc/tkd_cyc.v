@@ -31,12 +31,7 @@ module tkd_cyc (
   `include "tkd_pipe_defs.vh"
   `include "tkd_cyc_defs.vh"
 
-  localparam POWER_LAT = 5;
   localparam PAIR_W = 2 * TKD_CPX_W;
-  localparam Q_RATE = 0;
-  localparam Q_X2 = 1;
-  localparam Q_X4 = 2;
-  localparam Q_X8 = 3;
 
   input wire clk;
   input wire rst_n;
@@ -64,8 +59,6 @@ module tkd_cyc (
   input wire recip_cyc_zero;
   input wire [15:0] recip_cyc_mant;
   input wire [5:0] recip_cyc_exp;
-
-  integer stage;
 
   // job
   reg job_run;
@@ -253,147 +246,39 @@ module tkd_cyc (
       .out_b      (gen_b)
   );
 
-  // fft cores, A takes |x|^2 then x^4, B takes x^2 then x^8
-  wire core_valid[0:1];
-  wire core_first[0:1];
-  wire core_last[0:1];
-  wire [CYC_HALF_W-1:0] core_bin[0:1];
-  wire [CYC_FFT_W-1:0] core_re0[0:1];
-  wire [CYC_FFT_W-1:0] core_im0[0:1];
-  wire [CYC_FFT_W-1:0] core_re1[0:1];
-  wire [CYC_FFT_W-1:0] core_im1[0:1];
-  reg core_fed;
-
-  // an aborted job can still have bins leaving the cores, so bins count only
-  // after the first input of the running job, whose in_first resyncs them
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      core_fed <= 1'b0;
-    end else if (job_clear) begin
-      core_fed <= 1'b0;
-    end else if (gen_valid && gen_first) begin
-      core_fed <= 1'b1;
-    end
-  end
-
-  genvar core;
-  generate
-    for (core = 0; core < 2; core = core + 1) begin : g_core
-      wire [PAIR_W-1:0] core_in = (core == 0) ? gen_a : gen_b;
-
-      tkd_fft_sdf2 #(
-          .LOG2N     (TKD_CYC_LOG2N),
-          .IN_W      (CYC_SMP_W),
-          .OUT_W     (CYC_FFT_W),
-          .TW_W      (16),
-          .SHIFT_MASK(CYC_SHIFT_MASK)
-      ) u_fft (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .in_valid (gen_valid),
-          .in_first (gen_first),
-          .in0_re   (core_in[0+:CYC_SMP_W]),
-          .in0_im   (core_in[CYC_SMP_W+:CYC_SMP_W]),
-          .in1_re   (core_in[TKD_CPX_W+:CYC_SMP_W]),
-          .in1_im   (core_in[TKD_CPX_W+CYC_SMP_W+:CYC_SMP_W]),
-          .out_valid(core_valid[core]),
-          .out_first(core_first[core]),
-          .out_last (core_last[core]),
-          .out_bin  (core_bin[core]),
-          .out0_re  (core_re0[core]),
-          .out0_im  (core_im0[core]),
-          .out1_re  (core_re1[core]),
-          .out1_im  (core_im1[core])
-      );
-    end
-  endgenerate
-
-  // bin powers, with the frame control delayed alongside
+  // fft cores, bin powers and the spectrum store
+  wire line_bins;
+  wire bin_valid[0:1];
+  wire bin_last[0:1];
+  wire [CYC_HALF_W-1:0] bin_index[0:1];
   wire [CYC_POW_W-1:0] bin_power0[0:1];
   wire [CYC_POW_W-1:0] bin_power1[0:1];
-  reg [POWER_LAT-1:0] bin_valid[0:1];
-  reg [POWER_LAT-1:0] bin_last[0:1];
-  reg [CYC_HALF_W-1:0] bin_index[0:1][0:POWER_LAT-1];
-  wire bin_unused = core_first[0] ^ core_first[1];
-
-  generate
-    for (core = 0; core < 2; core = core + 1) begin : g_power
-      tkd_cyc_bin_power u_power0 (
-          .clk      (clk),
-          .in_re    (core_re0[core]),
-          .in_im    (core_im0[core]),
-          .out_power(bin_power0[core])
-      );
-
-      tkd_cyc_bin_power u_power1 (
-          .clk      (clk),
-          .in_re    (core_re1[core]),
-          .in_im    (core_im1[core]),
-          .out_power(bin_power1[core])
-      );
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          bin_valid[core] <= {POWER_LAT{1'b0}};
-          bin_last[core]  <= {POWER_LAT{1'b0}};
-        end else if (job_clear) begin
-          bin_valid[core] <= {POWER_LAT{1'b0}};
-          bin_last[core]  <= {POWER_LAT{1'b0}};
-        end else begin
-          bin_valid[core] <= {bin_valid[core][POWER_LAT-2:0], core_valid[core] && core_fed};
-          bin_last[core]  <= {bin_last[core][POWER_LAT-2:0], core_valid[core] && core_fed && core_last[core]};
-        end
-      end
-
-      always @(posedge clk) begin
-        bin_index[core][0] <= core_bin[core];
-        for (stage = 1; stage < POWER_LAT; stage = stage + 1) begin
-          bin_index[core][stage] <= bin_index[core][stage-1];
-        end
-      end
-    end
-  endgenerate
-
-  // spectrum store, bins 0 to 4095 of |x|^2
-  reg store_frame_done;
-  reg store_we;
-  reg [CYC_HALF_W-1:0] store_waddr;
-  reg [2*CYC_FFT_W-1:0] store_wdata;
   wire store_re;
   wire [CYC_HALF_W-1:0] store_raddr;
   wire [2*CYC_FFT_W-1:0] store_rdata;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      store_we         <= 1'b0;
-      store_frame_done <= 1'b0;
-    end else if (job_clear) begin
-      store_we         <= 1'b0;
-      store_frame_done <= 1'b0;
-    end else begin
-      store_we <= core_valid[0] && core_fed && !store_frame_done;
-      if (core_valid[0] && core_fed && core_last[0]) begin
-        store_frame_done <= 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    store_waddr <= core_bin[0];
-    store_wdata <= {core_re0[0], core_im0[0]};
-  end
-
-  tkd_ram_1r1w #(
-      .WIDTH(2 * CYC_FFT_W),
-      .DEPTH(CYC_PAIRS)
-  ) u_store (
-      .clk  (clk),
-      .we   (store_we),
-      .waddr(store_waddr),
-      .wdata(store_wdata),
-      .re   (store_re),
-      .raddr(store_raddr),
-      .rdata(store_rdata)
+  tkd_cyc_spectra u_spectra (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (job_clear),
+      .in_valid    (gen_valid),
+      .in_first    (gen_first),
+      .in_a        (gen_a),
+      .in_b        (gen_b),
+      .core_b_valid(line_bins),
+      .a_valid     (bin_valid[0]),
+      .a_last      (bin_last[0]),
+      .a_bin       (bin_index[0]),
+      .a_power0    (bin_power0[0]),
+      .a_power1    (bin_power1[0]),
+      .b_valid     (bin_valid[1]),
+      .b_last      (bin_last[1]),
+      .b_bin       (bin_index[1]),
+      .b_power0    (bin_power0[1]),
+      .b_power1    (bin_power1[1]),
+      .store_re    (store_re),
+      .store_raddr (store_raddr),
+      .store_rdata (store_rdata)
   );
 
   // peak searches
@@ -404,6 +289,7 @@ module tkd_cyc (
   wire [CYC_IDX_W-1:0] search_index[0:1];
   wire [CYC_SUM_W-1:0] search_sum[0:1];
 
+  genvar core;
   generate
     for (core = 0; core < 2; core = core + 1) begin : g_search
       tkd_cyc_search #(
@@ -412,9 +298,9 @@ module tkd_cyc (
           .clk       (clk),
           .rst_n     (rst_n),
           .clear     (job_clear),
-          .in_valid  (bin_valid[core][POWER_LAT-1]),
-          .in_last   (bin_last[core][POWER_LAT-1]),
-          .in_bin    (bin_index[core][POWER_LAT-1]),
+          .in_valid  (bin_valid[core]),
+          .in_last   (bin_last[core]),
+          .in_bin    (bin_index[core]),
           .in_power0 (bin_power0[core]),
           .in_power1 (bin_power1[core]),
           .rate_lo   (rate_lo),
@@ -445,6 +331,7 @@ module tkd_cyc (
   reg [CYC_IDX_W-1:0] line_bin[0:2];
   reg [2:0] line_known;
   wire rate_done = search_done[0] && !search_frame[0];
+  wire rate_skip = rate_done && (!search_found[0] || rate_empty);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -501,7 +388,7 @@ module tkd_cyc (
       interp_known <= 1'b0;
     end else begin
       interp_start <= rate_done && search_found[0] && !rate_empty;
-      if (interp_done || (rate_done && (!search_found[0] || rate_empty))) begin
+      if (interp_done || rate_skip) begin
         interp_known <= 1'b1;
       end
     end
@@ -533,180 +420,66 @@ module tkd_cyc (
       .bg_count   (bg_count)
   );
 
-  // line qualities, one request a cycle
-  reg [3:0] qual_pending;
-  reg [3:0] qual_known;
-  reg [CYC_Q_W-1:0] qual_value[0:3];
-  reg qual_issue;
-  reg [1:0] qual_id;
-  reg [CYC_POW_W-1:0] qual_peak;
-  reg [CYC_SUM_W-1:0] qual_sum;
-  reg [CYC_BIN_W-1:0] qual_count;
-  wire qual_valid;
-  wire [1:0] qual_out_id;
-  wire [CYC_Q_W-1:0] qual_out;
-  wire [1:0] qual_pick = qual_pending[0] ? 2'd0 : qual_pending[1] ? 2'd1 : qual_pending[2] ? 2'd2 : 2'd3;
+  // line qualities
+  wire [3:0] qual_known;
   wire [3:0] qual_raise;
+  wire [CYC_Q_W-1:0] qual_rate;
+  wire [CYC_Q_W-1:0] qual_x2;
+  wire [CYC_Q_W-1:0] qual_x4;
+  wire [CYC_Q_W-1:0] qual_x8;
 
-  assign qual_raise[Q_RATE] = interp_done;
-  assign qual_raise[Q_X2] = search_done[1] && !search_frame[1];
-  assign qual_raise[Q_X4] = search_done[0] && search_frame[0];
-  assign qual_raise[Q_X8] = search_done[1] && search_frame[1];
+  assign qual_raise = {search_done[1] && search_frame[1], search_done[0] && search_frame[0],
+                       search_done[1] && !search_frame[1], interp_done};
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      qual_pending <= 4'd0;
-      qual_known   <= 4'd0;
-      qual_issue   <= 1'b0;
-    end else if (job_clear) begin
-      qual_pending <= 4'd0;
-      qual_known   <= 4'd0;
-      qual_issue   <= 1'b0;
-    end else begin
-      qual_issue   <= |qual_pending;
-      qual_pending <= (qual_pending & ~((|qual_pending) ? (4'd1 << qual_pick) : 4'd0)) | qual_raise;
-      if (rate_done && (!search_found[0] || rate_empty)) begin
-        qual_known[Q_RATE] <= 1'b1;
-      end
-      if (qual_valid) begin
-        qual_known[qual_out_id] <= 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    qual_id <= qual_pick;
-    case (qual_pick)
-      2'd0: begin
-        qual_peak  <= rate_peak;
-        qual_sum   <= bg_sum;
-        qual_count <= {5'd0, bg_count};
-      end
-      2'd1: begin
-        qual_peak  <= line_peak[0];
-        qual_sum   <= line_sum[0];
-        qual_count <= {line_half, 1'b1};
-      end
-      2'd2: begin
-        qual_peak  <= line_peak[1];
-        qual_sum   <= line_sum[1];
-        qual_count <= {line_half, 1'b1};
-      end
-      default: begin
-        qual_peak  <= line_peak[2];
-        qual_sum   <= line_sum[2];
-        qual_count <= {line_half, 1'b1};
-      end
-    endcase
-    if (qual_valid) begin
-      qual_value[qual_out_id] <= qual_out;
-    end
-    if (rate_done && (!search_found[0] || rate_empty)) begin
-      qual_value[Q_RATE] <= {CYC_Q_W{1'b0}};
-    end
-  end
-
-  tkd_cyc_quality u_quality (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clear      (job_clear),
-      .in_valid   (qual_issue),
-      .in_id      (qual_id),
-      .in_peak    (qual_peak),
-      .in_sum     (qual_sum),
-      .in_count   (qual_count),
-      .out_valid  (qual_valid),
-      .out_id     (qual_out_id),
-      .out_quality(qual_out)
+  tkd_cyc_lines u_lines (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (job_clear),
+      .raise    (qual_raise),
+      .skip_rate(rate_skip),
+      .line_half(line_half),
+      .rate_peak(rate_peak),
+      .bg_sum   (bg_sum),
+      .bg_count (bg_count),
+      .x2_peak  (line_peak[0]),
+      .x2_sum   (line_sum[0]),
+      .x4_peak  (line_peak[1]),
+      .x4_sum   (line_sum[1]),
+      .x8_peak  (line_peak[2]),
+      .x8_sum   (line_sum[2]),
+      .known    (qual_known),
+      .q_rate   (qual_rate),
+      .q_x2     (qual_x2),
+      .q_x4     (qual_x4),
+      .q_x8     (qual_x8)
   );
 
-  // roll-off bank, 40 BW >= rate (43 + 2 b) for b = 0 .. 5
-  reg [2:0] bank_step;
-  reg bank_known;
-  reg [TKD_NCO_W-1:0] bank_rate;
-  reg [21:0] bank_low[0:CYC_BANK_RULES-1];
-  reg [21:0] bank_high[0:CYC_BANK_RULES-1];
-  reg [22:0] bank_top[0:CYC_BANK_RULES-1];
-  reg [CYC_BANK_RULES-1:0] bank_rest;
-  reg [17:0] bank_need[0:CYC_BANK_RULES-1];
-  reg [CYC_BANK_RULES-1:0] bank_pass;
-  reg [TKD_CYR_BANK_W-1:0] bank_count;
-  reg [18:0] bank_bw40;
-  wire [4:0] bank_shift = {2'd0, job_dcode} + 5'd6;
-  integer rule;
+  // roll-off bank
+  wire bank_known;
+  wire [TKD_NCO_W-1:0] bank_rate;
+  wire [TKD_CYR_BANK_W-1:0] bank_count;
 
-  function [5:0] bank_factor;
-    input [2:0] index;
-    begin
-      bank_factor = 6'd43 + {2'd0, index, 1'b0};
-    end
-  endfunction
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bank_step  <= 3'd0;
-      bank_known <= 1'b0;
-    end else if (job_clear) begin
-      bank_step  <= 3'd0;
-      bank_known <= 1'b0;
-    end else begin
-      if (interp_done) begin
-        bank_step <= 3'd1;
-      end else if (bank_step != 3'd0) begin
-        bank_step <= (bank_step == 3'd5) ? 3'd0 : bank_step + 1'b1;
-        if (bank_step == 3'd5) begin
-          bank_known <= 1'b1;
-        end
-      end
-      if (rate_done && (!search_found[0] || rate_empty)) begin
-        bank_known <= 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (interp_done) begin
-      bank_rate <= interp_rate;
-    end
-    bank_bw40 <= {1'b0, job_bw, 5'd0} + {3'd0, job_bw, 3'd0};
-    for (rule = 0; rule < CYC_BANK_RULES; rule = rule + 1) begin
-      case (bank_step)
-        3'd1: begin
-          bank_low[rule]  <= bank_rate[15:0] * bank_factor(rule[2:0]);
-          bank_high[rule] <= bank_rate[31:16] * bank_factor(rule[2:0]);
-        end
-        3'd2: begin
-          bank_top[rule]  <= {1'b0, bank_high[rule]} + {17'd0, bank_low[rule][21:16]};
-          bank_rest[rule] <= bank_low[rule][15:0] != 16'd0;
-        end
-        3'd3: begin
-          bank_need[rule] <= {1'b0, bank_top[rule][22:6] >> job_dcode};
-          bank_rest[rule] <= bank_rest[rule] || ((bank_top[rule] & ~({23{1'b1}} << bank_shift)) != 23'd0);
-        end
-        3'd4: begin
-          bank_pass[rule] <= {1'b0, bank_need[rule]} + {18'd0, bank_rest[rule]} <= bank_bw40;
-        end
-        default: begin
-        end
-      endcase
-    end
-    if (bank_step == 3'd5) begin
-      bank_count <= {2'd0, bank_pass[0]} + {2'd0, bank_pass[1]} + {2'd0, bank_pass[2]}
-          + {2'd0, bank_pass[3]} + {2'd0, bank_pass[4]} + {2'd0, bank_pass[5]};
-    end
-    if (rate_done && (!search_found[0] || rate_empty)) begin
-      bank_count <= {TKD_CYR_BANK_W{1'b0}};
-      bank_rate  <= {TKD_NCO_W{1'b0}};
-    end
-  end
+  tkd_cyc_bank u_bank (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .clear  (job_clear),
+      .dcode  (job_dcode),
+      .bw     (job_bw),
+      .start  (interp_done),
+      .skip   (rate_skip),
+      .in_rate(interp_rate),
+      .known  (bank_known),
+      .rate   (bank_rate),
+      .count  (bank_count)
+  );
 
   // result
   wire all_known = rate_known && interp_known && bank_known && (&qual_known) && (&line_known);
   reg result_step;
-  wire signed [CYC_Q_W:0] q_rate = $signed({qual_value[Q_RATE][CYC_Q_W-1], qual_value[Q_RATE]});
-  wire signed [CYC_Q_W:0] q_x2 = $signed({qual_value[Q_X2][CYC_Q_W-1], qual_value[Q_X2]});
-  wire signed [CYC_Q_W:0] q_x4 = $signed({qual_value[Q_X4][CYC_Q_W-1], qual_value[Q_X4]});
-  wire signed [CYC_Q_W:0] q_x8 = $signed({qual_value[Q_X8][CYC_Q_W-1], qual_value[Q_X8]});
+  wire signed [CYC_Q_W:0] q_rate = $signed({qual_rate[CYC_Q_W-1], qual_rate});
+  wire signed [CYC_Q_W:0] q_x2 = $signed({qual_x2[CYC_Q_W-1], qual_x2});
+  wire signed [CYC_Q_W:0] q_x4 = $signed({qual_x4[CYC_Q_W-1], qual_x4});
+  wire signed [CYC_Q_W:0] q_x8 = $signed({qual_x8[CYC_Q_W-1], qual_x8});
   wire signed [CYC_Q_W:0] th_rate = $signed({1'b0, job_rate_th});
   wire signed [CYC_Q_W:0] th_hint = $signed({1'b0, job_hint_th});
   wire [TKD_NCO_W-1:0] offset_x2 = {{(TKD_NCO_W - CYC_IDX_W) {line_bin[0][CYC_IDX_W-1]}}, line_bin[0]} << 18;
@@ -770,7 +543,7 @@ module tkd_cyc (
     end else if (job_finish) begin
       cyc_sch_result[TKD_CYR_RATE_LSB+:TKD_CYR_RATE_W] <= bank_rate;
       cyc_sch_result[TKD_CYR_OFFSET_LSB+:TKD_CYR_OFFSET_W] <= result_offset;
-      cyc_sch_result[TKD_CYR_QUAL_LSB+:TKD_CYR_QUAL_W] <= qual_value[Q_RATE];
+      cyc_sch_result[TKD_CYR_QUAL_LSB+:TKD_CYR_QUAL_W] <= qual_rate;
       cyc_sch_result[TKD_CYR_HINT_LSB+:TKD_HINT_W] <= result_hint;
       cyc_sch_result[TKD_CYR_BANK_LSB+:TKD_CYR_BANK_W] <= (result_status == TKD_CYS_OK) ? bank_count
           : {TKD_CYR_BANK_W{1'b0}};
@@ -781,7 +554,7 @@ module tkd_cyc (
     end
   end
 
-  wire unused = ^{head_wait, fifo_full, fifo_pop, recv_match, cap_cyc_last, gen_k, gen_k_valid, bin_unused, core_first[0],
+  wire unused = ^{head_wait, fifo_full, fifo_pop, recv_match, cap_cyc_last, gen_k, gen_k_valid, line_bins,
                   search_found[1], recip_cyc_zero};
 
 endmodule
