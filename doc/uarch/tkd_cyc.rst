@@ -396,9 +396,11 @@ pair delays the result by one cycle. The bound checker asserts the 12,400
 cycles plus the waiting cycles.
 
 Every stage holds at most one product of 16 x 16 bits or less (the
-prefilter products are 17 bits by a constant tap) and, with the exception
-below, one sum of at most 32 bits. Powers and window sums are split at bit 24
-or 31 and their carries are added a cycle later.
+prefilter products are 17 bits by a constant tap) and one sum of at most 32
+bits. Powers and window sums are split at bit 24 or 31 and their carries are
+added a cycle later. The lag-one products stay split into a signed upper part
+and an unsigned lower 16 bits until the accumulator, whose lower 16 bits pass
+a signed carry to the upper sum a cycle later.
 
 The search compares a 48-bit power with its bin key as two 24-bit halves and
 the key, each giving greater and equal. For the better bin of a pair the
@@ -408,9 +410,6 @@ compares in the same stage. Leading-sign counts of the 64-bit interpolation
 sums and leading-one counts of the log2 inputs are taken per 16-bit part in
 one stage and joined in the next. The products of the interpolation
 multiplier fit 32 bits and are counted in one stage.
-
-The lag-one sum adds 33 and 34 bits in one stage each, and its timing must be
-confirmed at synthesis.
 
 Structure
 ---------
