@@ -80,6 +80,11 @@ tkd_psd
        change, the longest period, reset in mid-accumulation and mid-pass
      - 
      - exists
+   * - ``psd_reset_period_end``
+     - a one-cycle reset in each of 25 cycles around the end of a period,
+       every later pass against the model
+     - 
+     - exists
 
 Cover points: dip split, run at the spectrum edge, run below the minimum
 width, every fcode.
@@ -326,12 +331,12 @@ Expected indices, slot classes and record fields come from
        BND (pause) and DEMOD in order at the model indices, RESUME, tkd_tim
        rate and recip, class and noise, calendar class, acquisition record
      - 
-     - exists, fails (record FIRST_SEQ, see below)
+     - exists
    * - ``sch_anchor``
      - anchor of the first RESTART for every C and dcode 0 to 6 at budget and
        spacing extremes, and the dcode of each bandwidth
      - D1
-     - exists, fails (dcode 6)
+     - exists
    * - ``sch_drr``
      - job order and deficits with saturated requests and random weights
      - 
@@ -355,7 +360,7 @@ Expected indices, slot classes and record fields come from
      - a cyclic result of another epoch leaves the lane in ANALYSE with no
        reciprocal request, the next result of the lane's epoch is taken
      - D12
-     - exists, fails (record FIRST_SEQ)
+     - exists
    * - ``sch_retry_backoff``
      - c' after unknown rates with backoff doubling and cap, retry anchor,
        records of failures before admission (FIRST_SEQ = c, no token)
@@ -365,7 +370,7 @@ Expected indices, slot classes and record fields come from
      - rejects with backoff: RESET of the paused lane, c' with
        x = e + ceil((512 + 8 x SCH_CUM_BUDGET) / D), reject records
      - D6
-     - exists, fails (record FIRST_SEQ)
+     - exists
    * - ``sch_axi_error``
      - an AXI error in RUN: end boundary, record with ERROR, restart without
        a retune at c' with x the next sample to be written, new epoch
@@ -375,7 +380,7 @@ Expected indices, slot classes and record fields come from
      - eight lanes at D = 8, the refused lane overflows its ring before DEMOD,
        retry at c' with x the first sample not written, failure record
      - D6
-     - exists, fails (bound checker)
+     - exists
    * - ``sch_retry_timing``
      - c' for a late result and for an overflow after DEMOD
      - D6
@@ -415,7 +420,7 @@ Expected indices, slot classes and record fields come from
      - a commit pending before a lock is taken in the lock cycle and switches
        NCODE, a commit arriving in the lock cycle waits for the next lock
      - 
-     - exists, fails (lock cycle)
+     - exists
    * - ``sch_max_burst``
      - commit boundaries every SCH_MAX_BURST.LENGTH x 1,024 samples in RUN,
        sent no earlier than b - 2,048, and their records. Blocks are not
@@ -446,21 +451,33 @@ Expected indices, slot classes and record fields come from
        write in reset, every lane OFF with epoch 0, then a full acquisition
        checked as in ``sch_lifecycle``
      - 
-     - exists, fails (record FIRST_SEQ)
+     - exists
    * - ``sch_auto_claim``
      - three auto lanes claim the strongest unclaimed entries in lane order,
        ties to the lowest entry, NCO word and dcode of the entry, claim field
      - 
      - exists
-
-Four failing tests (``sch_lifecycle``, ``sch_stale_result``,
-``sch_global_reset``, ``sch_retry_reject``) expect the acquisition record of
-the interface page (FIRST_SEQ = c, SAMPLE_COUNT = e - c), while the tkd_sch
-page and the RTL use a to e. ``sch_anchor`` fails at dcode 6 and
-``sch_commit_lock`` for a commit that arrives in the lock cycle.
-``sch_overflow_refused`` fails on the bound assertion ``a_restart``, which
-does not accept the overflow and drained pulses in one cycle that the
-tkd_cap page allows, while every check of the test itself holds.
+   * - ``sch_max_burst_zero``
+     - SCH_MAX_BURST.LENGTH 0 places no maximum burst boundary, and a new
+       LENGTH takes effect at the next lock
+     - 
+     - exists
+   * - ``sch_overflow_count``
+     - the record of a burst ended by an overflow counts SAMPLE_COUNT to the
+       last delivered sample, with and without a pending boundary
+     - 
+     - exists
+   * - ``sch_drain_expire``, ``sch_halt_expire``
+     - a lane in DRAIN, or paused for its block end, whose record token never
+       comes gives a failed attempt, RESET to tkd_cap, a new epoch and a
+       RESTART at the drain bound
+     - 
+     - exists
+   * - ``sch_ring_expire``
+     - a RING refused at the bound count gives a failed attempt and a new
+       epoch, and a new bank is taken in BACKOFF
+     - 
+     - exists
 
 Cover points: every state and every transition of the state table, refusal
 followed by admission, repack with a lane in replay, a reclassification
