@@ -45,8 +45,13 @@ makes rare. When the lane's BOUNDARY token arrives the block is closed and
 is counted first, while fewer than N are counted. A BOUNDARY token of a lane
 without an open block is ignored and gives no pulse. A block that closed with
 fewer than N symbols is marked short. The accumulators of a lane are cleared
-at its BLOCK token and at the start of an epoch. Tokens of another epoch than
-``sch_cum_epoch`` are dropped.
+at its BLOCK token and at the start of an epoch.
+
+A token is taken only if its epoch equals ``sch_cum_epoch`` of its lane both
+in the cycle in which it is at the port and in the next cycle, when it is in
+the input register. A token whose lane starts a new epoch in that next cycle
+is dropped, so a BLOCK token of the old epoch never opens a block in the new
+one.
 
 With NCODE the lane also latches ``sch_cum_floor``, ``sch_cum_fcode``,
 ``sch_cum_gain``, ``sch_cum_dcode`` and ``sch_cum_rate`` at the BLOCK token,

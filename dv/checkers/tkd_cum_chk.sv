@@ -18,6 +18,9 @@ module tkd_cum_chk (
     input logic [ 2:0] sum_lane,
     input logic [ 3:0] sum_term,
     input logic [ 7:0] blk_closed,
+    input logic [ 7:0] blk_open,
+    input logic [31:0] blk_epoch,
+    input logic [31:0] sch_cum_epoch,
     input logic        term_valid,
     input logic        term_add,
     input logic [ 2:0] term_lane,
@@ -133,6 +136,28 @@ module tkd_cum_chk (
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(cum_sch_block_done))
   else $error("tkd_cum: two block ends in one cycle");
 
+  // an open block belongs to the epoch its lane had in the last cycle
+  logic [31:0] epoch_last;
+  logic [ 7:0] open_stale;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_last <= 32'd0;
+    end else begin
+      epoch_last <= sch_cum_epoch;
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < 8; lane++) begin
+      open_stale[lane] = blk_open[lane] && blk_epoch[lane*4+:4] != epoch_last[lane*4+:4];
+    end
+  end
+
+  a_open_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n) open_stale == 8'd0)
+  else $error("tkd_cum: open block of an old epoch, lanes %b", open_stale);
+
   a_sum_term :
   assert property (@(posedge clk) disable iff (!rst_n) sum_read |-> sum_term < 4'd13)
   else $error("tkd_cum: sum %0d read", sum_term);
@@ -187,6 +212,9 @@ bind tkd_cum tkd_cum_chk u_tkd_cum_chk (
     .sum_lane(u_engine.sum_lane),
     .sum_term(u_engine.sum_term),
     .blk_closed(u_block.blk_closed),
+    .blk_open(u_block.blk_open),
+    .blk_epoch(u_block.blk_epoch),
+    .sch_cum_epoch(sch_cum_epoch),
     .term_valid(u_accum.in_valid),
     .term_add(u_accum.in_add),
     .term_lane(u_accum.in_lane),

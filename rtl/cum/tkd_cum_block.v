@@ -153,6 +153,7 @@ module tkd_cum_block (
   reg [TKD_LANES-1:0] blk_open;
   reg [CUM_COUNT_W-1:0] blk_count[0:TKD_LANES-1];
 
+  reg ctx_take;
   reg ctx_block;
   reg ctx_open;
   reg [CUM_COUNT_W-1:0] ctx_count;
@@ -162,16 +163,19 @@ module tkd_cum_block (
   reg ctx_close;
   reg [CUM_COUNT_W-1:0] ctx_count_next;
 
+  // A token that passed the epoch check at the port is dropped if its lane's epoch changes while
+  // it sits in the input register, because a stale BLOCK token would open a block of the old epoch.
   always @(*) begin
-    ctx_block = in_take && in_flags[TKD_PF_BLOCK];
+    ctx_take = in_take && !lane_restart[in_lane];
+    ctx_block = ctx_take && in_flags[TKD_PF_BLOCK];
     ctx_open = ctx_block || (blk_open[in_lane] && !lane_restart[in_lane]);
     ctx_count = ctx_block ? {CUM_COUNT_W{1'b0}} : blk_count[in_lane];
     ctx_ncode = ctx_block ? in_ncode : blk_ncode[in_lane*CUM_NCODE_W+:CUM_NCODE_W];
     ctx_length = {{CUM_COUNT_W - 10{1'b0}}, 11'd1024} << ctx_ncode;
-    ctx_add = in_take && ctx_open && !in_flags[TKD_PF_MARK]
+    ctx_add = ctx_take && ctx_open && !in_flags[TKD_PF_MARK]
         && {1'b0, ctx_count} < ctx_length;
     ctx_count_next = ctx_count + {{CUM_COUNT_W - 1{1'b0}}, ctx_add};
-    ctx_close = in_take && ctx_open && in_flags[TKD_PF_BOUNDARY];
+    ctx_close = ctx_take && ctx_open && in_flags[TKD_PF_BOUNDARY];
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -189,7 +193,7 @@ module tkd_cum_block (
           blk_closed[lane] <= 1'b1;
         end
       end
-      if (in_take && (ctx_block || ctx_close)) begin
+      if (ctx_block || ctx_close) begin
         blk_open[in_lane] <= ctx_open && !ctx_close;
         blk_closed[in_lane] <= 1'b0;
         blk_short[in_lane] <= {1'b0, ctx_count_next} < ctx_length;
@@ -199,7 +203,7 @@ module tkd_cum_block (
 
   // counts and settings latched at the block start
   always @(posedge clk) begin
-    if (in_take && ctx_open) begin
+    if (ctx_take && ctx_open) begin
       blk_count[in_lane] <= ctx_count_next;
     end
     if (ctx_block) begin

@@ -5,7 +5,7 @@ BUILD ?= $(TKD_ROOT)/build/unit/cum
 MODEL := $(TKD_ROOT)/dv/model/cpp
 COMMON_TB := $(TKD_ROOT)/dv/unit/common
 TESTS := cum_bitexact cum_moments_exact cum_noise_path cum_features_exact cum_tree_banks cum_short_block \
-	cum_abort cum_stale_epoch cum_lane_isolation cum_classify cum_noise_step_reclass
+	cum_abort cum_stale_epoch cum_stale_block_token cum_lane_isolation cum_classify cum_noise_step_reclass
 SOURCES := tb_cum.cpp
 CHECKERS := $(wildcard $(TKD_CHECKERS)/tkd_cum_chk.sv) $(CURDIR)/tb_cum_top.sv
 

@@ -694,6 +694,49 @@ int test_stale_epoch(const std::string& name, uint64_t seed, int argc, char** ar
     return bench.finish(14);
 }
 
+// an old-epoch BLOCK token still in the input register when the lane's epoch changes opens no block
+int test_stale_block_token(const std::string& name, uint64_t seed, int argc, char** argv) {
+    Bench bench(name, seed, argc, argv);
+    bench.reset(8);
+    bench.write_tree(0, tkd_cum::default_tree());
+    std::mt19937_64 rng(seed * 31 + 12);
+    int rounds = 0;
+    for (unsigned lane = 0; lane < unsigned(kLanes); ++lane) {
+        const bool block_mark = lane & 1;
+        const unsigned old_epoch = unsigned(rng() & 15);
+        const unsigned new_epoch = (old_epoch + 1 + unsigned(rng() % 15)) & 15;
+        const CumBurst stale = cum_burst(rng, "BPSK", 20.0, 1024);
+        const CumBurst fresh = cum_burst(rng, cum_classes()[rng() % 7], 15.0, 1024);
+        bench.set_epoch(lane, old_epoch);
+        random_settings(rng, bench.lane(lane), fresh.noise, 0);
+        bench.send_eqg(lane, old_epoch);
+        bench.idle(2);
+
+        // the epoch moves on in the cycle after the BLOCK token is registered
+        const auto old_tokens = block_tokens(stale, lane, old_epoch, 1024, block_mark, false);
+        bench.send(old_tokens.front());
+        bench.set_epoch(lane, new_epoch);
+
+        // tokens of the new epoch without a BLOCK flag, ending in a BOUNDARY, must be ignored
+        auto orphan = block_tokens(fresh, lane, new_epoch, 1024, false, false);
+        orphan.front().flags &= ~tkd_cum::kFlagBlock;
+        send_all(bench, orphan, 0.0);
+        bench.check_done("new-epoch tokens after a stale BLOCK token");
+        bench.compare(bench.run_job(lane, new_epoch, 0), lane, new_epoch, 0, "job after a stale BLOCK token");
+
+        // a stale BLOCK token followed at once by the BLOCK token of the next epoch
+        const unsigned next_epoch = (new_epoch + 1) & 15;
+        bench.send(block_tokens(stale, lane, new_epoch, 1024, block_mark, false).front());
+        bench.set_epoch(lane, next_epoch);
+        send_all(bench, block_tokens(fresh, lane, next_epoch, 1024, block_mark, false), 0.0);
+        bench.send_eqg(lane, next_epoch);
+        bench.check_done("block right after a stale BLOCK token");
+        bench.compare(bench.run_job(lane, next_epoch, 0), lane, next_epoch, 0, "block right after a stale BLOCK token");
+        ++rounds;
+    }
+    return bench.finish(6L * rounds);
+}
+
 int test_lane_isolation(const std::string& name, uint64_t seed, int argc, char** argv) {
     Bench bench(name, seed, argc, argv);
     bench.reset(8);
@@ -858,6 +901,7 @@ int main(int argc, char** argv) {
     tests["cum_short_block"] = [&]() { return test_short_block("cum_short_block", seed, argc, argv); };
     tests["cum_abort"] = [&]() { return test_abort("cum_abort", seed, argc, argv); };
     tests["cum_stale_epoch"] = [&]() { return test_stale_epoch("cum_stale_epoch", seed, argc, argv); };
+    tests["cum_stale_block_token"] = [&]() { return test_stale_block_token("cum_stale_block_token", seed, argc, argv); };
     tests["cum_lane_isolation"] = [&]() { return test_lane_isolation("cum_lane_isolation", seed, argc, argv); };
 
     auto found = tests.find(test);
