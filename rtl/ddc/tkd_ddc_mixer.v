@@ -36,15 +36,16 @@ module tkd_ddc_mixer (
   reg ddc_mix_valid_s5;
   reg ddc_mix_valid_s6;
 
-  reg [TKD_DDC_SINE_ADDR_W-1:0] ddc_mix_sin_addr_s2;
-  reg [TKD_DDC_SINE_ADDR_W-1:0] ddc_mix_cos_addr_s2;
+  reg [TKD_DDC_FOLD_ADDR_W-1:0] ddc_mix_fold_addr_s2;
+  reg ddc_mix_swap_s2;
   reg ddc_mix_sin_neg_s2;
   reg ddc_mix_cos_neg_s2;
   reg [TKD_ADC_W-1:0] ddc_mix_in_i_s2;
   reg [TKD_ADC_W-1:0] ddc_mix_in_q_s2;
 
-  wire [TKD_DDC_SINE_W-1:0] ddc_mix_sin_rom;
-  wire [TKD_DDC_SINE_W-1:0] ddc_mix_cos_rom;
+  wire [2*TKD_DDC_SINE_W-1:0] ddc_mix_rom_row;
+  wire [TKD_DDC_SINE_W-1:0] ddc_mix_rom_low = ddc_mix_rom_row[0+:TKD_DDC_SINE_W];
+  wire [TKD_DDC_SINE_W-1:0] ddc_mix_rom_high = ddc_mix_rom_row[TKD_DDC_SINE_W+:TKD_DDC_SINE_W];
   reg [TKD_DDC_SINE_W-1:0] ddc_mix_sin_mag_s3;
   reg [TKD_DDC_SINE_W-1:0] ddc_mix_cos_mag_s3;
   reg ddc_mix_sin_neg_s3;
@@ -67,6 +68,8 @@ module tkd_ddc_mixer (
 
   wire [1:0] ddc_mix_quadrant = ddc_mix_phase[QUADRANT_MSB-:2];
   wire [TKD_DDC_SINE_ADDR_W-1:0] ddc_mix_index = ddc_mix_phase[INDEX_MSB:INDEX_LSB];
+  wire ddc_mix_index_high = ddc_mix_index[TKD_DDC_SINE_ADDR_W-1];
+  wire [TKD_DDC_FOLD_ADDR_W-1:0] ddc_mix_index_low = ddc_mix_index[TKD_DDC_FOLD_ADDR_W-1:0];
   wire [TKD_DDC_SINE_W:0] ddc_mix_sin_mag_ext = {1'b0, ddc_mix_sin_mag_s3};
   wire [TKD_DDC_SINE_W:0] ddc_mix_cos_mag_ext = {1'b0, ddc_mix_cos_mag_s3};
 
@@ -101,30 +104,26 @@ module tkd_ddc_mixer (
     end
   end
 
-  // quarter-wave addressing, cos reads the next quadrant
+  // The cosine address is always the complement of the sine address, so one row of the folded
+  // table, {T[1023 - r], T[r]}, holds both. Swap the halves when the sine address is 512 or more.
   always @(posedge clk) begin
-    ddc_mix_sin_addr_s2 <= ddc_mix_quadrant[0] ? ~ddc_mix_index : ddc_mix_index;
-    ddc_mix_cos_addr_s2 <= ddc_mix_quadrant[0] ? ddc_mix_index : ~ddc_mix_index;
+    ddc_mix_fold_addr_s2 <= ddc_mix_index_high ? ~ddc_mix_index_low : ddc_mix_index_low;
+    ddc_mix_swap_s2 <= ddc_mix_quadrant[0] ^ ddc_mix_index_high;
     ddc_mix_sin_neg_s2  <= ddc_mix_quadrant[1];
     ddc_mix_cos_neg_s2  <= ddc_mix_quadrant[1] ^ ddc_mix_quadrant[0];
     ddc_mix_in_i_s2     <= in_i;
     ddc_mix_in_q_s2     <= in_q;
   end
 
-  tkd_ddc_sine_rom u_sin_rom (
-      .addr(ddc_mix_sin_addr_s2),
-      .data(ddc_mix_sin_rom)
-  );
-
-  tkd_ddc_sine_rom u_cos_rom (
-      .addr(ddc_mix_cos_addr_s2),
-      .data(ddc_mix_cos_rom)
+  tkd_ddc_sine_rom u_sine_rom (
+      .addr(ddc_mix_fold_addr_s2),
+      .data(ddc_mix_rom_row)
   );
 
   // table read
   always @(posedge clk) begin
-    ddc_mix_sin_mag_s3 <= ddc_mix_sin_rom;
-    ddc_mix_cos_mag_s3 <= ddc_mix_cos_rom;
+    ddc_mix_sin_mag_s3 <= ddc_mix_swap_s2 ? ddc_mix_rom_high : ddc_mix_rom_low;
+    ddc_mix_cos_mag_s3 <= ddc_mix_swap_s2 ? ddc_mix_rom_low : ddc_mix_rom_high;
     ddc_mix_sin_neg_s3 <= ddc_mix_sin_neg_s2;
     ddc_mix_cos_neg_s3 <= ddc_mix_cos_neg_s2;
     ddc_mix_in_i_s3    <= ddc_mix_in_i_s2;

@@ -2,6 +2,7 @@
 localparam TKD_DDC_PHASE_W = 32;
 localparam TKD_DDC_PHASE_USED = 12;
 localparam TKD_DDC_SINE_ADDR_W = 10;
+localparam TKD_DDC_FOLD_ADDR_W = 9;
 localparam TKD_DDC_SINE_W = 15;
 localparam TKD_DDC_TRIG_W = 16;
 
