@@ -139,6 +139,15 @@ FIFO is a register file of 16 samples per lane that takes up to 8 samples of a
 returning read in one cycle, which ``tkd_fifo`` cannot, and it stores each
 sample with its two flags.
 
+Sample k of a returned word is written to FIFO slot k or k + 8, without a
+rotation. The anchor is word aligned, and the read offset in the word and the
+FIFO write pointer are both cleared by RESTART and RESET and both advance by
+the length of every read, so a read of the lane's epoch always starts at the
+word offset that equals the write pointer modulo 8. A read still in flight at
+RESTART or RESET returns with the old epoch and is dropped. This relies on
+tkd_sch sending a new epoch with every RESTART and RESET, which the checker
+asserts.
+
 tkd_tim pops at most one sample a cycle over all lanes (``tim_cap_pop`` with
 ``tim_cap_lane``), and the sample arrives on ``cap_tim_sample`` in the next
 cycle. ``cap_tim_ready`` is a registered level. It is high in cycle t when the
@@ -570,6 +579,10 @@ the reset as disable condition.
      - a read is issued without 8 samples of credit, or returns without credit taken
    * - ``a_fifo_overflow``, ``a_fifo_underflow``
      - the prefetch FIFO would hold more than 16 samples, or is popped empty
+   * - ``a_return_slot``
+     - a returning read is pushed at a FIFO write pointer whose low three bits differ from the word offset at which it was requested
+   * - ``a_new_epoch``
+     - RESTART or RESET is taken with the lane's current epoch
    * - ``a_disjoint``
      - the active, pending and held rings of two lanes overlap
 

@@ -85,12 +85,17 @@ module tkd_cap_lane_chk #(
     input logic              rd_grant,
     input logic [ADDR_W-1:0] rd_addr,
     input logic [       3:0] rd_n,
+    input logic [       2:0] rd_off,
     input logic [  ADDR_W:0] rd_lag,
     input logic              in_word,
     input logic              wbuf_valid,
     input logic              word_drop,
     input logic              push,
     input logic [       3:0] ret_n,
+    input logic [       3:0] fifo_wr_ptr,
+    input logic              lane_new,
+    input logic [       3:0] cmd_epoch,
+    input logic [       3:0] epoch,
     input logic              pop,
     input logic [       4:0] fifo_count,
     input logic [       4:0] inflight
@@ -167,6 +172,31 @@ module tkd_cap_lane_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       push |-> 6'(fifo_count) + 6'(ret_n) - 6'(pop) <= 6'd16)
   else $error("tkd_cap: prefetch fifo overflow");
+
+  // the return is not rotated, so its word offset must match the fifo write slot
+  logic [1:0] grant_pipe;
+  logic [2:0] off_pipe[2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_pipe <= 2'b00;
+      off_pipe[0] <= 3'd0;
+      off_pipe[1] <= 3'd0;
+    end else begin
+      grant_pipe <= {grant_pipe[0], rd_grant};
+      off_pipe[0] <= rd_off;
+      off_pipe[1] <= off_pipe[0];
+    end
+  end
+
+  a_return_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      push |-> grant_pipe[1] && fifo_wr_ptr[2:0] == off_pipe[1])
+  else $error("tkd_cap: read from word offset %0d returned to fifo slot %0d", off_pipe[1], fifo_wr_ptr);
+
+  a_new_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n) lane_new |-> cmd_epoch != epoch)
+  else $error("tkd_cap: RESTART or RESET keeps epoch %0d", epoch);
 
   a_fifo_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> fifo_count != 5'd0)
@@ -250,12 +280,17 @@ bind tkd_cap_lane tkd_cap_lane_chk #(
     .rd_grant     (rd_grant),
     .rd_addr      (rd_addr),
     .rd_n         (rd_n),
+    .rd_off       (rd_off),
     .rd_lag       (rd_lag),
     .in_word      (in_word),
     .wbuf_valid   (wbuf_valid),
     .word_drop    (lane_new || end_take || rd_at_end || wr_ovf_now),
     .push         (push),
     .ret_n        (ret_n),
+    .fifo_wr_ptr  (fifo_wr_ptr),
+    .lane_new     (lane_new),
+    .cmd_epoch    (cmd_epoch),
+    .epoch        (epoch),
     .pop          (pop),
     .fifo_count   (fifo_count),
     .inflight     (inflight)

@@ -116,12 +116,10 @@ module tkd_cap (
   wire [WORD_W-1:0] lane_wr_data[0:LANES-1];
   wire [LANES-1:0] lane_rd_req;
   wire [ADDR_W-1:0] lane_rd_addr[0:LANES-1];
-  wire [2:0] lane_rd_off[0:LANES-1];
   wire [3:0] lane_rd_n[0:LANES-1];
   wire [LANES-1:0] lane_rd_bnd;
   wire [LANES-1:0] lane_rd_blk;
   wire [2:0] lane_rd_blk_pos[0:LANES-1];
-  wire [2:0] lane_fifo_slot[0:LANES-1];
   wire [SMP_W-1:0] lane_head_sample[0:LANES-1];
   wire [TKD_DS_FLAG_W-1:0] lane_head_flags[0:LANES-1];
   wire [TKD_SEQ_W-1:0] lane_out_seq[0:LANES-1];
@@ -227,7 +225,6 @@ module tkd_cap (
   reg read_ana_s1;
   reg [LANE_W-1:0] read_lane_s1;
   reg [TKD_EPOCH_W-1:0] read_epoch_s1;
-  reg [2:0] read_off_s1;
   reg [3:0] read_n_s1;
   reg read_bnd_s1;
   reg read_blk_s1;
@@ -236,7 +233,6 @@ module tkd_cap (
   reg read_ana_s2;
   reg [LANE_W-1:0] read_lane_s2;
   reg [TKD_EPOCH_W-1:0] read_epoch_s2;
-  reg [2:0] read_off_s2;
   reg [3:0] read_n_s2;
   reg read_bnd_s2;
   reg read_blk_s2;
@@ -259,34 +255,21 @@ module tkd_cap (
   always @(posedge clk) begin
     read_lane_s1 <= rd_go ? rd_lane : ana_lane;
     read_epoch_s1 <= lane_epoch[rd_lane];
-    read_off_s1 <= lane_rd_off[rd_lane];
     read_n_s1 <= lane_rd_n[rd_lane];
     read_bnd_s1 <= lane_rd_bnd[rd_lane];
     read_blk_s1 <= lane_rd_blk[rd_lane];
     read_blk_pos_s1 <= lane_rd_blk_pos[rd_lane];
     read_lane_s2 <= read_lane_s1;
     read_epoch_s2 <= read_epoch_s1;
-    read_off_s2 <= read_off_s1;
     read_n_s2 <= read_n_s1;
     read_bnd_s2 <= read_bnd_s1;
     read_blk_s2 <= read_blk_s1;
     read_blk_pos_s2 <= read_blk_pos_s1;
   end
 
-  // demod return rotated onto the fifo slots of its lane
+  // The word goes to its lane unrotated, because a read of the lane's epoch starts at the word
+  // offset that equals the lane's FIFO write slot modulo 8. Stale reads are dropped by the lane.
   wire demod_ret_s2 = read_valid_s2 && !read_ana_s2;
-  wire [2:0] ret_slot = lane_fifo_slot[read_lane_s2];
-  wire [2:0] ret_shift = read_off_s2 - ret_slot;
-  reg [WORD_W-1:0] ret_rotated;
-  reg [2:0] ret_source;
-  integer j;
-
-  always @(*) begin
-    for (j = 0; j < TKD_CAP_WORD_SMP; j = j + 1) begin
-      ret_source = j[2:0] + ret_shift;
-      ret_rotated[j*SMP_W+:SMP_W] = ram_rdata[ret_source*SMP_W+:SMP_W];
-    end
-  end
 
   // pops, sample out one cycle later
   wire pop_ok = tim_cap_pop && cap_tim_ready[tim_cap_lane];
@@ -369,7 +352,7 @@ module tkd_cap (
           .ana_release   (lane_ana_release[l]),
           .ret_valid     (lane_ret_valid[l]),
           .ret_epoch     (read_epoch_s2),
-          .ret_data      (ret_rotated),
+          .ret_data      (ram_rdata),
           .ret_n         (read_n_s2),
           .ret_bnd       (read_bnd_s2),
           .ret_blk       (read_blk_s2),
@@ -383,12 +366,10 @@ module tkd_cap (
           .wr_data       (lane_wr_data[l]),
           .rd_req        (lane_rd_req[l]),
           .rd_addr       (lane_rd_addr[l]),
-          .rd_off        (lane_rd_off[l]),
           .rd_n          (lane_rd_n[l]),
           .rd_bnd        (lane_rd_bnd[l]),
           .rd_blk        (lane_rd_blk[l]),
           .rd_blk_pos    (lane_rd_blk_pos[l]),
-          .fifo_slot     (lane_fifo_slot[l]),
           .head_sample   (lane_head_sample[l]),
           .head_flags    (lane_head_flags[l]),
           .out_seq       (lane_out_seq[l]),

@@ -32,12 +32,10 @@ module tkd_cap_lane (
     wr_data,
     rd_req,
     rd_addr,
-    rd_off,
     rd_n,
     rd_bnd,
     rd_blk,
     rd_blk_pos,
-    fifo_slot,
     head_sample,
     head_flags,
     out_seq,
@@ -100,12 +98,10 @@ module tkd_cap_lane (
   output reg [TKD_CAP_WORD_W-1:0] wr_data;
   output wire rd_req;
   output reg [ADDR_W-1:0] rd_addr;
-  output reg [2:0] rd_off;
   output wire [3:0] rd_n;
   output wire rd_bnd;
   output wire rd_blk;
   output wire [2:0] rd_blk_pos;
-  output wire [2:0] fifo_slot;
   output wire [TKD_CPX_W-1:0] head_sample;
   output wire [TKD_DS_FLAG_W-1:0] head_flags;
   output reg [TKD_SEQ_W-1:0] out_seq;
@@ -142,6 +138,7 @@ module tkd_cap_lane (
   reg [TKD_SEQ_W-1:0] acc_seq;
   reg rd_en;
   reg [TKD_SEQ_W-1:0] rd_seq;
+  reg [2:0] rd_off;
   reg [LAG_W-1:0] rd_lag;
   reg [LAG_W-1:0] ring_space;
   reg wr_in_capture;
@@ -270,7 +267,6 @@ module tkd_cap_lane (
   wire push = ret_valid && ret_epoch == epoch;
   wire [FIFO_PTR_W:0] push_count = push ? {1'b0, ret_n} : {(FIFO_PTR_W + 1) {1'b0}};
   assign ready = fifo_count != 0;
-  assign fifo_slot = fifo_wr_ptr[2:0];
   assign head_sample = fifo_iq[fifo_rd_ptr];
   assign head_flags = {fifo_blk[fifo_rd_ptr], fifo_bnd[fifo_rd_ptr]};
 
@@ -567,7 +563,7 @@ module tkd_cap_lane (
     end
   end
 
-  // prefetch fifo storage, ret_data arrives rotated to the fifo slots
+  // prefetch fifo storage, sample k of a word goes to a slot k or k + 8
   genvar slot;
   generate
     for (slot = 0; slot < TKD_CAP_FIFO_DEPTH; slot = slot + 1) begin : g_slot
