@@ -192,7 +192,7 @@ module tkd_cap_lane_chk #(
   a_return_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
       push |-> grant_pipe[1] && fifo_wr_ptr[2:0] == off_pipe[1])
-  else $error("tkd_cap: read from word offset %0d returned to fifo slot %0d", off_pipe[1], fifo_wr_ptr);
+  else $error("tkd_cap: read from offset %0d pushed at fifo slot %0d", off_pipe[1], fifo_wr_ptr);
 
   a_new_epoch :
   assert property (@(posedge clk) disable iff (!rst_n) lane_new |-> cmd_epoch != epoch)

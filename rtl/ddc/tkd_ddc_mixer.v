@@ -108,11 +108,11 @@ module tkd_ddc_mixer (
   // table, {T[1023 - r], T[r]}, holds both. Swap the halves when the sine address is 512 or more.
   always @(posedge clk) begin
     ddc_mix_fold_addr_s2 <= ddc_mix_index_high ? ~ddc_mix_index_low : ddc_mix_index_low;
-    ddc_mix_swap_s2 <= ddc_mix_quadrant[0] ^ ddc_mix_index_high;
-    ddc_mix_sin_neg_s2  <= ddc_mix_quadrant[1];
-    ddc_mix_cos_neg_s2  <= ddc_mix_quadrant[1] ^ ddc_mix_quadrant[0];
-    ddc_mix_in_i_s2     <= in_i;
-    ddc_mix_in_q_s2     <= in_q;
+    ddc_mix_swap_s2      <= ddc_mix_quadrant[0] ^ ddc_mix_index_high;
+    ddc_mix_sin_neg_s2   <= ddc_mix_quadrant[1];
+    ddc_mix_cos_neg_s2   <= ddc_mix_quadrant[1] ^ ddc_mix_quadrant[0];
+    ddc_mix_in_i_s2      <= in_i;
+    ddc_mix_in_q_s2      <= in_q;
   end
 
   tkd_ddc_sine_rom u_sine_rom (
