@@ -144,9 +144,10 @@ rotation. The anchor is word aligned, and the read offset in the word and the
 FIFO write pointer are both cleared by RESTART and RESET and both advance by
 the length of every read, so a read of the lane's epoch always starts at the
 word offset that equals the write pointer modulo 8. A read still in flight at
-RESTART or RESET returns with the old epoch and is dropped. This relies on
-tkd_sch sending a new epoch with every RESTART and RESET, which the checker
-asserts.
+RESET returns with the old epoch and is dropped, because tkd_sch sends a new
+epoch with every RESET. RESTART is taken only in idle or once the lane has
+drained, when the only reads that can still be in flight are those from before
+a RESET, so a RESTART may keep the epoch that the RESET set.
 
 tkd_tim pops at most one sample a cycle over all lanes (``tim_cap_pop`` with
 ``tim_cap_lane``), and the sample arrives on ``cap_tim_sample`` in the next
@@ -582,7 +583,7 @@ the reset as disable condition.
    * - ``a_return_slot``
      - a returning read is pushed at a FIFO write pointer whose low three bits differ from the word offset at which it was requested
    * - ``a_new_epoch``
-     - RESTART or RESET is taken with the lane's current epoch
+     - RESET is taken with the lane's current epoch
    * - ``a_disjoint``
      - the active, pending and held rings of two lanes overlap
 

@@ -93,7 +93,7 @@ module tkd_cap_lane_chk #(
     input logic              push,
     input logic [       3:0] ret_n,
     input logic [       3:0] fifo_wr_ptr,
-    input logic              lane_new,
+    input logic              reset_take,
     input logic [       3:0] cmd_epoch,
     input logic [       3:0] epoch,
     input logic              pop,
@@ -194,9 +194,10 @@ module tkd_cap_lane_chk #(
       push |-> grant_pipe[1] && fifo_wr_ptr[2:0] == off_pipe[1])
   else $error("tkd_cap: read from offset %0d pushed at fifo slot %0d", off_pipe[1], fifo_wr_ptr);
 
+  // RESTART waits for the drain, so only RESET must move the epoch past the reads in flight
   a_new_epoch :
-  assert property (@(posedge clk) disable iff (!rst_n) lane_new |-> cmd_epoch != epoch)
-  else $error("tkd_cap: RESTART or RESET keeps epoch %0d", epoch);
+  assert property (@(posedge clk) disable iff (!rst_n) reset_take |-> cmd_epoch != epoch)
+  else $error("tkd_cap: RESET keeps epoch %0d", epoch);
 
   a_fifo_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> fifo_count != 5'd0)
@@ -288,7 +289,7 @@ bind tkd_cap_lane tkd_cap_lane_chk #(
     .push         (push),
     .ret_n        (ret_n),
     .fifo_wr_ptr  (fifo_wr_ptr),
-    .lane_new     (lane_new),
+    .reset_take   (cmd_reset),
     .cmd_epoch    (cmd_epoch),
     .epoch        (epoch),
     .pop          (pop),
