@@ -684,6 +684,13 @@ last equalizer gain of the lane's epoch, as the unit does.
      - the noise made negligible, every feature checked through a probe tree
      - 
      - exists
+   * - ``cum_stale_block_token``
+     - on every lane a BLOCK token of the old epoch sits in the input register
+       when the epoch changes: no block opens and no ``block_done`` follows,
+       and a BLOCK token of the new epoch right behind it gives the model's
+       result
+     - 
+     - exists
    * - ``cum_noise_path``
      - one input of the noise path changed per block (every fcode and dcode,
        gain words, floor steps, rate words, equalizer gains)
