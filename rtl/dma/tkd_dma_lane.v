@@ -164,6 +164,7 @@ module tkd_dma_lane (
   reg [AW-1:0] slot_addr[0:NS-1];
   reg [LW-1:0] slot_len[0:NS-1];
   reg [LW-1:0] slot_used[0:NS-1];
+  reg [LW-1:0] slot_left[0:NS-1];
   reg [TKD_BURST_W-1:0] slot_burst[0:NS-1];
   reg [TKD_DMA_OUT_W-1:0] slot_pend[0:NS-1];
   reg [NS-1:0] slot_valid;
@@ -495,6 +496,7 @@ module tkd_dma_lane (
       for (i = 0; i < NS; i = i + 1) begin
         slot_pend[i] <= {TKD_DMA_OUT_W{1'b0}};
         slot_used[i] <= {LW{1'b0}};
+        slot_left[i] <= {LW{1'b0}};
       end
     end else begin
       for (i = 0; i < NS; i = i + 1) begin
@@ -509,6 +511,7 @@ module tkd_dma_lane (
           slot_trunc[i]  <= 1'b0;
           slot_comp[i]   <= 1'b0;
           slot_used[i]   <= {LW{1'b0}};
+          slot_left[i]   <= r_data[TKD_DESC_LEN_LSB+4+:LW];
           slot_pend[i]   <= {TKD_DMA_OUT_W{1'b0}};
         end else begin
           if (r_end && !r_bad && {1'b0, i[SW-1:0] - rd_start} < rd_count) begin
@@ -523,6 +526,7 @@ module tkd_dma_lane (
           if (cur == i[SW-1:0]) begin
             if (grant_data) begin
               slot_used[i] <= slot_used[i] + {{(LW - KW) {1'b0}}, cand_beats};
+              slot_left[i] <= slot_left[i] - {{(LW - KW) {1'b0}}, cand_beats};
               if (cand_fill) begin
                 slot_closed[i] <= 1'b1;
                 slot_last[i]   <= cand_last;
@@ -533,6 +537,7 @@ module tkd_dma_lane (
             if (grant_rec) begin
               slot_record[i] <= 1'b1;
               slot_used[i]   <= slot_used[i] + {{(LW - KW) {1'b0}}, cand_beats};
+              slot_left[i]   <= slot_left[i] - {{(LW - KW) {1'b0}}, cand_beats};
               slot_trunc[i]  <= entry_trunc[entry_head];
               slot_burst[i]  <= entry_burst[entry_head];
               if (cand_rec_final) begin
@@ -703,7 +708,8 @@ module tkd_dma_lane (
     end
   end
 
-  // next burst of the lane
+  // next burst of the lane. The space left in each buffer is kept as its own
+  // count, so no 20-bit subtract sits in front of the size chain.
   reg [ LW-1:0] c_left;
   reg [ KW-1:0] c_target;
   reg [ PW-1:0] c_avail;
@@ -715,7 +721,7 @@ module tkd_dma_lane (
 
   always @(*) begin
     c_avail  = fifo_wr_ptr - issue_ptr;
-    c_left   = slot_len[cur] - slot_used[cur];
+    c_left   = slot_left[cur];
     c_target = BURST_MAX;
     if (c_left < BURST_MAX_LEN) begin
       c_target = c_left[KW-1:0];
