@@ -92,13 +92,26 @@ The width is 226 bits (``TKD_DR_W``). The record word itself and the
 descriptor formats are the ``TKD_REC_*``, ``TKD_DESC_*`` and ``TKD_CPL_*``
 localparams of ``rtl/include/tkd_regmap.vh``.
 
-Each lane has a fields FIFO of two entries and a token FIFO of two. The
-fields of a boundary burst arrive before its token, and the fields of a
-block end arrive after it while the lane is paused, so these depths suffice,
-and an assertion checks them. The two parts are joined when lane, epoch and
-burst number match, or when the fields have TOKEN clear, one join per cycle.
-A token without fields of the same burst, or fields of an older burst than
-the token, are a design error and are checked.
+Each lane has a fields FIFO and a token FIFO of four entries each. The two
+parts are joined when lane, epoch and burst number match, or when the fields
+have TOKEN clear. A token without fields of the same burst, or fields of an
+older burst than the token, are a design error and are checked.
+
+One join engine serves the lanes round robin. A record that takes a free
+entry holds it for one cycle, and a merge holds it for four (read, wait,
+merge and write), so a lane with a complete record is served within 33
+cycles even while the seven other lanes merge. The producers must keep the
+records of each lane within a bucket of three that drains one record every
+33 cycles: tkd_llr may send three record beats of one lane back to back, and
+after that one more per 33 cycles, and the same holds for the record fields
+from tkd_sch. The fields of a boundary burst arrive before its token, and
+the fields of a block end arrive after it while the lane is paused, so at
+most one token waits for its fields. Under this rule a lane never has more
+than three fields or three tokens waiting when the token follows its fields
+within 33 cycles, and the FIFOs of four cannot overflow. Bursts are much
+longer than 33 cycles in operation, and a close right after a boundary gives
+two records back to back. Assertions at the inputs check both buckets and
+both FIFO levels. The delay from the fields to the token is not checked.
 
 The record fields come from three sources:
 

@@ -217,13 +217,52 @@ module tkd_dma_input_chk (
     input logic discard
 );
 
+  `include "tkd_dma_defs.vh"
+
+  wire token_push = in_record && !discard;
+  wire fields_push = fields_valid && !discard;
+
+  // records of the lane in a bucket of three that drains one record every 33 cycles
+  logic [2:0] token_level;
+  logic [2:0] fields_level;
+  logic [5:0] token_age;
+  logic [5:0] fields_age;
+  wire token_drain = token_level != 0 && token_age == TKD_DMA_JOIN_DRAIN - 1;
+  wire fields_drain = fields_level != 0 && fields_age == TKD_DMA_JOIN_DRAIN - 1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      token_level  <= '0;
+      fields_level <= '0;
+      token_age    <= '0;
+      fields_age   <= '0;
+    end else begin
+      token_level  <= token_level - 3'(token_drain) + 3'(token_push);
+      fields_level <= fields_level - 3'(fields_drain) + 3'(fields_push);
+      token_age    <= (token_level == 0 || token_drain) ? '0 : token_age + 1;
+      fields_age   <= (fields_level == 0 || fields_drain) ? '0 : fields_age + 1;
+    end
+  end
+
+  a_token_rate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      token_push |-> token_level - 3'(token_drain) < TKD_DMA_JOIN_RECORDS)
+  else $error("tkd_dma: record tokens of one lane beyond %0d back to back and one per %0d cycles",
+              TKD_DMA_JOIN_RECORDS, TKD_DMA_JOIN_DRAIN);
+
+  a_fields_rate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fields_push |-> fields_level - 3'(fields_drain) < TKD_DMA_JOIN_RECORDS)
+  else $error("tkd_dma: record fields of one lane beyond %0d back to back and one per %0d cycles",
+              TKD_DMA_JOIN_RECORDS, TKD_DMA_JOIN_DRAIN);
+
   a_token_overrun :
-  assert property (@(posedge clk) disable iff (!rst_n) in_record && !discard |-> !tok_full || tok_pop)
-  else $error("tkd_dma: record token arrived with two tokens waiting");
+  assert property (@(posedge clk) disable iff (!rst_n) token_push |-> !tok_full || tok_pop)
+  else $error("tkd_dma: record token arrived with the token fifo full");
 
   a_fields_overrun :
-  assert property (@(posedge clk) disable iff (!rst_n) fields_valid && !discard |-> !fields_full || join_pop)
-  else $error("tkd_dma: record fields arrived with two entries waiting");
+  assert property (@(posedge clk) disable iff (!rst_n) fields_push |-> !fields_full || join_pop)
+  else $error("tkd_dma: record fields arrived with the fields fifo full");
 
 endmodule
 

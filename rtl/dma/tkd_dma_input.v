@@ -163,12 +163,12 @@ module tkd_dma_input (
   localparam TOKEN_ENTRY_W = TOKEN_W + 2 * COUNT_W + 1 + TKD_DMA_FIFO_PTR_W;
   wire tok_empty;
   wire tok_full;
-  wire [1:0] tok_count;
+  wire [TKD_DMA_JOIN_LOG2:0] tok_count;
   wire tok_pop = join_pop && join_fields[TKD_DR_TOKEN];
 
   tkd_fifo #(
       .WIDTH     (TOKEN_ENTRY_W),
-      .DEPTH_LOG2(1)
+      .DEPTH_LOG2(TKD_DMA_JOIN_LOG2)
   ) u_tokens (
       .clk(clk),
       .rst_n(rst_n),
@@ -202,11 +202,11 @@ module tkd_dma_input (
   // record fields from tkd_sch
   wire fields_empty;
   wire fields_full;
-  wire [1:0] fields_count;
+  wire [TKD_DMA_JOIN_LOG2:0] fields_count;
 
   tkd_fifo #(
       .WIDTH     (TKD_DR_W),
-      .DEPTH_LOG2(1)
+      .DEPTH_LOG2(TKD_DMA_JOIN_LOG2)
   ) u_fields (
       .clk      (clk),
       .rst_n    (rst_n),

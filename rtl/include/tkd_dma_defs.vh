@@ -26,6 +26,11 @@ localparam TKD_DMA_SLOT_W = 2;
 localparam TKD_DMA_HELD_W = 3;
 localparam TKD_DMA_REC_BEATS = 3;
 
+// record fields and tokens waiting for the join, per lane
+localparam TKD_DMA_JOIN_LOG2 = 2;
+localparam TKD_DMA_JOIN_RECORDS = 3;
+localparam TKD_DMA_JOIN_DRAIN = 33;
+
 // record burst part, {final, first beat}
 localparam TKD_DMA_PART_W = 3;
 

@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cinttypes>
 #include <cstring>
 #include <functional>
@@ -142,6 +143,79 @@ int test_token_back_to_back(TestContext& test) {
     bench.check_final();
     test.result.check(bench.record_completions(2) == 12, "twelve records");
     return test.result.finish(20);
+}
+
+// three records of every lane back to back while the rings are stalled, so that each record merges and
+// holds the join for its read, merge and write. The fields come first, as for boundary bursts.
+int test_join_crowd(TestContext& test) {
+    DmaBench bench(test.context, test.result, test.seed);
+    start(bench);
+    inside_pages(bench);
+    for (int lane = 0; lane < kLanes; ++lane) {
+        bench.host(lane).keep_posted = 7;
+        bench.set_stalled(lane, true);
+        bench.ring_enable(lane, 3, 1);
+        bench.stream(lane).throttle = false;
+    }
+
+    // four records per lane fill the store, the last entry staying open
+    for (int round = 0; round < 4; ++round) {
+        for (int lane = 0; lane < kLanes; ++lane) {
+            BurstPlan plan;
+            plan.acquisition = true;
+            bench.queue_burst(lane, plan);
+        }
+        bench.run_until([&]() { return bench.stream_idle(); }, 10000, "one record per lane");
+        bench.run(140);
+    }
+    for (int lane = 0; lane < kLanes; ++lane) {
+        test.result.check(bench.model.store_used(lane) == 4, "store full before the crowd");
+        test.result.check(bench.model.merges(lane) == 0, "no merge before the crowd");
+    }
+
+    // the fields leave one per cycle on their own bus while the tokens are held back
+    bench.pause_stream(true);
+    for (int lane = 0; lane < kLanes; ++lane) {
+        for (int index = 0; index < 3; ++index) {
+            BurstPlan plan;
+            plan.acquisition = true;
+            bench.queue_burst(lane, plan);
+        }
+        std::deque<StreamItem>& items = bench.stream(lane).items;
+        std::stable_partition(items.begin(), items.end(),
+                              [](const StreamItem& item) { return item.kind == StreamItem::kFields; });
+    }
+    auto front_is_record = [&]() {
+        for (int lane = 0; lane < kLanes; ++lane) {
+            const auto& items = bench.stream(lane).items;
+            if (items.empty() || items.front().kind != StreamItem::kRecord) return false;
+        }
+        return true;
+    };
+    bench.run_until(front_is_record, 1000, "the fields of the crowd");
+
+    // lane 0 sends its three tokens in three cycles, then lane 1, and so on
+    for (int lane = 0; lane < kLanes; ++lane) {
+        for (int index = 0; index < 3; ++index) {
+            bench.send_beat_now(lane);
+            bench.step();
+        }
+    }
+    bench.pause_stream(false);
+    bench.run(300);
+    for (int lane = 0; lane < kLanes; ++lane) {
+        test.result.check(bench.lane_stream_idle(lane), "every token sent");
+        test.result.check(bench.model.merges(lane) == 3, "three records merged per lane");
+        test.result.check(bench.completions_seen(lane) == 0, "nothing written while stalled");
+    }
+
+    for (int lane = 0; lane < kLanes; ++lane) bench.set_stalled(lane, false);
+    bench.drain(400000);
+    bench.check_final();
+    for (int lane = 0; lane < kLanes; ++lane) {
+        test.result.check(bench.record_completions(lane) == 4, "four records per lane, the last holding four bursts");
+    }
+    return test.result.finish(50);
 }
 
 // data responses held long, so a completion issued early would be seen
@@ -526,6 +600,7 @@ int main(int argc, char** argv) {
         {"dma_ring_wrap", test_ring_wrap},
         {"dma_records", test_records},
         {"dma_token_back_to_back", test_token_back_to_back},
+        {"dma_join_crowd", test_join_crowd},
         {"dma_epoch_first_beat", test_epoch_first_beat},
         {"dma_completion_order", test_completion_order},
         {"dma_weights", test_weights},

@@ -365,12 +365,13 @@ void DmaBench::send_beat_now(int lane) { forced_lane_ = lane; }
 bool DmaBench::item_ready(int lane, const StreamItem& item) const {
     // the demodulator pipeline keeps new-epoch beats some cycles behind the epoch change
     if (cycle_ < stream_[lane].epoch_cycle + uint64_t(stream_[lane].epoch_gap)) return false;
+    if (item.kind == StreamItem::kRecord && !stream_[lane].token_bucket.allows()) return false;
     if (!stream_[lane].throttle) return true;
     switch (item.kind) {
         case StreamItem::kGroup:
             return model.fifo_held(lane) + tkd::kDmaGroupBeats <= tkd::kDmaFifoBeats;
         case StreamItem::kRecord:
-            return model.store_used(lane) <= tkd::kDmaStoreEntries - 2 &&
+            return stream_[lane].token_bucket.allows() && model.store_used(lane) <= tkd::kDmaStoreEntries - 2 &&
                    cycle_ >= stream_[lane].last_record + uint64_t(stream_[lane].record_gap);
         default:
             return true;
@@ -395,12 +396,13 @@ void DmaBench::drive_stream(bool& beat_valid, bool& fields_valid) {
 
     // record fields on their own bus, one set per cycle
     for (int word = 0; word < 8; ++word) top_->sch_dma_rec[word] = 0;
+    int fields_lane = -1;
     const int start = int(rng() % kLanes);
     for (int offset = 0; offset < kLanes; ++offset) {
         const int lane = (start + offset) % kLanes;
         LaneStream& stream = stream_[lane];
         if (stream.items.empty() || stream.items.front().kind != StreamItem::kFields) continue;
-        if (group_lane_ == lane) continue;
+        if (group_lane_ == lane || !stream.fields_bucket.allows()) continue;
         const tkd::DmaFields fields = stream.items.front().fields;
         stream.items.pop_front();
         field_set(top_->sch_dma_rec, kDrTimeLsb, 64, fields.timestamp);
@@ -423,6 +425,7 @@ void DmaBench::drive_stream(bool& beat_valid, bool& fields_valid) {
                         fields.token, fields.timestamp);
         }
         fields_valid = true;
+        fields_lane = lane;
         break;
     }
     int send_lane = -1;
@@ -500,6 +503,10 @@ void DmaBench::drive_stream(bool& beat_valid, bool& fields_valid) {
 
     top_->llr_dma_valid = beat_valid;
     top_->sch_dma_rec_valid = fields_valid;
+    for (int lane = 0; lane < kLanes; ++lane) {
+        stream_[lane].fields_bucket.step(lane == fields_lane);
+        stream_[lane].token_bucket.step(send_token != nullptr && lane == send_lane);
+    }
 }
 
 // errors and lane reset

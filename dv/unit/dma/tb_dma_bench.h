@@ -69,6 +69,21 @@ struct LaneHost {
     std::map<uint64_t, tkd::DmaDescriptor> descriptors;
 };
 
+// records of one lane kept to the join rule of the tkd_dma page: three back to back, then one per 33 cycles
+struct RecordBucket {
+    static constexpr int kDepth = 3;
+    static constexpr int kDrain = 33;
+    int level = 0;
+    int age = 0;
+    bool drain() const { return level != 0 && age == kDrain - 1; }
+    bool allows() const { return level - int(drain()) < kDepth; }
+    void step(bool push) {
+        const bool drained = drain();
+        age = (level == 0 || drained) ? 0 : age + 1;
+        level = level - int(drained) + int(push);
+    }
+};
+
 struct LaneStream {
     int epoch = 0;
     uint16_t burst = 0;
@@ -81,6 +96,8 @@ struct LaneStream {
     uint64_t last_record = 0;
     int epoch_gap = 8;
     uint64_t epoch_cycle = 0;
+    RecordBucket token_bucket;
+    RecordBucket fields_bucket;
 };
 
 struct WriteRecord {
