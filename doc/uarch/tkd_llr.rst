@@ -198,9 +198,14 @@ of the old epoch is dropped.
 
 Tokens and closes pass through an input queue of eight entries in the order
 they arrive, a token before a close of the same cycle, and leave it one per
-cycle. The queue holds entries only when a close arrives while tokens keep
-coming, so at the specified token rate it stays short. An overflow is a
-design error and is checked by an assertion.
+cycle. The queue grows only in a cycle that brings both a token and a close,
+and it shrinks in every cycle that brings neither. tkd_car sends at most one
+token per cycle, and tkd_sch sends at most one close per cycle and one per
+lane reset. Eight closes in consecutive cycles beside a token in each of them
+therefore fill the queue to exactly eight entries, and the next close of a
+lane needs a new lane reset. Tokens average at most one per two cycles, so
+the queue drains again. An overflow is a design error and is checked by an
+assertion.
 
 Beat queue
 ----------
@@ -214,9 +219,18 @@ item n in bank n mod 3. Two items are read ahead of the beat output, so the
 groups of a busy queue leave without gaps, and a run of records can leave
 gaps of up to two cycles between beats.
 
-Eight lanes that reach a boundary within a few cycles of each other with
-nearly full groups queue up to 24 items at once, which the queue absorbs.
-An overflow is a design error and is checked by an assertion.
+A token queues at most three items and seven beats, and the queue leaves
+one beat per cycle. It therefore grows only when boundaries or closes crowd
+together. Eight lanes that reach a boundary in consecutive cycles, each
+completing a group and leaving a partial one, queue 24 items (56 beats)
+within eight cycles, and eight closes that follow queue two items each. At
+the specified average of three LLRs per cycle, groups complete at most once
+per 21 cycles over all lanes, so the queue drains between such crowds. An
+overflow is a design error and is checked by an assertion.
+
+The unit test ``llr_queue_worst`` drives both crowds back to back beside a
+token in every cycle and reaches 8 of the 8 input entries and 28 of the 48
+items (``make -C dv/unit/llr run``).
 
 Quality monitor
 ---------------
@@ -276,24 +290,33 @@ Cycle       Step
 t           token on the port, epoch check, input queue
 t + 1       context step (indices, windows, latches)
 t + 2       demapper input, reciprocal request at a burst start
-t + 3       ring products, symbol power
+t + 3       ring products, symbol power, decision point index
 t + 4       coordinate values of the class, q
-t + 5       products with every coordinate value, q^2, M2M4 sums
-t + 6       energy and correlation per point
-t + 7       distances D, monitor error and window step
-t + 8       to t + 12, minimum trees, one level per cycle
-t + 13      bit differences
-t + 14      d16, scale read and multiply
-t + 15      rounding and clamp, record fields
-t + 16      packer, items into the queue
-t + 17      queue read, data two cycles later into the read-ahead buffer
+t + 5       products with every coordinate value, q^2, M2M4 sums, decision
+            error per axis
+t + 6       products of every point selected, error magnitudes
+t + 7       energy and correlation per point, squared errors
+t + 8       distances D, monitor error and window step
+t + 9       to t + 13, minimum trees, one level per cycle
+t + 14      bit differences
+t + 15      d16, scale read and multiply
+t + 16      rounding and clamp, record fields
+t + 17      packer, items into the queue
+t + 18      queue read, data two cycles later into the read-ahead buffer
 =========== ==================================================================
 
 The cycles hold when the input queue is empty. A beat reaches
-``llr_dma_beat`` 21 cycles after its token when both queues are empty. The
-scale from the decision noise is written at the end of cycle t + 13 of the
+``llr_dma_beat`` 22 cycles after its token when both queues are empty. The
+scale from the decision noise is written at the end of cycle t + 14 of the
 first token of a burst, in time for that token and after the last token of
 the previous burst has read its scale and SNR.
+
+The products of every point are selected from the 17 coordinate products in
+a cycle of their own, so that no stage has a wide select in front of its
+32-bit add. The decision error of each axis lies within +-65535, so its
+magnitude is squared in a 16 x 16 multiply. The distance stage and the
+minimum trees work on 35-bit values because D is exact over the whole input
+range. Their timing is given under Open numbers.
 
 The window sequence runs once per window on a sequential engine shared by
 the lanes. It forms M2s^2, Dx and Dx K least significant bit first, one bit
@@ -400,12 +423,13 @@ The requirement names a cubic resampler, so the change is left open.
 Open numbers
 ------------
 
-The unit has been linted and elaborated but not synthesized, so its area
-and timing are not measured. Two stages go beyond one 32-bit add: the
-distance stage and the minimum trees work on 35-bit values, and the energy
-stage selects one of 17 products before its 32-bit add. The monitor error
-squares 17-bit differences. The demapper holds 64 multipliers, 51 of them in
-the product stage, and the scale stage six more.
+The distance stage, the five tree levels and the bit difference work on
+35-bit values, three bits beyond the 32-bit add of the stage rule, because D
+is exact over the whole input range. They have not been synthesized since
+the select and the error squares moved into stages of their own, so their
+slack is not measured. The demapper holds 64 multipliers, 51 of them in the
+product stage, and the scale stage six more (16-bit signed by 16-bit
+unsigned).
 
 The run above covers six rates per class with one timing and carrier offset
 each. It does not cover the roll-off 0.05 and 0.1 banks or lane levels away

@@ -28,7 +28,7 @@ module tkd_llr_demap (
 
   parameter SIDE_W = 8;
 
-  localparam STAGES = 12;
+  localparam STAGES = 13;
   localparam TREE_LEVELS = 5;
   localparam TREES = 2 * LLR_BITS_MAX;
 
@@ -121,7 +121,8 @@ module tkd_llr_demap (
   reg signed [TKD_SY_DATA_W-1:0] demap_re_s2;
   reg signed [TKD_SY_DATA_W-1:0] demap_im_s2;
   reg [TKD_CLS_W-1:0] demap_cls_s2;
-  reg [TKD_SY_DEC_W-1:0] demap_label_s2;
+  reg [LLR_VIDX_W-1:0] demap_dec_re_s2;
+  reg [LLR_VIDX_W-1:0] demap_dec_im_s2;
   reg [LLR_Q_W-1:0] demap_q_s2;
   reg [2*TKD_SY_DATA_W:0] demap_power;
   reg [2*TKD_SY_DATA_W+2:0] demap_err_sum;
@@ -131,25 +132,26 @@ module tkd_llr_demap (
     demap_power = {1'b0, demap_re2_s1} + {1'b0, demap_im2_s1} + (1 << 13);
   end
 
-  always @(posedge clk) begin
-    demap_re_s2 <= demap_re_s1;
-    demap_im_s2 <= demap_im_s1;
-    demap_cls_s2 <= demap_cls_s1;
-    demap_label_s2 <= demap_label_s1;
-    demap_q_s2 <= (|demap_power[2*TKD_SY_DATA_W:30]) ? {LLR_Q_W{1'b1}} : demap_power[29:14];
-  end
-
-  // s3: products with every value, decision error
   wire [LLR_VIDX_W-1:0] demap_dec_re;
   wire [LLR_VIDX_W-1:0] demap_dec_im;
 
   tkd_llr_decision_rom u_decision_rom (
-      .cls(demap_cls_s2),
-      .label(demap_label_s2),
+      .cls(demap_cls_s1),
+      .label(demap_label_s1),
       .index_re(demap_dec_re),
       .index_im(demap_dec_im)
   );
 
+  always @(posedge clk) begin
+    demap_re_s2 <= demap_re_s1;
+    demap_im_s2 <= demap_im_s1;
+    demap_cls_s2 <= demap_cls_s1;
+    demap_dec_re_s2 <= demap_dec_re;
+    demap_dec_im_s2 <= demap_dec_im;
+    demap_q_s2 <= (|demap_power[2*TKD_SY_DATA_W:30]) ? {LLR_Q_W{1'b1}} : demap_power[29:14];
+  end
+
+  // s3: products with every value, decision error
   reg signed [LLR_PROD_W-1:0] demap_pre_s3[0:LLR_VALUES-1];
   reg signed [LLR_PROD_W-1:0] demap_pim_s3[0:LLR_VALUES-1];
   reg signed [LLR_PROD_W-1:0] demap_sq_s3[0:LLR_VALUES-1];
@@ -166,8 +168,8 @@ module tkd_llr_demap (
       demap_sq_s3[k]  <= demap_value_s2[k] * demap_value_s2[k];
     end
     demap_cls_s3 <= demap_cls_s2;
-    demap_dre_s3 <= demap_re_s2 - demap_value_s2[demap_dec_re];
-    demap_dim_s3 <= demap_im_s2 - demap_value_s2[demap_dec_im];
+    demap_dre_s3 <= demap_re_s2 - demap_value_s2[demap_dec_re_s2];
+    demap_dim_s3 <= demap_im_s2 - demap_value_s2[demap_dec_im_s2];
     demap_q_s3   <= demap_q_s2;
     demap_q2_s3  <= demap_q_s2 * demap_q_s2;
   end
@@ -177,7 +179,7 @@ module tkd_llr_demap (
   assign q_value  = demap_q_s3;
   assign q_square = demap_q2_s3;
 
-  // s4: energy and correlation of every slot
+  // s4: products of every slot, and the error magnitudes
   wire [  LLR_SLOTS*LLR_VIDX_W-1:0] demap_index_re;
   wire [  LLR_SLOTS*LLR_VIDX_W-1:0] demap_index_im;
   wire [LLR_BITS_MAX*LLR_SLOTS-1:0] demap_mask_set;
@@ -191,55 +193,77 @@ module tkd_llr_demap (
       .mask_clear(demap_mask_clear)
   );
 
-  reg signed [LLR_PROD_W:0] demap_energy_s4[0:LLR_SLOTS-1];
-  reg signed [LLR_PROD_W:0] demap_corr_s4[0:LLR_SLOTS-1];
+  reg signed [LLR_PROD_W-1:0] demap_sq_re_s4[0:LLR_SLOTS-1];
+  reg signed [LLR_PROD_W-1:0] demap_sq_im_s4[0:LLR_SLOTS-1];
+  reg signed [LLR_PROD_W-1:0] demap_pre_s4[0:LLR_SLOTS-1];
+  reg signed [LLR_PROD_W-1:0] demap_pim_s4[0:LLR_SLOTS-1];
   reg [LLR_BITS_MAX*LLR_SLOTS-1:0] demap_mask_set_s4;
   reg [LLR_BITS_MAX*LLR_SLOTS-1:0] demap_mask_clear_s4;
-  reg [2*TKD_SY_DATA_W+1:0] demap_dre2_s4;
-  reg [2*TKD_SY_DATA_W+1:0] demap_dim2_s4;
+  reg [TKD_SY_DATA_W-1:0] demap_dre_abs_s4;
+  reg [TKD_SY_DATA_W-1:0] demap_dim_abs_s4;
 
+  // the differences lie within +-65535, so their magnitudes square in a 16 x 16 multiply
   always @(posedge clk) begin
     for (slot = 0; slot < LLR_SLOTS; slot = slot + 1) begin
-      demap_energy_s4[slot] <=
-          demap_sq_s3[demap_index_re[slot*LLR_VIDX_W+:LLR_VIDX_W]]
-          + demap_sq_s3[demap_index_im[slot*LLR_VIDX_W+:LLR_VIDX_W]];
-      demap_corr_s4[slot] <=
-          demap_pre_s3[demap_index_re[slot*LLR_VIDX_W+:LLR_VIDX_W]]
-          + demap_pim_s3[demap_index_im[slot*LLR_VIDX_W+:LLR_VIDX_W]];
+      demap_sq_re_s4[slot] <= demap_sq_s3[demap_index_re[slot*LLR_VIDX_W+:LLR_VIDX_W]];
+      demap_sq_im_s4[slot] <= demap_sq_s3[demap_index_im[slot*LLR_VIDX_W+:LLR_VIDX_W]];
+      demap_pre_s4[slot] <= demap_pre_s3[demap_index_re[slot*LLR_VIDX_W+:LLR_VIDX_W]];
+      demap_pim_s4[slot] <= demap_pim_s3[demap_index_im[slot*LLR_VIDX_W+:LLR_VIDX_W]];
     end
     demap_mask_set_s4   <= demap_mask_set;
     demap_mask_clear_s4 <= demap_mask_clear;
-    demap_dre2_s4       <= demap_dre_s3 * demap_dre_s3;
-    demap_dim2_s4       <= demap_dim_s3 * demap_dim_s3;
+    demap_dre_abs_s4    <= demap_dre_s3[TKD_SY_DATA_W] ? -demap_dre_s3[TKD_SY_DATA_W-1:0]
+        : demap_dre_s3[TKD_SY_DATA_W-1:0];
+    demap_dim_abs_s4    <= demap_dim_s3[TKD_SY_DATA_W] ? -demap_dim_s3[TKD_SY_DATA_W-1:0]
+        : demap_dim_s3[TKD_SY_DATA_W-1:0];
   end
 
-  // s5: distances, masked for the minimum trees
-  localparam signed [LLR_DIST_W-1:0] DIST_MAX = {1'b0, {LLR_DIST_W - 1{1'b1}}};
-
-  reg signed [LLR_DIST_W-1:0] demap_dist_s5[0:LLR_SLOTS-1];
+  // s5: energy and correlation of every slot, squared errors
+  reg signed [LLR_PROD_W:0] demap_energy_s5[0:LLR_SLOTS-1];
+  reg signed [LLR_PROD_W:0] demap_corr_s5[0:LLR_SLOTS-1];
   reg [LLR_BITS_MAX*LLR_SLOTS-1:0] demap_mask_set_s5;
   reg [LLR_BITS_MAX*LLR_SLOTS-1:0] demap_mask_clear_s5;
-  reg [LLR_MON_ERR_W-1:0] demap_err_s5;
+  reg [2*TKD_SY_DATA_W-1:0] demap_dre2_s5;
+  reg [2*TKD_SY_DATA_W-1:0] demap_dim2_s5;
+
+  always @(posedge clk) begin
+    for (slot = 0; slot < LLR_SLOTS; slot = slot + 1) begin
+      demap_energy_s5[slot] <= demap_sq_re_s4[slot] + demap_sq_im_s4[slot];
+      demap_corr_s5[slot]   <= demap_pre_s4[slot] + demap_pim_s4[slot];
+    end
+    demap_mask_set_s5   <= demap_mask_set_s4;
+    demap_mask_clear_s5 <= demap_mask_clear_s4;
+    demap_dre2_s5       <= demap_dre_abs_s4 * demap_dre_abs_s4;
+    demap_dim2_s5       <= demap_dim_abs_s4 * demap_dim_abs_s4;
+  end
+
+  // s6: distances, masked for the minimum trees
+  localparam signed [LLR_DIST_W-1:0] DIST_MAX = {1'b0, {LLR_DIST_W - 1{1'b1}}};
+
+  reg signed [LLR_DIST_W-1:0] demap_dist_s6[0:LLR_SLOTS-1];
+  reg [LLR_BITS_MAX*LLR_SLOTS-1:0] demap_mask_set_s6;
+  reg [LLR_BITS_MAX*LLR_SLOTS-1:0] demap_mask_clear_s6;
+  reg [LLR_MON_ERR_W-1:0] demap_err_s6;
 
   always @(*) begin
-    demap_err_sum = {1'b0, demap_dre2_s4} + {1'b0, demap_dim2_s4} + (1 << 13);
+    demap_err_sum = {3'b000, demap_dre2_s5} + {3'b000, demap_dim2_s5} + (1 << 13);
   end
 
   always @(posedge clk) begin
     for (slot = 0; slot < LLR_SLOTS; slot = slot + 1) begin
-      demap_dist_s5[slot] <= {{2{demap_energy_s4[slot][LLR_PROD_W]}}, demap_energy_s4[slot]}
-          - {demap_corr_s4[slot][LLR_PROD_W], demap_corr_s4[slot], 1'b0};
+      demap_dist_s6[slot] <= {{2{demap_energy_s5[slot][LLR_PROD_W]}}, demap_energy_s5[slot]}
+          - {demap_corr_s5[slot][LLR_PROD_W], demap_corr_s5[slot], 1'b0};
     end
-    demap_mask_set_s5   <= demap_mask_set_s4;
-    demap_mask_clear_s5 <= demap_mask_clear_s4;
-    demap_err_s5        <= demap_err_sum[14+:LLR_MON_ERR_W];
+    demap_mask_set_s6   <= demap_mask_set_s5;
+    demap_mask_clear_s6 <= demap_mask_clear_s5;
+    demap_err_s6        <= demap_err_sum[14+:LLR_MON_ERR_W];
   end
 
-  assign err_valid = demap_valid[5];
-  assign err_side  = demap_side[5];
-  assign err_value = demap_err_s5;
+  assign err_valid = demap_valid[6];
+  assign err_side  = demap_side[6];
+  assign err_value = demap_err_s6;
 
-  // s6 to s10: minimum per bit and polarity, tree t = 2 bit + set
+  // s7 to s11: minimum per bit and polarity, tree t = 2 bit + set
   reg signed [LLR_DIST_W-1:0] demap_tree[0:TREES-1][0:TREE_LEVELS][0:LLR_SLOTS-1];
   reg signed [LLR_DIST_W-1:0] demap_leaf;
   reg demap_member;
@@ -249,9 +273,9 @@ module tkd_llr_demap (
   always @(*) begin
     for (tree = 0; tree < TREES; tree = tree + 1) begin
       for (slot = 0; slot < LLR_SLOTS; slot = slot + 1) begin
-        demap_member = (tree % 2 == 1) ? demap_mask_set_s5[(tree/2)*LLR_SLOTS+slot]
-            : demap_mask_clear_s5[(tree/2)*LLR_SLOTS+slot];
-        demap_leaf = demap_member ? demap_dist_s5[slot] : DIST_MAX;
+        demap_member = (tree % 2 == 1) ? demap_mask_set_s6[(tree/2)*LLR_SLOTS+slot]
+            : demap_mask_clear_s6[(tree/2)*LLR_SLOTS+slot];
+        demap_leaf = demap_member ? demap_dist_s6[slot] : DIST_MAX;
         demap_tree[tree][0][slot] = demap_leaf;
       end
     end
@@ -276,23 +300,23 @@ module tkd_llr_demap (
     end
   end
 
-  // s11: bit metric
-  reg signed [LLR_DELTA_W-1:0] demap_delta_s11[0:LLR_BITS_MAX-1];
+  // s12: bit metric
+  reg signed [LLR_DELTA_W-1:0] demap_delta_s12[0:LLR_BITS_MAX-1];
 
   always @(posedge clk) begin
     for (k = 0; k < LLR_BITS_MAX; k = k + 1) begin
-      demap_delta_s11[k] <= demap_tree_q[2*k+1][TREE_LEVELS][0] - demap_tree_q[2*k][TREE_LEVELS][0];
+      demap_delta_s12[k] <= demap_tree_q[2*k+1][TREE_LEVELS][0] - demap_tree_q[2*k][TREE_LEVELS][0];
     end
   end
 
-  // s12: round to q4.12 and saturate
-  reg [LLR_BITS_MAX*LLR_D16_W-1:0] demap_d16_s12;
+  // s13: round to q4.12 and saturate
+  reg [LLR_BITS_MAX*LLR_D16_W-1:0] demap_d16_s13;
   reg [LLR_BITS_MAX*LLR_D16_W-1:0] demap_d16;
   reg signed [LLR_DELTA_W-1:0] demap_rounded;
 
   always @(*) begin
     for (k = 0; k < LLR_BITS_MAX; k = k + 1) begin
-      demap_rounded = (demap_delta_s11[k] + (1 << 15)) >>> 16;
+      demap_rounded = (demap_delta_s12[k] + (1 << 15)) >>> 16;
       if (demap_rounded > 32767) begin
         demap_d16[k*LLR_D16_W+:LLR_D16_W] = 16'h7fff;
       end else if (demap_rounded < -32768) begin
@@ -304,11 +328,11 @@ module tkd_llr_demap (
   end
 
   always @(posedge clk) begin
-    demap_d16_s12 <= demap_d16;
+    demap_d16_s13 <= demap_d16;
   end
 
   assign out_valid = demap_valid[STAGES];
   assign out_side  = demap_side[STAGES];
-  assign out_d16   = demap_d16_s12;
+  assign out_d16   = demap_d16_s13;
 
 endmodule
