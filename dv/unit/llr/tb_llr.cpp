@@ -874,6 +874,83 @@ int test_close_crowd(uint64_t seed, int argc, char** argv) {
     return finish(bench, 200);
 }
 
+// the worst rate of both queues: a token every cycle while all eight lanes reach a boundary that completes
+// a group and leaves a partial one, then one symbol per lane, then all eight lanes closed in consecutive
+// cycles, each close with a token beside it
+int test_queue_worst(uint64_t seed, int argc, char** argv) {
+    Bench bench("llr_queue_worst", seed, argc, argv);
+    std::mt19937_64 rng(seed);
+    bench.reset(4);
+
+    // 107 symbols of 64qam are 642 llrs, so the last symbol completes group 10 and leaves two llrs
+    std::vector<std::deque<Step>> queues(8);
+    std::vector<Stream> streams;
+    std::vector<Step> boundaries;
+    for (unsigned lane = 0; lane < 8; ++lane) {
+        streams.push_back(Stream{lane, 6, 0});
+        bench.epochs[lane] = 6;
+        BurstSpec spec;
+        spec.cls = k64qam;
+        spec.symbols = 107;
+        spec.n0 = 0.01;
+        add_burst(rng, streams[lane], queues[lane], spec, bench.lane_settings[lane], &bench.lane_settings[lane]);
+        boundaries.push_back(queues[lane].back());
+        queues[lane].pop_back();
+    }
+    std::vector<Step> steps = interleave(rng, queues, 30);
+    steps.insert(steps.end(), boundaries.begin(), boundaries.end());
+
+    for (unsigned lane = 0; lane < 8; ++lane) {
+        Step step;
+        step.symbol_valid = true;
+        step.symbol = make_symbol(rng, streams[lane], k64qam, bench.lane_settings[lane], 0.01);
+        steps.push_back(step);
+    }
+
+    // lane k is closed while lane k + 1 sends, lane 0 starts its new epoch beside the last close
+    std::vector<Stream> fresh;
+    for (unsigned lane = 0; lane < 8; ++lane) fresh.push_back(Stream{lane, 7, 0});
+    for (unsigned lane = 0; lane < 8; ++lane) {
+        Step step;
+        step.symbol_valid = true;
+        if (lane < 7) {
+            step.symbol = make_symbol(rng, streams[lane + 1], k64qam, bench.lane_settings[lane + 1], 0.01);
+        } else {
+            step.symbol = make_symbol(rng, fresh[0], k64qam, bench.lane_settings[0], 0.01);
+        }
+        step.close_valid = true;
+        step.close_lane = lane;
+        step.set_epoch = true;
+        step.set_epoch_lane = lane;
+        step.epoch = 7;
+        steps.push_back(step);
+    }
+
+    // tokens of the new epochs keep coming every cycle, then at the average rate
+    for (int cycle = 0; cycle < 24; ++cycle) {
+        const unsigned lane = unsigned(cycle + 1) % 8;
+        Step step;
+        step.symbol_valid = true;
+        step.symbol = make_symbol(rng, fresh[lane], k64qam, bench.lane_settings[lane], 0.01);
+        steps.push_back(step);
+    }
+    std::vector<std::deque<Step>> after(8);
+    for (unsigned lane = 0; lane < 8; ++lane) {
+        BurstSpec spec;
+        spec.cls = k64qam;
+        spec.symbols = 40;
+        spec.n0 = 0.01;
+        add_burst(rng, fresh[lane], after[lane], spec, bench.lane_settings[lane]);
+    }
+    const std::vector<Step> rest = interleave(rng, after, 30);
+    steps.insert(steps.end(), rest.begin(), rest.end());
+
+    bench.run(steps);
+    bench.drain(600);
+    bench.compare("llr_queue_worst");
+    return finish(bench, 300);
+}
+
 // settings change around the first token of every burst, which alone latches them
 int test_latch_points(uint64_t seed, int argc, char** argv) {
     Bench bench("llr_latch_points", seed, argc, argv);
@@ -1036,6 +1113,7 @@ int main(int argc, char** argv) {
         return test_monitor_step("llr_monitor_qpsk_bpsk", kQpsk, kBpsk, 0.1, seed, argc, argv);
     };
     tests["llr_monitor_steady"] = [&]() { return test_monitor_steady(seed, argc, argv); };
+    tests["llr_queue_worst"] = [&]() { return test_queue_worst(seed, argc, argv); };
     tests["llr_monitor_qpsk_8psk_high_snr"] = [&]() {
         return test_monitor_step("llr_monitor_qpsk_8psk_high_snr", kQpsk, k8psk, 1e-4, seed, argc, argv);
     };

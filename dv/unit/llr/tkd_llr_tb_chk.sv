@@ -80,3 +80,30 @@ bind tkd_llr tkd_llr_tb_chk tb_chk (
     .llr_dma_beat(llr_dma_beat),
     .llr_sch_req(llr_sch_req)
 );
+
+// highest queue levels of a run, printed when the model is finished
+module tkd_llr_tb_peak_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic [3:0] input_count,
+    input logic [6:0] item_count
+);
+
+  int input_peak = 0;
+  int item_peak = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && int'(input_count) > input_peak) input_peak <= int'(input_count);
+    if (rst_n && int'(item_count) > item_peak) item_peak <= int'(item_count);
+  end
+
+  final $display("  queue peaks: input %0d of 8 entries, beat queue %0d of 48 items", input_peak, item_peak);
+
+endmodule
+
+bind tkd_llr tkd_llr_tb_peak_chk tb_peak_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .input_count(input_count),
+    .item_count(u_pack.queue_count)
+);
