@@ -793,6 +793,12 @@ tkd_llr
        flags, eight lanes closing within a few cycles
      - D7
      - exists
+   * - ``llr_queue_worst``
+     - a token in every cycle, boundaries on all eight lanes in a row, then
+       eight closes in a row, the input queue and the beat queue never
+       overflow (peaks printed)
+     - 
+     - exists
    * - ``llr_monitor_qpsk_8psk``, ``llr_monitor_8psk_qpsk``,
        ``llr_monitor_qpsk_bpsk``, ``llr_monitor_steady``
      - reclassification requested within 512 symbols of a step up or down,
@@ -839,6 +845,11 @@ tkd_dma
    * - ``dma_records``, ``dma_completion_order``, ``dma_head_timing``
      - record join with and without token, completion after the responses,
        RING_HEAD latency
+     - 
+     - exists
+   * - ``dma_join_crowd``
+     - rings stalled so that every record merges, three records of every
+       lane back to back on all eight lanes, no join FIFO overrun
      - 
      - exists
    * - ``dma_weights``, ``dma_outstanding``
