@@ -1128,14 +1128,16 @@ Top level
      - 
      - exists
    * - ``top_one_lane_smoke``
-     - one lane in auto mode on one QPSK carrier leaves OFF and reaches
-       CAPTURE and ANALYSE, the claim flags and DCODE of the claimed entry,
-       ANALYSE left within the anchor distance, RATE within 1% when the
-       rate is known, AXI4 attributes, fetch window and every completion,
-       record and LLR group that appears checked by format
+     - one lane in auto mode on one QPSK carrier with the tkd_cum default
+       tree leaves OFF and reaches CAPTURE and ANALYSE, the claim flags and
+       DCODE of the claimed entry, ANALYSE left within the anchor distance,
+       a known RATE within 1%, RUN with QPSK and LOCK, two demodulated
+       records, AXI4 attributes, fetch window and every completion, record
+       and LLR group checked by format
      - 
      - exists
-   * - ``top_blind_lock_<class>`` (seven classes), ``top_blind_lock_one_qpsk``
+   * - ``top_blind_lock_<class>`` (seven classes), ``top_blind_lock_one_qpsk``,
+       ``top_blind_lock_low_qpsk``, ``top_blind_lock_low_8psk``
      - one lane in auto mode on one seeded carrier per class, at 10 to 40
        Msym/s with roll-off 0.2 to 0.35 and random timing phase, drift and
        offset, with the tkd_cum default tree in bank 1 and maximum bursts of
@@ -1181,23 +1183,38 @@ Top level
      - D4, D9
      - planned
    * - ``top_acq_50msym``, ``top_acq_decimation_boundary``
-     - 50 Msym/s at roll-off 0.35, and a rate on a decimation boundary
+     - 50 Msym/s at roll-off 0.35, and 22.5 Msym/s at roll-off 0.25 whose
+       occupied bandwidth lies on the dcode 0 to 1 boundary, each in auto
+       mode: DCODE by the dcode rule from the claimed width, RATE within
+       2.5e-4, OFFSET within the line figure, RUN with QPSK, records well
+       formed
      - D5
-     - planned
+     - exists, ``top_acq_50msym`` fails (decided 32APSK)
+   * - ``top_steady_41db``, ``top_steady_30db``
+     - a clean QPSK carrier at 41.5 dB and at 30 dB held for 20,000 symbols
+       after the decision: RUN with QPSK and no RECLASS in any record
+     - 
+     - exists, both fail (reclassification in the first bursts)
    * - ``top_corner_cases``
      - carrier appearing during reconfiguration, merged carriers, roll-off
        0.05 reported unknown
      - 
      - planned
    * - ``top_lane_reset_in_flight``
-     - lane reset with writes in flight while another lane streams
+     - lane reset with a buffer write held in flight while another lane
+       streams: the open buffer completed with ERROR, nothing of the lane
+       outstanding or newly issued, reset values, EPOCH advanced, kept
+       registers, the other lane's epoch and stream untouched, re-acquisition
      - D10
-     - planned
+     - exists
    * - ``top_reset_first_access``
-     - global reset and lane reset in mid-traffic, access in the first cycle
-       after each
+     - global reset with a write in flight and lane reset with back-to-back
+       commits, both in mid-traffic: every port quiet up to cycle 0, a read,
+       a write and an ADC beat presented in cycle 0 and taken in cycle 1,
+       TIME from cycle 0, the master silent until a ring is enabled,
+       re-acquisition in the new epoch
      - D10
-     - planned
+     - exists
    * - ``top_stalled_ring_class_change``
      - ring stalled across a class change, released later, truncation
        reported, no two bursts in one buffer
