@@ -1138,9 +1138,9 @@ Top level
      - exists
    * - ``top_blind_lock_<class>`` (seven classes), ``top_blind_lock_one_qpsk``,
        ``top_blind_lock_low_qpsk``, ``top_blind_lock_low_8psk``
-     - one lane in auto mode on one seeded carrier per class, at 10 to 40
-       Msym/s with roll-off 0.2 to 0.35 and random timing phase, drift and
-       offset, with the tkd_cum default tree in bank 1 and maximum bursts of
+     - one lane in auto mode on one seeded carrier per class and two
+       low-rate carriers, at 3.3 to 31 Msym/s (D = 4 to 32) with roll-off
+       0.2 to 0.35 and random timing phase, drift and offset, with the tkd_cum default tree in bank 1 and maximum bursts of
        1,024 lane samples. The published table equals the tkd_psd model, T0
        lies between the commit write and the first CAPTURE, and RATE, OFFSET,
        every record field and every LLR up to the third data burst equal the
