@@ -49,7 +49,6 @@ module tkd_car (
   output wire [TKD_EQG_EXP_W-1:0] car_cum_eqg_exp;
 
   localparam HIST_W = CAR_HIST * TKD_CPX_W;
-  localparam TAPS_W = CAR_TAPS * 2 * CAR_TAP_W;
   localparam COEF_W = CAR_TAPS * 2 * CAR_COEF_W;
   localparam WINDOW_W = CAR_TAPS * TKD_CPX_W;
   localparam SYM_W = 8;
@@ -78,7 +77,6 @@ module tkd_car (
   localparam LAST = 30;
 
   integer i;
-  integer n;
 
   // port stage, epoch check and settings of the token's lane
   wire [TKD_LANE_W-1:0] port_lane = tim_car_token[TKD_HS_LANE_LSB+:TKD_LANE_W];
@@ -424,94 +422,32 @@ module tkd_car (
     end
   end
 
-  // taps, F(n) in Q4.28 per part
-  reg [TAPS_W-1:0] tap_value[0:TKD_LANES-1];
-
-  // c4: tap gain products at a class decision
+  // c4 and c5: tap store, gain scaling and tap write
   wire [TKD_LANE_W-1:0] c4_lane = pipe_side[4][SD_LANE+:TKD_LANE_W];
-  reg signed [CAR_COEF_W+CAR_GAIN_W:0] c5_scaled[0:2*CAR_TAPS-1];
-
-  // The taps are read one stage before the tap write. The only write that can
-  // land in between is the start state of an epoch, so that one is forwarded.
-  reg [TAPS_W-1:0] c4_taps;
-
-  always @(*) begin
-    c4_taps = tap_value[c4_lane];
-    if (pipe_valid[5] && pipe_side[5][SD_FIRST] && pipe_side[5][SD_LANE+:TKD_LANE_W] == c4_lane) begin
-      c4_taps = {TAPS_W{1'b0}};
-      c4_taps[2*CAR_TAP_W*CAR_TAP_CENTER+:CAR_TAP_W] = CAR_TAP_ONE;
-    end
-  end
-
-  always @(posedge clk) begin
-    for (n = 0; n < 2 * CAR_TAPS; n = n + 1) begin
-      c5_scaled[n] <= $signed(c4_taps[CAR_TAP_W*n+CAR_TAP_W-CAR_COEF_W+:CAR_COEF_W])
-                    * $signed({1'b0, gain_pipe[4]});
-    end
-  end
-
-  // c5: tap write and FIR window
   wire [SIDE_W-1:0] c5_side = pipe_side[5];
   wire [TKD_LANE_W-1:0] c5_lane = c5_side[SD_LANE+:TKD_LANE_W];
-  reg [TAPS_W-1:0] c5_taps;
-  reg c5_write;
-  reg [COEF_W-1:0] c5_coef;
-  reg signed [CAR_TAP_W+1:0] tap_sum;
-  reg signed [CAR_COEF_W+CAR_GAIN_W-13:0] scaled_shift;
-  reg signed [CAR_COEF_W-1:0] scaled_coef;
+  wire c5_write;
+  wire [COEF_W-1:0] c6_coef;
+  wire [TKD_LANE_W-1:0] noise_tap_lane;
+  wire [COEF_W-1:0] noise_coef;
 
-  always @(*) begin
-    c5_taps = tap_value[c5_lane];
-    c5_write = 1'b0;
-    c5_coef = {COEF_W{1'b0}};
-    tap_sum = {CAR_TAP_W + 2{1'b0}};
-    scaled_shift = {CAR_COEF_W + CAR_GAIN_W - 12{1'b0}};
-    scaled_coef = {CAR_COEF_W{1'b0}};
-    if (c5_side[SD_FIRST]) begin
-      c5_taps = {TAPS_W{1'b0}};
-      c5_taps[2*CAR_TAP_W*CAR_TAP_CENTER+:CAR_TAP_W] = CAR_TAP_ONE;
-      c5_write = 1'b1;
-    end else if (c5_side[SD_DECIDE]) begin
-      for (n = 0; n < 2 * CAR_TAPS; n = n + 1) begin
-        scaled_shift = $signed({c5_scaled[n][CAR_COEF_W+CAR_GAIN_W], c5_scaled[n][CAR_COEF_W+CAR_GAIN_W:14]})
-                     + $signed({{CAR_COEF_W + CAR_GAIN_W - 13{1'b0}}, c5_scaled[n][13]});
-        if (scaled_shift > 32767) begin
-          scaled_coef = 16'sh7fff;
-        end else if (scaled_shift < -32768) begin
-          scaled_coef = 16'sh8000;
-        end else begin
-          scaled_coef = scaled_shift[CAR_COEF_W-1:0];
-        end
-        c5_taps[CAR_TAP_W*n+:CAR_TAP_W] = {scaled_coef, {CAR_TAP_W - CAR_COEF_W{1'b0}}};
-      end
-      c5_write = 1'b1;
-    end else if (c5_side[SD_APPLY]) begin
-      for (n = 0; n < 2 * CAR_TAPS; n = n + 1) begin
-        tap_sum = $signed({{2{c5_taps[CAR_TAP_W*n+CAR_TAP_W-1]}}, c5_taps[CAR_TAP_W*n+:CAR_TAP_W]})
-                + $signed({c5_delta[CAR_PROD_W*n+CAR_PROD_W-1], c5_delta[CAR_PROD_W*n+:CAR_PROD_W]});
-        if (tap_sum > $signed({3'b000, {CAR_TAP_W - 1{1'b1}}})) begin
-          c5_taps[CAR_TAP_W*n+:CAR_TAP_W] = {1'b0, {CAR_TAP_W - 1{1'b1}}};
-        end else if (tap_sum < -$signed({3'b001, {CAR_TAP_W - 1{1'b0}}})) begin
-          c5_taps[CAR_TAP_W*n+:CAR_TAP_W] = {1'b1, {CAR_TAP_W - 1{1'b0}}};
-        end else begin
-          c5_taps[CAR_TAP_W*n+:CAR_TAP_W] = tap_sum[CAR_TAP_W-1:0];
-        end
-      end
-      c5_write = 1'b1;
-    end
-    for (n = 0; n < 2 * CAR_TAPS; n = n + 1) begin
-      c5_coef[CAR_COEF_W*n+:CAR_COEF_W] = c5_taps[CAR_TAP_W*n+CAR_TAP_W-CAR_COEF_W+:CAR_COEF_W];
-    end
-  end
-
-  always @(posedge clk) begin
-    if (pipe_valid[5] && c5_write) begin
-      tap_value[c5_lane] <= c5_taps;
-    end
-  end
+  tkd_car_taps u_taps (
+      .clk(clk),
+      .scale_lane(c4_lane),
+      .scale_gain(gain_pipe[4]),
+      .write_valid(pipe_valid[5]),
+      .write_lane(c5_lane),
+      .write_first(c5_side[SD_FIRST]),
+      .write_decide(c5_side[SD_DECIDE]),
+      .write_apply(c5_side[SD_APPLY]),
+      .write_delta(c5_delta),
+      .tap_write(c5_write),
+      .out_coef(c6_coef),
+      .noise_lane(noise_tap_lane),
+      .noise_coef(noise_coef)
+  );
 
   reg c6_valid;
-  reg [COEF_W-1:0] c6_coef;
   reg [WINDOW_W-1:0] c6_window;
 
   always @(posedge clk or negedge rst_n) begin
@@ -523,7 +459,6 @@ module tkd_car (
   end
 
   always @(posedge clk) begin
-    c6_coef <= c5_coef;
     c6_window <= fir_window[5];
   end
 
@@ -671,21 +606,12 @@ module tkd_car (
 
   // noise gain of the held taps, requested when a block token has passed the tap write
   wire noise_request = pipe_valid[6] && pipe_side[6][SD_HOLD];
-  wire [TKD_LANE_W-1:0] noise_tap_lane;
-  reg [COEF_W-1:0] noise_coef;
   reg [TKD_BANK_W-1:0] bank_pipe[2:6];
 
   always @(posedge clk) begin
     bank_pipe[2] <= c1_bank;
     for (i = 3; i <= 6; i = i + 1) begin
       bank_pipe[i] <= bank_pipe[i-1];
-    end
-  end
-
-  always @(*) begin
-    for (n = 0; n < 2 * CAR_TAPS; n = n + 1) begin
-      noise_coef[CAR_COEF_W*n+:CAR_COEF_W] =
-          tap_value[noise_tap_lane][CAR_TAP_W*n+CAR_TAP_W-CAR_COEF_W+:CAR_COEF_W];
     end
   end
 
@@ -705,35 +631,7 @@ module tkd_car (
       .out_exp(car_cum_eqg_exp)
   );
 
-
-  // apsk offset estimate
-  reg [2*CAR_RING_SQ_W-1:0] ring_pipe[4:29];
-  reg [CAR_RADIUS_W:0] ring_sum12_s2;
-  reg [CAR_RADIUS_W:0] ring_sum16_s2;
-  reg [2*CAR_RADIUS_W+1:0] ring_square12_s3;
-  reg [2*CAR_RADIUS_W+1:0] ring_square16_s3;
-  reg [2*CAR_RADIUS_W+2:0] ring_round12;
-  reg [2*CAR_RADIUS_W+2:0] ring_round16;
-
-  always @(*) begin
-    ring_round12 = {1'b0, ring_square12_s3} + (1 << 15);
-    ring_round16 = {1'b0, ring_square16_s3} + (1 << 15);
-  end
-
-  wire ring_unused = ^{ring_round12[2*CAR_RADIUS_W+2], ring_round12[15:0], ring_round16[2*CAR_RADIUS_W+2],
-                       ring_round16[15:0]};
-
-  always @(posedge clk) begin
-    ring_sum12_s2 <= {1'b0, c1_r16[0+:CAR_RADIUS_W]} + {1'b0, c1_r16[CAR_RADIUS_W+:CAR_RADIUS_W]};
-    ring_sum16_s2 <= {1'b0, c1_r32[CAR_RADIUS_W+:CAR_RADIUS_W]} + {1'b0, c1_r32[2*CAR_RADIUS_W+:CAR_RADIUS_W]};
-    ring_square12_s3 <= ring_sum12_s2 * ring_sum12_s2;
-    ring_square16_s3 <= ring_sum16_s2 * ring_sum16_s2;
-    ring_pipe[4] <= {ring_round16[2*CAR_RADIUS_W+1:16], ring_round12[2*CAR_RADIUS_W+1:16]};
-    for (i = 5; i <= 29; i = i + 1) begin
-      ring_pipe[i] <= ring_pipe[i-1];
-    end
-  end
-
+  // apsk offset estimate and phase of the block
   wire [SIDE_W-1:0] c29_side = pipe_side[29];
   wire [TKD_LANES-1:0] apsk_ready;
   wire [TKD_LANES*CAR_PHASE_W-1:0] apsk_omega12;
@@ -752,8 +650,8 @@ module tkd_car (
       .in_enter(c29_side[SD_HOLD]),
       .in_first(c29_side[SD_FIRST]),
       .in_end(c29_side[SD_BOUNDARY] && c29_side[SD_MODE+:CAR_MODE_W] == CAR_MODE_HOLD),
-      .in_ring12(ring_pipe[29][0+:CAR_RING_SQ_W]),
-      .in_ring16(ring_pipe[29][CAR_RING_SQ_W+:CAR_RING_SQ_W]),
+      .in_r16(c1_r16),
+      .in_r32(c1_r32),
       .est_ready(apsk_ready),
       .est_omega12(apsk_omega12),
       .est_omega16(apsk_omega16),

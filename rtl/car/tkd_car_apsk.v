@@ -10,8 +10,8 @@ module tkd_car_apsk (
     in_enter,
     in_first,
     in_end,
-    in_ring12,
-    in_ring16,
+    in_r16,
+    in_r32,
     est_ready,
     est_omega12,
     est_omega16,
@@ -22,14 +22,6 @@ module tkd_car_apsk (
   `include "tkd_car_defs.vh"
 
   localparam HIST_ENTRY_W = CAR_ANGLE_W + 2;
-  localparam ADDR_W = 3;
-  localparam ST_IDLE = 3'd0;
-  localparam ST_READ = 3'd1;
-  localparam ST_WAIT = 3'd2;
-  localparam ST_ISSUE = 3'd3;
-  localparam ST_ANGLE = 3'd4;
-  localparam ST_CHAIN = 3'd5;
-  localparam ST_STORE = 3'd6;
 
   input wire clk;
   input wire rst_n;
@@ -42,9 +34,9 @@ module tkd_car_apsk (
   input wire in_enter;
   input wire in_first;
   input wire in_end;
-  input wire [CAR_RING_SQ_W-1:0] in_ring12;
-  input wire [CAR_RING_SQ_W-1:0] in_ring16;
-  output reg [TKD_LANES-1:0] est_ready;
+  input wire [2*CAR_RADIUS_W-1:0] in_r16;
+  input wire [3*CAR_RADIUS_W-1:0] in_r32;
+  output wire [TKD_LANES-1:0] est_ready;
   output wire [TKD_LANES*CAR_PHASE_W-1:0] est_omega12;
   output wire [TKD_LANES*CAR_PHASE_W-1:0] est_omega16;
   output wire [TKD_LANES*CAR_POWERS*CAR_ANGLE_W-1:0] est_theta;
@@ -137,6 +129,34 @@ module tkd_car_apsk (
     end
   end
 
+  // gate radii rnd((r1 + r2)^2, 16) and rnd((r2 + r3)^2, 16), from the radii at c1
+  reg [2*CAR_RING_SQ_W-1:0] ring_pipe[4:29];
+  reg [CAR_RADIUS_W:0] ring_sum12_s2;
+  reg [CAR_RADIUS_W:0] ring_sum16_s2;
+  reg [2*CAR_RADIUS_W+1:0] ring_square12_s3;
+  reg [2*CAR_RADIUS_W+1:0] ring_square16_s3;
+  reg [2*CAR_RADIUS_W+2:0] ring_round12;
+  reg [2*CAR_RADIUS_W+2:0] ring_round16;
+
+  always @(*) begin
+    ring_round12 = {1'b0, ring_square12_s3} + (1 << 15);
+    ring_round16 = {1'b0, ring_square16_s3} + (1 << 15);
+  end
+
+  wire ring_unused = ^{ring_round12[2*CAR_RADIUS_W+2], ring_round12[15:0], ring_round16[2*CAR_RADIUS_W+2],
+                       ring_round16[15:0]};
+
+  always @(posedge clk) begin
+    ring_sum12_s2 <= {1'b0, in_r16[0+:CAR_RADIUS_W]} + {1'b0, in_r16[CAR_RADIUS_W+:CAR_RADIUS_W]};
+    ring_sum16_s2 <= {1'b0, in_r32[CAR_RADIUS_W+:CAR_RADIUS_W]} + {1'b0, in_r32[2*CAR_RADIUS_W+:CAR_RADIUS_W]};
+    ring_square12_s3 <= ring_sum12_s2 * ring_sum12_s2;
+    ring_square16_s3 <= ring_sum16_s2 * ring_sum16_s2;
+    ring_pipe[4] <= {ring_round16[2*CAR_RADIUS_W+1:16], ring_round12[2*CAR_RADIUS_W+1:16]};
+    for (i = 5; i <= 29; i = i + 1) begin
+      ring_pipe[i] <= ring_pipe[i-1];
+    end
+  end
+
   // h1: window power, P of the block
   reg [CAR_WINDOW_SUM_W-1:0] win_sum[0:TKD_LANES-1];
   reg [CAR_Q_W-1:0] win_power[0:TKD_LANES-1];
@@ -189,8 +209,8 @@ module tkd_car_apsk (
     h2_end <= in_end;
     h2_q <= pow_q[29];
     h2_power <= h1_power;
-    h2_ring12 <= in_ring12;
-    h2_ring16 <= in_ring16;
+    h2_ring12 <= ring_pipe[29][0+:CAR_RING_SQ_W];
+    h2_ring16 <= ring_pipe[29][CAR_RING_SQ_W+:CAR_RING_SQ_W];
   end
 
   // h2: gate products P rnd((ra + rb)^2, 16)
@@ -328,412 +348,50 @@ module tkd_car_apsk (
     end
   end
 
-  // accumulator word, read at h3 and written at h5
-  reg h4_valid;
-  reg [TKD_LANE_W-1:0] h4_lane;
-  reg h4_accumulate;
-  reg h4_start;
-  reg h4_end;
-  reg [CAR_ACCS-1:0] h4_pair;
-  reg [CAR_ACCS*CAR_ANGLE_W-1:0] h4_phase;
+  // unit vectors and accumulators
+  wire acc_end_valid;
+  wire [TKD_LANE_W-1:0] acc_end_lane;
+  wire dump_request;
+  wire [TKD_LANE_W-1:0] dump_lane;
+  wire dump_grant;
+  wire [CAR_APSK_WORD_W-1:0] dump_word;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      h4_valid <= 1'b0;
-    end else begin
-      h4_valid <= h3_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    h4_lane <= h3_lane;
-    h4_accumulate <= h3_accumulate;
-    h4_start <= h3_count == 5'd0;
-    h4_end <= h3_end;
-    h4_pair <= h3_pair;
-    h4_phase <= h3_phase;
-  end
-
-  // h4: unit vectors from the rotator table at phase b << 16
-  wire [14:0] unit_direct[0:CAR_ACCS-1];
-  wire [14:0] unit_mirror[0:CAR_ACCS-1];
-
-  genvar r;
-  generate
-    for (r = 0; r < CAR_ACCS; r = r + 1) begin : g_unit
-      tkd_cos_rom u_direct (
-          .index(h4_phase[CAR_ANGLE_W*r+4+:10]),
-          .value(unit_direct[r])
-      );
-      tkd_cos_rom u_mirror (
-          .index(~h4_phase[CAR_ANGLE_W*r+4+:10]),
-          .value(unit_mirror[r])
-      );
-      wire apsk_unit_unused = ^h4_phase[CAR_ANGLE_W*r+:4];
-    end
-  endgenerate
-
-  reg signed [TKD_SMP_W-1:0] unit_cos[0:CAR_ACCS-1];
-  reg signed [TKD_SMP_W-1:0] unit_sin[0:CAR_ACCS-1];
-  reg signed [TKD_SMP_W-5:0] h5_cos[0:CAR_ACCS-1];
-  reg signed [TKD_SMP_W-5:0] h5_sin[0:CAR_ACCS-1];
-
-  always @(*) begin
-    for (m = 0; m < CAR_ACCS; m = m + 1) begin
-      case (h4_phase[CAR_ANGLE_W*m+14+:2])
-        2'd0: begin
-          unit_cos[m] = {1'b0, unit_direct[m]};
-          unit_sin[m] = {1'b0, unit_mirror[m]};
-        end
-        2'd1: begin
-          unit_cos[m] = -$signed({1'b0, unit_mirror[m]});
-          unit_sin[m] = {1'b0, unit_direct[m]};
-        end
-        2'd2: begin
-          unit_cos[m] = -$signed({1'b0, unit_direct[m]});
-          unit_sin[m] = -$signed({1'b0, unit_mirror[m]});
-        end
-        default: begin
-          unit_cos[m] = {1'b0, unit_mirror[m]};
-          unit_sin[m] = -$signed({1'b0, unit_direct[m]});
-        end
-      endcase
-    end
-  end
-
-  // c >> 4 and s >> 4
-  always @(posedge clk) begin
-    for (m = 0; m < CAR_ACCS; m = m + 1) begin
-      if (h4_pair[m]) begin
-        h5_cos[m] <= unit_cos[m][TKD_SMP_W-1:4];
-        h5_sin[m] <= unit_sin[m][TKD_SMP_W-1:4];
-      end else begin
-        h5_cos[m] <= {TKD_SMP_W - 4{1'b0}};
-        h5_sin[m] <= {TKD_SMP_W - 4{1'b0}};
-      end
-    end
-  end
-
-  reg h5_valid;
-  reg [TKD_LANE_W-1:0] h5_lane;
-  reg h5_accumulate;
-  reg h5_start;
-  reg h5_end;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      h5_valid <= 1'b0;
-    end else begin
-      h5_valid <= h4_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    h5_lane <= h4_lane;
-    h5_accumulate <= h4_accumulate;
-    h5_start <= h4_start;
-    h5_end <= h4_end;
-  end
-
-  // h5: accumulate and write back
-  // A read misses the write made in its own cycle, so a word of the same lane
-  // written two cycles earlier is taken from the bypass register.
-  wire ram_re;
-  wire [ADDR_W-1:0] ram_raddr;
-  wire [CAR_APSK_WORD_W-1:0] ram_rdata;
-  reg [CAR_APSK_WORD_W-1:0] acc_base;
-  reg [CAR_APSK_WORD_W-1:0] acc_next;
-  reg bypass_valid_d1;
-  reg bypass_valid_d2;
-  reg [TKD_LANE_W-1:0] bypass_lane_d1;
-  reg [TKD_LANE_W-1:0] bypass_lane_d2;
-  reg [CAR_APSK_WORD_W-1:0] bypass_word_d1;
-  reg [CAR_APSK_WORD_W-1:0] bypass_word_d2;
-  wire acc_write = h5_valid && h5_accumulate;
-
-  always @(*) begin
-    if (h5_start) begin
-      acc_base = {CAR_APSK_WORD_W{1'b0}};
-    end else if (bypass_valid_d2 && bypass_lane_d2 == h5_lane) begin
-      acc_base = bypass_word_d2;
-    end else begin
-      acc_base = ram_rdata;
-    end
-    for (m = 0; m < CAR_ACCS; m = m + 1) begin
-      acc_next[2*CAR_ACC_W*m+:CAR_ACC_W] = acc_base[2*CAR_ACC_W*m+:CAR_ACC_W]
-          + {{CAR_ACC_W - TKD_SMP_W + 4{h5_cos[m][TKD_SMP_W-5]}}, h5_cos[m]};
-      acc_next[2*CAR_ACC_W*m+CAR_ACC_W+:CAR_ACC_W] = acc_base[2*CAR_ACC_W*m+CAR_ACC_W+:CAR_ACC_W]
-          + {{CAR_ACC_W - TKD_SMP_W + 4{h5_sin[m][TKD_SMP_W-5]}}, h5_sin[m]};
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      bypass_valid_d1 <= 1'b0;
-      bypass_valid_d2 <= 1'b0;
-    end else begin
-      bypass_valid_d1 <= acc_write;
-      bypass_valid_d2 <= bypass_valid_d1;
-    end
-  end
-
-  always @(posedge clk) begin
-    bypass_lane_d1 <= h5_lane;
-    bypass_word_d1 <= acc_next;
-    bypass_lane_d2 <= bypass_lane_d1;
-    bypass_word_d2 <= bypass_word_d1;
-  end
-
-  // final estimate, one lane at a time, lowest lane first
-  reg [2:0] est_state;
-  reg [TKD_LANES-1:0] est_pending;
-  reg [TKD_LANE_W-1:0] est_lane;
-  reg [1:0] est_wait;
-  reg [3:0] est_issue;
-  reg [4:0] est_angle_wait;
-  reg [CAR_APSK_WORD_W-1:0] est_word;
-  reg [CAR_ANGLE_W-1:0] est_v[0:CAR_VECTORS-1];
-  reg [2*CAR_POWERS*CAR_POW_W-1:0] est_pow;
-  reg [CAR_POWERS*CAR_ANGLE_W-1:0] est_out_phase[0:TKD_LANES-1];
-  reg [3:0] est_collect;
-  reg [2:0] est_step;
-  reg [1:0] est_phase;
-  reg signed [CAR_EST_W-1:0] est_w12;
-  reg signed [CAR_EST_W-1:0] est_w16;
-  reg [CAR_PHASE_W-1:0] est_out12[0:TKD_LANES-1];
-  reg [CAR_PHASE_W-1:0] est_out16[0:TKD_LANES-1];
-  reg [TKD_LANE_W-1:0] est_next;
-  wire est_read = (est_state == ST_READ) && !h3_accumulate;
-
-  always @(*) begin
-    est_next = {TKD_LANE_W{1'b0}};
-    for (i = TKD_LANES - 1; i >= 0; i = i - 1) begin
-      if (est_pending[i]) begin
-        est_next = i[TKD_LANE_W-1:0];
-      end
-    end
-  end
-
-  assign ram_re = h3_accumulate || est_read;
-  assign ram_raddr = h3_accumulate ? h3_lane : est_lane;
-
-  tkd_ram_1r1w #(
-      .WIDTH(CAR_APSK_WORD_W),
-      .DEPTH(TKD_LANES)
-  ) u_acc_ram (
+  tkd_car_apsk_acc u_acc (
       .clk(clk),
-      .we(acc_write),
-      .waddr(h5_lane),
-      .wdata(acc_next),
-      .re(ram_re),
-      .raddr(ram_raddr),
-      .rdata(ram_rdata)
+      .rst_n(rst_n),
+      .in_valid(h3_valid),
+      .in_lane(h3_lane),
+      .in_accumulate(h3_accumulate),
+      .in_start(h3_count == 5'd0),
+      .in_end(h3_end),
+      .in_pair(h3_pair),
+      .in_phase(h3_phase),
+      .end_valid(acc_end_valid),
+      .end_lane(acc_end_lane),
+      .dump_request(dump_request),
+      .dump_lane(dump_lane),
+      .dump_grant(dump_grant),
+      .dump_word(dump_word)
   );
 
-  // normalized vector est_issue: ten APSK accumulators, then the three power sums
-  reg signed [CAR_POW_W-1:0] norm_re;
-  reg signed [CAR_POW_W-1:0] norm_im;
-  reg [4:0] norm_shift;
-  reg signed [CAR_POW_W-1:0] norm_re_shifted;
-  reg signed [CAR_POW_W-1:0] norm_im_shifted;
-  reg [TKD_CPX_W-1:0] norm_vector;
-  reg [3:0] norm_power;
-
-  always @(*) begin
-    norm_power = est_issue - CAR_ACCS[3:0];
-    if (est_issue < CAR_ACCS) begin
-      norm_re = {{CAR_POW_W - CAR_ACC_W{est_word[2*CAR_ACC_W*est_issue+CAR_ACC_W-1]}},
-                 est_word[2*CAR_ACC_W*est_issue+:CAR_ACC_W]};
-      norm_im = {{CAR_POW_W - CAR_ACC_W{est_word[2*CAR_ACC_W*est_issue+2*CAR_ACC_W-1]}},
-                 est_word[2*CAR_ACC_W*est_issue+CAR_ACC_W+:CAR_ACC_W]};
-    end else begin
-      norm_re = est_pow[2*CAR_POW_W*norm_power+:CAR_POW_W];
-      norm_im = est_pow[2*CAR_POW_W*norm_power+CAR_POW_W+:CAR_POW_W];
-    end
-    norm_shift = 5'd0;
-    for (i = CAR_POW_W - 2; i >= TKD_SMP_W - 1; i = i - 1) begin
-      if (norm_shift == 5'd0 && (norm_re[i] != norm_re[CAR_POW_W-1] || norm_im[i] != norm_im[CAR_POW_W-1])) begin
-        norm_shift = i[4:0] - 5'd14;
-      end
-    end
-    norm_re_shifted = norm_re >>> norm_shift;
-    norm_im_shifted = norm_im >>> norm_shift;
-    norm_vector = {norm_im_shifted[TKD_SMP_W-1:0], norm_re_shifted[TKD_SMP_W-1:0]};
-  end
-
-  wire apsk_norm_unused = ^{norm_re_shifted[CAR_POW_W-1:TKD_SMP_W], norm_im_shifted[CAR_POW_W-1:TKD_SMP_W]};
-
-  reg [TKD_CPX_W-1:0] est_vector;
-  wire [CAR_ANGLE_W-1:0] est_angle;
-
-  always @(posedge clk) begin
-    est_vector <= norm_vector;
-  end
-
-  tkd_car_cordic u_est_cordic (
+  // final estimates
+  tkd_car_apsk_est u_est (
       .clk(clk),
-      .in_x(est_vector),
-      .out_angle(est_angle)
+      .rst_n(rst_n),
+      .end_valid(acc_end_valid),
+      .end_lane(acc_end_lane),
+      .clear_valid(h3_valid && (h3_enter || h3_first)),
+      .clear_lane(h3_lane),
+      .dump_request(dump_request),
+      .dump_lane(dump_lane),
+      .dump_grant(dump_grant),
+      .dump_word(dump_word),
+      .dump_used(acc_used[dump_lane]),
+      .dump_powers(pow_acc[dump_lane]),
+      .est_ready(est_ready),
+      .est_omega12(est_omega12),
+      .est_omega16(est_omega16),
+      .est_theta(est_theta)
   );
-
-  // lag chains of both orders, three cycles per lag
-  reg signed [CAR_EST_W+9:0] chain_p12;
-  reg signed [CAR_EST_W+9:0] chain_p16;
-  reg signed [CAR_ANGLE_W-1:0] chain_d16;
-  reg signed [CAR_ANGLE_W+17:0] chain_inc12;
-  reg signed [CAR_EST_W-1:0] chain_wide12;
-  reg signed [CAR_EST_W-1:0] chain_round12;
-  reg signed [CAR_EST_W+9:0] chain_w12_wide;
-  reg signed [CAR_EST_W+9:0] chain_w16_wide;
-
-  always @(*) begin
-    chain_w12_wide = {{10{est_w12[CAR_EST_W-1]}}, est_w12};
-    chain_w16_wide = {{10{est_w16[CAR_EST_W-1]}}, est_w16};
-    chain_wide12 = {{CAR_EST_W - CAR_ANGLE_W - 18{chain_inc12[CAR_ANGLE_W+17]}}, chain_inc12};
-    if (est_step == 3'd0) begin
-      chain_round12 = chain_wide12;
-    end else begin
-      chain_round12 = (chain_wide12 + $signed({{CAR_EST_W - 1{1'b0}}, 1'b1} << (est_step - 3'd1))) >>> est_step;
-    end
-  end
-
-  function [CAR_PHASE_W-1:0] sat32;
-    input signed [CAR_EST_W-1:0] value;
-    begin
-      if (value > $signed({{CAR_EST_W - CAR_PHASE_W + 1{1'b0}}, {CAR_PHASE_W - 1{1'b1}}})) begin
-        sat32 = {1'b0, {CAR_PHASE_W - 1{1'b1}}};
-      end else if (value < -$signed({{CAR_EST_W - CAR_PHASE_W{1'b0}}, 1'b1, {CAR_PHASE_W - 1{1'b0}}})) begin
-        sat32 = {1'b1, {CAR_PHASE_W - 1{1'b0}}};
-      end else begin
-        sat32 = value[CAR_PHASE_W-1:0];
-      end
-    end
-  endfunction
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      est_state <= ST_IDLE;
-      est_pending <= {TKD_LANES{1'b0}};
-      est_ready <= {TKD_LANES{1'b0}};
-      est_lane <= {TKD_LANE_W{1'b0}};
-      est_wait <= 2'd0;
-      est_issue <= 4'd0;
-      est_angle_wait <= 5'd0;
-      est_collect <= 4'd0;
-      est_step <= 3'd0;
-      est_phase <= 2'd0;
-    end else begin
-      case (est_state)
-        ST_IDLE: begin
-          if (|est_pending) begin
-            est_lane <= est_next;
-            est_state <= ST_READ;
-          end
-        end
-        ST_READ: begin
-          if (est_read) begin
-            est_pending[est_lane] <= 1'b0;
-            est_wait <= 2'd2;
-            est_state <= ST_WAIT;
-          end
-        end
-        ST_WAIT: begin
-          est_wait <= est_wait - 2'd1;
-          if (est_wait == 2'd1) begin
-            est_issue <= 4'd0;
-            est_state <= ST_ISSUE;
-          end
-        end
-        ST_ISSUE: begin
-          est_issue <= est_issue + 4'd1;
-          if (est_issue == CAR_VECTORS - 1) begin
-            est_angle_wait <= CAR_CORDIC_STAGES[4:0] + 5'd1 - CAR_VECTORS[4:0];
-            est_collect <= 4'd0;
-            est_state <= ST_ANGLE;
-          end
-        end
-        ST_ANGLE: begin
-          if (est_angle_wait != 5'd0) begin
-            est_angle_wait <= est_angle_wait - 5'd1;
-          end else begin
-            est_collect <= est_collect + 4'd1;
-            if (est_collect == CAR_VECTORS - 1) begin
-              est_step <= 3'd0;
-              est_phase <= 2'd0;
-              est_state <= ST_CHAIN;
-            end
-          end
-        end
-        ST_CHAIN: begin
-          est_phase <= (est_phase == 2'd2) ? 2'd0 : est_phase + 2'd1;
-          if (est_phase == 2'd2) begin
-            est_step <= est_step + 3'd1;
-            if (est_step == CAR_LAGS - 1) begin
-              est_state <= ST_STORE;
-            end
-          end
-        end
-        default: begin
-          est_ready[est_lane] <= 1'b1;
-          est_state <= ST_IDLE;
-        end
-      endcase
-      if (h5_valid && h5_end) begin
-        est_pending[h5_lane] <= 1'b1;
-      end
-      if (h3_valid && (h3_enter || h3_first)) begin
-        est_ready[h3_lane] <= 1'b0;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (est_state == ST_WAIT && est_wait == 2'd1) begin
-      est_word <= acc_used[est_lane] ? ram_rdata : {CAR_APSK_WORD_W{1'b0}};
-      est_pow <= acc_used[est_lane] ? pow_acc[est_lane] : {2 * CAR_POWERS * CAR_POW_W{1'b0}};
-    end
-    if (est_state == ST_ANGLE && est_angle_wait == 5'd0) begin
-      est_v[est_collect] <= est_angle;
-    end
-    if (est_state == ST_ANGLE) begin
-      est_w12 <= {CAR_EST_W{1'b0}};
-      est_w16 <= {CAR_EST_W{1'b0}};
-    end
-    if (est_state == ST_CHAIN) begin
-      case (est_phase)
-        2'd0: begin
-          // M L w with M L = 12 << l or 16 << l
-          chain_p12 <= (chain_w12_wide <<< ({1'b0, est_step} + 4'd3)) + (chain_w12_wide <<< ({1'b0, est_step} + 4'd2));
-          chain_p16 <= chain_w16_wide <<< ({1'b0, est_step} + 4'd4);
-        end
-        2'd1: begin
-          chain_d16 <= est_v[CAR_LAGS+{1'b0, est_step}] - chain_p16[35:20];
-          chain_inc12 <= $signed(est_v[{1'b0, est_step}] - chain_p12[35:20]) * $signed({1'b0, CAR_RECIP12});
-        end
-        default: begin
-          est_w12 <= est_w12 + chain_round12;
-          est_w16 <= est_w16 + ($signed({{CAR_EST_W - CAR_ANGLE_W{chain_d16[CAR_ANGLE_W-1]}}, chain_d16})
-                               <<< (5'd16 - {2'd0, est_step}));
-        end
-      endcase
-    end
-    if (est_state == ST_STORE) begin
-      est_out12[est_lane] <= sat32(est_w12);
-      est_out16[est_lane] <= sat32(est_w16);
-      est_out_phase[est_lane] <= {est_v[CAR_ACCS+2], est_v[CAR_ACCS+1] - CAR_HALF_TURN, est_v[CAR_ACCS]};
-    end
-  end
-
-  wire apsk_chain_unused = ^{chain_p12[CAR_EST_W+9:36], chain_p12[19:0], chain_p16[CAR_EST_W+9:36],
-                             chain_p16[19:0]};
-
-  genvar l;
-  generate
-    for (l = 0; l < TKD_LANES; l = l + 1) begin : g_est
-      assign est_omega12[CAR_PHASE_W*l+:CAR_PHASE_W] = est_out12[l];
-      assign est_omega16[CAR_PHASE_W*l+:CAR_PHASE_W] = est_out16[l];
-      assign est_theta[CAR_POWERS*CAR_ANGLE_W*l+:CAR_POWERS*CAR_ANGLE_W] = est_out_phase[l];
-    end
-  endgenerate
 
 endmodule

@@ -1,0 +1,218 @@
+module tkd_car_apsk_acc (
+    clk,
+    rst_n,
+    in_valid,
+    in_lane,
+    in_accumulate,
+    in_start,
+    in_end,
+    in_pair,
+    in_phase,
+    end_valid,
+    end_lane,
+    dump_request,
+    dump_lane,
+    dump_grant,
+    dump_word
+);
+
+  `include "tkd_defs.vh"
+  `include "tkd_car_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire in_valid;
+  input wire [TKD_LANE_W-1:0] in_lane;
+  input wire in_accumulate;
+  input wire in_start;
+  input wire in_end;
+  input wire [CAR_ACCS-1:0] in_pair;
+  input wire [CAR_ACCS*CAR_ANGLE_W-1:0] in_phase;
+  output wire end_valid;
+  output wire [TKD_LANE_W-1:0] end_lane;
+  input wire dump_request;
+  input wire [TKD_LANE_W-1:0] dump_lane;
+  output wire dump_grant;
+  output wire [CAR_APSK_WORD_W-1:0] dump_word;
+
+  integer m;
+
+  // accumulator word, read with the h3 inputs and written at h5
+  reg h4_valid;
+  reg [TKD_LANE_W-1:0] h4_lane;
+  reg h4_accumulate;
+  reg h4_start;
+  reg h4_end;
+  reg [CAR_ACCS-1:0] h4_pair;
+  reg [CAR_ACCS*CAR_ANGLE_W-1:0] h4_phase;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      h4_valid <= 1'b0;
+    end else begin
+      h4_valid <= in_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    h4_lane <= in_lane;
+    h4_accumulate <= in_accumulate;
+    h4_start <= in_start;
+    h4_end <= in_end;
+    h4_pair <= in_pair;
+    h4_phase <= in_phase;
+  end
+
+  // h4: unit vectors from the rotator table at phase b << 16
+  wire [14:0] unit_direct[0:CAR_ACCS-1];
+  wire [14:0] unit_mirror[0:CAR_ACCS-1];
+
+  genvar r;
+  generate
+    for (r = 0; r < CAR_ACCS; r = r + 1) begin : g_unit
+      tkd_cos_rom u_direct (
+          .index(h4_phase[CAR_ANGLE_W*r+4+:10]),
+          .value(unit_direct[r])
+      );
+      tkd_cos_rom u_mirror (
+          .index(~h4_phase[CAR_ANGLE_W*r+4+:10]),
+          .value(unit_mirror[r])
+      );
+      wire apsk_unit_unused = ^h4_phase[CAR_ANGLE_W*r+:4];
+    end
+  endgenerate
+
+  reg signed [TKD_SMP_W-1:0] unit_cos[0:CAR_ACCS-1];
+  reg signed [TKD_SMP_W-1:0] unit_sin[0:CAR_ACCS-1];
+  reg signed [TKD_SMP_W-5:0] h5_cos[0:CAR_ACCS-1];
+  reg signed [TKD_SMP_W-5:0] h5_sin[0:CAR_ACCS-1];
+
+  always @(*) begin
+    for (m = 0; m < CAR_ACCS; m = m + 1) begin
+      case (h4_phase[CAR_ANGLE_W*m+14+:2])
+        2'd0: begin
+          unit_cos[m] = {1'b0, unit_direct[m]};
+          unit_sin[m] = {1'b0, unit_mirror[m]};
+        end
+        2'd1: begin
+          unit_cos[m] = -$signed({1'b0, unit_mirror[m]});
+          unit_sin[m] = {1'b0, unit_direct[m]};
+        end
+        2'd2: begin
+          unit_cos[m] = -$signed({1'b0, unit_direct[m]});
+          unit_sin[m] = -$signed({1'b0, unit_mirror[m]});
+        end
+        default: begin
+          unit_cos[m] = {1'b0, unit_mirror[m]};
+          unit_sin[m] = -$signed({1'b0, unit_direct[m]});
+        end
+      endcase
+    end
+  end
+
+  // c >> 4 and s >> 4
+  always @(posedge clk) begin
+    for (m = 0; m < CAR_ACCS; m = m + 1) begin
+      if (h4_pair[m]) begin
+        h5_cos[m] <= unit_cos[m][TKD_SMP_W-1:4];
+        h5_sin[m] <= unit_sin[m][TKD_SMP_W-1:4];
+      end else begin
+        h5_cos[m] <= {TKD_SMP_W - 4{1'b0}};
+        h5_sin[m] <= {TKD_SMP_W - 4{1'b0}};
+      end
+    end
+  end
+
+  reg h5_valid;
+  reg [TKD_LANE_W-1:0] h5_lane;
+  reg h5_accumulate;
+  reg h5_start;
+  reg h5_end;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      h5_valid <= 1'b0;
+    end else begin
+      h5_valid <= h4_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    h5_lane <= h4_lane;
+    h5_accumulate <= h4_accumulate;
+    h5_start <= h4_start;
+    h5_end <= h4_end;
+  end
+
+  // h5: accumulate and write back
+  // A read misses the write made in its own cycle, so a word of the same lane
+  // written two cycles earlier is taken from the bypass register.
+  wire ram_re;
+  wire [TKD_LANE_W-1:0] ram_raddr;
+  wire [CAR_APSK_WORD_W-1:0] ram_rdata;
+  reg [CAR_APSK_WORD_W-1:0] acc_base;
+  reg [CAR_APSK_WORD_W-1:0] acc_next;
+  reg bypass_valid_d1;
+  reg bypass_valid_d2;
+  reg [TKD_LANE_W-1:0] bypass_lane_d1;
+  reg [TKD_LANE_W-1:0] bypass_lane_d2;
+  reg [CAR_APSK_WORD_W-1:0] bypass_word_d1;
+  reg [CAR_APSK_WORD_W-1:0] bypass_word_d2;
+  wire acc_write = h5_valid && h5_accumulate;
+
+  always @(*) begin
+    if (h5_start) begin
+      acc_base = {CAR_APSK_WORD_W{1'b0}};
+    end else if (bypass_valid_d2 && bypass_lane_d2 == h5_lane) begin
+      acc_base = bypass_word_d2;
+    end else begin
+      acc_base = ram_rdata;
+    end
+    for (m = 0; m < CAR_ACCS; m = m + 1) begin
+      acc_next[2*CAR_ACC_W*m+:CAR_ACC_W] = acc_base[2*CAR_ACC_W*m+:CAR_ACC_W]
+          + {{CAR_ACC_W - TKD_SMP_W + 4{h5_cos[m][TKD_SMP_W-5]}}, h5_cos[m]};
+      acc_next[2*CAR_ACC_W*m+CAR_ACC_W+:CAR_ACC_W] = acc_base[2*CAR_ACC_W*m+CAR_ACC_W+:CAR_ACC_W]
+          + {{CAR_ACC_W - TKD_SMP_W + 4{h5_sin[m][TKD_SMP_W-5]}}, h5_sin[m]};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bypass_valid_d1 <= 1'b0;
+      bypass_valid_d2 <= 1'b0;
+    end else begin
+      bypass_valid_d1 <= acc_write;
+      bypass_valid_d2 <= bypass_valid_d1;
+    end
+  end
+
+  always @(posedge clk) begin
+    bypass_lane_d1 <= h5_lane;
+    bypass_word_d1 <= acc_next;
+    bypass_lane_d2 <= bypass_lane_d1;
+    bypass_word_d2 <= bypass_word_d1;
+  end
+
+
+  // the estimate engine reads a word when no symbol does
+  assign dump_grant = dump_request && !(in_valid && in_accumulate);
+  assign ram_re = (in_valid && in_accumulate) || dump_grant;
+  assign ram_raddr = (in_valid && in_accumulate) ? in_lane : dump_lane;
+  assign dump_word = ram_rdata;
+  assign end_valid = h5_valid && h5_end;
+  assign end_lane = h5_lane;
+
+  tkd_ram_1r1w #(
+      .WIDTH(CAR_APSK_WORD_W),
+      .DEPTH(TKD_LANES)
+  ) u_acc_ram (
+      .clk(clk),
+      .we(acc_write),
+      .waddr(h5_lane),
+      .wdata(acc_next),
+      .re(ram_re),
+      .raddr(ram_raddr),
+      .rdata(ram_rdata)
+  );
+
+endmodule
