@@ -433,7 +433,10 @@ at t + 30 the gate products are formed, and at t + 31 the thresholds, the
 gates, the lag history (16 angles and gate pairs per lane, in flip-flops)
 and the ten angle differences are formed and the lane's accumulator word is
 read. The unit vectors follow at t + 32 and the accumulation and write-back
-at t + 33. The read at t + 31 does not see the write of a token of the same
+at t + 33. The direct and the mirrored index of a quarter-wave lookup lie
+in opposite halves of the rotator table, so each of the ten vectors reads
+one copy of the lower half and one of the upper half. The derotator does
+the same. The read at t + 31 does not see the write of a token of the same
 lane two cycles earlier, so that word is bypassed from a register.
 
 The latency from a T/2 token to its symbol token is 27 cycles. The errors

@@ -44,7 +44,10 @@ module tkd_car_apsk_acc (
   reg h4_start;
   reg h4_end;
   reg [CAR_ACCS-1:0] h4_pair;
-  reg [CAR_ACCS*CAR_ANGLE_W-1:0] h4_phase;
+  reg [CAR_ACCS*9-1:0] h4_lower;
+  reg [CAR_ACCS-1:0] h4_upper;
+  reg [CAR_ACCS*2-1:0] h4_quadrant;
+  integer q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -60,25 +63,38 @@ module tkd_car_apsk_acc (
     h4_start <= in_start;
     h4_end <= in_end;
     h4_pair <= in_pair;
-    h4_phase <= in_phase;
+    for (q = 0; q < CAR_ACCS; q = q + 1) begin
+      h4_upper[q] <= in_phase[CAR_ANGLE_W*q+13];
+      h4_lower[9*q+:9] <= in_phase[CAR_ANGLE_W*q+13] ? ~in_phase[CAR_ANGLE_W*q+4+:9] : in_phase[CAR_ANGLE_W*q+4+:9];
+      h4_quadrant[2*q+:2] <= in_phase[CAR_ANGLE_W*q+14+:2];
+    end
   end
 
   // h4: unit vectors from the rotator table at phase b << 16
+  // The direct and the mirrored index of a quarter-wave lookup always fall in
+  // opposite halves of the table, so each vector reads one lower-half and one
+  // upper-half copy instead of two full copies. The index is folded at h3.
   wire [14:0] unit_direct[0:CAR_ACCS-1];
   wire [14:0] unit_mirror[0:CAR_ACCS-1];
 
   genvar r;
   generate
     for (r = 0; r < CAR_ACCS; r = r + 1) begin : g_unit
-      tkd_cos_rom u_direct (
-          .index(h4_phase[CAR_ANGLE_W*r+4+:10]),
-          .value(unit_direct[r])
+      wire [14:0] lower_value;
+      wire [14:0] upper_value;
+
+      tkd_cos_rom u_lower (
+          .index({1'b0, h4_lower[9*r+:9]}),
+          .value(lower_value)
       );
-      tkd_cos_rom u_mirror (
-          .index(~h4_phase[CAR_ANGLE_W*r+4+:10]),
-          .value(unit_mirror[r])
+      tkd_cos_rom u_upper (
+          .index({1'b1, ~h4_lower[9*r+:9]}),
+          .value(upper_value)
       );
-      wire apsk_unit_unused = ^h4_phase[CAR_ANGLE_W*r+:4];
+
+      assign unit_direct[r] = h4_upper[r] ? upper_value : lower_value;
+      assign unit_mirror[r] = h4_upper[r] ? lower_value : upper_value;
+      wire apsk_unit_unused = ^in_phase[CAR_ANGLE_W*r+:4];
     end
   endgenerate
 
@@ -89,7 +105,7 @@ module tkd_car_apsk_acc (
 
   always @(*) begin
     for (m = 0; m < CAR_ACCS; m = m + 1) begin
-      case (h4_phase[CAR_ANGLE_W*m+14+:2])
+      case (h4_quadrant[2*m+:2])
         2'd0: begin
           unit_cos[m] = {1'b0, unit_direct[m]};
           unit_sin[m] = {1'b0, unit_mirror[m]};

@@ -38,28 +38,33 @@ module tkd_car_rotate (
   assign out_valid = rot_valid[STAGES];
 
   // table address
-  reg [9:0] rot_index_s1;
+  // the index is folded into the lower half of the table
+  reg [8:0] rot_lower_s1;
+  reg rot_upper_s1;
   reg [1:0] rot_quadrant_s1;
   reg [TKD_CPX_W-1:0] rot_x_s1;
 
   always @(posedge clk) begin
-    rot_index_s1 <= in_phase[29:20];
+    rot_lower_s1 <= in_phase[29] ? ~in_phase[28:20] : in_phase[28:20];
+    rot_upper_s1 <= in_phase[29];
     rot_quadrant_s1 <= in_phase[31:30];
     rot_x_s1 <= in_x;
   end
 
-  // table output
-  wire [14:0] rot_direct;
-  wire [14:0] rot_mirror;
+  // table output, one lower-half and one upper-half copy
+  wire [14:0] rot_lower;
+  wire [14:0] rot_upper;
+  wire [14:0] rot_direct = rot_upper_s1 ? rot_upper : rot_lower;
+  wire [14:0] rot_mirror = rot_upper_s1 ? rot_lower : rot_upper;
 
-  tkd_cos_rom u_rom_direct (
-      .index(rot_index_s1),
-      .value(rot_direct)
+  tkd_cos_rom u_rom_lower (
+      .index({1'b0, rot_lower_s1}),
+      .value(rot_lower)
   );
 
-  tkd_cos_rom u_rom_mirror (
-      .index(~rot_index_s1),
-      .value(rot_mirror)
+  tkd_cos_rom u_rom_upper (
+      .index({1'b1, ~rot_lower_s1}),
+      .value(rot_upper)
   );
 
   reg signed [TKD_SMP_W-1:0] rot_cos_s2;

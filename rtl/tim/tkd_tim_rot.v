@@ -37,13 +37,15 @@ module tkd_tim_rot (
 
   // table address
   reg [1:0] rot_quadrant_s1;
-  reg [9:0] rot_index_s1;
+  reg [8:0] rot_lower_s1;
+  reg rot_upper_s1;
   reg [TKD_SMP_W-1:0] rot_re_s1;
   reg [TKD_SMP_W-1:0] rot_im_s1;
 
   always @(posedge clk) begin
     rot_quadrant_s1 <= rot_phase_s0[31:30];
-    rot_index_s1 <= rot_phase_s0[29:20];
+    rot_lower_s1 <= rot_phase_s0[29] ? ~rot_phase_s0[28:20] : rot_phase_s0[28:20];
+    rot_upper_s1 <= rot_phase_s0[29];
     rot_re_s1 <= rot_re_s0;
     rot_im_s1 <= rot_im_s0;
   end
@@ -56,15 +58,22 @@ module tkd_tim_rot (
   reg signed [TKD_SMP_W-1:0] rot_re_s2;
   reg signed [TKD_SMP_W-1:0] rot_im_s2;
 
-  tkd_cos_rom u_near (
-      .index(rot_index_s1),
-      .value(rot_near_s1)
+  wire [TIM_COS_W-1:0] rot_lower_value_s1;
+  wire [TIM_COS_W-1:0] rot_upper_value_s1;
+
+  // the near and far index always fall in opposite halves of the table
+  tkd_cos_rom u_lower (
+      .index({1'b0, rot_lower_s1}),
+      .value(rot_lower_value_s1)
   );
 
-  tkd_cos_rom u_far (
-      .index(~rot_index_s1),
-      .value(rot_far_s1)
+  tkd_cos_rom u_upper (
+      .index({1'b1, ~rot_lower_s1}),
+      .value(rot_upper_value_s1)
   );
+
+  assign rot_near_s1 = rot_upper_s1 ? rot_upper_value_s1 : rot_lower_value_s1;
+  assign rot_far_s1 = rot_upper_s1 ? rot_lower_value_s1 : rot_upper_value_s1;
 
   always @(posedge clk) begin
     case (rot_quadrant_s1)
