@@ -138,8 +138,8 @@ bank latched for the lane.
 
 The BLOCK token that moves a lane into HOLD requests the computation once it
 has passed the tap write. One sequential engine serves the requests, lowest
-lane first, and takes 52 cycles per job, so a result leaves at most about
-420 cycles after its request. The engine reads the taps of the lane when its
+lane first, and takes 54 cycles per job, so a result leaves at most about
+440 cycles after its request. The engine reads the taps of the lane when its
 job starts, so the block must not end before that, which every block of
 1,024 symbols or more meets.
 
@@ -356,7 +356,7 @@ The following rules complete the description above.
   2^16, and the loaded omega is sat(w, 32).
 
 w12, w16, v2, v4 and v8 are formed after the boundary token that ends the
-block, by one sequential engine that serves the lanes lowest first in 49
+block, by one sequential engine that serves the lanes lowest first in 54
 cycles each. The decision token therefore must not reach tkd_car earlier
 than 512 cycles after the boundary token of its lane when it commits a class
 from BPSK to 64QAM. The pause for the cumulant job is expected to cover
@@ -398,12 +398,21 @@ state is read and written in one stage, so two tokens of one lane in
 consecutive cycles see each other's updates in token order without
 forwarding. Cycle t is the cycle in which the T/2 token is on the port.
 
+The one exception is phi + rnd(omega, 4), which is formed at t + 2 from the
+lane state so that the phase step at t + 3 adds only KPC e(k). It misses the
+write of the token one cycle ahead. That token changes phi or omega only when
+it is the first token of an epoch, a decision or a symbol that steps the
+loop, and the token after it in the same lane then never steps the loop,
+because it is in ACQ, within the settle count or completes no symbol. The
+bound checker compares the early sum with the state at every step.
+
 =========== ===================================================================
 Cycle       Step
 =========== ===================================================================
 t           epoch check, settings of the lane sampled
 t + 1       context step: flags, mode, latches, history shift, queue read
-t + 2       update products err(k - 16) conj(z), loop filter products
+t + 2       update products err(k - 16) conj(z), loop filter products,
+            phi + rnd(omega, 4) of the lane
 t + 3       update sums, phase loop step (phi, omega, theta)
 t + 4       update rounding rnd(p, s + 1), tap gain products at a decision
 t + 5       tap write (start taps, gain scaling or update), history select

@@ -27,7 +27,11 @@ module tkd_car_chk (
     input logic [ 5:0] eqg_exp,
     input logic        apsk_decide,
     input logic [ 2:0] apsk_lane,
-    input logic [ 7:0] apsk_ready
+    input logic [ 7:0] apsk_ready,
+    input logic        phase_step,
+    input logic [31:0] phase_base,
+    input logic [31:0] phase_phi,
+    input logic [31:0] phase_omega
 );
 
   localparam int LATENCY = 27;
@@ -176,6 +180,13 @@ module tkd_car_chk (
   assert property (@(posedge clk) disable iff (!rst_n) apsk_decide |-> apsk_ready[apsk_lane])
   else $error("tkd_car: block estimates of lane %0d not ready at its class decision", apsk_lane);
 
+  // the phase step adds KPC e to phi + rnd(omega, 4) formed a stage early,
+  // which must equal the value from the state the step reads
+  a_phase_base :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phase_step |-> phase_base == phase_phi + {{4{phase_omega[31]}}, phase_omega[31:4]} + {31'd0, phase_omega[3]})
+  else $error("tkd_car: phase step of lane %0d used a stale phi + omega", apsk_lane);
+
 endmodule
 
 bind tkd_car tkd_car_chk u_tkd_car_chk (
@@ -208,5 +219,10 @@ bind tkd_car tkd_car_chk u_tkd_car_chk (
     .apsk_decide(pipe_valid[3] && pipe_side[3][SD_DECIDE]
                  && c3_cls >= TKD_CLS_BPSK && c3_cls <= TKD_CLS_64QAM),
     .apsk_lane(c3_lane),
-    .apsk_ready(apsk_ready)
+    .apsk_ready(apsk_ready),
+    .phase_step(pipe_valid[3] && pipe_side[3][SD_SYMBOL] && pipe_side[3][SD_PHASE]
+                && !pipe_side[3][SD_FIRST] && !pipe_side[3][SD_DECIDE] && u_phase.ph_settle[c3_lane] == 5'd0),
+    .phase_base(u_phase.c3_base),
+    .phase_phi(u_phase.ph_phi[c3_lane]),
+    .phase_omega(u_phase.ph_omega[c3_lane])
 );

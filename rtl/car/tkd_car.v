@@ -402,6 +402,7 @@ module tkd_car (
       .in_phase_err(c2_phase_err),
       .in_kpc(c2_kpc),
       .in_kic(c2_kic),
+      .early_lane(pipe_side[2][SD_LANE+:TKD_LANE_W]),
       .step_valid(pipe_valid[3]),
       .step_lane(c3_lane),
       .step_first(c3_side[SD_FIRST]),

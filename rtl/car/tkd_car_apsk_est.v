@@ -27,6 +27,8 @@ module tkd_car_apsk_est (
   localparam ST_ANGLE = 3'd4;
   localparam ST_CHAIN = 3'd5;
   localparam ST_STORE = 3'd6;
+  localparam CHAIN_W = 36;
+  localparam CHAIN_LAST = 2'd3;
 
   input wire clk;
   input wire rst_n;
@@ -127,24 +129,24 @@ module tkd_car_apsk_est (
       .out_angle(est_angle)
   );
 
-  // lag chains of both orders, three cycles per lag
-  reg signed [CAR_EST_W+9:0] chain_p12;
-  reg signed [CAR_EST_W+9:0] chain_p16;
-  reg signed [CAR_ANGLE_W-1:0] chain_d16;
+  // lag chains of both orders, four cycles per lag
+  // only bits 35:20 of M L w are used, so the products are kept modulo 2^36
+  reg [CHAIN_W-1:0] chain_p12;
+  reg [CHAIN_W-1:0] chain_p16;
+  reg [CAR_ANGLE_W-1:0] chain_d12;
+  reg [CAR_ANGLE_W-1:0] chain_d16;
   reg signed [CAR_ANGLE_W+17:0] chain_inc12;
-  reg signed [CAR_EST_W-1:0] chain_wide12;
-  reg signed [CAR_EST_W-1:0] chain_round12;
-  reg signed [CAR_EST_W+9:0] chain_w12_wide;
-  reg signed [CAR_EST_W+9:0] chain_w16_wide;
+  reg signed [CAR_EST_W-1:0] chain_add16;
+  reg signed [CAR_ANGLE_W+17:0] chain_half;
+  wire [CHAIN_W-1:0] chain_w12_low = est_w12[CHAIN_W-1:0];
+  wire [CHAIN_W-1:0] chain_w16_low = est_w16[CHAIN_W-1:0];
+  wire signed [CAR_EST_W-1:0] chain_wide12 = {{CAR_EST_W - CAR_ANGLE_W - 18{chain_inc12[CAR_ANGLE_W+17]}}, chain_inc12};
 
+  // rounding constant of rnd(d 87381, l), added in the multiplier
   always @(*) begin
-    chain_w12_wide = {{10{est_w12[CAR_EST_W-1]}}, est_w12};
-    chain_w16_wide = {{10{est_w16[CAR_EST_W-1]}}, est_w16};
-    chain_wide12 = {{CAR_EST_W - CAR_ANGLE_W - 18{chain_inc12[CAR_ANGLE_W+17]}}, chain_inc12};
-    if (est_step == 3'd0) begin
-      chain_round12 = chain_wide12;
-    end else begin
-      chain_round12 = (chain_wide12 + $signed({{CAR_EST_W - 1{1'b0}}, 1'b1} << (est_step - 3'd1))) >>> est_step;
+    chain_half = {CAR_ANGLE_W + 18{1'b0}};
+    if (est_step != 3'd0) begin
+      chain_half[est_step-3'd1] = 1'b1;
     end
   end
 
@@ -216,8 +218,8 @@ module tkd_car_apsk_est (
           end
         end
         ST_CHAIN: begin
-          est_phase <= (est_phase == 2'd2) ? 2'd0 : est_phase + 2'd1;
-          if (est_phase == 2'd2) begin
+          est_phase <= (est_phase == CHAIN_LAST) ? 2'd0 : est_phase + 2'd1;
+          if (est_phase == CHAIN_LAST) begin
             est_step <= est_step + 3'd1;
             if (est_step == CAR_LAGS - 1) begin
               est_state <= ST_STORE;
@@ -254,17 +256,21 @@ module tkd_car_apsk_est (
       case (est_phase)
         2'd0: begin
           // M L w with M L = 12 << l or 16 << l
-          chain_p12 <= (chain_w12_wide <<< ({1'b0, est_step} + 4'd3)) + (chain_w12_wide <<< ({1'b0, est_step} + 4'd2));
-          chain_p16 <= chain_w16_wide <<< ({1'b0, est_step} + 4'd4);
+          chain_p12 <= (chain_w12_low << ({1'b0, est_step} + 4'd3)) + (chain_w12_low << ({1'b0, est_step} + 4'd2));
+          chain_p16 <= chain_w16_low << ({1'b0, est_step} + 4'd4);
         end
         2'd1: begin
+          chain_d12 <= est_v[{1'b0, est_step}] - chain_p12[35:20];
           chain_d16 <= est_v[CAR_LAGS+{1'b0, est_step}] - chain_p16[35:20];
-          chain_inc12 <= $signed(est_v[{1'b0, est_step}] - chain_p12[35:20]) * $signed({1'b0, CAR_RECIP12});
+        end
+        2'd2: begin
+          chain_inc12 <= $signed(chain_d12) * $signed({1'b0, CAR_RECIP12}) + chain_half;
+          chain_add16 <= $signed({{CAR_EST_W - CAR_ANGLE_W{chain_d16[CAR_ANGLE_W-1]}}, chain_d16})
+                       <<< (5'd16 - {2'd0, est_step});
         end
         default: begin
-          est_w12 <= est_w12 + chain_round12;
-          est_w16 <= est_w16 + ($signed({{CAR_EST_W - CAR_ANGLE_W{chain_d16[CAR_ANGLE_W-1]}}, chain_d16})
-                               <<< (5'd16 - {2'd0, est_step}));
+          est_w12 <= est_w12 + (chain_wide12 >>> est_step);
+          est_w16 <= est_w16 + chain_add16;
         end
       endcase
     end
@@ -275,8 +281,7 @@ module tkd_car_apsk_est (
     end
   end
 
-  wire apsk_chain_unused = ^{chain_p12[CAR_EST_W+9:36], chain_p12[19:0], chain_p16[CAR_EST_W+9:36],
-                             chain_p16[19:0]};
+  wire apsk_chain_unused = ^{chain_p12[19:0], chain_p16[19:0]};
 
   genvar l;
   generate

@@ -22,8 +22,9 @@ module tkd_car_noise (
   localparam STATE_LOAD = 2'd1;
   localparam STATE_RUN = 2'd2;
   localparam STATE_DRAIN = 2'd3;
-  localparam DRAIN_CYCLES = 4'd8;
+  localparam DRAIN_CYCLES = 4'd10;
   localparam HALF_W = 18;
+  localparam GAIN_LOW_W = 29;
 
   input wire clk;
   input wire rst_n;
@@ -175,12 +176,12 @@ module tkd_car_noise (
     end
   end
 
-  // sum of the pair products
+  // pair sums, then their sum
   reg nz_valid_s2;
   reg nz_last_s2;
   reg nz_end_s2;
   reg [CAR_LAG_W-1:0] nz_lag_s2;
-  reg signed [CAR_S_W-1:0] nz_sum_s2;
+  reg signed [2*CAR_COEF_W+2:0] nz_pair_s2[0:1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -194,35 +195,56 @@ module tkd_car_noise (
     nz_last_s2 <= nz_last_s1;
     nz_end_s2 <= nz_end_s1;
     nz_lag_s2 <= nz_lag_s1;
-    nz_sum_s2 <= {{2{nz_prod_s1[0][2*CAR_COEF_W+1]}}, nz_prod_s1[0]} + {{2{nz_prod_s1[1][2*CAR_COEF_W+1]}}, nz_prod_s1[1]}
-               + {{2{nz_prod_s1[2][2*CAR_COEF_W+1]}}, nz_prod_s1[2]} + {{2{nz_prod_s1[3][2*CAR_COEF_W+1]}}, nz_prod_s1[3]};
+    nz_pair_s2[0] <= {nz_prod_s1[0][2*CAR_COEF_W+1], nz_prod_s1[0]} + {nz_prod_s1[1][2*CAR_COEF_W+1], nz_prod_s1[1]};
+    nz_pair_s2[1] <= {nz_prod_s1[2][2*CAR_COEF_W+1], nz_prod_s1[2]} + {nz_prod_s1[3][2*CAR_COEF_W+1], nz_prod_s1[3]};
   end
 
-  // S(l) accumulation
-  reg signed [CAR_S_W-1:0] nz_acc;
   reg nz_valid_s3;
+  reg nz_last_s3;
   reg nz_end_s3;
   reg [CAR_LAG_W-1:0] nz_lag_s3;
-  reg signed [CAR_S_W-1:0] nz_s_s3;
-  wire signed [CAR_S_W-1:0] nz_acc_next = nz_acc + nz_sum_s2;
+  reg signed [CAR_S_W-1:0] nz_sum_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       nz_valid_s3 <= 1'b0;
     end else begin
-      nz_valid_s3 <= nz_valid_s2 && nz_last_s2;
+      nz_valid_s3 <= nz_valid_s2;
+    end
+  end
+
+  always @(posedge clk) begin
+    nz_last_s3 <= nz_last_s2;
+    nz_end_s3 <= nz_end_s2;
+    nz_lag_s3 <= nz_lag_s2;
+    nz_sum_s3 <= {nz_pair_s2[0][2*CAR_COEF_W+2], nz_pair_s2[0]} + {nz_pair_s2[1][2*CAR_COEF_W+2], nz_pair_s2[1]};
+  end
+
+  // S(l) accumulation
+  reg signed [CAR_S_W-1:0] nz_acc;
+  reg nz_valid_s4;
+  reg nz_end_s4;
+  reg [CAR_LAG_W-1:0] nz_lag_s4;
+  reg signed [CAR_S_W-1:0] nz_s_s4;
+  wire signed [CAR_S_W-1:0] nz_acc_next = nz_acc + nz_sum_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nz_valid_s4 <= 1'b0;
+    end else begin
+      nz_valid_s4 <= nz_valid_s3 && nz_last_s3;
     end
   end
 
   always @(posedge clk) begin
     if (noise_state == STATE_LOAD) begin
       nz_acc <= {CAR_S_W{1'b0}};
-    end else if (nz_valid_s2) begin
-      nz_acc <= nz_last_s2 ? {CAR_S_W{1'b0}} : nz_acc_next;
+    end else if (nz_valid_s3) begin
+      nz_acc <= nz_last_s3 ? {CAR_S_W{1'b0}} : nz_acc_next;
     end
-    nz_s_s3 <= nz_acc_next;
-    nz_lag_s3 <= nz_lag_s2;
-    nz_end_s3 <= nz_end_s2;
+    nz_s_s4 <= nz_acc_next;
+    nz_lag_s4 <= nz_lag_s3;
+    nz_end_s4 <= nz_end_s3;
   end
 
   // A(l) S(l) as two partial products
@@ -230,45 +252,15 @@ module tkd_car_noise (
 
   tkd_car_noise_rom u_noise_rom (
       .bank(noise_bank),
-      .lag(nz_lag_s3),
+      .lag(nz_lag_s4),
       .value(noise_coef)
   );
 
-  reg nz_valid_s4;
-  reg nz_end_s4;
-  reg nz_double_s4;
-  reg signed [CAR_NOISE_COEF_W+HALF_W:0] nz_low_s4;
-  reg signed [CAR_NOISE_COEF_W+HALF_W-1:0] nz_high_s4;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      nz_valid_s4 <= 1'b0;
-    end else begin
-      nz_valid_s4 <= nz_valid_s3;
-    end
-  end
-
-  always @(posedge clk) begin
-    nz_low_s4 <= noise_coef * $signed({1'b0, nz_s_s3[HALF_W-1:0]});
-    nz_high_s4 <= noise_coef * $signed(nz_s_s3[CAR_S_W-1:HALF_W]);
-    nz_double_s4 <= (nz_lag_s3 != {CAR_LAG_W{1'b0}});
-    nz_end_s4 <= nz_end_s3;
-  end
-
   reg nz_valid_s5;
   reg nz_end_s5;
-  reg signed [CAR_G_W-1:0] nz_term_s5;
-  reg signed [CAR_G_W-1:0] nz_term;
-
-  always @(*) begin
-    nz_term = ($signed({{(CAR_G_W - CAR_NOISE_COEF_W - HALF_W) {nz_high_s4[CAR_NOISE_COEF_W+HALF_W-1]}},
-                        nz_high_s4}) <<< HALF_W)
-            + $signed({{(CAR_G_W - CAR_NOISE_COEF_W - HALF_W - 1) {nz_low_s4[CAR_NOISE_COEF_W+HALF_W]}},
-                       nz_low_s4});
-    if (nz_double_s4) begin
-      nz_term = nz_term <<< 1;
-    end
-  end
+  reg nz_double_s5;
+  reg signed [CAR_NOISE_COEF_W+HALF_W:0] nz_low_s5;
+  reg signed [CAR_NOISE_COEF_W+HALF_W-1:0] nz_high_s5;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -279,27 +271,80 @@ module tkd_car_noise (
   end
 
   always @(posedge clk) begin
-    nz_term_s5 <= nz_term;
+    nz_low_s5 <= noise_coef * $signed({1'b0, nz_s_s4[HALF_W-1:0]});
+    nz_high_s5 <= noise_coef * $signed(nz_s_s4[CAR_S_W-1:HALF_W]);
+    nz_double_s5 <= (nz_lag_s4 != {CAR_LAG_W{1'b0}});
     nz_end_s5 <= nz_end_s4;
   end
 
-  // G accumulation
-  reg signed [CAR_G_W-1:0] nz_gain;
-  reg nz_done_s6;
+  // A(l) S(l), doubled for l > 0, with the low half of S passed through
+  reg nz_valid_s6;
+  reg nz_end_s6;
+  reg signed [CAR_G_W-1:0] nz_term_s6;
+  reg signed [CAR_NOISE_COEF_W+HALF_W:0] nz_upper;
+  reg signed [CAR_G_W-1:0] nz_term;
+
+  always @(*) begin
+    nz_upper = {nz_high_s5[CAR_NOISE_COEF_W+HALF_W-1], nz_high_s5}
+             + {{HALF_W{nz_low_s5[CAR_NOISE_COEF_W+HALF_W]}}, nz_low_s5[CAR_NOISE_COEF_W+HALF_W:HALF_W]};
+    nz_term = {{CAR_G_W - CAR_NOISE_COEF_W - 2 * HALF_W - 1{nz_upper[CAR_NOISE_COEF_W+HALF_W]}}, nz_upper,
+               nz_low_s5[HALF_W-1:0]};
+    if (nz_double_s5) begin
+      nz_term = nz_term <<< 1;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      nz_done_s6 <= 1'b0;
+      nz_valid_s6 <= 1'b0;
     end else begin
-      nz_done_s6 <= nz_valid_s5 && nz_end_s5;
+      nz_valid_s6 <= nz_valid_s5;
     end
   end
 
   always @(posedge clk) begin
+    nz_term_s6 <= nz_term;
+    nz_end_s6 <= nz_end_s5;
+  end
+
+  // G accumulation in two halves, the carry of the low half enters the high half a cycle later
+  reg [GAIN_LOW_W-1:0] nz_gain_low;
+  reg [CAR_G_W-GAIN_LOW_W-1:0] nz_gain_high;
+  reg [GAIN_LOW_W:0] nz_low_sum;
+  reg nz_valid_s7;
+  reg nz_end_s7;
+  reg nz_carry_s7;
+  reg [CAR_G_W-GAIN_LOW_W-1:0] nz_term_high_s7;
+  reg nz_done_s8;
+  wire signed [CAR_G_W-1:0] nz_gain = {nz_gain_high, nz_gain_low};
+
+  always @(*) begin
+    nz_low_sum = {1'b0, nz_gain_low} + {1'b0, nz_term_s6[GAIN_LOW_W-1:0]};
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nz_valid_s7 <= 1'b0;
+      nz_done_s8 <= 1'b0;
+    end else begin
+      nz_valid_s7 <= nz_valid_s6;
+      nz_done_s8 <= nz_valid_s7 && nz_end_s7;
+    end
+  end
+
+  always @(posedge clk) begin
+    nz_end_s7 <= nz_end_s6;
+    nz_carry_s7 <= nz_low_sum[GAIN_LOW_W];
+    nz_term_high_s7 <= nz_term_s6[CAR_G_W-1:GAIN_LOW_W];
     if (noise_state == STATE_LOAD) begin
-      nz_gain <= {CAR_G_W{1'b0}};
-    end else if (nz_valid_s5) begin
-      nz_gain <= nz_gain + nz_term_s5;
+      nz_gain_low <= {GAIN_LOW_W{1'b0}};
+    end else if (nz_valid_s6) begin
+      nz_gain_low <= nz_low_sum[GAIN_LOW_W-1:0];
+    end
+    if (noise_state == STATE_LOAD) begin
+      nz_gain_high <= {CAR_G_W - GAIN_LOW_W{1'b0}};
+    end else if (nz_valid_s7) begin
+      nz_gain_high <= nz_gain_high + nz_term_high_s7 + {{CAR_G_W - GAIN_LOW_W - 1{1'b0}}, nz_carry_s7};
     end
   end
 
@@ -315,29 +360,29 @@ module tkd_car_noise (
     end
   end
 
-  reg nz_done_s7;
-  reg nz_negative_s7;
-  reg [TKD_EQG_EXP_W-1:0] nz_shift_s7;
-  reg [CAR_G_W-2:0] nz_gain_s7;
+  reg nz_done_s9;
+  reg nz_negative_s9;
+  reg [TKD_EQG_EXP_W-1:0] nz_shift_s9;
+  reg [CAR_G_W-2:0] nz_gain_s9;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      nz_done_s7 <= 1'b0;
+      nz_done_s9 <= 1'b0;
     end else begin
-      nz_done_s7 <= nz_done_s6;
+      nz_done_s9 <= nz_done_s8;
     end
   end
 
   always @(posedge clk) begin
-    nz_negative_s7 <= nz_gain[CAR_G_W-1];
-    nz_shift_s7 <= nz_shift;
-    nz_gain_s7 <= nz_gain[CAR_G_W-2:0];
+    nz_negative_s9 <= nz_gain[CAR_G_W-1];
+    nz_shift_s9 <= nz_shift;
+    nz_gain_s9 <= nz_gain[CAR_G_W-2:0];
   end
 
   reg [CAR_G_W-2:0] nz_shifted;
 
   always @(*) begin
-    nz_shifted = nz_gain_s7 >> nz_shift_s7;
+    nz_shifted = nz_gain_s9 >> nz_shift_s9;
   end
 
   wire noise_unused = ^nz_shifted[CAR_G_W-2:TKD_EQG_MANT_W];
@@ -346,19 +391,19 @@ module tkd_car_noise (
     if (!rst_n) begin
       out_valid <= 1'b0;
     end else begin
-      out_valid <= nz_done_s7;
+      out_valid <= nz_done_s9;
     end
   end
 
   always @(posedge clk) begin
     out_lane <= noise_lane;
     out_epoch <= noise_epoch;
-    if (nz_negative_s7) begin
+    if (nz_negative_s9) begin
       out_mant <= {TKD_EQG_MANT_W{1'b0}};
       out_exp <= {TKD_EQG_EXP_W{1'b0}};
     end else begin
       out_mant <= nz_shifted[TKD_EQG_MANT_W-1:0];
-      out_exp <= nz_shift_s7;
+      out_exp <= nz_shift_s9;
     end
   end
 

@@ -4,6 +4,7 @@ module tkd_car_phase (
     in_phase_err,
     in_kpc,
     in_kic,
+    early_lane,
     step_valid,
     step_lane,
     step_first,
@@ -23,6 +24,7 @@ module tkd_car_phase (
   input wire signed [TKD_SMP_W-1:0] in_phase_err;
   input wire [CAR_GAIN_W-1:0] in_kpc;
   input wire [CAR_GAIN_W-1:0] in_kic;
+  input wire [TKD_LANE_W-1:0] early_lane;
   input wire step_valid;
   input wire [TKD_LANE_W-1:0] step_lane;
   input wire step_first;
@@ -44,10 +46,24 @@ module tkd_car_phase (
     c3_integ <= $signed({1'b0, in_kic}) * in_phase_err;
   end
 
-  // loop step, read and written in one stage
+  // loop state, read and written in c3
   reg [CAR_PHASE_W-1:0] ph_phi[0:TKD_LANES-1];
   reg signed [CAR_PHASE_W-1:0] ph_omega[0:TKD_LANES-1];
   reg [CAR_SETTLE_W-1:0] ph_settle[0:TKD_LANES-1];
+
+  // phi + rnd(omega, 4) is formed in c2 from the state read a stage early.
+  // It misses the write of the token in c3, which matters only when that token
+  // is of the same lane, and then the token in c2 never steps the loop: it
+  // directly follows a first token, a decision (which starts the settle count)
+  // or a symbol (so it completes none).
+  wire [CAR_PHASE_W-1:0] early_phi = ph_phi[early_lane];
+  wire signed [CAR_PHASE_W-1:0] early_omega = ph_omega[early_lane];
+  reg [CAR_PHASE_W-1:0] c3_base;
+
+  always @(posedge clk) begin
+    c3_base <= early_phi + {{4{early_omega[CAR_PHASE_W-1]}}, early_omega[CAR_PHASE_W-1:4]}
+             + {{CAR_PHASE_W - 1{1'b0}}, early_omega[3]};
+  end
 
   reg [CAR_PHASE_W-1:0] c3_phi;
   reg signed [CAR_PHASE_W-1:0] c3_omega;
@@ -76,8 +92,7 @@ module tkd_car_phase (
         c3_theta = c3_phi;
       end else begin
         c3_omega_sum = {{2{c3_omega[CAR_PHASE_W-1]}}, c3_omega} + {{2{c3_integ[2*CAR_GAIN_W-1]}}, c3_integ};
-        c3_phi = c3_phi + {{4{c3_omega[CAR_PHASE_W-1]}}, c3_omega[CAR_PHASE_W-1:4]}
-               + {{CAR_PHASE_W - 1{1'b0}}, c3_omega[3]} + c3_prop;
+        c3_phi = c3_base + c3_prop;
         if (c3_omega_sum > $signed({3'b000, {CAR_PHASE_W - 1{1'b1}}})) begin
           c3_omega = {1'b0, {CAR_PHASE_W - 1{1'b1}}};
         end else if (c3_omega_sum < -$signed({3'b001, {CAR_PHASE_W - 1{1'b0}}})) begin

@@ -22,7 +22,7 @@ using tkd_car::Symbol;
 constexpr int kLanes = tkd_car::kLanes;
 constexpr int kSymbolLatency = 27;
 constexpr int kDecisionWait = 512;
-constexpr int kNoiseGainLimit = 5 + 8 * 52;
+constexpr int kNoiseGainLimit = 5 + 8 * 54;
 
 struct TimedSymbol {
     Symbol symbol;
