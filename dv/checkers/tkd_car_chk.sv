@@ -207,7 +207,7 @@ bind tkd_car tkd_car_chk u_tkd_car_chk (
     .queue_index(pipe_side[30][SD_INDEX+:8]),
     .decide_read(pipe_valid[4] && pipe_side[4][SD_DECIDE]),
     .decide_lane(c4_lane),
-    .tap_write(pipe_valid[5] && c5_write),
+    .tap_write(pipe_valid[5] && u_taps.tap_write),
     .tap_write_first(pipe_side[5][SD_FIRST]),
     .tap_lane(c5_lane),
     .noise_request(noise_request),

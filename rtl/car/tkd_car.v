@@ -427,7 +427,6 @@ module tkd_car (
   wire [TKD_LANE_W-1:0] c4_lane = pipe_side[4][SD_LANE+:TKD_LANE_W];
   wire [SIDE_W-1:0] c5_side = pipe_side[5];
   wire [TKD_LANE_W-1:0] c5_lane = c5_side[SD_LANE+:TKD_LANE_W];
-  wire c5_write;
   wire [COEF_W-1:0] c6_coef;
   wire [TKD_LANE_W-1:0] noise_tap_lane;
   wire [COEF_W-1:0] noise_coef;
@@ -442,7 +441,6 @@ module tkd_car (
       .write_decide(c5_side[SD_DECIDE]),
       .write_apply(c5_side[SD_APPLY]),
       .write_delta(c5_delta),
-      .tap_write(c5_write),
       .out_coef(c6_coef),
       .noise_lane(noise_tap_lane),
       .noise_coef(noise_coef)
@@ -652,7 +650,7 @@ module tkd_car (
       .in_first(c29_side[SD_FIRST]),
       .in_end(c29_side[SD_BOUNDARY] && c29_side[SD_MODE+:CAR_MODE_W] == CAR_MODE_HOLD),
       .in_r16(c1_r16),
-      .in_r32(c1_r32),
+      .in_r32_outer(c1_r32[CAR_RADIUS_W+:2*CAR_RADIUS_W]),
       .est_ready(apsk_ready),
       .est_omega12(apsk_omega12),
       .est_omega16(apsk_omega16),

@@ -11,7 +11,7 @@ module tkd_car_apsk (
     in_first,
     in_end,
     in_r16,
-    in_r32,
+    in_r32_outer,
     est_ready,
     est_omega12,
     est_omega16,
@@ -35,7 +35,7 @@ module tkd_car_apsk (
   input wire in_first;
   input wire in_end;
   input wire [2*CAR_RADIUS_W-1:0] in_r16;
-  input wire [3*CAR_RADIUS_W-1:0] in_r32;
+  input wire [2*CAR_RADIUS_W-1:0] in_r32_outer;
   output wire [TKD_LANES-1:0] est_ready;
   output wire [TKD_LANES*CAR_PHASE_W-1:0] est_omega12;
   output wire [TKD_LANES*CAR_PHASE_W-1:0] est_omega16;
@@ -129,7 +129,7 @@ module tkd_car_apsk (
     end
   end
 
-  // gate radii rnd((r1 + r2)^2, 16) and rnd((r2 + r3)^2, 16), from the radii at c1
+  // gate radii rnd((r1 + r2)^2, 16) of 16APSK and rnd((r2 + r3)^2, 16) of 32APSK, from c1
   reg [2*CAR_RING_SQ_W-1:0] ring_pipe[4:29];
   reg [CAR_RADIUS_W:0] ring_sum12_s2;
   reg [CAR_RADIUS_W:0] ring_sum16_s2;
@@ -148,7 +148,7 @@ module tkd_car_apsk (
 
   always @(posedge clk) begin
     ring_sum12_s2 <= {1'b0, in_r16[0+:CAR_RADIUS_W]} + {1'b0, in_r16[CAR_RADIUS_W+:CAR_RADIUS_W]};
-    ring_sum16_s2 <= {1'b0, in_r32[CAR_RADIUS_W+:CAR_RADIUS_W]} + {1'b0, in_r32[2*CAR_RADIUS_W+:CAR_RADIUS_W]};
+    ring_sum16_s2 <= {1'b0, in_r32_outer[0+:CAR_RADIUS_W]} + {1'b0, in_r32_outer[CAR_RADIUS_W+:CAR_RADIUS_W]};
     ring_square12_s3 <= ring_sum12_s2 * ring_sum12_s2;
     ring_square16_s3 <= ring_sum16_s2 * ring_sum16_s2;
     ring_pipe[4] <= {ring_round16[2*CAR_RADIUS_W+1:16], ring_round12[2*CAR_RADIUS_W+1:16]};

@@ -146,7 +146,7 @@ module tkd_car_apsk_est (
   always @(*) begin
     chain_half = {CAR_ANGLE_W + 18{1'b0}};
     if (est_step != 3'd0) begin
-      chain_half[est_step-3'd1] = 1'b1;
+      chain_half = {{CAR_ANGLE_W + 17{1'b0}}, 1'b1} << (est_step - 3'd1);
     end
   end
 

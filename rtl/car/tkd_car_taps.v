@@ -8,7 +8,6 @@ module tkd_car_taps (
     write_decide,
     write_apply,
     write_delta,
-    tap_write,
     out_coef,
     noise_lane,
     noise_coef
@@ -29,7 +28,6 @@ module tkd_car_taps (
   input wire write_decide;
   input wire write_apply;
   input wire [CAR_TAPS*2*CAR_PROD_W-1:0] write_delta;
-  output reg tap_write;
   output reg [COEF_W-1:0] out_coef;
   input wire [TKD_LANE_W-1:0] noise_lane;
   output reg [COEF_W-1:0] noise_coef;
@@ -62,6 +60,7 @@ module tkd_car_taps (
   end
 
   // c5: start taps, gain scaling or update
+  reg tap_write;
   reg [TAPS_W-1:0] c5_taps;
   reg [COEF_W-1:0] c5_coef;
   reg signed [CAR_TAP_W+1:0] tap_sum;
