@@ -582,10 +582,13 @@ decision for every class but APSK. In ``make -C dv/unit/car run SEED=3`` a
 of 19 dB only from 3,000 symbols after the decision, against the 2,500 of
 the MER runs under tkd_llr.
 
-The unit has been linted and elaborated but not synthesized, so its area
-and timing are not measured. Several stages go beyond one 32-bit add or one
-16 x 16 multiply: the phase step adds three terms, the update rounding adds
-and shifts in one stage, the slicer selects one of 17 products before its
-add and compares 35-bit distances, the noise gain engine adds 58-bit values
-and normalizes in one stage, and the APSK lag chain adds 50-bit values. The
-APSK path holds 20 copies of the rotator table for the unit vectors.
+Two parts of the token pipeline still go beyond one 32-bit add or one
+16 x 16 multiply in a stage. The update rounding adds and shifts in one
+stage, and the slicer selects one of 17 products before its add and compares
+35-bit distances in every level of the minimum tree. Another slicer stage
+would fit the 31-cycle budget of the corrections but would move the symbol
+token to t + 28, and it has not been added. The phase step, the noise gain
+engine and the APSK lag chain have one add per stage, but several of these
+adds are wider than 32 bits: the pair sums, S(l) and the upper half of
+A(l) S(l) take 35 or 36 bits, M L w is kept in 36 bits, and w12 and w16
+are accumulated in 40 bits.
