@@ -138,8 +138,8 @@ bank latched for the lane.
 
 The BLOCK token that moves a lane into HOLD requests the computation once it
 has passed the tap write. One sequential engine serves the requests, lowest
-lane first, and takes 52 cycles per job, so a result leaves at most about
-420 cycles after its request. The engine reads the taps of the lane when its
+lane first, and takes 54 cycles per job, so a result leaves at most about
+440 cycles after its request. The engine reads the taps of the lane when its
 job starts, so the block must not end before that, which every block of
 1,024 symbols or more meets.
 
@@ -356,7 +356,7 @@ The following rules complete the description above.
   2^16, and the loaded omega is sat(w, 32).
 
 w12, w16, v2, v4 and v8 are formed after the boundary token that ends the
-block, by one sequential engine that serves the lanes lowest first in 49
+block, by one sequential engine that serves the lanes lowest first in 54
 cycles each. The decision token therefore must not reach tkd_car earlier
 than 512 cycles after the boundary token of its lane when it commits a class
 from BPSK to 64QAM. The pause for the cumulant job is expected to cover
@@ -398,12 +398,21 @@ state is read and written in one stage, so two tokens of one lane in
 consecutive cycles see each other's updates in token order without
 forwarding. Cycle t is the cycle in which the T/2 token is on the port.
 
+The one exception is phi + rnd(omega, 4), which is formed at t + 2 from the
+lane state so that the phase step at t + 3 adds only KPC e(k). It misses the
+write of the token one cycle ahead. That token changes phi or omega only when
+it is the first token of an epoch, a decision or a symbol that steps the
+loop, and the token after it in the same lane then never steps the loop,
+because it is in ACQ, within the settle count or completes no symbol. The
+bound checker compares the early sum with the state at every step.
+
 =========== ===================================================================
 Cycle       Step
 =========== ===================================================================
 t           epoch check, settings of the lane sampled
 t + 1       context step: flags, mode, latches, history shift, queue read
-t + 2       update products err(k - 16) conj(z), loop filter products
+t + 2       update products err(k - 16) conj(z), loop filter products,
+            phi + rnd(omega, 4) of the lane
 t + 3       update sums, phase loop step (phi, omega, theta)
 t + 4       update rounding rnd(p, s + 1), tap gain products at a decision
 t + 5       tap write (start taps, gain scaling or update), history select
@@ -433,13 +442,49 @@ at t + 30 the gate products are formed, and at t + 31 the thresholds, the
 gates, the lag history (16 angles and gate pairs per lane, in flip-flops)
 and the ten angle differences are formed and the lane's accumulator word is
 read. The unit vectors follow at t + 32 and the accumulation and write-back
-at t + 33. The read at t + 31 does not see the write of a token of the same
+at t + 33. The direct and the mirrored index of a quarter-wave lookup lie
+in opposite halves of the rotator table, so each of the ten vectors reads
+one copy of the lower half and one of the upper half. The derotator does
+the same. The read at t + 31 does not see the write of a token of the same
 lane two cycles earlier, so that word is bypassed from a register.
 
 The latency from a T/2 token to its symbol token is 27 cycles. The errors
 of symbol j are written in cycle t + 30 and read by the token of symbol
 j + 16, which is on the port at least 32 cycles after the token of
 symbol j. The equalizer has 48 multipliers, the update another 48.
+
+Structure
+---------
+
+Each module below is in its own file under ``rtl/car``, and ``rtl/tkd_car.f``
+lists them in build order.
+
+====================== ========================================================
+Module                 Contents
+====================== ========================================================
+``tkd_car``            port stage, lane contexts, correction queue, side data
+                       pipeline, symbol token, start values of a decision
+``tkd_car_update``     update products err conj(z) and their rounding
+``tkd_car_taps``       tap store, gain scaling at a decision, tap write, held
+                       taps for the noise gain engine
+``tkd_car_phase``      phase loop state and step
+``tkd_car_fir``        equalizer products and adder tree
+``tkd_car_rotate``     derotator
+``tkd_car_cma``        CMA error
+``tkd_car_points``     coordinate values of the lane's class
+``tkd_car_slicer``     distances, minimum tree, label and decision point
+``tkd_car_error``      LMS error and phase detector
+``tkd_car_noise``      noise gain engine
+``tkd_car_apsk``       APSK power, window power, gates, lag history, power sums
+``tkd_car_apsk_acc``   unit vectors and the accumulator RAM
+``tkd_car_apsk_est``   estimate engine for w12, w16, v2, v4 and v8
+``tkd_car_cordic``     CORDIC angle, used by the APSK front and the engine
+====================== ========================================================
+
+The constant tables ``tkd_car_point_rom`` and ``tkd_car_noise_rom`` are
+generated by ``scripts/gen_car_tables.py``. The rotator table
+(``tkd_cos_rom``) and the point values (``tkd_point_values``) are shared with
+other units through ``rtl/common``.
 
 Lane contexts
 -------------
@@ -537,10 +582,13 @@ decision for every class but APSK. In ``make -C dv/unit/car run SEED=3`` a
 of 19 dB only from 3,000 symbols after the decision, against the 2,500 of
 the MER runs under tkd_llr.
 
-The unit has been linted and elaborated but not synthesized, so its area
-and timing are not measured. Several stages go beyond one 32-bit add or one
-16 x 16 multiply: the phase step adds three terms, the update rounding adds
-and shifts in one stage, the slicer selects one of 17 products before its
-add and compares 35-bit distances, the noise gain engine adds 58-bit values
-and normalizes in one stage, and the APSK lag chain adds 50-bit values. The
-APSK path holds 20 copies of the rotator table for the unit vectors.
+Two parts of the token pipeline still go beyond one 32-bit add or one
+16 x 16 multiply in a stage. The update rounding adds and shifts in one
+stage, and the slicer selects one of 17 products before its add and compares
+35-bit distances in every level of the minimum tree. Another slicer stage
+would fit the 31-cycle budget of the corrections but would move the symbol
+token to t + 28, and it has not been added. The phase step, the noise gain
+engine and the APSK lag chain have one add per stage, but several of these
+adds are wider than 32 bits: the pair sums, S(l) and the upper half of
+A(l) S(l) take 35 or 36 bits, M L w is kept in 36 bits, and w12 and w16
+are accumulated in 40 bits.
