@@ -21,10 +21,12 @@ shared demodulation pipeline. Verilog-2005, one clock `clk` at 450 MHz, ASAP7.
 ## Status
 
 Every unit has RTL and unit tests on main, and `tkd_top` connects all eleven
-of them. The top-level tests so far cover register access, resets and
-detection, and one lane that locks on a QPSK carrier and writes records and
-LLRs. None of the four use cases is demonstrated yet, because the bit-true
-model of the whole block and the use-case tests are not written.
+of them. A bit-true transaction model of the whole block
+(`dv/model/cpp/tkd_block_model.*` with the demodulation back end in
+`tkd_demod_model.*`) supplies expected values for the top-level tests. In the
+use-case-1 tests `tkd_top` equals the model on every record field and LLR,
+but four of ten carriers are classified wrongly (see Known issues), so use
+case 1 is not met yet. Use cases 2, 3 and 4 have no top-level test yet.
 
 | Unit | RTL | Unit tests (`make test`) |
 |---|---|---|
@@ -41,7 +43,8 @@ model of the whole block and the use-case tests are not written.
 | tkd_cyc | yes | `dv/unit/cyc`, with the rate accuracy sweep |
 | tkd_cum | yes | `dv/unit/cum`, with the classification sweep |
 | tkd_sch | yes | `dv/unit/sch` |
-| tkd_top | yes | `dv/unit/top` (harness in `dv/tb`) |
+| whole-block model, demodulation back end | | `dv/unit/demod` |
+| tkd_top | yes | `dv/unit/top` (harness in `dv/tb`, block model in `dv/model/cpp`) |
 
 Features of the finished block:
 
