@@ -47,21 +47,29 @@ define lint_items
 	done
 endef
 
-.PHONY: all lint elab test model mutants ci synth formal tools-lint tools-elab tools-test
+.PHONY: all lint elab test model mutants mutants-ci ci synth formal tools-lint tools-elab tools-test
 
 all: ci
 
-# lint and elab run beside the tests, their logs are printed when all three end
+# lint, elab and the proofs run beside the tests, their logs are printed when all end. The
+# mutant rows of MUTANT_CI_UNITS run after the tests, so that they do not compete with them.
 ci:
 	@mkdir -p build/ci
 	@$(MAKE) --no-print-directory lint > build/ci/lint.log 2>&1 & lint_pid=$$!; \
 	$(MAKE) --no-print-directory elab > build/ci/elab.log 2>&1 & elab_pid=$$!; \
+	$(MAKE) --no-print-directory formal > build/ci/formal.log 2>&1 & formal_pid=$$!; \
 	$(MAKE) --no-print-directory test; test_status=$$?; \
+	began=$$(date +%s); \
+	$(MAKE) --no-print-directory mutants-ci; mutants_status=$$?; \
+	echo "ci: mutant stage took $$(( $$(date +%s) - began )) s with $(MUTANT_JOBS) jobs"; \
 	wait $$lint_pid; lint_status=$$?; \
 	wait $$elab_pid; elab_status=$$?; \
-	cat build/ci/lint.log build/ci/elab.log; \
-	echo "ci: lint exit $$lint_status, elab exit $$elab_status, test exit $$test_status"; \
-	[ $$lint_status -eq 0 ] && [ $$elab_status -eq 0 ] && [ $$test_status -eq 0 ]
+	wait $$formal_pid; formal_status=$$?; \
+	cat build/ci/lint.log build/ci/elab.log build/ci/formal.log; \
+	echo "ci: lint exit $$lint_status, elab exit $$elab_status, formal exit $$formal_status," \
+		"test exit $$test_status, mutants exit $$mutants_status"; \
+	[ $$lint_status -eq 0 ] && [ $$elab_status -eq 0 ] && [ $$formal_status -eq 0 ] && \
+		[ $$test_status -eq 0 ] && [ $$mutants_status -eq 0 ]
 
 tools-lint:
 	@for tool in verilator slang; do \
@@ -131,10 +139,16 @@ formal:
 	@[ -n "$(FORMAL_PROOFS)" ] || { echo "formal: no proofs in dv/formal"; exit 1; }
 	@python3 scripts/formal.py --build build/formal/make $(FORMAL_PROOFS)
 
-# planted faults of dv/mutants/mutants.tsv, each on its own copy of rtl/
+# planted faults of dv/mutants/mutants.tsv, each on its own copy of rtl/. MUTANT_JOBS caps the
+# rows built and run at once, each row compiles with one process.
 MUTANT_JOBS ?= 4
+# units whose unit tests pass on main, their rows run in make ci
+MUTANT_CI_UNITS := ddc psd reg dma llr cap tim car cyc cum
 mutants: tools-test
 	python3 scripts/mutants.py run -j $(MUTANT_JOBS)
+
+mutants-ci: tools-test
+	python3 scripts/mutants.py run -j $(MUTANT_JOBS) --units $(MUTANT_CI_UNITS)
 
 # stock OpenROAD synthesis of one shipped build, then static timing of the
 # netlist at the slow corner before placement (make synth TOP=tkd_ddc)

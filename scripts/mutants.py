@@ -15,7 +15,7 @@ TABLE = os.path.join(ROOT, "dv", "mutants", "mutants.tsv")
 WAIVERS = os.path.join(ROOT, "dv", "mutants", "waivers.tsv")
 BUILD = os.path.join(ROOT, "build", "mutants")
 
-UNITS = ["ddc", "psd", "reg", "dma", "llr", "cap", "tim", "car", "cyc", "cum"]
+UNITS = ["ddc", "psd", "reg", "dma", "llr", "cap", "tim", "car", "cyc", "cum", "sch", "top"]
 SEED = "teakwood-mutants-1"
 PER_CLASS = 15
 PER_UNIT_CLASS = 2
@@ -25,6 +25,8 @@ COLUMNS = ["id", "unit", "file", "line", "class", "operator", "old_text", "new_t
 
 # binary built by each unit's bench, relative to its BUILD folder
 BINARY = {"cap": "array/Vtkd_cap", "cyc": "Vtb_cyc_top", "cum": "Vtb_cum_top"}
+# units whose RTL is not a folder of rtl/
+UNIT_FILES = {"top": ["rtl/tkd_top.v"]}
 # benches that run every test in one process and take no +test
 SINGLE_PROCESS = {"ddc", "psd"}
 
@@ -180,16 +182,19 @@ def classify(text):
 def candidates(units):
     rows = []
     for unit in units:
-        folder = os.path.join(ROOT, "rtl", unit)
-        for name in sorted(os.listdir(folder)):
-            if not name.endswith(".v"):
-                continue
-            path = os.path.join(folder, name)
-            for number, line in module_lines(path):
+        for relative in unit_files(unit):
+            for number, line in module_lines(os.path.join(ROOT, relative)):
                 result = mutate(line)
                 if result:
-                    rows.append((unit, f"rtl/{unit}/{name}", number, classify(line), result[0], line, result[1]))
+                    rows.append((unit, relative, number, classify(line), result[0], line, result[1]))
     return rows
+
+
+def unit_files(unit, root=ROOT):
+    if unit in UNIT_FILES:
+        return list(UNIT_FILES[unit])
+    folder = os.path.join(root, "rtl", unit)
+    return [f"rtl/{unit}/{name}" for name in sorted(os.listdir(folder)) if name.endswith(".v")]
 
 
 def shuffled(items):
@@ -226,11 +231,20 @@ def write_table(rows):
             handle.write("\t".join(str(row[column]) for column in COLUMNS) + "\n")
 
 
-def default_test(unit):
+def unit_tests(unit):
     makefile = os.path.join(ROOT, "dv", "unit", unit, "Makefile")
     with open(makefile) as handle:
         text = handle.read().replace("\\\n", " ")
-    return re.search(r"^TESTS\s*:?=\s*(\S+)", text, re.M).group(1)
+    listed = re.search(r"^TESTS\s*:?=(.*)$", text, re.M)
+    if listed:
+        return listed.group(1).split()
+    # the top-level bench lists its tests itself
+    binary = os.path.join(ROOT, "build", "unit", unit, BINARY.get(unit, f"Vtkd_{unit}"))
+    if not os.path.exists(binary):
+        sys.exit(f"mutants: {binary} is needed to list the tests of {unit}, build it with "
+                 f"make -C dv/unit/{unit} build")
+    output = subprocess.run([binary, "+list"], capture_output=True, text=True, check=True).stdout
+    return output.split()
 
 
 def draw(args):
@@ -254,13 +268,40 @@ def draw(args):
                 picked.append(item)
     picked.sort(key=lambda item: (UNITS.index(item[0]) if item[0] in UNITS else 99, item[1], item[2]))
     start = max([int(row["id"][1:]) for row in rows], default=0)
+    tests = {unit: unit_tests(unit) for unit in units}
     for offset, (unit, path, number, kind, operator, old, new) in enumerate(picked, 1):
         rows.append({"id": f"m{start + offset:03d}", "unit": unit, "file": path, "line": number,
                      "class": kind, "operator": operator, "old_text": old.strip(), "new_text": new.strip(),
-                     "test_area": f"dv/unit/{unit}", "test": default_test(unit)})
+                     "test_area": f"dv/unit/{unit}", "test": tests[unit][0]})
     write_table(rows)
     print(f"mutants: {len(pool)} candidate lines, {len(picked)} rows added to {TABLE}")
+    for unit in units:
+        print(f"mutants: tests of {unit}: {' '.join(tests[unit])}")
     return 0
+
+
+def locate(row, root):
+    # the row's line, or the one line of the unit that now holds its exact old text
+    old = row["old_text"]
+    path = os.path.join(root, row["file"])
+    number = int(row["line"])
+    if os.path.exists(path):
+        with open(path) as handle:
+            lines = handle.read().split("\n")
+        if number <= len(lines) and lines[number - 1].strip() == old:
+            return row["file"], number, ""
+    places = []
+    for relative in unit_files(row["unit"], root):
+        with open(os.path.join(root, relative)) as handle:
+            for index, line in enumerate(handle.read().split("\n"), 1):
+                if line.strip() == old:
+                    places.append((relative, index))
+    if len(places) == 1:
+        relative, index = places[0]
+        return relative, index, f"moved from {row['file']}:{row['line']} to {relative}:{index}"
+    if places:
+        return None, None, f"old text stands on {len(places)} lines of the unit"
+    return None, None, "line gone"
 
 
 def known_issues():
@@ -271,40 +312,77 @@ def known_issues():
         return {line.split()[0] for line in handle if line.strip() and not line.startswith("#")}
 
 
-def run_one(row, timeout, baseline=False):
+def bench_makefile(unit):
+    with open(os.path.join(ROOT, "dv", "unit", unit, "Makefile")) as handle:
+        return handle.read()
+
+
+def prepare_cases(units):
+    # scenario files are made once per unit and copied into every build of that unit
+    made = {}
+    for unit in sorted(units):
+        if not re.search(r"^cases:", bench_makefile(unit), re.M):
+            continue
+        build = os.path.join(BUILD, "cases", unit)
+        os.makedirs(build, exist_ok=True)
+        with open(os.path.join(BUILD, "cases", f"{unit}.log"), "w") as log:
+            result = subprocess.run(["make", "--no-print-directory", "-C", os.path.join(ROOT, "dv", "unit", unit),
+                                     f"BUILD={build}", f"PYTHON={sys.executable}", "cases"],
+                                    stdout=log, stderr=subprocess.STDOUT)
+        made[unit] = (os.path.join(build, "cases"), result.returncode == 0)
+    return made
+
+
+def run_one(row, timeout, cases, baseline=False):
+    began = time.time()
+    verdict, reason = run_row(row, timeout, cases, baseline)
+    return verdict, reason, time.time() - began
+
+
+def run_row(row, timeout, cases, baseline):
     # a test that already fails on main would count every mutant as killed
     if row["test"] in known_issues():
         return "ERROR", "test is on the known-issues list"
+    unit = row["unit"]
+    if unit in cases and not cases[unit][1]:
+        return "ERROR", f"scenario files of {unit} not made, see {BUILD}/cases/{unit}.log"
     work = tempfile.mkdtemp(prefix=f"tkd_mutant_{row['id']}_", dir="/tmp")
     try:
         for folder in ("rtl", "dv", "sw"):
             shutil.copytree(os.path.join(ROOT, folder), os.path.join(work, folder), symlinks=True,
                             ignore=shutil.ignore_patterns("obj_dir", "__pycache__"))
-        path = os.path.join(work, row["file"])
+        relative, number, note = locate(row, work)
+        if relative is None:
+            return "ERROR", f"not applied, {note}"
+        path = os.path.join(work, relative)
         with open(path) as handle:
             lines = handle.read().split("\n")
-        number = int(row["line"])
-        if number > len(lines) or lines[number - 1].strip() != row["old_text"]:
-            return "ERROR", "NOT APPLIED"
-        if baseline:
-            row = dict(row, new_text=row["old_text"], id=row["id"] + "_base")
-        indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
-        lines[number - 1] = indent + row["new_text"]
-        with open(path, "w") as handle:
-            handle.write("\n".join(lines))
+        if not baseline:
+            indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
+            lines[number - 1] = indent + row["new_text"]
+            with open(path, "w") as handle:
+                handle.write("\n".join(lines))
 
-        unit = row["unit"]
-        build = os.path.join(BUILD, row["id"])
+        build = os.path.join(BUILD, row["id"] + ("_base" if baseline else ""))
         shutil.rmtree(build, ignore_errors=True)
+        os.makedirs(build)
+        if unit in cases:
+            shutil.copytree(cases[unit][0], os.path.join(build, "cases"))
         binary = os.path.join(build, BINARY.get(unit, f"Vtkd_{unit}"))
         bench = os.path.join(work, row["test_area"])
-        with open(os.path.join(BUILD, f"{row['id']}.log"), "w") as log:
+        # one compile process per row, so that the job count caps the whole run
+        build_log = os.path.join(build, "make.log")
+        with open(build_log, "w") as log:
             made = subprocess.run(["make", "--no-print-directory", "-C", bench, f"BUILD={build}",
-                                   f"PYTHON={sys.executable}", binary]
-                                  + (["cases"] if unit in SINGLE_PROCESS else []),
+                                   f"PYTHON={sys.executable}", "VFLAGS_EXTRA=-j 1", binary],
                                   stdout=log, stderr=subprocess.STDOUT)
         if made.returncode != 0:
-            return "ERROR", "build failed"
+            with open(build_log, errors="replace") as handle:
+                text = handle.read()
+            # only an error at the changed line makes the row one that does not build
+            if not baseline and f"{relative}:{number}:" in text:
+                return "NOBUILD", f"{relative}:{number} rejected, see {build_log}"
+            return "ERROR", f"bench build failed away from the row, see {build_log}"
 
         command = [binary, "+verilator+rand+reset+2", "+verilator+seed+1", f"+test={row['test']}"]
         try:
@@ -316,18 +394,19 @@ def run_one(row, timeout, baseline=False):
         with open(os.path.join(build, f"{row['test']}.log"), "w") as handle:
             handle.write(output)
         verdicts = re.findall(rf"^(PASS|FAIL) {re.escape(row['test'])}\s*$", output, re.M)
+        moved = f", {note}" if note else ""
         if baseline:
             passed = verdicts == ["PASS"] and (result.returncode == 0 or unit in SINGLE_PROCESS)
-            return ("PASS", "") if passed else ("FAIL", f"exit {result.returncode}")
+            return ("PASS", note) if passed else ("FAIL", f"exit {result.returncode}{moved}")
         if "FAIL" in verdicts:
-            return "KILLED", ""
+            return "KILLED", f"FAIL {row['test']}{moved}"
         if verdicts == ["PASS"] and result.returncode == 0:
-            return "SURVIVED", ""
+            return "SURVIVED", note
         if verdicts == ["PASS"] and unit in SINGLE_PROCESS:
-            return "SURVIVED", "another test in the binary failed"
+            return "SURVIVED", f"another test in the binary failed{moved}"
         if not verdicts and result.returncode != 0:
-            return "KILLED", f"exit {result.returncode} before a verdict"
-        return "ERROR", f"unparsed result, exit {result.returncode}"
+            return "KILLED", f"exit {result.returncode} before a verdict{moved}"
+        return "ERROR", f"unparsed result, exit {result.returncode}{moved}"
     finally:
         shutil.rmtree(work, ignore_errors=True)
 
@@ -337,15 +416,15 @@ def prove(row):
     script = os.path.join(ROOT, "dv", "mutants", f"{row['id']}.eqy")
     if not os.path.exists(script):
         return None
+    relative, number, _ = locate(row, ROOT)
+    if relative is None:
+        return False
     work = os.path.join(BUILD, "eqy", row["id"])
     shutil.rmtree(work, ignore_errors=True)
     shutil.copytree(os.path.join(ROOT, "rtl", "include"), os.path.join(work, "include"))
-    shutil.copy(os.path.join(ROOT, row["file"]), os.path.join(work, "gold.v"))
+    shutil.copy(os.path.join(ROOT, relative), os.path.join(work, "gold.v"))
     with open(os.path.join(work, "gold.v")) as handle:
         lines = handle.read().split("\n")
-    number = int(row["line"])
-    if lines[number - 1].strip() != row["old_text"]:
-        return False
     indent = lines[number - 1][:len(lines[number - 1]) - len(lines[number - 1].lstrip())]
     lines[number - 1] = indent + row["new_text"]
     with open(os.path.join(work, "mutant.v"), "w") as handle:
@@ -359,12 +438,7 @@ def prove(row):
     return result.returncode == 0 and "Successfully proved designs equivalent" in text
 
 
-def run(args):
-    rows = read_table()
-    if args.ids:
-        rows = [row for row in rows if row["id"] in args.ids]
-    if args.test:
-        rows = [dict(row, test=args.test) for row in rows]
+def read_waivers():
     waived = {}
     if os.path.exists(WAIVERS):
         with open(WAIVERS) as handle:
@@ -372,38 +446,85 @@ def run(args):
                 if line.strip() and not line.startswith("#"):
                     ident, _, reason = line.rstrip("\n").partition("\t")
                     waived[ident] = reason
+    return waived
+
+
+def run(args):
+    rows = read_table()
+    if args.ids:
+        unknown = set(args.ids) - {row["id"] for row in rows}
+        if unknown:
+            print(f"mutants: no row {' '.join(sorted(unknown))} in {TABLE}")
+            return 1
+        rows = [row for row in rows if row["id"] in args.ids]
+    if args.units:
+        rows = [row for row in rows if row["unit"] in args.units]
+    if args.test:
+        rows = [dict(row, test=args.test) for row in rows]
+    if not rows:
+        print("mutants: no row selected")
+        return 1
+    waived = read_waivers()
     if len(waived) > 2 or any(not reason.strip() for reason in waived.values()):
         print(f"mutants: {WAIVERS} must hold at most two waivers, each with a reason")
         return 1
     os.makedirs(BUILD, exist_ok=True)
     began = time.time()
+    cases = prepare_cases({row["unit"] for row in rows})
+    print(f"mutants: {len(rows)} rows of {' '.join(sorted({row['unit'] for row in rows}))}, "
+          f"{args.jobs} jobs, scenario files made in {time.time() - began:.0f} s", flush=True)
     failed = False
     counts = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = {pool.submit(run_one, row, args.timeout, args.baseline): row for row in rows}
+        futures = {pool.submit(run_one, row, args.timeout, cases, args.baseline): row for row in rows}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
-            verdict, reason = future.result()
+            verdict, reason, seconds = future.result()
+            label = {"KILLED": "killed", "SURVIVED": "survived", "NOBUILD": "does not build",
+                     "ERROR": "error", "PASS": "passed unmutated", "FAIL": "failed unmutated"}[verdict]
             if verdict == "SURVIVED" and not args.baseline:
                 proved = prove(row)
-                if proved is not None:
-                    reason = "equivalent, proved by eqy" if proved else "eqy did not prove equivalence"
+                if proved:
+                    verdict, label = "EQUIVALENT", "survived, proved equivalent by eqy"
+                elif proved is False:
+                    reason = "eqy did not prove equivalence" + (f", {reason}" if reason else "")
+                elif row["id"] in waived:
+                    verdict, label = "WAIVED", "survived, waived"
             counts[verdict] = counts.get(verdict, 0) + 1
-            note = " waived" if verdict == "SURVIVED" and row["id"] in waived else ""
-            if reason == "equivalent, proved by eqy":
-                note = " equivalent"
-                reason = "proved by eqy"
             if args.baseline:
                 failed = failed or verdict != "PASS"
-                print(f"{verdict} {row['id']} unmutated {row['test']}" + (f" {reason}" if reason else ""), flush=True)
-                continue
-            print(f"{verdict} {row['id']}{note}" + (f" {reason}" if reason else ""), flush=True)
-            if verdict == "ERROR" or (verdict == "SURVIVED" and not note):
-                failed = True
-    keys = ("PASS", "FAIL", "ERROR") if args.baseline else ("KILLED", "SURVIVED", "ERROR")
+            else:
+                failed = failed or verdict in ("SURVIVED", "NOBUILD", "ERROR")
+            print(f"{verdict} {row['id']} {row['unit']} {row['test']}: {label}"
+                  + (f" ({reason})" if reason else "") + f", {seconds:.0f} s", flush=True)
+    keys = ("PASS", "FAIL", "ERROR") if args.baseline else \
+        ("KILLED", "EQUIVALENT", "WAIVED", "SURVIVED", "NOBUILD", "ERROR")
     summary = ", ".join(f"{counts.get(key, 0)} {key.lower()}" for key in keys)
     print(f"mutants: {len(rows)} rows, {summary}, {time.time() - began:.0f} s with {args.jobs} jobs")
     return 1 if failed else 0
+
+
+def sync(args):
+    # rows whose exact old text moved within the unit follow it, rows whose line is gone leave
+    rows = read_table()
+    kept = []
+    changed = False
+    for row in rows:
+        relative, number, note = locate(row, ROOT)
+        if relative is None and note == "line gone" and args.drop_gone:
+            print(f"mutants: {row['id']} leaves the table, line gone from {row['file']}:{row['line']}")
+            changed = True
+            continue
+        if relative is None:
+            print(f"mutants: {row['id']} {note}")
+        elif note:
+            print(f"mutants: {row['id']} {note}")
+            row = dict(row, file=relative, line=number)
+            changed = True
+        kept.append(row)
+    if changed:
+        write_table(kept)
+    return 0
 
 
 def main():
@@ -415,16 +536,19 @@ def main():
     drawing.add_argument("--list", action="store_true")
     running = commands.add_parser("run")
     running.add_argument("ids", nargs="*")
-    running.add_argument("-j", "--jobs", type=int, default=4)
+    running.add_argument("--units", nargs="+", help="run only the rows of these units")
+    running.add_argument("-j", "--jobs", type=int, default=2)
     running.add_argument("--timeout", type=int, default=600)
     running.add_argument("--test", help="run this test instead of the one in the table")
     running.add_argument("--baseline", action="store_true", help="run each row's test on the unmutated copy")
+    syncing = commands.add_parser("sync")
+    syncing.add_argument("--drop-gone", action="store_true", help="remove rows whose line is gone")
     args = parser.parse_args()
     if args.command == "draw" and args.list:
         for item in candidates(args.units):
             print("\t".join(str(field) for field in item[:5]) + "\t" + item[5].strip() + "\t" + item[6].strip())
         return 0
-    return draw(args) if args.command == "draw" else run(args)
+    return {"draw": draw, "run": run, "sync": sync}[args.command](args)
 
 
 if __name__ == "__main__":
