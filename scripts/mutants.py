@@ -231,7 +231,7 @@ def write_table(rows):
             handle.write("\t".join(str(row[column]) for column in COLUMNS) + "\n")
 
 
-def unit_tests(unit):
+def unit_tests(unit, bench=None):
     makefile = os.path.join(ROOT, "dv", "unit", unit, "Makefile")
     with open(makefile) as handle:
         text = handle.read().replace("\\\n", " ")
@@ -239,7 +239,7 @@ def unit_tests(unit):
     if listed:
         return listed.group(1).split()
     # the top-level bench lists its tests itself
-    binary = os.path.join(ROOT, "build", "unit", unit, BINARY.get(unit, f"Vtkd_{unit}"))
+    binary = bench or os.path.join(ROOT, "build", "unit", unit, BINARY.get(unit, f"Vtkd_{unit}"))
     if not os.path.exists(binary):
         sys.exit(f"mutants: {binary} is needed to list the tests of {unit}, build it with "
                  f"make -C dv/unit/{unit} build")
@@ -268,7 +268,7 @@ def draw(args):
                 picked.append(item)
     picked.sort(key=lambda item: (UNITS.index(item[0]) if item[0] in UNITS else 99, item[1], item[2]))
     start = max([int(row["id"][1:]) for row in rows], default=0)
-    tests = {unit: unit_tests(unit) for unit in units}
+    tests = {unit: unit_tests(unit, args.bench) for unit in units}
     for offset, (unit, path, number, kind, operator, old, new) in enumerate(picked, 1):
         rows.append({"id": f"m{start + offset:03d}", "unit": unit, "file": path, "line": number,
                      "class": kind, "operator": operator, "old_text": old.strip(), "new_text": new.strip(),
@@ -318,12 +318,14 @@ def bench_makefile(unit):
 
 
 def prepare_cases(units):
-    # scenario files are made once per unit and copied into every build of that unit
+    # scenario files are made once per unit and copied into every build of that unit. They go to
+    # the folder of make test, where make ci has already made them.
     made = {}
+    os.makedirs(os.path.join(BUILD, "cases"), exist_ok=True)
     for unit in sorted(units):
         if not re.search(r"^cases:", bench_makefile(unit), re.M):
             continue
-        build = os.path.join(BUILD, "cases", unit)
+        build = os.path.join(ROOT, "build", "unit", unit)
         os.makedirs(build, exist_ok=True)
         with open(os.path.join(BUILD, "cases", f"{unit}.log"), "w") as log:
             result = subprocess.run(["make", "--no-print-directory", "-C", os.path.join(ROOT, "dv", "unit", unit),
@@ -534,6 +536,7 @@ def main():
     drawing.add_argument("--units", nargs="+", default=UNITS)
     drawing.add_argument("--count", type=int)
     drawing.add_argument("--list", action="store_true")
+    drawing.add_argument("--bench", help="built bench that lists its tests with +list")
     running = commands.add_parser("run")
     running.add_argument("ids", nargs="*")
     running.add_argument("--units", nargs="+", help="run only the rows of these units")
