@@ -376,7 +376,7 @@ def run_row(row, timeout, cases, baseline):
         build_log = os.path.join(build, "make.log")
         with open(build_log, "w") as log:
             made = subprocess.run(["make", "--no-print-directory", "-C", bench, f"BUILD={build}",
-                                   f"PYTHON={sys.executable}", "VFLAGS_EXTRA=-j 1", binary],
+                                   f"PYTHON={sys.executable}", "TKD_JOBS=1", binary],
                                   stdout=log, stderr=subprocess.STDOUT)
         if made.returncode != 0:
             with open(build_log, errors="replace") as handle:
