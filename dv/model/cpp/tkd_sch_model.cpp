@@ -104,11 +104,27 @@ uint32_t acquisition_start(uint32_t anchor, uint32_t settle, uint32_t recip) {
 
 uint32_t block_end(uint32_t start, unsigned ncode, uint32_t recip) {
     const uint64_t symbols = 1024ull << ncode;
-    return start + uint32_t((symbols * recip) >> 13);
+    const uint32_t span = uint32_t((symbols * recip) >> 13);
+    return start + span + (span >> 9) + 8;
 }
 
 uint32_t reclass_start(uint32_t request_seq, uint32_t pending_boundary) {
     return std::max(request_seq + 512, pending_boundary + 1);
+}
+
+bool max_burst_boundary(uint32_t previous, uint32_t length, uint32_t& boundary) {
+    if (length == 0) return false;
+    boundary = previous + (length << 10);
+    return true;
+}
+
+uint32_t overflow_top(uint32_t anchor, uint32_t wr_seq) {
+    // the overflowing word starts one word below the word of wr_seq, words counted from the anchor
+    return anchor + ((wr_seq - anchor) & ~7u) - 8;
+}
+
+uint32_t overflow_end(uint32_t top, bool pending, uint32_t boundary) {
+    return pending && int32_t(top - boundary) >= 0 ? boundary : top;
 }
 
 uint64_t SlotAllocator::class_mask(unsigned residue, unsigned modulus) {
