@@ -431,6 +431,13 @@ def prove(row):
     lines[number - 1] = indent + row["new_text"]
     with open(os.path.join(work, "mutant.v"), "w") as handle:
         handle.write("\n".join(lines))
+    # whole trees for scripts that read more than the changed file
+    shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(work, "gold", "rtl"))
+    shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(work, "gate", "rtl"))
+    shutil.copy(os.path.join(work, "mutant.v"), os.path.join(work, "gate", relative))
+    for name in os.listdir(os.path.dirname(script)):
+        if name.startswith(row["id"] + "_"):
+            shutil.copy(os.path.join(os.path.dirname(script), name), work)
     shutil.copy(script, work)
     with open(os.path.join(work, "eqy.log"), "w") as log:
         result = subprocess.run(["eqy", "-f", os.path.basename(script)], cwd=work, stdout=log,
