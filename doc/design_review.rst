@@ -63,8 +63,8 @@ Architecture review
      - High
      - D is clamped at 4, and a rate giving fewer than 2 samples per symbol is
        reported as unknown.
-     - ``top_acq_50msym`` (planned), ``top_acq_decimation_boundary``
-       (planned)
+     - ``top_acq_decimation_boundary`` (exists), ``top_acq_50msym``
+       (exists, fails on the class of finding 20)
    * - 6
      - Retries timed in cycles break isolation. A lane whose first analysis
        returns unknown gets its result up to one job budget later when a
@@ -108,8 +108,8 @@ Architecture review
        shared channels, and a reset or error stops new bursts, lets issued
        ones finish, accepts every response and closes the open descriptor
        with ERROR. A lane leaves reset with nothing outstanding.
-     - ``dma_lane_reset``, ``dma_error_response`` (exist),
-       ``top_lane_reset_in_flight``, ``top_reset_first_access`` (planned)
+     - ``dma_lane_reset``, ``dma_error_response``,
+       ``top_lane_reset_in_flight``, ``top_reset_first_access`` (exist)
    * - 11
      - A full output FIFO dropped records and burst markers too, so on a
        stalled ring a burst's end and record were lost and the next burst
@@ -212,3 +212,67 @@ the design now carries a fix for each.
        do not depend on.
      - ``sch_admission_repack`` (exists), ``top_admission_repack``
        (planned)
+
+Faults found in verification
+----------------------------
+
+The block model and the top-level tests found these cases in the design as
+specified. They were worked through the same way as the review findings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 30 22
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 19
+     - The block end e = s + ((N x recip) >> 13) can hold N - 1 symbols,
+       because recip and the shift both truncate, so tkd_cum closes the
+       acquisition block short and the attempt is rejected (2 of 28 blocks in
+       the model test).
+     - High
+     - The block end carries a margin of L/512 plus 8 lane samples, and
+       tkd_cum takes the first N symbols of the block.
+     - ``demod_acq_block_length``, ``top_acq_decimation_boundary`` (exist)
+   * - 20
+     - The phase loop is off during the acquisition block, and the residual
+       offset of tkd_cyc (up to 1.3e-4 of the symbol rate, because the x^n
+       peaks are not interpolated) turns the constellation by up to a cycle
+       over 4,096 symbols. C40 and C42 average down, and QPSK is committed as
+       16QAM, 8PSK as 16APSK.
+     - High
+     - None yet. The offset must be made accurate enough before the block
+       (interpolated x^n peaks, or a fine estimate during the settle count),
+       or the features made insensitive to a slow rotation.
+     - ``demod_classify_residual``, ``top_blind_lock_*``,
+       ``top_steady_41db`` (exist, fail)
+   * - 21
+     - A lane whose record token never comes stays in DRAIN for ever, and a
+       refused RING is retried for ever. After an overflow the slots were
+       released at the start of DRAIN, so tkd_tim never read the lane and it
+       could not drain.
+     - High
+     - DRAIN ends after 2^22 cycles and a RING after 1,024 refusals, each
+       with a failed attempt and a restart in a new epoch. Slots are kept
+       until the drain ends.
+     - ``sch_drain_expire``, ``sch_halt_expire``, ``sch_ring_expire``,
+       ``sch_overflow_count`` (exist)
+   * - 22
+     - The record merge of tkd_dma holds the join for five cycles, so three
+       records of one lane within that time overflow its two-entry FIFOs.
+     - Medium
+     - The join FIFOs hold four entries, and the producers keep to three
+       records of a lane back to back, then one per 33 cycles, which the
+       input checker asserts.
+     - ``dma_join_crowd`` (exists)
+   * - 23
+     - An old-epoch BLOCK token in the input register of tkd_cum as the lane
+       epoch changes opens a block of the old epoch, and the new epoch's job
+       returns ABORT.
+     - Medium
+     - The epoch is checked again in the input register, and a stale token
+       is dropped there.
+     - ``cum_stale_block_token`` (exists)

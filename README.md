@@ -62,17 +62,19 @@ NumPy and SciPy, and the ASAP7 platform of the OpenROAD flow under `FLOW_HOME`
 (default `/opt/orfs/flow`). `make model` also needs rumur (Debian package).
 
 ```
-make ci      # lint and elab beside test, as run by .ci/run
+make ci      # lint, elab and formal beside test, then the mutant rows, as run by .ci/run
 make lint    # Verilator -Wall and slang on every build list and common module
 make elab    # Yosys: no latch, combinational loop, undriven or multiply driven net
 make test    # every dv/unit/*/Makefile, summary as "N passed, M failed"
 make model   # Murphi models of the capture ring, outside CI
-make mutants # planted faults of dv/mutants/mutants.tsv, outside CI for now
+make formal  # SymbiYosys proofs of dv/formal
+make mutants # every planted fault of dv/mutants/mutants.tsv
 make synth TOP=tkd_psd   # OpenROAD synthesis and slow-corner timing of one build
 ```
 
-On an eight-core machine `.ci/run` on a clean clone took 20 minutes, most of
-it the Yosys read of `tkd_top` and the Verilator build of the top-level bench.
+`make ci` runs the mutant rows of every unit except tkd_sch (MUTANT_JOBS, default
+4). Each Verilator build uses half the cores (TKD_JOBS, which a developer can
+set lower). CI_TIME_PLACEHOLDER
 Unit logs are in `build/unit/<area>.log`. Expected failures are listed with a
 reason in `dv/known_issues.list`.
 
@@ -95,7 +97,7 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | tkd_cyc rate within 2.5e-4, as above at C = 4,096 and 2,048 | reported | 87.3% and 51.3% | `make test` (`cyc_rate_accuracy`) |
 | tkd_cyc at roll-off 0.05, 300 captures at 15 dB | unknown, never a wrong rate | 296 unknown, 3 right, 1 wrong (missed) | `make test` (`cyc_unknown_rate`) |
 | tkd_cyc on two merged carriers, 50 captures | unknown | 50 unknown | `make test` (`cyc_merged_carriers`) |
-| tkd_cyc cycles per analysis | at most 13,000 | 12,388 | `make test` (`cyc_cycles_per_analysis`) |
+| tkd_cyc cycles per analysis | at most 13,000 | 12,390 | `make test` (`cyc_cycles_per_analysis`) |
 | tkd_cum correct class, 100 bursts of 4,096 symbols per class at Es/N0 15 dB | at least 95% per class | 100% for all seven classes | `make test` (`cum_classify`) |
 | tkd_cum at 11 dB and 8 dB (confusion matrices printed) | printed | 11 dB: 64QAM 98%, others 100%; 8 dB: 16QAM 94%, 64QAM 96%, others 100% | `make test` (`cum_classify`) |
 | tkd_cum pure noise, 100 bursts | rejected | 100 rejected | `make test` (`cum_classify`) |
@@ -104,55 +106,113 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | tkd_car MER at Es/N0 20 dB from 2,500 symbols after the decision, every class | test threshold 19 dB | 19.1 dB or more on seed 1 | `make test` (`car_lock_*`) |
 | tkd_sch jobs over 64, weights 3 and 1, unknown rates only | within 3% of weight | 48 and 16 | `make test` (`sch_retry_weight_share`) |
 | tkd_sch wait of a requesting lane for its job | within seven job budgets (8,024 cycles here) | 6,719 cycles | `make test` (`sch_drr_wait`) |
-| One lane in auto mode on a QPSK carrier through `tkd_top` | none yet (use case 1 needs the block model) | lane reaches RUN, RATE off by 9.1e-7 relative, acquisition and QPSK records with LLR data written | `make test` (`top_one_lane_smoke`) |
-| Planted faults, 30 rows | every row killed, proved or waived (at most two) | 26 killed, 1 proved equivalent, 2 waived, 1 open (m017) | `make mutants` |
-| SymbiYosys proofs at small sizes | proved | FIFO order, DRR start bound and capture ring table proved unbounded, slot allocator to depth 10 | `make formal` |
+| tkd_sch DRAIN and paused lane whose record token never comes | restart at 2^22 cycles | failed attempt, new epoch and RESTART 4,194,304 cycles after DRAIN | `make test` (`sch_drain_expire`, `sch_halt_expire`) |
+| tkd_sch refused RING | restart after 1,024 refusals | failed attempt 35,807 cycles after the first RING | `make test` (`sch_ring_expire`) |
+| tkd_llr queues at the worst specified rate | no overflow of the 8-entry input queue or the 48-item beat queue | peaks of 8 entries and 28 items | `make test` (`llr_queue_worst`) |
+| tkd_dma join FIFOs, three records of every lane back to back, every record merging | no overflow | none with four entries (the two-entry FIFOs overrun) | `make test` (`dma_join_crowd`) |
+| One lane in auto mode on a QPSK carrier through `tkd_top`, default tree | RUN with QPSK | QPSK in RUN with LOCK, RATE off by 2.2e-6 relative, two demodulated records | `make test` (`top_one_lane_smoke`) |
+| Use case 1 through `tkd_top`: one lane in auto mode per scenario, one seeded carrier per class and two low-rate carriers (3.3 to 31 Msym/s, D = 4 to 32, about 39 to 49 dB), three data bursts of 1,024 lane samples each | records and LLRs equal to the block model, the scenario's class committed | records and LLRs equal in all ten, class right in six and wrong in four (seed 1) | `make test` (`top_blind_lock_*`) |
+| 50 Msym/s QPSK, roll-off 0.35, Es/N0 28 dB, auto mode | DCODE by the dcode rule, RATE within 2.5e-4, QPSK in RUN | width 602 bins, DCODE 0, RATE off by 5.0e-7, decided 32APSK (missed) | `make test` (`top_acq_50msym`) |
+| QPSK whose occupied bandwidth lies on the dcode 0 to 1 boundary (256 bins), Es/N0 28 dB | as above | width 251, DCODE 1, RATE off by 1.6e-7, QPSK in RUN | `make test` (`top_acq_decimation_boundary`) |
+| Clean QPSK at 41.5 dB and 30 dB, 20,000 symbols after the decision | RUN without RECLASS | reclassification in the first one or two bursts after the decision, then QPSK in RUN (missed) | `make test` (`top_steady_41db`, `top_steady_30db`) |
+| Global reset and lane reset in mid-traffic | accesses in the first cycle after reset taken as specified, no hang | read, write and ADC beat in cycle 0 taken in cycle 1, open buffer closed with ERROR, the other lane untouched | `make test` (`top_reset_first_access`, `top_lane_reset_in_flight`) |
+| `tkd_top` simulation speed in Verilator, one lane streaming | | 9,800 to 12,200 cycles per second per test, five tests at once on eight cores | `make test` (each top test prints it) |
+| Block model back end, class of the first acquisition block, 4,096 symbols at 15 dB, seven classes, no residual offset | class sent | 7 of 7 | `make test` (`demod_classify_15db`) |
+| Block model back end, bit errors of the LLR signs at 20 dB from 3,000 symbols after the commit | ideal slicer at 19 dB plus 3 errors | none for BPSK, QPSK, 8PSK and 16APSK, 16QAM 9.7e-6, 32APSK 1.6e-3, 64QAM 8.8e-3 (seed 1) | `make test` (`demod_ber_20db`) |
+| Block model back end, 8PSK to QPSK step at 20 dB | request within 512 symbols, QPSK decided | requests after 175 and 216 symbols, QPSK | `make test` (`demod_reclass_step`) |
+| Planted faults, 35 rows (m017 left the table when its line was removed) | every row killed, proved or waived (at most two) | 31 killed, 1 proved equivalent (m023), 2 waived (m025, m027), 1 open (m032), from runs of row groups on the RTL of this round before its last merge | `make mutants` |
+| SymbiYosys proofs at small sizes | proved | FIFO order, DRR start bound and capture ring table proved unbounded, slot allocator to depth 10, in 4 min 12 s on a loaded machine | `make formal` |
 | tkd_psd synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 138,390 cells (95 regfile macros), worst slack +425 ps | `make synth TOP=tkd_psd` |
-| tkd_ddc synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 454,094 cells, worst slack +572 ps | `make synth TOP=tkd_ddc` |
-| tkd_llr synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 250,123 cells, worst slack +289 ps (run before its log2 table moved to `rtl/common`, table unchanged) | `make synth TOP=tkd_llr` |
-| tkd_dma synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 109,088 cells (17 regfile macros), worst slack +382 ps | `make synth TOP=tkd_dma` |
+| tkd_ddc synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 446,952 cells, 60,912 um2, worst slack +512 ps (one folded quarter-wave table per lane) | `make synth TOP=tkd_ddc` |
+| tkd_llr synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 250,123 cells, worst slack +289 ps (run before its log2 table moved to `rtl/common` and before the pipelining of its product select and monitor squares) | `make synth TOP=tkd_llr` |
+| tkd_dma synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 109,088 cells (17 regfile macros), worst slack +382 ps (before the four-entry join FIFOs and the held descriptor space) | `make synth TOP=tkd_dma` |
 | tkd_reg synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 64,201 cells, worst slack +943 ps | `make synth TOP=tkd_reg` |
 | tkd_cum synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 108,999 cells, worst slack +369 ps | `make synth TOP=tkd_cum` |
-| tkd_tim synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 328,670 cells, worst slack +349 ps | `make synth TOP=tkd_tim` |
-| tkd_car synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 657,791 cells, worst slack +172 ps (run before its rotator table moved to `rtl/common`, table unchanged) | `make synth TOP=tkd_car` |
+| tkd_tim synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 328,670 cells, worst slack +349 ps (before the rotator table halves) | `make synth TOP=tkd_tim` |
+| tkd_car synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 657,791 cells, worst slack +172 ps (before the tkd_car split, the rotator table halves and the pipelining of the phase step, noise gain and APSK chain) | `make synth TOP=tkd_car` |
 | tkd_cap synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 93,046 cells (16 SRAM macros), worst slack +493 ps | `make synth TOP=tkd_cap` |
-| tkd_sch synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 16,069 um2, worst slack +145 ps (before the last tkd_sch fixes) | `make synth TOP=tkd_sch` |
+| tkd_sch synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 16,069 um2, worst slack +145 ps (before the bounded waits, the block margin, the overflow end and the lane split) |
+| tkd_cyc synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 546,141 cells (156 regfile macros), 116,225 um2, worst slack +264 ps on a 24 x 16 FFT product, run before the multiplier split and the search and count pipelining (57 minutes) | `make synth TOP=tkd_cyc` | `make synth TOP=tkd_sch` |
 
 No layout has been run. The synthesis figures time data pins only, with ideal
 clocks and no wire load, so they say little about the routed design.
 
 ## Known issues
 
-- Not built: the bit-true model of the whole block and the top-level tests
-  of the four use cases (multi-lane isolation, modulation steps, MER),
-  coverage, and `make pnr`. `make formal` and `make mutants` run outside CI.
-- `cyc_unknown_rate` fails and is listed in `dv/known_issues.list`. At the
-  default rate threshold (11 dB) one roll-off 0.05 capture in 300 is reported
-  with a wrong rate. On held-out captures no threshold gives both no wrong rate
-  and 95% within 2.5e-4 at 6 dB (a threshold of 248 gives 1 wrong in 1,800 and
-  95.1%, 252 gives none and 94.3%).
-- The tkd_llr monitor requested reclassification on steady carriers above
-  about 40 dB, because its error threshold scaled with a noise estimate that
-  truncates to zero. The threshold now has a floor of 2^-9 (about 27 dB),
-  taken from the prototype's implementation loss, not from hardware. With
-  TE set below about 0.55 the floor no longer covers that loss. At the top
-  level a clean QPSK carrier at about 41 dB still ends its first burst after
-  the decision in a reclassification (`top_one_lane_smoke` prints the records
-  and does not assert on this); the cause is not found yet.
+- Use case 1 is not met. In `top_blind_lock_*` every record field and every
+  LLR of `tkd_top` equals the block model, but four of the ten carriers
+  (QPSK, 16APSK and the two low-rate carriers at seed 1) commit the wrong
+  class. The acquisition block runs with the phase loop off, so the residual
+  carrier offset that tkd_cyc leaves (the x^n peaks are not interpolated and
+  are accurate to half a bin, up to 1.3e-4 of the symbol rate) turns the
+  constellation by up to a cycle over the block, and C40 and C42 average
+  down (C40 0.53 instead of about 1 for QPSK). The model test
+  `demod_classify_residual` shows the same at 15 dB. The same residual makes
+  the held equalizer output degrade to about -16 dB by the end of the block,
+  so the first burst after a decision ends in a reclassification
+  (`top_steady_41db`, `top_steady_30db`, error sums 152,891 and 145,833
+  against a threshold of 16,384), and it is the likely cause of 50 Msym/s
+  QPSK being decided 32APSK (`top_acq_50msym`). Which classes fail depends
+  on the seed. These tests are listed in `dv/known_issues.list`.
+- 16APSK at 20 dB and 3.1 samples per symbol raises ERROR reclassification
+  requests 512 to 11,347 symbols after a commit in the model
+  (`demod_steady_no_reclass`). The derotated symbols keep a mean phase error
+  of about -5 degrees for over 1,000 symbols. The cause is not confirmed.
+- The use-case-1 tests run one lane at a time at 3.3 to 31 Msym/s (D = 4 to
+  32), one carrier per class plus two low-rate carriers, with CLEN 0, NCODE 0
+  and 1,024-sample bursts, checked up to the third data burst. D = 64 to 256
+  is not in CI because one run needs up to 2.7 million cycles. Merged and
+  truncated records, failures before admission, overflow, AXI errors,
+  retunes and lane resets are not reached by the block model's tests. The
+  latency from a commit to tuning is left open by the pages, so T0 is taken
+  from the first record and checked to lie between the commit write and the
+  first CAPTURE.
+- Not built: the top-level tests of use cases 2, 3 and 4 (isolation, analysis
+  shares, modulation steps, MER), the eight-lane use of the block model,
+  coverage and `make pnr`. `tkd_top` has not been synthesized. The tkd_cyc
+  synthesis of the RTL before this round of changes took 57 minutes, and the
+  whole block is about five times larger. The lane count and the capture pool
+  size are not parameters of the build yet.
+- `cyc_unknown_rate` fails and is listed. At the default rate threshold (11
+  dB) one roll-off 0.05 capture in 300 is reported with a wrong rate. On
+  held-out captures no threshold gives both no wrong rate and 95% within
+  2.5e-4 at 6 dB (a threshold of 248 gives 1 wrong in 1,800 and 95.1%, 252
+  gives none and 94.3%).
+- The tkd_llr monitor threshold has a floor of 2^-9 (about 27 dB), taken from
+  the prototype's implementation loss, not from hardware. With TE set below
+  about 0.55 the floor no longer covers that loss.
 - `car_lock_64qam` passes on the CI seed but reaches only 18.07 dB against its
   19 dB threshold on seed 3, because the phase loop starts from zero frequency
   for the non-APSK classes. RTL and model agree there.
-- Mutant m017 (tkd_cap read rotation) survives. The rotation is always zero
-  while tkd_sch advances the epoch at every restart and reset, so no legal
-  stimulus reaches it, but eqy cannot show this at the tkd_cap ports and both
-  waivers are used (m025, m027).
+- A fixed-mode lane committed before PSD_FLOOR.VALID latches a floor of zero
+  and reports an SNR of 96.38 dB. The interface page does not tell software
+  to wait for the floor.
+- In a lane reset the open buffer's ERROR completion carries BURST 0, as the
+  tkd_dma page gives, where the interface page asks for the burst of the data
+  in the buffer. No test checks the field.
+- tkd_sch does not latch the claimed entry's band power, because no unit
+  reads it. The reject distance and record timestamp at dcode 6 have no unit
+  test. An expired DRAIN or RING wait shows only as a failed attempt
+  (CNT_RETRY), not as an event of its own, and after a DRAIN expiry tkd_dma
+  still holds the record fields of the burst whose token was lost. An
+  overflow that meets a commit boundary that tkd_cap has read but not popped
+  gives two records with ERROR set, which the unit bench cannot produce. The
+  end of an overflow burst is formed from the tkd_cap word layout, checked
+  only by the unit stand-in. The RING bound (1,024 refusals, about 36,000
+  cycles) can expire during a long analysis job and then costs a failed
+  attempt.
+- The record rate rule of tkd_dma (three records of a lane back to back, then
+  one per 33 cycles) is asserted at its inputs but not checked against
+  tkd_sch and tkd_llr at the top level, and the delay from record fields to
+  token is not checked.
+- The block models and the RTL of each unit were written from the same pages
+  by different engineers, so a misreading they share would not show.
+  Functional coverage is not measured. Most top-level tests ran at seed 1
+  only.
 - The proofs leave out the sample order and ring ownership of tkd_cap's
   readers and writers, and the capture SRAM cannot be shrunk by a parameter.
   The slot allocator is proved to depth 10 only, which reaches no repack. The
   DRR start bound assumes the base quantum is constant after reset.
-- The models and the RTL of each unit were written from the same pages by
-  different engineers, so a misreading they share would not show. Functional
-  coverage is not measured.
 - The floating-point prototype misses two figures. The MER loss at 2.4
   samples per symbol is 0.35 dB for 32APSK against 0.25 dB, because of the
   cubic Farrow's own error (`make -C dv/model/py mer`). The APSK offset
@@ -161,58 +221,51 @@ clocks and no wire load, so they say little about the routed design.
   the cyclic unit no offset line.
 - The built tkd_cap differs from the Murphi models in two places. A lane
   reset is closed by a token from tkd_sch straight to tkd_llr, and the
-  analysis port reads the capture twice.
-- tkd_sch does not latch the claimed entry's band power, because no unit
-  reads it. A burst ended by an overflow counts SAMPLE_COUNT up to the write
-  pointer, so it can exceed what was delivered. A lane stays in DRAIN if the
-  record token of a reported boundary never comes, and retries a refused
-  RING for ever. SCH_MAX_BURST.LENGTH 0 means 1 on the interface page and no
-  boundary on the tkd_sch page. The reject distance and record timestamp at
-  dcode 6, fixed late, have no unit test.
-- tkd_cum opens a block with the old epoch if an old-epoch BLOCK token is in
-  its input register when the lane epoch changes; the job then returns ABORT.
+  analysis port reads the capture twice. The two-lane Murphi runs took 110 to
+  270 s against their 300 s limit on a loaded machine, and the cuts leave out
+  two lanes with the demod reader, boundaries and resets together, and ring
+  changes in the pipeline model.
 - The top-level tests program the tkd_psd thresholds, because at their reset
-  values a two-carrier stream breaks into 16 entries. `top_one_lane_smoke`
-  requires only that the lane leaves ANALYSE in time, and `top_psd_detect`
-  compares with the scenario, not with the tkd_psd model.
-- The two-lane Murphi runs took 110 to 270 s against their 300 s limit on a
-  loaded machine, and the cuts leave out two lanes with the demod reader,
-  boundaries and resets together, and ring changes in the pipeline model.
+  values a two-carrier stream breaks into 16 entries. tkd_psd splits a wide
+  carrier at interior dips when averaging is short (4 or 16 frames), because
+  the dip is measured against the run's peak.
 - Constant tables (NCO sine, FFT twiddles, window, LLR tables) synthesize as
   logic, so the flow's memory limit is raised to 65,536 bits in
-  `syn/config.mk`. tkd_ddc takes 454,094 cells with a full chain and two sine
-  tables per lane.
-- FFT stage multipliers are up to 24 x 16 bits, wider than the 16 x 16 timing
-  rule. tkd_llr has 35-bit compares, a 17-way select before a 32-bit add and
-  17 x 17 multiplies in single stages. tkd_dma has a 20-bit subtract,
-  minimum chain and compare in one stage. tkd_car has a three-term phase add,
-  35-bit slicer compares, 58-bit noise-gain adds and a 50-bit APSK chain in
-  single stages, tkd_tim sums four or five 20-bit terms in the Farrow and
-  reads a 256-to-1 queue before a 34-bit add, and tkd_cyc compares 48-bit
-  powers and counts 64-bit leading signs in one stage. tkd_cyc and tkd_top
-  have no synthesis figure, and no unit has been placed. tkd_car takes
-  657,791 cells, largely because its APSK estimate holds 20 copies of the
-  rotator table.
-- `tkd_sch_lane.v` (about 1,340 lines), `tkd_cyc.v` and `tkd_car.v` are longer
-  than the 600 lines of logic after which a module is split.
-- `tkd_ram_1r1w` arrays deeper than 128 words tile many regfile macros
-  (tkd_psd uses 95).
-- tkd_psd splits a wide carrier at interior dips when averaging is short
-  (4 or 16 frames), because the dip is measured against the run's peak. The
-  tag pipeline of its Welch stage has no reset, so a short reset while the
-  last bin of a period is in flight could start a pass on an abandoned bank.
-  No test covers that corner.
+  `syn/config.mk`. `tkd_ram_1r1w` arrays deeper than 128 words tile many
+  regfile macros (tkd_psd uses 95, all 128 x 64 regfiles with words of 34 to
+  42 bits).
+- Paths still wider than the per-stage rule: tkd_car compares 35-bit slicer
+  distances and selects one of 17 products before an add in single stages,
+  rounds the tap update in one stage, and has single adds of 35 to 40 bits in
+  the noise gain engine and the APSK lag chain. tkd_tim sums four or five
+  20-bit terms in the Farrow and reads a 256-to-1 queue before a 34-bit add,
+  both in the Gardner loop path, which has no spare cycle. tkd_llr keeps its
+  distance stage, minimum trees and bit difference at 35 bits. The
+  running-peak compare of tkd_cyc (48-bit power and 13-bit key) is a loop,
+  split into 24-bit halves that are joined in the same stage. None of these
+  has a measured slack.
+- Only tkd_ddc has been synthesized after this round of changes. Synthesis
+  runs of one unit take up to an hour here and were queued behind each other,
+  so the other synthesis figures above predate the changes named in them. No
+  unit has been placed. The APSK estimate's rotator table copies were about
+  17,000 cells of tkd_car, so they are not what makes it large; the half
+  tables save about 9,500 cells by a module-level estimate, not by the flow.
+- `tkd_dma_lane.v` has not been split along its sub-functions yet.
+- Mutant m032 (tkd_sch, the default of `sch_llr_close_lane`) survives. It
+  differs only while `sch_llr_close_valid` is low, and no equivalence proof
+  has closed yet, so the tkd_sch rows are not part of `make ci`. Row m034
+  was first named with `sch_max_burst`, which never reaches its line, and now
+  names `sch_reclass`, which kills it. The ddc and psd rows run every test of
+  their bench, because those benches take no `+test`.
 - A planted-fault probe of the common, FFT, tkd_ddc and tkd_psd tests caught
   14 of 19 faults. Four survivors were deleted reset assignments on
   registers that are loaded before use, and one was a register with no
   effect in the tkd_psd detector (`det_after_peak`, whose value never beats
-  the rising sample). No check enforces that control state is reset.
+  the rising sample). No check enforces that control state is reset. The new
+  tkd_psd period-end reset test also passes on the RTL without the tag reset,
+  because the valid bits were already reset.
 - The RAM checkers' known-address assertions can only fire in a four-state
   simulator, and the FFT checkers' unknown-output check likewise.
-- The tkd_dma record merge holds the join for five cycles, so three records
-  of one lane within that time would overflow its two-entry FIFOs; only
-  assertions watch this. tkd_llr's 8-entry input queue and 48-item beat
-  queue are sized for the specified rates and watched by assertions alone.
 - The tkd_llr tests change lane settings only well after a burst's first
   token, because the page does not give the exact latch cycle.
 - While the tkd_ddc and tkd_psd tests were written, parts of `tkd_ddc.v` and
