@@ -1393,20 +1393,32 @@ swap_ternary   the two arms of ``? :`` swapped
 shift_inc      ``>> k`` to ``>> k+1``
 ============== =========================================
 
-``make mutants`` runs ``python3 scripts/mutants.py run -j 4``. Every row is
-applied to its own copy of ``rtl/`` and ``dv/`` under ``/tmp``, the unit's
-testbench is built in ``build/mutants/<id>`` and the named test is run on seed
-1. A row whose old text is no longer at its line reports ``ERROR <id> NOT
-APPLIED``. A failing test or a cycle watchdog is a kill, while a build error
-or the wall-clock limit of 600 s is an error, and an error fails the target.
-A surviving row is answered by a new test, by an eqy proof of equivalence in
-``dv/mutants/<id>.eqy`` that the script runs on the survivor, or by one of at
-most two waivers in ``dv/mutants/waivers.tsv``. The target fails on any other
-survivor. ``run --baseline`` runs each row's test on an unmutated copy, and
-every row test passed there.
+``make mutants`` runs every row with ``python3 scripts/mutants.py run``, and
+``make ci`` runs the rows of every unit whose own tests pass except tkd_sch
+(``mutants-ci``, MUTANT_JOBS rows at once, default 4). Every row is applied to
+its own copy of ``rtl/`` and ``dv/`` under ``/tmp``, the unit's testbench is
+built with one compile job, and the named test is run on seed 1 with the
+scenario files that ``make test`` made. A failing test or a cycle watchdog is
+a kill. A build error at the changed line means the row does not build and
+must leave the table. A row whose old text is gone or stands on several lines
+is an error, as is a wall-clock time-out of 600 s or an unparsed result, and
+an error fails the target. A row whose old text stands on exactly one other
+line of its unit is run there and reported as moved, and
+``scripts/mutants.py sync`` writes the new line into the table. The benches
+of tkd_ddc and tkd_psd take no ``+test``, so their rows run every test and the
+verdict is read from the row's own test line. A surviving row is answered by
+a new test, by an eqy proof of equivalence in ``dv/mutants/<id>.eqy`` that
+the script runs on the survivor, or by one of at most two waivers in
+``dv/mutants/waivers.tsv``. The target fails on any other survivor.
 
-The table gives the result of each row in the second run of
-``make mutants``, on seed 1.
+Rows m031 to m034 (tkd_sch) and m035 and m036 (tkd_top) were drawn later with
+the same script and operators. ``tkd_top.v`` has only three candidate lines,
+all control. Row m017 left the table when the demod return rotation of
+tkd_cap was removed, because its line is gone.
+
+The table gives the result of each row in the last run of ``make ci`` on
+main, and for the tkd_sch rows in ``make mutants`` before the last merges,
+on seed 1.
 
 .. list-table::
    :header-rows: 1
@@ -1514,12 +1526,6 @@ The table gives the result of each row in the second run of
      - and_to_or
      - ``llr_packing``
      - killed
-   * - m017
-     - cap
-     - datapath
-     - add_to_sub
-     - ``cap_ring_order``
-     - survived
    * - m018
      - cap
      - control
@@ -1598,9 +1604,45 @@ The table gives the result of each row in the second run of
      - eq_to_ne
      - ``cum_bitexact``
      - killed
+   * - m031
+     - sch
+     - control
+     - eq_to_ne
+     - ``sch_drain_epoch``
+     - killed
+   * - m032
+     - sch
+     - datapath
+     - bit_flip
+     - ``sch_lane_reset_close``
+     - survived, no answer yet
+   * - m033
+     - sch
+     - control
+     - add_to_sub
+     - ``sch_lifecycle``
+     - killed
+   * - m034
+     - sch
+     - datapath
+     - bit_flip
+     - ``sch_reclass``
+     - killed
+   * - m035
+     - top
+     - control
+     - eq_to_ne
+     - ``top_one_lane_smoke``
+     - killed
+   * - m036
+     - top
+     - control
+     - eq_to_ne
+     - ``top_one_lane_smoke``
+     - killed
 
-The run took 807 s with four jobs on a shared machine (392 s in the first
-run), so ``make mutants`` is not part of ``make ci``. Row m015 survived
+The mutant stage of ``make ci`` took 905 s with four jobs on an eight-core
+machine. Row m015 survived
 ``llr_saturation`` in the first run and is caught by ``llr_scale_clamp``,
 which was added for it. Row m023 changes ``shifted > 32767`` to
 ``shifted >= 32767`` in the saturation of ``tkd_car_error.v``, and eqy proves
@@ -1625,20 +1667,10 @@ when the spurious outputs carry the ids of the line qualities still in
 flight. On m028 four results of that test differ from the model in the hint
 and the offset.
 
-The rows m017, m027 and m028 were run again with
-``python3 scripts/mutants.py run m017 m027 m028`` after ``cyc_job_clear`` was
-added.
-
-One row survives without an answer, so ``make mutants`` fails. Row m017
-changes the demod return rotation of ``tkd_cap.v`` from ``j + ret_shift`` to
-``j - ret_shift``. The read offset ``rd_off`` and the FIFO write pointer both
-advance by the length of every read and are cleared together by RESTART and
-RESET, and the FIFO holds 16 samples, so ``ret_shift`` is 0 in every return
-that is pushed. A read still in flight at RESTART or RESET is pushed only
-when the new epoch equals the old one, which tkd_sch never sends because it
-advances the epoch at every restart and lane reset. The two lines therefore
-differ only outside that rule, so no test that keeps it can kill the row. A
-probe copy of the RTL that reports a demod return with a nonzero
-``ret_shift`` stayed silent in all 27 array tests of ``dv/unit/cap``. No eqy
-script is given, because the equivalence holds only under the epoch rule and
-not at the ports of ``tkd_cap``, and the second waiver is taken by m027.
+Row m032 survives without an answer, so ``make mutants`` fails and the
+tkd_sch rows are kept out of ``make ci``. It changes the default of
+``sch_llr_close_lane``, which differs only while ``sch_llr_close_valid`` is
+low. An eqy proof with the lane masked by the valid did not close, because
+the partition cuts at the valid. Row m034 was first named with
+``sch_max_burst``, which never reaches its line, and now names
+``sch_reclass``, which kills it.
