@@ -73,10 +73,11 @@ make synth TOP=tkd_psd   # OpenROAD synthesis and slow-corner timing of one buil
 ```
 
 `make ci` runs the mutant rows of every unit except tkd_sch (MUTANT_JOBS, default
-4). Each Verilator build uses half the cores (TKD_JOBS, which a developer can
-set lower). On an eight-core machine `.ci/run` on a clean clone
-with an empty HOME took 26 minutes: 12 for the tests, with lint, elab and
-formal beside them, then 15 for the mutant rows.
+4). Under `make test` each area's Verilator build uses half the cores, and a
+unit Makefile run alone uses every core unless TKD_JOBS is set. On an
+eight-core machine `.ci/run` on a clean clone with an empty HOME took 26
+minutes: 12 for the tests, with lint, elab and formal beside them, then 15 for
+the mutant rows.
 Unit logs are in `build/unit/<area>.log`. Expected failures are listed with a
 reason in `dv/known_issues.list`.
 
