@@ -296,27 +296,35 @@ t + 5       products with every coordinate value, q^2, M2M4 sums, decision
             error per axis
 t + 6       products of every point selected, error magnitudes
 t + 7       energy and correlation per point, squared errors
-t + 8       distances D, monitor error and window step
-t + 9       to t + 13, minimum trees, one level per cycle
-t + 14      bit differences
-t + 15      d16, scale read and multiply
-t + 16      rounding and clamp, record fields
-t + 17      packer, items into the queue
-t + 18      queue read, data two cycles later into the read-ahead buffer
+t + 8       low half of the distances D, monitor error and window step
+t + 9       high half of the distances D
+t + 10      halves of the first tree compares
+t + 11      to t + 14, one tree level per cycle: join and select, halves of
+            the next compares
+t + 15      last tree select, low half of the bit differences
+t + 16      high half of the bit differences
+t + 17      d16, scale read and multiply
+t + 18      rounding and clamp, record fields
+t + 19      packer, items into the queue
+t + 20      queue read, data two cycles later into the read-ahead buffer
 =========== ==================================================================
 
 The cycles hold when the input queue is empty. A beat reaches
-``llr_dma_beat`` 22 cycles after its token when both queues are empty. The
-scale from the decision noise is written at the end of cycle t + 14 of the
+``llr_dma_beat`` 24 cycles after its token when both queues are empty. The
+scale from the decision noise is written at the end of cycle t + 16 of the
 first token of a burst, in time for that token and after the last token of
 the previous burst has read its scale and SNR.
 
 The products of every point are selected from the 17 coordinate products in
 a cycle of their own, so that no stage has a wide select in front of its
 32-bit add. The decision error of each axis lies within +-65535, so its
-magnitude is squared in a 16 x 16 multiply. The distance stage and the
-minimum trees work on 35-bit values because D is exact over the whole input
-range. Their timing is given under Open numbers.
+magnitude is squared in a 16 x 16 multiply. D is exact over the whole input
+range and needs 35 bits, and the bit differences need 36. Every add,
+subtract and compare of these widths is split at bit 18: the distance and
+the bit difference take the low half with its borrow in one cycle and the
+high half in the next, and a tree compare takes the high half (less and
+equal) and the low half (less) in one cycle, while the next cycle joins them
+into the select of the pair and starts the compares of the next level.
 
 The window sequence runs once per window on a sequential engine shared by
 the lanes. It forms M2s^2, Dx and Dx K least significant bit first, one bit
@@ -423,13 +431,8 @@ The requirement names a cubic resampler, so the change is left open.
 Open numbers
 ------------
 
-The distance stage, the five tree levels and the bit difference work on
-35-bit values, three bits beyond the 32-bit add of the stage rule, because D
-is exact over the whole input range. They have not been synthesized since
-the select and the error squares moved into stages of their own, so their
-slack is not measured. The demapper holds 64 multipliers, 51 of them in the
-product stage, and the scale stage six more (16-bit signed by 16-bit
-unsigned).
+The demapper holds 64 multipliers, 51 of them in the product stage, and the
+scale stage six more (16-bit signed by 16-bit unsigned).
 
 The run above covers six rates per class with one timing and carrier offset
 each. It does not cover the roll-off 0.05 and 0.1 banks or lane levels away

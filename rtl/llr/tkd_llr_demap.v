@@ -28,7 +28,7 @@ module tkd_llr_demap (
 
   parameter SIDE_W = 8;
 
-  localparam STAGES = 13;
+  localparam STAGES = 15;
   localparam TREE_LEVELS = 5;
   localparam TREES = 2 * LLR_BITS_MAX;
 
@@ -237,22 +237,41 @@ module tkd_llr_demap (
     demap_dim2_s5       <= demap_dim_abs_s4 * demap_dim_abs_s4;
   end
 
-  // s6: distances, masked for the minimum trees
-  localparam signed [LLR_DIST_W-1:0] DIST_MAX = {1'b0, {LLR_DIST_W - 1{1'b1}}};
+  // s6: low part of the distances
+  localparam DIST_LO_W = 18;
+  localparam DIST_HI_W = LLR_DIST_W - DIST_LO_W;
+  localparam DELTA_HI_W = LLR_DELTA_W - DIST_LO_W;
+  localparam [DIST_LO_W-1:0] DIST_MAX_LO = {DIST_LO_W{1'b1}};
+  localparam [DIST_HI_W-1:0] DIST_MAX_HI = {1'b0, {DIST_HI_W - 1{1'b1}}};
 
-  reg signed [LLR_DIST_W-1:0] demap_dist_s6[0:LLR_SLOTS-1];
+  reg [DIST_LO_W-1:0] demap_dist_lo_s6[0:LLR_SLOTS-1];
+  reg demap_borrow_s6[0:LLR_SLOTS-1];
+  reg signed [DIST_HI_W-1:0] demap_energy_hi_s6[0:LLR_SLOTS-1];
+  reg signed [DIST_HI_W-1:0] demap_corr_hi_s6[0:LLR_SLOTS-1];
   reg [LLR_BITS_MAX*LLR_SLOTS-1:0] demap_mask_set_s6;
   reg [LLR_BITS_MAX*LLR_SLOTS-1:0] demap_mask_clear_s6;
   reg [LLR_MON_ERR_W-1:0] demap_err_s6;
+  reg [DIST_LO_W:0] demap_dist_lo[0:LLR_SLOTS-1];
+  reg signed [LLR_DIST_W-1:0] demap_energy_wide[0:LLR_SLOTS-1];
+  reg signed [LLR_DIST_W-1:0] demap_corr_twice[0:LLR_SLOTS-1];
 
+  // D = energy - 2 corr is 35 bits wide, so it is subtracted in two halves split at bit 18
   always @(*) begin
     demap_err_sum = {3'b000, demap_dre2_s5} + {3'b000, demap_dim2_s5} + (1 << 13);
+    for (slot = 0; slot < LLR_SLOTS; slot = slot + 1) begin
+      demap_energy_wide[slot] = {{2{demap_energy_s5[slot][LLR_PROD_W]}}, demap_energy_s5[slot]};
+      demap_corr_twice[slot] = {demap_corr_s5[slot][LLR_PROD_W], demap_corr_s5[slot], 1'b0};
+      demap_dist_lo[slot] = {1'b0, demap_energy_wide[slot][DIST_LO_W-1:0]}
+          - {1'b0, demap_corr_twice[slot][DIST_LO_W-1:0]};
+    end
   end
 
   always @(posedge clk) begin
     for (slot = 0; slot < LLR_SLOTS; slot = slot + 1) begin
-      demap_dist_s6[slot] <= {{2{demap_energy_s5[slot][LLR_PROD_W]}}, demap_energy_s5[slot]}
-          - {demap_corr_s5[slot][LLR_PROD_W], demap_corr_s5[slot], 1'b0};
+      demap_dist_lo_s6[slot] <= demap_dist_lo[slot][DIST_LO_W-1:0];
+      demap_borrow_s6[slot] <= demap_dist_lo[slot][DIST_LO_W];
+      demap_energy_hi_s6[slot] <= demap_energy_wide[slot][LLR_DIST_W-1:DIST_LO_W];
+      demap_corr_hi_s6[slot] <= demap_corr_twice[slot][LLR_DIST_W-1:DIST_LO_W];
     end
     demap_mask_set_s6   <= demap_mask_set_s5;
     demap_mask_clear_s6 <= demap_mask_clear_s5;
@@ -263,60 +282,155 @@ module tkd_llr_demap (
   assign err_side  = demap_side[6];
   assign err_value = demap_err_s6;
 
-  // s7 to s11: minimum per bit and polarity, tree t = 2 bit + set
-  reg signed [LLR_DIST_W-1:0] demap_tree[0:TREES-1][0:TREE_LEVELS][0:LLR_SLOTS-1];
-  reg signed [LLR_DIST_W-1:0] demap_leaf;
+  // s7: high part of the distances
+  reg [DIST_LO_W-1:0] demap_dist_lo_s7[0:LLR_SLOTS-1];
+  reg signed [DIST_HI_W-1:0] demap_dist_hi_s7[0:LLR_SLOTS-1];
+  reg [LLR_BITS_MAX*LLR_SLOTS-1:0] demap_mask_set_s7;
+  reg [LLR_BITS_MAX*LLR_SLOTS-1:0] demap_mask_clear_s7;
+
+  always @(posedge clk) begin
+    for (slot = 0; slot < LLR_SLOTS; slot = slot + 1) begin
+      demap_dist_lo_s7[slot] <= demap_dist_lo_s6[slot];
+      demap_dist_hi_s7[slot] <= demap_energy_hi_s6[slot] - demap_corr_hi_s6[slot]
+          - $signed({{DIST_HI_W - 1{1'b0}}, demap_borrow_s6[slot]});
+    end
+    demap_mask_set_s7   <= demap_mask_set_s6;
+    demap_mask_clear_s7 <= demap_mask_clear_s6;
+  end
+
+  // s8: distances again, and the halves of the first compares
+  reg [DIST_LO_W-1:0] demap_dist_lo_s8[0:LLR_SLOTS-1];
+  reg signed [DIST_HI_W-1:0] demap_dist_hi_s8[0:LLR_SLOTS-1];
+  reg [LLR_BITS_MAX*LLR_SLOTS-1:0] demap_mask_set_s8;
+  reg [LLR_BITS_MAX*LLR_SLOTS-1:0] demap_mask_clear_s8;
+
+  always @(posedge clk) begin
+    for (slot = 0; slot < LLR_SLOTS; slot = slot + 1) begin
+      demap_dist_lo_s8[slot] <= demap_dist_lo_s7[slot];
+      demap_dist_hi_s8[slot] <= demap_dist_hi_s7[slot];
+    end
+    demap_mask_set_s8   <= demap_mask_set_s7;
+    demap_mask_clear_s8 <= demap_mask_clear_s7;
+  end
+
+  // s8 to s13: minimum per bit and polarity, tree t = 2 bit + set. A stage compares
+  // the high and low halves of a level's pairs apart, and the next stage joins the
+  // two results, selects, and compares the halves of the level above.
+  reg [DIST_LO_W-1:0] demap_leaf_lo[0:TREES-1][0:LLR_SLOTS-1];
+  reg signed [DIST_HI_W-1:0] demap_leaf_hi[0:TREES-1][0:LLR_SLOTS-1];
+  reg [DIST_LO_W-1:0] demap_pick_lo[0:TREES-1][1:TREE_LEVELS][0:LLR_SLOTS/2-1];
+  reg signed [DIST_HI_W-1:0] demap_pick_hi[0:TREES-1][1:TREE_LEVELS][0:LLR_SLOTS/2-1];
+  reg [DIST_LO_W-1:0] demap_node_lo[0:TREES-1][1:TREE_LEVELS-1][0:LLR_SLOTS/2-1];
+  reg signed [DIST_HI_W-1:0] demap_node_hi[0:TREES-1][1:TREE_LEVELS-1][0:LLR_SLOTS/2-1];
+  reg demap_lo_less[0:TREES-1][1:TREE_LEVELS][0:LLR_SLOTS/2-1];
+  reg demap_hi_less[0:TREES-1][1:TREE_LEVELS][0:LLR_SLOTS/2-1];
+  reg demap_hi_equal[0:TREES-1][1:TREE_LEVELS][0:LLR_SLOTS/2-1];
   reg demap_member;
+  reg demap_take_odd;
   integer level;
   integer node;
 
+  // leaves from the s7 distances for the first compares, picks from the s8 copies
   always @(*) begin
     for (tree = 0; tree < TREES; tree = tree + 1) begin
       for (slot = 0; slot < LLR_SLOTS; slot = slot + 1) begin
-        demap_member = (tree % 2 == 1) ? demap_mask_set_s6[(tree/2)*LLR_SLOTS+slot]
-            : demap_mask_clear_s6[(tree/2)*LLR_SLOTS+slot];
-        demap_leaf = demap_member ? demap_dist_s6[slot] : DIST_MAX;
-        demap_tree[tree][0][slot] = demap_leaf;
+        demap_member = (tree % 2 == 1) ? demap_mask_set_s7[(tree/2)*LLR_SLOTS+slot]
+            : demap_mask_clear_s7[(tree/2)*LLR_SLOTS+slot];
+        demap_leaf_lo[tree][slot] = demap_member ? demap_dist_lo_s7[slot] : DIST_MAX_LO;
+        demap_leaf_hi[tree][slot] = demap_member ? demap_dist_hi_s7[slot] : DIST_MAX_HI;
       end
-    end
-  end
-
-  reg signed [LLR_DIST_W-1:0] demap_tree_q[0:TREES-1][1:TREE_LEVELS][0:LLR_SLOTS/2-1];
-
-  always @(posedge clk) begin
-    for (tree = 0; tree < TREES; tree = tree + 1) begin
       for (node = 0; node < LLR_SLOTS / 2; node = node + 1) begin
-        demap_tree_q[tree][1][node] <=
-            (demap_tree[tree][0][2*node+1] < demap_tree[tree][0][2*node])
-            ? demap_tree[tree][0][2*node+1] : demap_tree[tree][0][2*node];
+        demap_take_odd = demap_hi_less[tree][1][node]
+            || (demap_hi_equal[tree][1][node] && demap_lo_less[tree][1][node]);
+        demap_member = (tree % 2 == 1)
+            ? demap_mask_set_s8[(tree/2)*LLR_SLOTS+2*node+demap_take_odd]
+            : demap_mask_clear_s8[(tree/2)*LLR_SLOTS+2*node+demap_take_odd];
+        demap_pick_lo[tree][1][node] = demap_member
+            ? demap_dist_lo_s8[2*node+demap_take_odd] : DIST_MAX_LO;
+        demap_pick_hi[tree][1][node] = demap_member
+            ? demap_dist_hi_s8[2*node+demap_take_odd] : DIST_MAX_HI;
       end
       for (level = 2; level <= TREE_LEVELS; level = level + 1) begin
         for (node = 0; node < (LLR_SLOTS >> level); node = node + 1) begin
-          demap_tree_q[tree][level][node] <=
-              (demap_tree_q[tree][level-1][2*node+1] < demap_tree_q[tree][level-1][2*node])
-              ? demap_tree_q[tree][level-1][2*node+1] : demap_tree_q[tree][level-1][2*node];
+          demap_take_odd = demap_hi_less[tree][level][node]
+              || (demap_hi_equal[tree][level][node] && demap_lo_less[tree][level][node]);
+          demap_pick_lo[tree][level][node] = demap_take_odd
+              ? demap_node_lo[tree][level-1][2*node+1] : demap_node_lo[tree][level-1][2*node];
+          demap_pick_hi[tree][level][node] = demap_take_odd
+              ? demap_node_hi[tree][level-1][2*node+1] : demap_node_hi[tree][level-1][2*node];
         end
       end
     end
   end
 
-  // s12: bit metric
-  reg signed [LLR_DELTA_W-1:0] demap_delta_s12[0:LLR_BITS_MAX-1];
-
   always @(posedge clk) begin
-    for (k = 0; k < LLR_BITS_MAX; k = k + 1) begin
-      demap_delta_s12[k] <= demap_tree_q[2*k+1][TREE_LEVELS][0] - demap_tree_q[2*k][TREE_LEVELS][0];
+    for (tree = 0; tree < TREES; tree = tree + 1) begin
+      for (node = 0; node < LLR_SLOTS / 2; node = node + 1) begin
+        demap_lo_less[tree][1][node] <= demap_leaf_lo[tree][2*node+1] < demap_leaf_lo[tree][2*node];
+        demap_hi_less[tree][1][node] <= demap_leaf_hi[tree][2*node+1] < demap_leaf_hi[tree][2*node];
+        demap_hi_equal[tree][1][node] <= demap_leaf_hi[tree][2*node+1] == demap_leaf_hi[tree][2*node];
+      end
+      for (level = 1; level < TREE_LEVELS; level = level + 1) begin
+        for (node = 0; node < (LLR_SLOTS >> level); node = node + 1) begin
+          demap_node_lo[tree][level][node] <= demap_pick_lo[tree][level][node];
+          demap_node_hi[tree][level][node] <= demap_pick_hi[tree][level][node];
+        end
+        for (node = 0; node < (LLR_SLOTS >> (level + 1)); node = node + 1) begin
+          demap_lo_less[tree][level+1][node] <=
+              demap_pick_lo[tree][level][2*node+1] < demap_pick_lo[tree][level][2*node];
+          demap_hi_less[tree][level+1][node] <=
+              demap_pick_hi[tree][level][2*node+1] < demap_pick_hi[tree][level][2*node];
+          demap_hi_equal[tree][level+1][node] <=
+              demap_pick_hi[tree][level][2*node+1] == demap_pick_hi[tree][level][2*node];
+        end
+      end
     end
   end
 
-  // s13: round to q4.12 and saturate
-  reg [LLR_BITS_MAX*LLR_D16_W-1:0] demap_d16_s13;
+  // s13: low half of the bit metric, the two minima taken from the last picks
+  reg [DIST_LO_W-1:0] demap_delta_lo_s13[0:LLR_BITS_MAX-1];
+  reg demap_borrow_s13[0:LLR_BITS_MAX-1];
+  reg signed [DIST_HI_W-1:0] demap_set_hi_s13[0:LLR_BITS_MAX-1];
+  reg signed [DIST_HI_W-1:0] demap_clear_hi_s13[0:LLR_BITS_MAX-1];
+  reg [DIST_LO_W:0] demap_delta_lo[0:LLR_BITS_MAX-1];
+  reg [DELTA_HI_W-1:0] demap_delta_hi[0:LLR_BITS_MAX-1];
+
+  always @(*) begin
+    for (k = 0; k < LLR_BITS_MAX; k = k + 1) begin
+      demap_delta_lo[k] = {1'b0, demap_pick_lo[2*k+1][TREE_LEVELS][0]}
+          - {1'b0, demap_pick_lo[2*k][TREE_LEVELS][0]};
+      demap_delta_hi[k] = {demap_set_hi_s13[k][DIST_HI_W-1], demap_set_hi_s13[k]}
+          - {demap_clear_hi_s13[k][DIST_HI_W-1], demap_clear_hi_s13[k]}
+          - {{DELTA_HI_W - 1{1'b0}}, demap_borrow_s13[k]};
+    end
+  end
+
+  always @(posedge clk) begin
+    for (k = 0; k < LLR_BITS_MAX; k = k + 1) begin
+      demap_delta_lo_s13[k] <= demap_delta_lo[k][DIST_LO_W-1:0];
+      demap_borrow_s13[k] <= demap_delta_lo[k][DIST_LO_W];
+      demap_set_hi_s13[k] <= demap_pick_hi[2*k+1][TREE_LEVELS][0];
+      demap_clear_hi_s13[k] <= demap_pick_hi[2*k][TREE_LEVELS][0];
+    end
+  end
+
+  // s14: high half of the bit metric
+  reg signed [LLR_DELTA_W-1:0] demap_delta_s14[0:LLR_BITS_MAX-1];
+
+  always @(posedge clk) begin
+    for (k = 0; k < LLR_BITS_MAX; k = k + 1) begin
+      demap_delta_s14[k] <= {demap_delta_hi[k], demap_delta_lo_s13[k]};
+    end
+  end
+
+  // s15: round to q4.12 and saturate
+  reg [LLR_BITS_MAX*LLR_D16_W-1:0] demap_d16_s15;
   reg [LLR_BITS_MAX*LLR_D16_W-1:0] demap_d16;
   reg signed [LLR_DELTA_W-1:0] demap_rounded;
 
   always @(*) begin
     for (k = 0; k < LLR_BITS_MAX; k = k + 1) begin
-      demap_rounded = (demap_delta_s12[k] + (1 << 15)) >>> 16;
+      demap_rounded = (demap_delta_s14[k] + (1 << 15)) >>> 16;
       if (demap_rounded > 32767) begin
         demap_d16[k*LLR_D16_W+:LLR_D16_W] = 16'h7fff;
       end else if (demap_rounded < -32768) begin
@@ -328,11 +442,11 @@ module tkd_llr_demap (
   end
 
   always @(posedge clk) begin
-    demap_d16_s13 <= demap_d16;
+    demap_d16_s15 <= demap_d16;
   end
 
   assign out_valid = demap_valid[STAGES];
   assign out_side  = demap_side[STAGES];
-  assign out_d16   = demap_d16_s13;
+  assign out_d16   = demap_d16_s15;
 
 endmodule

@@ -26,7 +26,8 @@ module tkd_llr_scale (
   `include "tkd_llr_defs.vh"
 
   localparam RECIP_TAG_W = 1 + TKD_LANE_W;
-  localparam INIT_SNR_DELAY = 9;
+  localparam INIT_SNR_DELAY = 11;
+  localparam INIT_WRITE_DELAY = 3;
 
   input wire clk;
   input wire rst_n;
@@ -109,23 +110,30 @@ module tkd_llr_scale (
     end
   end
 
-  // the write waits one more cycle, so that the last symbol of the previous burst,
+  // the write waits three more cycles, so that the last symbol of the previous burst,
   // which reads its scale at the demapper output, still sees the old value
-  reg init_valid_i2;
-  reg [TKD_LANE_W-1:0] init_lane_i2;
-  reg [LLR_SCALE_W-1:0] init_scale_i2;
+  reg [INIT_WRITE_DELAY:1] init_valid_delay;
+  reg [TKD_LANE_W-1:0] init_lane_delay[1:INIT_WRITE_DELAY];
+  reg [LLR_SCALE_W-1:0] init_scale_delay[1:INIT_WRITE_DELAY];
+  wire init_valid_write = init_valid_delay[INIT_WRITE_DELAY];
+  wire [TKD_LANE_W-1:0] init_lane_write = init_lane_delay[INIT_WRITE_DELAY];
+  wire [LLR_SCALE_W-1:0] init_scale_write = init_scale_delay[INIT_WRITE_DELAY];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      init_valid_i2 <= 1'b0;
+      init_valid_delay <= {INIT_WRITE_DELAY{1'b0}};
     end else begin
-      init_valid_i2 <= init_valid_i1;
+      init_valid_delay <= {init_valid_delay[INIT_WRITE_DELAY-1:1], init_valid_i1};
     end
   end
 
   always @(posedge clk) begin
-    init_lane_i2  <= init_lane_i1;
-    init_scale_i2 <= init_scale;
+    init_lane_delay[1]  <= init_lane_i1;
+    init_scale_delay[1] <= init_scale;
+    for (stage = 2; stage <= INIT_WRITE_DELAY; stage = stage + 1) begin
+      init_lane_delay[stage]  <= init_lane_delay[stage-1];
+      init_scale_delay[stage] <= init_scale_delay[stage-1];
+    end
   end
 
   // burst start snr, rnd((2048 - L(mant) - 64 exp) 771, 6)
@@ -209,14 +217,14 @@ module tkd_llr_scale (
       snr_short <= {TKD_LANES{1'b0}};
     end else begin
       for (lane = 0; lane < TKD_LANES; lane = lane + 1) begin
-        if (init_valid_i2 && init_lane_i2 == lane[TKD_LANE_W-1:0]) begin
+        if (init_valid_write && init_lane_write == lane[TKD_LANE_W-1:0]) begin
           snr_short[lane] <= 1'b1;
         end else if (sc_apply && sc_lane == lane[TKD_LANE_W-1:0]) begin
           snr_short[lane] <= 1'b0;
         end
       end
       for (slot = 0; slot < 2 * TKD_LANES; slot = slot + 1) begin
-        if (init_valid_i2 && init_lane_i2 == slot[TKD_LANE_W:1]) begin
+        if (init_valid_write && init_lane_write == slot[TKD_LANE_W:1]) begin
           scale_pending_valid[slot] <= 1'b0;
         end else if (job_match && job_slot == slot[TKD_LANE_W:0]) begin
           scale_pending_valid[slot] <= 1'b1;
@@ -229,8 +237,8 @@ module tkd_llr_scale (
 
   always @(posedge clk) begin
     for (lane = 0; lane < TKD_LANES; lane = lane + 1) begin
-      if (init_valid_i2 && init_lane_i2 == lane[TKD_LANE_W-1:0]) begin
-        scale_current[lane] <= init_scale_i2;
+      if (init_valid_write && init_lane_write == lane[TKD_LANE_W-1:0]) begin
+        scale_current[lane] <= init_scale_write;
         snr_current[lane]   <= init_snr_delay[INIT_SNR_DELAY-1];
       end else if (sc_apply && sc_lane == lane[TKD_LANE_W-1:0]) begin
         scale_current[lane] <= scale_pending[sc_slot];

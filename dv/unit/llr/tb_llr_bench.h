@@ -20,7 +20,7 @@ using tkd_llr::Request;
 using tkd_llr::Symbol;
 
 constexpr int kLanes = tkd_llr::kLanes;
-constexpr int kBeatLatency = 22;
+constexpr int kBeatLatency = 24;
 constexpr int kQueueItems = 48;
 
 // token field positions, as in the pipe include file
