@@ -206,6 +206,11 @@ A lane can issue one of three kinds of write burst:
 * completion: one beat at RING_BASE + 16 x index, once every write into that
   buffer has its response. Completions are issued in ring order.
 
+The three limits of a data burst (the rest of the buffer, the 4 KB boundary
+and the end mark) are compared with each other in parallel, and the FIFO
+compare and the next positions are formed for each limit and then selected,
+so the size of the next burst takes one compare level, not a chain.
+
 Lanes with a write ready are served by weighted round robin. In a round each
 lane may issue up to WEIGHT.DMA bursts, and a lane without a ready burst
 passes its turn. A burst's address and data are sent together, and its W
@@ -248,6 +253,25 @@ then high. After an error the lane leaves the stopping state when it is idle
 and tkd_sch has advanced its demodulator epoch, whichever comes last. After
 a lane reset it leaves when the reset level falls. The shared channels are
 never reset by a lane.
+
+Modules
+-------
+
+=================== ===========================================================
+Module              Contents
+=================== ===========================================================
+tkd_dma_input       FIFO pointers, group drops and end marks of every lane,
+                    record tokens and fields into the join FIFOs
+tkd_dma_join        join engine and merge of the record store
+tkd_dma_lane        one per lane: held descriptors, write candidate and
+                    position, stopping state
+tkd_dma_fetch       one per lane: fetch size and request, descriptor reads
+tkd_dma_store       one per lane: record store entries and burst numbers
+tkd_dma_complete    one per lane: completion order, ring indices, outstanding
+                    transactions and the completion word
+tkd_dma_write       weighted arbiter, AW and W channels
+tkd_dma_read        AR channel
+=================== ===========================================================
 
 Ports
 -----

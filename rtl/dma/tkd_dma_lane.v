@@ -66,18 +66,13 @@ module tkd_dma_lane (
   localparam PAGE_W = AW - 12;
   localparam OFF_W = TKD_DMA_PAGE_BEATS_W;
   localparam FETCH_W = 3;
-  localparam QUEUE_W = TKD_DMA_KIND_W + SW;
   localparam MODE_DATA = 1'b0;
   localparam MODE_RECORD = 1'b1;
   localparam [KW-1:0] BURST_MAX = TKD_DMA_BURST_MAX;
-  localparam [FETCH_W-1:0] FETCH_MAX = TKD_DMA_SLOTS;
   localparam [LW-1:0] REC_BEATS = TKD_DMA_REC_BEATS;
   localparam integer PAGE_BEATS = 1 << OFF_W;
   localparam integer DATA_TAIL = PAGE_BEATS - TKD_DMA_BURST_MAX;
-  localparam integer FETCH_TAIL = PAGE_BEATS - TKD_DMA_SLOTS;
   localparam [OFF_W-1:0] PAGE_TAIL = DATA_TAIL[OFF_W-1:0];
-  localparam [OFF_W-1:0] PAGE_FETCH_TAIL = FETCH_TAIL[OFF_W-1:0];
-  localparam [IW-1:0] FETCH_MAX_INDEX = TKD_DMA_SLOTS;
   localparam [LW-1:0] BURST_MAX_LEN = TKD_DMA_BURST_MAX;
   localparam [PW-1:0] BURST_MAX_PTR = TKD_DMA_BURST_MAX;
 
@@ -133,33 +128,6 @@ module tkd_dma_lane (
   output wire error_pulse;
   output wire idle;
 
-  // base + 16 x index, the upper part only takes the carry
-  function [AW-1:0] ring_addr;
-    input [AW-1:4] base;
-    input [IW-1:0] index;
-    reg [IW:0] low;
-    begin
-      low = {1'b0, base[4+:IW]} + {1'b0, index};
-      ring_addr = {low[IW] ? base[AW-1:IW+4] + 1'b1 : base[AW-1:IW+4], low[IW-1:0], 4'b0000};
-    end
-  endfunction
-
-  function [FETCH_W-1:0] min_beats;
-    input [FETCH_W-1:0] a;
-    input [FETCH_W-1:0] b;
-    begin
-      min_beats = a < b ? a : b;
-    end
-  endfunction
-
-  function [KW-1:0] min_burst;
-    input [KW-1:0] a;
-    input [KW-1:0] b;
-    begin
-      min_burst = a < b ? a : b;
-    end
-  endfunction
-
   // held descriptors
   reg [AW-1:0] slot_addr[0:NS-1];
   reg [LW-1:0] slot_len[0:NS-1];
@@ -174,39 +142,7 @@ module tkd_dma_lane (
   reg [NS-1:0] slot_error;
   reg [NS-1:0] slot_trunc;
   reg [NS-1:0] slot_comp;
-
-  reg [SW-1:0] alloc_ptr;
   reg [SW-1:0] use_ptr;
-  reg [SW-1:0] comp_issue_ptr;
-  reg [SW-1:0] comp_ptr;
-  reg [TKD_DMA_HELD_W-1:0] held;
-
-  // ring indices
-  reg [IW-1:0] fetch_index;
-  reg [IW-1:0] issue_index;
-  reg [IW-1:0] head_index;
-  reg [TKD_CPL_SEQ_W-1:0] issue_seq;
-  reg [AW-1:0] fetch_addr_q;
-  reg [AW-1:0] comp_addr_q;
-
-  // descriptor read
-  reg rd_pend;
-  reg [SW-1:0] rd_start;
-  reg [SW-1:0] rd_fill;
-  reg [FETCH_W-1:0] rd_count;
-  reg rd_err;
-  reg fetch_req_q;
-
-  // record store entries
-  reg [PW-1:0] entry_mark[0:NS-1];
-  reg [TKD_BURST_W-1:0] entry_burst[0:NS-1];
-  reg [NS-1:0] entry_trunc;
-  reg [SW-1:0] entry_head;
-  reg [TKD_DMA_HELD_W-1:0] entry_count;
-  reg entry_open;
-  reg entry_inflight;
-  reg [TKD_BURST_W-1:0] next_burst;
-  reg [TKD_EPOCH_W-1:0] seen_epoch;
 
   // a full buffer waits for the end mark to know whether it is the last
   reg fill_pending;
@@ -220,43 +156,8 @@ module tkd_dma_lane (
   reg [OFF_W-1:0] w_off;
   reg [PW-1:0] issue_ptr;
 
-  // stop
-  reg stop;
-  reg stop_reset;
-  reg stop_closed;
-  reg stop_done;
-  reg [TKD_EPOCH_W-1:0] stop_epoch;
-  reg idle_q;
   reg change_q;
   reg change_q2;
-
-  wire [IW-1:0] size_mask = {IW{1'b1}} >> (IW - ring_log2_size);
-  wire [SW-1:0] cur = use_ptr;
-  wire [SW-1:0] ci = comp_issue_ptr;
-  wire [SW-1:0] entry_tail = entry_head + entry_count[SW-1:0];
-  wire entry_final = entry_count != 0 && !(entry_open && entry_count == 1) && !entry_inflight;
-  wire [PW-1:0] entry_head_mark = entry_mark[entry_head];
-  wire [TKD_BURST_W-1:0] data_burst = entry_count != 0 ? entry_burst[entry_head] : next_burst;
-
-  // responses
-  wire out_empty;
-  wire out_full;
-  wire [3:0] out_count;
-  wire [QUEUE_W-1:0] out_head;
-  wire [TKD_DMA_KIND_W-1:0] out_kind = out_head[SW+:TKD_DMA_KIND_W];
-  wire [SW-1:0] out_slot = out_head[SW-1:0];
-  wire b_error = b_valid && b_resp[1];
-  wire b_done = b_valid && out_kind == TKD_DMA_KIND_DONE;
-  wire r_error_now = r_valid && r_resp[1];
-  wire r_end = r_valid && r_last;
-  wire r_bad = r_end && (rd_err || r_error_now);
-  wire err_event = b_error || r_bad;
-
-  // fetch size
-  reg [IW-1:0] f_avail;
-  reg [IW-1:0] f_to_end;
-  reg [OFF_W-1:0] f_page_pos;
-  reg [FETCH_W-1:0] f_beats;
 
   // candidate registers
   reg cand_data;
@@ -272,12 +173,159 @@ module tkd_dma_lane (
   reg cand_last;
   reg [OFF_W:0] cand_off_next;
   reg [PW-1:0] cand_issue_next;
-  reg [TKD_AXI_DATA_W-1:0] cand_word;
 
+  wire [IW-1:0] size_mask = {IW{1'b1}} >> (IW - ring_log2_size);
+  wire [SW-1:0] cur = use_ptr;
   wire grant_data = wr_grant && cand_kind == TKD_DMA_KIND_DATA;
   wire grant_rec = wr_grant && cand_kind == TKD_DMA_KIND_RECORD;
-  wire grant_comp = wr_grant && cand_kind == TKD_DMA_KIND_DONE;
+  wire stop;
   wire stop_gate = stop || lane_reset;
+
+  // descriptor fetch
+  wire rd_pend;
+  wire [SW-1:0] rd_start;
+  wire [SW-1:0] rd_fill;
+  wire [FETCH_W-1:0] rd_count;
+  wire r_end;
+  wire r_bad;
+  wire stop_finish;
+  wire [SW-1:0] comp_ptr;
+  wire b_done;
+
+  tkd_dma_fetch u_fetch (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ring_base  (ring_base),
+      .size_mask  (size_mask),
+      .ring_enable(ring_enable),
+      .ring_tail  (ring_tail),
+      .ring_start (ring_start),
+      .stop_gate  (stop_gate),
+      .stop_finish(stop_finish),
+      .change_hold(change_q),
+      .head_index (head),
+      .comp_ptr   (comp_ptr),
+      .b_done     (b_done),
+      .fetch_req  (fetch_req),
+      .fetch_beats(fetch_beats),
+      .fetch_addr (fetch_addr),
+      .fetch_grant(fetch_grant),
+      .r_valid    (r_valid),
+      .r_resp     (r_resp),
+      .r_last     (r_last),
+      .rd_pend    (rd_pend),
+      .rd_start   (rd_start),
+      .rd_fill    (rd_fill),
+      .rd_count   (rd_count),
+      .r_end      (r_end),
+      .r_bad      (r_bad)
+  );
+
+  // record store entries
+  wire [SW-1:0] entry_head;
+  wire [TKD_DMA_HELD_W-1:0] entry_count;
+  wire entry_open;
+  wire entry_inflight;
+  wire entry_final;
+  wire store_change;
+  wire [PW-1:0] entry_head_mark;
+  wire entry_head_trunc;
+  wire [TKD_BURST_W-1:0] entry_head_burst;
+  wire [TKD_BURST_W-1:0] data_burst;
+  wire step_short;
+
+  tkd_dma_store u_store (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .lane_epoch      (lane_epoch),
+      .stop            (stop),
+      .commit_valid    (commit_valid),
+      .commit_merge    (commit_merge),
+      .commit_mark     (commit_mark),
+      .commit_truncated(commit_truncated),
+      .commit_burst    (commit_burst),
+      .commit_new_burst(commit_new_burst),
+      .join_busy       (join_busy),
+      .rec_read_done   (rec_read_done),
+      .rec_issued      (grant_rec && cand_rec_final),
+      .rec_dropped     (step_short),
+      .store_head      (entry_head),
+      .store_tail      (store_tail),
+      .store_count     (entry_count),
+      .store_open      (entry_open),
+      .store_inflight  (entry_inflight),
+      .store_final     (entry_final),
+      .store_change    (store_change),
+      .head_mark       (entry_head_mark),
+      .head_truncated  (entry_head_trunc),
+      .head_burst      (entry_head_burst),
+      .data_burst      (data_burst)
+  );
+
+  // completions
+  reg [NS-1:0] slot_idle;
+  reg [NS*LW-1:0] slot_used_flat;
+  reg [NS*TKD_BURST_W-1:0] slot_burst_flat;
+  reg [NS*AW-1:0] slot_addr_flat;
+  integer i;
+
+  always @(*) begin
+    for (i = 0; i < NS; i = i + 1) begin
+      slot_idle[i] = slot_pend[i] == 0;
+      slot_used_flat[i*LW+:LW] = slot_used[i];
+      slot_burst_flat[i*TKD_BURST_W+:TKD_BURST_W] = slot_burst[i];
+      slot_addr_flat[i*AW+:AW] = slot_addr[i];
+    end
+  end
+
+  wire [SW-1:0] ci;
+  wire c_comp;
+  wire [AW-1:0] comp_addr;
+  wire out_empty;
+  wire [SW-1:0] out_slot;
+  wire b_error;
+
+  tkd_dma_complete u_complete (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .ring_base     (ring_base),
+      .size_mask     (size_mask),
+      .ring_start    (ring_start),
+      .stop_finish   (stop_finish),
+      .wr_grant      (wr_grant),
+      .wr_kind       (cand_kind),
+      .write_slot    (cur),
+      .b_valid       (b_valid),
+      .b_resp        (b_resp),
+      .slot_valid    (slot_valid),
+      .slot_closed   (slot_closed),
+      .slot_done     (slot_comp),
+      .slot_idle     (slot_idle),
+      .slot_record   (slot_record),
+      .slot_last     (slot_last),
+      .slot_error    (slot_error),
+      .slot_truncated(slot_trunc),
+      .slot_used     (slot_used_flat),
+      .slot_burst    (slot_burst_flat),
+      .slot_addr     (slot_addr_flat),
+      .fill_pending  (fill_pending),
+      .fill_slot     (fill_slot),
+      .comp_issue_ptr(ci),
+      .comp_ptr      (comp_ptr),
+      .comp_ready    (c_comp),
+      .comp_addr     (comp_addr),
+      .comp_word     (wr_word),
+      .out_empty     (out_empty),
+      .out_slot      (out_slot),
+      .b_done        (b_done),
+      .b_error       (b_error),
+      .head          (head),
+      .desc_pulse    (desc_pulse),
+      .record_pulse  (record_pulse)
+  );
+
+  wire grant_comp = wr_grant && cand_kind == TKD_DMA_KIND_DONE;
+  wire err_event = b_error || r_bad;
 
   // writer steps that need no bus
   wire cur_open = slot_valid[cur] && !slot_closed[cur];
@@ -285,14 +333,14 @@ module tkd_dma_lane (
   wire [PW-1:0] limit_mark = entry_count != 0 ? entry_head_mark : join_held ? commit_mark : pend_mark;
   wire [PW-1:0] live_to_mark = limit_mark - issue_ptr;
   wire mark_final = entry_count != 0 ? entry_final : pend_mark_valid || join_busy;
-  wire mark_truncated = entry_count != 0 ? entry_trunc[entry_head] :
+  wire mark_truncated = entry_count != 0 ? entry_head_trunc :
       join_held ? commit_truncated : pend_truncated;
   wire end_reached = !stop_gate && w_mode == MODE_DATA && entry_final && live_to_mark == 0;
   wire rec_short = !stop_gate && w_mode == MODE_RECORD && entry_final && cur_open &&
       slot_len[cur] < REC_BEATS;
   wire buf_start = !stop_gate && w_mode == MODE_DATA && !w_started && cur_open;
   wire step_end = !wr_grant && end_reached;
-  wire step_short = !wr_grant && !end_reached && rec_short;
+  assign step_short = !wr_grant && !end_reached && rec_short;
   wire step_start = !wr_grant && !end_reached && !rec_short && buf_start;
   wire end_close = step_end && cur_open && slot_used[cur] != 0;
 
@@ -301,31 +349,31 @@ module tkd_dma_lane (
       (mark_final || fifo_wr_ptr != issue_ptr);
   wire fill_is_last = mark_final && live_to_mark == 0;
 
-  // stop sequence
-  wire lane_quiet = out_empty && !rd_pend;
-  wire comp_waiting = slot_valid[ci] && slot_closed[ci];
-  wire stop_close = stop && !stop_closed && lane_quiet && !comp_waiting && !wr_grant;
-  wire stop_finish = stop && stop_closed && !stop_done && lane_quiet && !comp_waiting && !wr_grant;
-  wire stop_leave = stop && stop_done && !lane_reset && (stop_reset || lane_epoch != stop_epoch);
+  // stopping state
+  wire stop_close;
+  wire stop_leave;
 
-  // store events
-  wire entry_free = (rec_read_done && !stop) || (step_short);
-  wire store_commit = commit_valid && !stop;
-  wire early_close = entry_open && !join_busy && entry_count < NS;
-  wire store_change = store_commit || entry_free || early_close || rec_read_done;
-
-  // fetch
-  wire [FETCH_W-1:0] fetch_room = FETCH_MAX - held;
+  tkd_dma_stop u_stop (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .lane_epoch  (lane_epoch),
+      .lane_reset  (lane_reset),
+      .err_event   (err_event),
+      .lane_quiet  (out_empty && !rd_pend),
+      .comp_waiting(slot_valid[ci] && slot_closed[ci]),
+      .wr_grant    (wr_grant),
+      .fetch_grant (fetch_grant),
+      .stop        (stop),
+      .stop_close  (stop_close),
+      .stop_finish (stop_finish),
+      .stop_leave  (stop_leave),
+      .idle        (idle)
+  );
 
   assign fifo_issue_ptr = issue_ptr;
   assign lane_stop = stop;
-  assign store_tail = entry_tail;
   assign store_count = entry_count;
   assign store_open = entry_open;
-  // the count uses RING_TAIL of the grant cycle
-  assign fetch_req = fetch_req_q && !rd_pend && !change_q && !stop_gate && f_avail != 0;
-  assign fetch_beats = f_beats;
-  assign fetch_addr = fetch_addr_q;
   // a change reaches the candidate through the completion address two cycles later
   assign wr_req = (cand_comp || (!stop_gate && (cand_data || cand_rec))) && !change_q && !change_q2;
   assign wr_kind = cand_kind;
@@ -334,156 +382,20 @@ module tkd_dma_lane (
   assign wr_fifo_ptr = issue_ptr[TKD_DMA_FIFO_AW-1:0];
   assign wr_rec_slot = entry_head;
   assign wr_rec_part = cand_part;
-  assign wr_word = cand_word;
-  assign head = head_index;
-  assign desc_pulse = b_done && !slot_record[out_slot];
-  assign record_pulse = b_done && slot_record[out_slot];
   assign error_pulse = err_event;
-  assign idle = idle_q;
 
-  // outstanding transactions in issue order
-  tkd_fifo #(
-      .WIDTH     (QUEUE_W),
-      .DEPTH_LOG2(3)
-  ) u_outstanding (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clr      (1'b0),
-      .push     (wr_grant),
-      .push_data({cand_kind, cand_kind == TKD_DMA_KIND_DONE ? ci : cur}),
-      .pop      (b_valid),
-      .pop_data (out_head),
-      .empty    (out_empty),
-      .full     (out_full),
-      .count    (out_count)
-  );
-
-  // fetch request
-
-  always @(*) begin
-    f_avail = (ring_tail - fetch_index) & size_mask;
-    f_to_end = size_mask - fetch_index;
-    f_page_pos = ring_base[4+:OFF_W] + fetch_index[OFF_W-1:0];
-    f_beats = fetch_room;
-    if (f_to_end < FETCH_MAX_INDEX - 1'b1) begin
-      f_beats = min_beats(f_beats, f_to_end[FETCH_W-1:0] + 1'b1);
-    end
-    if (f_avail < FETCH_MAX_INDEX) begin
-      f_beats = min_beats(f_beats, f_avail[FETCH_W-1:0]);
-    end
-    if (f_page_pos > PAGE_FETCH_TAIL) begin
-      f_beats = min_beats(f_beats, 3'd0 - f_page_pos[FETCH_W-1:0]);
-    end
-  end
-
+  // buffer in use
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fetch_req_q <= 1'b0;
-    end else begin
-      fetch_req_q <= ring_enable && !stop_gate && !rd_pend && held <= 2 && f_avail != 0;
-    end
-  end
-
-  always @(posedge clk) begin
-    fetch_addr_q <= ring_addr(ring_base[AW-1:4], fetch_index);
-    comp_addr_q  <= ring_addr(ring_base[AW-1:4], issue_index);
-  end
-
-  // ring indices
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fetch_index <= {IW{1'b0}};
-      issue_index <= {IW{1'b0}};
-      head_index  <= {IW{1'b0}};
-      issue_seq   <= {TKD_CPL_SEQ_W{1'b0}};
-    end else if (ring_start) begin
-      fetch_index <= {IW{1'b0}};
-      issue_index <= {IW{1'b0}};
-      head_index  <= {IW{1'b0}};
-      issue_seq   <= {TKD_CPL_SEQ_W{1'b0}};
-    end else begin
-      if (stop_finish) begin
-        fetch_index <= head_index;
-      end else if (fetch_grant) begin
-        fetch_index <= (fetch_index + {{(IW - FETCH_W) {1'b0}}, f_beats}) & size_mask;
-      end else if (r_bad) begin
-        fetch_index <= (fetch_index - {{(IW - FETCH_W) {1'b0}}, rd_count}) & size_mask;
-      end
-      if (grant_comp) begin
-        issue_index <= (issue_index + 1'b1) & size_mask;
-        issue_seq   <= issue_seq + 1'b1;
-      end
-      if (b_done) begin
-        head_index <= (head_index + 1'b1) & size_mask;
-      end
-    end
-  end
-
-  // descriptor read state
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      rd_pend  <= 1'b0;
-      rd_start <= {SW{1'b0}};
-      rd_fill  <= {SW{1'b0}};
-      rd_count <= {FETCH_W{1'b0}};
-      rd_err   <= 1'b0;
-    end else if (fetch_grant) begin
-      rd_pend  <= 1'b1;
-      rd_start <= alloc_ptr;
-      rd_fill  <= alloc_ptr;
-      rd_count <= f_beats;
-      rd_err   <= 1'b0;
-    end else if (r_valid) begin
-      rd_fill <= rd_fill + 1'b1;
-      if (r_error_now) begin
-        rd_err <= 1'b1;
-      end
-      if (r_last) begin
-        rd_pend <= 1'b0;
-      end
-    end
-  end
-
-  // slot pointers
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      alloc_ptr      <= {SW{1'b0}};
-      use_ptr        <= {SW{1'b0}};
-      comp_issue_ptr <= {SW{1'b0}};
-      comp_ptr       <= {SW{1'b0}};
-      held           <= {TKD_DMA_HELD_W{1'b0}};
+      use_ptr <= {SW{1'b0}};
     end else if (stop_finish) begin
-      alloc_ptr      <= comp_ptr;
-      use_ptr        <= comp_ptr;
-      comp_issue_ptr <= comp_ptr;
-      held           <= {TKD_DMA_HELD_W{1'b0}};
-    end else begin
-      if (fetch_grant) begin
-        alloc_ptr <= alloc_ptr + f_beats[SW-1:0];
-      end else if (r_bad) begin
-        alloc_ptr <= alloc_ptr - rd_count[SW-1:0];
-      end
-      if (fetch_grant) begin
-        held <= held + f_beats - {2'b00, b_done};
-      end else if (r_bad) begin
-        held <= held - rd_count - {2'b00, b_done};
-      end else if (b_done) begin
-        held <= held - 1'b1;
-      end
-      if ((grant_data && cand_fill) || (grant_rec && cand_rec_final) || end_close || step_short) begin
-        use_ptr <= use_ptr + 1'b1;
-      end
-      if (grant_comp) begin
-        comp_issue_ptr <= comp_issue_ptr + 1'b1;
-      end
-      if (b_done) begin
-        comp_ptr <= comp_ptr + 1'b1;
-      end
+      use_ptr <= comp_ptr;
+    end else if ((grant_data && cand_fill) || (grant_rec && cand_rec_final) || end_close || step_short) begin
+      use_ptr <= use_ptr + 1'b1;
     end
   end
 
   // slot contents
-  integer i;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       slot_valid  <= {NS{1'b0}};
@@ -538,8 +450,8 @@ module tkd_dma_lane (
               slot_record[i] <= 1'b1;
               slot_used[i]   <= slot_used[i] + {{(LW - KW) {1'b0}}, cand_beats};
               slot_left[i]   <= slot_left[i] - {{(LW - KW) {1'b0}}, cand_beats};
-              slot_trunc[i]  <= entry_trunc[entry_head];
-              slot_burst[i]  <= entry_burst[entry_head];
+              slot_trunc[i]  <= entry_head_trunc;
+              slot_burst[i]  <= entry_head_burst;
               if (cand_rec_final) begin
                 slot_closed[i] <= 1'b1;
               end
@@ -547,14 +459,14 @@ module tkd_dma_lane (
             if (end_close) begin
               slot_closed[i] <= 1'b1;
               slot_last[i]   <= 1'b1;
-              slot_trunc[i]  <= entry_trunc[entry_head];
-              slot_burst[i]  <= entry_burst[entry_head];
+              slot_trunc[i]  <= entry_head_trunc;
+              slot_burst[i]  <= entry_head_burst;
             end
             if (step_short) begin
               slot_closed[i] <= 1'b1;
               slot_record[i] <= 1'b1;
               slot_error[i]  <= 1'b1;
-              slot_burst[i]  <= entry_burst[entry_head];
+              slot_burst[i]  <= entry_head_burst;
             end
           end
           if (fill_resolve && fill_is_last && fill_slot == i[SW-1:0]) begin
@@ -586,63 +498,6 @@ module tkd_dma_lane (
     if (r_valid) begin
       slot_addr[rd_fill] <= r_data[TKD_DESC_ADDR_LSB+:AW];
       slot_len[rd_fill]  <= r_data[TKD_DESC_LEN_LSB+4+:LW];
-    end
-  end
-
-  // record store entries
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      entry_head     <= {SW{1'b0}};
-      entry_count    <= {TKD_DMA_HELD_W{1'b0}};
-      entry_open     <= 1'b0;
-      entry_inflight <= 1'b0;
-      entry_trunc    <= {NS{1'b0}};
-      next_burst     <= {TKD_BURST_W{1'b0}};
-      seen_epoch     <= {TKD_EPOCH_W{1'b0}};
-    end else begin
-      seen_epoch <= lane_epoch;
-      if (grant_rec && cand_rec_final) begin
-        entry_inflight <= 1'b1;
-      end else if (rec_read_done) begin
-        entry_inflight <= 1'b0;
-      end
-      if (stop) begin
-        entry_count <= {TKD_DMA_HELD_W{1'b0}};
-        entry_open  <= 1'b0;
-      end else begin
-        if (entry_free) begin
-          entry_head <= entry_head + 1'b1;
-        end
-        entry_count <= entry_count + {2'b00, store_commit && !commit_merge} - {2'b00, entry_free};
-        if (store_commit && !commit_merge) begin
-          entry_open <= entry_count + {2'b00, !entry_free} == NS;
-        end else if (early_close) begin
-          entry_open <= 1'b0;
-        end
-      end
-      if (store_commit) begin
-        if (commit_merge) begin
-          entry_trunc[entry_tail-1'b1] <= entry_trunc[entry_tail-1'b1] || commit_truncated;
-        end else begin
-          entry_trunc[entry_tail] <= commit_truncated;
-        end
-      end
-      if (lane_epoch != seen_epoch) begin
-        next_burst <= {TKD_BURST_W{1'b0}};
-      end else if (store_commit) begin
-        next_burst <= commit_new_burst + 1'b1;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (store_commit) begin
-      if (commit_merge) begin
-        entry_mark[entry_tail-1'b1] <= commit_mark;
-      end else begin
-        entry_mark[entry_tail]  <= commit_mark;
-        entry_burst[entry_tail] <= commit_burst;
-      end
     end
   end
 
@@ -708,40 +563,66 @@ module tkd_dma_lane (
     end
   end
 
-  // next burst of the lane. The space left in each buffer is kept as its own
-  // count, so no 20-bit subtract sits in front of the size chain.
-  reg [ LW-1:0] c_left;
-  reg [ KW-1:0] c_target;
-  reg [ PW-1:0] c_avail;
-  reg           c_data;
-  reg           c_rec;
-  reg           c_comp;
+  // next burst of the lane. A data burst is cut by the space left in the buffer, the 4 KB
+  // page and the end mark. The three limits are compared pairwise at once, and the FIFO
+  // compare, the fill and last flags and the next positions are formed for every limit
+  // and then selected, so that no compare waits for another.
+  localparam LIMITS = 3;
+  localparam LIMIT_LEFT = 0;
+  localparam LIMIT_PAGE = 1;
+  localparam LIMIT_MARK = 2;
+
+  reg [LW-1:0] c_left;
+  reg [PW-1:0] c_avail;
+  reg [KW-1:0] c_limit[0:LIMITS-1];
+  reg [LIMITS-1:0] c_pick;
+  reg [LIMITS-1:0] c_fits;
+  reg [LIMITS-1:0] c_fill_at;
+  reg [LIMITS-1:0] c_last_at;
+  reg [OFF_W:0] c_off_at[0:LIMITS-1];
+  reg [PW-1:0] c_issue_at[0:LIMITS-1];
+  reg [KW-1:0] c_target;
+  reg [OFF_W:0] c_off_next;
+  reg [PW-1:0] c_issue_next;
+  reg c_data;
+  reg c_rec;
   reg [OFF_W:0] c_rec_room;
-  reg [    1:0] c_rec_beats;
+  reg [1:0] c_rec_beats;
+  integer limit;
 
   always @(*) begin
-    c_avail  = fifo_wr_ptr - issue_ptr;
-    c_left   = slot_left[cur];
-    c_target = BURST_MAX;
-    if (c_left < BURST_MAX_LEN) begin
-      c_target = c_left[KW-1:0];
+    c_avail = fifo_wr_ptr - issue_ptr;
+    c_left = slot_left[cur];
+    c_limit[LIMIT_LEFT] = c_left < BURST_MAX_LEN ? c_left[KW-1:0] : BURST_MAX;
+    c_limit[LIMIT_PAGE] = w_off > PAGE_TAIL ? 5'd0 - w_off[KW-1:0] : BURST_MAX;
+    c_limit[LIMIT_MARK] = limit_valid && live_to_mark < BURST_MAX_PTR ? live_to_mark[KW-1:0] : BURST_MAX;
+    c_pick[LIMIT_LEFT] = c_limit[LIMIT_LEFT] <= c_limit[LIMIT_PAGE]
+        && c_limit[LIMIT_LEFT] <= c_limit[LIMIT_MARK];
+    c_pick[LIMIT_PAGE] = c_limit[LIMIT_PAGE] < c_limit[LIMIT_LEFT]
+        && c_limit[LIMIT_PAGE] <= c_limit[LIMIT_MARK];
+    c_pick[LIMIT_MARK] = !c_pick[LIMIT_LEFT] && !c_pick[LIMIT_PAGE];
+
+    c_target = {KW{1'b0}};
+    c_off_next = {(OFF_W + 1) {1'b0}};
+    c_issue_next = {PW{1'b0}};
+    for (limit = 0; limit < LIMITS; limit = limit + 1) begin
+      c_fits[limit] = c_limit[limit] != 0 && c_avail >= {2'b00, c_limit[limit]};
+      c_fill_at[limit] = c_limit[limit] == c_left[KW-1:0];
+      c_last_at[limit] = {2'b00, c_limit[limit]} == live_to_mark;
+      c_off_at[limit] = {1'b0, w_off} + {{(OFF_W + 1 - KW) {1'b0}}, c_limit[limit]};
+      c_issue_at[limit] = issue_ptr + {2'b00, c_limit[limit]};
+      c_target = c_target | ({KW{c_pick[limit]}} & c_limit[limit]);
+      c_off_next = c_off_next | ({(OFF_W + 1) {c_pick[limit]}} & c_off_at[limit]);
+      c_issue_next = c_issue_next | ({PW{c_pick[limit]}} & c_issue_at[limit]);
     end
-    if (w_off > PAGE_TAIL) begin
-      c_target = min_burst(c_target, 5'd0 - w_off[KW-1:0]);
-    end
-    if (limit_valid && live_to_mark < BURST_MAX_PTR) begin
-      c_target = min_burst(c_target, live_to_mark[KW-1:0]);
-    end
-    c_data = w_mode == MODE_DATA && cur_open && w_started && !entry_inflight && c_target != 0 &&
-        c_avail >= {2'b00, c_target};
+
+    c_data = w_mode == MODE_DATA && cur_open && w_started && !entry_inflight && |(c_pick & c_fits);
     c_rec = w_mode == MODE_RECORD && entry_final && cur_open && slot_len[cur] >= REC_BEATS;
     c_rec_room = {1'b1, {OFF_W{1'b0}}} - {1'b0, slot_addr[cur][4+:OFF_W]};
     c_rec_beats = 2'd3 - w_rec_done;
     if (w_rec_done == 2'd0 && c_rec_room < {{(OFF_W - 1) {1'b0}}, 2'd3}) begin
       c_rec_beats = c_rec_room[1:0];
     end
-    c_comp = slot_valid[ci] && slot_closed[ci] && !slot_comp[ci] && slot_pend[ci] == 0 &&
-        !(fill_pending && fill_slot == ci);
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -768,7 +649,7 @@ module tkd_dma_lane (
     cand_part <= {c_rec_beats + w_rec_done == 2'd3, w_rec_done};
     cand_rec_final <= c_rec_beats + w_rec_done == 2'd3;
     if (c_comp) begin
-      cand_addr <= comp_addr_q;
+      cand_addr <= comp_addr;
     end else if (c_rec && w_rec_done != 2'd0) begin
       cand_addr <= {slot_addr[cur][AW-1:12] + 1'b1, 12'h000};
     end else if (c_rec) begin
@@ -776,64 +657,15 @@ module tkd_dma_lane (
     end else begin
       cand_addr <= {w_page, w_off, 4'b0000};
     end
-    cand_fill <= c_target == c_left[KW-1:0] && c_left <= BURST_MAX_LEN;
-    cand_last <= mark_final && {2'b00, c_target} == live_to_mark;
+    cand_fill <= |(c_pick & c_fill_at) && c_left <= BURST_MAX_LEN;
+    cand_last <= mark_final && |(c_pick & c_last_at);
     cand_mark_known <= mark_final;
-    cand_off_next <= {1'b0, w_off} + {{(OFF_W + 1 - KW) {1'b0}}, c_target};
-    cand_issue_next <= issue_ptr + {2'b00, c_target};
-    cand_word <= {
-      issue_seq,
-      8'h00,
-      slot_used[ci],
-      4'h0,
-      slot_burst[ci],
-      3'b000,
-      slot_trunc[ci],
-      slot_error[ci],
-      slot_last[ci],
-      slot_record[ci],
-      1'b1,
-      slot_addr[ci]
-    };
-  end
-
-  // stop and leave
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stop        <= 1'b0;
-      stop_reset  <= 1'b0;
-      stop_closed <= 1'b0;
-      stop_done   <= 1'b0;
-      stop_epoch  <= {TKD_EPOCH_W{1'b0}};
-      idle_q      <= 1'b0;
-    end else begin
-      if (!stop && (err_event || lane_reset)) begin
-        stop       <= 1'b1;
-        stop_reset <= lane_reset;
-        stop_epoch <= lane_epoch;
-      end else if (stop_leave) begin
-        stop        <= 1'b0;
-        stop_reset  <= 1'b0;
-        stop_closed <= 1'b0;
-        stop_done   <= 1'b0;
-      end else if (stop) begin
-        if (lane_reset) begin
-          stop_reset <= 1'b1;
-        end
-        if (stop_close) begin
-          stop_closed <= 1'b1;
-        end
-        if (stop_finish) begin
-          stop_done <= 1'b1;
-        end
-      end
-      idle_q <= stop ? stop_done && !stop_leave : !lane_reset && lane_quiet && !wr_grant &&
-          !fetch_grant;
-    end
+    cand_off_next <= c_off_next;
+    cand_issue_next <= c_issue_next;
   end
 
   wire lane_unused = ^{
-    out_full, out_count, ring_base[3:0], r_data[DW-1:TKD_DESC_LEN_LSB+TKD_DESC_LEN_W], r_data[TKD_DESC_LEN_LSB+3:AW], r_resp[0], b_resp[0]
+    ring_base[3:0], r_data[DW-1:TKD_DESC_LEN_LSB+TKD_DESC_LEN_W], r_data[TKD_DESC_LEN_LSB+3:AW]
   };
 
 endmodule
