@@ -207,10 +207,10 @@ module tkd_llr_demap (
     for (slot = 0; slot < LLR_SLOTS; slot = slot + 1) begin
       demap_sq_re_s4[slot] <= demap_sq_s3[demap_index_re[slot*LLR_VIDX_W+:LLR_VIDX_W]];
       demap_sq_im_s4[slot] <= demap_sq_s3[demap_index_im[slot*LLR_VIDX_W+:LLR_VIDX_W]];
-      demap_pre_s4[slot] <= demap_pre_s3[demap_index_re[slot*LLR_VIDX_W+:LLR_VIDX_W]];
-      demap_pim_s4[slot] <= demap_pim_s3[demap_index_im[slot*LLR_VIDX_W+:LLR_VIDX_W]];
+      demap_pre_s4[slot]   <= demap_pre_s3[demap_index_re[slot*LLR_VIDX_W+:LLR_VIDX_W]];
+      demap_pim_s4[slot]   <= demap_pim_s3[demap_index_im[slot*LLR_VIDX_W+:LLR_VIDX_W]];
     end
-    demap_mask_set_s4   <= demap_mask_set;
+    demap_mask_set_s4 <= demap_mask_set;
     demap_mask_clear_s4 <= demap_mask_clear;
     demap_dre_abs_s4    <= demap_dre_s3[TKD_SY_DATA_W] ? -demap_dre_s3[TKD_SY_DATA_W-1:0]
         : demap_dre_s3[TKD_SY_DATA_W-1:0];
@@ -291,8 +291,9 @@ module tkd_llr_demap (
   always @(posedge clk) begin
     for (slot = 0; slot < LLR_SLOTS; slot = slot + 1) begin
       demap_dist_lo_s7[slot] <= demap_dist_lo_s6[slot];
-      demap_dist_hi_s7[slot] <= demap_energy_hi_s6[slot] - demap_corr_hi_s6[slot]
-          - $signed({{DIST_HI_W - 1{1'b0}}, demap_borrow_s6[slot]});
+      demap_dist_hi_s7[slot] <= demap_energy_hi_s6[slot] - demap_corr_hi_s6[slot] - $signed(
+          {{DIST_HI_W - 1{1'b0}}, demap_borrow_s6[slot]}
+      );
     end
     demap_mask_set_s7   <= demap_mask_set_s6;
     demap_mask_clear_s7 <= demap_mask_clear_s6;
@@ -408,8 +409,8 @@ module tkd_llr_demap (
   always @(posedge clk) begin
     for (k = 0; k < LLR_BITS_MAX; k = k + 1) begin
       demap_delta_lo_s13[k] <= demap_delta_lo[k][DIST_LO_W-1:0];
-      demap_borrow_s13[k] <= demap_delta_lo[k][DIST_LO_W];
-      demap_set_hi_s13[k] <= demap_pick_hi[2*k+1][TREE_LEVELS][0];
+      demap_borrow_s13[k]   <= demap_delta_lo[k][DIST_LO_W];
+      demap_set_hi_s13[k]   <= demap_pick_hi[2*k+1][TREE_LEVELS][0];
       demap_clear_hi_s13[k] <= demap_pick_hi[2*k][TREE_LEVELS][0];
     end
   end
