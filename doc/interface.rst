@@ -1446,7 +1446,9 @@ lane reset) are given back and fetched again later, so none is skipped.
    * - 63:48
      - BURST
      - burst number of the record, or of the data in the buffer (for a merged
-       record the BURST of the record)
+       record the BURST of the record). With ERROR it is the burst of the
+       data or record part written into the buffer before the lane stopped,
+       or of the lost record when the record descriptor was too short
    * - 87:64
      - BYTES
      - bytes of all write bursts issued into the buffer, whatever their

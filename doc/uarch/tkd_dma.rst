@@ -186,7 +186,10 @@ TAIL is sampled one cycle before the read address is presented.
 
 BURST of a data completion is the BURST of the lane's oldest record entry if
 there is one, and otherwise the burst the input side is filling (the last
-token's BURST plus one, 0 in a new epoch). TRUNCATED is set on the LAST data
+token's BURST plus one, 0 in a new epoch). It is taken when each data burst
+is issued into the buffer, so data of an old epoch keeps its number after
+the epoch changes. A record descriptor takes the BURST of its record, also
+when it is too short for the record. TRUNCATED is set on the LAST data
 descriptor and on the record descriptor of a truncated burst.
 
 Writes
@@ -246,8 +249,9 @@ normally. The open buffer is the held descriptor into which at least one
 burst (data, or a part of a record) has been issued and which is not yet
 completed. When none is outstanding, the open buffer, if any, is completed
 with ERROR, RECORD if it was taken for a record, LAST and
-TRUNCATED clear, BURST as above and BYTES counting every burst issued into
-it, and the lane waits for that response. Descriptors held but not used are
+TRUNCATED clear, BURST of the data or record part issued into it (as
+above) and BYTES counting every burst issued into it, and the lane waits
+for that response. Descriptors held but not used are
 given back, the fetch index returning to the head index. ``dma_sch_idle`` is
 then high. After an error the lane leaves the stopping state when it is idle
 and tkd_sch has advanced its demodulator epoch, whichever comes last. After

@@ -437,13 +437,13 @@ module tkd_dma_lane (
               {3'b000, b_valid && !b_done && out_slot == i[SW-1:0]};
           if (cur == i[SW-1:0]) begin
             if (grant_data) begin
-              slot_used[i] <= slot_used[i] + {{(LW - KW) {1'b0}}, cand_beats};
-              slot_left[i] <= slot_left[i] - {{(LW - KW) {1'b0}}, cand_beats};
+              slot_used[i]  <= slot_used[i] + {{(LW - KW) {1'b0}}, cand_beats};
+              slot_left[i]  <= slot_left[i] - {{(LW - KW) {1'b0}}, cand_beats};
+              slot_burst[i] <= data_burst;
               if (cand_fill) begin
                 slot_closed[i] <= 1'b1;
                 slot_last[i]   <= cand_last;
                 slot_trunc[i]  <= cand_last && mark_truncated;
-                slot_burst[i]  <= data_burst;
               end
             end
             if (grant_rec) begin
@@ -483,7 +483,6 @@ module tkd_dma_lane (
               slot_error[i]  <= 1'b1;
               slot_last[i]   <= 1'b0;
               slot_trunc[i]  <= 1'b0;
-              slot_burst[i]  <= data_burst;
               if (w_mode == MODE_RECORD && ci == cur) begin
                 slot_record[i] <= 1'b1;
               end

@@ -112,6 +112,7 @@ void TkdDmaModel::set_epoch(int lane_index, int epoch) {
     Lane& lane = lanes_[lane_index];
     if (lane.epoch == epoch) return;
     lane.epoch = epoch;
+    lane.burst_restart = true;
     lane.dropping = false;
     lane.group_taken = false;
     lane.burst_groups = 0;
@@ -125,9 +126,17 @@ const DmaDescriptor* TkdDmaModel::descriptor_at(const Lane& lane, uint64_t absol
     return &lane.posted[absolute - first];
 }
 
+// data of the old epoch still waiting after an epoch change keeps its burst, the new epoch starts at 0
+void TkdDmaModel::restart_burst(Lane& lane) {
+    if (!lane.burst_restart) return;
+    lane.burst_restart = false;
+    lane.next_burst = 0;
+}
+
 bool TkdDmaModel::data_beat(int lane_index, int epoch, int beat_index, const DmaBeat& beat) {
     Lane& lane = lanes_[lane_index];
     if (lane.stopping || epoch != lane.epoch) return false;
+    restart_burst(lane);
 
     // the whole group follows the decision taken at beat 0
     if (beat_index == 0) {
@@ -153,6 +162,7 @@ bool TkdDmaModel::data_beat(int lane_index, int epoch, int beat_index, const Dma
 bool TkdDmaModel::record_beat(int lane_index, int epoch, const DmaToken& token) {
     Lane& lane = lanes_[lane_index];
     if (lane.stopping || epoch != lane.epoch) return false;
+    restart_burst(lane);
 
     DmaRecord drops;
     drops.first_drop = lane.dropping ? lane.burst_first_drop : lane.burst_groups;
@@ -163,7 +173,8 @@ bool TkdDmaModel::record_beat(int lane_index, int epoch, const DmaToken& token) 
 
     // the writer may already stand at the end, after a burst cut at a 4 KB boundary
     if (lane.cur_beats > 0 && lane.written == lane.data_total) {
-        complete(lane, false, true, false, drops.truncated, 0, lane.cur_beats * kDmaBeatBytes, lane.cur_content);
+        complete(lane, false, true, false, drops.truncated, lane.cur_burst, lane.cur_beats * kDmaBeatBytes,
+                 lane.cur_content);
     }
     lane.dropping = false;
     lane.group_taken = false;
@@ -182,6 +193,7 @@ bool TkdDmaModel::record_beat(int lane_index, int epoch, const DmaToken& token) 
 bool TkdDmaModel::fields(const DmaFields& fields) {
     Lane& lane = lanes_[fields.lane];
     if (lane.stopping || fields.epoch != lane.epoch) return false;
+    restart_burst(lane);
     lane.fields.push_back(fields);
     try_join(lane);
     return true;
@@ -235,6 +247,7 @@ void TkdDmaModel::join(Lane& lane, const DmaFields& fields, const DmaToken* toke
 
     // a tokenless burst carries no data, so it ends where the data stands now
     if (!token) lane.burst_ends.push_back({end_beat, false});
+    lane.next_burst = uint16_t(fields.burst + 1);
 
     const bool open = !lane.entries.empty() && lane.entries.back().open;
     const int free_entries = kDmaStoreEntries - int(lane.entries.size());
@@ -307,7 +320,13 @@ void TkdDmaModel::settle_full(Lane& lane, bool more_data) {
         last = true;
         truncated = lane.burst_ends.back().truncated;
     }
-    complete(lane, false, last, false, truncated, 0, lane.cur_beats * kDmaBeatBytes, lane.cur_content);
+    complete(lane, false, last, false, truncated, lane.cur_burst, lane.cur_beats * kDmaBeatBytes, lane.cur_content);
+}
+
+// the oldest record entry not yet written, otherwise the burst the input side is filling
+uint16_t TkdDmaModel::data_burst(const Lane& lane) const {
+    if (lane.entries_written < int(lane.entries.size())) return lane.entries[lane.entries_written].record.burst;
+    return lane.next_burst;
 }
 
 void TkdDmaModel::complete(Lane& lane, bool record, bool last, bool error, bool truncated, uint16_t burst,
@@ -397,6 +416,7 @@ bool TkdDmaModel::take_write(int lane_index) {
     const DmaDescriptor* descriptor = descriptor_at(lane, lane.used);
 
     if (write->kind == DmaWriteKind::kRecord) {
+        lane.cur_burst = lane.entries[lane.entries_written].record.burst;
         lane.record_beats += int(write->beats.size());
         if (lane.record_beats < 3) return false;
         lane.record_beats = 0;
@@ -411,6 +431,7 @@ bool TkdDmaModel::take_write(int lane_index) {
         return true;
     }
 
+    lane.cur_burst = data_burst(lane);
     for (const DmaBeat& beat : write->beats) {
         lane.cur_content.insert(lane.cur_content.end(), beat.begin(), beat.end());
         lane.data.pop_front();
@@ -430,9 +451,11 @@ bool TkdDmaModel::take_write(int lane_index) {
     // a buffer that fills with the last beat received waits for the next group or the record beat
     const bool full = lane.cur_beats * kDmaBeatBytes >= descriptor->len;
     if (at_end) {
-        complete(lane, false, true, false, truncated, 0, lane.cur_beats * kDmaBeatBytes, lane.cur_content);
+        complete(lane, false, true, false, truncated, lane.cur_burst, lane.cur_beats * kDmaBeatBytes,
+                 lane.cur_content);
     } else if (full && lane.written < lane.data_total) {
-        complete(lane, false, false, false, false, 0, lane.cur_beats * kDmaBeatBytes, lane.cur_content);
+        complete(lane, false, false, false, false, lane.cur_burst, lane.cur_beats * kDmaBeatBytes,
+                 lane.cur_content);
     } else if (full) {
         lane.full_waiting = true;
     }
@@ -451,8 +474,9 @@ std::optional<DmaCompletion> TkdDmaModel::pop_completion(int lane_index) {
                                 !lane.entries[lane.entries_written].open &&
                                 lane.written == lane.entries[lane.entries_written].end_burst;
         if (descriptor && record_due && descriptor->len < kDmaRecordBytes) {
+            const uint16_t burst = lane.entries[lane.entries_written].record.burst;
             lane.entries.erase(lane.entries.begin() + lane.entries_written);
-            complete(lane, true, false, true, false, 0, 0, {});
+            complete(lane, true, false, true, false, burst, 0, {});
         }
     }
     if (lane.done.empty()) return std::nullopt;
@@ -482,11 +506,12 @@ void TkdDmaModel::stop(int lane_index) {
 void TkdDmaModel::close_stopped(int lane_index) {
     Lane& lane = lanes_[lane_index];
 
-    // only a buffer with a burst issued into it is open, every other held descriptor is given back
+    // only a buffer with a burst issued into it is open, every other held descriptor is given back. Its
+    // BURST is that of the data or record part issued into it.
     if (lane.full_waiting || lane.cur_beats > 0) {
-        complete(lane, false, false, true, false, 0, lane.cur_beats * kDmaBeatBytes, {});
+        complete(lane, false, false, true, false, lane.cur_burst, lane.cur_beats * kDmaBeatBytes, {});
     } else if (lane.record_beats > 0) {
-        complete(lane, true, false, true, false, 0, uint32_t(lane.record_beats) * kDmaBeatBytes, {});
+        complete(lane, true, false, true, false, lane.cur_burst, uint32_t(lane.record_beats) * kDmaBeatBytes, {});
     }
     lane.full_waiting = false;
     lane.record_beats = 0;

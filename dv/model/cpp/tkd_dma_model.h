@@ -207,6 +207,9 @@ class TkdDmaModel {
         int merges = 0;
 
         uint64_t written = 0;
+        uint16_t next_burst = 0;
+        bool burst_restart = false;
+        uint16_t cur_burst = 0;
         uint32_t cur_beats = 0;
         int record_beats = 0;
         bool full_waiting = false;
@@ -222,6 +225,8 @@ class TkdDmaModel {
     void complete(Lane& lane, bool record, bool last, bool error, bool truncated, uint16_t burst,
                   uint32_t bytes, std::vector<uint8_t> content);
     void settle_full(Lane& lane, bool more_data);
+    uint16_t data_burst(const Lane& lane) const;
+    void restart_burst(Lane& lane);
 };
 
 }  // namespace tkd

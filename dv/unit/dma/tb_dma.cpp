@@ -510,6 +510,53 @@ int test_lane_reset(TestContext& test) {
     return test.result.finish(100);
 }
 
+// a lane reset while a buffer holds part of the third burst's data: its ERROR completion carries BURST 2
+int test_error_burst(TestContext& test) {
+    DmaBench bench(test.context, test.result, test.seed);
+    start(bench);
+    inside_pages(bench);
+    bench.memory.b_delay_min = 60;
+    bench.memory.b_delay_max = 120;
+    const int victim = 3;
+    const int other = 5;
+    for (int lane : {victim, other}) {
+        bench.host(lane).keep_posted = 6;
+        bench.host(lane).len_min = 4096;
+        bench.host(lane).len_max = 4096;
+        bench.ring_enable(lane, 4, 1);
+    }
+    bench.queue_random_bursts(other, 10, 300);
+    const int symbols[3] = {2000, 2000, 20000};
+    for (int count : symbols) {
+        BurstPlan plan;
+        plan.cls = 2;
+        plan.symbols = count;
+        bench.queue_burst(victim, plan);
+    }
+    bench.run_until([&]() { return bench.record_completions(victim) >= 2; }, 400000, "the first two records");
+    const uint64_t bursts_before = bench.data_bursts(victim);
+    bench.run_until([&]() { return bench.data_bursts(victim) >= bursts_before + 2; }, 100000,
+                    "data of the third burst");
+    bench.lane_reset(victim, true);
+    bench.run_until([&]() { return bench.stop_done(victim) && bench.lane_idle(victim); }, 100000,
+                    "the reset lane to become idle");
+    bench.stream(victim).items.clear();
+    bench.run(4);
+    bench.lane_reset(victim, false);
+    bench.drain(600000);
+    bench.check_final();
+
+    int errors = 0;
+    for (const tkd::DmaCompletionWord& word : bench.completions_of(victim)) {
+        if (!word.error) continue;
+        ++errors;
+        test.result.check(!word.record && word.burst == 2, "the ERROR completion holds data of burst 2");
+    }
+    test.result.check(errors == 1, "one descriptor closed with ERROR");
+    test.result.check(bench.record_completions(other) == 10, "the other lane wrote every record");
+    return test.result.finish(10);
+}
+
 // global reset in mid-traffic, then traffic again from an access in the first cycle
 int test_global_reset(TestContext& test) {
     DmaBench bench(test.context, test.result, test.seed);
@@ -609,6 +656,7 @@ int main(int argc, char** argv) {
         {"dma_error_response", test_error_response},
         {"dma_error_kinds", test_error_kinds},
         {"dma_lane_reset", test_lane_reset},
+        {"dma_error_burst", test_error_burst},
         {"dma_global_reset", test_global_reset},
         {"dma_head_timing", test_head_timing},
         {"dma_random", test_random},

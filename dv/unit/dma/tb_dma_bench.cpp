@@ -682,12 +682,12 @@ void DmaBench::finish_write(const AwEntry& aw, const std::vector<DmaBeat>& beats
         } else {
             const tkd::DmaCompletion& want = *expected;
             bool same = index == want.index && word.addr == want.addr && word.done && word.error == want.error &&
-                        word.bytes == want.bytes && word.seq == want.seq;
+                        word.bytes == want.bytes && word.seq == want.seq && word.burst == want.burst;
             if (!want.error) {
                 same = same && word.record == want.record;
                 same = same && word.truncated == want.truncated;
                 if (want.record) {
-                    same = same && !word.last && word.burst == want.burst;
+                    same = same && !word.last;
                 } else {
                     same = same && word.last == want.last;
                 }
