@@ -302,6 +302,9 @@ module tkd_tim (
   tkd_tim_nco u_nco (
       .clk(clk),
       .rst_n(rst_n),
+      .nco_first_s2(tag_first[2]),
+      .nco_lane_s2(tag_lane[2]),
+      .nco_valid_s3(tag_valid[3]),
       .nco_first_s3(tag_first[3]),
       .nco_lane_s3(tag_lane[3]),
       .nco_rate_s3(tag_rate[3]),

@@ -65,8 +65,13 @@ module tkd_tim_farrow (
     end
   end
 
-  // twice the keys coefficients, exact
-  function automatic [3*D_W-1:0] differences;
+  // twice the keys coefficients, d1 = x2 - x0, d2 = 2 x0 - 5 x1 + 4 x2 - x3 and
+  // d3 = x3 - x0 + 3 (x1 - x2), are summed over two stages so that no sum has more than
+  // three terms. s5 forms the partial sums below with the 4 of rnd(d, 3) added, and s6
+  // forms d2 = p2 - 4 t - x1 and d3 = p3 + 3 t.
+  localparam signed [D_W-1:0] ROUND_HALF = 4;
+
+  function automatic [4*D_W-1:0] partials;
     input [TKD_SMP_W-1:0] x0;
     input [TKD_SMP_W-1:0] x1;
     input [TKD_SMP_W-1:0] x2;
@@ -75,59 +80,86 @@ module tkd_tim_farrow (
     reg signed [D_W-1:0] e1;
     reg signed [D_W-1:0] e2;
     reg signed [D_W-1:0] e3;
-    reg signed [D_W-1:0] d1;
-    reg signed [D_W-1:0] d2;
-    reg signed [D_W-1:0] d3;
+    reg signed [D_W-1:0] p1;
+    reg signed [D_W-1:0] p2;
+    reg signed [D_W-1:0] p3;
+    reg signed [D_W-1:0] t;
     begin
       e0 = $signed({{4{x0[TKD_SMP_W-1]}}, x0});
       e1 = $signed({{4{x1[TKD_SMP_W-1]}}, x1});
       e2 = $signed({{4{x2[TKD_SMP_W-1]}}, x2});
       e3 = $signed({{4{x3[TKD_SMP_W-1]}}, x3});
-      d1 = e2 - e0;
-      d2 = (e0 <<< 1) - (e1 <<< 2) - e1 + (e2 <<< 2) - e3;
-      d3 = e3 - e0 + (e1 <<< 1) + e1 - (e2 <<< 1) - e2;
-      differences = {d3, d2, d1};
+      p1 = e2 - e0 + ROUND_HALF;
+      p2 = (e0 <<< 1) - e3 + ROUND_HALF;
+      p3 = e3 - e0 + ROUND_HALF;
+      t = e1 - e2;
+      partials = {t, p3, p2, p1};
     end
   endfunction
 
-  reg [3*D_W-1:0] far_d_re_s6;
-  reg [3*D_W-1:0] far_d_im_s6;
-  reg [TKD_CPX_W-1:0] far_x1_s6;
-  reg [2*TIM_RECIP_W-1:0] far_mprod_a_s6;
-  reg [2*TIM_RECIP_W-1:0] far_mprod_b_s6;
-
-  // m = trn(r, 15) recip
-  always @(posedge clk) begin
-    far_d_re_s6 <= differences(far_x0_s5[TKD_SMP_W-1:0], far_x1_s5[TKD_SMP_W-1:0],
-                               far_x2_s5[TKD_SMP_W-1:0], far_x3_s5[TKD_SMP_W-1:0]);
-    far_d_im_s6 <= differences(far_x0_s5[TKD_CPX_W-1:TKD_SMP_W], far_x1_s5[TKD_CPX_W-1:TKD_SMP_W],
-                               far_x2_s5[TKD_CPX_W-1:TKD_SMP_W], far_x3_s5[TKD_CPX_W-1:TKD_SMP_W]);
-    far_x1_s6 <= far_x1_s5;
-    far_mprod_a_s6 <= far_res_a_s5 * far_recip_s5;
-    far_mprod_b_s6 <= {1'b0, far_res_b_s5} * far_recip_s5;
-  end
-
-  wire far_unused_fraction;
-
-  assign far_unused_fraction = ^{far_d_re_s6[2*D_W+:2], far_d_re_s6[D_W+:2], far_d_re_s6[0+:2],
-                                 far_d_im_s6[2*D_W+:2], far_d_im_s6[D_W+:2], far_d_im_s6[0+:2],
-                                 far_mprod_a_s6[14:0], far_mprod_b_s6[14:0]};
-
-  // sat(rnd(d, 3), 16)
+  // sat(rnd(d, 3), 16) from d + 4
   function automatic [TKD_SMP_W-1:0] coef;
-    input [D_W-1:2] d;
-    reg signed [D_W-3:0] rounded;
+    input [D_W-1:3] d;
+    reg signed [D_W-4:0] rounded;
     begin
-      rounded = $signed({d[D_W-1], d[D_W-1:3]}) + $signed({{D_W - 3{1'b0}}, d[2]});
-      if (rounded > 18'sd32767) begin
+      rounded = d;
+      if (rounded > 17'sd32767) begin
         coef = 16'h7fff;
-      end else if (rounded < -18'sd32768) begin
+      end else if (rounded < -17'sd32768) begin
         coef = 16'h8000;
       end else begin
         coef = rounded[TKD_SMP_W-1:0];
       end
     end
   endfunction
+
+  reg [4*D_W-1:0] far_part_re_s6;
+  reg [4*D_W-1:0] far_part_im_s6;
+  reg [TKD_CPX_W-1:0] far_x1_s6;
+  reg [2*TIM_RECIP_W-1:0] far_mprod_a_s6;
+  reg [2*TIM_RECIP_W-1:0] far_mprod_b_s6;
+
+  // m = trn(r, 15) recip
+  always @(posedge clk) begin
+    far_part_re_s6 <= partials(
+        far_x0_s5[TKD_SMP_W-1:0],
+        far_x1_s5[TKD_SMP_W-1:0],
+        far_x2_s5[TKD_SMP_W-1:0],
+        far_x3_s5[TKD_SMP_W-1:0]
+    );
+    far_part_im_s6 <= partials(
+        far_x0_s5[TKD_CPX_W-1:TKD_SMP_W],
+        far_x1_s5[TKD_CPX_W-1:TKD_SMP_W],
+        far_x2_s5[TKD_CPX_W-1:TKD_SMP_W],
+        far_x3_s5[TKD_CPX_W-1:TKD_SMP_W]
+    );
+    far_x1_s6 <= far_x1_s5;
+    far_mprod_a_s6 <= far_res_a_s5 * far_recip_s5;
+    far_mprod_b_s6 <= {1'b0, far_res_b_s5} * far_recip_s5;
+  end
+
+  // d2 and d3 from the partial sums
+  reg signed [D_W-1:0] far_d2_re_s6;
+  reg signed [D_W-1:0] far_d3_re_s6;
+  reg signed [D_W-1:0] far_d2_im_s6;
+  reg signed [D_W-1:0] far_d3_im_s6;
+
+  always @(*) begin
+    far_d2_re_s6 = far_part_re_s6[D_W+:D_W] - (far_part_re_s6[3*D_W+:D_W] <<< 2)
+        - {{4{far_x1_s6[TKD_SMP_W-1]}}, far_x1_s6[TKD_SMP_W-1:0]};
+    far_d3_re_s6 = far_part_re_s6[2*D_W+:D_W] + far_part_re_s6[3*D_W+:D_W]
+        + (far_part_re_s6[3*D_W+:D_W] <<< 1);
+    far_d2_im_s6 = far_part_im_s6[D_W+:D_W] - (far_part_im_s6[3*D_W+:D_W] <<< 2)
+        - {{4{far_x1_s6[TKD_CPX_W-1]}}, far_x1_s6[TKD_CPX_W-1:TKD_SMP_W]};
+    far_d3_im_s6 = far_part_im_s6[2*D_W+:D_W] + far_part_im_s6[3*D_W+:D_W]
+        + (far_part_im_s6[3*D_W+:D_W] <<< 1);
+  end
+
+  wire far_unused_fraction;
+
+  assign far_unused_fraction = ^{far_mprod_a_s6[14:0], far_mprod_b_s6[14:0], far_part_re_s6[2:0],
+                                 far_part_im_s6[2:0], far_d2_re_s6[2:0], far_d3_re_s6[2:0],
+                                 far_d2_im_s6[2:0], far_d3_im_s6[2:0]};
 
   // mu = clamp(32768 - m, 0, 32767)
   function automatic [TIM_MU_W-1:0] mu_clamp;
@@ -152,16 +184,16 @@ module tkd_tim_farrow (
   reg [TKD_SMP_W-1:0] far_c2_im_s7;
   reg [TKD_SMP_W-1:0] far_c3_im_s7;
   reg [TKD_CPX_W-1:0] far_x1_s7;
-  reg [TIM_MU_W-1:0] far_mu_a_s7;
-  reg [TIM_MU_W-1:0] far_mu_b_s7;
+  reg [ TIM_MU_W-1:0] far_mu_a_s7;
+  reg [ TIM_MU_W-1:0] far_mu_b_s7;
 
   always @(posedge clk) begin
-    far_c1_re_s7 <= coef(far_d_re_s6[2+:D_W-2]);
-    far_c2_re_s7 <= coef(far_d_re_s6[D_W+2+:D_W-2]);
-    far_c3_re_s7 <= coef(far_d_re_s6[2*D_W+2+:D_W-2]);
-    far_c1_im_s7 <= coef(far_d_im_s6[2+:D_W-2]);
-    far_c2_im_s7 <= coef(far_d_im_s6[D_W+2+:D_W-2]);
-    far_c3_im_s7 <= coef(far_d_im_s6[2*D_W+2+:D_W-2]);
+    far_c1_re_s7 <= coef(far_part_re_s6[D_W-1:3]);
+    far_c2_re_s7 <= coef(far_d2_re_s6[D_W-1:3]);
+    far_c3_re_s7 <= coef(far_d3_re_s6[D_W-1:3]);
+    far_c1_im_s7 <= coef(far_part_im_s6[D_W-1:3]);
+    far_c2_im_s7 <= coef(far_d2_im_s6[D_W-1:3]);
+    far_c3_im_s7 <= coef(far_d3_im_s6[D_W-1:3]);
     far_x1_s7 <= far_x1_s6;
     far_mu_a_s7 <= mu_clamp(far_mprod_a_s6[2*TIM_RECIP_W-1:15]);
     far_mu_b_s7 <= mu_clamp(far_mprod_b_s6[2*TIM_RECIP_W-1:15]);

@@ -1,6 +1,9 @@
 module tkd_tim_nco (
     clk,
     rst_n,
+    nco_first_s2,
+    nco_lane_s2,
+    nco_valid_s3,
     nco_first_s3,
     nco_lane_s3,
     nco_rate_s3,
@@ -28,6 +31,9 @@ module tkd_tim_nco (
 
   input wire clk;
   input wire rst_n;
+  input wire nco_first_s2;
+  input wire [TKD_LANE_W-1:0] nco_lane_s2;
+  input wire nco_valid_s3;
   input wire nco_first_s3;
   input wire [TKD_LANE_W-1:0] nco_lane_s3;
   input wire [TIM_STEP_W-1:0] nco_rate_s3;
@@ -74,22 +80,42 @@ module tkd_tim_nco (
     end
   endfunction
 
+  // queue head and correction in force, read in s2. The sample in s4 writes the lane state
+  // at the end of this cycle and a restart in s3 clears it, as seen by an s3 read, so both
+  // are forwarded, and so is the queue write of this cycle.
+  wire nco_pop_s4;
+  wire nco_ahead_s4;
+  wire nco_restart_s2;
+  wire [TIM_QUEUE_W-1:0] nco_read_after_s4;
+  wire [TIM_CORR_W-1:0] nco_corr_after_s4;
+  wire [TIM_QUEUE_W-1:0] nco_read_s2;
+  wire [TIM_CORR_W-1:0] nco_head_s2;
+  wire [TIM_CORR_W-1:0] nco_corr_s2;
+  reg [TIM_CORR_W-1:0] nco_head_s3;
+  reg [TIM_CORR_W-1:0] nco_corr_s3;
+  reg [TIM_CORR_W-1:0] nco_head_s4;
+  wire [TIM_QUEUE_W-1:0] nco_read_s4;
+  wire [TIM_CORR_W-1:0] nco_corr_s4;
+
+  assign nco_ahead_s4 = nco_valid_s4 && nco_lane_s4 == nco_lane_s2;
+  assign nco_read_after_s4 = nco_ahead_s4 ? nco_read_s4 + {{TIM_QUEUE_W - 1{1'b0}}, nco_pop_s4}
+      : nco_read[nco_lane_s2];
+  assign nco_corr_after_s4 = nco_ahead_s4 ? (nco_pop_s4 ? nco_head_s4 : nco_corr_s4) : nco_corr[nco_lane_s2];
+  assign nco_restart_s2 = nco_first_s2 || (nco_valid_s3 && nco_first_s3 && nco_lane_s3 == nco_lane_s2);
+  assign nco_read_s2 = nco_restart_s2 ? {TIM_QUEUE_W{1'b0}} : nco_read_after_s4;
+  assign nco_head_s2 = (gar_queue_we && {gar_queue_lane, gar_queue_index} == {nco_lane_s2, nco_read_s2})
+      ? gar_queue_corr : nco_queue[{nco_lane_s2, nco_read_s2}];
+  assign nco_corr_s2 = nco_restart_s2 ? {TIM_CORR_W{1'b0}} : nco_corr_after_s4;
+
+  always @(posedge clk) begin
+    nco_head_s3 <= nco_head_s2;
+    nco_corr_s3 <= nco_corr_s2;
+  end
+
   // step candidates for the queue head and the correction in force
-  wire nco_restart_s3;
-  wire [TIM_QUEUE_W-1:0] nco_read_s3;
-  wire [TIM_CORR_W-1:0] nco_head_s3;
-  wire [TIM_CORR_W-1:0] nco_corr_s3;
   reg [TIM_STEP_W-1:0] nco_step_head_s4;
   reg [TIM_STEP_W-1:0] nco_step_corr_s4;
-  reg [TIM_CORR_W-1:0] nco_head_s4;
   reg nco_forward_s4;
-  wire nco_pop_s4;
-
-  // the first sample of an epoch in s4 clears the state after s3 has read it
-  assign nco_restart_s3 = nco_first_s3 || (nco_valid_s4 && nco_first_s4 && nco_lane_s4 == nco_lane_s3);
-  assign nco_read_s3 = nco_restart_s3 ? {TIM_QUEUE_W{1'b0}} : nco_read[nco_lane_s3];
-  assign nco_head_s3 = nco_queue[{nco_lane_s3, nco_read_s3}];
-  assign nco_corr_s3 = nco_restart_s3 ? {TIM_CORR_W{1'b0}} : nco_corr[nco_lane_s3];
 
   // a pop in s4 by the previous sample of the lane changes the correction
   // after s3 has read it, so that sample's head is taken instead
@@ -104,8 +130,6 @@ module tkd_tim_nco (
   wire [TIM_DUE_W-1:0] nco_due_s4;
   wire [TIM_DUE_W-1:0] nco_due_base_s4;
   wire [TIM_ACC_W-1:0] nco_acc_s4;
-  wire [TIM_QUEUE_W-1:0] nco_read_s4;
-  wire [TIM_CORR_W-1:0] nco_corr_s4;
   wire [1:0] nco_index_s4;
   wire [TIM_STEP_W-1:0] nco_weff_s4;
   wire [TIM_STEP_W-1:0] nco_sum_s4;
@@ -134,10 +158,10 @@ module tkd_tim_nco (
 
   always @(posedge clk) begin
     if (nco_valid_s4) begin
-      nco_acc[nco_lane_s4] <= nco_sum_s4[TIM_ACC_W-1:0];
-      nco_due[nco_lane_s4] <= nco_due_next_s4;
-      nco_read[nco_lane_s4] <= nco_read_s4 + {{TIM_QUEUE_W - 1{1'b0}}, nco_pop_s4};
-      nco_corr[nco_lane_s4] <= nco_pop_s4 ? nco_head_s4 : nco_corr_s4;
+      nco_acc[nco_lane_s4]   <= nco_sum_s4[TIM_ACC_W-1:0];
+      nco_due[nco_lane_s4]   <= nco_due_next_s4;
+      nco_read[nco_lane_s4]  <= nco_read_s4 + {{TIM_QUEUE_W - 1{1'b0}}, nco_pop_s4};
+      nco_corr[nco_lane_s4]  <= nco_pop_s4 ? nco_head_s4 : nco_corr_s4;
       nco_index[nco_lane_s4] <= nco_index_s4 + nco_count_s4;
     end
   end
