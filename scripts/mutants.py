@@ -482,6 +482,8 @@ def run(args):
     cases = prepare_cases({row["unit"] for row in rows})
     print(f"mutants: {len(rows)} rows of {' '.join(sorted({row['unit'] for row in rows}))}, "
           f"{args.jobs} jobs, scenario files made in {time.time() - began:.0f} s", flush=True)
+    # rows of the top-level bench take several times longer than a unit row, so they start first
+    rows.sort(key=lambda row: row["unit"] != "top")
     failed = False
     counts = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
