@@ -103,6 +103,10 @@ llr/tkd_llr_pack.v
 llr/tkd_llr_scale.v
 llr/tkd_llr.v
 dma/tkd_dma_input.v
+dma/tkd_dma_fetch.v
+dma/tkd_dma_store.v
+dma/tkd_dma_complete.v
+dma/tkd_dma_stop.v
 dma/tkd_dma_lane.v
 dma/tkd_dma_join.v
 dma/tkd_dma_write.v
