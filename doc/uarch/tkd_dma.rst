@@ -277,6 +277,17 @@ tkd_dma_write       weighted arbiter, AW and W channels
 tkd_dma_read        AR channel
 =================== ===========================================================
 
+Synthesis
+---------
+
+The flow of ``make synth TOP=tkd_dma`` (stock synthesis, then timing of the
+netlist at the slow corner before placement, ideal clock, no wires) gives
+143,832 cells (17 regfile macros) and 23,298 um2, with a worst setup slack of
+263 ps at 2,222 ps. The worst paths start at ``reg_dma_lane_reset``, which
+gates the write requests, and run through the write arbiter's grant into the
+32-bit completion sequence count. Placement, wires and clock skew are not
+included, so the slack is an upper bound.
+
 Ports
 -----
 

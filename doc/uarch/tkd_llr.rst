@@ -428,11 +428,28 @@ At 20 dB an error 33.7 dB down costs 0.18 dB on its own. A six-point
 more history samples and two more multiply and add pairs per Horner chain.
 The requirement names a cubic resampler, so the change is left open.
 
-Open numbers
-------------
+Synthesis
+---------
+
+The flow of ``make synth TOP=tkd_llr`` (stock synthesis, then timing of the
+netlist at the slow corner before placement, ideal clock, no wires) gives:
+
+=========================== =============================================
+Result                      Value
+=========================== =============================================
+cells, cell area            260,493 cells (27 regfile macros), 39,291 um2
+worst setup slack           398 ps at 2,222 ps
+worst path                  lane scale select and the d16 times S product
+=========================== =============================================
+
+Placement, wires and clock skew are not included, so the slack is an upper
+bound.
 
 The demapper holds 64 multipliers, 51 of them in the product stage, and the
 scale stage six more (16-bit signed by 16-bit unsigned).
+
+Open numbers
+------------
 
 The run above covers six rates per class with one timing and carrier offset
 each. It does not cover the roll-off 0.05 and 0.1 banks or lane levels away
