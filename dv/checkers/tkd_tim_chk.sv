@@ -361,7 +361,7 @@ bind tkd_tim tkd_tim_context_chk u_tkd_tim_context_chk (
     .corr_read_s3(u_nco.nco_corr_s3),
     .corr_now_s4 (u_nco.nco_corr_s4),
     .head_read_s3(u_nco.nco_head_s3),
-    .head_now_s4 (u_nco.nco_queue[{tag_lane[4], u_nco.nco_read_s4}]),
+    .head_now_s4 (u_nco.nco_queue[{tag_lane[4], u_nco.nco_read_s4}*32+:32]),
     .head_s4     (u_nco.nco_head_s4),
     .queue_we    (gar_queue_we),
     .queue_lane  (gar_queue_lane),

@@ -55,11 +55,14 @@ module tkd_tim_nco (
   reg [TIM_QUEUE_W-1:0] nco_read[0:TKD_LANES-1];
   reg [TIM_CORR_W-1:0] nco_corr[0:TKD_LANES-1];
   reg [1:0] nco_index[0:TKD_LANES-1];
-  reg [TIM_CORR_W-1:0] nco_queue[0:TKD_LANES*TIM_QUEUE_DEPTH-1];
+  // the queue is a flat vector, not an array, so that synthesis keeps the head register
+  // after the read instead of moving it to the address as for a memory read port
+  localparam QUEUE_ENTRIES = TKD_LANES * TIM_QUEUE_DEPTH;
+  reg [QUEUE_ENTRIES*TIM_CORR_W-1:0] nco_queue;
 
   always @(posedge clk) begin
     if (gar_queue_we) begin
-      nco_queue[{gar_queue_lane, gar_queue_index}] <= gar_queue_corr;
+      nco_queue[{gar_queue_lane, gar_queue_index}*TIM_CORR_W+:TIM_CORR_W] <= gar_queue_corr;
     end
   end
 
@@ -104,7 +107,7 @@ module tkd_tim_nco (
   assign nco_restart_s2 = nco_first_s2 || (nco_valid_s3 && nco_first_s3 && nco_lane_s3 == nco_lane_s2);
   assign nco_read_s2 = nco_restart_s2 ? {TIM_QUEUE_W{1'b0}} : nco_read_after_s4;
   assign nco_head_s2 = (gar_queue_we && {gar_queue_lane, gar_queue_index} == {nco_lane_s2, nco_read_s2})
-      ? gar_queue_corr : nco_queue[{nco_lane_s2, nco_read_s2}];
+      ? gar_queue_corr : nco_queue[{nco_lane_s2, nco_read_s2}*TIM_CORR_W+:TIM_CORR_W];
   assign nco_corr_s2 = nco_restart_s2 ? {TIM_CORR_W{1'b0}} : nco_corr_after_s4;
 
   always @(posedge clk) begin
