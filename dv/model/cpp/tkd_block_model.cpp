@@ -1,5 +1,8 @@
 #include "tkd_block_model.h"
 
+#include <algorithm>
+#include <cstdlib>
+
 namespace tkd_block {
 
 PsdTrack::PsdTrack(const AdcSource& adc, const GlobalSettings& settings) : adc_(adc), settings_(settings) {}
@@ -22,6 +25,7 @@ void PsdTrack::next_pass() {
         model_.update_floor(pass.floor_estimate);
         if (pass.published) {
             tables_.push_back(pass.table);
+            period_ends_.push_back(frame_ * points);
             return;
         }
     }
@@ -30,6 +34,11 @@ void PsdTrack::next_pass() {
 const TkdPsdTable& PsdTrack::table(unsigned count) {
     while (tables_.size() < count) next_pass();
     return tables_.at(count - 1);
+}
+
+uint64_t PsdTrack::period_end(unsigned count) {
+    table(count);
+    return period_ends_.at(count - 1);
 }
 
 Tuning tune_fixed(const LaneBank& bank, unsigned floor) {
@@ -61,6 +70,21 @@ std::vector<Tuning> tune_auto(const TkdPsdTable& table, const std::vector<int>& 
         tunings.push_back(tuning);
     }
     return tunings;
+}
+
+std::array<int, tkd_sch::kDetMax> claim_flags(const TkdPsdTable& table,
+                                              const std::vector<std::pair<int, uint32_t>>& tuned_words) {
+    std::array<int, tkd_sch::kDetMax> flags;
+    flags.fill(-1);
+    for (unsigned e = 0; e < table.count && e < flags.size(); ++e) {
+        const int centre = int(table.entries[e].center & 0xFFF) - ((table.entries[e].center & 0x800) ? 4096 : 0);
+        const int half = int(table.entries[e].width / 2);
+        for (const auto& [lane, word] : tuned_words) {
+            const int bin = int(word >> 20) - ((word & 0x80000000u) ? 4096 : 0);
+            if (std::abs(bin - centre) <= half) flags[e] = lane;
+        }
+    }
+    return flags;
 }
 
 LaneModel::LaneModel(unsigned lane, const GlobalSettings& settings) : lane_(lane), settings_(settings) {}
@@ -266,6 +290,20 @@ Tuning BlockModel::claim(unsigned lane, unsigned publish) {
     return tune_auto(psd_.table(publish), {int(lane)}, claims_).at(0);
 }
 
+std::vector<Tuning> BlockModel::claim_lanes(std::vector<int> lanes, unsigned publish) {
+    std::sort(lanes.begin(), lanes.end());
+    for (int lane : lanes) release(unsigned(lane));
+    return tune_auto(psd_.table(publish), lanes, claims_);
+}
+
+std::array<int, tkd_sch::kDetMax> BlockModel::claim_flags(unsigned publish) {
+    std::vector<std::pair<int, uint32_t>> tuned;
+    for (const LaneModel& lane : lanes_) {
+        if (lane.tuned() && lane.automatic()) tuned.push_back({int(lane.lane()), lane.tuning().word});
+    }
+    return tkd_block::claim_flags(psd_.table(publish), tuned);
+}
+
 void BlockModel::release(unsigned lane) {
     for (int& holder : claims_) {
         if (holder == int(lane)) holder = -1;
@@ -276,6 +314,45 @@ void BlockModel::run(uint64_t end) {
     for (LaneModel& lane : lanes_) {
         if (lane.tuned()) lane.run(adc_, end);
     }
+}
+
+Burst store_entry(const std::vector<Burst>& bursts, size_t first, size_t count, const std::vector<uint32_t>& written) {
+    Burst entry;
+    BurstRecord& record = entry.record;
+    for (size_t k = 0; k < count; ++k) {
+        const Burst& burst = bursts.at(first + k);
+        const BurstRecord& later = burst.record;
+        const uint32_t groups = groups_of(burst);
+        const uint32_t kept = std::min(groups, written.at(k));
+        if (k == 0) {
+            record = later;
+            record.sample_count = 0;
+            record.symbol_count = 0;
+            record.first_drop = 0;
+            record.drop_count = 0;
+        }
+        record.rate = later.rate;
+        record.offset = later.offset;
+        record.snr = later.snr;
+        record.cls = later.cls;
+        record.dcode = later.dcode;
+        record.epoch = later.epoch;
+        record.sample_count += later.sample_count;
+        record.symbol_count += later.symbol_count;
+        record.first_drop += kept;
+        record.drop_count += groups - kept;
+        record.snr_low |= later.snr_low;
+        record.reclass |= later.reclass;
+        record.short_window |= later.short_window;
+        record.error |= later.error;
+        record.acquisition |= later.acquisition;
+        record.reject |= later.reject;
+        entry.llr_bytes.insert(entry.llr_bytes.end(), burst.llr_bytes.begin(), burst.llr_bytes.begin() + 48 * kept);
+    }
+    record.truncated = record.drop_count != 0;
+    record.burst_count = unsigned(std::min<size_t>(count, 255));
+    record.merged = count > 1;
+    return entry;
 }
 
 const char* class_name(unsigned cls) {

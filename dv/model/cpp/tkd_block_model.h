@@ -125,6 +125,9 @@ class PsdTrack {
     // the table published as PUBLISH = count (1 for the first table after reset)
     const TkdPsdTable& table(unsigned count);
 
+    // ADC beat after the last frame of the period that published table count
+    uint64_t period_end(unsigned count);
+
   private:
     void next_pass();
 
@@ -133,6 +136,7 @@ class PsdTrack {
     TkdPsdModel model_;
     uint64_t frame_ = 0;
     std::vector<TkdPsdTable> tables_;
+    std::vector<uint64_t> period_ends_;
 };
 
 // tuning that the auto claim or the fixed bank gives a lane
@@ -150,6 +154,10 @@ Tuning tune_fixed(const LaneBank& bank, unsigned floor);
 std::vector<Tuning> tune_auto(const TkdPsdTable& table, const std::vector<int>& lanes,
                               std::array<int, tkd_sch::kDetMax>& claims);
 
+// claim flags of a table, the lane whose tuned centre bin lies within half an entry's width of its centre
+std::array<int, tkd_sch::kDetMax> claim_flags(const TkdPsdTable& table,
+                                              const std::vector<std::pair<int, uint32_t>>& tuned_words);
+
 // one lane from its tuning on, fed ADC beats in order
 class LaneModel {
   public:
@@ -165,6 +173,7 @@ class LaneModel {
     uint64_t t0() const { return t0_; }
     unsigned epoch() const { return epoch_; }
     bool tuned() const { return phase_ != Phase::kIdle; }
+    bool automatic() const { return bank_.automatic; }
     unsigned dcode() const { return tuning_.dcode; }
     uint32_t decimation() const { return 4u << tuning_.dcode; }
     uint32_t next_seq() const { return next_seq_; }
@@ -212,14 +221,23 @@ class BlockModel {
 
     const TkdPsdTable& table(unsigned publish) { return psd_.table(publish); }
 
+    uint64_t period_end(unsigned publish) { return psd_.period_end(publish); }
+
     // claim of one lane in auto mode from the table published as PUBLISH = publish
     Tuning claim(unsigned lane, unsigned publish);
+
+    // lanes that claim from one table in the same cycle, served in increasing lane order
+    std::vector<Tuning> claim_lanes(std::vector<int> lanes, unsigned publish);
+
+    // entry flags of table publish for the auto lanes tuned so far, -1 where unclaimed
+    std::array<int, tkd_sch::kDetMax> claim_flags(unsigned publish);
 
     // the claims of a lane end with its tuning
     void release(unsigned lane);
 
     LaneModel& lane(unsigned index) { return lanes_.at(index); }
     void run(uint64_t end);
+    void run_lane(unsigned lane, uint64_t end) { lanes_.at(lane).run(adc_, end); }
 
   private:
     AdcSource adc_;
@@ -227,6 +245,13 @@ class BlockModel {
     std::vector<LaneModel> lanes_;
     std::array<int, tkd_sch::kDetMax> claims_{};
 };
+
+// the record store entry of bursts first to first + count - 1 of one epoch. written[k] is the number of groups of
+// burst first + k that reached the ring before its first dropped group, and the LLR bytes are those groups.
+Burst store_entry(const std::vector<Burst>& bursts, size_t first, size_t count, const std::vector<uint32_t>& written);
+
+// groups of 64 LLRs of a burst
+inline uint32_t groups_of(const Burst& burst) { return uint32_t(burst.llr_bytes.size() / 48); }
 
 const char* class_name(unsigned cls);
 
