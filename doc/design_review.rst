@@ -29,7 +29,7 @@ Architecture review
      - The demodulator starts at the anchor c + A, the lane's worst-case
        analysis latency. Nothing is stored between the capture's end and the
        anchor, so the quota is C plus a fixed margin, checked at commit.
-     - ``top_acq_eight_lanes`` (planned), ``reg_commit_refuse`` (exists)
+     - ``top_eight_auto`` (exists), ``reg_commit_refuse`` (exists)
    * - 2
      - Four 8,192-point frames at two samples per cycle take 16,384 input
        cycles plus a 4,096-cycle drain, so the cyclic unit cannot finish in

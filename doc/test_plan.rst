@@ -1147,18 +1147,32 @@ Top level
        block model. The data bursts carry the class of the scenario.
      - 
      - exists
-   * - ``top_acq_eight_lanes``
-     - eight lanes at mixed D, one at D = 4, acquiring at once with 4K quotas,
-       no overflow
+   * - ``top_eight_auto``
+     - eight lanes in auto mode committed before the first table, one carrier
+       each at D = 4 to 256 with mixed roll-offs, classes and weights, and 4K
+       quotas that fill the 32K pool. A commit one QUOTA unit below the quota
+       rule is refused with code QUOTA for every CLEN. The table and its claim
+       flags equal the block model, T0 of each lane lies between the end of
+       the first period and the first poll past TUNE, and every record field
+       and LLR of every lane equals the block model. Every lane reaches RUN
+       with a data burst, RATE within 2e-3 of its carrier, the carrier's
+       class and no overflow
      - D1
-     - planned
-   * - ``top_isolation``
-     - eight lanes, one pure noise and one with a stalled ring, the other six
-       LLR streams identical to a run without those two
+     - exists
+   * - ``top_eight_isolation``
+     - six carriers in auto mode, once alone and once beside a seventh auto
+       lane whose descriptors stop for 14 maximum bursts and an eighth lane
+       in fixed mode over pure noise. The ADC stream has no valid gaps, so
+       the six lanes tune at the same beat in both runs. The noise lane only
+       retries and writes no data. The stalled lane stays in RUN, its dropped
+       groups are counted, its records merge in the last free store entry
+       and none is lost, and its bursts after the stall are whole. Every
+       completion and buffer byte of the six lanes is the same in both runs,
+       and every lane of both runs equals the block model
      - 
-     - planned
+     - exists
    * - ``top_isolation_retry``
-     - as ``top_isolation`` with one lane made to retry
+     - as ``top_eight_isolation`` with one lane made to retry
      - D6
      - planned
    * - ``top_analysis_share``

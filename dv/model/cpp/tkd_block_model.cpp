@@ -265,9 +265,13 @@ void LaneModel::fail(uint32_t known_at, bool before_admission) {
         burst.record.acquisition = true;
         burst.record.error = true;
 
-        // the pages leave RATE and OFFSET of a failed attempt open, the analysis result is taken
-        burst.record.rate = attempts_.back().analysis.rate;
-        burst.record.offset = attempts_.back().analysis.offset;
+        // RATE and OFFSET are the values in force, those of the last admitted attempt of the tuning and zero
+        // before the first, because the rotator takes an offset only with a known rate
+        for (const Attempt& earlier : attempts_) {
+            if (!earlier.rate_known) continue;
+            burst.record.rate = earlier.analysis.rate;
+            burst.record.offset = earlier.analysis.offset;
+        }
         bursts_.push_back(burst);
     }
 

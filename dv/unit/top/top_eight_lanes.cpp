@@ -1,0 +1,958 @@
+#include <algorithm>
+#include <chrono>
+#include <cinttypes>
+#include <cstdio>
+#include <functional>
+#include <map>
+#include <memory>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "tkd_block_model.h"
+#include "tkd_cum_model.h"
+#include "top_lanes.h"
+#include "top_tests.h"
+
+using namespace tkd;
+
+namespace {
+
+constexpr uint16_t kWeight = 0x010;
+constexpr uint16_t kCntOverflow = 0x0A0;
+constexpr uint16_t kCntDrop = 0x0A4;
+constexpr uint16_t kRingTail = 0x0D0;
+constexpr uint32_t kBufferLength = 1024;
+
+constexpr uint64_t kRingArea = 0x80F0000000ull;
+constexpr uint64_t kBufferArea = 0x8100000000ull;
+
+uint64_t ring_address(int lane) { return kRingArea + (uint64_t(lane) << 16); }
+uint64_t buffer_address(int lane) { return kBufferArea + (uint64_t(lane) << 28); }
+
+struct LanePlan {
+    int lane = 0;
+    bool automatic = true;
+    double offset_hz = 0;
+    unsigned bandwidth = 0;
+    unsigned weight_lane = 1;
+    unsigned weight_dma = 1;
+    unsigned ring_base = 0;
+    unsigned quota = 4;
+    unsigned clen = 0;
+    unsigned log2_size = 6;
+    unsigned expected_class = 0;
+};
+
+uint32_t centre_word(double offset_hz) { return uint32_t(int64_t(std::llround(offset_hz / kFs * 4294967296.0))); }
+
+tkd_block::LaneBank bank_of(const LanePlan& plan) {
+    tkd_block::LaneBank bank;
+    bank.enable = true;
+    bank.automatic = plan.automatic;
+    bank.clen = plan.clen;
+    bank.weight_lane = plan.weight_lane;
+    if (!plan.automatic) {
+        bank.centre = centre_word(plan.offset_hz);
+        bank.bandwidth = plan.bandwidth;
+    }
+    return bank;
+}
+
+// settings of both tests: maximum bursts of 1,024 lane samples, short backoff, default tree in bank 1. The off
+// threshold in Q4.6 octaves sets where an entry's edges are found.
+tkd_block::GlobalSettings eight_settings(unsigned off_threshold) {
+    tkd_block::GlobalSettings settings;
+    settings.psd = {0x1A9, off_threshold, 0x0AA, 4};
+    settings.psd_fcode = 3;
+    settings.max_burst = 1;
+    settings.retry_period = 0;
+    settings.backoff_base = 4096;
+    settings.tree[1] = tkd_cum::default_tree();
+    settings.tree_select = 1;
+    return settings;
+}
+
+// the spectrum goes first, so that frame 0 is the first enabled frame as the model assumes
+void program_globals(TopBench& bench, const tkd_block::GlobalSettings& settings) {
+    bench.program(0x044, settings.psd.on | (settings.psd.off << 16));
+    bench.program(0x048, settings.psd.dip | (settings.psd.min_width << 16));
+    bench.program(0x040, 0x1 | (settings.psd_fcode << 4));
+    bench.result.count_check();
+    if (bench.adc.beats_since_reset >= 4096) {
+        bench.result.fail("PSD_CTRL written at beat %" PRIu64 ", after the first frame", bench.adc.beats_since_reset);
+    }
+    for (int node = 0; node < tkd_block::kTreeNodes; ++node) {
+        bench.program(uint16_t(0x280 + 4 * node), settings.tree[1][node]);
+    }
+    bench.program(0x0C0, settings.tree_select);
+    bench.program(0x0A0, settings.max_burst);
+    bench.program(0x098, settings.retry_period);
+    bench.program(0x090, settings.backoff_base | (settings.backoff_cap << 24));
+}
+
+// completions of one lane's ring with the buffer bytes they cover, and its records with the LLR groups of
+// every burst they cover
+class LaneOutput {
+  public:
+    LaneOutput(int lane, unsigned log2_size) : lane_(lane), base_(ring_address(lane)), size_(1u << log2_size) {}
+
+    struct Written {
+        Beat descriptor;
+        std::vector<uint8_t> bytes;
+    };
+
+    struct Seen {
+        Record record;
+        std::vector<uint32_t> written;
+        std::vector<uint8_t> llr_bytes;
+        bool data_error = false;
+        bool whole_groups = true;
+        uint64_t beat = 0;
+    };
+
+    std::vector<Written> completions;
+    std::vector<Seen> records;
+    long data_descriptors = 0;
+
+    unsigned data_bursts() const {
+        unsigned count = 0;
+        for (const Seen& seen : records) count += !seen.record.acquisition;
+        return count;
+    }
+
+    bool take(const AxiWrite& write, const TopBench& bench) {
+        if (write.addr < base_ || write.addr >= base_ + 16ull * size_ || write.id != unsigned(lane_)) return false;
+        const Beat descriptor = write.beats.at(0);
+        const Completion completion = parse_completion(descriptor);
+        Written written{descriptor, {}};
+        for (uint32_t offset = 0; offset < completion.bytes; offset += 16) {
+            const Beat beat = bench.memory.line(completion.addr + offset);
+            for (int word = 0; word < 4; ++word) {
+                for (int byte = 0; byte < 4; ++byte) written.bytes.push_back(uint8_t(beat[word] >> (8 * byte)));
+            }
+        }
+        if (completion.record) {
+            if (!completion.error && completion.bytes == 48) {
+                Beat beats[3] = {bench.memory.line(completion.addr), bench.memory.line(completion.addr + 16),
+                                 bench.memory.line(completion.addr + 32)};
+                Seen seen;
+                seen.record = parse_record(beats);
+                seen.beat = bench.adc.beats_since_reset;
+                for (unsigned k = 0; k < std::max(1u, seen.record.burst_count); ++k) {
+                    const unsigned burst = (seen.record.burst + k) & 0xFFFF;
+                    const std::vector<uint8_t>& bytes = data_[burst];
+                    seen.whole_groups &= bytes.size() % 48 == 0;
+                    seen.written.push_back(uint32_t(bytes.size() / 48));
+                    seen.llr_bytes.insert(seen.llr_bytes.end(), bytes.begin(), bytes.end());
+                    seen.data_error |= data_error_[burst];
+                    data_.erase(burst);
+                    data_error_.erase(burst);
+                }
+                records.push_back(std::move(seen));
+            }
+        } else {
+            ++data_descriptors;
+            if (completion.error) data_error_[completion.burst] = true;
+            std::vector<uint8_t>& bytes = data_[completion.burst];
+            bytes.insert(bytes.end(), written.bytes.begin(), written.bytes.end());
+        }
+        completions.push_back(std::move(written));
+        return true;
+    }
+
+  private:
+    int lane_;
+    uint64_t base_;
+    unsigned size_;
+    std::map<unsigned, std::vector<uint8_t>> data_;
+    std::map<unsigned, bool> data_error_;
+};
+
+struct LaneState {
+    LanePlan plan;
+    RingHost* ring = nullptr;
+    std::unique_ptr<LaneOutput> output;
+    StateTrace trace;
+    bool feeding = true;
+    uint64_t commit_beat = 0;
+    uint64_t started_beat = 0;
+    long run_cycle = -1;
+    uint32_t floor = 0;
+};
+
+// rings, shadow bank and commit of one lane, the weights and the quota written before MODE
+void start_plan(TopBench& bench, LaneState& state) {
+    const LanePlan& plan = state.plan;
+    const int lane = plan.lane;
+    bench.program(lane_addr(lane, kEventEnable), 0x3FF);
+    bench.program(lane_addr(lane, kWeight), plan.weight_lane | (plan.weight_dma << 8));
+    state.ring = &enable_ring(bench, lane, ring_address(lane), plan.log2_size, (1u << plan.log2_size) - 1,
+                              buffer_address(lane), kBufferLength);
+    if (!plan.automatic) {
+        bench.program(lane_addr(lane, kCentre), centre_word(plan.offset_hz));
+        bench.program(lane_addr(lane, kBandwidth), plan.bandwidth);
+    }
+    bench.program(lane_addr(lane, kRing), plan.ring_base | (plan.quota << 8));
+    bench.program(lane_addr(lane, kMode), 0x1 | (plan.automatic ? 0x2 : 0) | (plan.clen << 4));
+    state.floor = field(bench.read(0x04C), 0, 12);
+    state.commit_beat = bench.adc.beats_since_reset;
+    bench.program(lane_addr(lane, kCtrl), 0x1);
+}
+
+// the output hooks of a run, chained after the ring checks of the bench
+void attach_outputs(TopBench& bench, const std::function<void(const AxiWrite&)>& checks,
+                    std::vector<LaneState>& lanes) {
+    bench.memory.on_write = [&bench, checks, &lanes](const AxiWrite& write) {
+        checks(write);
+        for (LaneState& state : lanes) {
+            if (state.output->take(write, bench)) break;
+        }
+    };
+}
+
+// refill and poll every lane once, noting the first beat at which a lane is past TUNE
+void service_lanes(TopBench& bench, std::vector<LaneState>& lanes) {
+    for (LaneState& state : lanes) {
+        if (state.feeding) {
+            const unsigned added = state.ring->give(bench.memory, 8, buffer_address(state.plan.lane), kBufferLength);
+            if (added) bench.program(lane_addr(state.plan.lane, kDoorbell), added);
+        }
+        state.trace.note(bench, state.plan.lane, bench.read(lane_addr(state.plan.lane, kStatus)));
+        const int now = state.trace.last();
+        if (state.started_beat == 0 && now != kOff && now != kTune) state.started_beat = bench.adc.beats_since_reset;
+        if (state.run_cycle < 0 && now == kRun) state.run_cycle = bench.cycle;
+    }
+}
+
+struct FieldCheck {
+    TopBench& bench;
+    const char* what;
+    int lane;
+    size_t index;
+    unsigned mismatches = 0;
+
+    void same(const char* name, uint64_t want, uint64_t seen) {
+        bench.result.count_check();
+        if (want == seen) return;
+        if (mismatches++ < 4) {
+            bench.result.fail("%s lane %d record %zu: %s 0x%" PRIx64 ", model 0x%" PRIx64, what, lane, index, name,
+                              seen, want);
+        }
+    }
+};
+
+struct ModelMatch {
+    size_t records = 0;
+    size_t bursts = 0;
+    size_t llr_bytes = 0;
+    unsigned mismatched = 0;
+};
+
+// every record of the lane against the model's bursts merged as the record store merges them, the LLR groups
+// that reached the ring against the leading groups of each burst
+ModelMatch compare_with_model(TopBench& bench, const char* what, int lane, const tkd_block::LaneModel& model,
+                              const LaneOutput& output) {
+    ModelMatch match;
+    const std::vector<tkd_block::Burst>& bursts = model.bursts();
+    size_t next = 0;
+    for (size_t k = 0; k < output.records.size(); ++k) {
+        const LaneOutput::Seen& seen = output.records[k];
+        const Record& r = seen.record;
+        const size_t covered = std::max(1u, r.burst_count);
+        bench.result.count_check();
+        if (next + covered > bursts.size()) {
+            bench.result.fail("%s lane %d: record %zu covers bursts %zu to %zu, the model closes %zu", what, lane, k,
+                              next, next + covered - 1, bursts.size());
+            ++match.mismatched;
+            break;
+        }
+        bench.result.count_check();
+        if (!seen.whole_groups || seen.data_error) {
+            bench.result.fail("%s lane %d record %zu: data not in whole groups or completed with ERROR", what, lane, k);
+            ++match.mismatched;
+        }
+        const tkd_block::Burst want = tkd_block::store_entry(bursts, next, covered, seen.written);
+        const tkd_block::BurstRecord& w = want.record;
+        FieldCheck check{bench, what, lane, k};
+        check.same("TIMESTAMP", w.timestamp, r.timestamp);
+        check.same("FIRST_SEQ", w.first_seq, r.first_seq);
+        check.same("SAMPLE_COUNT", w.sample_count, r.sample_count);
+        check.same("FIRST_SYMBOL", w.first_symbol, r.first_symbol);
+        check.same("SYMBOL_COUNT", w.symbol_count, r.symbol_count);
+        check.same("FIRST_DROP", w.first_drop, r.first_drop);
+        check.same("DROP_COUNT", w.drop_count, r.drop_count);
+        check.same("RATE", w.rate, r.rate);
+        check.same("OFFSET", w.offset, r.offset);
+        check.same("SNR", uint16_t(w.snr), uint16_t(r.snr));
+        check.same("BURST", w.burst, r.burst);
+        check.same("BURST_COUNT", w.burst_count, r.burst_count);
+        check.same("SNR_LOW", w.snr_low, r.snr_low);
+        check.same("RECLASS", w.reclass, r.reclass);
+        check.same("SHORT", w.short_window, r.short_window);
+        check.same("TRUNCATED", w.truncated, r.truncated);
+        check.same("ERROR", w.error, r.error);
+        check.same("ACQUISITION", w.acquisition, r.acquisition);
+        check.same("REJECT", w.reject, r.reject);
+        check.same("MERGED", w.merged, r.merged);
+        check.same("EPOCH", w.epoch, r.epoch);
+        check.same("CLASS", w.cls, r.cls);
+        check.same("LANE", w.lane, r.lane);
+        check.same("DCODE", w.dcode, r.dcode);
+        for (size_t b = 0; b < covered; ++b) {
+            bench.result.count_check();
+            if (seen.written[b] > tkd_block::groups_of(bursts[next + b])) {
+                check.same("groups written", tkd_block::groups_of(bursts[next + b]), seen.written[b]);
+            }
+        }
+        bench.result.count_check();
+        if (seen.llr_bytes != want.llr_bytes) {
+            size_t at = 0;
+            while (at < seen.llr_bytes.size() && at < want.llr_bytes.size() && seen.llr_bytes[at] == want.llr_bytes[at]) {
+                ++at;
+            }
+            check.same("LLR bytes", want.llr_bytes.size(), seen.llr_bytes.size());
+            bench.result.fail("%s lane %d record %zu: LLR bytes differ from byte %zu of %zu", what, lane, k, at,
+                              want.llr_bytes.size());
+            ++check.mismatches;
+        }
+        match.llr_bytes += seen.llr_bytes.size();
+        match.bursts += covered;
+        ++match.records;
+        next += covered;
+        if (check.mismatches) ++match.mismatched;
+        if (match.mismatched > 3) break;
+    }
+    return match;
+}
+
+// T0 is a latency the pages leave to the design, so it is taken from the first record and must lie between
+// the earliest point the lane could tune and the first poll that saw it past TUNE
+bool lane_t0(TopBench& bench, const char* what, const LaneState& state, uint64_t earliest, uint64_t& t0) {
+    bench.result.count_check();
+    if (state.output->records.empty()) {
+        bench.result.fail("%s lane %d: no record", what, state.plan.lane);
+        return false;
+    }
+    const Record& first = state.output->records[0].record;
+    t0 = first.timestamp - uint64_t(4u << first.dcode) * first.first_seq;
+    bench.result.count_check();
+    if (t0 < earliest || state.started_beat == 0 || t0 > state.started_beat) {
+        bench.result.fail("%s lane %d: T0 %" PRIu64 " outside beats %" PRIu64 " to %" PRIu64, what, state.plan.lane,
+                          t0, earliest, state.started_beat);
+        return false;
+    }
+    return true;
+}
+
+// claim flags of the table in force against the model, read while every lane is still enabled
+void check_table(TopBench& bench, const char* what, tkd_block::BlockModel& block,
+                 const std::vector<std::pair<int, uint32_t>>& tuned_words) {
+    uint32_t status = 0;
+    uint32_t floor = 0;
+    std::vector<Entry> entries;
+    if (!read_table(bench, status, floor, entries)) return;
+    const unsigned publish = field(status, 16, 16);
+    const TkdPsdTable& want = block.table(publish);
+    bench.result.count_check();
+    if (field(status, 0, 5) != want.count || field(floor, 0, 12) != want.floor) {
+        bench.result.fail("%s: table %u count %u floor 0x%03x, model %u 0x%03x", what, publish, field(status, 0, 5),
+                          field(floor, 0, 12), want.count, want.floor);
+    }
+    const std::array<int, tkd_sch::kDetMax> flags = tkd_block::claim_flags(want, tuned_words);
+    for (unsigned e = 0; e < 16; ++e) {
+        const unsigned centre = unsigned(entries[e].centre) & 0xFFF;
+        const bool claimed = field(entries[e].flags, 1, 1);
+        const int lane = claimed ? int(field(entries[e].flags, 4, 3)) : -1;
+        bench.result.count_check();
+        if (e < want.count && (centre != want.entries[e].center || entries[e].width != want.entries[e].width ||
+                               entries[e].power != want.entries[e].power)) {
+            bench.result.fail("%s: table %u entry %u centre 0x%03x width %u power 0x%03x, model 0x%03x %u 0x%03x", what,
+                              publish, e, centre, entries[e].width, entries[e].power, want.entries[e].center,
+                              want.entries[e].width, want.entries[e].power);
+        }
+        bench.result.count_check();
+        if (lane != flags[e]) {
+            bench.result.fail("%s: table %u entry %u claimed by %d, model %d (DET_FLAGS 0x%08x)", what, publish, e,
+                              lane, flags[e], entries[e].flags);
+        }
+    }
+    std::printf("  table %u: %u entries, claims", publish, field(status, 0, 5));
+    for (unsigned e = 0; e < field(status, 0, 5) && e < 16; ++e) std::printf(" %d", flags[e]);
+    std::printf("\n");
+}
+
+std::vector<std::pair<int, uint32_t>> tuned_words(const std::vector<LaneState>& lanes,
+                                                  const std::vector<tkd_block::Tuning>& tunings) {
+    std::vector<std::pair<int, uint32_t>> words;
+    for (size_t k = 0; k < lanes.size() && k < tunings.size(); ++k) {
+        if (lanes[k].plan.automatic && tunings[k].entry >= 0) words.push_back({lanes[k].plan.lane, tunings[k].word});
+    }
+    return words;
+}
+
+// class of the scenario carrier nearest to a claimed centre
+unsigned carrier_class(const Truth& truth, const unsigned* classes, uint32_t word) {
+    const double bin = double(int32_t(word)) / 1048576.0;
+    size_t best = 0;
+    for (size_t c = 1; c < truth.carriers.size(); ++c) {
+        if (std::fabs(truth.carriers[c].offset_hz / kBinHz - bin) < std::fabs(truth.carriers[best].offset_hz / kBinHz - bin)) {
+            best = c;
+        }
+    }
+    return truth.carriers.empty() ? 0 : classes[best];
+}
+
+unsigned data_class(const LaneOutput& output) {
+    for (auto it = output.records.rbegin(); it != output.records.rend(); ++it) {
+        if (!it->record.acquisition) return it->record.cls;
+    }
+    return 0;
+}
+
+// quota rule of the commit checks for every capture length, one below the rule refused with code QUOTA
+void check_quota_refusals(TopBench& bench, int lane) {
+    for (unsigned clen = 0; clen < 3; ++clen) {
+        const unsigned needed = ((2048u << clen) + 2048) / 1024;
+        bench.program(lane_addr(lane, kRing), (needed - 1) << 8);
+        bench.program(lane_addr(lane, kMode), 0x3 | (clen << 4));
+        bench.program(lane_addr(lane, kCtrl), 0x1);
+        const uint32_t status = bench.read(lane_addr(lane, kStatus));
+        const uint32_t event = bench.read(lane_addr(lane, kEvent));
+        const uint32_t ctrl = bench.read(lane_addr(lane, kCtrl));
+        const uint32_t active = bench.read(lane_addr(lane, 0x040));
+        std::printf("  lane %d CLEN %u QUOTA %u: STATUS 0x%08x EVENT 0x%08x CTRL 0x%08x, active MODE 0x%08x\n", lane,
+                    clen, needed - 1, status, event, ctrl, active);
+        bench.result.count_check();
+        if (field(status, 16, 4) != 1 || state_of(status) != kOff || !(event & kEventRefused) || (ctrl & 1) ||
+            (active & 1)) {
+            bench.result.fail("lane %d CLEN %u QUOTA %u (rule needs %u): STATUS 0x%08x EVENT 0x%08x CTRL 0x%08x, "
+                              "expected a refusal with code QUOTA", lane, clen, needed - 1, needed, status, event, ctrl);
+        }
+        bench.program(lane_addr(lane, kEvent), kEventRefused);
+    }
+    bench.program(lane_addr(lane, kMode), 0);
+}
+
+// ---------------------------------------------------------------------------------------------------------------
+// eight lanes in auto mode, one carrier per lane, every decimation
+
+// carriers of top_eight_auto in scenario order
+const unsigned kAutoClasses[] = {k32apsk, k32apsk, kBpsk, k16apsk, kBpsk, kQpsk, k8psk, k8psk};
+
+// relative rate error allowed against the carrier, well above the drift of 20 ppm
+constexpr double kRateTolerance = 2e-3;
+
+const Carrier* carrier_at(const Truth& truth, uint32_t word) {
+    const double bin = double(int32_t(word)) / 1048576.0;
+    const Carrier* best = nullptr;
+    for (const Carrier& carrier : truth.carriers) {
+        if (!best || std::fabs(carrier.offset_hz / kBinHz - bin) < std::fabs(best->offset_hz / kBinHz - bin)) best = &carrier;
+    }
+    return best;
+}
+
+int test_eight_auto(TopBench& bench) {
+    const char* what = "top_eight_auto";
+    const auto started = std::chrono::steady_clock::now();
+    Scenario scenario = load_scenario(bench, "top_eight_auto");
+    if (!scenario.loaded) return 1;
+    bench.reset();
+    bench.adc.stream = &scenario.stream;
+    bench.adc.valid_probability = 0.95;
+    bench.adc.running = true;
+    bench.memory.knobs = {0.7, 0.7, 0.7, 0.8, 8, 8};
+
+    // edges at 4 octaves above the floor, so that the narrowest carrier measures 8 bins or less and gets D = 256
+    const tkd_block::GlobalSettings settings = eight_settings(0x100);
+    program_globals(bench, settings);
+    check_quota_refusals(bench, 0);
+
+    // eight 4K rings fill the 32K pool, each at the smallest quota the rule allows for a 2K capture
+    const unsigned lane_weights[kLanes] = {3, 1, 4, 1, 5, 2, 6, 2};
+    const unsigned dma_weights[kLanes] = {1, 2, 3, 4, 5, 6, 7, 8};
+    std::vector<LaneState> lanes(kLanes);
+    const auto checks = bench.memory.on_write;
+    for (int lane = 0; lane < kLanes; ++lane) {
+        LanePlan& plan = lanes[lane].plan;
+        plan.lane = lane;
+        plan.weight_lane = lane_weights[lane];
+        plan.weight_dma = dma_weights[lane];
+        plan.ring_base = 4 * unsigned(lane);
+        plan.quota = 4;
+        lanes[lane].output.reset(new LaneOutput(lane, plan.log2_size));
+    }
+    attach_outputs(bench, checks, lanes);
+    for (LaneState& state : lanes) start_plan(bench, state);
+
+    // every lane must still be in TUNE, so that all claim from the first table in lane order
+    const uint32_t det_before = bench.read(0x050);
+    bench.result.count_check();
+    if (field(det_before, 16, 16) != 0) {
+        bench.result.fail("%s: table %u published before the last commit", what, field(det_before, 16, 16));
+        return 1;
+    }
+
+    long last_progress = bench.cycle;
+    size_t last_records = 0;
+    bool claims_checked = false;
+    tkd_block::AdcSource adc{&scenario.stream.i, &scenario.stream.q, 0};
+    tkd_block::BlockModel block(adc, settings);
+    std::vector<int> auto_lanes;
+    for (int lane = 0; lane < kLanes; ++lane) auto_lanes.push_back(lane);
+    const std::vector<tkd_block::Tuning> tunings = block.claim_lanes(auto_lanes, 1);
+    for (int lane = 0; lane < kLanes; ++lane) {
+        lanes[lane].plan.expected_class = carrier_class(scenario.truth, kAutoClasses, tunings[lane].word);
+    }
+
+    while (bench.alive()) {
+        service_lanes(bench, lanes);
+        size_t records = 0;
+        bool done = true;
+        bool tuned = true;
+        for (LaneState& state : lanes) {
+            records += state.output->records.size();
+            done &= state.output->data_bursts() >= 1;
+            tuned &= state.started_beat != 0;
+        }
+        if (tuned && !claims_checked) {
+            claims_checked = true;
+            check_table(bench, what, block, tuned_words(lanes, tunings));
+        }
+        if (done) break;
+        if (bench.adc.beats_since_reset >= scenario.stream.size()) {
+            bench.result.fail("%s: not every lane has a data burst by the end of the stream", what);
+            break;
+        }
+        if (records != last_records) {
+            last_records = records;
+            last_progress = bench.cycle;
+        }
+        if (bench.cycle - last_progress > 1500000) {
+            bench.result.fail("%s: no record for 1,500,000 cycles", what);
+            break;
+        }
+    }
+    const uint64_t end_beat = bench.adc.beats_since_reset;
+    const double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - started).count();
+    std::printf("  %ld cycles, %" PRIu64 " beats, %.0f s, %.0f cycles/s\n", bench.cycle, end_beat, seconds,
+                bench.cycle / seconds);
+
+    // per lane: T0, the model from it, every record and LLR, class, no overflow
+    std::set<unsigned> dcodes;
+    unsigned wrong_class = 0;
+    for (int lane = 0; lane < kLanes; ++lane) {
+        LaneState& state = lanes[lane];
+        uint64_t t0 = 0;
+        bench.result.count_check();
+        if (tunings[lane].entry < 0) {
+            bench.result.fail("%s lane %d: the model finds no entry to claim", what, lane);
+            continue;
+        }
+        if (!lane_t0(bench, what, state, block.period_end(1), t0)) continue;
+        tkd_block::LaneModel& model = block.lane(lane);
+        model.tune(bank_of(state.plan), tunings[lane], t0);
+        block.run_lane(unsigned(lane), end_beat);
+        const ModelMatch match = compare_with_model(bench, what, lane, model, *state.output);
+
+        const uint32_t overflows = bench.read(lane_addr(lane, kCntOverflow));
+        const uint32_t retries = bench.read(lane_addr(lane, kCntRetry));
+        const unsigned cls = data_class(*state.output);
+        const unsigned dcode = model.dcode();
+        int snr = 0;
+        uint32_t rate = 0;
+        for (const LaneOutput::Seen& seen : state.output->records) {
+            if (seen.record.acquisition) continue;
+            snr = seen.record.snr;
+            rate = seen.record.rate;
+        }
+        const Carrier* carrier = carrier_at(scenario.truth, tunings[lane].word);
+        const double want_rate = carrier ? rate_word(carrier->symbol_rate, dcode) : 0;
+        const double rate_error = want_rate > 0 ? (double(rate) - want_rate) / want_rate : 1;
+        dcodes.insert(dcode);
+        const uint32_t anchor = tkd_sch::anchor_distance(state.plan.clen, dcode, settings.cyc_budget,
+                                                         settings.anchor_spacing);
+        std::printf("  lane %d: entry %d width %u D %u T0 %" PRIu64 ", RUN at cycle %ld, class %s (scenario %s), %zu "
+                    "records, %u data, %zu LLR bytes equal to the model, %u retries, anchor distance %u samples "
+                    "against a ring of %u, RATE off by %.1e, SNR %.1f dB\n",
+                    lane, tunings[lane].entry, tunings[lane].width, 4u << dcode, t0, state.run_cycle,
+                    tkd_block::class_name(cls), tkd_block::class_name(state.plan.expected_class), match.records,
+                    state.output->data_bursts(), match.llr_bytes, retries, anchor, 1024 * state.plan.quota, rate_error,
+                    snr / 256.0);
+        bench.result.count_check();
+        if (std::fabs(rate_error) > kRateTolerance) {
+            bench.result.fail("%s lane %d: RATE 0x%08x, carrier 0x%08x", what, lane, rate, uint32_t(want_rate));
+        }
+        bench.result.count_check();
+        if (match.mismatched) bench.result.fail("%s lane %d: %u records differ from the model", what, lane, match.mismatched);
+        bench.result.count_check();
+        if (overflows != 0) bench.result.fail("%s lane %d: CNT_OVERFLOW %u", what, lane, overflows);
+        bench.result.count_check();
+        if (!state.trace.seen(kRun) || state.output->data_bursts() < 1) {
+            bench.result.fail("%s lane %d: no data burst in RUN", what, lane);
+        }
+        for (const LaneOutput::Seen& seen : state.output->records) {
+            bench.result.count_check();
+            if (seen.record.error && (!seen.record.acquisition || seen.record.sample_count != 0)) {
+                bench.result.fail("%s lane %d: burst %u ended on an error after admission", what, lane,
+                                  seen.record.burst);
+            }
+        }
+        wrong_class += cls != state.plan.expected_class;
+    }
+
+    bench.result.count_check();
+    if (dcodes.size() != 7) bench.result.fail("%s: %zu distinct decimations, expected 4 to 256", what, dcodes.size());
+    bench.result.count_check();
+    if (wrong_class) bench.result.fail("%s: %u lanes carry a class other than their carrier's", what, wrong_class);
+    return 0;
+}
+
+
+// ---------------------------------------------------------------------------------------------------------------
+// isolation: a noise lane and a stalled lane beside six carriers
+
+constexpr int kNoiseLane = 2;
+constexpr int kStallLane = 7;
+constexpr unsigned kStallBursts = 14;
+const int kSixLanes[] = {0, 1, 3, 4, 5, 6};
+
+// carriers of top_eight_isolation in scenario order, the last one is the stalled lane's
+const unsigned kIsolationClasses[] = {k32apsk, kBpsk, k8psk, k64qam, k8psk, k8psk, k32apsk};
+
+// noise lane in fixed mode over an empty band of 90 bins (D = 16)
+constexpr double kNoiseOffsetHz = 150e6;
+constexpr unsigned kNoiseBandwidth = 90;
+
+struct IsolationRun {
+    std::vector<LaneState> lanes;
+    uint64_t end_beat = 0;
+    uint64_t stall_begin = 0;
+    uint64_t stall_end = 0;
+    unsigned records_at_stall = 0;
+    unsigned drops_before_resume = 0;
+    unsigned left_run = 0;
+    long cycles = 0;
+
+    LaneState* find(int lane) {
+        for (LaneState& state : lanes) {
+            if (state.plan.lane == lane) return &state;
+        }
+        return nullptr;
+    }
+};
+
+std::vector<LanePlan> isolation_plans(bool eight) {
+    std::vector<LanePlan> plans;
+    for (int lane = 0; lane < kLanes; ++lane) {
+        const bool six = lane != kNoiseLane && lane != kStallLane;
+        if (!six && !eight) continue;
+        LanePlan plan;
+        plan.lane = lane;
+        plan.ring_base = 4 * unsigned(lane);
+        plan.weight_lane = 1 + unsigned(lane) % 3;
+        plan.weight_dma = 1 + unsigned(lane);
+        if (lane == kNoiseLane) {
+            plan.automatic = false;
+            plan.offset_hz = kNoiseOffsetHz;
+            plan.bandwidth = kNoiseBandwidth;
+        }
+        if (lane == kStallLane) plan.log2_size = 4;
+        plans.push_back(plan);
+    }
+    return plans;
+}
+
+// one run of the isolation scenario with all eight lanes or with the six carrier lanes alone. The ADC stream
+// has no valid gaps, so that the first table, and with it the claims and T0 of the six lanes, come at the same
+// cycle in both runs.
+void run_isolation(TopBench& bench, const Scenario& scenario, const tkd_block::GlobalSettings& settings,
+                   const std::function<void(const AxiWrite&)>& checks, bool eight, uint64_t min_end, IsolationRun& run) {
+    const char* what = eight ? "eight lanes" : "six lanes";
+    bench.adc.running = false;
+    bench.rings.clear();
+    bench.reset();
+    bench.adc.stream = &scenario.stream;
+    bench.adc.beats_since_reset = 0;
+    bench.adc.position = 0;
+    bench.adc.valid_probability = 1.0;
+    bench.adc.running = true;
+    bench.memory.knobs = {0.7, 0.7, 0.7, 0.8, 8, 8};
+    program_globals(bench, settings);
+
+    for (const LanePlan& plan : isolation_plans(eight)) {
+        run.lanes.emplace_back();
+        run.lanes.back().plan = plan;
+        run.lanes.back().output.reset(new LaneOutput(plan.lane, plan.log2_size));
+    }
+    attach_outputs(bench, checks, run.lanes);
+    for (LaneState& state : run.lanes) start_plan(bench, state);
+    const uint32_t det_before = bench.read(0x050);
+    bench.result.count_check();
+    if (field(det_before, 16, 16) != 0) {
+        bench.result.fail("%s: table %u published before the last commit", what, field(det_before, 16, 16));
+    }
+
+    LaneState* stalled = run.find(kStallLane);
+    enum { kFeeding, kDraining, kStalled, kResumed } phase = kFeeding;
+    unsigned resumed_records = 0;
+    long last_progress = bench.cycle;
+    size_t last_records = 0;
+    while (bench.alive()) {
+        service_lanes(bench, run.lanes);
+        size_t records = 0;
+        bool done = true;
+        for (LaneState& state : run.lanes) {
+            records += state.output->records.size();
+            if (state.plan.lane != kNoiseLane && state.plan.lane != kStallLane) done &= state.output->data_bursts() >= 4;
+        }
+        done &= bench.adc.beats_since_reset >= min_end;
+        if (!done && bench.adc.beats_since_reset >= scenario.stream.size()) {
+            bench.result.fail("%s: lanes still short of data bursts at the end of the stream", what);
+            break;
+        }
+
+        // the stalled lane: no new descriptor once it has streamed, a stall of kStallBursts bursts after its
+        // ring ran dry, then descriptors again
+        if (stalled) {
+            const uint32_t status = stalled->trace.status;
+            const uint32_t decimation = 4u << dcode_of(status);
+            const int now = state_of(status);
+            if (phase != kFeeding && ((now != kRun && now != kReclass && now != kDecide) || !field(status, 8, 1))) {
+                ++run.left_run;
+            }
+            if (phase == kFeeding && stalled->output->data_bursts() >= 2) {
+                stalled->feeding = false;
+                phase = kDraining;
+                std::printf("  cycle %ld beat %" PRIu64 ": descriptors of lane %d stop\n", bench.cycle,
+                            bench.adc.beats_since_reset, kStallLane);
+            } else if (phase == kDraining && bench.read(lane_addr(kStallLane, kRingHead)) == stalled->ring->tail()) {
+                phase = kStalled;
+                run.stall_begin = bench.adc.beats_since_reset;
+                run.records_at_stall = unsigned(stalled->output->records.size());
+                std::printf("  cycle %ld beat %" PRIu64 ": ring of lane %d empty\n", bench.cycle, run.stall_begin,
+                            kStallLane);
+            } else if (phase == kStalled &&
+                       bench.adc.beats_since_reset >= run.stall_begin + uint64_t(kStallBursts) * 1024 * decimation) {
+                phase = kResumed;
+                run.stall_end = bench.adc.beats_since_reset;
+                run.drops_before_resume = bench.read(lane_addr(kStallLane, kCntDrop));
+                resumed_records = unsigned(stalled->output->records.size());
+                stalled->feeding = true;
+                std::printf("  cycle %ld beat %" PRIu64 ": descriptors of lane %d again, %u groups dropped\n",
+                            bench.cycle, run.stall_end, kStallLane, run.drops_before_resume);
+            }
+            done &= phase == kResumed && stalled->output->records.size() >= resumed_records + 8;
+        }
+        if (done) break;
+        if (records != last_records) {
+            last_records = records;
+            last_progress = bench.cycle;
+        }
+        if (bench.cycle - last_progress > 1000000) {
+            bench.result.fail("%s: no record for 1,000,000 cycles", what);
+            break;
+        }
+    }
+    run.end_beat = bench.adc.beats_since_reset;
+    run.cycles = bench.cycle;
+    bench.result.count_check();
+    if (bench.adc.position % scenario.stream.size() != run.end_beat % scenario.stream.size()) {
+        bench.result.fail("%s: stream position %zu is not beat %" PRIu64, what, bench.adc.position, run.end_beat);
+    }
+}
+
+// every lane of a run against the block model, tuned from the first table and the lane's own T0
+void isolation_model(TopBench& bench, const char* what, const Scenario& scenario,
+                     const tkd_block::GlobalSettings& settings, IsolationRun& run) {
+    tkd_block::AdcSource adc{&scenario.stream.i, &scenario.stream.q, 0};
+    tkd_block::BlockModel block(adc, settings);
+    std::vector<int> auto_lanes;
+    for (const LaneState& state : run.lanes) {
+        if (state.plan.automatic) auto_lanes.push_back(state.plan.lane);
+    }
+    const std::vector<tkd_block::Tuning> claimed = block.claim_lanes(auto_lanes, 1);
+    for (LaneState& state : run.lanes) {
+        const int lane = state.plan.lane;
+        tkd_block::Tuning tuning;
+        uint64_t earliest = state.commit_beat;
+        if (state.plan.automatic) {
+            const size_t index = size_t(std::find(auto_lanes.begin(), auto_lanes.end(), lane) - auto_lanes.begin());
+            tuning = claimed[index];
+            earliest = block.period_end(1);
+            state.plan.expected_class = carrier_class(scenario.truth, kIsolationClasses, tuning.word);
+            bench.result.count_check();
+            if (tuning.entry < 0) {
+                bench.result.fail("%s lane %d: the model finds no entry to claim", what, lane);
+                continue;
+            }
+        } else {
+            tuning = tkd_block::tune_fixed(bank_of(state.plan), state.floor);
+        }
+        uint64_t t0 = 0;
+        if (!lane_t0(bench, what, state, earliest, t0)) continue;
+        tkd_block::LaneModel& model = block.lane(unsigned(lane));
+        model.tune(bank_of(state.plan), tuning, t0);
+        block.run_lane(unsigned(lane), run.end_beat);
+        const ModelMatch match = compare_with_model(bench, what, lane, model, *state.output);
+        std::printf("  %s, lane %d: D %u T0 %" PRIu64 ", %zu records for %zu bursts, %u data, %zu LLR bytes equal to "
+                    "the model, class %s (carrier %s)\n",
+                    what, lane, model.decimation(), t0, match.records, match.bursts, state.output->data_bursts(),
+                    match.llr_bytes, tkd_block::class_name(data_class(*state.output)),
+                    state.plan.automatic ? tkd_block::class_name(state.plan.expected_class) : "noise");
+        bench.result.count_check();
+        if (match.mismatched) bench.result.fail("%s lane %d: %u records differ from the model", what, lane, match.mismatched);
+
+        // the model's bursts that end inside the stall
+        if (lane == kStallLane && run.stall_end) {
+            unsigned inside = 0;
+            for (const tkd_block::Burst& burst : model.bursts()) {
+                const uint64_t end = model.timestamp(burst.record.first_seq + burst.record.sample_count);
+                inside += end >= run.stall_begin && end < run.stall_end;
+            }
+            unsigned records = 0;
+            for (const LaneOutput::Seen& seen : state.output->records) {
+                const uint64_t first_end = model.timestamp(seen.record.first_seq) +
+                                           uint64_t(model.decimation()) * 1024;
+                records += first_end >= run.stall_begin && first_end < run.stall_end;
+            }
+            std::printf("  lane %d: %u bursts end inside the stall, %u records start there\n", lane, inside, records);
+            bench.result.count_check();
+            if (inside <= 4) bench.result.fail("lane %d: only %u bursts inside the stall", lane, inside);
+            bench.result.count_check();
+            if (records > 4) bench.result.fail("lane %d: %u records for bursts of the stall, the store has four entries", lane, records);
+        }
+    }
+}
+
+int test_eight_isolation(TopBench& bench) {
+    const auto started = std::chrono::steady_clock::now();
+    Scenario scenario = load_scenario(bench, "top_eight_isolation");
+    if (!scenario.loaded) return 1;
+    const tkd_block::GlobalSettings settings = eight_settings(0x080);
+
+    const auto checks = bench.memory.on_write;
+    IsolationRun eight;
+    run_isolation(bench, scenario, settings, checks, true, 0, eight);
+    const double eight_seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - started).count();
+    std::printf("  eight lanes: %ld cycles, %" PRIu64 " beats, %.0f s\n", eight.cycles, eight.end_beat, eight_seconds);
+    const uint32_t noise_retries = bench.read(lane_addr(kNoiseLane, kCntRetry));
+    const uint32_t stall_drops = bench.read(lane_addr(kStallLane, kCntDrop));
+    std::vector<uint32_t> overflows;
+    for (int lane = 0; lane < kLanes; ++lane) overflows.push_back(bench.read(lane_addr(lane, kCntOverflow)));
+    isolation_model(bench, "eight lanes", scenario, settings, eight);
+
+    // noise lane: failed attempts only, each with its record and no data
+    LaneState& noise = *eight.find(kNoiseLane);
+    unsigned noise_data = 0;
+    for (const LaneOutput::Written& written : noise.output->completions) {
+        noise_data += !parse_completion(written.descriptor).record;
+    }
+    bool noise_classified = false;
+    for (const auto& entry : noise.trace.states) noise_classified |= entry.first >= kAcquire && entry.first <= kReclass;
+    std::printf("  lane %d (noise): %zu records, %u data descriptors, CNT_RETRY %u, capture starts", kNoiseLane,
+                noise.output->records.size(), noise_data, noise_retries);
+    for (const LaneOutput::Seen& seen : noise.output->records) std::printf(" %u", seen.record.first_seq);
+    std::printf("\n");
+    bench.result.count_check();
+    if (noise.output->records.size() < 4 || noise_data != 0 || noise_classified ||
+        noise_retries < noise.output->records.size()) {
+        bench.result.fail("noise lane: %zu records, %u data descriptors, classified %d, %u retries",
+                          noise.output->records.size(), noise_data, noise_classified, noise_retries);
+    }
+    for (const LaneOutput::Seen& seen : noise.output->records) {
+        const Record& r = seen.record;
+        bench.result.count_check();
+        if (!r.acquisition || !r.error || r.symbol_count || r.sample_count || r.cls) {
+            bench.result.fail("noise lane record burst %u epoch %u: ACQUISITION %d ERROR %d SYMBOL_COUNT %u CLASS %u",
+                              r.burst, r.epoch, r.acquisition, r.error, r.symbol_count, r.cls);
+        }
+    }
+
+    // stalled lane: dropped groups counted, a merged record, clean bursts after the stall, RUN throughout
+    LaneState& stalled = *eight.find(kStallLane);
+    uint64_t dropped = 0;
+    unsigned merged = 0;
+    unsigned widest = 0;
+    unsigned epochs = 0;
+    unsigned last_epoch = 99;
+    for (const LaneOutput::Seen& seen : stalled.output->records) {
+        dropped += seen.record.drop_count;
+        merged += seen.record.merged;
+        widest = std::max(widest, seen.record.burst_count);
+        if (seen.record.epoch != last_epoch) ++epochs;
+        last_epoch = seen.record.epoch;
+    }
+    unsigned clean_after = 0;
+    for (size_t k = stalled.output->records.size(); k-- > 0;) {
+        const Record& r = stalled.output->records[k].record;
+        if (r.truncated || r.merged || r.acquisition) break;
+        ++clean_after;
+    }
+    std::printf("  lane %d (stalled): ring empty at beat %" PRIu64 ", descriptors again at %" PRIu64 ", CNT_DROP %u, "
+                "DROP_COUNT sum %" PRIu64 ", %u merged records, widest BURST_COUNT %u, %u clean records at the end, "
+                "%u polls outside RUN with LOCK\n",
+                kStallLane, eight.stall_begin, eight.stall_end, stall_drops, dropped, merged, widest, clean_after,
+                eight.left_run);
+    bench.result.count_check();
+    if (!eight.stall_end) bench.result.fail("stalled lane: the stall never started or never ended");
+    bench.result.count_check();
+    if (stall_drops == 0 || stall_drops != dropped) {
+        bench.result.fail("stalled lane: CNT_DROP %u, DROP_COUNT sum %" PRIu64, stall_drops, dropped);
+    }
+    bench.result.count_check();
+    if (merged == 0 || widest < 2) bench.result.fail("stalled lane: no merged record");
+    bench.result.count_check();
+    if (clean_after < 3) bench.result.fail("stalled lane: %u clean records after the stall", clean_after);
+    bench.result.count_check();
+    if (eight.left_run || epochs != 1) {
+        bench.result.fail("stalled lane: %u polls outside RUN with LOCK, %u epochs", eight.left_run, epochs);
+    }
+    for (int lane = 0; lane < kLanes; ++lane) {
+        bench.result.count_check();
+        if (overflows[lane]) bench.result.fail("eight lanes, lane %d: CNT_OVERFLOW %u", lane, overflows[lane]);
+    }
+
+    IsolationRun six;
+    run_isolation(bench, scenario, settings, checks, false, eight.end_beat, six);
+    const double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - started).count();
+    std::printf("  six lanes: %ld cycles, %" PRIu64 " beats, both runs %.0f s\n", six.cycles, six.end_beat, seconds);
+    isolation_model(bench, "six lanes", scenario, settings, six);
+
+    // the six lanes' rings are byte for byte the same in both runs, up to the shorter run
+    for (int lane : kSixLanes) {
+        const LaneOutput& a = *eight.find(lane)->output;
+        const LaneOutput& b = *six.find(lane)->output;
+        const size_t common = std::min(a.completions.size(), b.completions.size());
+        size_t bytes = 0;
+        size_t differ = common;
+        for (size_t k = 0; k < common && differ == common; ++k) {
+            if (a.completions[k].descriptor != b.completions[k].descriptor || a.completions[k].bytes != b.completions[k].bytes) {
+                differ = k;
+            }
+            bytes += a.completions[k].bytes.size();
+        }
+        unsigned data_bursts = 0;
+        for (size_t k = 0; k < a.records.size() && k < b.records.size(); ++k) data_bursts += !a.records[k].record.acquisition;
+        std::printf("  lane %d: %zu and %zu completions, the first %zu compared (%zu buffer bytes), %u data bursts\n",
+                    lane, a.completions.size(), b.completions.size(), common, bytes, data_bursts);
+        bench.result.count_check();
+        if (differ != common) {
+            const Completion ca = parse_completion(a.completions[differ].descriptor);
+            const Completion cb = parse_completion(b.completions[differ].descriptor);
+            bench.result.fail("lane %d: completion %zu differs between the runs (burst %u and %u, bytes %u and %u, "
+                              "record %d and %d)", lane, differ, ca.burst, cb.burst, ca.bytes, cb.bytes, ca.record,
+                              cb.record);
+        }
+        bench.result.count_check();
+        if (data_bursts < 3) bench.result.fail("lane %d: only %u data bursts in both runs", lane, data_bursts);
+    }
+    return 0;
+}
+
+}  // namespace
+
+namespace {
+const TopTestAdd kEightAuto("top_eight_auto", test_eight_auto, 5000000, 2000);
+const TopTestAdd kEightIsolation("top_eight_isolation", test_eight_isolation, 4000000, 2000);
+}  // namespace
