@@ -59,8 +59,7 @@ tkd_block::LaneBank bank_of(const LanePlan& plan) {
     return bank;
 }
 
-// settings of both tests: maximum bursts of 1,024 lane samples, short backoff, default tree in bank 1. The off
-// threshold in Q4.6 octaves sets where an entry's edges are found.
+// bursts of 1,024 lane samples, short backoff, default tree in bank 1
 tkd_block::GlobalSettings eight_settings(unsigned off_threshold) {
     tkd_block::GlobalSettings settings;
     settings.psd = {0x1A9, off_threshold, 0x0AA, 4};
@@ -91,8 +90,7 @@ void program_globals(TopBench& bench, const tkd_block::GlobalSettings& settings)
     bench.program(0x090, settings.backoff_base | (settings.backoff_cap << 24));
 }
 
-// completions of one lane's ring with the buffer bytes they cover, and its records with the LLR groups of
-// every burst they cover
+// completions with their buffer bytes, records with the groups of their bursts
 class LaneOutput {
   public:
     LaneOutput(int lane, unsigned log2_size) : lane_(lane), base_(ring_address(lane)), size_(1u << log2_size) {}
@@ -181,7 +179,6 @@ struct LaneState {
     uint32_t floor = 0;
 };
 
-// rings, shadow bank and commit of one lane, the weights and the quota written before MODE
 void start_plan(TopBench& bench, LaneState& state) {
     const LanePlan& plan = state.plan;
     const int lane = plan.lane;
@@ -200,7 +197,6 @@ void start_plan(TopBench& bench, LaneState& state) {
     bench.program(lane_addr(lane, kCtrl), 0x1);
 }
 
-// the output hooks of a run, chained after the ring checks of the bench
 void attach_outputs(TopBench& bench, const std::function<void(const AxiWrite&)>& checks,
                     std::vector<LaneState>& lanes) {
     bench.memory.on_write = [&bench, checks, &lanes](const AxiWrite& write) {
@@ -211,7 +207,7 @@ void attach_outputs(TopBench& bench, const std::function<void(const AxiWrite&)>&
     };
 }
 
-// refill and poll every lane once, noting the first beat at which a lane is past TUNE
+// one refill and STATUS poll per lane
 void service_lanes(TopBench& bench, std::vector<LaneState>& lanes) {
     for (LaneState& state : lanes) {
         if (state.feeding) {
@@ -249,8 +245,7 @@ struct ModelMatch {
     unsigned mismatched = 0;
 };
 
-// every record of the lane against the model's bursts merged as the record store merges them, the LLR groups
-// that reached the ring against the leading groups of each burst
+// records as the record store merges the model's bursts, LLRs up to each burst's first dropped group
 ModelMatch compare_with_model(TopBench& bench, const char* what, int lane, const tkd_block::LaneModel& model,
                               const LaneOutput& output) {
     ModelMatch match;
@@ -345,7 +340,7 @@ bool lane_t0(TopBench& bench, const char* what, const LaneState& state, uint64_t
     return true;
 }
 
-// claim flags of the table in force against the model, read while every lane is still enabled
+// table in force and its claim flags
 void check_table(TopBench& bench, const char* what, tkd_block::BlockModel& block,
                  const std::vector<std::pair<int, uint32_t>>& tuned_words) {
     uint32_t status = 0;
@@ -391,7 +386,6 @@ std::vector<std::pair<int, uint32_t>> tuned_words(const std::vector<LaneState>& 
     return words;
 }
 
-// class of the scenario carrier nearest to a claimed centre
 unsigned carrier_class(const Truth& truth, const unsigned* classes, uint32_t word) {
     const double bin = double(int32_t(word)) / 1048576.0;
     size_t best = 0;
@@ -410,7 +404,7 @@ unsigned data_class(const LaneOutput& output) {
     return 0;
 }
 
-// quota rule of the commit checks for every capture length, one below the rule refused with code QUOTA
+// one QUOTA unit below the quota rule for every CLEN
 void check_quota_refusals(TopBench& bench, int lane) {
     for (unsigned clen = 0; clen < 3; ++clen) {
         const unsigned needed = ((2048u << clen) + 2048) / 1024;
@@ -434,14 +428,14 @@ void check_quota_refusals(TopBench& bench, int lane) {
     bench.program(lane_addr(lane, kMode), 0);
 }
 
-// ---------------------------------------------------------------------------------------------------------------
-// eight lanes in auto mode, one carrier per lane, every decimation
+// top_eight_auto carriers in scenario order
+const unsigned kAutoClasses[] = {k32apsk, kBpsk, kBpsk, k16apsk, kBpsk, kBpsk, k8psk, k8psk};
 
-// carriers of top_eight_auto in scenario order
-const unsigned kAutoClasses[] = {k32apsk, k32apsk, kBpsk, k16apsk, kBpsk, kQpsk, k8psk, k8psk};
-
-// relative rate error allowed against the carrier, well above the drift of 20 ppm
+// well above the drift of 20 ppm
 constexpr double kRateTolerance = 2e-3;
+
+// the D = 256 lane closes its first data burst near beat 2,000,000
+constexpr uint64_t kAutoBeats = 2500000;
 
 const Carrier* carrier_at(const Truth& truth, uint32_t word) {
     const double bin = double(int32_t(word)) / 1048576.0;
@@ -520,8 +514,8 @@ int test_eight_auto(TopBench& bench) {
             check_table(bench, what, block, tuned_words(lanes, tunings));
         }
         if (done) break;
-        if (bench.adc.beats_since_reset >= scenario.stream.size()) {
-            bench.result.fail("%s: not every lane has a data burst by the end of the stream", what);
+        if (bench.adc.beats_since_reset >= kAutoBeats) {
+            bench.result.fail("%s: not every lane has a data burst by beat %" PRIu64, what, kAutoBeats);
             break;
         }
         if (records != last_records) {
@@ -538,7 +532,6 @@ int test_eight_auto(TopBench& bench) {
     std::printf("  %ld cycles, %" PRIu64 " beats, %.0f s, %.0f cycles/s\n", bench.cycle, end_beat, seconds,
                 bench.cycle / seconds);
 
-    // per lane: T0, the model from it, every record and LLR, class, no overflow
     std::set<unsigned> dcodes;
     unsigned wrong_class = 0;
     for (int lane = 0; lane < kLanes; ++lane) {
@@ -556,6 +549,11 @@ int test_eight_auto(TopBench& bench) {
         const ModelMatch match = compare_with_model(bench, what, lane, model, *state.output);
 
         const uint32_t overflows = bench.read(lane_addr(lane, kCntOverflow));
+        const uint32_t ring_in_force = bench.read(lane_addr(lane, kRing + 0x40));
+        bench.result.count_check();
+        if (ring_in_force != (state.plan.ring_base | (state.plan.quota << 8))) {
+            bench.result.fail("%s lane %d: active RING 0x%08x", what, lane, ring_in_force);
+        }
         const uint32_t retries = bench.read(lane_addr(lane, kCntRetry));
         const unsigned cls = data_class(*state.output);
         const unsigned dcode = model.dcode();
@@ -609,18 +607,15 @@ int test_eight_auto(TopBench& bench) {
 }
 
 
-// ---------------------------------------------------------------------------------------------------------------
-// isolation: a noise lane and a stalled lane beside six carriers
-
 constexpr int kNoiseLane = 2;
 constexpr int kStallLane = 7;
 constexpr unsigned kStallBursts = 14;
 const int kSixLanes[] = {0, 1, 3, 4, 5, 6};
 
-// carriers of top_eight_isolation in scenario order, the last one is the stalled lane's
+// top_eight_isolation carriers in scenario order, the stalled lane's last
 const unsigned kIsolationClasses[] = {k32apsk, kBpsk, k8psk, k64qam, k8psk, k8psk, k32apsk};
 
-// noise lane in fixed mode over an empty band of 90 bins (D = 16)
+// empty band of 90 bins (D = 16)
 constexpr double kNoiseOffsetHz = 150e6;
 constexpr unsigned kNoiseBandwidth = 90;
 
@@ -663,9 +658,8 @@ std::vector<LanePlan> isolation_plans(bool eight) {
     return plans;
 }
 
-// one run of the isolation scenario with all eight lanes or with the six carrier lanes alone. The ADC stream
-// has no valid gaps, so that the first table, and with it the claims and T0 of the six lanes, come at the same
-// cycle in both runs.
+// The ADC stream has no valid gaps, so that the first table, and with it the claims and T0 of the six lanes,
+// come at the same beat with and without the other two lanes.
 void run_isolation(TopBench& bench, const Scenario& scenario, const tkd_block::GlobalSettings& settings,
                    const std::function<void(const AxiWrite&)>& checks, bool eight, uint64_t min_end, IsolationRun& run) {
     const char* what = eight ? "eight lanes" : "six lanes";
@@ -712,8 +706,7 @@ void run_isolation(TopBench& bench, const Scenario& scenario, const tkd_block::G
             break;
         }
 
-        // the stalled lane: no new descriptor once it has streamed, a stall of kStallBursts bursts after its
-        // ring ran dry, then descriptors again
+        // stall once the lane streams
         if (stalled) {
             const uint32_t status = stalled->trace.status;
             const uint32_t decimation = 4u << dcode_of(status);
@@ -762,7 +755,6 @@ void run_isolation(TopBench& bench, const Scenario& scenario, const tkd_block::G
     }
 }
 
-// every lane of a run against the block model, tuned from the first table and the lane's own T0
 void isolation_model(TopBench& bench, const char* what, const Scenario& scenario,
                      const tkd_block::GlobalSettings& settings, IsolationRun& run) {
     tkd_block::AdcSource adc{&scenario.stream.i, &scenario.stream.q, 0};
@@ -803,7 +795,7 @@ void isolation_model(TopBench& bench, const char* what, const Scenario& scenario
         bench.result.count_check();
         if (match.mismatched) bench.result.fail("%s lane %d: %u records differ from the model", what, lane, match.mismatched);
 
-        // the model's bursts that end inside the stall
+        // bursts and records of the stall
         if (lane == kStallLane && run.stall_end) {
             unsigned inside = 0;
             for (const tkd_block::Burst& burst : model.bursts()) {
@@ -842,7 +834,7 @@ int test_eight_isolation(TopBench& bench) {
     for (int lane = 0; lane < kLanes; ++lane) overflows.push_back(bench.read(lane_addr(lane, kCntOverflow)));
     isolation_model(bench, "eight lanes", scenario, settings, eight);
 
-    // noise lane: failed attempts only, each with its record and no data
+    // noise lane
     LaneState& noise = *eight.find(kNoiseLane);
     unsigned noise_data = 0;
     for (const LaneOutput::Written& written : noise.output->completions) {
@@ -869,7 +861,7 @@ int test_eight_isolation(TopBench& bench) {
         }
     }
 
-    // stalled lane: dropped groups counted, a merged record, clean bursts after the stall, RUN throughout
+    // stalled lane
     LaneState& stalled = *eight.find(kStallLane);
     uint64_t dropped = 0;
     unsigned merged = 0;
@@ -919,7 +911,7 @@ int test_eight_isolation(TopBench& bench) {
     std::printf("  six lanes: %ld cycles, %" PRIu64 " beats, both runs %.0f s\n", six.cycles, six.end_beat, seconds);
     isolation_model(bench, "six lanes", scenario, settings, six);
 
-    // the six lanes' rings are byte for byte the same in both runs, up to the shorter run
+    // six lanes, byte for byte
     for (int lane : kSixLanes) {
         const LaneOutput& a = *eight.find(lane)->output;
         const LaneOutput& b = *six.find(lane)->output;
