@@ -1158,7 +1158,7 @@ Top level
        with a data burst, RATE within 2e-3 of its carrier, the carrier's
        class and no overflow
      - D1
-     - exists
+     - exists, fails (two lanes decide a wrong class)
    * - ``top_eight_isolation``
      - six carriers in auto mode, once alone and once beside a seventh auto
        lane whose descriptors stop for 14 maximum bursts and an eighth lane

@@ -802,17 +802,31 @@ void isolation_model(TopBench& bench, const char* what, const Scenario& scenario
                 const uint64_t end = model.timestamp(burst.record.first_seq + burst.record.sample_count);
                 inside += end >= run.stall_begin && end < run.stall_end;
             }
-            unsigned records = 0;
-            for (const LaneOutput::Seen& seen : state.output->records) {
-                const uint64_t first_end = model.timestamp(seen.record.first_seq) +
-                                           uint64_t(model.decimation()) * 1024;
-                records += first_end >= run.stall_begin && first_end < run.stall_end;
+            std::map<uint32_t, uint64_t> ends;
+            for (const tkd_block::Burst& burst : model.bursts()) {
+                ends[burst.record.first_seq] = model.timestamp(burst.record.first_seq + burst.record.sample_count);
             }
-            std::printf("  lane %d: %u bursts end inside the stall, %u records start there\n", lane, inside, records);
+
+            // no record is written during the stall, so only the last entry taken in it can be open and merge
+            unsigned records = 0;
+            unsigned merged_early = 0;
+            bool last_merged = false;
+            for (const LaneOutput::Seen& seen : state.output->records) {
+                const uint64_t first_end = ends.count(seen.record.first_seq) ? ends[seen.record.first_seq] : 0;
+                if (first_end < run.stall_begin || first_end >= run.stall_end) continue;
+                ++records;
+                merged_early += last_merged;
+                last_merged = seen.record.merged;
+            }
+            std::printf("  lane %d: %u bursts end inside the stall, %u records start there, the last one %s\n", lane,
+                        inside, records, last_merged ? "merged" : "not merged");
             bench.result.count_check();
             if (inside <= 4) bench.result.fail("lane %d: only %u bursts inside the stall", lane, inside);
             bench.result.count_check();
-            if (records > 4) bench.result.fail("lane %d: %u records for bursts of the stall, the store has four entries", lane, records);
+            if (records > 4 || !last_merged || merged_early) {
+                bench.result.fail("lane %d: %u records for bursts of the stall, %u merged before the last, last merged %d",
+                                  lane, records, merged_early, last_merged);
+            }
         }
     }
 }
