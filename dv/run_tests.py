@@ -16,7 +16,7 @@ RESULT_LINE = re.compile(r"^(PASS|FAIL) (\S+)")
 AREA_TIMEOUT = 1800
 # compile jobs of each area's Verilator build, with up to eight areas building at once
 COMPILE_JOBS = max(2, (os.cpu_count() or 2) // 2)
-LONG_AREAS = ["top", "cyc", "cum", "cap", "car", "llr", "tim", "sch"]
+LONG_AREAS = ["top", "cyc", "cum", "cap", "car", "llr", "tim", "sch", "mer"]
 
 
 def read_known_issues():

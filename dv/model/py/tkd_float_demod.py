@@ -12,10 +12,16 @@ gain study written from the unit pages, not the bit-true reference model.
     python3 tkd_float_demod.py mer        MER loss for 32APSK and 64QAM
     python3 tkd_float_demod.py apsk       APSK fine offset error (symbol level)
     python3 tkd_float_demod.py farrow     cubic against six-point interpolation
+
+FloatLane below is the same chain in floating point (no rounding, saturation
+or table), the reference of the MER sweep in dv/unit/mer.
 """
 
+import cmath
+import math
 import multiprocessing
 import sys
+from collections import deque
 import numpy as np
 import tkd_proto_common as pc
 from tkd_proto_common import rnd, sat
@@ -370,6 +376,274 @@ def apsk_offset_error(cls, esn0, nsym, rng, max_residual=0.015, lags=(1, 2, 4, 8
         if lag == 1:
             npair = int(np.sum(both))
     return est - df, npair
+
+
+
+# gardner gains of the tkd_tim table, per roll-off bank
+KP_TABLE = (41387, 18614, 12103, 9020, 7214, 6050, 5239)
+KI_TABLE = (28259, 12710, 8264, 6159, 4926, 4131, 3578)
+CLASS_CODES = {"BPSK": 1, "QPSK": 2, "8PSK": 3, "16APSK": 4, "32APSK": 5, "16QAM": 6, "64QAM": 7}
+APSK_LAGS = (1, 2, 4, 8, 16)
+
+
+def rrc_taps_float(bank):
+    alpha = 0.05 * (bank + 1)
+    g0 = pc.rrc_pulse(alpha, (np.arange(65) - 32) / 4.0)
+    return g0 / np.sum(g0)
+
+
+def apsk_offset_estimate(acc, order):
+    """Offset in cycles per symbol from the lagged-difference sums of the
+    block, each lag resolving the ambiguity of the next."""
+    estimate = 0.0
+    for lag, value in zip(APSK_LAGS, acc):
+        angle = cmath.phase(value) / (2 * math.pi) if value != 0 else 0.0
+        step = angle - order * lag * estimate
+        step -= math.floor(step + 0.5)
+        estimate += step / (order * lag)
+    return estimate
+
+
+class FloatLane:
+    """One lane of tkd_tim and tkd_car in floating point.
+
+    Values keep the scale of the integer chain divided by 2^15, so the
+    constellation unit of the slicer is 0.5. The block start and block end
+    lane samples, the class and the gardner and loop settings are those of
+    the bit-true run; the tap gain at the decision is one over the square
+    root of the block power less the chain noise, from the true lane noise.
+    """
+
+    def __init__(self, cls, rate_word, rot_word, bank, n0, block_start, block_end,
+                 cma_shift=12, lms_shift=10, kpc=556, kic=59):
+        self.cls = cls
+        self.w = rate_word / 2.0 ** 30
+        self.rot = rot_word / 2.0 ** 32
+        self.g = rrc_taps_float(bank)
+        self.kp = KP_TABLE[bank] / 2.0 ** 15
+        self.ki = KI_TABLE[bank] / 2.0 ** 23
+        self.n0 = n0
+        self.block_start = block_start
+        self.block_end = block_end
+        self.cma_step = 2.0 ** -cma_shift
+        self.lms_step = 2.0 ** -lms_shift
+        self.phase_step = kpc / 2.0 ** 16
+        self.freq_step = kic / 2.0 ** 20
+        self.points = 0.5 * pc.points(cls)
+        autocorrelation = [float(np.dot(self.g[:65 - 2 * lag], self.g[2 * lag:])) for lag in range(12)]
+        self.autocorrelation = np.array(autocorrelation)
+
+    def noise_gain(self, taps):
+        total = 0.0
+        for lag in range(12):
+            s = float(np.real(np.sum(taps[:12 - lag] * np.conj(taps[lag:]))))
+            total += (1 if lag == 0 else 2) * self.autocorrelation[lag] * s
+        return total
+
+    def block_phase(self, sums):
+        if self.cls == "BPSK":
+            return (cmath.phase(sums[0]) / (2 * math.pi) % 1.0) / 2
+        if self.cls in ("QPSK", "16QAM", "64QAM"):
+            return ((cmath.phase(sums[1]) / (2 * math.pi) - 0.5) % 1.0) / 4
+        if self.cls == "8PSK":
+            return (cmath.phase(sums[2]) / (2 * math.pi) % 1.0) / 8
+        return 0.0
+
+    def run(self, x, first_seq):
+        """x: lane samples from first_seq on (complex, full scale 1). Returns
+        the symbols as (seq, value, acq) in token order."""
+        # tkd_tim state
+        w = self.w
+        farrow_out = np.zeros(2 * len(x) + 200, dtype=complex)
+        outputs = 0
+        h0 = h1 = h2 = h3 = 0j
+        phase = 0.0
+        acc = 0.0
+        corr = 0.0
+        integ = 0.0
+        pending_timing = deque()
+        filtered = 0
+        z_last = 0j
+        z_before = 0j
+        g = self.g[::-1].copy()
+
+        # tkd_car state
+        history = np.zeros(2 * len(x) // 2 + 64, dtype=complex)
+        halves = 0
+        taps = np.zeros(12, dtype=complex)
+        taps[5] = 2.0
+        mode = "acq"
+        acq = True
+        pending = deque()
+        phase_errors = {}
+        symbols = 0
+        loop_index = loop_base = 0
+        phi = phi_start = 0.0
+        omega = 0.0
+        first_after = False
+        latch_next = decision_next = False
+        window_sum = 0.0
+        last_window = 0.0
+        held_noise = 0.0
+        block_power = 0.0
+        block_count = 0
+        power_sums = [0j, 0j, 0j]
+        gate = 0.0
+        angles = deque(maxlen=16)
+        apsk_acc = [0j] * 5
+        order = 12 if self.cls == "16APSK" else 16
+        apsk = self.cls in ("16APSK", "32APSK")
+        if apsk:
+            r = pc.apsk_radii(self.cls)
+            ring_a, ring_b = (r[0], r[1]) if self.cls == "16APSK" else (r[1], r[2])
+            gate_ratio = ((ring_a + ring_b) / 2) ** 2
+        points = self.points
+        out = []
+        two_pi = 2 * math.pi
+
+        for n in range(len(x)):
+            seq = first_seq + n
+            block_flag = seq == self.block_start
+            boundary_flag = seq + 1 == self.block_end
+
+            # front rotator
+            sample = x[n] * cmath.exp(-1j * two_pi * phase)
+            phase = (phase + self.rot) % 1.0
+            h0, h1, h2, h3 = h1, h2, h3, sample
+
+            # gardner corrections whose farrow output has been produced
+            while pending_timing and pending_timing[0][0] < outputs:
+                corr = pending_timing.popleft()[1]
+
+            # timing nco and cubic farrow
+            weff = min(max(w + corr, 0.5), 2.0)
+            t = acc + weff
+            count = int(t)
+            acc = t - count
+            have = False
+            z = 0j
+            for j in range(1, count + 1):
+                mu = min(max(1.0 - (t - j) / w, 0.0), 1.0)
+                c1 = (h2 - h0) / 2
+                c2 = h0 - 2.5 * h1 + 2 * h2 - 0.5 * h3
+                c3 = (h3 - h0) / 2 + 1.5 * (h1 - h2)
+                farrow_out[outputs + 64] = ((c3 * mu + c2) * mu + c1) * mu + h1
+                index = outputs
+                outputs += 1
+                if index % 2:
+                    continue
+
+                # matched filter at T/2 and the gardner detector at the strobes
+                z = complex(np.dot(g, farrow_out[index: index + 65]))
+                have = True
+                tz = filtered
+                filtered += 1
+                if tz % 2 == 0 and tz >= 2:
+                    k = tz // 2
+                    a = (z_before - z) / 2
+                    e = a.real * z_last.real + a.imag * z_last.imag
+                    v = -e * w
+                    integ += v * self.ki
+                    pending_timing.append((4 * (k + 16), integ + v * self.kp))
+                z_before = z_last
+                z_last = z
+
+            # tkd_car, one token per lane sample with data or a flag
+            if not (have or block_flag or boundary_flag):
+                continue
+            if latch_next:
+                if decision_next:
+                    signal = block_power / block_count - self.n0 * w * held_noise
+                    gain = 1.0 / math.sqrt(4 * signal) if signal > 0 else 0.0
+                    taps *= gain
+                    pending.clear()
+                    phase_errors.clear()
+                    phi_start = self.block_phase(power_sums)
+                    phi = phi_start
+                    loop_index = loop_base = symbols
+                    omega = apsk_offset_estimate(apsk_acc, order) if apsk else 0.0
+                    mode = "run"
+                    acq = False
+                    first_after = True
+                latch_next = decision_next = False
+            if block_flag and mode != "hold":
+                mode = "hold"
+                pending.clear()
+                phase_errors.clear()
+                held_noise = self.noise_gain(taps)
+                gate = last_window / 256 * gate_ratio if apsk else 0.0
+                angles.clear()
+                apsk_acc = [0j] * 5
+                power_sums = [0j, 0j, 0j]
+                block_power = 0.0
+                block_count = 0
+            if have:
+                history[halves + 12] = z
+                tz = halves
+                halves += 1
+                if tz >= 5 and (tz - 5) % 2 == 0:
+                    k = symbols
+                    symbols += 1
+
+                    # equalizer updates 16 symbols late
+                    while pending and pending[0][0] + 16 <= k:
+                        j, error, step = pending.popleft()
+                        segment = history[2 * j + 6: 2 * j + 18][::-1]
+                        taps += step * error * np.conj(segment)
+                    segment = history[2 * k + 6: 2 * k + 18][::-1]
+                    y = complex(np.dot(taps, segment))
+                    power = y.real * y.real + y.imag * y.imag
+
+                    # phase loop, theta(k) = phi(k - 15)
+                    theta = 0.0
+                    if not acq:
+                        if k >= loop_base + 15:
+                            while loop_index < k - 15:
+                                e = phase_errors.pop(loop_index, 0.0)
+                                phi += omega + self.phase_step * e
+                                omega += self.freq_step * e
+                                loop_index += 1
+                        theta = phi if k >= loop_base + 15 else phi_start
+                    d = y * cmath.exp(-1j * two_pi * theta) if theta else y
+
+                    if mode == "acq":
+                        pending.append((k, y * (1 - 4 * power), self.cma_step))
+                    elif mode == "run":
+                        label = int(np.argmin(np.abs(points - d)))
+                        s = points[label]
+                        error = (s - d) * cmath.exp(1j * two_pi * theta)
+                        pending.append((k, error, self.lms_step))
+                        phase_errors[k] = 0.0 if first_after else d.imag * s.real - d.real * s.imag
+                    first_after = False
+
+                    if mode == "hold":
+                        p2 = y * y
+                        p4 = p2 * p2
+                        power_sums[0] += p2
+                        power_sums[1] += p4
+                        power_sums[2] += p4 * p4
+                        block_power += power
+                        block_count += 1
+                        if apsk:
+                            angle = cmath.phase(y) / two_pi
+                            gated = power >= gate
+                            if gated:
+                                for slot, lag in enumerate(APSK_LAGS):
+                                    if lag > len(angles):
+                                        continue
+                                    earlier, earlier_gated = angles[len(angles) - lag]
+                                    if earlier_gated:
+                                        apsk_acc[slot] += cmath.exp(1j * two_pi * order * (angle - earlier))
+                            angles.append((angle, gated))
+                    window_sum += power
+                    if k % 256 == 255:
+                        last_window = window_sum
+                        window_sum = 0.0
+                    out.append((seq, d, acq))
+            if boundary_flag:
+                latch_next = True
+                decision_next = mode == "hold"
+        return out
 
 
 def main():
