@@ -1081,6 +1081,52 @@ position, which can lie ahead of q by the samples in flight and the backlog,
 so a request within that distance of b - 2,048 can place its block
 differently in the RTL.
 
+Soft-output accuracy
+--------------------
+
+The MER area (``dv/unit/mer``) measures the MER of the symbols that enter
+tkd_llr, in the bit-true back end and in a floating-point rendering of the
+same chain (``FloatLane`` in ``dv/model/py/tkd_float_demod.py``: matched
+filter before the cubic Farrow, Gardner loop, equalizer and phase loop, with
+no rounding, saturation or table). Both take the same 16-bit lane samples,
+which the NumPy channel model generates at Es/N0 = 20 dB with a lane RMS of
+0.25, and the same block start and end. The bit-true run uses the
+``tkd_demod`` lane with a one-node tree that decides the class sent and the
+error threshold at its maximum, so that no reclassification block is
+placed. The floating-point chain takes its decision gain from the block
+power less the chain noise. Each run has 2,500 symbols of CMA before a
+1,024-symbol block, and the MER is data-aided, with one complex gain, over
+4,000 symbols from 2,500 symbols after the decision. A point passes when
+the two MERs differ by at most 0.25 dB.
+
+Each test has five points at 2.25, 2.7, 3.1, 4.0 and 5.3 samples per
+symbol (roll-off 0.2, 0.35, 0.25, 0.2 and 0.35) and a coarse carrier offset
+that the front rotator removes. The sweeps are timing phase 0 to 0.8 symbol,
+timing drift -2e-4 to 2e-4, and a residual carrier offset of up to 6e-5
+cycles per symbol for 64QAM (the tkd_cyc line error at its 95th percentile)
+and up to 0.011 for 32APSK.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 52 10 12
+
+   * - Test
+     - Checks
+     - Review
+     - Status
+   * - ``mer_32apsk_timing_phase``, ``mer_32apsk_timing_drift``,
+       ``mer_32apsk_carrier_offset``, ``mer_64qam_timing_phase``,
+       ``mer_64qam_timing_drift``, ``mer_64qam_carrier_offset``
+     - fixed-point and floating-point MER within 0.25 dB on every point, one
+       OK decision of the class sent, no reclassification request, table of
+       both MERs and their difference printed
+     - D4, D9
+     - exists
+
+The floating-point chain follows the current tkd_car page, which loads the
+phase loop frequency from the block estimate for APSK only. A change of
+that rule must be made in both models.
+
 Top level
 ---------
 
@@ -1177,11 +1223,14 @@ Top level
        identical
      - 
      - planned
-   * - ``top_mer_apsk32_qam64``
-     - MER within 0.25 dB of the floating-point model at Es/N0 20 dB, swept
-       timing and offsets, roll-off 0.35 near 5.3 samples per symbol
+   * - ``top_mer_32apsk``, ``top_mer_64qam``
+     - one lane in auto mode at Es/N0 20 dB, 4.8 and 5.0 samples per
+       symbol, with timing phase, drift and carrier offset, the class forced
+       by a one-node tree and the error threshold at its maximum, as in the
+       MER area. The table, RATE, OFFSET, every record field and every LLR of
+       three 4,096-sample data bursts equal the block model.
      - D4, D9
-     - planned
+     - exists
    * - ``top_acq_50msym``, ``top_acq_decimation_boundary``
      - 50 Msym/s at roll-off 0.35, and 22.5 Msym/s at roll-off 0.25 whose
        occupied bandwidth lies on the dcode 0 to 1 boundary, each in auto
@@ -1196,10 +1245,37 @@ Top level
      - 
      - exists, both fail (reclassification in the first bursts)
    * - ``top_corner_cases``
-     - carrier appearing during reconfiguration, merged carriers, roll-off
-       0.05 reported unknown
+     - carrier appearing during reconfiguration
      - 
      - planned
+   * - ``top_detect_reset_values``
+     - two carriers with only PSD_CTRL.ENABLE written: PSD_THRESHOLD and
+       PSD_SHAPE at reset, the table equal to the tkd_psd model, one entry per
+       carrier within the tolerances of ``top_psd_detect``
+     - 
+     - exists, fails (12 entries)
+   * - ``top_detect_wide_4``, ``top_detect_wide_16``
+     - one carrier of 874 bins at 37 dB, on 20 dB, off 6 dB and dip 8 dB, 4 and
+       16 frames per period: one entry of the occupied bandwidth in each of
+       three tables, tables equal to the model
+     - 
+     - exist, ``top_detect_wide_4`` fails (16 entries)
+   * - ``top_detect_merged``
+     - two overlapping carriers reported as one entry. The lane tuned to it
+       leaves ANALYSE for BACKOFF twice, never reaches RUN, counts two
+       CNT_RETRY and sets EVENT.RESTART, and writes a record of zero symbols
+       with ACQUISITION, class NONE and no data for each attempt. Records
+       equal the block model except RATE and OFFSET, which the pages leave
+       open for a failure before admission.
+     - 
+     - exists
+   * - ``top_detect_rolloff005``
+     - three carriers at roll-off 0.05 (Es/N0 15, 20 and 25 dB), one lane each,
+       until each runs or has failed three captures: RATE and the RATE of
+       every record are zero or within 2.5e-4 of the carrier, records equal
+       the block model as in ``top_detect_merged``
+     - 
+     - exists
    * - ``top_lane_reset_in_flight``
      - lane reset with a buffer write held in flight while another lane
        streams: the open buffer completed with ERROR, nothing of the lane
