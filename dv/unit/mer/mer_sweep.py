@@ -43,10 +43,8 @@ SWEEPS = ("timing_phase", "timing_drift", "carrier_offset")
 
 
 def points_for(cls):
-    points = []
-    for index, (sps, rolloff) in enumerate(RATES):
-        point = {"cls": cls, "sps": sps, "rolloff": rolloff, "tau": 0.3, "drift_ppm": 0.0, "residual": 0.0}
-        points.append(point)
+    points = [{"cls": cls, "sps": sps, "rolloff": rolloff, "tau": 0.3, "drift_ppm": 0.0, "residual": 0.0}
+              for sps, rolloff in RATES]
     sweeps = {}
     for sweep in SWEEPS:
         values = {"timing_phase": TIMING_PHASES, "timing_drift": DRIFTS_PPM, "carrier_offset": OFFSETS[cls]}[sweep]
@@ -67,8 +65,8 @@ def points_for(cls):
 
 
 def make_lane(point, seed):
-    """Lane samples from the channel model, at one lane sample per unit of time, and the symbols sent
-    with the position of the first."""
+    """16-bit lane samples from the channel model at one lane sample per unit of time, the symbols sent,
+    the noise variance per lane sample and the rate and rotator words."""
     rng = np.random.default_rng(seed)
     sps = point["sps"]
     count = ANCHOR + int(math.ceil((SETTLE + BLOCK + SKIP + MEASURED + 300) * sps))
