@@ -1223,9 +1223,11 @@ Top level
        identical
      - 
      - planned
-   * - ``top_mer_32apsk``, ``top_mer_64qam``
-     - one lane in auto mode at Es/N0 20 dB, 4.8 and 5.0 samples per
-       symbol, with timing phase, drift and carrier offset, the class forced
+   * - ``top_mer_32apsk``, ``top_mer_64qam``, ``top_mer_32apsk_low_sps``,
+       ``top_mer_64qam_low_sps``
+     - one lane in auto mode at Es/N0 20 dB, 5.0 and 4.8 samples per symbol
+       (D = 8) and 2.8 and 2.7 (D = 16), with timing phase, drift and
+       carrier offset, the class forced
        by a one-node tree and the error threshold at its maximum, as in the
        MER area. The table, RATE, OFFSET, every record field and every LLR of
        three 4,096-sample data bursts equal the block model.

@@ -209,6 +209,8 @@ int run_mer_lock(TopBench& bench, const MerCase& test) {
 const MerCase kCases[] = {
     {"top_mer_32apsk", "top_mer_32apsk", k32apsk, 3},
     {"top_mer_64qam", "top_mer_64qam", k64qam, 3},
+    {"top_mer_32apsk_low_sps", "top_mer_32apsk_low_sps", k32apsk, 3},
+    {"top_mer_64qam_low_sps", "top_mer_64qam_low_sps", k64qam, 3},
 };
 
 template <int N>
@@ -220,5 +222,7 @@ constexpr long kWatchdog = 3000000;
 constexpr long kMinChecks = 40;
 const TopTestAdd kMer0(kCases[0].test, mer_case<0>, kWatchdog, kMinChecks);
 const TopTestAdd kMer1(kCases[1].test, mer_case<1>, kWatchdog, kMinChecks);
+const TopTestAdd kMer2(kCases[2].test, mer_case<2>, kWatchdog, kMinChecks);
+const TopTestAdd kMer3(kCases[3].test, mer_case<3>, kWatchdog, kMinChecks);
 
 }  // namespace
