@@ -40,7 +40,7 @@ void program_psd(TopBench& bench, const tkd_block::GlobalSettings& settings) {
     bench.program(0x040, 0x1 | (settings.psd_fcode << 4));
 }
 
-// the first table after the enable, read over the register port and compared with the tkd_psd model
+// the next published table, read over the register port and compared with the tkd_psd model
 struct Published {
     unsigned publish = 0;
     unsigned count = 0;
