@@ -1,6 +1,8 @@
 #include <algorithm>
 #include <chrono>
 #include <cinttypes>
+#include <climits>
+#include <cstdint>
 #include <cstdio>
 #include <functional>
 #include <map>
@@ -21,7 +23,6 @@ namespace {
 constexpr uint16_t kWeight = 0x010;
 constexpr uint16_t kCntOverflow = 0x0A0;
 constexpr uint16_t kCntDrop = 0x0A4;
-constexpr uint16_t kRingTail = 0x0D0;
 constexpr uint32_t kBufferLength = 1024;
 
 constexpr uint64_t kRingArea = 0x80F0000000ull;
@@ -167,8 +168,18 @@ class LaneOutput {
     std::map<unsigned, bool> data_error_;
 };
 
+// one stay in ANALYSE as the polls saw it, in ADC beats before and after each STATUS read
+struct AnalysePolls {
+    uint64_t first_after = 0;
+    uint64_t last_before = 0;
+    uint64_t leave_after = 0;
+};
+
 struct LaneState {
     LanePlan plan;
+    std::vector<AnalysePolls> analyses;
+    AnalysePolls analysing;
+    bool in_analyse = false;
     RingHost* ring = nullptr;
     std::unique_ptr<LaneOutput> output;
     StateTrace trace;
@@ -214,8 +225,19 @@ void service_lanes(TopBench& bench, std::vector<LaneState>& lanes) {
             const unsigned added = state.ring->give(bench.memory, 8, buffer_address(state.plan.lane), kBufferLength);
             if (added) bench.program(lane_addr(state.plan.lane, kDoorbell), added);
         }
+        const uint64_t before = bench.adc.beats_since_reset;
         state.trace.note(bench, state.plan.lane, bench.read(lane_addr(state.plan.lane, kStatus)));
+        const uint64_t after = bench.adc.beats_since_reset;
         const int now = state.trace.last();
+        if (now == kAnalyse) {
+            if (!state.in_analyse) state.analysing.first_after = after;
+            state.in_analyse = true;
+            state.analysing.last_before = before;
+        } else if (state.in_analyse) {
+            state.in_analyse = false;
+            state.analysing.leave_after = after;
+            state.analyses.push_back(state.analysing);
+        }
         if (state.started_beat == 0 && now != kOff && now != kTune) state.started_beat = bench.adc.beats_since_reset;
         if (state.run_cycle < 0 && now == kRun) state.run_cycle = bench.cycle;
     }
@@ -338,6 +360,31 @@ bool lane_t0(TopBench& bench, const char* what, const LaneState& state, uint64_t
         return false;
     }
     return true;
+}
+
+// every analysis starts after its capture and ends before its anchor is written, the smallest margin returned
+int64_t check_analyses(TopBench& bench, const char* what, const LaneState& state, const tkd_block::LaneModel& model) {
+    const std::vector<tkd_block::Attempt>& attempts = model.attempts();
+    bench.result.count_check();
+    if (state.analyses.size() > attempts.size()) {
+        bench.result.fail("%s lane %d: %zu analyses seen, the model has %zu", what, state.plan.lane,
+                          state.analyses.size(), attempts.size());
+    }
+    int64_t margin = INT64_MAX;
+    for (size_t k = 0; k < state.analyses.size() && k < attempts.size(); ++k) {
+        const AnalysePolls& seen = state.analyses[k];
+        const uint64_t capture_end = model.timestamp(attempts[k].capture_start +
+                                                     tkd_sch::capture_length(state.plan.clen) - 1);
+        const uint64_t anchor = model.timestamp(attempts[k].anchor);
+        bench.result.count_check();
+        if (seen.first_after < capture_end || seen.last_before > anchor) {
+            bench.result.fail("%s lane %d analysis %zu: ANALYSE seen from beat %" PRIu64 " to %" PRIu64
+                              ", capture ends at %" PRIu64 " and the anchor is %" PRIu64, what, state.plan.lane, k,
+                              seen.first_after, seen.last_before, capture_end, anchor);
+        }
+        margin = std::min(margin, int64_t(anchor) - int64_t(seen.leave_after));
+    }
+    return margin;
 }
 
 // table in force and its claim flags
@@ -547,6 +594,7 @@ int test_eight_auto(TopBench& bench) {
         model.tune(bank_of(state.plan), tunings[lane], t0);
         block.run_lane(unsigned(lane), end_beat);
         const ModelMatch match = compare_with_model(bench, what, lane, model, *state.output);
+        const int64_t margin = check_analyses(bench, what, state, model);
 
         const uint32_t overflows = bench.read(lane_addr(lane, kCntOverflow));
         const uint32_t ring_in_force = bench.read(lane_addr(lane, kRing + 0x40));
@@ -572,11 +620,12 @@ int test_eight_auto(TopBench& bench) {
                                                          settings.anchor_spacing);
         std::printf("  lane %d: entry %d width %u D %u T0 %" PRIu64 ", RUN at cycle %ld, class %s (scenario %s), %zu "
                     "records, %u data, %zu LLR bytes equal to the model, %u retries, anchor distance %u samples "
-                    "against a ring of %u, RATE off by %.1e, SNR %.1f dB\n",
+                    "against a ring of %u, RATE off by %.1e, SNR %.1f dB, %zu analyses ended %" PRId64 " beats or "
+                    "more before their anchor\n",
                     lane, tunings[lane].entry, tunings[lane].width, 4u << dcode, t0, state.run_cycle,
                     tkd_block::class_name(cls), tkd_block::class_name(state.plan.expected_class), match.records,
                     state.output->data_bursts(), match.llr_bytes, retries, anchor, 1024 * state.plan.quota, rate_error,
-                    snr / 256.0);
+                    snr / 256.0, state.analyses.size(), margin);
         bench.result.count_check();
         if (std::fabs(rate_error) > kRateTolerance) {
             bench.result.fail("%s lane %d: RATE 0x%08x, carrier 0x%08x", what, lane, rate, uint32_t(want_rate));
@@ -624,7 +673,6 @@ struct IsolationRun {
     uint64_t end_beat = 0;
     uint64_t stall_begin = 0;
     uint64_t stall_end = 0;
-    unsigned records_at_stall = 0;
     unsigned drops_before_resume = 0;
     unsigned left_run = 0;
     long cycles = 0;
@@ -722,7 +770,6 @@ void run_isolation(TopBench& bench, const Scenario& scenario, const tkd_block::G
             } else if (phase == kDraining && bench.read(lane_addr(kStallLane, kRingHead)) == stalled->ring->tail()) {
                 phase = kStalled;
                 run.stall_begin = bench.adc.beats_since_reset;
-                run.records_at_stall = unsigned(stalled->output->records.size());
                 std::printf("  cycle %ld beat %" PRIu64 ": ring of lane %d empty\n", bench.cycle, run.stall_begin,
                             kStallLane);
             } else if (phase == kStalled &&
@@ -787,11 +834,14 @@ void isolation_model(TopBench& bench, const char* what, const Scenario& scenario
         model.tune(bank_of(state.plan), tuning, t0);
         block.run_lane(unsigned(lane), run.end_beat);
         const ModelMatch match = compare_with_model(bench, what, lane, model, *state.output);
+        const int64_t margin = check_analyses(bench, what, state, model);
         std::printf("  %s, lane %d: D %u T0 %" PRIu64 ", %zu records for %zu bursts, %u data, %zu LLR bytes equal to "
-                    "the model, class %s (carrier %s)\n",
+                    "the model, class %s (carrier %s), %zu analyses ended %" PRId64 " beats or more before their "
+                    "anchor\n",
                     what, lane, model.decimation(), t0, match.records, match.bursts, state.output->data_bursts(),
                     match.llr_bytes, tkd_block::class_name(data_class(*state.output)),
-                    state.plan.automatic ? tkd_block::class_name(state.plan.expected_class) : "noise");
+                    state.plan.automatic ? tkd_block::class_name(state.plan.expected_class) : "noise",
+                    state.analyses.size(), margin);
         bench.result.count_check();
         if (match.mismatched) bench.result.fail("%s lane %d: %u records differ from the model", what, lane, match.mismatched);
 
