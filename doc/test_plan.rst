@@ -1199,9 +1199,10 @@ Top level
        quotas that fill the 32K pool. A commit one QUOTA unit below the quota
        rule is refused with code QUOTA for every CLEN. The table and its claim
        flags equal the block model, T0 of each lane lies between the end of
-       the first period and the first poll past TUNE, and every record field
-       and LLR of every lane equals the block model. Every lane reaches RUN
-       with a data burst, RATE within 2e-3 of its carrier, the carrier's
+       the first period and the first poll past TUNE, every ANALYSE seen in
+       STATUS lies between the capture end and the anchor, and every record
+       field and LLR of every lane equals the block model. Every lane reaches
+       RUN with a data burst, RATE within 2e-3 of its carrier, the carrier's
        class and no overflow
      - D1
      - exists, fails (two lanes decide a wrong class)
