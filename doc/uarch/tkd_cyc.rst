@@ -9,9 +9,9 @@ the lane band, and a power generator feeds two tkd_fft_sdf2 cores with
 LOG2N = 13: the first pass gives the spectra of ``|x|^2`` and x^2, the
 second those of x^4 and x^8. The rate line of ``|x|^2`` near Rs and the lines of x^n
 near n times the offset are searched while the bins stream out, in windows
-taken from the occupied bandwidth. The rate peak is interpolated from its
-complex neighbours through the shared reciprocal. One analysis takes at most
-12,400 cycles.
+taken from the occupied bandwidth. The rate peak and the x^n peaks are
+interpolated from their complex neighbours through the shared reciprocal.
+One analysis takes at most 12,500 cycles.
 
 Arithmetic follows the conventions of the tkd_tim page and the block
 floating-point operations of the tkd_cum page. The FFT arithmetic is defined
@@ -174,6 +174,18 @@ X(k-1), X(k) and X(k+1) of the interpolation and for the local background
 of the line quality. This happens during the flush, long before the last
 bin of pass 2.
 
+The x^n spectra have line stores of their own, each a tkd_ram_1r1w of 4,096
+words of 49 bits addressed by the pair index j (bins j and j + 4,096 leave
+the core together). For every pair with a bin in the window, the store keeps
+the better bin of the two by the order of the peak search (higher power, then
+lower key) as its complex value and a bit that tells which of the pair it
+is. One store takes x^4 from core A. The other takes x^2 from the first frame
+of core B and then x^8 from the second. The x^8 writes pass a delay of
+CYC_NEAR_DELAY = 8 cycles before the store, so the x^2 reads, which start
+right after the x^2 peak is known, finish before the first of them lands.
+Pairs without a bin in the window are not written, and their words are never
+read as neighbours.
+
 Rate interpolation
 ------------------
 
@@ -197,10 +209,25 @@ are exact (the unit forms them from 15 x 15 partial products), and rec uses
 the shared reciprocal with x = m of den. When den is zero, f is zero and the
 reciprocal is not asked.
 
-The x^n peaks are not interpolated. The offset they give is accurate to half
-a bin over n, at most 3e-5 cycles per lane sample for x^2, which is below
-1.7e-4 of the symbol rate and well inside the pull-in of the phase loop in
-tkd_car. This keeps the spectrum store to the ``|x|^2`` window alone.
+Line interpolation
+------------------
+
+The peak k_n of each x^n spectrum is interpolated with the estimator and the
+G of the rate. The unit reads bins k_n - 1, k_n and k_n + 1, modulo 8,192,
+from the line store. The key of a bin is its place s - (c - h) in the
+window, 0 to 2h. A neighbour is held when its key lies in the window (the key
+of the peak at least 1 for k_n - 1, at most 2h - 1 for k_n + 1) and the store
+word at its pair index holds that bin, not the other bin of its pair.
+With both neighbours held, the fraction f_n in Q.19 is formed from X(k_n - 1),
+X(k_n) and X(k_n + 1) exactly as f of the rate, clamped to half a bin, and f_n
+is zero when den is zero. When a neighbour is not held, f_n is zero and the
+offset falls back to the bin centre. A neighbour is missing only at the edge
+of the window, or in a window wider than 4,096 bins where the other bin of
+its pair is larger.
+
+The three lines are interpolated whatever the hint, one after the other on
+the engine of the rate interpolation, which serves the rate first. x^2 is
+done during the flush, x^4 and x^8 after the last bin.
 
 Quality, hint and offset
 ------------------------
@@ -224,14 +251,15 @@ QPSK and both QAM classes give PSK4, and the APSK classes give NONE.
 ============ ================================== ========
 Hint         Offset, cycles per sample x 2^32   SRC
 ============ ================================== ========
-PSK2         k2 << 18                           LINE
-PSK4         k4 << 17                           LINE
-PSK8         k8 << 16                           LINE
+PSK2         (k2 << 18) + (f2 >>> 1)            LINE
+PSK4         (k4 << 17) + (f4 >>> 2)            LINE
+PSK8         (k8 << 16) + (f8 >>> 3)            LINE
 NONE         a << 16                            CENTROID
 ============ ================================== ========
 
-k_n is the signed peak bin of x^n defined under Search windows, and the
-offset is taken modulo 2^32. a is the CORDIC angle of tkd_car applied to R1,
+k_n is the signed peak bin of x^n defined under Search windows and f_n its
+fraction under Line interpolation, so the offset is ((k_n << 19) + f_n) / n
+rounded toward minus infinity, taken modulo 2^32. a is the CORDIC angle of tkd_car applied to R1,
 as a signed 16-bit fraction of a turn. For a spectrum symmetric about its
 centre, the angle of R1 is exactly 2 pi times the centre frequency. The
 angle is computed as follows, with t(i) = round(2^16 atan(2^-i) / (2 pi)) =
@@ -307,12 +335,43 @@ from 6 dB, 16QAM from 10 dB and 8PSK at 15 dB. 8PSK at 10 dB and 16QAM at
 Offset accuracy
 ---------------
 
-From the same prototype run, the 95th percentile of the offset error in
-units of the symbol rate is about 1.3e-4 from the x^2 line, 6e-5 from x^4
-and 3e-5 from x^8 when the line sets the hint. The centroid error is 3.5e-3
-to 1.8e-2 of the rate (95th percentile, 6 to 15 dB) with white noise at the
-lane. The lane filter of tkd_ddc colours the noise and adds a bias toward
-zero offset that the prototype does not model.
+The offset error of the line that sets the hint, in units of the symbol rate,
+is given below as the 95th percentile of the floating-point prototype
+(``make -C dv/model/py hint``, 60 captures per class and Es/N0, C = 8,192,
+the rest as for the hint threshold). The bin centre column is the same run
+without the interpolation. These are prototype figures, not hardware results.
+
+====== ====== ===== ============ ==========
+Class  Line   Es/N0 interpolated bin centre
+====== ====== ===== ============ ==========
+BPSK   x^2    6 dB  8.1e-6       1.3e-4
+BPSK   x^2    10 dB 3.4e-6       1.3e-4
+BPSK   x^2    15 dB 2.2e-6       1.2e-4
+QPSK   x^4    6 dB  1.3e-5       6.3e-5
+QPSK   x^4    10 dB 7.3e-6       6.2e-5
+QPSK   x^4    15 dB 4.4e-6       6.3e-5
+16QAM  x^4    10 dB 1.5e-5       5.1e-5
+16QAM  x^4    15 dB 1.0e-5       6.2e-5
+8PSK   x^8    15 dB 8.0e-6       3.2e-5
+====== ====== ===== ============ ==========
+
+Every capture with a line hint had both neighbours held. The error left is
+noise on the neighbours, so it falls with the line quality. The goal of a
+turn of the x^n phase below about 0.5 rad over 8,192 symbols (1e-5 of the
+rate for x^4, 5e-6 for x^8) is met for QPSK from 10 dB and for BPSK, but not
+for 16QAM below 15 dB, QPSK at 6 dB or 8PSK at 15 dB.
+
+The bit-true unit test ``cyc_offset_interp`` (``make -C dv/unit/cyc run``)
+measures the RTL against the channel's offset over 60 captures at C = 8,192
+for each of BPSK, QPSK and 8PSK at 15 dB and QPSK at 10 dB. It requires the
+95th percentile to stay within twice the prototype figure of the row
+(4.4e-6, 8.8e-6, 1.6e-5 and 1.46e-5) and every result to equal the bit-true
+model. It gave 2.6e-6, 4.8e-6, 5.7e-6 and 6.7e-6, with both neighbours held
+in every capture.
+
+The centroid error is 3.5e-3 to 1.8e-2 of the rate (95th percentile, 6 to
+15 dB) with white noise at the lane. The lane filter of tkd_ddc colours the
+noise and adds a bias toward zero offset that the prototype does not model.
 
 Rate accuracy
 -------------
@@ -383,17 +442,21 @@ with x^8, so both cores take their input in the same cycles. The bin power
 takes five stages (magnitudes, 12 x 12 partial products, two sums and a
 carry), the search five. The centroid angle is ready about 25 cycles after
 the last capture pair of pass 1, while the cores still wait for their first
-bin. The interpolation, the background sum and the line qualities run
-sequentially during the flush, and only the x^4 and x^8 qualities, the hint
-and the result remain after the last bin.
+bin. The rate interpolation, the background sum, the x^2 interpolation and
+the line qualities run sequentially during the flush. After the last bin
+remain the x^4 and x^8 qualities, the reads of the x^4 and x^8 neighbours
+(eight cycles each, the x^8 reads ten cycles after its peak), the two
+fractions (about 40 cycles each, of which 12 wait for the reciprocal) and
+the result.
 
 The prefilter input sees 12,336 pairs (two passes of 4,096 and the flush of
 4,144). With a capture pair in every cycle from the first cycle of the job,
-the pipeline and the final steps add less than 64 cycles, so a job ends at
-most 12,400 cycles after its start, below the required 13,000 and the
-default budget of 16,384. Every cycle in which the unit waits for a capture
-pair delays the result by one cycle. The bound checker asserts the 12,400
-cycles plus the waiting cycles.
+the pipeline and the final steps add less than 164 cycles, also when the
+shared reciprocal serves its other ports first, so a job ends at most 12,500
+cycles after its start, below the required 13,000 and the default budget of
+16,384. Every cycle in which the unit waits for a capture pair delays the
+result by one cycle. The bound checker asserts the 12,500 cycles plus the
+waiting cycles.
 
 Every stage holds at most one product of 16 x 16 bits or less (the
 prefilter products are 17 bits by a constant tap) and one sum of at most 32
@@ -409,13 +472,16 @@ against the running peak is a loop, so there the join follows the partial
 compares in the same stage. Leading-sign counts of the 64-bit interpolation
 sums and leading-one counts of the log2 inputs are taken per 16-bit part in
 one stage and joined in the next. The products of the interpolation
-multiplier fit 32 bits and are counted in one stage.
+multiplier fit 32 bits and are counted in one stage. The offset words of
+the three lines are formed in a register stage of their own (one 32-bit
+add), ahead of the hint choice.
 
 Structure
 ---------
 
 ``tkd_cyc`` holds the job and result registers, the capture of the search
-results, the start of the interpolation and the status and hint decision. The
+results, the start of the interpolation, the line offsets and the status and
+hint decision. The
 steps of the analysis are placed in these modules:
 
 ======================== ===================================================
@@ -431,10 +497,14 @@ Module                   Contents
                          ``tkd_cyc_square``)
 ``tkd_cyc_spectra``      the two FFT cores, the bin powers
                          (``tkd_cyc_bin_power``) and the spectrum store
-``tkd_cyc_search``       window test, peak and window sum of one core, two
+``tkd_cyc_search``       window test, peak and window sum of one core and
+                         the better bin of each pair for the line store, two
                          instances
-``tkd_cyc_interp``       read-back of the spectrum store, local background
-                         and rate interpolation
+``tkd_cyc_near``         line stores of x^2, x^4 and x^8, reads of the
+                         neighbours of the x^n peaks
+``tkd_cyc_interp``       read-back of the spectrum store, local background,
+                         rate interpolation and the fractions of the x^n
+                         peaks
 ``tkd_cyc_lines``        issue of the four line qualities to
                          ``tkd_cyc_quality`` (with ``tkd_cyc_log2``) and
                          their results

@@ -32,7 +32,7 @@ module tkd_cyc_chk (
   localparam int LANE_LSB = 93;
   localparam logic [2:0] STATUS_OK = 3'd0;
   localparam logic [2:0] STATUS_ABORT = 3'd7;
-  localparam int CYCLE_LIMIT = 12400;
+  localparam int CYCLE_LIMIT = 12500;
   localparam int CAP_LATENCY = 3;
 
   logic [2:0] status;
@@ -230,4 +230,50 @@ bind tkd_cyc tkd_cyc_chk u_tkd_cyc_chk (
     .head_wait(head_wait),
     .angle_valid(angle_valid),
     .line_bins(line_bins)
+);
+
+// line stores: the x^2 neighbours are read before the first held-back x^8
+// write lands, and the x^8 neighbours after the last
+module tkd_cyc_near_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       clear,
+    input logic       store_re,
+    input logic [1:0] read_line,
+    input logic [7:0] late_valid,
+    input logic       b_late
+);
+
+  logic late_landed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_landed <= 1'b0;
+    end else if (clear) begin
+      late_landed <= 1'b0;
+    end else if (b_late) begin
+      late_landed <= 1'b1;
+    end
+  end
+
+  a_x2_before_x8 :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      store_re && read_line == 2'd0 |-> !late_landed && !b_late)
+  else $error("tkd_cyc: x^2 neighbours read after an x^8 write");
+
+  a_x8_after_writes :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+      store_re && read_line == 2'd2 |-> late_valid == '0)
+  else $error("tkd_cyc: x^8 neighbours read while x^8 writes are held back");
+
+endmodule
+
+bind tkd_cyc_near tkd_cyc_near_chk u_tkd_cyc_near_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .clear(clear),
+    .store_re(store_re),
+    .read_line(read_line),
+    .late_valid(late_valid),
+    .b_late(b_late)
 );

@@ -253,6 +253,8 @@ module tkd_cyc (
   wire [CYC_HALF_W-1:0] bin_index[0:1];
   wire [CYC_POW_W-1:0] bin_power0[0:1];
   wire [CYC_POW_W-1:0] bin_power1[0:1];
+  wire [2*CYC_FFT_W-1:0] bin_value0[0:1];
+  wire [2*CYC_FFT_W-1:0] bin_value1[0:1];
   wire store_re;
   wire [CYC_HALF_W-1:0] store_raddr;
   wire [2*CYC_FFT_W-1:0] store_rdata;
@@ -271,11 +273,15 @@ module tkd_cyc (
       .a_bin       (bin_index[0]),
       .a_power0    (bin_power0[0]),
       .a_power1    (bin_power1[0]),
+      .a_value0    (bin_value0[0]),
+      .a_value1    (bin_value1[0]),
       .b_valid     (bin_valid[1]),
       .b_last      (bin_last[1]),
       .b_bin       (bin_index[1]),
       .b_power0    (bin_power0[1]),
       .b_power1    (bin_power1[1]),
+      .b_value0    (bin_value0[1]),
+      .b_value1    (bin_value1[1]),
       .store_re    (store_re),
       .store_raddr (store_raddr),
       .store_rdata (store_rdata)
@@ -288,6 +294,11 @@ module tkd_cyc (
   wire [CYC_POW_W-1:0] search_peak[0:1];
   wire [CYC_IDX_W-1:0] search_index[0:1];
   wire [CYC_SUM_W-1:0] search_sum[0:1];
+  wire [CYC_BIN_W-1:0] search_key[0:1];
+  wire keep_valid[0:1];
+  wire keep_frame[0:1];
+  wire [CYC_HALF_W-1:0] keep_addr[0:1];
+  wire [2*CYC_FFT_W:0] keep_data[0:1];
 
   genvar core;
   generate
@@ -303,6 +314,8 @@ module tkd_cyc (
           .in_bin    (bin_index[core]),
           .in_power0 (bin_power0[core]),
           .in_power1 (bin_power1[core]),
+          .in_value0 (bin_value0[core]),
+          .in_value1 (bin_value1[core]),
           .rate_lo   (rate_lo),
           .rate_hi   (rate_hi),
           .rate_empty(rate_empty),
@@ -316,7 +329,12 @@ module tkd_cyc (
           .found     (search_found[core]),
           .peak_power(search_peak[core]),
           .peak_index(search_index[core]),
-          .sum       (search_sum[core])
+          .peak_key  (search_key[core]),
+          .sum       (search_sum[core]),
+          .keep_valid(keep_valid[core]),
+          .keep_frame(keep_frame[core]),
+          .keep_addr (keep_addr[core]),
+          .keep_data (keep_data[core])
       );
     end
   endgenerate
@@ -329,6 +347,7 @@ module tkd_cyc (
   reg [CYC_POW_W-1:0] line_peak[0:2];
   reg [CYC_SUM_W-1:0] line_sum[0:2];
   reg [CYC_IDX_W-1:0] line_bin[0:2];
+  reg [CYC_BIN_W-1:0] line_key[0:2];
   reg [2:0] line_known;
   wire rate_done = search_done[0] && !search_frame[0];
   wire rate_skip = rate_done && (!search_found[0] || rate_empty);
@@ -358,21 +377,79 @@ module tkd_cyc (
       line_peak[0] <= search_peak[1];
       line_sum[0]  <= search_sum[1];
       line_bin[0]  <= search_index[1];
+      line_key[0]  <= search_key[1];
     end
     if (search_done[0] && search_frame[0]) begin
       line_peak[1] <= search_peak[0];
       line_sum[1]  <= search_sum[0];
       line_bin[1]  <= search_index[0];
+      line_key[1]  <= search_key[0];
     end
     if (search_done[1] && search_frame[1]) begin
       line_peak[2] <= search_peak[1];
       line_sum[2]  <= search_sum[1];
       line_bin[2]  <= search_index[1];
+      line_key[2]  <= search_key[1];
     end
   end
 
+  // neighbours of the x^n peaks
+  wire [2:0] near_known;
+  wire [2:0] near_held;
+  wire near_req;
+  wire [1:0] near_line;
+  wire [2*CYC_FFT_W-1:0] near_minus;
+  wire [2*CYC_FFT_W-1:0] near_centre;
+  wire [2*CYC_FFT_W-1:0] near_plus;
+  wire near_take;
+  reg [2:0] line_peak_done;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      line_peak_done <= 3'd0;
+    end else if (job_clear) begin
+      line_peak_done <= 3'd0;
+    end else begin
+      line_peak_done <= {search_done[1] && search_frame[1], search_done[0] && search_frame[0],
+                    search_done[1] && !search_frame[1]};
+    end
+  end
+
+  tkd_cyc_near u_near (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .clear        (job_clear),
+      .a_keep_valid (keep_valid[0]),
+      .a_keep_frame (keep_frame[0]),
+      .a_keep_addr  (keep_addr[0]),
+      .a_keep_data  (keep_data[0]),
+      .b_keep_valid (keep_valid[1]),
+      .b_keep_frame (keep_frame[1]),
+      .b_keep_addr  (keep_addr[1]),
+      .b_keep_data  (keep_data[1]),
+      .line_span    (line_span),
+      .peak_done    (line_peak_done),
+      .peak_bin0    (line_bin[0][CYC_BIN_W-1:0]),
+      .peak_key0    (line_key[0]),
+      .peak_bin1    (line_bin[1][CYC_BIN_W-1:0]),
+      .peak_key1    (line_key[1]),
+      .peak_bin2    (line_bin[2][CYC_BIN_W-1:0]),
+      .peak_key2    (line_key[2]),
+      .known        (near_known),
+      .held         (near_held),
+      .engine_req   (near_req),
+      .engine_line  (near_line),
+      .engine_minus (near_minus),
+      .engine_centre(near_centre),
+      .engine_plus  (near_plus),
+      .engine_take  (near_take)
+  );
+
   // interpolation and local background
   wire interp_done;
+  wire frac_done;
+  wire [1:0] frac_line;
+  wire [CYC_IDX_W+1:0] frac_value;
   wire [TKD_NCO_W-1:0] interp_rate;
   wire [CYC_SUM_W-1:0] bg_sum;
   wire [7:0] bg_count;
@@ -395,30 +472,68 @@ module tkd_cyc (
   end
 
   tkd_cyc_interp u_interp (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .clear      (job_clear),
-      .job_tag    (job_tag),
-      .clen       (job_clen),
-      .start      (interp_start),
-      .peak_bin   (rate_bin),
-      .store_re   (store_re),
-      .store_raddr(store_raddr),
-      .store_rdata(store_rdata),
-      .recip_req  (cyc_recip_req),
-      .recip_x    (cyc_recip_x),
-      .recip_tag  (cyc_recip_tag),
-      .recip_ack  (recip_cyc_ack),
-      .recip_valid(recip_cyc_valid),
-      .recip_rtag (recip_cyc_tag),
-      .recip_zero (recip_cyc_zero),
-      .recip_mant (recip_cyc_mant),
-      .recip_exp  (recip_cyc_exp),
-      .done       (interp_done),
-      .rate       (interp_rate),
-      .bg_sum     (bg_sum),
-      .bg_count   (bg_count)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .clear       (job_clear),
+      .job_tag     (job_tag),
+      .clen        (job_clen),
+      .start       (interp_start),
+      .peak_bin    (rate_bin),
+      .line_req    (near_req),
+      .line_id     (near_line),
+      .line_minus  (near_minus),
+      .line_centre (near_centre),
+      .line_plus   (near_plus),
+      .line_take   (near_take),
+      .line_done   (frac_done),
+      .line_done_id(frac_line),
+      .line_frac   (frac_value),
+      .store_re    (store_re),
+      .store_raddr (store_raddr),
+      .store_rdata (store_rdata),
+      .recip_req   (cyc_recip_req),
+      .recip_x     (cyc_recip_x),
+      .recip_tag   (cyc_recip_tag),
+      .recip_ack   (recip_cyc_ack),
+      .recip_valid (recip_cyc_valid),
+      .recip_rtag  (recip_cyc_tag),
+      .recip_zero  (recip_cyc_zero),
+      .recip_mant  (recip_cyc_mant),
+      .recip_exp   (recip_cyc_exp),
+      .done        (interp_done),
+      .rate        (interp_rate),
+      .bg_sum      (bg_sum),
+      .bg_count    (bg_count)
   );
+
+  // line fractions, zero where a neighbour is missing
+  reg [2:0] frac_known;
+  reg [CYC_IDX_W+1:0] line_frac[0:2];
+  integer line_number;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frac_known <= 3'd0;
+    end else if (job_clear) begin
+      frac_known <= 3'd0;
+    end else begin
+      frac_known <= frac_known | (near_known & ~near_held);
+      if (frac_done) begin
+        frac_known[frac_line] <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (line_number = 0; line_number < 3; line_number = line_number + 1) begin
+      if (near_known[line_number] && !near_held[line_number] && !frac_known[line_number]) begin
+        line_frac[line_number] <= {(CYC_IDX_W + 2) {1'b0}};
+      end
+    end
+    if (frac_done) begin
+      line_frac[frac_line] <= frac_value;
+    end
+  end
 
   // line qualities
   wire [3:0] qual_known;
@@ -473,8 +588,22 @@ module tkd_cyc (
       .count  (bank_count)
   );
 
+  // offset of a line of x^n, n = 2 << shift: (k << (19 - shift)) + (f >>> shift)
+  function [TKD_NCO_W-1:0] line_offset;
+    input [CYC_IDX_W-1:0] index;
+    input [CYC_IDX_W+1:0] fraction;
+    input [1:0] shift;
+    reg [TKD_NCO_W-1:0] whole;
+    reg [TKD_NCO_W-1:0] part;
+    begin
+      whole = {{(TKD_NCO_W - CYC_IDX_W) {index[CYC_IDX_W-1]}}, index} << (5'd19 - {3'd0, shift});
+      part = $signed({{(TKD_NCO_W - CYC_IDX_W - 2) {fraction[CYC_IDX_W+1]}}, fraction}) >>> shift;
+      line_offset = whole + part;
+    end
+  endfunction
+
   // result
-  wire all_known = rate_known && interp_known && bank_known && (&qual_known) && (&line_known);
+  wire all_known = rate_known && interp_known && bank_known && (&qual_known) && (&line_known) && (&frac_known);
   reg result_step;
   wire signed [CYC_Q_W:0] q_rate = $signed({qual_rate[CYC_Q_W-1], qual_rate});
   wire signed [CYC_Q_W:0] q_x2 = $signed({qual_x2[CYC_Q_W-1], qual_x2});
@@ -482,9 +611,16 @@ module tkd_cyc (
   wire signed [CYC_Q_W:0] q_x8 = $signed({qual_x8[CYC_Q_W-1], qual_x8});
   wire signed [CYC_Q_W:0] th_rate = $signed({1'b0, job_rate_th});
   wire signed [CYC_Q_W:0] th_hint = $signed({1'b0, job_hint_th});
-  wire [TKD_NCO_W-1:0] offset_x2 = {{(TKD_NCO_W - CYC_IDX_W) {line_bin[0][CYC_IDX_W-1]}}, line_bin[0]} << 18;
-  wire [TKD_NCO_W-1:0] offset_x4 = {{(TKD_NCO_W - CYC_IDX_W) {line_bin[1][CYC_IDX_W-1]}}, line_bin[1]} << 17;
-  wire [TKD_NCO_W-1:0] offset_x8 = {{(TKD_NCO_W - CYC_IDX_W) {line_bin[2][CYC_IDX_W-1]}}, line_bin[2]} << 16;
+  reg [TKD_NCO_W-1:0] offset_x2;
+  reg [TKD_NCO_W-1:0] offset_x4;
+  reg [TKD_NCO_W-1:0] offset_x8;
+
+  // the fractions are final a cycle before the result step
+  always @(posedge clk) begin
+    offset_x2 <= line_offset(line_bin[0], line_frac[0], 2'd1);
+    offset_x4 <= line_offset(line_bin[1], line_frac[1], 2'd2);
+    offset_x8 <= line_offset(line_bin[2], line_frac[2], 2'd3);
+  end
   reg [TKD_CYR_STATUS_W-1:0] result_status;
   reg [TKD_HINT_W-1:0] result_hint;
   reg [TKD_NCO_W-1:0] result_offset;

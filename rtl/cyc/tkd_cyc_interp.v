@@ -6,6 +6,15 @@ module tkd_cyc_interp (
     clen,
     start,
     peak_bin,
+    line_req,
+    line_id,
+    line_minus,
+    line_centre,
+    line_plus,
+    line_take,
+    line_done,
+    line_done_id,
+    line_frac,
     store_re,
     store_raddr,
     store_rdata,
@@ -52,6 +61,15 @@ module tkd_cyc_interp (
   input wire [TKD_CLEN_W-1:0] clen;
   input wire start;
   input wire [ADDR_W-1:0] peak_bin;
+  input wire line_req;
+  input wire [1:0] line_id;
+  input wire [2*CYC_FFT_W-1:0] line_minus;
+  input wire [2*CYC_FFT_W-1:0] line_centre;
+  input wire [2*CYC_FFT_W-1:0] line_plus;
+  output wire line_take;
+  output reg line_done;
+  output reg [1:0] line_done_id;
+  output reg [CYC_IDX_W+1:0] line_frac;
   output reg store_re;
   output reg [ADDR_W-1:0] store_raddr;
   input wire [2*CYC_FFT_W-1:0] store_rdata;
@@ -172,6 +190,8 @@ module tkd_cyc_interp (
   endfunction
 
   reg [3:0] interp_state;
+  reg rate_wait;
+  reg line_run;
   reg [ADDR_W-1:0] interp_k;
   reg [ADDR_W-1:0] sweep_last;
   reg [3:0] step;
@@ -214,7 +234,11 @@ module tkd_cyc_interp (
   reg [2*CYC_FFT_W-1:0] x_plus;
 
   always @(posedge clk) begin
-    if (back_valid[READ_LAT-1]) begin
+    if (line_take) begin
+      x_minus  <= line_minus;
+      x_centre <= line_centre;
+      x_plus   <= line_plus;
+    end else if (back_valid[READ_LAT-1]) begin
       if (read_bin == interp_k - 1'b1) x_minus <= store_rdata;
       if (read_bin == interp_k) x_centre <= store_rdata;
       if (read_bin == interp_k + 1'b1) x_plus <= store_rdata;
@@ -363,11 +387,18 @@ module tkd_cyc_interp (
   wire signed [CYC_IDX_W+1:0] frac_wide = {{(CYC_IDX_W + 2 - 16) {mul_a_m[15]}}, mul_a_m};
   wire recip_mine = recip_valid && recip_rtag == {{(CYC_RECIP_TAG_W - 1) {1'b0}}, job_tag};
 
+  // the rate goes first, a line waits while the rate sweep is pending
+  wire rate_go = interp_state == ST_IDLE && (start || rate_wait);
+  assign line_take = interp_state == ST_IDLE && !start && !rate_wait && line_req;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       interp_state   <= ST_IDLE;
       store_re       <= 1'b0;
       done           <= 1'b0;
+      line_done      <= 1'b0;
+      rate_wait      <= 1'b0;
+      line_run       <= 1'b0;
       mac_op_valid   <= 1'b0;
       mac_prod_valid <= 1'b0;
       step           <= 4'd0;
@@ -375,18 +406,32 @@ module tkd_cyc_interp (
       interp_state   <= ST_IDLE;
       store_re       <= 1'b0;
       done           <= 1'b0;
+      line_done      <= 1'b0;
+      rate_wait      <= 1'b0;
+      line_run       <= 1'b0;
       mac_op_valid   <= 1'b0;
       mac_prod_valid <= 1'b0;
       step           <= 4'd0;
     end else begin
-      done <= 1'b0;
+      done           <= 1'b0;
+      line_done      <= 1'b0;
       mac_op_valid   <= interp_state == ST_MAC && step < 4'd8;
       mac_prod_valid <= mac_op_valid;
+      if (start && !rate_go) begin
+        rate_wait <= 1'b1;
+      end else if (rate_go) begin
+        rate_wait <= 1'b0;
+      end
       case (interp_state)
         ST_IDLE: begin
-          if (start) begin
+          if (rate_go) begin
             interp_state <= ST_SWEEP;
             store_re     <= 1'b1;
+            line_run     <= 1'b0;
+          end else if (line_take) begin
+            interp_state <= ST_DIFF;
+            step         <= 4'd0;
+            line_run     <= 1'b1;
           end
         end
         ST_SWEEP: begin
@@ -446,7 +491,8 @@ module tkd_cyc_interp (
         ST_FRAC: interp_state <= ST_RATE;
         default: begin
           interp_state <= ST_IDLE;
-          done         <= 1'b1;
+          done         <= !line_run;
+          line_done    <= line_run;
         end
       endcase
     end
@@ -566,7 +612,13 @@ module tkd_cyc_interp (
   end
 
   always @(posedge clk) begin
-    if (interp_state == ST_RATE) begin
+    if (interp_state == ST_IDLE && line_take) begin
+      line_done_id <= line_id;
+    end
+    if (interp_state == ST_RATE && line_run) begin
+      line_frac <= frac;
+    end
+    if (interp_state == ST_RATE && !line_run) begin
       rate <= {1'b0, interp_k, {CYC_FRAC_SHIFT{1'b0}}} + {{(TKD_NCO_W - CYC_IDX_W - 2) {frac[CYC_IDX_W+1]}}, frac};
     end
   end

@@ -7,6 +7,8 @@ module tkd_cyc_search (
     in_bin,
     in_power0,
     in_power1,
+    in_value0,
+    in_value1,
     rate_lo,
     rate_hi,
     rate_empty,
@@ -20,7 +22,12 @@ module tkd_cyc_search (
     found,
     peak_power,
     peak_index,
-    sum
+    peak_key,
+    sum,
+    keep_valid,
+    keep_frame,
+    keep_addr,
+    keep_data
 );
 
   `include "tkd_cyc_defs.vh"
@@ -40,6 +47,8 @@ module tkd_cyc_search (
   input wire [CYC_HALF_W-1:0] in_bin;
   input wire [CYC_POW_W-1:0] in_power0;
   input wire [CYC_POW_W-1:0] in_power1;
+  input wire [2*CYC_FFT_W-1:0] in_value0;
+  input wire [2*CYC_FFT_W-1:0] in_value1;
   input wire [CYC_HALF_W-1:0] rate_lo;
   input wire [CYC_HALF_W-1:0] rate_hi;
   input wire rate_empty;
@@ -53,7 +62,12 @@ module tkd_cyc_search (
   output reg found;
   output reg [CYC_POW_W-1:0] peak_power;
   output reg [CYC_IDX_W-1:0] peak_index;
+  output reg [CYC_BIN_W-1:0] peak_key;
   output wire [CYC_SUM_W-1:0] sum;
+  output reg keep_valid;
+  output reg keep_frame;
+  output reg [CYC_HALF_W-1:0] keep_addr;
+  output reg [2*CYC_FFT_W:0] keep_data;
 
   // frame in progress at the first stage
   reg search_frame;
@@ -74,6 +88,9 @@ module tkd_cyc_search (
   reg [CYC_BIN_W-1:0] s1_key1;
   reg [CYC_POW_W-1:0] s1_power0;
   reg [CYC_POW_W-1:0] s1_power1;
+  reg [2*CYC_FFT_W-1:0] s1_value0;
+  reg [2*CYC_FFT_W-1:0] s1_value1;
+  reg [CYC_HALF_W-1:0] s1_bin;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -97,6 +114,9 @@ module tkd_cyc_search (
     s1_frame  <= search_frame;
     s1_power0 <= in_power0;
     s1_power1 <= in_power1;
+    s1_value0 <= in_value0;
+    s1_value1 <= in_value1;
+    s1_bin    <= in_bin;
     if (search_rate) begin
       s1_in0  <= !rate_empty && in_bin >= rate_lo && in_bin <= rate_hi;
       s1_in1  <= 1'b0;
@@ -149,6 +169,9 @@ module tkd_cyc_search (
   reg [CYC_BIN_W-1:0] s2_key1;
   reg [CYC_POW_W-1:0] s2_power0;
   reg [CYC_POW_W-1:0] s2_power1;
+  reg [2*CYC_FFT_W-1:0] s2_value0;
+  reg [2*CYC_FFT_W-1:0] s2_value1;
+  reg [CYC_HALF_W-1:0] s2_bin;
   reg [4:0] s2_order;
 
   always @(posedge clk or negedge rst_n) begin
@@ -172,6 +195,9 @@ module tkd_cyc_search (
     s2_key1   <= s1_key1;
     s2_power0 <= s1_power0;
     s2_power1 <= s1_power1;
+    s2_value0 <= s1_value0;
+    s2_value1 <= s1_value1;
+    s2_bin    <= s1_bin;
     s2_order  <= order_split(s1_power1, s1_key1, s1_power0, s1_key0);
   end
 
@@ -203,6 +229,23 @@ module tkd_cyc_search (
     s3_in    <= s2_in0 || s2_in1;
     s3_key   <= s2_take1 ? s2_key1 : s2_key0;
     s3_power <= s2_take1 ? s2_power1 : s2_power0;
+  end
+
+  // better bin of the pair with its value, for the line store
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      keep_valid <= 1'b0;
+    end else if (clear) begin
+      keep_valid <= 1'b0;
+    end else begin
+      keep_valid <= s2_valid && (s2_in0 || s2_in1);
+    end
+  end
+
+  always @(posedge clk) begin
+    keep_frame <= s2_frame;
+    keep_addr  <= s2_bin;
+    keep_data  <= s2_take1 ? {1'b1, s2_value1} : {1'b0, s2_value0};
   end
 
   // window sum, pair sums split at bit 31, the low carries added a cycle later
@@ -309,6 +352,7 @@ module tkd_cyc_search (
     s4_frame <= s3_frame;
     s4_found <= final_have;
     if (s4_last) begin
+      peak_key   <= max_key;
       peak_power <= max_power;
       peak_index <= s4_rate ? {{(CYC_IDX_W - CYC_BIN_W) {1'b0}}, max_key}
           : s4_start + {{(CYC_IDX_W - CYC_BIN_W) {1'b0}}, max_key};

@@ -12,11 +12,15 @@ module tkd_cyc_spectra (
     a_bin,
     a_power0,
     a_power1,
+    a_value0,
+    a_value1,
     b_valid,
     b_last,
     b_bin,
     b_power0,
     b_power1,
+    b_value0,
+    b_value1,
     store_re,
     store_raddr,
     store_rdata
@@ -41,11 +45,15 @@ module tkd_cyc_spectra (
   output wire [CYC_HALF_W-1:0] a_bin;
   output wire [CYC_POW_W-1:0] a_power0;
   output wire [CYC_POW_W-1:0] a_power1;
+  output wire [2*CYC_FFT_W-1:0] a_value0;
+  output wire [2*CYC_FFT_W-1:0] a_value1;
   output wire b_valid;
   output wire b_last;
   output wire [CYC_HALF_W-1:0] b_bin;
   output wire [CYC_POW_W-1:0] b_power0;
   output wire [CYC_POW_W-1:0] b_power1;
+  output wire [2*CYC_FFT_W-1:0] b_value0;
+  output wire [2*CYC_FFT_W-1:0] b_value1;
   input wire store_re;
   input wire [CYC_HALF_W-1:0] store_raddr;
   output wire [2*CYC_FFT_W-1:0] store_rdata;
@@ -115,6 +123,8 @@ module tkd_cyc_spectra (
   reg [POWER_LAT-1:0] bin_valid[0:1];
   reg [POWER_LAT-1:0] bin_last[0:1];
   reg [CYC_HALF_W-1:0] bin_index[0:1][0:POWER_LAT-1];
+  reg [2*CYC_FFT_W-1:0] bin_value0[0:1][0:POWER_LAT-1];
+  reg [2*CYC_FFT_W-1:0] bin_value1[0:1][0:POWER_LAT-1];
   wire bin_unused = core_first[0] ^ core_first[1];
 
   generate
@@ -147,9 +157,13 @@ module tkd_cyc_spectra (
       end
 
       always @(posedge clk) begin
-        bin_index[core][0] <= core_bin[core];
+        bin_index[core][0]  <= core_bin[core];
+        bin_value0[core][0] <= {core_re0[core], core_im0[core]};
+        bin_value1[core][0] <= {core_re1[core], core_im1[core]};
         for (stage = 1; stage < POWER_LAT; stage = stage + 1) begin
-          bin_index[core][stage] <= bin_index[core][stage-1];
+          bin_index[core][stage]  <= bin_index[core][stage-1];
+          bin_value0[core][stage] <= bin_value0[core][stage-1];
+          bin_value1[core][stage] <= bin_value1[core][stage-1];
         end
       end
     end
@@ -160,11 +174,15 @@ module tkd_cyc_spectra (
   assign a_bin    = bin_index[0][POWER_LAT-1];
   assign a_power0 = bin_power0[0];
   assign a_power1 = bin_power1[0];
+  assign a_value0 = bin_value0[0][POWER_LAT-1];
+  assign a_value1 = bin_value1[0][POWER_LAT-1];
   assign b_valid  = bin_valid[1][POWER_LAT-1];
   assign b_last   = bin_last[1][POWER_LAT-1];
   assign b_bin    = bin_index[1][POWER_LAT-1];
   assign b_power0 = bin_power0[1];
   assign b_power1 = bin_power1[1];
+  assign b_value0 = bin_value0[1][POWER_LAT-1];
+  assign b_value1 = bin_value1[1][POWER_LAT-1];
 
   // spectrum store, bins 0 to 4095 of |x|^2
   reg store_frame_done;

@@ -61,6 +61,9 @@ localparam [7:0] CYC_G2K_EXP = -8'sd13;
 localparam CYC_FRAC_SHIFT = 19;
 localparam CYC_FRAC_MAX = 1 << 18;
 
+// line stores, hold-back of the x^8 writes
+localparam CYC_NEAR_DELAY = 8;
+
 // reciprocal port
 localparam CYC_RECIP_IN_W = 24;
 localparam CYC_RECIP_TAG_W = 8;

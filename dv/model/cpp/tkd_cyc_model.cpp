@@ -22,12 +22,31 @@ TkdComplex square(const TkdComplex& value) {
 // padding correction G per clen code
 const TkdBfp kCorrection[3] = {{29082, -13}, {20356, -13}, {16384, -14}};
 
-Line search_line(const std::vector<TkdComplex>& spectrum, int order, int angle, int64_t half_width) {
+// fraction of a bin in Q.19 from the peak and its neighbours, clamped to half a bin
+int interpolate(const TkdComplex& xm, const TkdComplex& x0, const TkdComplex& xp, unsigned clen) {
+    const TkdComplex d = {2 * x0.re - xm.re - xp.re, 2 * x0.im - xm.im - xp.im};
+    const TkdComplex u = {xm.re - xp.re, xm.im - xp.im};
+    const TkdBfp num = tkd_bfp_norm(u.re * d.re + u.im * d.im, 0);
+    const TkdBfp den = tkd_bfp_norm(d.re * d.re + d.im * d.im, 0);
+    int64_t fraction = 0;
+    if (den.m > 0) {
+        const TkdBfp delta = tkd_bfp_mul(tkd_bfp_mul(num, tkd_bfp_rec(den)), kCorrection[std::min(2u, clen)]);
+        const int64_t shift_q19 = int64_t(delta.e) + 19;
+        if (shift_q19 >= 0) fraction = shift_q19 > 40 ? (delta.m < 0 ? -(int64_t(1) << 40) : (int64_t(1) << 40))
+                                                        : int64_t(delta.m) << shift_q19;
+        else fraction = -shift_q19 >= 63 ? (delta.m < 0 ? -1 : 0) : (int64_t(delta.m) >> -shift_q19);
+    }
+    return int(std::min<int64_t>(1 << 18, std::max<int64_t>(-(1 << 18), fraction)));
+}
+
+Line search_line(const std::vector<TkdComplex>& spectrum, int order, int angle, int64_t half_width, unsigned clen) {
     const int64_t centre = (int64_t(order) * angle) >> 3;
+    const int64_t first = centre - half_width;
+    auto at = [&](int64_t j) -> const TkdComplex& { return spectrum[size_t(((j % kPoints) + kPoints) % kPoints)]; };
     Line line;
-    line.bin = centre - half_width;
-    for (int64_t j = centre - half_width; j <= centre + half_width; ++j) {
-        const uint64_t p = power(spectrum[size_t(((j % kPoints) + kPoints) % kPoints)]);
+    line.bin = first;
+    for (int64_t j = first; j <= centre + half_width; ++j) {
+        const uint64_t p = power(at(j));
         if (p > line.peak) {
             line.peak = p;
             line.bin = j;
@@ -35,8 +54,28 @@ Line search_line(const std::vector<TkdComplex>& spectrum, int order, int angle, 
         line.sum += p;
         ++line.count;
     }
+    line.key = line.bin - first;
     line.quality = line.peak == 0 ? 0 : tkd_log2_q6(line.peak) - tkd_log2_q6(line.sum) + tkd_log2_q6(line.count);
+
+    // the line store keeps the better bin of each pair j, j + 4096 in the window
+    auto held = [&](int64_t key) {
+        if (key < 0 || key > 2 * half_width) return false;
+        const int64_t other_key = (key + kPoints / 2) % kPoints;
+        if (other_key > 2 * half_width) return true;
+        const uint64_t p = power(at(first + key));
+        const uint64_t q = power(at(first + other_key));
+        return p > q || (p == q && key < other_key);
+    };
+    if (held(line.key - 1) && held(line.key + 1)) {
+        line.interpolated = true;
+        line.fraction = interpolate(at(line.bin - 1), at(line.bin), at(line.bin + 1), clen);
+    }
     return line;
+}
+
+// offset word of a line of x^n, n = 2 << shift
+uint32_t line_offset(const Line& line, int shift) {
+    return uint32_t((uint64_t(line.bin) << (19 - shift)) + uint64_t(int64_t(line.fraction) >> shift));
 }
 
 }  // namespace
@@ -141,20 +180,20 @@ Result analyse(const std::vector<Sample>& capture, const Job& job) {
     // x^n lines and hint
     const int64_t bw = int64_t(job.bandwidth) << (job.dcode + 3);
     const int64_t half_width = std::min<int64_t>(4095, std::max<int64_t>(1, (bw * 21845) >> 16));
-    result.lines[0] = search_line(spec_2, 2, result.angle, half_width);
-    result.lines[1] = search_line(spec_4, 4, result.angle, half_width);
-    result.lines[2] = search_line(spec_8, 8, result.angle, half_width);
+    result.lines[0] = search_line(spec_2, 2, result.angle, half_width, job.clen);
+    result.lines[1] = search_line(spec_4, 4, result.angle, half_width, job.clen);
+    result.lines[2] = search_line(spec_8, 8, result.angle, half_width, job.clen);
     // q is signed, the threshold registers are unsigned
     const int hint_threshold = job.hint_threshold & 0xFFFF;
     if (result.lines[0].quality >= hint_threshold) {
         result.hint = kPsk2;
-        result.offset = uint32_t(result.lines[0].bin) << 18;
+        result.offset = line_offset(result.lines[0], 1);
     } else if (result.lines[1].quality >= hint_threshold) {
         result.hint = kPsk4;
-        result.offset = uint32_t(result.lines[1].bin) << 17;
+        result.offset = line_offset(result.lines[1], 2);
     } else if (result.lines[2].quality >= hint_threshold) {
         result.hint = kPsk8;
-        result.offset = uint32_t(result.lines[2].bin) << 16;
+        result.offset = line_offset(result.lines[2], 3);
     } else {
         result.hint = kNone;
         result.offset = uint32_t(result.angle) << 16;
@@ -199,22 +238,7 @@ Result analyse(const std::vector<Sample>& capture, const Job& job) {
         peak_power == 0 ? 0 : tkd_log2_q6(peak_power) - tkd_log2_q6(background) + tkd_log2_q6(background_count);
 
     // interpolation
-    const TkdComplex& xm = spec_mag[peak - 1];
-    const TkdComplex& x0 = spec_mag[peak];
-    const TkdComplex& xp = spec_mag[peak + 1];
-    const TkdComplex d = {2 * x0.re - xm.re - xp.re, 2 * x0.im - xm.im - xp.im};
-    const TkdComplex u = {xm.re - xp.re, xm.im - xp.im};
-    const TkdBfp num = tkd_bfp_norm(u.re * d.re + u.im * d.im, 0);
-    const TkdBfp den = tkd_bfp_norm(d.re * d.re + d.im * d.im, 0);
-    int64_t fraction = 0;
-    if (den.m > 0) {
-        const TkdBfp delta = tkd_bfp_mul(tkd_bfp_mul(num, tkd_bfp_rec(den)), kCorrection[std::min(2u, job.clen)]);
-        const int64_t shift_q19 = int64_t(delta.e) + 19;
-        if (shift_q19 >= 0) fraction = shift_q19 > 40 ? (delta.m < 0 ? -(int64_t(1) << 40) : (int64_t(1) << 40))
-                                                        : int64_t(delta.m) << shift_q19;
-        else fraction = -shift_q19 >= 63 ? (delta.m < 0 ? -1 : 0) : (int64_t(delta.m) >> -shift_q19);
-    }
-    fraction = std::min<int64_t>(1 << 18, std::max<int64_t>(-(1 << 18), fraction));
+    const int64_t fraction = interpolate(spec_mag[peak - 1], spec_mag[peak], spec_mag[peak + 1], job.clen);
     result.fraction = int(fraction);
     result.rate = uint32_t((uint64_t(peak) << 19) + uint64_t(fraction));
 

@@ -38,6 +38,9 @@ struct Job {
 
 struct Line {
     int64_t bin = 0;
+    int64_t key = 0;
+    int fraction = 0;
+    bool interpolated = false;
     uint64_t peak = 0;
     uint64_t sum = 0;
     unsigned count = 0;

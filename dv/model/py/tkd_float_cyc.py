@@ -18,6 +18,11 @@ floating-point prototype figure, not a hardware result.
     python3 tkd_float_cyc.py corr                  padding correction factors
     python3 tkd_float_cyc.py halfband              prefilter taps
     python3 tkd_float_cyc.py hint [captures]       x^n line quality and offset per class
+
+The hint run interpolates the x^n peaks with the same estimator, using a
+neighbour only where the line store of the page holds it, and prints the
+offset error of the line that sets the hint with and without the
+interpolation.
 """
 
 import sys
@@ -200,25 +205,50 @@ def centroid_angle(x, clen):
     return max(-32768, min(32767, a))
 
 
-def line(spec, n, angle, bw_bins):
+def line(spec, n, angle, bw_bins, clen=8192, interp=True):
     """Peak of an x^n spectrum in the window centred on n times the centroid
     offset, half-width a third of the occupied bandwidth. Returns the signed
-    bin and the quality in dB."""
+    peak position in bins, the quality in dB and whether the position was
+    interpolated. The store of the line keeps one bin per pair k, k + 4,096,
+    the better one in the window, so a neighbour of the peak is known when it
+    lies in the window and is the better bin of its pair. Otherwise the
+    position is the bin centre."""
     centre = (n * angle) >> 3
     half = min(max((bw_bins * 21845) >> 16, 1), 4095)
-    idx = np.arange(centre - half, centre + half + 1) % NFFT
+    sidx = np.arange(centre - half, centre + half + 1)
+    idx = sidx % NFFT
     pw = np.abs(spec) ** 2
-    k = int(idx[np.argmax(pw[idx])])
+    i = int(np.argmax(pw[idx]))
+    k = int(idx[i])
     qual = 10 * np.log10(pw[k] / np.mean(pw[idx]))
-    return (k - NFFT if k >= NFFT // 2 else k), qual
+    pos = float(sidx[i])
+    if not interp or i == 0 or i == len(idx) - 1:
+        return pos, qual, False
+    for m in (i - 1, i + 1):
+        other = (int(idx[m]) + 4096) % NFFT
+        key = (other - int(idx[0])) % NFFT
+        if key < len(idx) and (pw[other] > pw[idx[m]] or (pw[other] == pw[idx[m]] and key < m)):
+            return pos, qual, False
+    if clen not in CORR:
+        CORR[clen] = corr_factor(clen)[0]
+    d = CORR[clen] * jacobsen(spec[idx[i - 1]], spec[k], spec[idx[i + 1]])
+    return pos + float(np.clip(d, -0.5, 0.5)), qual, True
+
+
+HINT_DB = 14.0
 
 
 def run_hint(captures):
+    """Line quality per class and Es/N0, and the offset error of the line that
+    sets the hint (first of x^2, x^4, x^8 at or above 14 dB), with and
+    without the interpolation."""
     rng = np.random.default_rng(31)
     for cls in ("BPSK", "QPSK", "8PSK", "16QAM", "16APSK", "32APSK"):
         for esn0 in (6.0, 10.0, 15.0):
             qs = {2: [], 4: [], 8: []}
             errs = {2: [], 4: [], 8: []}
+            centre = {2: [], 4: [], 8: []}
+            held = {2: 0, 4: 0, 8: 0}
             cerr = []
             for _ in range(captures):
                 dcode = int(rng.integers(0, 7))
@@ -228,14 +258,24 @@ def run_hint(captures):
                 cerr.append(abs(angle / 65536.0 - fo) / rate)
                 bw_bins = int(round(bw * NFFT))
                 specs, k = powers(x, 8192)
+                hint = None
                 for i, n in ((1, 2), (2, 4), (3, 8)):
-                    kb, q = line(np.fft.fft(specs[i]), n, angle, bw_bins)
+                    pos, q, interp = line(np.fft.fft(specs[i]), n, angle, bw_bins)
                     qs[n].append(q)
-                    errs[n].append(abs(kb / (n * NFFT) - fo) / rate)
+                    if hint is None and q >= HINT_DB:
+                        hint = n
+                        errs[n].append(abs(pos / (n * NFFT) - fo) / rate)
+                        centre[n].append(abs(round(pos) / (n * NFFT) - fo) / rate)
+                        held[n] += interp
+            text = []
+            for n in (2, 4, 8):
+                t = "x^%d Q 5%% %.1f median %.1f dB" % (n, np.percentile(qs[n], 5), np.median(qs[n]))
+                if errs[n]:
+                    t += (", hint %d, interpolated %d, offset error 95%% %.1e (bin centre %.1e)"
+                          % (len(errs[n]), held[n], np.percentile(errs[n], 95), np.percentile(centre[n], 95)))
+                text.append(t)
             print("%-6s %4.1f dB: centroid error 95%% %.1e of Rs; " % (cls, esn0, np.percentile(cerr, 95))
-                  + "; ".join("x^%d Q 5%% %.1f median %.1f max %.1f dB, offset error 95%% %.1e"
-                              % (n, np.percentile(qs[n], 5), np.median(qs[n]), np.max(qs[n]),
-                                 np.percentile(errs[n], 95)) for n in (2, 4, 8)))
+                  + "; ".join(text), flush=True)
 
 
 def main():

@@ -5,7 +5,7 @@ BUILD ?= $(TKD_ROOT)/build/unit/cyc
 MODEL := $(TKD_ROOT)/dv/model/cpp
 COMMON_TB := $(TKD_ROOT)/dv/unit/common
 TESTS := cyc_bitexact cyc_gaps cyc_cycles_per_analysis cyc_abort cyc_job_clear cyc_stale_epoch \
-	cyc_rate_accuracy cyc_unknown_rate cyc_merged_carriers
+	cyc_rate_accuracy cyc_unknown_rate cyc_merged_carriers cyc_offset_interp
 MODEL_SOURCES := $(MODEL)/tkd_cyc_model.cpp $(MODEL)/tkd_cum_model.cpp $(MODEL)/tkd_fft_model.cpp
 SOURCES := tb_cyc.cpp
 CHECKERS := $(wildcard $(TKD_CHECKERS)/tkd_cyc_chk.sv) $(CURDIR)/tb_cyc_top.sv

@@ -586,6 +586,51 @@ int test_merged_carriers(const std::string& name, uint64_t seed, int argc, char*
     return bench.finish(long(captures) * 2 + 1);
 }
 
+// offset of the line that sets the hint against the channel's offset, in units of the symbol rate. each bound
+// is twice the 95th percentile of the floating-point prototype for the class and es/n0 (make -C dv/model/py hint)
+int test_offset_interp(const std::string& name, uint64_t seed, int argc, char** argv, int captures) {
+    struct Group {
+        const char* cls;
+        unsigned hint;
+        double esn0_db;
+        double bound;
+    };
+    const Group groups[] = {{"BPSK", tkd_cyc::kPsk2, 15.0, 4.4e-6},
+                            {"QPSK", tkd_cyc::kPsk4, 15.0, 8.8e-6},
+                            {"8PSK", tkd_cyc::kPsk8, 15.0, 1.6e-5},
+                            {"QPSK", tkd_cyc::kPsk4, 10.0, 1.46e-5}};
+    Bench bench(name, seed, argc, argv);
+    bench.reset(8);
+    std::mt19937_64 rng(seed * 19 + 11);
+    for (const Group& group : groups) {
+        std::vector<double> errors;
+        int hinted = 0, interpolated = 0, differ = 0;
+        for (int i = 0; i < captures; ++i) {
+            const Case c = make_case(rng, std::string(group.cls) + " capture " + std::to_string(i), group.cls, 2,
+                                     group.esn0_db, 0.2, 0.35);
+            const Outcome outcome = bench.run_job(c.capture.samples, c.job);
+            if (!compare(bench, c, outcome)) ++differ;
+            if (!outcome.valid || outcome.result.hint != group.hint) {
+                errors.push_back(std::numeric_limits<double>::infinity());
+                continue;
+            }
+            ++hinted;
+            const tkd_cyc::Result model = tkd_cyc::analyse(c.capture.samples, c.job);
+            if (model.lines[group.hint - 1].interpolated) ++interpolated;
+            const double offset = double(int32_t(outcome.result.offset)) / 4294967296.0;
+            errors.push_back(std::fabs(offset - c.capture.offset) / c.capture.rate);
+        }
+        std::sort(errors.begin(), errors.end());
+        const double p95 = errors[size_t(std::ceil(0.95 * captures)) - 1];
+        std::printf("  captures %s %4.1f dB: hint %u in %d of %d, interpolated %d, offset error 95th percentile %.2e of "
+                    "Rs (bound %.2e), largest %.2e, differing from the model %d\n",
+                    group.cls, group.esn0_db, group.hint, hinted, captures, interpolated, p95, group.bound,
+                    errors.back(), differ);
+        bench.result().check(p95 <= group.bound, "offset error above the bound at the 95th percentile");
+    }
+    return bench.finish(long(captures) * 4 + 4);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -607,6 +652,7 @@ int main(int argc, char** argv) {
     tests["cyc_abort"] = [&]() { return test_abort("cyc_abort", seed, argc, argv); };
     tests["cyc_stale_epoch"] = [&]() { return test_stale_epoch("cyc_stale_epoch", seed, argc, argv); };
     tests["cyc_job_clear"] = [&]() { return test_job_clear("cyc_job_clear", seed, argc, argv); };
+    tests["cyc_offset_interp"] = [&]() { return test_offset_interp("cyc_offset_interp", seed, argc, argv, 60); };
 
     auto found = tests.find(test);
     if (found == tests.end()) {
