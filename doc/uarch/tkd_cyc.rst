@@ -181,7 +181,7 @@ the better bin of the two by the order of the peak search (higher power, then
 lower key) as its complex value and a bit that tells which of the pair it
 is. One store takes x^4 from core A. The other takes x^2 from the first frame
 of core B and then x^8 from the second. The x^8 writes pass a delay of
-CYC_NEAR_DELAY = 8 cycles before the store, so the x^2 reads, which start
+CYC_NEAR_DELAY = 12 cycles before the store, so the x^2 reads, which start
 right after the x^2 peak is known, finish before the first of them lands.
 Pairs without a bin in the window are not written, and their words are never
 read as neighbours.
@@ -440,12 +440,12 @@ shift and then takes ten stages (the shift and three squarings of multiply,
 sum and rounding). x^4 is delayed to leave
 with x^8, so both cores take their input in the same cycles. The bin power
 takes five stages (magnitudes, 12 x 12 partial products, two sums and a
-carry), the search five. The centroid angle is ready about 25 cycles after
+carry), the search eight. The centroid angle is ready about 25 cycles after
 the last capture pair of pass 1, while the cores still wait for their first
 bin. The rate interpolation, the background sum, the x^2 interpolation and
 the line qualities run sequentially during the flush. After the last bin
 remain the x^4 and x^8 qualities, the reads of the x^4 and x^8 neighbours
-(eight cycles each, the x^8 reads ten cycles after its peak), the two
+(eight cycles each, the x^8 reads 14 cycles after its peak), the two
 fractions (about 40 cycles each, of which 12 wait for the reciprocal) and
 the result.
 
@@ -467,9 +467,11 @@ a signed carry to the upper sum a cycle later.
 
 The search compares a 48-bit power with its bin key as two 24-bit halves and
 the key, each giving greater and equal. For the better bin of a pair the
-partial results are registered and joined in the next stage. The compare
-against the running peak is a loop, so there the join follows the partial
-compares in the same stage. Leading-sign counts of the 64-bit interpolation
+partial results are registered and joined in the next stage. The better
+bins of the pairs go in turn to two running peaks, so the bins of one running
+peak are at least two cycles apart, and the compare against it is also
+registered and joined in the next stage. Three cycles after the last bin of a
+frame the better of the two running peaks is chosen the same way. Leading-sign counts of the 64-bit interpolation
 sums and leading-one counts of the log2 inputs are taken per 16-bit part in
 one stage and joined in the next. The products of the interpolation
 multiplier fit 32 bits and are counted in one stage. The offset words of

@@ -240,7 +240,7 @@ module tkd_cyc_near_chk (
     input logic       clear,
     input logic       store_re,
     input logic [1:0] read_line,
-    input logic [7:0] late_valid,
+    input logic [11:0] late_valid,
     input logic       b_late
 );
 

@@ -299,63 +299,150 @@ module tkd_cyc_search (
 
   assign sum = {res_hi, res_lo[LO_W-1:0]};
 
-  // running peak, lowest key on ties. the compare against the held peak is
-  // a loop and cannot take a register, so its halves are joined in the same
-  // cycle
-  reg have;
+  // running peaks, lowest key on ties. bins alternate between two held
+  // peaks, so each compare against a held peak has two cycles: the halves are
+  // registered in the first and joined in the second
+  reg lane_next;
+  reg s3_lane;
+  reg s4_valid;
   reg s4_last;
+  reg s4_in;
   reg s4_frame;
-  reg s4_found;
-  reg [CYC_POW_W-1:0] max_power;
-  reg [CYC_BIN_W-1:0] max_key;
-
-  wire better = s3_in && (!have || order_join(order_split(s3_power, s3_key, max_power, max_key)));
-  wire final_have = have || s3_in;
-  wire s4_rate = FRAME0_RATE != 0 && !s4_frame;
-  wire [CYC_IDX_W-1:0] s4_start = s4_frame ? win1_start : win0_start;
+  reg s4_lane;
+  reg [CYC_POW_W-1:0] s4_power;
+  reg [CYC_BIN_W-1:0] s4_key;
+  reg [4:0] s4_order;
+  reg [1:0] have;
+  reg [1:0] have_frame;
+  reg [CYC_POW_W-1:0] max_power[0:1];
+  reg [CYC_BIN_W-1:0] max_key[0:1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      have       <= 1'b0;
-      s4_last    <= 1'b0;
-      done       <= 1'b0;
-      done_frame <= 1'b0;
-      found      <= 1'b0;
+      lane_next <= 1'b0;
+      s4_valid  <= 1'b0;
+      s4_last   <= 1'b0;
     end else if (clear) begin
-      have       <= 1'b0;
-      s4_last    <= 1'b0;
-      done       <= 1'b0;
-      done_frame <= 1'b0;
-      found      <= 1'b0;
+      lane_next <= 1'b0;
+      s4_valid  <= 1'b0;
+      s4_last   <= 1'b0;
     end else begin
-      s4_last <= s3_valid && s3_last;
-      done    <= s4_last;
-      if (s4_last) begin
-        done_frame <= s4_frame;
-        found      <= s4_found;
+      if (s2_valid) begin
+        lane_next <= !lane_next;
       end
-      if (s3_valid && s3_last) begin
-        have <= 1'b0;
-      end else if (s3_valid && better) begin
-        have <= 1'b1;
+      s4_valid <= s3_valid;
+      s4_last  <= s3_valid && s3_last;
+    end
+  end
+
+  always @(posedge clk) begin
+    s3_lane  <= lane_next;
+    s4_in    <= s3_in;
+    s4_frame <= s3_frame;
+    s4_lane  <= s3_lane;
+    s4_power <= s3_power;
+    s4_key   <= s3_key;
+    s4_order <= order_split(s3_power, s3_key, max_power[s3_lane], max_key[s3_lane]);
+  end
+
+  wire s4_held = have[s4_lane] && have_frame[s4_lane] == s4_frame;
+  wire better = s4_valid && s4_in && (!s4_held || order_join(s4_order));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      have       <= 2'b00;
+      have_frame <= 2'b00;
+    end else if (clear) begin
+      have       <= 2'b00;
+      have_frame <= 2'b00;
+    end else if (better) begin
+      have[s4_lane]       <= 1'b1;
+      have_frame[s4_lane] <= s4_frame;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (better) begin
+      max_power[s4_lane] <= s4_power;
+      max_key[s4_lane]   <= s4_key;
+    end
+  end
+
+  // both held peaks are final in the cycle after the join of the last bin,
+  // and the next frame cannot replace them before then
+  reg s5_last;
+  reg s5_frame;
+  reg final_valid;
+  reg final_frame;
+  reg [1:0] final_have;
+  reg [CYC_POW_W-1:0] final_power[0:1];
+  reg [CYC_BIN_W-1:0] final_key[0:1];
+  reg pick_valid;
+  reg pick_frame;
+  reg [1:0] pick_have;
+  reg [4:0] pick_order;
+  reg [CYC_POW_W-1:0] pick_power[0:1];
+  reg [CYC_BIN_W-1:0] pick_key[0:1];
+  integer lane;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s5_last     <= 1'b0;
+      final_valid <= 1'b0;
+      pick_valid  <= 1'b0;
+      done        <= 1'b0;
+      done_frame  <= 1'b0;
+      found       <= 1'b0;
+    end else if (clear) begin
+      s5_last     <= 1'b0;
+      final_valid <= 1'b0;
+      pick_valid  <= 1'b0;
+      done        <= 1'b0;
+      done_frame  <= 1'b0;
+      found       <= 1'b0;
+    end else begin
+      s5_last     <= s4_last;
+      final_valid <= s5_last;
+      pick_valid  <= final_valid;
+      done        <= pick_valid;
+      if (pick_valid) begin
+        done_frame <= pick_frame;
+        found      <= |pick_have;
       end
     end
   end
 
-  // the held peak is final in the cycle after the last bin, and the next
-  // frame cannot replace it before then
   always @(posedge clk) begin
-    if (s3_valid && better) begin
-      max_power <= s3_power;
-      max_key   <= s3_key;
+    s5_frame <= s4_frame;
+    if (s5_last) begin
+      final_frame <= s5_frame;
+      for (lane = 0; lane < 2; lane = lane + 1) begin
+        final_have[lane]  <= have[lane] && have_frame[lane] == s5_frame;
+        final_power[lane] <= max_power[lane];
+        final_key[lane]   <= max_key[lane];
+      end
     end
-    s4_frame <= s3_frame;
-    s4_found <= final_have;
-    if (s4_last) begin
-      peak_key   <= max_key;
-      peak_power <= max_power;
-      peak_index <= s4_rate ? {{(CYC_IDX_W - CYC_BIN_W) {1'b0}}, max_key}
-          : s4_start + {{(CYC_IDX_W - CYC_BIN_W) {1'b0}}, max_key};
+    for (lane = 0; lane < 2; lane = lane + 1) begin
+      pick_power[lane] <= final_power[lane];
+      pick_key[lane]   <= final_key[lane];
+    end
+    pick_frame <= final_frame;
+    pick_have  <= final_have;
+    pick_order <= order_split(final_power[1], final_key[1], final_power[0], final_key[0]);
+  end
+
+  // better of the two held peaks
+  wire pick1 = pick_have[1] && (!pick_have[0] || order_join(pick_order));
+  wire pick_rate = FRAME0_RATE != 0 && !pick_frame;
+  wire [CYC_BIN_W-1:0] pick_best = pick1 ? pick_key[1] : pick_key[0];
+  wire [CYC_IDX_W-1:0] pick_start = pick_frame ? win1_start : win0_start;
+
+  always @(posedge clk) begin
+    if (pick_valid) begin
+      peak_key   <= pick_best;
+      peak_power <= pick1 ? pick_power[1] : pick_power[0];
+      peak_index <= pick_rate ? {{(CYC_IDX_W - CYC_BIN_W) {1'b0}}, pick_best}
+          : pick_start + {{(CYC_IDX_W - CYC_BIN_W) {1'b0}}, pick_best};
     end
   end
 

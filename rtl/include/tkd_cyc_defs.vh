@@ -62,7 +62,7 @@ localparam CYC_FRAC_SHIFT = 19;
 localparam CYC_FRAC_MAX = 1 << 18;
 
 // line stores, hold-back of the x^8 writes
-localparam CYC_NEAR_DELAY = 8;
+localparam CYC_NEAR_DELAY = 12;
 
 // reciprocal port
 localparam CYC_RECIP_IN_W = 24;
