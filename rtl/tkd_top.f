@@ -43,6 +43,7 @@ cyc/tkd_cyc_search.v
 cyc/tkd_cyc_log2.v
 cyc/tkd_cyc_quality.v
 cyc/tkd_cyc_lines.v
+cyc/tkd_cyc_near.v
 cyc/tkd_cyc_interp.v
 cyc/tkd_cyc_bank.v
 cyc/tkd_cyc.v

@@ -259,11 +259,12 @@ NONE         a << 16                            CENTROID
 
 k_n is the signed peak bin of x^n defined under Search windows and f_n its
 fraction under Line interpolation, so the offset is ((k_n << 19) + f_n) / n
-rounded toward minus infinity, taken modulo 2^32. a is the CORDIC angle of tkd_car applied to R1,
-as a signed 16-bit fraction of a turn. For a spectrum symmetric about its
-centre, the angle of R1 is exactly 2 pi times the centre frequency. The
-angle is computed as follows, with t(i) = round(2^16 atan(2^-i) / (2 pi)) =
-8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20, 10, 5, 3, 1:
+rounded toward minus infinity, taken modulo 2^32. a is the CORDIC angle of
+tkd_car applied to R1, as a signed 16-bit fraction of a turn. For a spectrum
+symmetric about its centre, the angle of R1 is exactly 2 pi times the centre
+frequency. The angle is computed as follows, with t(i) = round(2^16
+atan(2^-i) / (2 pi)) = 8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20,
+10, 5, 3, 1:
 
 ::
 
@@ -350,12 +351,15 @@ BPSK   x^2    15 dB 2.2e-6       1.2e-4
 QPSK   x^4    6 dB  1.3e-5       6.3e-5
 QPSK   x^4    10 dB 7.3e-6       6.2e-5
 QPSK   x^4    15 dB 4.4e-6       6.3e-5
+16QAM  x^4    6 dB  2.2e-5       4.4e-5
 16QAM  x^4    10 dB 1.5e-5       5.1e-5
 16QAM  x^4    15 dB 1.0e-5       6.2e-5
 8PSK   x^8    15 dB 8.0e-6       3.2e-5
 ====== ====== ===== ============ ==========
 
-Every capture with a line hint had both neighbours held. The error left is
+16QAM at 6 dB had a line in 20 of its 60 captures, 8PSK at 10 dB in 2, so
+those rows are thin or left out. Every capture with a line hint had both
+neighbours held. The error left is
 noise on the neighbours, so it falls with the line quality. The goal of a
 turn of the x^n phase below about 0.5 rad over 8,192 symbols (1e-5 of the
 rate for x^4, 5e-6 for x^8) is met for QPSK from 10 dB and for BPSK, but not
@@ -470,10 +474,11 @@ the key, each giving greater and equal. For the better bin of a pair the
 partial results are registered and joined in the next stage. The better
 bins of the pairs go in turn to two running peaks, so the bins of one running
 peak are at least two cycles apart, and the compare against it is also
-registered and joined in the next stage. Three cycles after the last bin of a
-frame the better of the two running peaks is chosen the same way. Leading-sign counts of the 64-bit interpolation
-sums and leading-one counts of the log2 inputs are taken per 16-bit part in
-one stage and joined in the next. The products of the interpolation
+registered and joined in the next stage. Three cycles after the last bin of
+a frame the better of the two running peaks is chosen the same way.
+Leading-sign counts of the 64-bit interpolation sums and leading-one counts
+of the log2 inputs are taken per 16-bit part in one stage and joined in the
+next. The products of the interpolation
 multiplier fit 32 bits and are counted in one stage. The offset words of
 the three lines are formed in a register stage of their own (one 32-bit
 add), ahead of the hint choice.
@@ -483,8 +488,7 @@ Structure
 
 ``tkd_cyc`` holds the job and result registers, the capture of the search
 results, the start of the interpolation, the line offsets and the status and
-hint decision. The
-steps of the analysis are placed in these modules:
+hint decision. The steps of the analysis are placed in these modules:
 
 ======================== ===================================================
 Module                   Contents
