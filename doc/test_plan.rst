@@ -279,6 +279,14 @@ bandwidth known to 3% rms). The second pass starts three cycles after
        next job's stream are ignored, epoch wrap from 15 to 0
      - 
      - exists
+   * - ``cyc_offset_interp``
+     - 60 captures each of BPSK, QPSK and 8PSK at 15 dB and QPSK at 10 dB,
+       C = 8,192: the 95th percentile of the offset error against the
+       channel, relative to the rate, within twice the prototype's figure
+       (4.4e-6, 8.8e-6, 1.6e-5, 1.46e-5). A capture without the hint of its
+       class counts as outside
+     - 
+     - exists
 
 Cover points: every result status, every hint, every roll-off bank.
 
@@ -297,8 +305,12 @@ C      Es/N0  within 2.5e-4  95th pct   unknown target
 At roll-off 0.05 (15 dB, C = 8,192) 296 of 300 captures are unknown, 3 are
 within 2.5e-4 and 1 is reported OK with a relative error above 2.5e-3, so
 ``cyc_unknown_rate`` fails. All 50 captures of two merged carriers are
-reported unknown. An analysis takes 12,387 cycles at C = 8,192
-and 12,388 at 4,096 and 2,048 without gaps (``cyc_cycles_per_analysis``).
+reported unknown. An analysis takes 12,473 cycles at C = 8,192
+and 12,474 at 4,096 and 2,048 without gaps (``cyc_cycles_per_analysis``).
+The offset error of ``cyc_offset_interp`` is 2.6e-6 (BPSK), 4.8e-6 (QPSK)
+and 5.7e-6 (8PSK) at 15 dB and 6.7e-6 (QPSK) at 10 dB, 95th percentile in
+units of the rate, every capture with the hint of its class and both
+neighbours held.
 
 tkd_sch
 -------
