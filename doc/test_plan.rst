@@ -1676,8 +1676,12 @@ known from the start of the next job, and the result comes one cycle earlier
 with unchanged fields. ``cyc_job_clear`` was added for it. It starts every job in the cycle after the
 previous result, also after aborts in the last twelve cycles before a result,
 when the spurious outputs carry the ids of the line qualities still in
-flight. On m028 four results of that test differ from the model in the hint
-and the offset.
+flight. Since the x^n peaks are interpolated, the result waits for the x^4
+and x^8 fractions, which end after every line quality, so the spurious
+outputs are overwritten before the result and no result differs. The
+checker of tkd_cyc_quality now requires every quality output to answer a
+request made since the last job clear, and that assertion kills m028 in
+``cyc_job_clear``.
 
 Row m032 survives without an answer, so ``make mutants`` fails and the
 tkd_sch rows are kept out of ``make ci``. It changes the default of

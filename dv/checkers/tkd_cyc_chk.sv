@@ -277,3 +277,38 @@ bind tkd_cyc_near tkd_cyc_near_chk u_tkd_cyc_near_chk (
     .late_valid(late_valid),
     .b_late(b_late)
 );
+
+// every line quality answers a request of the running job
+module tkd_cyc_quality_chk (
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+    input logic in_valid,
+    input logic out_valid
+);
+
+  logic [3:0] outstanding;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+    end else if (clear) begin
+      outstanding <= '0;
+    end else begin
+      outstanding <= outstanding + 4'(in_valid) - 4'(out_valid);
+    end
+  end
+
+  a_quality_requested :
+  assert property (@(posedge clk) disable iff (!rst_n || clear) out_valid |-> outstanding != '0)
+  else $error("tkd_cyc: line quality without a request of the job");
+
+endmodule
+
+bind tkd_cyc_quality tkd_cyc_quality_chk u_tkd_cyc_quality_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .clear(clear),
+    .in_valid(in_valid),
+    .out_valid(out_valid)
+);
