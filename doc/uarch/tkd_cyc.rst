@@ -576,3 +576,7 @@ passed the rate threshold of 234 with a rate error above 2.5e-3 (296 were
 reported unknown), the RTL being equal to the bit-true model, where the
 prototype run had none at 11 dB. The threshold has not been changed, because
 a higher one costs accuracy at 6 dB.
+
+The two line stores map to 32 regfile macros of 128 x 64 each by the tiling
+rule of ``tkd_ram_1r1w``, about 29,800 um2 with their halos. The unit has
+not been synthesized with them yet.
