@@ -192,9 +192,9 @@ module tkd_cyc_near (
   // read the peak bin and its neighbours, modulo 8192
   always @(posedge clk) begin
     if (!reading) begin
-      read_line  <= next_line;
+      read_line <= next_line;
       read_peak <= next_bin;
-      read_key   <= next_key;
+      read_key  <= next_key;
     end
     store_raddr <= read_bin[CYC_HALF_W-1:0];
     store_rbin  <= read_bin;
@@ -219,20 +219,27 @@ module tkd_cyc_near (
     end
   end
 
-  always @(posedge clk) begin
-    if (!reading) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
       near_have <= {READS{1'b0}};
+    end else if (!reading) begin
+      near_have <= {READS{1'b0}};
+    end else if (back_minus) begin
+      near_have[0] <= back_word_ok && read_key != {CYC_BIN_W{1'b0}};
+    end else if (back_plus) begin
+      near_have[2] <= back_word_ok && key_plus <= {1'b0, line_span};
     end else if (back_data) begin
-      if (back_minus) begin
-        near_value[read_line][0] <= read_word[VALUE_W-1:0];
-        near_have[0] <= back_word_ok && read_key != {CYC_BIN_W{1'b0}};
-      end else if (back_plus) begin
-        near_value[read_line][2] <= read_word[VALUE_W-1:0];
-        near_have[2] <= back_word_ok && key_plus <= {1'b0, line_span};
-      end else begin
-        near_value[read_line][1] <= read_word[VALUE_W-1:0];
-        near_have[1] <= 1'b1;
-      end
+      near_have[1] <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (back_minus) begin
+      near_value[read_line][0] <= read_word[VALUE_W-1:0];
+    end else if (back_plus) begin
+      near_value[read_line][2] <= read_word[VALUE_W-1:0];
+    end else if (back_data) begin
+      near_value[read_line][1] <= read_word[VALUE_W-1:0];
     end
   end
 
