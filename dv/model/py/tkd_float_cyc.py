@@ -269,7 +269,8 @@ def run_hint(captures):
                         held[n] += interp
             text = []
             for n in (2, 4, 8):
-                t = "x^%d Q 5%% %.1f median %.1f dB" % (n, np.percentile(qs[n], 5), np.median(qs[n]))
+                t = "x^%d Q 5%% %.1f median %.1f max %.1f dB" % (n, np.percentile(qs[n], 5), np.median(qs[n]),
+                                                                np.max(qs[n]))
                 if errs[n]:
                     t += (", hint %d, interpolated %d, offset error 95%% %.1e (bin centre %.1e)"
                           % (len(errs[n]), held[n], np.percentile(errs[n], 95), np.percentile(centre[n], 95)))
