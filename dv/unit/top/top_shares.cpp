@@ -1,0 +1,571 @@
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <vector>
+
+#include "top_lanes.h"
+#include "top_tests.h"
+#include "top_traffic.h"
+
+using namespace tkd;
+
+extern "C" void tkd_traffic_note(int kind, int lane, int a, int b, int c) {
+    TrafficLog* log = active_traffic();
+    if (!log) return;
+    log->events.push_back({log->bench ? log->bench->cycle : -1, kind, lane, uint32_t(a), uint32_t(b), uint32_t(c)});
+}
+
+namespace {
+
+
+// a cyclic job takes at most 12,400 cycles (tkd_cyc, Cycles), so a budget of 13,000 never aborts one
+// and keeps the anchor distance short
+constexpr uint32_t kCycBudget = 13000;
+constexpr uint32_t kSpacing = 1024;
+constexpr uint32_t kCumBudget = 512;
+constexpr uint32_t kHandover = 32;
+
+// --------------------------------------------------------------------------------------------------
+// analysis shares
+
+// weights 3, 1, 2, 2, 1, 1, 4, 2 (sum 16), D = 4, 8 and 16, three carriers and five lanes on noise only.
+// Every carrier is rejected by the reset tree, so that all eight lanes keep asking for analysis.
+const FixedLane kShareLanes[8] = {
+    {0, false, -60e6, 200, 3}, {1, false, -100e6, 100, 1}, {2, true, 150e6, 296, 2}, {3, true, -150e6, 274, 2},
+    {4, false, 100e6, 200, 1}, {5, false, -20e6, 300, 1},  {6, false, -20e6, 300, 4}, {7, true, 60e6, 137, 2},
+};
+
+// 2^19 cycles: the heaviest lane's spacing (131,072 cycles) still covers the longest anchor distance at
+// its D, and the sum of weight x 12,400 / PERIOD is 0.38, so the cyclic unit is not saturated
+constexpr uint32_t kSharePeriod = 1u << 19;
+constexpr int kShareJobs = 64;
+
+struct ShareVariant {
+    bool changed = false;
+};
+
+struct ShareRun {
+    std::vector<LaneRun> lanes;
+};
+
+void setup_shares(TopBench& bench, const Scenario& scenario, ShareRun& run, const ShareVariant& variant) {
+    bench.reset();
+    start_stream(bench, scenario);
+    bench.program(kSchCycBudget, kCycBudget);
+    bench.program(kSchBackoff, 4u << 24);
+    bench.program(kSchRetry, kSharePeriod);
+    run.lanes.resize(8);
+    for (int lane = 0; lane < 8; ++lane) {
+        LaneRun& lr = run.lanes[lane];
+        lr.setup = fixed_setup(kShareLanes[lane], 7, 1024);
+        lr.ring = &enable_ring(bench, lane, lr.setup.descriptors, lr.setup.log2_size, 127, lr.setup.buffers,
+                               lr.setup.buffer_len);
+        // the changed run gives lane 6 weight 1 instead of 4 and leaves lane 5 off, with the same writes
+        const unsigned weight = (variant.changed && lane == 6) ? 1 : kShareLanes[lane].weight;
+        write_fixed(bench, lr.setup, weight, !(variant.changed && lane == 5));
+    }
+    for (int lane = 0; lane < 8; ++lane) bench.program(lane_addr(lane, kCtrl), 0x1);
+}
+
+long jobs_ended(const TrafficLog& traffic) { return long(traffic.of(kCycEnd).size()); }
+
+// attempt starts against c' = max(c + R, x) + G with G = 0 (tkd_sch, Retry timing)
+void check_attempts(TopBench& bench, const TrafficLog& traffic, const RingHost& ring, int lane, unsigned dcode,
+                    unsigned weight, long& checked) {
+    const uint32_t a = anchor_distance(0, dcode, kCycBudget, kSpacing);
+    const uint32_t r = retry_spacing(kSharePeriod, weight, dcode);
+    const uint32_t d = 4u << dcode;
+    const std::vector<TrafficEvent> restarts = traffic.of(kRestartCmd, lane);
+    bench.result.count_check();
+    if (restarts.empty() || restarts[0].a != 0) {
+        bench.result.fail("lane %d: first capture at %u, expected lane sample 0", lane, restarts.empty() ? ~0u : restarts[0].a);
+        return;
+    }
+    for (std::size_t k = 0; k < restarts.size(); ++k) {
+        const TrafficEvent& attempt = restarts[k];
+        bench.result.count_check();
+        if (attempt.b != attempt.a + a) {
+            bench.result.fail("lane %d attempt %zu: anchor %u for capture %u, A = %u", lane, k, attempt.b, attempt.a, a);
+        }
+        if (k + 1 >= restarts.size()) break;
+        const Record* acq = nullptr;
+        for (const Record& rec : ring.record_log) {
+            if (rec.acquisition && rec.epoch == attempt.c && rec.first_seq == attempt.a) acq = &rec;
+        }
+        bench.result.count_check();
+        if (!acq) {
+            bench.result.fail("lane %d attempt %zu at %u: no acquisition record", lane, k, attempt.a);
+            continue;
+        }
+        uint32_t x = attempt.a + a;
+        if (acq->reject) x = acq->first_seq + acq->sample_count + (512 + 8 * kCumBudget + d - 1) / d;
+        const uint32_t want = std::max(attempt.a + r, x);
+        bench.result.count_check();
+        if (restarts[k + 1].a != want) {
+            bench.result.fail("lane %d attempt %zu: next capture at %u, expected max(%u + %u, %u) = %u", lane, k,
+                              restarts[k + 1].a, attempt.a, r, x, want);
+        }
+        ++checked;
+    }
+}
+
+int test_share_weights(TopBench& bench) {
+    const std::mt19937_64 initial = bench.rng;
+    TrafficLog traffic;
+    watch(bench, traffic);
+    Scenario scenario = load_scenario(bench, "top_share_weights");
+    if (!scenario.loaded) return 1;
+
+    ShareRun run;
+    setup_shares(bench, scenario, run, ShareVariant{});
+    const long start = bench.cycle;
+    while (bench.alive() && jobs_ended(traffic) < kShareJobs + 1) bench.ticks(4096);
+    std::printf("  %d cyclic jobs ended by cycle %ld (%ld cycles after the commits)\n", kShareJobs + 1, bench.cycle,
+                bench.cycle - start);
+
+    // shares of the first 64 jobs, in engine cycles from handshake to result
+    const std::vector<TrafficEvent> starts = traffic.of(kCycStart);
+    const std::vector<TrafficEvent> ends = traffic.of(kCycEnd);
+    std::array<long, 8> cycles{};
+    std::array<long, 8> jobs{};
+    std::array<long, 8> known{};
+    long total = 0;
+    long aborted = 0;
+    for (int k = 0; k < kShareJobs && k < int(ends.size()) && k < int(starts.size()); ++k) {
+        bench.result.count_check();
+        if (starts[k].lane != ends[k].lane) bench.result.fail("job %d: started for lane %d, ended for lane %d", k, starts[k].lane, ends[k].lane);
+        const long length = ends[k].cycle - starts[k].cycle;
+        cycles[starts[k].lane] += length;
+        jobs[starts[k].lane] += 1;
+        total += length;
+        aborted += ends[k].a == 0xFFFFFFFFu;
+    }
+    for (const TrafficEvent& e : ends) known[e.lane] += e.a == 0;
+    bench.result.check(int(ends.size()) >= kShareJobs, "64 cyclic jobs ended");
+    bench.result.check(aborted == 0, "no cyclic job aborted at its budget");
+
+    std::printf("  lane weight  D  expected  jobs  cycles     measured  error   (first %d cyclic jobs)\n", kShareJobs);
+    double worst_error = 0;
+    for (int lane = 0; lane < 8; ++lane) {
+        const double expected = kShareLanes[lane].weight / 16.0;
+        const double measured = total ? double(cycles[lane]) / double(total) : 0;
+        const double error = measured - expected;
+        worst_error = std::max(worst_error, std::fabs(error));
+        std::printf("  %4d %6u %3u %8.2f%% %5ld %8ld %9.2f%% %+6.2f%%\n", lane, kShareLanes[lane].weight,
+                    4u << dcode_for(kShareLanes[lane].bandwidth), 100 * expected, jobs[lane], cycles[lane],
+                    100 * measured, 100 * error);
+        bench.result.count_check();
+        if (std::fabs(error) > 0.03) {
+            bench.result.fail("lane %d: share %.2f%% against %.2f%%, beyond 3%%", lane, 100 * measured, 100 * expected);
+        }
+        // noise never gives a rate, every carrier does at least once
+        bench.result.count_check();
+        if (kShareLanes[lane].carrier ? known[lane] == 0 : known[lane] != 0) {
+            bench.result.fail("lane %d: %ld cyclic results with a known rate on %s", lane, known[lane],
+                              kShareLanes[lane].carrier ? "a carrier" : "noise");
+        }
+    }
+    std::printf("  worst share error %.2f%% (limit 3%%)\n", 100 * worst_error);
+
+    // cumulant shares are printed only, because the noise lanes never reach a block
+    const std::vector<TrafficEvent> cum_starts = traffic.of(kCumStart);
+    const std::vector<TrafficEvent> cum_ends = traffic.of(kCumEnd);
+    std::printf("  cumulant jobs:");
+    for (int lane = 0; lane < 8; ++lane) {
+        long count = 0;
+        long length = 0;
+        for (std::size_t k = 0; k < cum_starts.size() && k < cum_ends.size(); ++k) {
+            if (cum_starts[k].lane != lane) continue;
+            ++count;
+            length += cum_ends[k].cycle - cum_starts[k].cycle;
+        }
+        std::printf(" lane %d %ld (%ld cycles)", lane, count, length);
+    }
+    std::printf("\n");
+
+    // wait from the capture written to the job start, against seven job budgets
+    long worst_wait = 0;
+    int worst_lane = -1;
+    const std::vector<TrafficEvent> captured = traffic.of(kCaptureDone);
+    for (const TrafficEvent& job : starts) {
+        long done = -1;
+        for (const TrafficEvent& c : captured) {
+            if (c.lane == job.lane && c.cycle <= job.cycle) done = c.cycle;
+        }
+        if (done < 0) continue;
+        if (job.cycle - done > worst_wait) {
+            worst_wait = job.cycle - done;
+            worst_lane = job.lane;
+        }
+    }
+    const long wait_bound = 7L * kCycBudget;
+    std::printf("  worst wait for a cyclic job %ld cycles (lane %d), bound seven budgets %ld cycles, over %zu jobs\n",
+                worst_wait, worst_lane, wait_bound, starts.size());
+    bench.result.count_check();
+    if (worst_wait > wait_bound) bench.result.fail("lane %d waited %ld cycles for its job", worst_lane, worst_wait);
+
+    long attempts_checked = 0;
+    std::array<int, 8> dcodes{};
+    std::vector<RingHost*> rings;
+    for (int lane = 0; lane < 8; ++lane) {
+        dcodes[lane] = int(dcode_for(kShareLanes[lane].bandwidth));
+        check_attempts(bench, traffic, *run.lanes[lane].ring, lane, unsigned(dcodes[lane]), kShareLanes[lane].weight,
+                       attempts_checked);
+        rings.push_back(run.lanes[lane].ring);
+    }
+    std::printf("  %ld retry captures at c' = max(c + R, x)\n", attempts_checked);
+    check_calendar(bench, traffic, dcodes);
+    InvariantOptions options;
+    options.one_tuning.fill(true);
+    check_invariants(bench, traffic, rings, options);
+    const long end_a = bench.cycle;
+
+    // the same start with lane 6 at weight 1 and lane 5 off: the other lanes' attempts and records stay
+    // the same (design review, retries in cycles)
+    const long second_length = std::min(650000L, end_a - start);
+    SecondRun second(bench, initial, second_length + 200000);
+    ShareRun run_b;
+    ShareVariant changed;
+    changed.changed = true;
+    setup_shares(*second.bench, scenario, run_b, changed);
+    const long start_b = second.bench->cycle;
+    while (second.bench->alive() && second.bench->cycle - start_b < second_length) second.bench->ticks(4096);
+    std::printf("  changed run: %ld cycles, %zu cyclic jobs\n", second.bench->cycle - start_b,
+                second.traffic.of(kCycEnd).size());
+    for (int lane : {0, 1, 2, 3, 4, 7}) {
+        const std::vector<TrafficEvent> ra = traffic.of(kRestartCmd, lane);
+        const std::vector<TrafficEvent> rb = second.traffic.of(kRestartCmd, lane);
+        const std::size_t common = std::min(ra.size(), rb.size());
+        bench.result.count_check();
+        if (common < 2) bench.result.fail("lane %d: only %zu attempts in the changed run", lane, rb.size());
+        std::printf("  lane %d attempt captures (lane samples):", lane);
+        for (std::size_t k = 0; k < common; ++k) {
+            std::printf(" %u", ra[k].a);
+            bench.result.count_check();
+            if (ra[k].a != rb[k].a || ra[k].b != rb[k].b) {
+                bench.result.fail("lane %d attempt %zu: capture %u anchor %u, %u and %u in the changed run", lane, k,
+                                  ra[k].a, ra[k].b, rb[k].a, rb[k].b);
+            }
+        }
+        std::printf(" (same in both runs)\n");
+        compare_outputs(bench, lane, lane_output(bench, *run.lanes[lane].ring),
+                        lane_output(*second.bench, *run_b.lanes[lane].ring), "against the changed run");
+    }
+    std::vector<RingHost*> rings_b;
+    for (LaneRun& lr : run_b.lanes) rings_b.push_back(lr.ring);
+    check_invariants(*second.bench, second.traffic, rings_b, options);
+    second.finish(bench);
+    watch(bench, traffic);
+    return 0;
+}
+
+// --------------------------------------------------------------------------------------------------
+// admission and replay
+
+// P is a 25 Msym/s carrier at D = 4, Q a 12 Msym/s carrier at D = 8, both QPSK
+constexpr double kCarrierP = 100e6;
+constexpr unsigned kWidthP = 296;
+constexpr double kCarrierQ = -100e6;
+constexpr unsigned kWidthQ = 137;
+
+void setup_calendar_globals(TopBench& bench, const Scenario& scenario) {
+    bench.reset();
+    start_stream(bench, scenario);
+    program_qpsk_tree(bench);
+    bench.program(kSchCycBudget, kCycBudget);
+    bench.program(kSchRetry, 0x20000);
+    bench.program(kSchMaxBurst, 4);
+}
+
+// every replay episode ends within the bound that the spare slots give: at least 8 unreserved slots per
+// period of 64 cycles (Microarchitecture, Calendar admission), shared by the lanes in replay at once,
+// while the lane's own slots keep pace with its input
+void check_replay(TopBench& bench, const TrafficLog& traffic) {
+    // replay intervals per lane, from each rise to the next fall
+    std::array<std::vector<std::pair<long, long>>, 8> intervals;
+    std::array<long, 8> rose;
+    rose.fill(-1);
+    for (const TrafficEvent& e : traffic.events) {
+        if (e.kind == kReplayOn) rose[e.lane] = e.cycle;
+        if (e.kind == kReplayOff && rose[e.lane] >= 0) {
+            intervals[e.lane].push_back({rose[e.lane], e.cycle});
+            rose[e.lane] = -1;
+        }
+    }
+    for (int lane = 0; lane < 8; ++lane) {
+        if (rose[lane] >= 0) intervals[lane].push_back({rose[lane], 1L << 60});
+    }
+
+    long worst = -1;
+    long worst_bound = 0;
+    long worst_backlog = 0;
+    long episodes = 0;
+    for (const TrafficEvent& off : traffic.of(kReplayOff)) {
+        const long peak_cycle = off.cycle - long(off.b);
+        // lanes in replay at some point of [peak, off]
+        int sharing = 0;
+        for (int lane = 0; lane < 8; ++lane) {
+            const auto& list = intervals[lane];
+            auto it = std::lower_bound(list.begin(), list.end(), std::make_pair(peak_cycle, -1L),
+                                       [](const std::pair<long, long>& x, const std::pair<long, long>& y) {
+                                           return x.second < y.first;
+                                       });
+            sharing += it != list.end() && it->first <= off.cycle;
+        }
+        sharing = std::max(sharing, 1);
+        const long excess = long(off.a) > long(kHandover) ? long(off.a) - long(kHandover) : 0;
+        const long bound = 64 * ((sharing * excess + 7) / 8) + 128;
+        const long took = long(off.b);
+        ++episodes;
+        bench.result.count_check();
+        if (took > bound) {
+            bench.result.fail("lane %d: replay from a backlog of %u took %ld cycles to hand over, bound %ld (%d lanes in "
+                              "replay)", off.lane, off.a, took, bound, sharing);
+        }
+        if (took > worst) {
+            worst = took;
+            worst_bound = bound;
+            worst_backlog = long(off.a);
+        }
+    }
+    std::printf("  replay: %ld episodes handed over to live, longest %ld cycles from a peak backlog of %ld samples "
+                "against a bound of %ld\n", episodes, worst, worst_backlog, worst_bound);
+    bench.result.check(episodes > 0, "replay episodes seen");
+}
+
+int test_admission(TopBench& bench) {
+    TrafficLog traffic;
+    watch(bench, traffic);
+    Scenario scenario = load_scenario(bench, "top_share_calendar");
+    if (!scenario.loaded) return 1;
+    setup_calendar_globals(bench, scenario);
+    std::vector<LaneRun> runs(8);
+
+    // three lanes at D = 4 and one at D = 8 reserve 56 slots, seven eighths of the calendar
+    add_lane(bench, runs, 0, kCarrierP, kWidthP);
+    add_lane(bench, runs, 1, kCarrierP, kWidthP);
+    add_lane(bench, runs, 2, kCarrierP, kWidthP);
+    add_lane(bench, runs, 3, kCarrierQ, kWidthQ);
+    for (int lane = 0; lane < 4; ++lane) bench.program(lane_addr(lane, kCtrl), 0x1);
+    pump_until(bench, runs, {0, 1, 2, 3}, [&] {
+        for (int lane = 0; lane < 4; ++lane) {
+            if (!admitted(runs[lane].trace.status)) return false;
+        }
+        return true;
+    }, 600000, "four lanes admitted");
+    pump_until(bench, runs, {0, 1, 2, 3}, [&] {
+        for (int lane = 0; lane < 4; ++lane) {
+            if (runs[lane].trace.last() != kRun) return false;
+        }
+        return true;
+    }, 300000, "four lanes in RUN");
+
+    std::array<int, 8> dcodes;
+    dcodes.fill(-1);
+    dcodes[0] = dcodes[1] = dcodes[2] = 0;
+    dcodes[3] = dcodes[4] = 1;
+    auto reserved_now = [&]() {
+        const std::vector<CalendarView> views = calendar_views(traffic, bench.cycle + 1000);
+        int total = 0;
+        if (!views.empty()) {
+            for (int s = 0; s < 64; ++s) total += views.back().owner[s] >= 0;
+        }
+        return total;
+    };
+    const int before = reserved_now();
+    std::printf("  %d slots reserved by lanes 0 to 3\n", before);
+    bench.result.check(before == 56, "56 slots reserved by three lanes at D = 4 and one at D = 8");
+
+    // a fifth lane at D = 8 would take the calendar to 64 slots
+    const uint32_t refuse_before = bench.read(lane_addr(4, kCntRefuse));
+    add_lane(bench, runs, 4, kCarrierQ, kWidthQ);
+    bench.program(lane_addr(4, kCtrl), 0x1);
+    pump_until(bench, runs, {4}, [&] {
+        return runs[4].trace.last() == kAdmit && bench.read(lane_addr(4, kCntRefuse)) > refuse_before;
+    }, 400000, "lane 4 refused in ADMIT");
+    const uint32_t status = status_of(bench, 4);
+    const uint32_t refused = bench.read(lane_addr(4, kCntRefuse));
+    const uint32_t event = bench.read(lane_addr(4, kEvent));
+    std::printf("  lane 4 refused: STATUS 0x%08x (state %d, ADMITTED %u, REFUSE %u), CNT_REFUSE %u, EVENT 0x%03x, %d "
+                "slots reserved\n", status, state_of(status), field(status, 10, 1), field(status, 16, 4), refused, event,
+                reserved_now());
+    bench.result.check(state_of(status) == kAdmit && !admitted(status), "refused lane waits in ADMIT without slots");
+    bench.result.check(field(status, 16, 4) == 0, "an admission refusal is not a commit refusal (STATUS.REFUSE 0)");
+    bench.result.check(refused >= 1, "CNT_REFUSE counts the refused admission");
+    bench.result.check(reserved_now() == 56, "the refused lane reserves nothing");
+
+    // its ring fills from the anchor, and the overflow ends the attempt
+    pump_until(bench, runs, {4}, [&] { return bench.read(lane_addr(4, kCntOverflow)) > 0; }, 200000,
+               "overflow of the refused lane");
+    pump_until(bench, runs, {4}, [&] { return runs[4].trace.last() == kBackoff || runs[4].trace.last() == kCapture; },
+               50000, "refused lane out of ADMIT after its overflow");
+    bench.expect_read(lane_addr(4, kCntRetry), 1, 0xFFFFFFFF, "CNT_RETRY after the overflow in ADMIT");
+    bool failure_record = false;
+    for (const Record& r : runs[4].ring->record_log) failure_record |= r.acquisition && r.error && r.sample_count == 0;
+    std::printf("  lane 4: CNT_OVERFLOW %u, failure record %s\n", bench.read(lane_addr(4, kCntOverflow)),
+                failure_record ? "written" : "missing");
+    bench.result.check(failure_record, "record of the failed attempt (ACQUISITION, ERROR, no samples)");
+
+    // lane 0 leaves, and lane 4 is admitted at a later attempt
+    disable_lane(bench, 0);
+    pump_until(bench, runs, {0, 4}, [&] { return runs[0].trace.last() == kOff && runs[4].trace.last() == kRun; }, 700000,
+               "lane 0 off and lane 4 in RUN");
+    const std::vector<CalendarView> views = calendar_views(traffic, bench.cycle + 1000);
+    const std::vector<int> slots4 = views.empty() ? std::vector<int>{} : slots_of(views.back(), 4);
+    std::printf("  lane 4 in RUN with %zu slots, %d reserved in total\n", slots4.size(), reserved_now());
+    bench.result.check(slots4.size() == 8, "lane 4 holds 8 slots");
+    pump_until(bench, runs, {1, 2, 3, 4}, [&] { return runs[4].ring->records_checked >= 2; }, 300000,
+               "two demodulated records of lane 4");
+
+    check_replay(bench, traffic);
+    check_calendar(bench, traffic, dcodes);
+    std::vector<RingHost*> rings;
+    for (int lane = 0; lane < 5; ++lane) rings.push_back(runs[lane].ring);
+    InvariantOptions options;
+    options.one_tuning.fill(true);
+    check_invariants(bench, traffic, rings, options);
+    return 0;
+}
+
+// --------------------------------------------------------------------------------------------------
+// repack at a calendar wrap (design review, calendar fragmentation)
+
+struct RepackRun {
+    std::vector<LaneRun> runs = std::vector<LaneRun>(8);
+    std::vector<int> kept;
+    long diverge = 0;
+    long repack_cycle = -1;
+    std::array<std::size_t, 8> records_at_repack{};
+};
+
+// seven lanes on Q at D = 8 fill residues 0 to 6 modulo 8, the three in residues 4 to 6 end
+bool fragment(TopBench& bench, TrafficLog& traffic, const Scenario& scenario, RepackRun& rr) {
+    setup_calendar_globals(bench, scenario);
+    for (int lane = 0; lane < 7; ++lane) add_lane(bench, rr.runs, lane, kCarrierQ, kWidthQ);
+    for (int lane = 0; lane < 7; ++lane) bench.program(lane_addr(lane, kCtrl), 0x1);
+    const std::vector<int> seven = {0, 1, 2, 3, 4, 5, 6};
+    pump_until(bench, rr.runs, seven, [&] {
+        for (int lane : seven) {
+            if (rr.runs[lane].trace.last() != kRun) return false;
+        }
+        return true;
+    }, 800000, "seven lanes in RUN");
+    const std::vector<CalendarView> views = calendar_views(traffic, bench.cycle + 1000);
+    if (views.empty()) {
+        bench.result.fail("no calendar written");
+        return false;
+    }
+    std::vector<int> ending;
+    std::printf("  residues modulo 8:");
+    for (int lane : seven) {
+        int residue = -1;
+        int modulus = 0;
+        residue_class(slots_of(views.back(), lane), residue, modulus);
+        std::printf(" lane %d %d", lane, residue);
+        if (residue >= 4) ending.push_back(lane);
+        else rr.kept.push_back(lane);
+    }
+    std::printf("\n");
+    bench.result.check(ending.size() == 3 && rr.kept.size() == 4, "three lanes in residues 4 to 6 modulo 8");
+    for (int lane : ending) disable_lane(bench, lane);
+    pump_until(bench, rr.runs, ending, [&] {
+        for (int lane : ending) {
+            if (rr.runs[lane].trace.last() != kOff) return false;
+        }
+        return true;
+    }, 300000, "three lanes off");
+    bench.ticks(2000);
+    return true;
+}
+
+int test_admission_repack(TopBench& bench) {
+    const std::mt19937_64 initial = bench.rng;
+    TrafficLog traffic;
+    watch(bench, traffic);
+    Scenario scenario = load_scenario(bench, "top_share_calendar");
+    if (!scenario.loaded) return 1;
+
+    RepackRun a;
+    if (!fragment(bench, traffic, scenario, a)) return 1;
+    a.diverge = bench.cycle;
+    std::printf("  cycle %ld: lanes", bench.cycle);
+    for (int lane : a.kept) std::printf(" %d", lane);
+    std::printf(" live, lane 7 committed at D = 4\n");
+    add_lane(bench, a.runs, 7, kCarrierP, kWidthP);
+    bench.program(lane_addr(7, kCtrl), 0x1);
+    std::vector<int> watched = a.kept;
+    watched.push_back(7);
+    pump_until(bench, a.runs, watched, [&] { return a.runs[7].trace.last() == kRun; }, 500000, "lane 7 in RUN");
+
+    // the move: a kept lane changes its class while lane 7 gets its 16 slots
+    std::array<int, 8> before{};
+    before.fill(-1);
+    for (const CalendarView& view : calendar_views(traffic, bench.cycle + 1000)) {
+        int modulus = 0;
+        int residue7 = -1;
+        residue_class(slots_of(view, 7), residue7, modulus);
+        if (view.cycle < a.diverge) {
+            for (int lane : a.kept) residue_class(slots_of(view, lane), before[lane], modulus);
+            continue;
+        }
+        if (residue7 < 0 || a.repack_cycle >= 0) continue;
+        a.repack_cycle = view.cycle;
+        std::printf("  cycle %ld: lane 7 holds %zu slots in residue %d modulo %d, kept lanes move", view.cycle,
+                    slots_of(view, 7).size(), residue7, modulus);
+        int moved = 0;
+        for (int lane : a.kept) {
+            int residue = -1;
+            int m = 0;
+            residue_class(slots_of(view, lane), residue, m);
+            std::printf(" %d: %d to %d", lane, before[lane], residue);
+            moved += residue != before[lane];
+        }
+        std::printf("\n");
+        bench.result.check(moved > 0, "the repack moved live reservations");
+        bench.result.check(slots_of(view, 7).size() == 16, "lane 7 holds 16 slots");
+    }
+    bench.result.check(a.repack_cycle >= 0, "lane 7 admitted");
+    for (int lane : a.kept) a.records_at_repack[lane] = a.runs[lane].ring->record_log.size();
+    pump_for(bench, a.runs, 200000);
+    const long end = bench.cycle;
+
+    std::array<int, 8> dcodes;
+    dcodes.fill(1);
+    dcodes[7] = 0;
+    check_calendar(bench, traffic, dcodes);
+    std::vector<RingHost*> rings;
+    for (int lane = 0; lane < 8; ++lane) rings.push_back(a.runs[lane].ring);
+    InvariantOptions options;
+    options.one_tuning.fill(true);
+    check_invariants(bench, traffic, rings, options);
+
+    // the same run without lane 7, so nothing moves
+    SecondRun second(bench, initial, end + 400000);
+    RepackRun b;
+    if (!fragment(*second.bench, second.traffic, scenario, b)) return 1;
+    bench.result.check(second.bench->cycle == a.diverge, "both runs reach the fragmented calendar in the same cycle");
+    add_lane(*second.bench, b.runs, 7, kCarrierP, kWidthP, false);
+    second.bench->program(lane_addr(7, kCtrl), 0x1);
+    pump_for(*second.bench, b.runs, end - second.bench->cycle);
+    for (int lane : a.kept) {
+        const std::size_t compared = compare_outputs(bench, lane, lane_output(bench, *a.runs[lane].ring),
+                                                     lane_output(*second.bench, *b.runs[lane].ring), "against no move");
+        bench.result.count_check();
+        if (compared < a.records_at_repack[lane] + 2) {
+            bench.result.fail("lane %d: %zu records compared, %zu were written before the move", lane, compared,
+                              a.records_at_repack[lane]);
+        }
+    }
+    std::vector<RingHost*> rings_b;
+    for (int lane = 0; lane < 8; ++lane) rings_b.push_back(b.runs[lane].ring);
+    check_invariants(*second.bench, second.traffic, rings_b, options);
+    second.finish(bench);
+    watch(bench, traffic);
+    return 0;
+}
+
+const TopTestAdd kShareWeights("top_share_weights", test_share_weights, 2600000, 200);
+const TopTestAdd kAdmission("top_admission", test_admission, 3000000, 100);
+const TopTestAdd kAdmissionRepack("top_admission_repack", test_admission_repack, 2500000, 100);
+
+}  // namespace
