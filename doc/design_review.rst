@@ -72,7 +72,8 @@ Architecture review
      - High
      - Retries, anchors and boundaries are lane sample indices, and global
        settings are latched at lane-defined points.
-     - ``top_isolation_retry`` (planned)
+     - ``top_isolation_retry`` (planned), ``top_share_weights`` (exists,
+       retry captures only)
    * - 7
      - The boundary drain stopped at tkd_car while tkd_llr still held
        symbols and up to 63 packed LLRs, so symbols took the new class and
@@ -109,7 +110,8 @@ Architecture review
        ones finish, accepts every response and closes the open descriptor
        with ERROR. A lane leaves reset with nothing outstanding.
      - ``dma_lane_reset``, ``dma_error_response``,
-       ``top_lane_reset_in_flight``, ``top_reset_first_access`` (exist)
+       ``top_lane_reset_in_flight``, ``top_reset_first_access``,
+       ``top_axi_stress`` (exist)
    * - 11
      - A full output FIFO dropped records and burst markers too, so on a
        stalled ring a burst's end and record were lost and the next burst
@@ -118,8 +120,8 @@ Architecture review
      - Records are kept in a store that never drops, data is dropped in whole
        groups up to the next boundary, and the burst closes with TRUNCATED,
        FIRST_DROP and DROP_COUNT.
-     - ``dma_stall_class_change`` (exists), ``top_stalled_ring_class_change``
-       (planned)
+     - ``dma_stall_class_change``, ``top_axi_stress`` (exist),
+       ``top_stalled_ring_class_change`` (planned)
    * - 12
      - Ring reassignment raced between lanes. A pending move of lane 2 into
        [24K, 28K) was not seen when idle lane 5 committed [26K, 30K), and a
@@ -198,8 +200,7 @@ the design now carries a fix for each.
      - A searching lane's retry spacing is a common period in cycles divided
        by its weight, expressed in lane samples, so its request rate follows
        its weight whatever the traffic.
-     - ``sch_retry_weight_share`` (exists), ``top_analysis_share``
-       (planned)
+     - ``sch_retry_weight_share``, ``top_share_weights`` (exist)
    * - 18
      - Calendar fragmentation locks out a fast carrier. Seven lanes at D = 8
        of which three end leave four lanes in residues 0 to 3 modulo 8. A
@@ -210,8 +211,7 @@ the design now carries a fix for each.
      - When the total fits but no class is free, tkd_sch moves the live
        reservations into a packed assignment at a calendar wrap, which LLRs
        do not depend on.
-     - ``sch_admission_repack`` (exists), ``top_admission_repack``
-       (planned)
+     - ``sch_admission_repack``, ``top_admission_repack`` (exist)
 
 Faults found in verification
 ----------------------------

@@ -1161,11 +1161,26 @@ Top level
      - as ``top_isolation`` with one lane made to retry
      - D6
      - planned
-   * - ``top_analysis_share``
-     - shares within 3% of the weights over 64 jobs, every request starts
-       within seven job budgets
-     - D17
-     - planned
+   * - ``top_share_weights``
+     - eight fixed lanes with weights 3, 1, 2, 2, 1, 1, 4 and 2 at D = 4, 8
+       and 16, three carriers that the reset tree rejects and five lanes on
+       noise only, SCH_RETRY.PERIOD 2^19 and no backoff. The cyclic engine
+       cycles of the first 64 jobs are within 3% of the weights, every job
+       starts within seven job budgets of its capture, every capture lies at
+       c' = max(c + R, x) with its anchor at c + A, and in a second run with
+       lane 6 at weight 1 and lane 5 off the other six lanes have the same
+       captures and records
+     - D6, D17
+     - exists
+   * - ``top_admission``
+     - three lanes at D = 4 and one at D = 8 reserve 56 slots. A fifth lane
+       at D = 8 waits in ADMIT without slots, counts CNT_REFUSE, overflows
+       and fails with a record, and is admitted at a later attempt after a
+       lane leaves. Every replay episode hands over to live within
+       64 ceil(k (B - THRESHOLD) / 8) + 128 cycles of its peak backlog B,
+       with k lanes in replay during the episode
+     - 
+     - exists
    * - ``top_modulation_steps``
      - QPSK to 8PSK to 32APSK and back down, request within 512 symbols,
        LLRs from the first symbol after each commit, records and sequence
@@ -1232,10 +1247,40 @@ Top level
      - D13
      - planned
    * - ``top_admission_repack``
-     - fragmentation case of D18 at the top level, other lanes' LLRs unchanged
-       by the move
+     - fragmentation case of D18 at the top level: seven lanes at D = 8, the
+       three in residues 4 to 6 turned off, a lane at D = 4 admitted by a
+       repack that moves the live lanes, whose records and LLRs equal those
+       of a run without the D = 4 lane
      - D18
-     - planned
+     - exists
+   * - ``top_axi_stress``
+     - five lanes with random ready and response delays on the AXI4 master.
+       SLVERR on a buffer write of one lane and DECERR on a descriptor fetch
+       of another are reported on those lanes only (CNT_ERROR, EVENT.ERROR,
+       failed attempt). A third lane's ring runs dry, its groups are dropped
+       whole (CNT_DROP equals the sum of DROP_COUNT, TRUNCATED records, no
+       record or burst end lost), and it is then reset with a write and a
+       fetch outstanding, which complete before it leaves reset while the
+       others keep streaming. The two remaining lanes' records and LLRs
+       equal those of a run without any of it
+     - D10, D11
+     - exists
+
+The top-level bench binds ``tkd_lane_traffic_chk`` and ``tkd_lane_order_chk``
+(``dv/checkers/tkd_lane_traffic_chk.sv``) into tkd_sch and tkd_tim. They
+report the job handshakes, captures, RESTART and RING commands, replay and
+calendar writes to the bench, and assert in every top-level test that the
+demodulator samples of a lane and epoch reach tkd_tim in sequence without a
+gap or repeat. ``top_share_weights``, ``top_admission``,
+``top_admission_repack`` and ``top_axi_stress`` also check that every epoch
+starts at the anchor of its RESTART and ends at the end of its last record (or
+after it where an AXI error or a lane reset discarded the record store), that
+records chain by FIRST_SEQ and SAMPLE_COUNT, that every settled calendar holds
+one residue class per lane and at most 56 slots, that the capture ring tkd_cap
+accepted is the committed one, and that every AXI4 transfer with ID l lies in
+lane l's ring or buffers. The ring checks of ``tkd_cap_chk`` keep each SRAM
+access inside its lane's ring. These are simulation checks, not the planned
+proofs below.
 
 Formal
 ------

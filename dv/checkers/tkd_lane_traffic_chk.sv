@@ -1,5 +1,5 @@
-// top-level observers of the analysis jobs, captures, replay, calendar and demod samples. The events
-// go to the bench through tkd_traffic_note, so only the tkd_top bench compiles this file.
+// events go to the bench through the DPI function tkd_traffic_note, so only the tkd_top bench compiles
+// this file
 
 import "DPI-C" function void tkd_traffic_note(
   input int kind,
@@ -23,6 +23,7 @@ localparam int TRAFFIC_EPOCH_FIRST = 10;
 localparam int TRAFFIC_EPOCH_SPAN = 11;
 localparam int TRAFFIC_ORDER_ERROR = 12;
 localparam int TRAFFIC_OVERFLOW = 13;
+localparam int TRAFFIC_RING = 14;
 
 module tkd_lane_traffic_chk (
     input logic         clk,
@@ -47,11 +48,16 @@ module tkd_lane_traffic_chk (
     input logic [  3:0] sch_cap_cmd_epoch,
     input logic [ 31:0] sch_cap_cmd_index,
     input logic [ 31:0] sch_cap_cmd_anchor,
+    input logic [  4:0] sch_cap_cmd_base,
+    input logic [  5:0] sch_cap_cmd_quota,
+    input logic         cap_sch_cmd_done,
+    input logic         cap_sch_cmd_accept,
     input logic [127:0] cap_sch_backlog,
     input logic [  7:0] sch_tim_replay
 );
 
   localparam logic [2:0] OP_RESTART = 3'd0;
+  localparam logic [2:0] OP_RING = 3'd7;
 
   logic       cyc_running;
   logic [2:0] cyc_lane;
@@ -60,6 +66,9 @@ module tkd_lane_traffic_chk (
   logic [7:0] replay_q;
   logic [127:0] backlog_peak;
   logic [255:0] since_peak;
+  logic         ring_due;
+  logic [  2:0] ring_lane;
+  logic [ 10:0] ring_span;
 
   wire cyc_take = sch_cyc_job_valid && cyc_sch_job_ready;
   wire cum_take = sch_cum_job_valid && cum_sch_job_ready;
@@ -102,8 +111,19 @@ module tkd_lane_traffic_chk (
       replay_q <= 8'd0;
       backlog_peak <= 128'd0;
       since_peak <= 256'd0;
+      ring_due <= 1'b0;
+      ring_lane <= 3'd0;
+      ring_span <= 11'd0;
     end else begin
       replay_q <= sch_tim_replay;
+      // capture rings as tkd_sch hands them to tkd_cap, with the answer of the next cycle
+      ring_due <= sch_cap_cmd_valid && (sch_cap_cmd_op == OP_RING);
+      ring_lane <= sch_cap_cmd_lane;
+      ring_span <= {sch_cap_cmd_quota, sch_cap_cmd_base};
+      if (ring_due && cap_sch_cmd_done) begin
+        tkd_traffic_note(TRAFFIC_RING, int'(ring_lane), int'(ring_span[4:0]), int'(ring_span[10:5]),
+                         int'(cap_sch_cmd_accept));
+      end
       if (sch_cap_cmd_valid && (sch_cap_cmd_op == OP_RESTART)) begin
         tkd_traffic_note(TRAFFIC_RESTART, int'(sch_cap_cmd_lane), int'(sch_cap_cmd_index), int'(sch_cap_cmd_anchor),
                          int'(sch_cap_cmd_epoch));
@@ -224,6 +244,10 @@ bind tkd_sch tkd_lane_traffic_chk u_tkd_lane_traffic_chk (
     .sch_cap_cmd_epoch   (sch_cap_cmd_epoch),
     .sch_cap_cmd_index   (sch_cap_cmd_index),
     .sch_cap_cmd_anchor  (sch_cap_cmd_anchor),
+    .sch_cap_cmd_base    (sch_cap_cmd_base),
+    .sch_cap_cmd_quota   (sch_cap_cmd_quota),
+    .cap_sch_cmd_done    (cap_sch_cmd_done),
+    .cap_sch_cmd_accept  (cap_sch_cmd_accept),
     .cap_sch_backlog     (cap_sch_backlog),
     .sch_tim_replay      (sch_tim_replay)
 );

@@ -23,9 +23,7 @@ namespace {
 constexpr uint32_t kCycBudget = 13000;
 constexpr uint32_t kSpacing = 1024;
 constexpr uint32_t kCumBudget = 512;
-constexpr uint32_t kHandover = 32;
 
-// --------------------------------------------------------------------------------------------------
 // analysis shares
 
 // weights 3, 1, 2, 2, 1, 1, 4, 2 (sum 16), D = 4, 8 and 16, three carriers and five lanes on noise only.
@@ -217,7 +215,17 @@ int test_share_weights(TopBench& bench) {
     check_calendar(bench, traffic, dcodes);
     InvariantOptions options;
     options.one_tuning.fill(true);
+    for (int lane = 0; lane < 8; ++lane) options.capture_ring[lane] = committed_ring(lane);
     check_invariants(bench, traffic, rings, options);
+    tkd_block::GlobalSettings settings;
+    settings.cyc_budget = kCycBudget;
+    settings.backoff_base = 0;
+    settings.backoff_cap = 4;
+    settings.retry_period = kSharePeriod;
+    for (int lane = 0; lane < 8; ++lane) {
+        compare_with_model(bench, scenario, settings, run.lanes[lane].setup, kShareLanes[lane].weight,
+                           *run.lanes[lane].ring);
+    }
     const long end_a = bench.cycle;
 
     // the same start with lane 6 at weight 1 and lane 5 off: the other lanes' attempts and records stay
@@ -253,13 +261,13 @@ int test_share_weights(TopBench& bench) {
     }
     std::vector<RingHost*> rings_b;
     for (LaneRun& lr : run_b.lanes) rings_b.push_back(lr.ring);
+    options.capture_ring[5] = -1;
     check_invariants(*second.bench, second.traffic, rings_b, options);
     second.finish(bench);
     watch(bench, traffic);
     return 0;
 }
 
-// --------------------------------------------------------------------------------------------------
 // admission and replay
 
 // P is a 25 Msym/s carrier at D = 4, Q a 12 Msym/s carrier at D = 8, both QPSK
@@ -275,62 +283,6 @@ void setup_calendar_globals(TopBench& bench, const Scenario& scenario) {
     bench.program(kSchCycBudget, kCycBudget);
     bench.program(kSchRetry, 0x20000);
     bench.program(kSchMaxBurst, 4);
-}
-
-// every replay episode ends within the bound that the spare slots give: at least 8 unreserved slots per
-// period of 64 cycles (Microarchitecture, Calendar admission), shared by the lanes in replay at once,
-// while the lane's own slots keep pace with its input
-void check_replay(TopBench& bench, const TrafficLog& traffic) {
-    // replay intervals per lane, from each rise to the next fall
-    std::array<std::vector<std::pair<long, long>>, 8> intervals;
-    std::array<long, 8> rose;
-    rose.fill(-1);
-    for (const TrafficEvent& e : traffic.events) {
-        if (e.kind == kReplayOn) rose[e.lane] = e.cycle;
-        if (e.kind == kReplayOff && rose[e.lane] >= 0) {
-            intervals[e.lane].push_back({rose[e.lane], e.cycle});
-            rose[e.lane] = -1;
-        }
-    }
-    for (int lane = 0; lane < 8; ++lane) {
-        if (rose[lane] >= 0) intervals[lane].push_back({rose[lane], 1L << 60});
-    }
-
-    long worst = -1;
-    long worst_bound = 0;
-    long worst_backlog = 0;
-    long episodes = 0;
-    for (const TrafficEvent& off : traffic.of(kReplayOff)) {
-        const long peak_cycle = off.cycle - long(off.b);
-        // lanes in replay at some point of [peak, off]
-        int sharing = 0;
-        for (int lane = 0; lane < 8; ++lane) {
-            const auto& list = intervals[lane];
-            auto it = std::lower_bound(list.begin(), list.end(), std::make_pair(peak_cycle, -1L),
-                                       [](const std::pair<long, long>& x, const std::pair<long, long>& y) {
-                                           return x.second < y.first;
-                                       });
-            sharing += it != list.end() && it->first <= off.cycle;
-        }
-        sharing = std::max(sharing, 1);
-        const long excess = long(off.a) > long(kHandover) ? long(off.a) - long(kHandover) : 0;
-        const long bound = 64 * ((sharing * excess + 7) / 8) + 128;
-        const long took = long(off.b);
-        ++episodes;
-        bench.result.count_check();
-        if (took > bound) {
-            bench.result.fail("lane %d: replay from a backlog of %u took %ld cycles to hand over, bound %ld (%d lanes in "
-                              "replay)", off.lane, off.a, took, bound, sharing);
-        }
-        if (took > worst) {
-            worst = took;
-            worst_bound = bound;
-            worst_backlog = long(off.a);
-        }
-    }
-    std::printf("  replay: %ld episodes handed over to live, longest %ld cycles from a peak backlog of %ld samples "
-                "against a bound of %ld\n", episodes, worst, worst_backlog, worst_bound);
-    bench.result.check(episodes > 0, "replay episodes seen");
 }
 
 int test_admission(TopBench& bench) {
@@ -417,17 +369,22 @@ int test_admission(TopBench& bench) {
     pump_until(bench, runs, {1, 2, 3, 4}, [&] { return runs[4].ring->records_checked >= 2; }, 300000,
                "two demodulated records of lane 4");
 
-    check_replay(bench, traffic);
     check_calendar(bench, traffic, dcodes);
     std::vector<RingHost*> rings;
-    for (int lane = 0; lane < 5; ++lane) rings.push_back(runs[lane].ring);
     InvariantOptions options;
     options.one_tuning.fill(true);
+    for (int lane = 0; lane < 5; ++lane) {
+        rings.push_back(runs[lane].ring);
+        options.capture_ring[lane] = committed_ring(lane);
+    }
+    check_replay(bench, traffic);
     check_invariants(bench, traffic, rings, options);
+    for (int lane = 1; lane < 4; ++lane) {
+        compare_with_model(bench, scenario, calendar_settings(kCycBudget, 4), runs[lane].setup, 1, *runs[lane].ring);
+    }
     return 0;
 }
 
-// --------------------------------------------------------------------------------------------------
 // repack at a calendar wrap (design review, calendar fragmentation)
 
 struct RepackRun {
@@ -537,7 +494,13 @@ int test_admission_repack(TopBench& bench) {
     for (int lane = 0; lane < 8; ++lane) rings.push_back(a.runs[lane].ring);
     InvariantOptions options;
     options.one_tuning.fill(true);
+    for (int lane = 0; lane < 8; ++lane) options.capture_ring[lane] = committed_ring(lane);
+    check_replay(bench, traffic);
     check_invariants(bench, traffic, rings, options);
+    for (int lane : a.kept) {
+        compare_with_model(bench, scenario, calendar_settings(kCycBudget, 4), a.runs[lane].setup, 1,
+                           *a.runs[lane].ring);
+    }
 
     // the same run without lane 7, so nothing moves
     SecondRun second(bench, initial, end + 400000);
@@ -558,6 +521,7 @@ int test_admission_repack(TopBench& bench) {
     }
     std::vector<RingHost*> rings_b;
     for (int lane = 0; lane < 8; ++lane) rings_b.push_back(b.runs[lane].ring);
+    options.capture_ring[7] = -1;
     check_invariants(*second.bench, second.traffic, rings_b, options);
     second.finish(bench);
     watch(bench, traffic);

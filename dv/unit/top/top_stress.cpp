@@ -20,7 +20,7 @@ constexpr unsigned kWidthP = 296;
 constexpr double kCarrierQ = -100e6;
 constexpr unsigned kWidthQ = 137;
 
-// lane 0 is the reference. Lane 1 gets an error response on a buffer write, lane 2 on a descriptor
+// lanes 0 and 4 are the reference. Lane 1 gets an error response on a buffer write, lane 2 on a descriptor
 // fetch, lane 3 a stalled ring and then a lane reset with transfers outstanding.
 struct StressRun {
     std::vector<LaneRun> runs = std::vector<LaneRun>(8);
@@ -46,7 +46,8 @@ void start_stress(TopBench& bench, const Scenario& scenario, StressRun& sr) {
     add_lane(bench, sr.runs, 1, kCarrierQ, kWidthQ, true, 6, 512);
     add_lane(bench, sr.runs, 2, kCarrierQ, kWidthQ, true, 6, 512);
     add_lane(bench, sr.runs, 3, kCarrierP, kWidthP, true, 4, 512);
-    for (int lane = 0; lane < 4; ++lane) bench.program(lane_addr(lane, kCtrl), 0x1);
+    add_lane(bench, sr.runs, 4, kCarrierQ, kWidthQ, true, 6, 512);
+    for (int lane = 0; lane < 5; ++lane) bench.program(lane_addr(lane, kCtrl), 0x1);
 
     // the third buffer write of lane 1 and the fourth fetch of lane 2 after the lanes run are answered with
     // SLVERR and DECERR
@@ -62,13 +63,13 @@ void start_stress(TopBench& bench, const Scenario& scenario, StressRun& sr) {
         }
         return 0;
     };
-    const std::vector<int> lanes = {0, 1, 2, 3};
+    const std::vector<int> lanes = {0, 1, 2, 3, 4};
     pump_until(bench, sr.runs, lanes, [&] {
         for (int lane : lanes) {
             if (sr.runs[lane].trace.last() != kRun) return false;
         }
         return true;
-    }, 700000, "four lanes in RUN");
+    }, 700000, "five lanes in RUN");
     sr.all_run = bench.cycle;
     pump_for(bench, sr.runs, 30000);
 }
@@ -186,8 +187,11 @@ void run_stress(TopBench& bench, TrafficLog& traffic, const Scenario& scenario, 
     if (end > bench.cycle) pump_for(bench, sr.runs, end - bench.cycle);
 
     std::vector<RingHost*> rings;
-    for (int lane = 0; lane < 4; ++lane) rings.push_back(sr.runs[lane].ring);
     InvariantOptions options;
+    for (int lane = 0; lane < 5; ++lane) {
+        rings.push_back(sr.runs[lane].ring);
+        options.capture_ring[lane] = committed_ring(lane);
+    }
     options.one_tuning.fill(true);
     options.one_tuning[3] = false;
     options.cut[1] = options.cut[2] = options.cut[3] = disturb;
@@ -195,8 +199,9 @@ void run_stress(TopBench& bench, TrafficLog& traffic, const Scenario& scenario, 
     std::array<int, 8> dcodes;
     dcodes.fill(-1);
     dcodes[0] = dcodes[3] = 0;
-    dcodes[1] = dcodes[2] = 1;
+    dcodes[1] = dcodes[2] = dcodes[4] = 1;
     check_calendar(bench, traffic, dcodes);
+    check_replay(bench, traffic);
 }
 
 int test_axi_stress(TopBench& bench) {
@@ -210,15 +215,20 @@ int test_axi_stress(TopBench& bench) {
     run_stress(bench, traffic, scenario, a, true, 0);
     const long end = bench.cycle;
     std::printf("  disturbed run ends at cycle %ld\n", end);
+    for (int lane : {0, 4}) {
+        compare_with_model(bench, scenario, calendar_settings(kCycBudget, 2), a.runs[lane].setup, 1, *a.runs[lane].ring);
+    }
 
-    // lane 0 against a run without errors, stall or reset
+    // lanes 0 and 4 against a run without errors, stall or reset
     SecondRun second(bench, initial, end + 300000);
     StressRun b;
     run_stress(*second.bench, second.traffic, scenario, b, false, end);
-    const std::size_t compared = compare_outputs(bench, 0, lane_output(bench, *a.runs[0].ring),
-                                                 lane_output(*second.bench, *b.runs[0].ring), "against no disturbance");
+    for (int lane : {0, 4}) {
+        const std::size_t compared = compare_outputs(bench, lane, lane_output(bench, *a.runs[lane].ring),
+                                                     lane_output(*second.bench, *b.runs[lane].ring), "against no disturbance");
+        bench.result.check(compared >= 8, "at least eight records of the reference lane compared");
+    }
     second.finish(bench);
-    bench.result.check(compared >= 8, "at least eight records of lane 0 compared");
     watch(bench, traffic);
     return 0;
 }

@@ -8,6 +8,7 @@
 #include <memory>
 #include <vector>
 
+#include "tkd_block_model.h"
 #include "top_lanes.h"
 
 namespace tkd {
@@ -27,6 +28,7 @@ enum TrafficKind {
     kEpochSpan = 11,
     kOrderError = 12,
     kOverflowPulse = 13,
+    kRingCmd = 14,
 };
 
 struct TrafficEvent {
@@ -231,13 +233,11 @@ inline std::size_t compare_outputs(TopBench& bench, int lane, const LaneOutput& 
     return records;
 }
 
-// sample order and ownership through the whole block, for every test of this group:
-// the demod samples of a lane and epoch are consecutive (tkd_lane_order_chk), start at the anchor of
-// their RESTART and end at the end of the last record of the epoch, records chain by FIRST_SEQ and
-// SAMPLE_COUNT within an epoch and follow each other within a tuning, and every AXI transfer with
-// ID l lies in lane l's descriptor ring or buffers
+// sample order and ownership, run by every share, calendar and stress test
 struct InvariantOptions {
     std::array<bool, 8> one_tuning{};
+    // RING.BASE | QUOTA << 8 as committed, or -1 where not checked
+    std::array<int, 8> capture_ring{-1, -1, -1, -1, -1, -1, -1, -1};
     std::array<bool, 8> cut{};
 };
 
@@ -305,6 +305,35 @@ inline void check_invariants(TopBench& bench, const TrafficLog& traffic, const s
         }
     }
 
+    // capture rings that tkd_cap accepted are the committed ones, which do not overlap. tkd_cap_chk holds
+    // every SRAM access of a lane inside its ring.
+    long rings_checked = 0;
+    std::array<int, 8> accepted{};
+    for (const TrafficEvent& e : traffic.of(kRingCmd)) {
+        if (!e.c) continue;
+        ++rings_checked;
+        ++accepted[e.lane];
+        bench.result.count_check();
+        const int want = options.capture_ring[e.lane];
+        if (want >= 0 && int(e.a | (e.b << 8)) != want) {
+            bench.result.fail("cycle %ld: lane %d capture ring base %u quota %u, committed 0x%x", e.cycle, e.lane, e.a,
+                              e.b, want);
+        }
+    }
+    std::array<uint32_t, 8> held{};
+    for (int lane = 0; lane < 8; ++lane) {
+        if (options.capture_ring[lane] < 0) continue;
+        bench.result.count_check();
+        if (!accepted[lane]) bench.result.fail("lane %d: no capture ring accepted by tkd_cap", lane);
+        const uint32_t base = uint32_t(options.capture_ring[lane]) & 0x1F;
+        const uint32_t quota = uint32_t(options.capture_ring[lane]) >> 8;
+        held[lane] = uint32_t(((1ull << quota) - 1) << base);
+        for (int other = 0; other < lane; ++other) {
+            bench.result.count_check();
+            if (held[lane] & held[other]) bench.result.fail("lanes %d and %d committed overlapping capture rings", other, lane);
+        }
+    }
+
     // ownership of every transfer by ID
     long transfers = 0;
     for (const AxiWrite& write : bench.memory.write_log) {
@@ -330,8 +359,8 @@ inline void check_invariants(TopBench& bench, const TrafficLog& traffic, const s
     }
     bench.result.count_check();
     std::printf("  invariants: %zu order errors, %ld epochs started at their anchor, %ld closed epochs against their "
-                "records, %ld transfers owned by their ID\n", order_errors.size(), anchors_checked, spans_checked,
-                transfers);
+                "records, %ld capture rings accepted as committed, %ld transfers owned by their ID\n",
+                order_errors.size(), anchors_checked, spans_checked, rings_checked, transfers);
 }
 
 // lanes of the share, calendar and stress tests
@@ -351,6 +380,8 @@ struct FixedLane {
     unsigned bandwidth;
     unsigned weight;
 };
+
+inline int committed_ring(int lane) { return 4 * lane | 4 << 8; }
 
 inline LaneSetup fixed_setup(const FixedLane& spec, unsigned log2_size, uint32_t buffer_len) {
     LaneSetup setup;
@@ -439,6 +470,166 @@ inline void pump_for(TopBench& bench, std::vector<LaneRun>& runs, long cycles) {
         refill_all(bench, runs);
         bench.ticks(std::min(2048L, end - bench.cycle));
     }
+}
+
+// SCH_HANDOVER.THRESHOLD at its reset value
+constexpr uint32_t kHandover = 32;
+
+// every replay episode ends within the bound that the spare slots give: at least 8 unreserved slots per
+// period of 64 cycles (Microarchitecture, Calendar admission), shared by the lanes in replay at once,
+// while the lane's own slots keep pace with its input
+inline void check_replay(TopBench& bench, const TrafficLog& traffic) {
+    // replay intervals per lane, from each rise to the next fall
+    std::array<std::vector<std::pair<long, long>>, 8> intervals;
+    std::array<long, 8> rose;
+    rose.fill(-1);
+    for (const TrafficEvent& e : traffic.events) {
+        if (e.kind == kReplayOn) rose[e.lane] = e.cycle;
+        if (e.kind == kReplayOff && rose[e.lane] >= 0) {
+            intervals[e.lane].push_back({rose[e.lane], e.cycle});
+            rose[e.lane] = -1;
+        }
+    }
+    for (int lane = 0; lane < 8; ++lane) {
+        if (rose[lane] >= 0) intervals[lane].push_back({rose[lane], 1L << 60});
+    }
+
+    long worst = -1;
+    long worst_bound = 0;
+    long worst_backlog = 0;
+    long episodes = 0;
+    for (const TrafficEvent& off : traffic.of(kReplayOff)) {
+        const long peak_cycle = off.cycle - long(off.b);
+        // lanes in replay at some point of [peak, off]
+        int sharing = 0;
+        for (int lane = 0; lane < 8; ++lane) {
+            const auto& list = intervals[lane];
+            auto it = std::lower_bound(list.begin(), list.end(), std::make_pair(peak_cycle, -1L),
+                                       [](const std::pair<long, long>& x, const std::pair<long, long>& y) {
+                                           return x.second < y.first;
+                                       });
+            sharing += it != list.end() && it->first <= off.cycle;
+        }
+        sharing = std::max(sharing, 1);
+        const long excess = long(off.a) > long(kHandover) ? long(off.a) - long(kHandover) : 0;
+        const long bound = 64 * ((sharing * excess + 7) / 8) + 128;
+        const long took = long(off.b);
+        ++episodes;
+        bench.result.count_check();
+        if (took > bound) {
+            bench.result.fail("lane %d: replay from a backlog of %u took %ld cycles to hand over, bound %ld (%d lanes in "
+                              "replay)", off.lane, off.a, took, bound, sharing);
+        }
+        if (took > worst) {
+            worst = took;
+            worst_bound = bound;
+            worst_backlog = long(off.a);
+        }
+    }
+    std::printf("  replay: %ld episodes handed over to live, longest %ld cycles from a peak backlog of %ld samples "
+                "against a bound of %ld\n", episodes, worst, worst_backlog, worst_bound);
+    bench.result.check(episodes > 0, "replay episodes seen");
+}
+
+// settings of the calendar and stress tests as the block model takes them
+inline tkd_block::GlobalSettings calendar_settings(uint32_t cyc_budget, uint32_t max_burst) {
+    tkd_block::GlobalSettings settings;
+    settings.cyc_budget = cyc_budget;
+    settings.retry_period = 0x20000;
+    settings.max_burst = max_burst;
+    settings.tree[1][0] = (leaf(kQpsk) << 26) | (leaf(kQpsk) << 20);
+    settings.tree_select = 1;
+    return settings;
+}
+
+// one lane against the one-lane block model from its fixed tuning, records and LLR bytes in order. T0 is
+// taken from the first record, as in the use-case-1 tests. Returns the records compared.
+inline std::size_t compare_with_model(TopBench& bench, const Scenario& scenario,
+                                      const tkd_block::GlobalSettings& settings, const LaneSetup& setup,
+                                      unsigned weight, const RingHost& ring) {
+    const int lane = setup.lane;
+    bench.result.count_check();
+    if (ring.record_log.empty()) {
+        bench.result.fail("lane %d: no record to compare with the model", lane);
+        return 0;
+    }
+    bench.result.count_check();
+    if (bench.adc.position % scenario.stream.size() != bench.adc.beats_since_reset % scenario.stream.size()) {
+        bench.result.fail("stream position %zu is not beat %llu of the stream", bench.adc.position,
+                          (unsigned long long)bench.adc.beats_since_reset);
+    }
+    const Record& first = ring.record_log[0];
+    const uint64_t t0 = first.timestamp - uint64_t(4u << first.dcode) * first.first_seq;
+    tkd_block::LaneBank bank;
+    bank.enable = true;
+    bank.automatic = false;
+    bank.centre = uint32_t(int64_t(std::llround(setup.offset_hz / kFs * 4294967296.0)));
+    bank.bandwidth = setup.bandwidth;
+    bank.weight_lane = weight;
+    const tkd_block::Tuning tuning = tkd_block::tune_fixed(bank, 0);
+    const tkd_block::AdcSource adc{&scenario.stream.i, &scenario.stream.q, 0};
+    tkd_block::LaneModel model(unsigned(lane), settings);
+    model.tune(bank, tuning, t0);
+    model.run(adc, bench.adc.beats_since_reset);
+
+    const std::vector<tkd_block::Burst>& want = model.bursts();
+    const std::vector<Record>& seen = ring.record_log;
+    bench.result.count_check();
+    if (want.size() < seen.size()) {
+        bench.result.fail("lane %d: %zu records written, the model closes %zu", lane, seen.size(), want.size());
+    }
+    const std::size_t records = std::min(want.size(), seen.size());
+    std::vector<uint8_t> want_bytes;
+    for (std::size_t k = 0; k < records; ++k) {
+        const tkd_block::BurstRecord& w = want[k].record;
+        const Record& r = seen[k];
+        Record model_record = r;
+        model_record.timestamp = w.timestamp;
+        model_record.first_seq = w.first_seq;
+        model_record.sample_count = w.sample_count;
+        model_record.first_symbol = w.first_symbol;
+        model_record.symbol_count = w.symbol_count;
+        model_record.first_drop = w.first_drop;
+        model_record.drop_count = w.drop_count;
+        model_record.rate = w.rate;
+        model_record.offset = w.offset;
+        model_record.snr = w.snr;
+        model_record.burst = w.burst;
+        model_record.burst_count = w.burst_count;
+        model_record.snr_low = w.snr_low;
+        model_record.reclass = w.reclass;
+        model_record.short_window = w.short_window;
+        model_record.truncated = w.truncated;
+        model_record.error = w.error;
+        model_record.acquisition = w.acquisition;
+        model_record.reject = w.reject;
+        model_record.merged = w.merged;
+        model_record.epoch = w.epoch;
+        model_record.cls = w.cls;
+        model_record.lane = w.lane;
+        model_record.dcode = w.dcode;
+        bench.result.count_check();
+        if (!same_record(r, model_record)) {
+            bench.result.fail("lane %d record %zu: burst %u epoch %u first_seq %u samples %u symbols %u class %u snr %d, "
+                              "model burst %u epoch %u first_seq %u samples %u symbols %u class %u snr %d", lane, k,
+                              r.burst, r.epoch, r.first_seq, r.sample_count, r.symbol_count, r.cls, r.snr, w.burst,
+                              w.epoch, w.first_seq, w.sample_count, w.symbol_count, w.cls, w.snr);
+            break;
+        }
+        want_bytes.insert(want_bytes.end(), want[k].llr_bytes.begin(), want[k].llr_bytes.end());
+    }
+    const LaneOutput out = lane_output(bench, ring);
+    const std::size_t bytes = std::min(want_bytes.size(), out.data.size());
+    bench.result.count_check();
+    for (std::size_t k = 0; k < bytes; ++k) {
+        if (want_bytes[k] != out.data[k]) {
+            bench.result.fail("lane %d: LLR byte %zu differs from the model", lane, k);
+            break;
+        }
+    }
+    std::printf("  lane %d against the one-lane model: %zu of %zu records (model %zu), %zu LLR bytes\n", lane, records,
+                seen.size(), want.size(), bytes);
+    return records;
 }
 
 }  // namespace tkd
