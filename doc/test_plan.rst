@@ -1215,7 +1215,8 @@ Top level
        starts within seven job budgets of its capture, every capture lies at
        c' = max(c + R, x) with its anchor at c + A, and in a second run with
        lane 6 at weight 1 and lane 5 off the other six lanes have the same
-       captures and records
+       captures and records. Every lane's records equal the one-lane block
+       model
      - D6, D17
      - exists
    * - ``top_admission``
@@ -1224,7 +1225,8 @@ Top level
        and fails with a record, and is admitted at a later attempt after a
        lane leaves. Every replay episode hands over to live within
        64 ceil(k (B - THRESHOLD) / 8) + 128 cycles of its peak backlog B,
-       with k lanes in replay during the episode
+       with k lanes in replay during the episode. Lanes 1 to 3 equal the
+       one-lane block model
      - 
      - exists
    * - ``top_modulation_steps``
@@ -1328,7 +1330,8 @@ Top level
      - fragmentation case of D18 at the top level: seven lanes at D = 8, the
        three in residues 4 to 6 turned off, a lane at D = 4 admitted by a
        repack that moves the live lanes, whose records and LLRs equal those
-       of a run without the D = 4 lane
+       of a run without the D = 4 lane. The live lanes and the D = 4 lane
+       equal the one-lane block model
      - D18
      - exists
    * - ``top_axi_stress``
@@ -1340,7 +1343,7 @@ Top level
        record or burst end lost), and it is then reset with a write and a
        fetch outstanding, which complete before it leaves reset while the
        others keep streaming. The two remaining lanes' records and LLRs
-       equal those of a run without any of it
+       equal those of a run without any of it and the one-lane block model
      - D10, D11
      - exists
 
@@ -1358,7 +1361,10 @@ one residue class per lane and at most 56 slots, that the capture ring tkd_cap
 accepted is the committed one, and that every AXI4 transfer with ID l lies in
 lane l's ring or buffers. The ring checks of ``tkd_cap_chk`` keep each SRAM
 access inside its lane's ring. These are simulation checks, not the planned
-proofs below.
+proofs below. In the comparisons with the one-lane block model the record of
+an attempt whose rate is unknown is expected with RATE and OFFSET 0, because
+tkd_sch takes both only from a result with status OK, while the model writes
+the values of the analysis into it.
 
 Formal
 ------

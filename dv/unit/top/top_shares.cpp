@@ -497,7 +497,10 @@ int test_admission_repack(TopBench& bench) {
     for (int lane = 0; lane < 8; ++lane) options.capture_ring[lane] = committed_ring(lane);
     check_replay(bench, traffic);
     check_invariants(bench, traffic, rings, options);
-    for (int lane : a.kept) {
+    // lane 7 as well, whose grant by the repack comes before its anchor in this run
+    std::vector<int> modelled = a.kept;
+    modelled.push_back(7);
+    for (int lane : modelled) {
         compare_with_model(bench, scenario, calendar_settings(kCycBudget, 4), a.runs[lane].setup, 1,
                            *a.runs[lane].ring);
     }

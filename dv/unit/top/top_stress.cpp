@@ -89,6 +89,7 @@ void check_error_lane(TopBench& bench, StressRun& sr, int lane, long injected, c
     bench.result.check(injected >= 0, "error response injected");
     bench.result.check(errors == 1, "CNT_ERROR counts the one error response");
     bench.result.check((event & kEventError) != 0, "EVENT.ERROR set");
+    bench.result.check(retries >= 1, "the error counts as a failed attempt (CNT_RETRY)");
     bench.result.check(sr.runs[lane].trace.seen(kDrain) || sr.runs[lane].trace.seen(kBackoff),
                        "the lane ends its attempt after the error");
 }
@@ -181,6 +182,10 @@ void run_stress(TopBench& bench, TrafficLog& traffic, const Scenario& scenario, 
         for (int lane : {1, 2}) sr.runs[lane].trace.note(bench, lane, bench.read(lane_addr(lane, kStatus)));
         check_error_lane(bench, sr, 1, sr.buffer_error_cycle, "SLVERR on a buffer write");
         check_error_lane(bench, sr, 2, sr.fetch_error_cycle, "DECERR on a descriptor fetch");
+        for (int lane : {0, 3, 4}) {
+            bench.expect_read(lane_addr(lane, kCntError), 0, 0xFFFFFFFF, "CNT_ERROR of a lane without an error");
+            bench.expect_read(lane_addr(lane, kEvent), 0, kEventError, "EVENT.ERROR of a lane without an error");
+        }
         stall_ring(bench, sr, 3);
         reset_with_outstanding(bench, sr, 3);
     }

@@ -6,6 +6,7 @@
 #include <cstdio>
 #include <map>
 #include <memory>
+#include <string>
 #include <vector>
 
 #include "tkd_block_model.h"
@@ -196,6 +197,42 @@ inline LaneOutput lane_output(const TopBench& bench, const RingHost& ring) {
     return out;
 }
 
+// names of the fields in which two records differ
+inline std::string record_difference(const Record& x, const Record& y) {
+    std::string out;
+    auto note = [&out](bool differs, const char* name, long long a, long long b) {
+        if (!differs) return;
+        char text[96];
+        std::snprintf(text, sizeof(text), " %s %lld/%lld", name, a, b);
+        out += text;
+    };
+    note(x.timestamp != y.timestamp, "TIMESTAMP", (long long)x.timestamp, (long long)y.timestamp);
+    note(x.first_seq != y.first_seq, "FIRST_SEQ", x.first_seq, y.first_seq);
+    note(x.sample_count != y.sample_count, "SAMPLE_COUNT", x.sample_count, y.sample_count);
+    note(x.first_symbol != y.first_symbol, "FIRST_SYMBOL", x.first_symbol, y.first_symbol);
+    note(x.symbol_count != y.symbol_count, "SYMBOL_COUNT", x.symbol_count, y.symbol_count);
+    note(x.first_drop != y.first_drop, "FIRST_DROP", x.first_drop, y.first_drop);
+    note(x.drop_count != y.drop_count, "DROP_COUNT", x.drop_count, y.drop_count);
+    note(x.rate != y.rate, "RATE", x.rate, y.rate);
+    note(x.offset != y.offset, "OFFSET", x.offset, y.offset);
+    note(x.snr != y.snr, "SNR", x.snr, y.snr);
+    note(x.burst != y.burst, "BURST", x.burst, y.burst);
+    note(x.burst_count != y.burst_count, "BURST_COUNT", x.burst_count, y.burst_count);
+    note(x.snr_low != y.snr_low, "SNR_LOW", x.snr_low, y.snr_low);
+    note(x.reclass != y.reclass, "RECLASS", x.reclass, y.reclass);
+    note(x.short_window != y.short_window, "SHORT", x.short_window, y.short_window);
+    note(x.truncated != y.truncated, "TRUNCATED", x.truncated, y.truncated);
+    note(x.error != y.error, "ERROR", x.error, y.error);
+    note(x.acquisition != y.acquisition, "ACQUISITION", x.acquisition, y.acquisition);
+    note(x.reject != y.reject, "REJECT", x.reject, y.reject);
+    note(x.merged != y.merged, "MERGED", x.merged, y.merged);
+    note(x.epoch != y.epoch, "EPOCH", x.epoch, y.epoch);
+    note(x.cls != y.cls, "CLASS", x.cls, y.cls);
+    note(x.lane != y.lane, "LANE", x.lane, y.lane);
+    note(x.dcode != y.dcode, "DCODE", x.dcode, y.dcode);
+    return out;
+}
+
 inline bool same_record(const Record& x, const Record& y) {
     return x.timestamp == y.timestamp && x.first_seq == y.first_seq && x.sample_count == y.sample_count &&
            x.first_symbol == y.first_symbol && x.symbol_count == y.symbol_count && x.first_drop == y.first_drop &&
@@ -212,11 +249,8 @@ inline std::size_t compare_outputs(TopBench& bench, int lane, const LaneOutput& 
     for (std::size_t k = 0; k < records; ++k) {
         bench.result.count_check();
         if (!same_record(x.records[k], y.records[k])) {
-            bench.result.fail("lane %d %s: record %zu differs (burst %u first_seq %u samples %u symbols %u against "
-                              "burst %u first_seq %u samples %u symbols %u)", lane, what, k, x.records[k].burst,
-                              x.records[k].first_seq, x.records[k].sample_count, x.records[k].symbol_count,
-                              y.records[k].burst, y.records[k].first_seq, y.records[k].sample_count,
-                              y.records[k].symbol_count);
+            bench.result.fail("lane %d %s: record %zu (burst %u epoch %u) differs:%s", lane, what, k, x.records[k].burst,
+                              x.records[k].epoch, record_difference(x.records[k], y.records[k]).c_str());
             break;
         }
     }
@@ -580,9 +614,22 @@ inline std::size_t compare_with_model(TopBench& bench, const Scenario& scenario,
     }
     const std::size_t records = std::min(want.size(), seen.size());
     std::vector<uint8_t> want_bytes;
+    long unknown_rate = 0;
     for (std::size_t k = 0; k < records; ++k) {
         const tkd_block::BurstRecord& w = want[k].record;
         const Record& r = seen[k];
+        // the model writes the analysis RATE and OFFSET into the record of an attempt whose rate is unknown.
+        // tkd_sch takes them only from an OK result (tkd_sch, Rate, bank and slot allocation), so before any
+        // known rate of the tuning the record carries 0 for both, which is what is expected here.
+        bool known_before = false;
+        bool this_unknown = false;
+        for (const tkd_block::Attempt& attempt : model.attempts()) {
+            if (attempt.epoch == w.epoch && attempt.capture_start == w.first_seq) {
+                this_unknown = !attempt.rate_known;
+                break;
+            }
+            known_before |= attempt.rate_known;
+        }
         Record model_record = r;
         model_record.timestamp = w.timestamp;
         model_record.first_seq = w.first_seq;
@@ -608,12 +655,15 @@ inline std::size_t compare_with_model(TopBench& bench, const Scenario& scenario,
         model_record.cls = w.cls;
         model_record.lane = w.lane;
         model_record.dcode = w.dcode;
+        if (w.acquisition && this_unknown && !known_before) {
+            model_record.rate = 0;
+            model_record.offset = 0;
+            ++unknown_rate;
+        }
         bench.result.count_check();
         if (!same_record(r, model_record)) {
-            bench.result.fail("lane %d record %zu: burst %u epoch %u first_seq %u samples %u symbols %u class %u snr %d, "
-                              "model burst %u epoch %u first_seq %u samples %u symbols %u class %u snr %d", lane, k,
-                              r.burst, r.epoch, r.first_seq, r.sample_count, r.symbol_count, r.cls, r.snr, w.burst,
-                              w.epoch, w.first_seq, w.sample_count, w.symbol_count, w.cls, w.snr);
+            bench.result.fail("lane %d record %zu (burst %u epoch %u) differs from the model, RTL/model:%s", lane, k,
+                              r.burst, r.epoch, record_difference(r, model_record).c_str());
             break;
         }
         want_bytes.insert(want_bytes.end(), want[k].llr_bytes.begin(), want[k].llr_bytes.end());
@@ -627,8 +677,9 @@ inline std::size_t compare_with_model(TopBench& bench, const Scenario& scenario,
             break;
         }
     }
-    std::printf("  lane %d against the one-lane model: %zu of %zu records (model %zu), %zu LLR bytes\n", lane, records,
-                seen.size(), want.size(), bytes);
+    std::printf("  lane %d against the one-lane model: %zu of %zu records (model %zu), %zu LLR bytes, %ld records of "
+                "unknown-rate attempts taken with RATE and OFFSET 0\n", lane, records, seen.size(), want.size(), bytes,
+                unknown_rate);
     return records;
 }
 
