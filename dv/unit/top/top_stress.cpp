@@ -24,7 +24,6 @@ constexpr unsigned kWidthQ = 137;
 // fetch, lane 3 a stalled ring and then a lane reset with transfers outstanding.
 struct StressRun {
     std::vector<LaneRun> runs = std::vector<LaneRun>(8);
-    long all_run = -1;
     int buffer_writes_seen = 0;
     int fetches_seen = 0;
     long buffer_error_cycle = -1;
@@ -70,7 +69,6 @@ void start_stress(TopBench& bench, const Scenario& scenario, StressRun& sr) {
         }
         return true;
     }, 700000, "five lanes in RUN");
-    sr.all_run = bench.cycle;
     pump_for(bench, sr.runs, 30000);
 }
 
@@ -106,7 +104,8 @@ void reset_with_outstanding(TopBench& bench, StressRun& sr, int lane) {
     bench.memory.hold_b_id = lane;
     const int writes = bench.memory.writes_outstanding(unsigned(lane));
     const int reads = bench.memory.reads_outstanding(unsigned(lane));
-    std::printf("  lane %d reset with %d writes and %d fetches outstanding (cycle %ld)\n", lane, writes, reads, bench.cycle);
+    std::printf("  lane %d reset in cycle %ld, writes outstanding %d, fetches outstanding %d\n", lane, bench.cycle, writes,
+                reads);
     bench.result.check(writes > 0 && reads > 0, "a write and a fetch of the lane outstanding at its reset");
     const long applied = bench.cycle;
     bench.program(lane_addr(lane, kCtrl), 0x2);

@@ -404,7 +404,6 @@ constexpr uint16_t kCntRefuse = 0x0AC;
 constexpr uint16_t kSchCycBudget = 0x088;
 constexpr uint16_t kSchBackoff = 0x090;
 constexpr uint16_t kSchRetry = 0x098;
-constexpr uint16_t kSchHandover = 0x09C;
 constexpr uint16_t kSchMaxBurst = 0x0A0;
 
 struct FixedLane {
