@@ -213,6 +213,7 @@ int test_share_weights(TopBench& bench) {
     }
     std::printf("  %ld retry captures at c' = max(c + R, x)\n", attempts_checked);
     check_calendar(bench, traffic, dcodes);
+    check_replay(bench, traffic);
     InvariantOptions options;
     options.one_tuning.fill(true);
     for (int lane = 0; lane < 8; ++lane) options.capture_ring[lane] = committed_ring(lane);
