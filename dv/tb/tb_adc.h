@@ -34,10 +34,19 @@ struct Carrier {
     double power_db = 0;
 };
 
+// a modulation step of one carrier, sample is the adc index at which the first new symbol peaks
+struct ModulationStep {
+    unsigned carrier = 0;
+    long symbol = 0;
+    double sample = 0;
+    std::string modulation;
+};
+
 struct Truth {
     double fs = 450e6;
     double noise_db = -300;
     std::vector<Carrier> carriers;
+    std::vector<ModulationStep> steps;
 };
 
 // the --truth-text lines of tkd_channel.py, an unknown line fails the load
@@ -57,6 +66,10 @@ inline bool load_truth(const std::string& path, Truth& truth) {
             Carrier carrier;
             if (!(fields >> carrier.offset_hz >> carrier.symbol_rate >> carrier.rolloff >> carrier.power_db)) return false;
             truth.carriers.push_back(carrier);
+        } else if (key == "step") {
+            ModulationStep step;
+            if (!(fields >> step.carrier >> step.symbol >> step.sample >> step.modulation)) return false;
+            truth.steps.push_back(step);
         } else {
             return false;
         }

@@ -96,6 +96,38 @@ void LaneModel::run(const AdcSource& adc, uint64_t end) {
     }
 }
 
+void LaneModel::commit(const LaneBank& bank) {
+    bank_.clen = bank.clen;
+    bank_.weight_lane = bank.weight_lane;
+    bank_.ncode = bank.ncode;
+    bank_.llr_scale = bank.llr_scale;
+    bank_.apsk16 = bank.apsk16;
+    bank_.apsk32_a = bank.apsk32_a;
+    bank_.apsk32_b = bank.apsk32_b;
+    if (!demod_) return;
+    tkd_demod::LaneBank demod_bank;
+    demod_bank.ncode = bank_.ncode & 3;
+    demod_bank.llr_gain = bank_.llr_scale & 0xFF;
+    demod_bank.r16 = {int32_t(bank_.apsk16 & 0xFFFF), int32_t(bank_.apsk16 >> 16)};
+    demod_bank.r32 = {int32_t(bank_.apsk32_a & 0xFFFF), int32_t(bank_.apsk32_a >> 16), int32_t(bank_.apsk32_b & 0xFFFF)};
+    demod_bank.gain = bank_.gain & 0xFFFF;
+    demod_->commit(demod_bank);
+}
+
+// the current epoch advances when the drain starts, the closing burst keeps the epoch of its stream
+void LaneModel::end_at(uint32_t boundary, bool error) {
+    if (demod_) demod_->end_at(boundary, error);
+    epoch_ = (epoch_ + 1) & 15;
+}
+
+void LaneModel::reset() {
+    if (demod_) demod_->close();
+    demod_.reset();
+    capture_.clear();
+    epoch_ = (epoch_ + 1) & 15;
+    phase_ = Phase::kIdle;
+}
+
 void LaneModel::start_capture(uint32_t start) {
     capture_start_ = start;
     capture_.clear();
@@ -192,6 +224,7 @@ void LaneModel::start_demod(const Attempt& attempt) {
 void LaneModel::collect() {
     Attempt& attempt = attempts_.back();
     if (demod_->decisions().size() != attempt.decisions.size()) attempt.decisions = demod_->decisions();
+    if (demod_->requests().size() != attempt.requests.size()) attempt.requests = demod_->requests();
     for (tkd_demod::DemodBurst& closed : demod_->take_bursts()) {
         Burst burst;
         BurstRecord& record = burst.record;

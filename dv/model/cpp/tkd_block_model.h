@@ -115,6 +115,7 @@ struct Attempt {
     uint32_t block_start = 0;
     uint32_t block_end = 0;
     std::vector<tkd_demod::Decision> decisions;
+    std::vector<tkd_demod::ReclassRequest> requests;
 };
 
 // detection tables of tkd_psd in publication order, computed pass by pass on demand
@@ -160,6 +161,15 @@ class LaneModel {
 
     // feeds beats up to but not including the given ADC index
     void run(const AdcSource& adc, uint64_t end);
+
+    // a commit that keeps the tuning, taken by the demodulator at its next boundary lock
+    void commit(const LaneBank& bank);
+
+    // end boundary at lane sample b of a retune or an AXI error, after which the lane drains in a new epoch
+    void end_at(uint32_t boundary, bool error);
+
+    // lane soft reset: the open burst is closed without a record and the lane is off in a new epoch
+    void reset();
 
     unsigned lane() const { return lane_; }
     uint64_t t0() const { return t0_; }

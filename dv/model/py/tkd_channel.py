@@ -195,7 +195,8 @@ def write_stream(path, codes_i, codes_q):
     pairs.tofile(path)
 
 
-# lines "fs", "noise" and "carrier offset_hz symbol_rate rolloff power_db"
+# lines "fs", "noise", "carrier offset_hz symbol_rate rolloff power_db" and
+# "step carrier symbol sample modulation"
 def write_truth_text(path, scenario):
     with open(path, "w") as handle:
         handle.write(f"fs {scenario.get('fs', FS):.6f}\n")
@@ -205,6 +206,13 @@ def write_truth_text(path, scenario):
             rate = spec.get("symbol_rate", 0.0)
             handle.write(f"carrier {spec.get('offset_hz', 0.0):.6f} {rate:.6f} "
                          f"{spec.get('rolloff', 0.25):.6f} {spec.get('power_db', 0.0):.6f}\n")
+        # modulation steps with the adc sample at which the pulse of the first new symbol peaks
+        for index, spec in enumerate(scenario.get("carriers", [])):
+            for step in spec.get("steps", []):
+                symbol = int(step["symbol"])
+                clock = spec["symbol_rate"] * (1 + spec.get("drift_ppm", 0.0) * 1e-6)
+                sample = (symbol + spec.get("timing_phase", 0.0)) * scenario.get("fs", FS) / clock
+                handle.write(f"step {index} {symbol} {sample:.3f} {step['modulation'].lower()}\n")
 
 
 def main(argv=None):
