@@ -1,0 +1,533 @@
+#pragma once
+
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
+#include <map>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "tkd_block_model.h"
+#include "tkd_cum_model.h"
+#include "top_lanes.h"
+#include "top_tests.h"
+
+namespace tkd {
+
+// data and record descriptors of one lane as completed, with the LLR bytes of each burst
+class BurstCollector {
+  public:
+    BurstCollector(TopBench& bench, unsigned lane, uint64_t ring_base, unsigned log2_size)
+        : lane_(lane), base_(ring_base), size_(1u << log2_size) {
+        auto earlier = bench.memory.on_write;
+        bench.memory.on_write = [this, earlier, &bench](const AxiWrite& write) {
+            if (earlier) earlier(write);
+            take(write, bench);
+        };
+    }
+
+    struct Seen {
+        Record record;
+        std::vector<uint8_t> llr_bytes;
+        bool data_error = false;
+    };
+
+    std::vector<Seen> bursts;
+
+    // a lane reset or an error leaves data without a record, and burst numbers restart
+    void drop_open() {
+        data_.clear();
+        data_error_.clear();
+    }
+
+    unsigned data_bursts() const {
+        unsigned count = 0;
+        for (const Seen& seen : bursts) count += !seen.record.acquisition;
+        return count;
+    }
+
+  private:
+    void take(const AxiWrite& write, TopBench& bench) {
+        if (write.addr < base_ || write.addr >= base_ + 16ull * size_ || write.id != lane_) return;
+        const Completion completion = parse_completion(write.beats.at(0));
+        if (completion.record) {
+            if (completion.error || completion.bytes != 48) return;
+            Beat beats[3] = {bench.memory.line(completion.addr), bench.memory.line(completion.addr + 16),
+                             bench.memory.line(completion.addr + 32)};
+            Seen seen;
+            seen.record = parse_record(beats);
+
+            // a merged record covers the data of BURST_COUNT consecutive burst numbers
+            for (unsigned k = 0; k < std::max(1u, seen.record.burst_count); ++k) {
+                const unsigned burst = (seen.record.burst + k) & 0xFFFF;
+                seen.llr_bytes.insert(seen.llr_bytes.end(), data_[burst].begin(), data_[burst].end());
+                seen.data_error |= data_error_[burst];
+                data_.erase(burst);
+                data_error_.erase(burst);
+            }
+            bursts.push_back(std::move(seen));
+            return;
+        }
+        if (completion.error) data_error_[completion.burst] = true;
+        std::vector<uint8_t>& bytes = data_[completion.burst];
+        for (uint32_t offset = 0; offset < completion.bytes; offset += 16) {
+            const Beat beat = bench.memory.line(completion.addr + offset);
+            for (int word = 0; word < 4; ++word) {
+                for (int byte = 0; byte < 4; ++byte) bytes.push_back(uint8_t(beat[word] >> (8 * byte)));
+            }
+        }
+    }
+
+    unsigned lane_;
+    uint64_t base_;
+    unsigned size_;
+    std::map<unsigned, std::vector<uint8_t>> data_;
+    std::map<unsigned, bool> data_error_;
+};
+
+struct FieldCheck {
+    TopBench& bench;
+    const char* scenario;
+    size_t index;
+    unsigned mismatches = 0;
+
+    void same(const char* name, uint64_t want, uint64_t seen) {
+        bench.result.count_check();
+        if (want == seen) return;
+        ++mismatches;
+        bench.result.fail("%s burst %zu: %s 0x%" PRIx64 ", expected 0x%" PRIx64, scenario, index, name, seen, want);
+    }
+};
+
+// six-bit LLR k of a stream of 48-byte groups, bit j of a group at bit j mod 8 of byte j / 8
+inline int llr_at(const std::vector<uint8_t>& bytes, size_t k) {
+    const size_t bit = (k / 64) * 384 + (k % 64) * 6;
+    unsigned value = 0;
+    for (int b = 0; b < 6; ++b) value |= unsigned((bytes[(bit + b) / 8] >> ((bit + b) % 8)) & 1u) << b;
+    return value >= 32 ? int(value) - 64 : int(value);
+}
+
+inline unsigned bits_per_symbol(unsigned cls) {
+    static const unsigned bits[] = {0, 1, 2, 3, 4, 5, 4, 6};
+    return cls < 8 ? bits[cls] : 0;
+}
+
+inline void compare_table(TopBench& bench, const char* scenario, const TkdPsdTable& want, uint32_t status, uint32_t floor,
+                   const std::vector<Entry>& entries) {
+    bench.result.count_check();
+    if (field(status, 0, 5) != want.count || field(status, 8, 1) != unsigned(want.overflow)) {
+        bench.result.fail("%s: DET_STATUS 0x%08x, model count %u overflow %d", scenario, status, want.count,
+                          want.overflow);
+    }
+    bench.result.count_check();
+    if (field(floor, 0, 12) != want.floor) {
+        bench.result.fail("%s: PSD_FLOOR 0x%03x, model 0x%03x", scenario, field(floor, 0, 12), want.floor);
+    }
+    for (unsigned e = 0; e < 16 && e < entries.size(); ++e) {
+        const TkdPsdEntry& model = want.entries[e];
+        const unsigned centre = unsigned(entries[e].centre) & 0xFFF;
+        bench.result.count_check();
+        if (centre != model.center || entries[e].width != model.width || entries[e].power != model.power) {
+            bench.result.fail("%s: entry %u centre 0x%03x width %u power 0x%03x, model 0x%03x %u 0x%03x", scenario, e,
+                              centre, entries[e].width, entries[e].power, model.center, model.width, model.power);
+        }
+    }
+}
+
+// the model's record of bursts first to first + count - 1 as tkd_dma merges them
+inline tkd_block::Burst merged(const std::vector<tkd_block::Burst>& bursts, size_t first, size_t count) {
+    tkd_block::Burst result = bursts[first];
+    if (count <= 1) return result;
+    tkd_block::BurstRecord& record = result.record;
+    for (size_t k = first + 1; k < first + count; ++k) {
+        const tkd_block::BurstRecord& later = bursts[k].record;
+        record.rate = later.rate;
+        record.offset = later.offset;
+        record.snr = later.snr;
+        record.cls = later.cls;
+        record.dcode = later.dcode;
+        record.epoch = later.epoch;
+        record.sample_count += later.sample_count;
+        record.symbol_count += later.symbol_count;
+        record.first_drop += later.first_drop;
+        record.snr_low |= later.snr_low;
+        record.reclass |= later.reclass;
+        record.short_window |= later.short_window;
+        record.error |= later.error;
+        record.acquisition |= later.acquisition;
+        record.reject |= later.reject;
+        result.llr_bytes.insert(result.llr_bytes.end(), bursts[k].llr_bytes.begin(), bursts[k].llr_bytes.end());
+    }
+    record.burst_count = unsigned(std::min<size_t>(count, 255));
+    record.merged = true;
+    return result;
+}
+
+// returns 1 on any difference, after printing the first differing LLR
+inline unsigned compare_burst(TopBench& bench, const char* scenario, size_t index, const tkd_block::Burst& want,
+                       const BurstCollector::Seen& seen) {
+    const tkd_block::BurstRecord& w = want.record;
+    const Record& r = seen.record;
+    FieldCheck check{bench, scenario, index};
+    check.same("TIMESTAMP", w.timestamp, r.timestamp);
+    check.same("FIRST_SEQ", w.first_seq, r.first_seq);
+    check.same("SAMPLE_COUNT", w.sample_count, r.sample_count);
+    check.same("FIRST_SYMBOL", w.first_symbol, r.first_symbol);
+    check.same("SYMBOL_COUNT", w.symbol_count, r.symbol_count);
+    check.same("RATE", w.rate, r.rate);
+    check.same("OFFSET", w.offset, r.offset);
+    check.same("SNR", uint16_t(w.snr), uint16_t(r.snr));
+    check.same("BURST", w.burst, r.burst);
+    check.same("BURST_COUNT", w.burst_count, r.burst_count);
+    check.same("SNR_LOW", w.snr_low, r.snr_low);
+    check.same("RECLASS", w.reclass, r.reclass);
+    check.same("SHORT", w.short_window, r.short_window);
+    check.same("ERROR", w.error, r.error);
+    check.same("ACQUISITION", w.acquisition, r.acquisition);
+    check.same("REJECT", w.reject, r.reject);
+    check.same("MERGED", w.merged, r.merged);
+    check.same("EPOCH", w.epoch, r.epoch);
+    check.same("CLASS", w.cls, r.cls);
+    check.same("LANE", w.lane, r.lane);
+    check.same("DCODE", w.dcode, r.dcode);
+
+    // dropped groups depend on descriptor traffic, so only the groups before the first drop are compared
+    if (r.truncated) {
+        std::printf("  %s burst %zu: TRUNCATED, %u groups dropped after %u\n", scenario, index, r.drop_count,
+                    r.first_drop);
+        check.same("FIRST_DROP", 1, r.first_drop <= w.first_drop);
+    } else {
+        check.same("FIRST_DROP", w.first_drop, r.first_drop);
+        check.same("DROP_COUNT", 0, r.drop_count);
+    }
+    const size_t bytes = r.truncated ? size_t(r.first_drop) * 48 : want.llr_bytes.size();
+    bench.result.count_check();
+    if (seen.data_error) {
+        ++check.mismatches;
+        bench.result.fail("%s burst %zu: a data descriptor completed with ERROR", scenario, index);
+    } else if (seen.llr_bytes.size() < bytes || want.llr_bytes.size() < bytes ||
+               (!r.truncated && seen.llr_bytes.size() != bytes)) {
+        ++check.mismatches;
+        bench.result.fail("%s burst %zu: %zu LLR bytes written, model %zu", scenario, index, seen.llr_bytes.size(),
+                          want.llr_bytes.size());
+    } else {
+        for (size_t llr = 0; llr < bytes / 48 * 64; ++llr) {
+            const int want_llr = llr_at(want.llr_bytes, llr);
+            const int seen_llr = llr_at(seen.llr_bytes, llr);
+            if (want_llr == seen_llr) continue;
+            ++check.mismatches;
+            const unsigned bits = bits_per_symbol(w.cls);
+            bench.result.fail("%s burst %zu: LLR %zu, lane symbol %zu, %d, expected %d", scenario, index, llr,
+                              size_t(w.first_symbol) + (bits ? llr / bits : 0), seen_llr, want_llr);
+            break;
+        }
+    }
+    return check.mismatches ? 1 : 0;
+}
+
+// settings of a model-compared run, written to the block and handed to the model
+inline tkd_block::GlobalSettings compared_settings(uint32_t max_burst) {
+    tkd_block::GlobalSettings settings;
+    settings.psd = {0x1A9, 0x080, 0x0AA, 8};
+    settings.psd_fcode = 3;
+    settings.max_burst = max_burst;
+    settings.retry_period = 0;
+    settings.backoff_base = 4096;
+    settings.tree[1] = tkd_cum::default_tree();
+    settings.tree_select = 1;
+    return settings;
+}
+
+// spectrum first, so that frame 0 is the first enabled frame
+inline void program_settings(TopBench& bench, const tkd_block::GlobalSettings& settings) {
+    start_psd(bench);
+    bench.result.count_check();
+    if (bench.adc.beats_since_reset >= 4096) {
+        bench.result.fail("PSD_CTRL written at beat %" PRIu64 ", after the first frame", bench.adc.beats_since_reset);
+    }
+    for (int node = 0; node < tkd_block::kTreeNodes; ++node) {
+        bench.program(uint16_t(0x280 + 4 * node), settings.tree[1][node]);
+    }
+    bench.program(0x0C0, settings.tree_select);
+    bench.program(0x0A0, settings.max_burst);
+    bench.program(0x098, settings.retry_period);
+    bench.program(0x090, settings.backoff_base | (settings.backoff_cap << 24));
+}
+
+// the next published table, read consistently and checked against the model, returns its PUBLISH count
+inline unsigned next_table(TopBench& bench, tkd_block::BlockModel& block, const char* scenario) {
+    bench.program(0x020, 0x100);
+    bench.program(0x024, 0x100);
+    if (!bench.wait_until([&] { return bench.irq_level; }, 400000, "irq after a published table")) return 0;
+    bench.program(0x024, 0);
+    bench.program(0x020, 0x100);
+    uint32_t det_status = 0;
+    uint32_t floor = 0;
+    std::vector<Entry> entries;
+    if (!read_table(bench, det_status, floor, entries)) return 0;
+    const unsigned publish = field(det_status, 16, 16);
+    compare_table(bench, scenario, block.table(publish), det_status, floor, entries);
+    return publish;
+}
+
+// one lane of a model-compared run with its rings and the bursts it wrote
+struct ComparedLane {
+    int lane = 0;
+    uint64_t ring_base = 0;
+    uint64_t buffers = 0;
+    RingHost* ring = nullptr;
+    std::unique_ptr<BurstCollector> collector;
+    StateTrace trace;
+    tkd_block::LaneBank bank;
+    tkd_block::Tuning tuning;
+    uint64_t commit_beat = 0;
+};
+
+constexpr uint32_t kComparedBufferLength = 1024;
+
+// auto lane with its capture ring at 4 l and a descriptor ring of 63 buffers
+inline void start_compared_lane(TopBench& bench, ComparedLane& lane, unsigned clen = 0) {
+    lane.ring_base = 0x80F0000000ull + 0x100000ull * unsigned(lane.lane);
+    lane.buffers = 0x8100000000ull + 0x10000000ull * unsigned(lane.lane);
+    lane.ring = &enable_ring(bench, lane.lane, lane.ring_base, 6, 63, lane.buffers, kComparedBufferLength);
+    lane.collector.reset(new BurstCollector(bench, unsigned(lane.lane), lane.ring_base, 6));
+    lane.bank.enable = true;
+    lane.bank.automatic = true;
+    lane.bank.clen = clen;
+    bench.program(lane_addr(lane.lane, kEventEnable), 0x3FF);
+    bench.program(lane_addr(lane.lane, kRing), (4u * unsigned(lane.lane)) | (4u << 8));
+    bench.program(lane_addr(lane.lane, kMode), 0x3 | (clen << 4));
+    lane.commit_beat = bench.adc.beats_since_reset;
+    bench.program(lane_addr(lane.lane, kCtrl), 0x1);
+}
+
+inline void serve_compared(TopBench& bench, std::vector<ComparedLane*>& lanes) {
+    for (ComparedLane* lane : lanes) {
+        const unsigned added = lane->ring->give(bench.memory, 8, lane->buffers, kComparedBufferLength);
+        if (added) bench.program(lane_addr(lane->lane, kDoorbell), added);
+        lane->trace.note(bench, lane->lane, bench.read(lane_addr(lane->lane, kStatus)));
+    }
+}
+
+// T0 of an epoch from its first record, checked against the commit that tuned it
+inline uint64_t epoch_t0(TopBench& bench, const ComparedLane& lane, unsigned epoch, uint64_t not_before) {
+    for (const BurstCollector::Seen& seen : lane.collector->bursts) {
+        const Record& r = seen.record;
+        if (r.epoch != epoch) continue;
+        const uint64_t t0 = r.timestamp - uint64_t(4u << r.dcode) * r.first_seq;
+        bench.result.count_check();
+        if (t0 < not_before) {
+            bench.result.fail("lane %d epoch %u: T0 %" PRIu64 " before the commit at beat %" PRIu64, lane.lane, epoch,
+                              t0, not_before);
+        }
+        return t0;
+    }
+    bench.result.count_check();
+    bench.result.fail("lane %d: no record of epoch %u", lane.lane, epoch);
+    return 0;
+}
+
+// the lane's records from index first on against the model's bursts of the same epochs, in order
+inline unsigned compare_lane(TopBench& bench, const char* name, const ComparedLane& lane, size_t first,
+                             const std::vector<tkd_block::Burst>& bursts, unsigned epoch) {
+    std::vector<tkd_block::Burst> want;
+    for (const tkd_block::Burst& burst : bursts) {
+        if (burst.record.epoch == epoch) want.push_back(burst);
+    }
+    size_t next = 0;
+    unsigned mismatched = 0;
+    size_t compared = 0;
+    for (size_t k = first; k < lane.collector->bursts.size(); ++k) {
+        const BurstCollector::Seen& seen = lane.collector->bursts[k];
+        if (seen.record.epoch != epoch) continue;
+        bench.result.count_check();
+        if (next >= want.size()) {
+            bench.result.fail("%s lane %d: record %zu of epoch %u beyond the %zu bursts of the model", name, lane.lane,
+                              k, epoch, want.size());
+            ++mismatched;
+            break;
+        }
+        const size_t covered = std::max<size_t>(1, seen.record.burst_count);
+        const tkd_block::Burst expected = merged(want, next, std::min(covered, want.size() - next));
+        next += covered;
+        ++compared;
+        mismatched += compare_burst(bench, name, k, expected, seen);
+        if (mismatched > 4) break;
+    }
+    std::printf("  lane %d epoch %u: %zu records compared with the model (%zu model bursts), %u differ\n", lane.lane,
+                epoch, compared, want.size(), mismatched);
+    return mismatched;
+}
+
+// per lane and epoch, FIRST_SEQ and FIRST_SYMBOL chain from record to record and burst numbers follow
+inline void check_sequence(TopBench& bench, const ComparedLane& lane, size_t first = 0) {
+    std::map<unsigned, const Record*> last;
+    std::map<unsigned, unsigned> count;
+    std::map<unsigned, uint64_t> samples;
+    std::map<unsigned, uint32_t> start;
+    unsigned breaks = 0;
+    for (size_t k = first; k < lane.collector->bursts.size(); ++k) {
+        const Record& r = lane.collector->bursts[k].record;
+        auto found = last.find(r.epoch);
+        if (found == last.end()) {
+            start[r.epoch] = r.first_seq;
+        } else {
+            const Record& p = *found->second;
+            bench.result.count_check();
+            if (r.first_seq != p.first_seq + p.sample_count || r.first_symbol != p.first_symbol + p.symbol_count ||
+                r.burst != ((p.burst + std::max(1u, p.burst_count)) & 0xFFFF)) {
+                ++breaks;
+                bench.result.fail("lane %d epoch %u: record at seq %u symbol %u burst %u after %u + %u, %u + %u, "
+                                  "burst %u + %u", lane.lane, r.epoch, r.first_seq, r.first_symbol, r.burst,
+                                  p.first_seq, p.sample_count, p.first_symbol, p.symbol_count, p.burst, p.burst_count);
+            }
+        }
+        last[r.epoch] = &r;
+        ++count[r.epoch];
+        samples[r.epoch] += r.sample_count;
+    }
+    for (auto& [epoch, records] : count) {
+        std::printf("  lane %d epoch %u: %u records tile lane samples %u to %" PRIu64 "\n", lane.lane, epoch, records,
+                    start[epoch], start[epoch] + samples[epoch]);
+    }
+    std::printf("  lane %d: %u breaks in the sequence tags\n", lane.lane, breaks);
+}
+
+// what the lanes were told, replayed on the model in ADC beat order once the run is over
+struct ModelEvent {
+    enum Kind { kTune, kCommit, kEnd, kReset } kind = kTune;
+    int lane = 0;
+    uint64_t beat = 0;
+    uint32_t boundary = 0;
+    tkd_block::LaneBank bank;
+    tkd_block::Tuning tuning;
+    uint64_t commit_beat = 0;
+};
+
+// several auto lanes on one scenario, each claiming from the same published table
+struct TrafficRun {
+    TopBench& bench;
+    const char* name;
+    Scenario scenario;
+    tkd_block::GlobalSettings settings;
+    std::unique_ptr<tkd_block::BlockModel> block;
+    std::vector<std::unique_ptr<ComparedLane>> lanes;
+    std::vector<ComparedLane*> all;
+    std::vector<ModelEvent> events;
+    unsigned publish = 0;
+
+    TrafficRun(TopBench& bench, const char* name) : bench(bench), name(name) {}
+
+    ComparedLane& lane(int index) { return *lanes.at(size_t(index)); }
+
+    bool start(const char* scenario_name, int count, uint32_t max_burst) {
+        scenario = load_scenario(bench, scenario_name);
+        if (!scenario.loaded) return false;
+        bench.reset();
+        bench.adc.stream = &scenario.stream;
+        bench.adc.wrap = false;
+        bench.adc.valid_probability = 0.95;
+        bench.adc.running = true;
+        bench.memory.knobs = {0.7, 0.7, 0.7, 0.8, 8, 8};
+        settings = compared_settings(max_burst);
+        program_settings(bench, settings);
+        tkd_block::AdcSource adc{&scenario.stream.i, &scenario.stream.q, 0};
+        block.reset(new tkd_block::BlockModel(adc, settings));
+        publish = next_table(bench, *block, scenario_name);
+        if (!publish) return false;
+        for (int index = 0; index < count; ++index) {
+            lanes.emplace_back(new ComparedLane);
+            ComparedLane& added = *lanes.back();
+            added.lane = index;
+            added.tuning = block->claim(unsigned(index), publish);
+            all.push_back(&added);
+        }
+        for (auto& added : lanes) {
+            start_compared_lane(bench, *added);
+            events.push_back({ModelEvent::kTune, added->lane, 0, 0, added->bank, added->tuning, added->commit_beat});
+        }
+        bench.result.count_check();
+        if (field(bench.read(0x050), 16, 16) != publish) bench.result.fail("%s: a table was published during the claims", name);
+        return true;
+    }
+
+    // every lane in RUN with the given number of demodulated records
+    bool stream_records(const std::vector<size_t>& records, long limit) {
+        const long start = bench.cycle;
+        while (bench.alive() && bench.cycle - start < limit) {
+            serve_compared(bench, all);
+            bool done = true;
+            for (size_t k = 0; k < all.size() && k < records.size(); ++k) {
+                done &= all[k]->collector->data_bursts() >= records[k];
+            }
+            if (done) return true;
+        }
+        bench.result.fail("%s: demodulated records not written within %ld cycles", name, limit);
+        for (ComparedLane* lane : all) {
+            std::printf("  lane %d: %u data records, STATUS 0x%08x\n", lane->lane, lane->collector->data_bursts(),
+                        lane->trace.status);
+        }
+        return false;
+    }
+
+    // T0 of the lane's last tuning, from a record of one of its epochs
+    void tuned(int index, unsigned epoch) {
+        for (auto event = events.rbegin(); event != events.rend(); ++event) {
+            if (event->kind != ModelEvent::kTune || event->lane != index) continue;
+            event->beat = epoch_t0(bench, lane(index), epoch, event->commit_beat);
+            return;
+        }
+    }
+
+    // the model replayed and every lane compared per epoch
+    unsigned compare(uint64_t end_beat) {
+        for (const ModelEvent& event : events) {
+            bench.result.count_check();
+            if (event.kind == ModelEvent::kTune && !event.beat) {
+                bench.result.fail("%s: lane %d tuning without T0", name, event.lane);
+                return 1;
+            }
+        }
+        std::vector<ModelEvent> order = events;
+        std::stable_sort(order.begin(), order.end(), [](const ModelEvent& a, const ModelEvent& b) { return a.beat < b.beat; });
+
+        std::map<int, std::vector<tkd_block::Burst>> bursts;
+        auto keep = [&](int index) {
+            const std::vector<tkd_block::Burst>& done = block->lane(unsigned(index)).bursts();
+            bursts[index].insert(bursts[index].end(), done.begin(), done.end());
+        };
+        for (const ModelEvent& event : order) {
+            tkd_block::LaneModel& model = block->lane(unsigned(event.lane));
+            if (event.kind == ModelEvent::kTune) {
+                block->run(event.beat);
+                keep(event.lane);
+                model.tune(event.bank, event.tuning, event.beat);
+            } else if (event.kind == ModelEvent::kCommit) {
+                block->run(event.beat);
+                model.commit(event.bank);
+            } else if (event.kind == ModelEvent::kEnd) {
+                block->run(event.beat);
+                model.end_at(event.boundary, false);
+            } else {
+                block->run(event.beat);
+                model.reset();
+            }
+        }
+        block->run(end_beat);
+        unsigned mismatched = 0;
+        for (auto& added : lanes) {
+            keep(added->lane);
+            std::map<unsigned, std::vector<tkd_block::Burst>> by_epoch;
+            for (const tkd_block::Burst& burst : bursts[added->lane]) by_epoch[burst.record.epoch].push_back(burst);
+            std::vector<unsigned> epochs;
+            for (const BurstCollector::Seen& seen : added->collector->bursts) {
+                if (std::find(epochs.begin(), epochs.end(), seen.record.epoch) == epochs.end()) epochs.push_back(seen.record.epoch);
+            }
+            for (unsigned epoch : epochs) mismatched += compare_lane(bench, name, *added, 0, by_epoch[epoch], epoch);
+        }
+        return mismatched;
+    }
+};
+
+}  // namespace tkd
