@@ -80,7 +80,7 @@ Architecture review
      - High
      - The boundary travels in-band, tkd_llr flushes and emits a record token,
        and tkd_dma joins it with the record fields by burst number.
-     - ``top_modulation_steps`` (planned)
+     - ``top_mod_steps_up``, ``top_mod_steps_down`` (exist)
    * - 8
      - Noise correction from the floor latched at tuning ignores the
        equalizer gain. After a 10 dB rise and a change to 32APSK the
@@ -168,9 +168,9 @@ the design now carries a fix for each.
        has left tkd_llr. A lane reset sends tkd_llr a close token that is
        exempt from the epoch check.
      - ``llr_close``, ``llr_close_crowd``, ``sch_lane_reset_close``,
-       ``sch_drain_epoch``, ``cap_boundary_end``, ``cap_overflow_demod``
-       (exist), ``top_retune_record``, ``top_overflow_record``,
-       ``top_lane_reset_close`` (planned)
+       ``sch_drain_epoch``, ``cap_boundary_end``, ``cap_overflow_demod``,
+       ``top_corner_retune_record``, ``top_corner_overflow_record``,
+       ``top_corner_lane_reset_traffic`` (exist)
    * - 15
      - A step down from 8PSK to QPSK or from QPSK to BPSK is never noticed,
        because the smaller constellation's points coincide with points of
@@ -179,8 +179,9 @@ the design now carries a fix for each.
      - The quality monitor of tkd_llr also counts decisions per point over
        256-symbol windows and requests reclassification when at most half
        the points are used, within 512 symbols.
-     - ``llr_monitor_8psk_qpsk``, ``llr_monitor_qpsk_bpsk`` (exist),
-       ``top_modulation_steps`` (planned)
+     - ``llr_monitor_8psk_qpsk``, ``llr_monitor_qpsk_bpsk``,
+       ``top_mod_steps_up`` (exist), ``top_mod_steps_down`` (exists, fails
+       on the class of finding 20)
    * - 16
      - With a ring stalled for good, the maximum burst length keeps forcing
        boundaries, each adds a record, and a finite record store must

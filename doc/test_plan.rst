@@ -1166,17 +1166,24 @@ Top level
        within seven job budgets
      - D17
      - planned
-   * - ``top_modulation_steps``
-     - QPSK to 8PSK to 32APSK and back down, request within 512 symbols,
-       LLRs from the first symbol after each commit, records and sequence
-       tags without loss or repeat
+   * - ``top_mod_steps_up``, ``top_mod_steps_down``
+     - one carrier on one symbol clock stepping QPSK to 8PSK to 32APSK, and
+       32APSK to 8PSK to QPSK to BPSK, with no maximum burst length: a
+       request within 512 symbols of each step (taken from the block end of
+       the burst with RECLASS, latency printed), the burst from the block
+       end in the new class, epoch, CNT_RETRY and LOCK kept, symbol counts
+       against the rate, every record and LLR equal to the block model,
+       FIRST_SEQ and FIRST_SYMBOL tiling the run, and the burst open at the
+       final disable closed with its record
      - D7, D15
-     - planned
-   * - ``top_shadow_reprogram``
-     - reprogramming one lane's shadow bank under traffic leaves the others
-       identical
+     - exist, ``top_mod_steps_down`` fails (QPSK and BPSK decided 8PSK)
+   * - ``top_reprogram_traffic``
+     - LLR_SCALE of one of three streaming lanes rewritten and committed
+       after a burst boundary: records and LLRs of every lane equal to the
+       block model, the lane equal to the same lane without the commit up
+       to its next boundary and different after it, epochs and LOCK kept
      - 
-     - planned
+     - exists
    * - ``top_mer_apsk32_qam64``
      - MER within 0.25 dB of the floating-point model at Es/N0 20 dB, swept
        timing and offsets, roll-off 0.35 near 5.3 samples per symbol
@@ -1195,9 +1202,15 @@ Top level
        after the decision: RUN with QPSK and no RECLASS in any record
      - 
      - exists, both fail (reclassification in the first bursts)
+   * - ``top_corner_carrier_during_retune``
+     - a stronger carrier appears, and a retune of the lane is committed as
+       the first table that holds it is published: the open burst closed
+       with its record, the lane locked on the new carrier, the new tuning's
+       records from lane sample 0 and equal to the block model
+     - 
+     - exists
    * - ``top_corner_cases``
-     - carrier appearing during reconfiguration, merged carriers, roll-off
-       0.05 reported unknown
+     - merged carriers, roll-off 0.05 reported unknown
      - 
      - planned
    * - ``top_lane_reset_in_flight``
@@ -1215,17 +1228,31 @@ Top level
        re-acquisition in the new epoch
      - D10
      - exists
+   * - ``top_corner_reset_every_lane``
+     - eight fixed lanes streaming: global reset with a write in flight and
+       a read, a write and an ADC beat in cycle 0 taken in cycle 1, reset
+       values of every page, then a soft reset of every lane in turn with a
+       write in flight and commits written back to back, the first commit
+       after the end accepted, the other lanes' epochs kept, every lane back
+       in RUN
+     - D10
+     - exists
    * - ``top_stalled_ring_class_change``
      - ring stalled across a class change, released later, truncation
        reported, no two bursts in one buffer
      - D11
      - planned
-   * - ``top_retune_record``, ``top_overflow_record``,
-       ``top_lane_reset_close``
-     - the closing burst has its record and flushed packer after a retune,
-       an overflow and a lane reset
+   * - ``top_corner_retune_record``, ``top_corner_overflow_record``,
+       ``top_corner_lane_reset_traffic``
+     - a retune (GAIN) and a lane reset of one of three streaming lanes, and
+       a reclassification block held paused until the ring overflows: the
+       retune's closing record ends between the commit write and its take
+       and precedes the new epoch, the overflow's closing record ends at
+       the block end and not at the writer, the reset completes the open
+       buffer with ERROR and writes no record of its epoch, every record
+       and LLR equal to the block model and the lane back in RUN
      - D14
-     - planned
+     - exist
    * - ``top_apsk_offset_lock``
      - 16APSK and 32APSK with offsets up to the coarse error lock and match
        the model

@@ -370,15 +370,15 @@ int test_reprogram_traffic(TopBench& bench) {
         status.push_back(bench.read(lane_addr(lane->lane, kStatus)));
     }
 
-    // LLR_SCALE cut to 1/16 on lane 1, a field that keeps timing and carrier lock (Interface, Commits). At these
-    // SNRs most LLRs sit at the clamp, so a larger gain would leave the bytes unchanged.
+    // LLR_SCALE of lane 1 set to zero, a field that keeps timing and carrier lock (Interface, Commits). At these
+    // SNRs every LLR sits at the clamp for any gain down to 1/16, so only a zero gain changes the bytes.
     ComparedLane& target = run.lane(1);
     const uint64_t t0 = run.events[1].beat;
     uint32_t boundary = 0;
     if (!wait_for_fresh_boundary(run, target, t0, boundary)) return 0;
     const size_t before = target.collector->bursts.size();
     tkd_block::LaneBank bank = target.bank;
-    bank.llr_scale = 0x01;
+    bank.llr_scale = 0x00;
     bench.program(lane_addr(1, 0x01C), bank.llr_scale);
     bench.program(lane_addr(1, kCtrl), 0x1);
     const uint32_t decimation = 4u << target.tuning.dcode;
