@@ -363,9 +363,6 @@ int test_overflow_record(TopBench& bench) {
     TrafficRun run(bench, "top_corner_overflow_record");
     if (!run.start("top_mod_steps_up", 1, 0)) return 1;
     ComparedLane& lane = run.lane(0);
-
-    // the acquisition after the overflow runs past the end of the stream, whose start it then sees again
-    bench.adc.wrap = true;
     const long start = bench.cycle;
     while (bench.alive() && lane.trace.last() != kRun && bench.cycle - start < 1500000) serve_compared(bench, run.all);
     bench.result.check(lane.trace.last() == kRun, "lane in RUN after the acquisition");

@@ -215,8 +215,8 @@ struct TrafficRun {
         scenario = load_scenario(bench, scenario_name);
         if (!scenario.loaded) return false;
         bench.reset();
+        // a long run sees the stream from its start again, as the model's AdcSource does
         bench.adc.stream = &scenario.stream;
-        bench.adc.wrap = false;
         bench.adc.valid_probability = 0.95;
         bench.adc.running = true;
         bench.memory.knobs = {0.7, 0.7, 0.7, 0.8, 8, 8};
