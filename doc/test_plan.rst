@@ -1224,10 +1224,11 @@ Top level
      - D7, D15
      - exist, ``top_mod_steps_down`` fails (QPSK and BPSK decided 8PSK)
    * - ``top_reprogram_traffic``
-     - LLR_SCALE of one of three streaming lanes rewritten and committed
+     - LLR_SCALE of one of three streaming lanes set to zero and committed
        after a burst boundary: records and LLRs of every lane equal to the
        block model, the lane equal to the same lane without the commit up
-       to its next boundary and different after it, epochs and LOCK kept
+       to its next boundary and different after it, no epoch change that
+       the model does not make
      - 
      - exists
    * - ``top_mer_32apsk``, ``top_mer_64qam``, ``top_mer_32apsk_low_sps``,

@@ -152,16 +152,8 @@ int test_retune_record(TopBench& bench) {
                     new_epoch, (old_epoch + 2) & 15);
     }
 
-    // the other lanes keep their epochs and lock
-    for (int lane : {0, 1}) {
-        const uint32_t now = bench.read(lane_addr(lane, kStatus));
-        bench.result.count_check();
-        if (epoch_of(now) != epoch_of(status[size_t(lane)]) || !field(now, 8, 1)) {
-            bench.result.fail("lane %d: STATUS 0x%08x after the retune of lane 2, 0x%08x before", lane, now,
-                              status[size_t(lane)]);
-        }
-    }
     run.compare(bench.adc.beats_since_reset);
+    run.check_epochs(status, 2);
     for (ComparedLane* lane : run.all) check_sequence(bench, *lane);
     return 0;
 }
@@ -254,15 +246,8 @@ int test_lane_reset_traffic(TopBench& bench) {
     run.events.push_back({ModelEvent::kTune, 1, 0, 0, target.bank, retuned, commit_beat});
     if (!wait_for_new_epoch(run, target, old_epoch, 2, 2500000)) return 0;
     run.tuned(1, last_data_epoch(target));
-    for (int lane : {0, 2}) {
-        const uint32_t now = bench.read(lane_addr(lane, kStatus));
-        bench.result.count_check();
-        if (epoch_of(now) != epoch_of(status[size_t(lane)]) || !field(now, 8, 1)) {
-            bench.result.fail("lane %d: STATUS 0x%08x after the reset of lane 1, 0x%08x before", lane, now,
-                              status[size_t(lane)]);
-        }
-    }
     run.compare(bench.adc.beats_since_reset);
+    run.check_epochs(status, 1);
     for (ComparedLane* lane : run.all) check_sequence(bench, *lane);
     return 0;
 }

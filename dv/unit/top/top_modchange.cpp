@@ -394,16 +394,8 @@ int test_reprogram_traffic(TopBench& bench) {
     const std::vector<size_t> more = {run.lane(0).collector->data_bursts() + 2u, target.collector->data_bursts() + 3u,
                                       run.lane(2).collector->data_bursts() + 2u};
     if (!run.stream_records(more, 2000000)) return 0;
-    for (ComparedLane* lane : run.all) {
-        const uint32_t now = bench.read(lane_addr(lane->lane, kStatus));
-        bench.result.count_check();
-        if (epoch_of(now) != epoch_of(status[size_t(lane->lane)]) || !field(now, 8, 1)) {
-            bench.result.fail("lane %d: STATUS 0x%08x after the reprogramming, 0x%08x before", lane->lane, now,
-                              status[size_t(lane->lane)]);
-        }
-    }
-
     run.compare(bench.adc.beats_since_reset);
+    run.check_epochs(status, -1);
     for (ComparedLane* lane : run.all) check_sequence(bench, *lane);
 
     // the same lane without the commit: identical up to the boundary after the write, different after it

@@ -270,6 +270,23 @@ struct TrafficRun {
         }
     }
 
+    // lanes other than skip keep their epoch unless the model restarts them too, after compare
+    void check_epochs(const std::vector<uint32_t>& before, int skip) {
+        for (auto& other : lanes) {
+            if (other->lane == skip) continue;
+            const uint32_t now = bench.read(lane_addr(other->lane, kStatus));
+            const unsigned was = epoch_of(before.at(size_t(other->lane)));
+            const unsigned model = block->lane(unsigned(other->lane)).epoch();
+            std::printf("  lane %d: EPOCH %u before and %u after, the model ends in epoch %u\n", other->lane, was,
+                        epoch_of(now), model);
+            bench.result.count_check();
+            if (epoch_of(now) != was && model == was) {
+                bench.result.fail("lane %d: EPOCH %u after the action on lane %d, %u before, the model stays in %u",
+                                  other->lane, epoch_of(now), skip, was, model);
+            }
+        }
+    }
+
     // the model replayed and every lane compared per epoch
     unsigned compare(uint64_t end_beat) {
         for (const ModelEvent& event : events) {
