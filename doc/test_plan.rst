@@ -279,6 +279,14 @@ bandwidth known to 3% rms). The second pass starts three cycles after
        next job's stream are ignored, epoch wrap from 15 to 0
      - 
      - exists
+   * - ``cyc_offset_interp``
+     - 60 captures each of BPSK, QPSK and 8PSK at 15 dB and QPSK at 10 dB,
+       C = 8,192: the 95th percentile of the offset error against the
+       channel, relative to the rate, within twice the prototype's figure
+       (4.4e-6, 8.8e-6, 1.6e-5, 1.46e-5). A capture without the hint of its
+       class counts as outside
+     - 
+     - exists
 
 Cover points: every result status, every hint, every roll-off bank.
 
@@ -297,8 +305,12 @@ C      Es/N0  within 2.5e-4  95th pct   unknown target
 At roll-off 0.05 (15 dB, C = 8,192) 296 of 300 captures are unknown, 3 are
 within 2.5e-4 and 1 is reported OK with a relative error above 2.5e-3, so
 ``cyc_unknown_rate`` fails. All 50 captures of two merged carriers are
-reported unknown. An analysis takes 12,387 cycles at C = 8,192
-and 12,388 at 4,096 and 2,048 without gaps (``cyc_cycles_per_analysis``).
+reported unknown. An analysis takes 12,473 cycles at C = 8,192
+and 12,474 at 4,096 and 2,048 without gaps (``cyc_cycles_per_analysis``).
+The offset error of ``cyc_offset_interp`` is 2.6e-6 (BPSK), 4.8e-6 (QPSK)
+and 5.7e-6 (8PSK) at 15 dB and 6.7e-6 (QPSK) at 10 dB, 95th percentile in
+units of the rate, every capture with the hint of its class and both
+neighbours held.
 
 tkd_sch
 -------
@@ -1207,11 +1219,28 @@ Top level
      - as ``top_isolation`` with one lane made to retry
      - D6
      - planned
-   * - ``top_analysis_share``
-     - shares within 3% of the weights over 64 jobs, every request starts
-       within seven job budgets
-     - D17
-     - planned
+   * - ``top_share_weights``
+     - eight fixed lanes with weights 3, 1, 2, 2, 1, 1, 4 and 2 at D = 4, 8
+       and 16, three carriers that the reset tree rejects and five lanes on
+       noise only, SCH_RETRY.PERIOD 2^19 and no backoff. The cyclic engine
+       cycles of the first 64 jobs are within 3% of the weights, every job
+       starts within seven job budgets of its capture, every capture lies at
+       c' = max(c + R, x) with its anchor at c + A, and in a second run with
+       lane 6 at weight 1 and lane 5 off the other six lanes have the same
+       captures and records. Every lane's records equal the one-lane block
+       model
+     - D6, D17
+     - exists
+   * - ``top_admission``
+     - three lanes at D = 4 and one at D = 8 reserve 56 slots. A fifth lane
+       at D = 8 waits in ADMIT without slots, counts CNT_REFUSE, overflows
+       and fails with a record, and is admitted at a later attempt after a
+       lane leaves. Every replay episode hands over to live within
+       64 ceil(k (B - THRESHOLD) / 8) + 128 cycles of its peak backlog B,
+       with k lanes in replay during the episode. Lanes 1 to 3 equal the
+       one-lane block model
+     - 
+     - exists
    * - ``top_mod_steps_up``, ``top_mod_steps_down``
      - one carrier on one symbol clock stepping QPSK to 8PSK to 32APSK, and
        32APSK to 8PSK to QPSK to BPSK, with no maximum burst length: a
@@ -1335,10 +1364,44 @@ Top level
      - D13
      - planned
    * - ``top_admission_repack``
-     - fragmentation case of D18 at the top level, other lanes' LLRs unchanged
-       by the move
+     - fragmentation case of D18 at the top level: seven lanes at D = 8, the
+       three in residues 4 to 6 turned off, a lane at D = 4 admitted by a
+       repack that moves the live lanes, whose records and LLRs equal those
+       of a run without the D = 4 lane. The live lanes and the D = 4 lane
+       equal the one-lane block model
      - D18
-     - planned
+     - exists
+   * - ``top_axi_stress``
+     - five lanes with random ready and response delays on the AXI4 master.
+       SLVERR on a buffer write of one lane and DECERR on a descriptor fetch
+       of another are reported on those lanes only (CNT_ERROR, EVENT.ERROR,
+       failed attempt). A third lane's ring runs dry, its groups are dropped
+       whole (CNT_DROP equals the sum of DROP_COUNT, TRUNCATED records, no
+       record or burst end lost), and it is then reset with a write and a
+       fetch outstanding, which complete before it leaves reset while the
+       others keep streaming. The two remaining lanes' records and LLRs
+       equal those of a run without any of it and the one-lane block model
+     - D10, D11
+     - exists
+
+The top-level bench binds ``tkd_lane_traffic_chk`` and ``tkd_lane_order_chk``
+(``dv/checkers/tkd_lane_traffic_chk.sv``) into tkd_sch and tkd_tim. They
+report the job handshakes, captures, RESTART and RING commands, replay and
+calendar writes to the bench, and assert in every top-level test that the
+demodulator samples of a lane and epoch reach tkd_tim in sequence without a
+gap or repeat. ``top_share_weights``, ``top_admission``,
+``top_admission_repack`` and ``top_axi_stress`` also check that every epoch
+starts at the anchor of its RESTART and ends at the end of its last record (or
+after it where an AXI error or a lane reset discarded the record store), that
+records chain by FIRST_SEQ and SAMPLE_COUNT, that every settled calendar holds
+one residue class per lane and at most 56 slots, that the capture ring tkd_cap
+accepted is the committed one, and that every AXI4 transfer with ID l lies in
+lane l's ring or buffers. The ring checks of ``tkd_cap_chk`` keep each SRAM
+access inside its lane's ring. These are simulation checks, not the planned
+proofs below. In the comparisons with the one-lane block model the record of
+an attempt whose rate is unknown is expected with RATE and OFFSET 0, because
+tkd_sch takes both only from a result with status OK, while the model writes
+the values of the analysis into it.
 
 Formal
 ------
@@ -1767,8 +1830,12 @@ known from the start of the next job, and the result comes one cycle earlier
 with unchanged fields. ``cyc_job_clear`` was added for it. It starts every job in the cycle after the
 previous result, also after aborts in the last twelve cycles before a result,
 when the spurious outputs carry the ids of the line qualities still in
-flight. On m028 four results of that test differ from the model in the hint
-and the offset.
+flight. Since the x^n peaks are interpolated, the result waits for the x^4
+and x^8 fractions, which end after every line quality, so the spurious
+outputs are overwritten before the result and no result differs. The
+checker of tkd_cyc_quality now requires every quality output to answer a
+request made since the last job clear, and that assertion kills m028 in
+``cyc_job_clear``.
 
 Row m032 survives without an answer, so ``make mutants`` fails and the
 tkd_sch rows are kept out of ``make ci``. It changes the default of
