@@ -1256,17 +1256,25 @@ Top level
        one-lane block model
      - 
      - exists
-   * - ``top_modulation_steps``
-     - QPSK to 8PSK to 32APSK and back down, request within 512 symbols,
-       LLRs from the first symbol after each commit, records and sequence
-       tags without loss or repeat
+   * - ``top_mod_steps_up``, ``top_mod_steps_down``
+     - one carrier on one symbol clock stepping QPSK to 8PSK to 32APSK, and
+       32APSK to 8PSK to QPSK to BPSK, with no maximum burst length: a
+       request within 512 symbols of each step (taken from the block end of
+       the burst with RECLASS, latency printed), the burst from the block
+       end in the new class, epoch, CNT_RETRY and LOCK kept, symbol counts
+       against the rate, every record and LLR equal to the block model,
+       FIRST_SEQ and FIRST_SYMBOL tiling the run, and the burst open at the
+       final disable closed with its record
      - D7, D15
-     - planned
-   * - ``top_shadow_reprogram``
-     - reprogramming one lane's shadow bank under traffic leaves the others
-       identical
+     - exist, ``top_mod_steps_down`` fails (QPSK and BPSK decided 8PSK)
+   * - ``top_reprogram_traffic``
+     - LLR_SCALE of one of three streaming lanes set to zero and committed
+       after a burst boundary: records and LLRs of every lane equal to the
+       block model, the lane equal to the same lane without the commit up
+       to its next boundary and different after it, no epoch change that
+       the model does not make
      - 
-     - planned
+     - exists
    * - ``top_mer_32apsk``, ``top_mer_64qam``, ``top_mer_32apsk_low_sps``,
        ``top_mer_64qam_low_sps``
      - one lane in auto mode at Es/N0 20 dB, 5.0 and 4.8 samples per symbol
@@ -1290,10 +1298,13 @@ Top level
        after the decision: RUN with QPSK and no RECLASS in any record
      - 
      - exists, both fail (reclassification in the first bursts)
-   * - ``top_corner_cases``
-     - carrier appearing during reconfiguration
+   * - ``top_corner_carrier_during_retune``
+     - a stronger carrier appears, and a retune of the lane is committed as
+       the first table that holds it is published: the open burst closed
+       with its record, the lane locked on the new carrier, the new tuning's
+       records from lane sample 0 and equal to the block model
      - 
-     - planned
+     - exists
    * - ``top_detect_reset_values``
      - two carriers with only PSD_CTRL.ENABLE written: PSD_THRESHOLD and
        PSD_SHAPE at reset, the table equal to the tkd_psd model, one entry per
@@ -1337,17 +1348,31 @@ Top level
        re-acquisition in the new epoch
      - D10
      - exists
+   * - ``top_corner_reset_every_lane``
+     - eight fixed lanes streaming: global reset with a write in flight and
+       a read, a write and an ADC beat in cycle 0 taken in cycle 1, reset
+       values of every page, then a soft reset of every lane in turn with a
+       write in flight and commits written back to back, the first commit
+       after the end accepted, the other lanes' epochs kept, every lane back
+       in RUN
+     - D10
+     - exists
    * - ``top_stalled_ring_class_change``
      - ring stalled across a class change, released later, truncation
        reported, no two bursts in one buffer
      - D11
      - planned
-   * - ``top_retune_record``, ``top_overflow_record``,
-       ``top_lane_reset_close``
-     - the closing burst has its record and flushed packer after a retune,
-       an overflow and a lane reset
+   * - ``top_corner_retune_record``, ``top_corner_overflow_record``,
+       ``top_corner_lane_reset_traffic``
+     - a retune (GAIN) and a lane reset of one of three streaming lanes, and
+       a reclassification block held paused until the ring overflows: the
+       retune's closing record ends between the commit write and its take
+       and precedes the new epoch, the overflow's closing record ends at
+       the block end and not at the writer, the reset completes the open
+       buffer with ERROR and writes no record of its epoch, every record
+       and LLR equal to the block model and the lane back in RUN
      - D14
-     - planned
+     - exist
    * - ``top_apsk_offset_lock``
      - 16APSK and 32APSK with offsets up to the coarse error lock and match
        the model
