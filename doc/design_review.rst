@@ -29,7 +29,7 @@ Architecture review
      - The demodulator starts at the anchor c + A, the lane's worst-case
        analysis latency. Nothing is stored between the capture's end and the
        anchor, so the quota is C plus a fixed margin, checked at commit.
-     - ``top_acq_eight_lanes`` (planned), ``reg_commit_refuse`` (exists)
+     - ``top_eight_auto`` (exists), ``reg_commit_refuse`` (exists)
    * - 2
      - Four 8,192-point frames at two samples per cycle take 16,384 input
        cycles plus a 4,096-cycle drain, so the cyclic unit cannot finish in
@@ -72,7 +72,8 @@ Architecture review
      - High
      - Retries, anchors and boundaries are lane sample indices, and global
        settings are latched at lane-defined points.
-     - ``top_isolation_retry`` (planned)
+     - ``top_isolation_retry`` (planned), ``top_share_weights`` (exists,
+       retry captures only)
    * - 7
      - The boundary drain stopped at tkd_car while tkd_llr still held
        symbols and up to 63 packed LLRs, so symbols took the new class and
@@ -80,7 +81,7 @@ Architecture review
      - High
      - The boundary travels in-band, tkd_llr flushes and emits a record token,
        and tkd_dma joins it with the record fields by burst number.
-     - ``top_modulation_steps`` (planned)
+     - ``top_mod_steps_up``, ``top_mod_steps_down`` (exist)
    * - 8
      - Noise correction from the floor latched at tuning ignores the
        equalizer gain. After a 10 dB rise and a change to 32APSK the
@@ -109,7 +110,8 @@ Architecture review
        ones finish, accepts every response and closes the open descriptor
        with ERROR. A lane leaves reset with nothing outstanding.
      - ``dma_lane_reset``, ``dma_error_response``,
-       ``top_lane_reset_in_flight``, ``top_reset_first_access`` (exist)
+       ``top_lane_reset_in_flight``, ``top_reset_first_access``,
+       ``top_axi_stress`` (exist)
    * - 11
      - A full output FIFO dropped records and burst markers too, so on a
        stalled ring a burst's end and record were lost and the next burst
@@ -118,8 +120,8 @@ Architecture review
      - Records are kept in a store that never drops, data is dropped in whole
        groups up to the next boundary, and the burst closes with TRUNCATED,
        FIRST_DROP and DROP_COUNT.
-     - ``dma_stall_class_change`` (exists), ``top_stalled_ring_class_change``
-       (planned)
+     - ``dma_stall_class_change``, ``top_axi_stress`` (exist),
+       ``top_stalled_ring_class_change`` (planned)
    * - 12
      - Ring reassignment raced between lanes. A pending move of lane 2 into
        [24K, 28K) was not seen when idle lane 5 committed [26K, 30K), and a
@@ -168,9 +170,9 @@ the design now carries a fix for each.
        has left tkd_llr. A lane reset sends tkd_llr a close token that is
        exempt from the epoch check.
      - ``llr_close``, ``llr_close_crowd``, ``sch_lane_reset_close``,
-       ``sch_drain_epoch``, ``cap_boundary_end``, ``cap_overflow_demod``
-       (exist), ``top_retune_record``, ``top_overflow_record``,
-       ``top_lane_reset_close`` (planned)
+       ``sch_drain_epoch``, ``cap_boundary_end``, ``cap_overflow_demod``,
+       ``top_corner_retune_record``, ``top_corner_overflow_record``,
+       ``top_corner_lane_reset_traffic`` (exist)
    * - 15
      - A step down from 8PSK to QPSK or from QPSK to BPSK is never noticed,
        because the smaller constellation's points coincide with points of
@@ -179,8 +181,9 @@ the design now carries a fix for each.
      - The quality monitor of tkd_llr also counts decisions per point over
        256-symbol windows and requests reclassification when at most half
        the points are used, within 512 symbols.
-     - ``llr_monitor_8psk_qpsk``, ``llr_monitor_qpsk_bpsk`` (exist),
-       ``top_modulation_steps`` (planned)
+     - ``llr_monitor_8psk_qpsk``, ``llr_monitor_qpsk_bpsk``,
+       ``top_mod_steps_up`` (exist), ``top_mod_steps_down`` (exists, fails
+       on the class of finding 20)
    * - 16
      - With a ring stalled for good, the maximum burst length keeps forcing
        boundaries, each adds a record, and a finite record store must
@@ -198,8 +201,7 @@ the design now carries a fix for each.
      - A searching lane's retry spacing is a common period in cycles divided
        by its weight, expressed in lane samples, so its request rate follows
        its weight whatever the traffic.
-     - ``sch_retry_weight_share`` (exists), ``top_analysis_share``
-       (planned)
+     - ``sch_retry_weight_share``, ``top_share_weights`` (exist)
    * - 18
      - Calendar fragmentation locks out a fast carrier. Seven lanes at D = 8
        of which three end leave four lanes in residues 0 to 3 modulo 8. A
@@ -210,8 +212,7 @@ the design now carries a fix for each.
      - When the total fits but no class is free, tkd_sch moves the live
        reservations into a packed assignment at a calendar wrap, which LLRs
        do not depend on.
-     - ``sch_admission_repack`` (exists), ``top_admission_repack``
-       (planned)
+     - ``sch_admission_repack``, ``top_admission_repack`` (exist)
 
 Faults found in verification
 ----------------------------

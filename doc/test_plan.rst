@@ -279,6 +279,14 @@ bandwidth known to 3% rms). The second pass starts three cycles after
        next job's stream are ignored, epoch wrap from 15 to 0
      - 
      - exists
+   * - ``cyc_offset_interp``
+     - 60 captures each of BPSK, QPSK and 8PSK at 15 dB and QPSK at 10 dB,
+       C = 8,192: the 95th percentile of the offset error against the
+       channel, relative to the rate, within twice the prototype's figure
+       (4.4e-6, 8.8e-6, 1.6e-5, 1.46e-5). A capture without the hint of its
+       class counts as outside
+     - 
+     - exists
 
 Cover points: every result status, every hint, every roll-off bank.
 
@@ -297,8 +305,12 @@ C      Es/N0  within 2.5e-4  95th pct   unknown target
 At roll-off 0.05 (15 dB, C = 8,192) 296 of 300 captures are unknown, 3 are
 within 2.5e-4 and 1 is reported OK with a relative error above 2.5e-3, so
 ``cyc_unknown_rate`` fails. All 50 captures of two merged carriers are
-reported unknown. An analysis takes 12,387 cycles at C = 8,192
-and 12,388 at 4,096 and 2,048 without gaps (``cyc_cycles_per_analysis``).
+reported unknown. An analysis takes 12,473 cycles at C = 8,192
+and 12,474 at 4,096 and 2,048 without gaps (``cyc_cycles_per_analysis``).
+The offset error of ``cyc_offset_interp`` is 2.6e-6 (BPSK), 4.8e-6 (QPSK)
+and 5.7e-6 (8PSK) at 15 dB and 6.7e-6 (QPSK) at 10 dB, 95th percentile in
+units of the rate, every capture with the hint of its class and both
+neighbours held.
 
 tkd_sch
 -------
@@ -1081,6 +1093,52 @@ position, which can lie ahead of q by the samples in flight and the backlog,
 so a request within that distance of b - 2,048 can place its block
 differently in the RTL.
 
+Soft-output accuracy
+--------------------
+
+The MER area (``dv/unit/mer``) measures the MER of the symbols that enter
+tkd_llr, in the bit-true back end and in a floating-point rendering of the
+same chain (``FloatLane`` in ``dv/model/py/tkd_float_demod.py``: matched
+filter before the cubic Farrow, Gardner loop, equalizer and phase loop, with
+no rounding, saturation or table). Both take the same 16-bit lane samples,
+which the NumPy channel model generates at Es/N0 = 20 dB with a lane RMS of
+0.25, and the same block start and end. The bit-true run uses the
+``tkd_demod`` lane with a one-node tree that decides the class sent and the
+error threshold at its maximum, so that no reclassification block is
+placed. The floating-point chain takes its decision gain from the block
+power less the chain noise. Each run has 2,500 symbols of CMA before a
+1,024-symbol block, and the MER is data-aided, with one complex gain, over
+4,000 symbols from 2,500 symbols after the decision. A point passes when
+the two MERs differ by at most 0.25 dB.
+
+Each test has five points at 2.25, 2.7, 3.1, 4.0 and 5.3 samples per
+symbol (roll-off 0.2, 0.35, 0.25, 0.2 and 0.35) and a coarse carrier offset
+that the front rotator removes. The sweeps are timing phase 0 to 0.8 symbol,
+timing drift -2e-4 to 2e-4, and a residual carrier offset of up to 6e-5
+cycles per symbol for 64QAM (the tkd_cyc line error at its 95th percentile)
+and up to 0.011 for 32APSK.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 52 10 12
+
+   * - Test
+     - Checks
+     - Review
+     - Status
+   * - ``mer_32apsk_timing_phase``, ``mer_32apsk_timing_drift``,
+       ``mer_32apsk_carrier_offset``, ``mer_64qam_timing_phase``,
+       ``mer_64qam_timing_drift``, ``mer_64qam_carrier_offset``
+     - fixed-point and floating-point MER within 0.25 dB on every point, one
+       OK decision of the class sent, no reclassification request, table of
+       both MERs and their difference printed
+     - D4, D9
+     - exists
+
+The floating-point chain follows the current tkd_car page, which loads the
+phase loop frequency from the block estimate for APSK only. A change of
+that rule must be made in both models.
+
 Top level
 ---------
 
@@ -1147,41 +1205,86 @@ Top level
        block model. The data bursts carry the class of the scenario.
      - 
      - exists
-   * - ``top_acq_eight_lanes``
-     - eight lanes at mixed D, one at D = 4, acquiring at once with 4K quotas,
-       no overflow
+   * - ``top_eight_auto``
+     - eight lanes in auto mode committed before the first table, one carrier
+       each at D = 4 to 256 with mixed roll-offs, classes and weights, and 4K
+       quotas that fill the 32K pool. A commit one QUOTA unit below the quota
+       rule is refused with code QUOTA for every CLEN. The table and its claim
+       flags equal the block model, T0 of each lane lies between the end of
+       the first period and the first poll past TUNE, every ANALYSE seen in
+       STATUS lies between the capture end and the anchor, and every record
+       field and LLR of every lane equals the block model. Every lane reaches
+       RUN with a data burst, RATE within 2e-3 of its carrier, the carrier's
+       class and no overflow
      - D1
-     - planned
-   * - ``top_isolation``
-     - eight lanes, one pure noise and one with a stalled ring, the other six
-       LLR streams identical to a run without those two
+     - exists, fails (two lanes decide a wrong class)
+   * - ``top_eight_isolation``
+     - six carriers in auto mode, once alone and once beside a seventh auto
+       lane whose descriptors stop for 14 maximum bursts and an eighth lane
+       in fixed mode over pure noise. The ADC stream has no valid gaps, so
+       the six lanes tune at the same beat in both runs. The noise lane only
+       retries and writes no data. The stalled lane stays in RUN, its dropped
+       groups are counted, its records merge in the last free store entry
+       and none is lost, and its bursts after the stall are whole. Every
+       completion and buffer byte of the six lanes is the same in both runs,
+       and every lane of both runs equals the block model
      - 
-     - planned
+     - exists
    * - ``top_isolation_retry``
-     - as ``top_isolation`` with one lane made to retry
+     - as ``top_eight_isolation`` with one lane made to retry
      - D6
      - planned
-   * - ``top_analysis_share``
-     - shares within 3% of the weights over 64 jobs, every request starts
-       within seven job budgets
-     - D17
-     - planned
-   * - ``top_modulation_steps``
-     - QPSK to 8PSK to 32APSK and back down, request within 512 symbols,
-       LLRs from the first symbol after each commit, records and sequence
-       tags without loss or repeat
-     - D7, D15
-     - planned
-   * - ``top_shadow_reprogram``
-     - reprogramming one lane's shadow bank under traffic leaves the others
-       identical
+   * - ``top_share_weights``
+     - eight fixed lanes with weights 3, 1, 2, 2, 1, 1, 4 and 2 at D = 4, 8
+       and 16, three carriers that the reset tree rejects and five lanes on
+       noise only, SCH_RETRY.PERIOD 2^19 and no backoff. The cyclic engine
+       cycles of the first 64 jobs are within 3% of the weights, every job
+       starts within seven job budgets of its capture, every capture lies at
+       c' = max(c + R, x) with its anchor at c + A, and in a second run with
+       lane 6 at weight 1 and lane 5 off the other six lanes have the same
+       captures and records. Every lane's records equal the one-lane block
+       model
+     - D6, D17
+     - exists
+   * - ``top_admission``
+     - three lanes at D = 4 and one at D = 8 reserve 56 slots. A fifth lane
+       at D = 8 waits in ADMIT without slots, counts CNT_REFUSE, overflows
+       and fails with a record, and is admitted at a later attempt after a
+       lane leaves. Every replay episode hands over to live within
+       64 ceil(k (B - THRESHOLD) / 8) + 128 cycles of its peak backlog B,
+       with k lanes in replay during the episode. Lanes 1 to 3 equal the
+       one-lane block model
      - 
-     - planned
-   * - ``top_mer_apsk32_qam64``
-     - MER within 0.25 dB of the floating-point model at Es/N0 20 dB, swept
-       timing and offsets, roll-off 0.35 near 5.3 samples per symbol
+     - exists
+   * - ``top_mod_steps_up``, ``top_mod_steps_down``
+     - one carrier on one symbol clock stepping QPSK to 8PSK to 32APSK, and
+       32APSK to 8PSK to QPSK to BPSK, with no maximum burst length: a
+       request within 512 symbols of each step (taken from the block end of
+       the burst with RECLASS, latency printed), the burst from the block
+       end in the new class, epoch, CNT_RETRY and LOCK kept, symbol counts
+       against the rate, every record and LLR equal to the block model,
+       FIRST_SEQ and FIRST_SYMBOL tiling the run, and the burst open at the
+       final disable closed with its record
+     - D7, D15
+     - exist, ``top_mod_steps_down`` fails (QPSK and BPSK decided 8PSK)
+   * - ``top_reprogram_traffic``
+     - LLR_SCALE of one of three streaming lanes set to zero and committed
+       after a burst boundary: records and LLRs of every lane equal to the
+       block model, the lane equal to the same lane without the commit up
+       to its next boundary and different after it, no epoch change that
+       the model does not make
+     - 
+     - exists
+   * - ``top_mer_32apsk``, ``top_mer_64qam``, ``top_mer_32apsk_low_sps``,
+       ``top_mer_64qam_low_sps``
+     - one lane in auto mode at Es/N0 20 dB, 5.0 and 4.8 samples per symbol
+       (D = 8) and 2.8 and 2.7 (D = 16), with timing phase, drift and
+       carrier offset, the class forced
+       by a one-node tree and the error threshold at its maximum, as in the
+       MER area. The table, RATE, OFFSET, every record field and every LLR of
+       three 4,096-sample data bursts equal the block model.
      - D4, D9
-     - planned
+     - exists
    * - ``top_acq_50msym``, ``top_acq_decimation_boundary``
      - 50 Msym/s at roll-off 0.35, and 22.5 Msym/s at roll-off 0.25 whose
        occupied bandwidth lies on the dcode 0 to 1 boundary, each in auto
@@ -1195,11 +1298,41 @@ Top level
        after the decision: RUN with QPSK and no RECLASS in any record
      - 
      - exists, both fail (reclassification in the first bursts)
-   * - ``top_corner_cases``
-     - carrier appearing during reconfiguration, merged carriers, roll-off
-       0.05 reported unknown
+   * - ``top_corner_carrier_during_retune``
+     - a stronger carrier appears, and a retune of the lane is committed as
+       the first table that holds it is published: the open burst closed
+       with its record, the lane locked on the new carrier, the new tuning's
+       records from lane sample 0 and equal to the block model
      - 
-     - planned
+     - exists
+   * - ``top_detect_reset_values``
+     - two carriers with only PSD_CTRL.ENABLE written: PSD_THRESHOLD and
+       PSD_SHAPE at reset, the table equal to the tkd_psd model, one entry per
+       carrier within the tolerances of ``top_psd_detect``
+     - 
+     - exists, fails (12 entries)
+   * - ``top_detect_wide_4``, ``top_detect_wide_16``
+     - one carrier of 874 bins at 37 dB, on 20 dB, off 6 dB and dip 8 dB, 4 and
+       16 frames per period: one entry of the occupied bandwidth in each of
+       three tables, tables equal to the model
+     - 
+     - exist, ``top_detect_wide_4`` fails (16 entries)
+   * - ``top_detect_merged``
+     - two overlapping carriers reported as one entry. The lane tuned to it
+       leaves ANALYSE for BACKOFF twice, never reaches RUN, counts two
+       CNT_RETRY and sets EVENT.RESTART, and writes a record of zero symbols
+       with ACQUISITION, class NONE and no data for each attempt. Records
+       equal the block model except RATE and OFFSET, which the pages leave
+       open for a failure before admission.
+     - 
+     - exists
+   * - ``top_detect_rolloff005``
+     - three carriers at roll-off 0.05 (Es/N0 15, 20 and 25 dB), one lane each,
+       until each runs or has failed three captures: RATE and the RATE of
+       every record are zero or within 2.5e-4 of the carrier, records equal
+       the block model as in ``top_detect_merged``
+     - 
+     - exists
    * - ``top_lane_reset_in_flight``
      - lane reset with a buffer write held in flight while another lane
        streams: the open buffer completed with ERROR, nothing of the lane
@@ -1215,27 +1348,75 @@ Top level
        re-acquisition in the new epoch
      - D10
      - exists
+   * - ``top_corner_reset_every_lane``
+     - eight fixed lanes streaming: global reset with a write in flight and
+       a read, a write and an ADC beat in cycle 0 taken in cycle 1, reset
+       values of every page, then a soft reset of every lane in turn with a
+       write in flight and commits written back to back, the first commit
+       after the end accepted, the other lanes' epochs kept, every lane back
+       in RUN
+     - D10
+     - exists
    * - ``top_stalled_ring_class_change``
      - ring stalled across a class change, released later, truncation
        reported, no two bursts in one buffer
      - D11
      - planned
-   * - ``top_retune_record``, ``top_overflow_record``,
-       ``top_lane_reset_close``
-     - the closing burst has its record and flushed packer after a retune,
-       an overflow and a lane reset
+   * - ``top_corner_retune_record``, ``top_corner_overflow_record``,
+       ``top_corner_lane_reset_traffic``
+     - a retune (GAIN) and a lane reset of one of three streaming lanes, and
+       a reclassification block held paused until the ring overflows: the
+       retune's closing record ends between the commit write and its take
+       and precedes the new epoch, the overflow's closing record ends at
+       the block end and not at the writer, the reset completes the open
+       buffer with ERROR and writes no record of its epoch, every record
+       and LLR equal to the block model and the lane back in RUN
      - D14
-     - planned
+     - exist
    * - ``top_apsk_offset_lock``
      - 16APSK and 32APSK with offsets up to the coarse error lock and match
        the model
      - D13
      - planned
    * - ``top_admission_repack``
-     - fragmentation case of D18 at the top level, other lanes' LLRs unchanged
-       by the move
+     - fragmentation case of D18 at the top level: seven lanes at D = 8, the
+       three in residues 4 to 6 turned off, a lane at D = 4 admitted by a
+       repack that moves the live lanes, whose records and LLRs equal those
+       of a run without the D = 4 lane. The live lanes and the D = 4 lane
+       equal the one-lane block model
      - D18
-     - planned
+     - exists
+   * - ``top_axi_stress``
+     - five lanes with random ready and response delays on the AXI4 master.
+       SLVERR on a buffer write of one lane and DECERR on a descriptor fetch
+       of another are reported on those lanes only (CNT_ERROR, EVENT.ERROR,
+       failed attempt). A third lane's ring runs dry, its groups are dropped
+       whole (CNT_DROP equals the sum of DROP_COUNT, TRUNCATED records, no
+       record or burst end lost), and it is then reset with a write and a
+       fetch outstanding, which complete before it leaves reset while the
+       others keep streaming. The two remaining lanes' records and LLRs
+       equal those of a run without any of it and the one-lane block model
+     - D10, D11
+     - exists
+
+The top-level bench binds ``tkd_lane_traffic_chk`` and ``tkd_lane_order_chk``
+(``dv/checkers/tkd_lane_traffic_chk.sv``) into tkd_sch and tkd_tim. They
+report the job handshakes, captures, RESTART and RING commands, replay and
+calendar writes to the bench, and assert in every top-level test that the
+demodulator samples of a lane and epoch reach tkd_tim in sequence without a
+gap or repeat. ``top_share_weights``, ``top_admission``,
+``top_admission_repack`` and ``top_axi_stress`` also check that every epoch
+starts at the anchor of its RESTART and ends at the end of its last record (or
+after it where an AXI error or a lane reset discarded the record store), that
+records chain by FIRST_SEQ and SAMPLE_COUNT, that every settled calendar holds
+one residue class per lane and at most 56 slots, that the capture ring tkd_cap
+accepted is the committed one, and that every AXI4 transfer with ID l lies in
+lane l's ring or buffers. The ring checks of ``tkd_cap_chk`` keep each SRAM
+access inside its lane's ring. These are simulation checks, not the planned
+proofs below. In the comparisons with the one-lane block model the record of
+an attempt whose rate is unknown is expected with RATE and OFFSET 0, because
+tkd_sch takes both only from a result with status OK, while the model writes
+the values of the analysis into it.
 
 Formal
 ------
@@ -1664,8 +1845,12 @@ known from the start of the next job, and the result comes one cycle earlier
 with unchanged fields. ``cyc_job_clear`` was added for it. It starts every job in the cycle after the
 previous result, also after aborts in the last twelve cycles before a result,
 when the spurious outputs carry the ids of the line qualities still in
-flight. On m028 four results of that test differ from the model in the hint
-and the offset.
+flight. Since the x^n peaks are interpolated, the result waits for the x^4
+and x^8 fractions, which end after every line quality, so the spurious
+outputs are overwritten before the result and no result differs. The
+checker of tkd_cyc_quality now requires every quality output to answer a
+request made since the last job clear, and that assertion kills m028 in
+``cyc_job_clear``.
 
 Row m032 survives without an answer, so ``make mutants`` fails and the
 tkd_sch rows are kept out of ``make ci``. It changes the default of
