@@ -101,7 +101,9 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | tkd_cyc rate within 2.5e-4, as above at C = 4,096 and 2,048 | reported | 87.3% and 51.3% | `make test` (`cyc_rate_accuracy`) |
 | tkd_cyc at roll-off 0.05, 300 captures at 15 dB | unknown, never a wrong rate | 296 unknown, 3 right, 1 wrong (missed) | `make test` (`cyc_unknown_rate`) |
 | tkd_cyc on two merged carriers, 50 captures | unknown | 50 unknown | `make test` (`cyc_merged_carriers`) |
-| tkd_cyc cycles per analysis | at most 13,000 | 12,390 | `make test` (`cyc_cycles_per_analysis`) |
+| tkd_cyc cycles per analysis | at most 13,000 | 12,474 | `make test` (`cyc_cycles_per_analysis`) |
+| tkd_cyc offset error of the hint line, interpolated x^n peaks, 60 captures per row, C = 8,192, 95th percentile in units of Rs | within twice the prototype figure: BPSK 15 dB 4.4e-6, QPSK 15 dB 8.8e-6, 8PSK 15 dB 1.6e-5, QPSK 10 dB 1.46e-5 | 2.6e-6, 4.8e-6, 5.7e-6, 6.7e-6 | `make test` (`cyc_offset_interp`) |
+| tkd_cyc offset error, floating-point prototype, 95th percentile in units of Rs at 6, 10 and 15 dB | below 1e-5 (x^4) and 5e-6 (x^8), the limit for a harmless turn over a block | BPSK x^2 8.1e-6, 3.4e-6, 2.2e-6; QPSK x^4 1.3e-5, 7.3e-6, 4.4e-6; 16QAM x^4 2.2e-5, 1.5e-5, 1.0e-5; 8PSK x^8 8.0e-6 at 15 dB | `make -C dv/model/py hint` |
 | tkd_cum correct class, 100 bursts of 4,096 symbols per class at Es/N0 15 dB | at least 95% per class | 100% for all seven classes | `make test` (`cum_classify`) |
 | tkd_cum at 11 dB and 8 dB (confusion matrices printed) | printed | 11 dB: 64QAM 98%, others 100%; 8 dB: 16QAM 94%, 64QAM 96%, others 100% | `make test` (`cum_classify`) |
 | tkd_cum pure noise, 100 bursts | rejected | 100 rejected | `make test` (`cum_classify`) |
@@ -116,6 +118,25 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | tkd_dma join FIFOs, three records of every lane back to back, every record merging | no overflow | none with four entries (the two-entry FIFOs overrun) | `make test` (`dma_join_crowd`) |
 | One lane in auto mode on a QPSK carrier through `tkd_top`, default tree | RUN with QPSK | QPSK in RUN with LOCK, RATE off by 2.2e-6 relative, two demodulated records | `make test` (`top_one_lane_smoke`) |
 | Use case 1 through `tkd_top`: one lane in auto mode per scenario, one seeded carrier per class and two low-rate carriers (3.3 to 31 Msym/s, D = 4 to 32, about 39 to 49 dB), three data bursts of 1,024 lane samples each | records and LLRs equal to the block model, the scenario's class committed | records and LLRs equal in all ten, class right in six and wrong in four (seed 1) | `make test` (`top_blind_lock_*`) |
+| Use case 2 through `tkd_top`: eight lanes in auto mode, one carrier each at 0.62 to 31 Msym/s (D = 4 to 256, all seven decimations), roll-off 0.1 to 0.29, unequal weights, 4K quotas filling the 32K pool | every lane in RUN with data, records and LLRs equal to the block model, no overflow, the carrier's class | all eight in RUN, 979 records and 666,432 LLR bytes equal to the block model, no overflow, RATE within 3.1e-4, class right in six and wrong in two (seed 1), 2.1 million cycles | `make test` (`top_eight_auto`) |
+| Commit with QUOTA one unit below the quota rule, CLEN 0, 1 and 2 | refused with code QUOTA | refused, lane stays OFF, for all three | `make test` (`top_eight_auto`) |
+| Use case 2 isolation: six carriers (D = 4 to 32) alone and beside a pure-noise lane and a lane whose ring stalls for 14 bursts | the six rings bit-identical to the run without the two lanes | 370 completions and 137,808 buffer bytes identical, every lane of both runs equal to the block model; noise lane 4 failed attempts and no data; 14 stalled bursts in 4 records (the last merging 11), CNT_DROP 301 equal to the DROP_COUNT sum, RUN with LOCK throughout | `make test` (`top_eight_isolation`) |
+| Analysis shares through `tkd_top`, weights 3, 1, 2, 2, 1, 1, 4, 2, D = 4 to 16, five lanes on noise, the first 64 cyclic jobs of all lanes | within 3% of weight | 0.00% for every lane (the retry spacing is exactly periodic, so the engine is not saturated) | `make test` (`top_share_weights`) |
+| Wait of a requesting lane for its cyclic job through `tkd_top` | within seven job budgets (91,000 cycles here) | 66,235 cycles | `make test` (`top_share_weights`) |
+| Retry captures of six lanes with a neighbour's weight changed and another lane off | unchanged | unchanged, every capture at c' = max(c + R, x) | `make test` (`top_share_weights`) |
+| A fifth lane at 56 of 64 reserved slots | refused and reported | waits in ADMIT with CNT_REFUSE 1, its overflow ends the attempt, admitted after a lane leaves | `make test` (`top_admission`) |
+| Replay handover from peak backlog B with k lanes in replay | within 64 ceil(k (B - 32) / 8) + 128 cycles, derived from the 8 spare slots (the pages give no bound) | longest 2,510 cycles against 2,752, 27,457 episodes | `make test` (`top_admission`) |
+| Repack for a D = 4 lane on a fragmented calendar | admitted, moved lanes' LLRs unchanged | admitted, three lanes moved, records and LLRs bit-identical to a run without the move | `make test` (`top_admission_repack`) |
+| AXI errors, a stalled ring and a lane reset under random AXI timing | other lanes bit-identical | lanes 0 and 4 identical (56 and 26 records), 174 groups dropped equal to the sum of DROP_COUNT, reset left with nothing outstanding after 829 cycles | `make test` (`top_axi_stress`) |
+| Use case 3 through `tkd_top`: one carrier at 31.25 Msym/s (D = 4, about 28 dB), QPSK to 8PSK to 32APSK, no maximum burst length | request within 512 symbols of each step, new class committed, records and LLRs equal to the block model | requests 214 and 248 symbols after the steps (68 and 102 at seed 2), 8PSK and 32APSK committed, records and LLRs equal, one epoch | `make test` (`top_mod_steps_up`) |
+| As above, 32APSK to 8PSK to QPSK to BPSK | as above | requests 31, 77 and 123 symbols after the steps (from a steady reclassification cycle), records and LLRs equal, QPSK and BPSK decided 8PSK (missed) | `make test` (`top_mod_steps_down`) |
+| Shadow bank rewrite of one of three streaming lanes | other lanes equal to the model, the lane switching at its next boundary | all records and LLRs equal to the block model, the lane unchanged in 9 bursts before its next boundary and changed in 3 after | `make test` (`top_reprogram_traffic`) |
+| Retune, lane reset, ring overflow and a carrier appearing at a retune, under traffic | closing record of the open burst, other lanes equal to the model, re-acquisition | retune record ends between commit write and take; reset closes the open buffer with ERROR; overflow cuts at the block end, but later acquisition records carry the old class (missed); new carrier locked; every record equal to the model | `make test` (`top_corner_*`) |
+| Global reset and a soft reset of every lane, eight lanes streaming | accesses in the first cycle after reset taken as specified | read and write in cycle 0 taken in cycle 1, each lane's first commit accepted 0 to 2 cycles after CTRL.RESET read 0, all lanes back in RUN | `make test` (`top_corner_reset_every_lane`) |
+| Use case 4: fixed-point MER against the floating-point chain at Es/N0 20 dB, 32APSK and 64QAM, timing phase, drift (up to 2e-4) and residual offset sweeps, 2.25 to 5.3 samples per symbol, 30 points | within 0.25 dB on every point | largest difference 0.01 dB (0.06 dB over seeds 1 to 3), fixed MER 19.2 to 20.2 dB | `make test` (`mer_32apsk_*`, `mer_64qam_*`) |
+| 32APSK and 64QAM at Es/N0 20 dB through `tkd_top`, 2.7 to 5.0 samples per symbol, class forced by the tree | records and LLRs equal to the block model | equal in all four, 12,352 to 27,648 LLRs each | `make test` (`top_mer_*`) |
+| Two overlapping carriers reported as one band | unknown rate, BACKOFF, a record per attempt | BACKOFF twice, CNT_RETRY 2, EVENT.RESTART, two records of zero symbols | `make test` (`top_detect_merged`) |
+| Roll-off 0.05, three carriers at 15, 20 and 25 dB, 9 captures through `tkd_top` | no wrong rate in RATE or a record | all 9 unknown, RATE 0 in the register and every record | `make test` (`top_detect_rolloff005`) |
 | 50 Msym/s QPSK, roll-off 0.35, Es/N0 28 dB, auto mode | DCODE by the dcode rule, RATE within 2.5e-4, QPSK in RUN | width 602 bins, DCODE 0, RATE off by 5.0e-7, decided 32APSK (missed) | `make test` (`top_acq_50msym`) |
 | QPSK whose occupied bandwidth lies on the dcode 0 to 1 boundary (256 bins), Es/N0 28 dB | as above | width 251, DCODE 1, RATE off by 1.6e-7, QPSK in RUN | `make test` (`top_acq_decimation_boundary`) |
 | Clean QPSK at 41.5 dB and 30 dB, 20,000 symbols after the decision | RUN without RECLASS | reclassification in the first one or two bursts after the decision, then QPSK in RUN (missed) | `make test` (`top_steady_41db`, `top_steady_30db`) |
@@ -129,11 +150,11 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | SymbiYosys proofs at small sizes | proved | FIFO order, DRR start bound and capture ring table proved unbounded, slot allocator to depth 10 | `make ci` (`formal`) |
 | tkd_psd synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 138,390 cells (95 regfile macros), worst slack +425 ps | `make synth TOP=tkd_psd` |
 | tkd_ddc synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 446,952 cells, 60,912 um2, worst slack +512 ps (one folded quarter-wave table per lane) | `make synth TOP=tkd_ddc` |
-| tkd_llr synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 250,123 cells, worst slack +289 ps (run before its log2 table moved to `rtl/common` and before the pipelining of its product select and monitor squares) | `make synth TOP=tkd_llr` |
-| tkd_dma synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 109,088 cells (17 regfile macros), worst slack +382 ps (before the four-entry join FIFOs and the held descriptor space) | `make synth TOP=tkd_dma` |
+| tkd_llr synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 260,493 cells (27 regfile macros), 39,291 um2, worst slack +398 ps on the lane scale select and its 16 x 17 product | `make synth TOP=tkd_llr` |
+| tkd_dma synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 143,832 cells (17 regfile macros), 23,298 um2, worst slack +263 ps from the lane reset through the write grant into the completion sequence count | `make synth TOP=tkd_dma` |
 | tkd_reg synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 64,201 cells, worst slack +943 ps | `make synth TOP=tkd_reg` |
 | tkd_cum synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 108,999 cells, worst slack +369 ps | `make synth TOP=tkd_cum` |
-| tkd_tim synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 328,670 cells, worst slack +349 ps (before the rotator table halves) | `make synth TOP=tkd_tim` |
+| tkd_tim synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 331,356 cells, 44,415 um2, worst slack +472 ps on the mu product (run before the correction queue became a flat vector) | `make synth TOP=tkd_tim` |
 | tkd_car synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 657,791 cells, worst slack +172 ps (before the tkd_car split, the rotator table halves and the pipelining of the phase step, noise gain and APSK chain) | `make synth TOP=tkd_car` |
 | tkd_cap synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 93,046 cells (16 SRAM macros), worst slack +493 ps | `make synth TOP=tkd_cap` |
 | tkd_sch synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 16,069 um2, worst slack +145 ps (before the bounded waits, the block margin, the overflow end and the lane split) |
