@@ -1599,7 +1599,7 @@ tkd_cap was removed, because its line is gone.
 
 The table gives the result of each row in the last run of ``make ci`` on
 main, and for the tkd_sch rows in ``python3 scripts/mutants.py run --units
-sch`` on the branch that added the rate confirmation, on seed 1.
+sch``, on seed 1.
 
 .. list-table::
    :header-rows: 1
