@@ -590,7 +590,7 @@ Global registers
      - COUNT
      - 15:0
      - RW
-     - 256
+     - 3072
      - symbols from the anchor to the first symbol of the acquisition block
    * - 0x0A8
      - CYC_THRESHOLD

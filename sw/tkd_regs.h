@@ -146,7 +146,7 @@
 #define TKD_REG_SCH_MAX_BURST_LENGTH_W   16u
 
 #define TKD_REG_SCH_SETTLE               0x00A4u
-#define TKD_REG_SCH_SETTLE_RST           0x00000100u
+#define TKD_REG_SCH_SETTLE_RST           0x00000C00u
 #define TKD_REG_SCH_SETTLE_COUNT_LSB     0u
 #define TKD_REG_SCH_SETTLE_COUNT_W       16u
 

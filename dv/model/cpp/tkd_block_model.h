@@ -38,7 +38,7 @@ struct GlobalSettings {
     uint32_t anchor_spacing = 1024;
     uint32_t retry_period = 0x100000;
     uint32_t max_burst = 256;
-    uint32_t settle = 256;
+    uint32_t settle = 3072;
     int cyc_rate_threshold = tkd_cyc::kRateThreshold;
     int cyc_hint_threshold = tkd_cyc::kHintThreshold;
 

@@ -167,8 +167,8 @@ int test_global_reset(TopBench& bench) {
         bench.result.fail("write taken in cycle %ld after reset, expected 1", write_done.accept_cycle - bench.cycle0);
     }
     bench.result.count_check();
-    if (read_done.resp != kRespOkay || read_done.data != 256) {
-        bench.result.fail("SCH_SETTLE read in cycle 1: 0x%08x resp %d, expected the reset value 256", read_done.data,
+    if (read_done.resp != kRespOkay || read_done.data != 3072) {
+        bench.result.fail("SCH_SETTLE read in cycle 1: 0x%08x resp %d, expected the reset value 3072", read_done.data,
                           read_done.resp);
     }
     bench.result.check(write_done.resp == kRespOkay, "write in cycle 1 answered OKAY");

@@ -39,7 +39,7 @@ inline const std::vector<RegSpec> kGlobalRegs = {
     {0x098, 0x00100000, kRw, 0x0FFFFFFF, "SCH_RETRY"},
     {0x09C, 32, kRw, 0x00000FFF, "SCH_HANDOVER"},
     {0x0A0, 256, kRw, 0x0000FFFF, "SCH_MAX_BURST"},
-    {0x0A4, 256, kRw, 0x0000FFFF, "SCH_SETTLE"},
+    {0x0A4, 3072, kRw, 0x0000FFFF, "SCH_SETTLE"},
     {0x0A8, 0x012A00EA, kRw, 0xFFFFFFFF, "CYC_THRESHOLD"},
     {0x0B0, 0x003B022C, kRw, 0xFFFFFFFF, "CAR_LOOP"},
     {0x0B4, 0x00000A0C, kRw, 0x00001F1F, "CAR_STEP"},
