@@ -9,10 +9,10 @@ stream. While a lane acquires, the equalizer adapts blind with CMA and the
 phase loop is off. After the first class commit the equalizer adapts with
 decision-directed LMS and the phase loop runs. During a cumulant block both
 hold, and at the block start the unit computes the noise gain of the held taps
-for tkd_cum. Over every block it also measures the phase of the
-constellation, which starts the phase loop at the decision, and for the APSK
-classes the residual carrier offset, because the cyclic unit gives no usable
-offset for them.
+for tkd_cum. Over every block it also measures the phase and the residual
+carrier offset of the constellation, which start the phase loop at the
+decision. For the APSK classes the offset comes from a separate estimate,
+because the cyclic unit gives no usable offset for them.
 
 Arithmetic follows the conventions of the tkd_tim page. The symbol token is
 defined in ``rtl/include/tkd_pipe_defs.vh`` (fields ``TKD_SY_*``). One
@@ -56,9 +56,10 @@ symbol is formed, the lane also:
 
 * scales the taps by ``sch_car_gain``, the signal gain that tkd_cum returns
   with the class, as f(n) = sat(rnd(f(n) gain, 14), 16) and F(n) = f(n) 2^16;
-* loads phi and the phi history with the phase of the block for BPSK to
-  64QAM except the APSK classes, or clears them, and sets omega to zero, or to
-  the offset estimate of the block for an APSK class (both below);
+* loads phi and the phi history with the phase of the block and omega with
+  the frequency of the block for BPSK, QPSK, 8PSK, 16QAM and 64QAM, clears
+  phi and loads omega with the APSK offset estimate for an APSK class, or
+  clears both for any other class code (all below);
 * enters RUN for a class of BPSK to 64QAM, or ACQ for any other class code.
 
 Any other boundary (maximum burst length, a software commit) changes nothing
@@ -248,40 +249,66 @@ two for 16APSK (r1, r2) and three for 32APSK (r1, r2, r3), read as unsigned
 that moves it into HOLD, for that token's symbol on, and from the first
 token of the epoch. Software must write radii that give unit mean energy.
 
-Phase of the block
-------------------
+Phase and frequency of the block
+--------------------------------
 
 After CMA the constellation sits at an arbitrary phase, and a square QAM
 pulled in by its decision-directed detector alone can take thousands of
-symbols from near 45 degrees. The unit therefore measures the phase of every
-block from the M-th power of the equalizer output and starts the phase loop
-there. Over the block symbols (as defined for the APSK estimate below) it
-forms:
+symbols from near 45 degrees. The residual offset that tkd_cyc leaves also
+turns the constellation, and a loop that starts from zero frequency has to
+pull it in after the decision. The unit therefore measures the phase and the
+frequency of every block from the M-th power of the equalizer output and
+starts the phase loop with both. Over the block symbols (as defined for the
+APSK estimate below), with j the index of a symbol within the block from
+zero, it forms:
 
 ::
 
    p2(k) = y(k) y(k),  p4(k) = p2(k) p2(k),  p8(k) = p4(k) p4(k)
    each part of each product: sat(rnd(re or im of the exact product, 15), 16)
    S2, S4, S8 = sums of p2, p4, p8 over the block, exact in 32 bits per part
+   A2, A4, A8 = sums over the symbols with j < 512, exact in 25 bits per part
+   B2, B4, B8 = sums over the symbols with 512 <= j < 1024, likewise
+   n          = number of block symbols, held at 16,383
 
-After the boundary that ends the block, v2, v4 and v8 are the CORDIC angles
-of S2, S4 and S8, each shifted first by the least amount, zero or more, that
-puts both parts in the signed 16-bit range. A block without symbols gives
-zero sums. The decision loads, in units of 2^-32 cycles:
+After the boundary that ends the block, v, a and b are the CORDIC angles of
+S, A and B for each M, each vector shifted first by the least amount, zero
+or more, that puts both parts in the signed 16-bit range. A block without
+symbols gives zero sums. For each M:
 
-======================== =====================================================
-Class                    phi0
-======================== =====================================================
-BPSK                     v2 << 15
-QPSK, 16QAM, 64QAM       ((v4 - 2^15) mod 2^16) << 14
-8PSK                     v8 << 13
-any other                0
-======================== =====================================================
+::
 
-The half turn for the M = 4 classes is the phase of the mean of s^4, which
-is negative and real for QPSK and the square QAMs. phi0 is the phase at the
-middle of the block, and it is correct only up to the M-fold symmetry of the
-constellation, which the decision-directed loop has as well.
+   d = (b - a) as a signed 16-bit value          turn of y^M in 512 symbols
+   u = (v + rnd(d (n + 31), 10)) mod 2^16        phase of y^M at symbol k0 + 15
+
+where k0 is the first symbol after the decision. The decision loads, in
+units of 2^-32 cycles for phi0 and 2^-36 cycles per symbol for omega:
+
+======================== ============================== ===============
+Class                    phi0                           omega
+======================== ============================== ===============
+BPSK                     u2 << 15                       d2 << 10
+QPSK, 16QAM, 64QAM       ((u4 - 2^15) mod 2^16) << 14   d4 << 9
+8PSK                     u8 << 13                       d8 << 8
+16APSK, 32APSK           0                              w12 or w16
+any other                0                              0
+======================== ============================== ===============
+
+d is sign-extended before the shift. The half turn for the M = 4 classes is
+the phase of the mean of s^4, which is negative and real for QPSK and the
+square QAMs. v is the phase at the middle of the block, and u carries it
+forward by (n + 31) / 2 symbols at the measured frequency, to the symbol
+k0 + 15 from which theta follows phi. Both are correct only up to the
+M-fold symmetry of the constellation, which the decision-directed loop has
+as well.
+
+The frequency is unambiguous while the residual offset stays below
+1/(1,024 M) of the symbol rate, which is 4.9e-4 for BPSK, 2.4e-4 for the
+M = 4 classes and 1.2e-4 for 8PSK, so it covers the line offsets of
+tkd_cyc. It uses the first 1,024 symbols of a block of any length. With a
+residual offset within the line error of tkd_cyc, the error of omega must
+stay below 6e-5 cycles per symbol at an Es/N0 of 10 dB and below 4e-5 at
+20 dB for every class from BPSK to 64QAM.
 
 APSK offset estimate
 --------------------
@@ -325,8 +352,9 @@ accumulated, because the class is not known until the block ends.
        omega = w
 
 The accumulators are 28 bits per
-part, 20 of them per lane, held in a tkd_ram_1r1w with one 1,120-bit word
-per lane because they would take the lane context past 4,096 bits. The
+part, 20 of them per lane, held in a tkd_ram_1r1w with one 1,420-bit word
+per lane together with the half sums A and B of the block (12 parts of 25
+bits), because they would take the lane context past 4,096 bits. The
 lagged angles and gates (288 bits per lane) stay in flip-flops. The
 CORDIC takes the vector to the right half plane (adding half a turn when I
 is negative), then runs 14 iterations i = 0 .. 13, rotating by
@@ -355,9 +383,10 @@ The following rules complete the description above.
 * w is kept exact, d is the 16-bit two's complement value of (v - p) mod
   2^16, and the loaded omega is sat(w, 32).
 
-w12, w16, v2, v4 and v8 are formed after the boundary token that ends the
-block, by one sequential engine that serves the lanes lowest first in 54
-cycles each. The decision token therefore must not reach tkd_car earlier
+w12, w16, u2, u4, u8, d2, d4 and d8 are formed after the boundary token that
+ends the block, by one sequential engine that serves the lanes lowest first
+in 60 cycles each. It takes the angles of 19 vectors through one CORDIC and
+forms the three products d (n + 31) beside the lag chain. The decision token therefore must not reach tkd_car earlier
 than 512 cycles after the boundary token of its lane when it commits a class
 from BPSK to 64QAM. The pause for the cumulant job is expected to cover
 this, and the bound checker reports estimates that are not ready at their
@@ -437,7 +466,8 @@ t + 30      rounding, errors written to the queue entry k mod 16
 
 The APSK estimate takes y(k) at t + 13 into a 15-stage CORDIC and the
 power q(k) beside it, and the powers p2, p4 and p8 are formed in six stages
-from t + 13 and added to the block sums at t + 31. At t + 29 the window power is updated and P latched,
+from t + 13, added to the block sums at t + 31 and to the half sums in the
+accumulator word at t + 33. At t + 29 the window power is updated and P latched,
 at t + 30 the gate products are formed, and at t + 31 the thresholds, the
 gates, the lag history (16 angles and gate pairs per lane, in flip-flops)
 and the ten angle differences are formed and the lane's accumulator word is
@@ -476,8 +506,8 @@ Module                 Contents
 ``tkd_car_error``      LMS error and phase detector
 ``tkd_car_noise``      noise gain engine
 ``tkd_car_apsk``       APSK power, window power, gates, lag history, power sums
-``tkd_car_apsk_acc``   unit vectors and the accumulator RAM
-``tkd_car_apsk_est``   estimate engine for w12, w16, v2, v4 and v8
+``tkd_car_apsk_acc``   unit vectors, half sums and the accumulator RAM
+``tkd_car_apsk_est``   estimate engine for w12, w16, u and d
 ``tkd_car_cordic``     CORDIC angle, used by the APSK front and the engine
 ====================== ========================================================
 
@@ -501,10 +531,10 @@ correction queue                832     16 entries of err, e, generation, valid
 phase loop                      69      phi, omega, settle count
 settings                        129     class, shifts, gains, bank, radii
 control                         26      epoch, mode, flags, counts, generation
-block estimates                 688     APSK lag history, thresholds, window
-                                        power, power sums S2 to S8, results
-                                        and flags
-total                           3,888
+block estimates                 745     APSK lag history, thresholds, window
+                                        power, block count, power sums S2 to
+                                        S8, results and flags
+total                           3,945
 =============================== ======= ==========================================
 
 The generation counts the entries into HOLD. An update is applied only when
@@ -572,15 +602,14 @@ Open numbers
 The APSK estimate has been run only at symbol level. 8PSK below about 13 dB
 and 16QAM at 6 dB get no line from tkd_cyc and start from the centroid
 offset, whose error (about 1e-2 of the rate) is beyond the lock-in range of
-the phase loop. Extending the estimate above to M = 8 on all symbols and
-M = 4 on the QAM corner points would cover them, and is not specified yet.
+the phase loop and far beyond the range of the frequency of the block, which
+then aliases. Lag differences of the M-th power over short lags, as in the
+APSK estimate, would cover them, and are not specified yet.
 
-The phase of the block removes the slow pull-in of the square QAMs from an
-arbitrary CMA phase, but the frequency still starts from zero at the
-decision for every class but APSK. In ``make -C dv/unit/car run SEED=3`` a
-64QAM lane with a residual offset of 6e-5 cycles per symbol reaches an MER
-of 19 dB only from 3,000 symbols after the decision, against the 2,500 of
-the MER runs under tkd_llr.
+The frequency of the block uses only its first 1,024 symbols. Its error
+for 16QAM and 64QAM, whose fourth power is mostly self-noise, stays near
+2e-5 cycles per symbol at 20 dB, and on a block longer than 1,024 symbols
+it is carried into the start phase over half the block.
 
 Two parts of the token pipeline still go beyond one 32-bit add or one
 16 x 16 multiply in a stage. The update rounding adds and shifts in one

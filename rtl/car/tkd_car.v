@@ -636,6 +636,7 @@ module tkd_car (
   wire [TKD_LANES*CAR_PHASE_W-1:0] apsk_omega12;
   wire [TKD_LANES*CAR_PHASE_W-1:0] apsk_omega16;
   wire [TKD_LANES*CAR_POWERS*CAR_ANGLE_W-1:0] apsk_theta;
+  wire [TKD_LANES*CAR_POWERS*CAR_ANGLE_W-1:0] apsk_delta;
 
   tkd_car_apsk u_apsk (
       .clk(clk),
@@ -654,16 +655,25 @@ module tkd_car (
       .est_ready(apsk_ready),
       .est_omega12(apsk_omega12),
       .est_omega16(apsk_omega16),
-      .est_theta(apsk_theta)
+      .est_theta(apsk_theta),
+      .est_delta(apsk_delta)
   );
 
   wire car_unused = ^{c18_valid, apsk_ready};
 
-  // omega of the decision: the estimate of the committed apsk order, zero otherwise
+  // omega of the decision from the estimate of the committed class
   wire [TKD_CLS_W-1:0] c3_cls = c3_side[SD_CLS+:TKD_CLS_W];
+  wire [CAR_POWERS*CAR_ANGLE_W-1:0] c3_delta_lane = apsk_delta[CAR_POWERS*CAR_ANGLE_W*c3_lane+:CAR_POWERS*CAR_ANGLE_W];
+  wire [CAR_ANGLE_W-1:0] c3_delta2 = c3_delta_lane[0+:CAR_ANGLE_W];
+  wire [CAR_ANGLE_W-1:0] c3_delta4 = c3_delta_lane[CAR_ANGLE_W+:CAR_ANGLE_W];
+  wire [CAR_ANGLE_W-1:0] c3_delta8 = c3_delta_lane[2*CAR_ANGLE_W+:CAR_ANGLE_W];
 
   assign c3_apsk_omega = (c3_cls == TKD_CLS_16APSK) ? apsk_omega12[CAR_PHASE_W*c3_lane+:CAR_PHASE_W]
                        : (c3_cls == TKD_CLS_32APSK) ? apsk_omega16[CAR_PHASE_W*c3_lane+:CAR_PHASE_W]
+                       : (c3_cls == TKD_CLS_BPSK) ? {{6{c3_delta2[CAR_ANGLE_W-1]}}, c3_delta2, 10'd0}
+                       : (c3_cls == TKD_CLS_8PSK) ? {{8{c3_delta8[CAR_ANGLE_W-1]}}, c3_delta8, 8'd0}
+                       : (c3_cls == TKD_CLS_QPSK || c3_cls == TKD_CLS_16QAM || c3_cls == TKD_CLS_64QAM)
+                       ? {{7{c3_delta4[CAR_ANGLE_W-1]}}, c3_delta4, 9'd0}
                        : {CAR_PHASE_W{1'b0}};
 
   // phase of the decision, the angle of y^M over the block divided by M

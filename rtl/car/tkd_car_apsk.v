@@ -15,7 +15,8 @@ module tkd_car_apsk (
     est_ready,
     est_omega12,
     est_omega16,
-    est_theta
+    est_theta,
+    est_delta
 );
 
   `include "tkd_defs.vh"
@@ -40,6 +41,7 @@ module tkd_car_apsk (
   output wire [TKD_LANES*CAR_PHASE_W-1:0] est_omega12;
   output wire [TKD_LANES*CAR_PHASE_W-1:0] est_omega16;
   output wire [TKD_LANES*CAR_POWERS*CAR_ANGLE_W-1:0] est_theta;
+  output wire [TKD_LANES*CAR_POWERS*CAR_ANGLE_W-1:0] est_delta;
 
   integer i;
   integer m;
@@ -248,13 +250,14 @@ module tkd_car_apsk (
   // h3: thresholds, gates, lag history and lagged angle differences
   reg [CAR_GATE_W-1:0] gate_thr12[0:TKD_LANES-1];
   reg [CAR_GATE_W-1:0] gate_thr16[0:TKD_LANES-1];
-  reg [4:0] lag_count[0:TKD_LANES-1];
+  reg [CAR_BLOCK_COUNT_W-1:0] block_count[0:TKD_LANES-1];
   reg [CAR_LAG_HIST*HIST_ENTRY_W-1:0] lag_hist[0:TKD_LANES-1];
   reg [TKD_LANES-1:0] acc_used;
 
   reg [CAR_GATE_W-1:0] h3_thr12;
   reg [CAR_GATE_W-1:0] h3_thr16;
-  reg [4:0] h3_count;
+  reg [CAR_BLOCK_COUNT_W-1:0] h3_count;
+  reg [1:0] h3_half;
   reg [CAR_LAG_HIST*HIST_ENTRY_W-1:0] h3_hist;
   reg h3_accumulate;
   reg h3_g12;
@@ -273,7 +276,9 @@ module tkd_car_apsk (
     thr_sum16 = {1'b0, h3_gate16} + (1 << 13);
     h3_thr12 = h3_enter ? thr_sum12[CAR_Q_W+CAR_RING_SQ_W-1:14] : gate_thr12[h3_lane];
     h3_thr16 = h3_enter ? thr_sum16[CAR_Q_W+CAR_RING_SQ_W-1:14] : gate_thr16[h3_lane];
-    h3_count = h3_enter ? 5'd0 : lag_count[h3_lane];
+    h3_count = h3_enter ? {CAR_BLOCK_COUNT_W{1'b0}} : block_count[h3_lane];
+    h3_half[0] = h3_count < CAR_HALF_LEN;
+    h3_half[1] = h3_count >= CAR_HALF_LEN && h3_count < 2 * CAR_HALF_LEN;
     h3_hist = lag_hist[h3_lane];
     h3_accumulate = h3_valid && h3_symbol && h3_hold;
     h3_g12 = {4'd0, h3_q} >= h3_thr12;
@@ -289,8 +294,8 @@ module tkd_car_apsk (
       lag_g12 = h3_hist[HIST_ENTRY_W*((1 << m) - 1)+CAR_ANGLE_W];
       lag_g16 = h3_hist[HIST_ENTRY_W*((1 << m) - 1)+CAR_ANGLE_W+1];
       lag_diff = sym_angle[31] - lag_angle;
-      h3_pair[m] = (h3_count >= (5'd1 << m)) && h3_g12 && lag_g12;
-      h3_pair[CAR_LAGS+m] = (h3_count >= (5'd1 << m)) && h3_g16 && lag_g16;
+      h3_pair[m] = (h3_count >= (1 << m)) && h3_g12 && lag_g12;
+      h3_pair[CAR_LAGS+m] = (h3_count >= (1 << m)) && h3_g16 && lag_g16;
       h3_phase[CAR_ANGLE_W*m+:CAR_ANGLE_W] = (lag_diff << 3) + (lag_diff << 2);
       h3_phase[CAR_ANGLE_W*(CAR_LAGS+m)+:CAR_ANGLE_W] = lag_diff << 4;
     end
@@ -316,17 +321,18 @@ module tkd_car_apsk (
     if (h3_valid) begin
       gate_thr12[h3_lane] <= h3_thr12;
       gate_thr16[h3_lane] <= h3_thr16;
-      lag_count[h3_lane] <= h3_count;
+      block_count[h3_lane] <= h3_count;
       if (h3_accumulate) begin
         lag_hist[h3_lane] <= {h3_hist[0+:(CAR_LAG_HIST-1)*HIST_ENTRY_W], h3_g16, h3_g12, sym_angle[31]};
-        if (h3_count != 5'd16) begin
-          lag_count[h3_lane] <= h3_count + 5'd1;
+        if (h3_count != {CAR_BLOCK_COUNT_W{1'b1}}) begin
+          block_count[h3_lane] <= h3_count + 1'b1;
         end
       end
     end
   end
 
-  // block sums of y^2, y^4 and y^8, restarted by the first block symbol
+  // block sums of y^2, y^4 and y^8, restarted by the first block symbol, and the same
+  // sums over block symbols 0 to 511 and 512 to 1023 in the accumulator word
   integer p;
   reg [2*CAR_POWERS*CAR_POW_W-1:0] pow_acc[0:TKD_LANES-1];
   reg [2*CAR_POWERS*CAR_POW_W-1:0] h3_pow_base;
@@ -334,7 +340,7 @@ module tkd_car_apsk (
   reg [CAR_POWERS*TKD_CPX_W-1:0] h3_pow_terms;
 
   always @(*) begin
-    h3_pow_base = (h3_count == 5'd0) ? {2 * CAR_POWERS * CAR_POW_W{1'b0}} : pow_acc[h3_lane];
+    h3_pow_base = (h3_count == {CAR_BLOCK_COUNT_W{1'b0}}) ? {2 * CAR_POWERS * CAR_POW_W{1'b0}} : pow_acc[h3_lane];
     h3_pow_terms = {pw_y8[31], pw_y4[31], pw_y2[31]};
     for (p = 0; p < 2 * CAR_POWERS; p = p + 1) begin
       h3_pow_next[CAR_POW_W*p+:CAR_POW_W] = h3_pow_base[CAR_POW_W*p+:CAR_POW_W]
@@ -362,10 +368,12 @@ module tkd_car_apsk (
       .in_valid(h3_valid),
       .in_lane(h3_lane),
       .in_accumulate(h3_accumulate),
-      .in_start(h3_count == 5'd0),
+      .in_start(h3_count == {CAR_BLOCK_COUNT_W{1'b0}}),
       .in_end(h3_end),
       .in_pair(h3_pair),
       .in_phase(h3_phase),
+      .in_half(h3_half),
+      .in_terms(h3_pow_terms),
       .end_valid(acc_end_valid),
       .end_lane(acc_end_lane),
       .dump_request(dump_request),
@@ -388,10 +396,12 @@ module tkd_car_apsk (
       .dump_word(dump_word),
       .dump_used(acc_used[dump_lane]),
       .dump_powers(pow_acc[dump_lane]),
+      .dump_count(block_count[dump_lane]),
       .est_ready(est_ready),
       .est_omega12(est_omega12),
       .est_omega16(est_omega16),
-      .est_theta(est_theta)
+      .est_theta(est_theta),
+      .est_delta(est_delta)
   );
 
 endmodule

@@ -8,6 +8,8 @@ module tkd_car_apsk_acc (
     in_end,
     in_pair,
     in_phase,
+    in_half,
+    in_terms,
     end_valid,
     end_lane,
     dump_request,
@@ -28,6 +30,8 @@ module tkd_car_apsk_acc (
   input wire in_end;
   input wire [CAR_ACCS-1:0] in_pair;
   input wire [CAR_ACCS*CAR_ANGLE_W-1:0] in_phase;
+  input wire [1:0] in_half;
+  input wire [CAR_POWERS*TKD_CPX_W-1:0] in_terms;
   output wire end_valid;
   output wire [TKD_LANE_W-1:0] end_lane;
   input wire dump_request;
@@ -47,6 +51,8 @@ module tkd_car_apsk_acc (
   reg [CAR_ACCS*9-1:0] h4_lower;
   reg [CAR_ACCS-1:0] h4_upper;
   reg [CAR_ACCS*2-1:0] h4_quadrant;
+  reg [1:0] h4_half;
+  reg [CAR_POWERS*TKD_CPX_W-1:0] h4_terms;
   integer q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -63,6 +69,8 @@ module tkd_car_apsk_acc (
     h4_start <= in_start;
     h4_end <= in_end;
     h4_pair <= in_pair;
+    h4_half <= in_half;
+    h4_terms <= in_terms;
     for (q = 0; q < CAR_ACCS; q = q + 1) begin
       h4_upper[q] <= in_phase[CAR_ANGLE_W*q+13];
       h4_lower[9*q+:9] <= in_phase[CAR_ANGLE_W*q+13] ? ~in_phase[CAR_ANGLE_W*q+4+:9] : in_phase[CAR_ANGLE_W*q+4+:9];
@@ -144,6 +152,8 @@ module tkd_car_apsk_acc (
   reg h5_accumulate;
   reg h5_start;
   reg h5_end;
+  reg [1:0] h5_half;
+  reg [CAR_POWERS*TKD_CPX_W-1:0] h5_terms;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -158,9 +168,11 @@ module tkd_car_apsk_acc (
     h5_accumulate <= h4_accumulate;
     h5_start <= h4_start;
     h5_end <= h4_end;
+    h5_half <= h4_half;
+    h5_terms <= h4_terms;
   end
 
-  // h5: accumulate and write back
+  // h5: accumulate and write back, the unit vectors and the half sums of the powers
   // A read misses the write made in its own cycle, so a word of the same lane
   // written two cycles earlier is taken from the bypass register.
   wire ram_re;
@@ -174,6 +186,7 @@ module tkd_car_apsk_acc (
   reg [TKD_LANE_W-1:0] bypass_lane_d2;
   reg [CAR_APSK_WORD_W-1:0] bypass_word_d1;
   reg [CAR_APSK_WORD_W-1:0] bypass_word_d2;
+  reg [TKD_SMP_W-1:0] half_term[0:2*CAR_POWERS-1];
   wire acc_write = h5_valid && h5_accumulate;
 
   always @(*) begin
@@ -189,6 +202,15 @@ module tkd_car_apsk_acc (
           + {{CAR_ACC_W - TKD_SMP_W + 4{h5_cos[m][TKD_SMP_W-5]}}, h5_cos[m]};
       acc_next[2*CAR_ACC_W*m+CAR_ACC_W+:CAR_ACC_W] = acc_base[2*CAR_ACC_W*m+CAR_ACC_W+:CAR_ACC_W]
           + {{CAR_ACC_W - TKD_SMP_W + 4{h5_sin[m][TKD_SMP_W-5]}}, h5_sin[m]};
+    end
+    for (m = 0; m < 2 * CAR_POWERS; m = m + 1) begin
+      half_term[m] = h5_terms[TKD_SMP_W*m+:TKD_SMP_W];
+      for (q = 0; q < 2; q = q + 1) begin
+        acc_next[CAR_ACC_WORD_W+CAR_HALF_SUM_W*(2*CAR_POWERS*q+m)+:CAR_HALF_SUM_W] =
+            acc_base[CAR_ACC_WORD_W+CAR_HALF_SUM_W*(2*CAR_POWERS*q+m)+:CAR_HALF_SUM_W]
+            + (h5_half[q] ? {{CAR_HALF_SUM_W - TKD_SMP_W{half_term[m][TKD_SMP_W-1]}}, half_term[m]}
+                          : {CAR_HALF_SUM_W{1'b0}});
+      end
     end
   end
 

@@ -11,10 +11,12 @@ module tkd_car_apsk_est (
     dump_word,
     dump_used,
     dump_powers,
+    dump_count,
     est_ready,
     est_omega12,
     est_omega16,
-    est_theta
+    est_theta,
+    est_delta
 );
 
   `include "tkd_defs.vh"
@@ -42,10 +44,12 @@ module tkd_car_apsk_est (
   input wire [CAR_APSK_WORD_W-1:0] dump_word;
   input wire dump_used;
   input wire [2*CAR_POWERS*CAR_POW_W-1:0] dump_powers;
+  input wire [CAR_BLOCK_COUNT_W-1:0] dump_count;
   output reg [TKD_LANES-1:0] est_ready;
   output wire [TKD_LANES*CAR_PHASE_W-1:0] est_omega12;
   output wire [TKD_LANES*CAR_PHASE_W-1:0] est_omega16;
   output wire [TKD_LANES*CAR_POWERS*CAR_ANGLE_W-1:0] est_theta;
+  output wire [TKD_LANES*CAR_POWERS*CAR_ANGLE_W-1:0] est_delta;
 
   integer i;
 
@@ -54,13 +58,15 @@ module tkd_car_apsk_est (
   reg [TKD_LANES-1:0] est_pending;
   reg [TKD_LANE_W-1:0] est_lane;
   reg [1:0] est_wait;
-  reg [3:0] est_issue;
-  reg [4:0] est_angle_wait;
+  reg [4:0] est_issue;
+  reg [CAR_CORDIC_STAGES:0] est_issued;
   reg [CAR_APSK_WORD_W-1:0] est_word;
   reg [CAR_ANGLE_W-1:0] est_v[0:CAR_VECTORS-1];
   reg [2*CAR_POWERS*CAR_POW_W-1:0] est_pow;
+  reg [CAR_BLOCK_COUNT_W-1:0] est_count;
   reg [CAR_POWERS*CAR_ANGLE_W-1:0] est_out_phase[0:TKD_LANES-1];
-  reg [3:0] est_collect;
+  reg [CAR_POWERS*CAR_ANGLE_W-1:0] est_out_delta[0:TKD_LANES-1];
+  reg [4:0] est_collect;
   reg [2:0] est_step;
   reg [1:0] est_phase;
   reg signed [CAR_EST_W-1:0] est_w12;
@@ -83,25 +89,33 @@ module tkd_car_apsk_est (
   end
 
 
-  // normalized vector est_issue: ten APSK accumulators, then the three power sums
+  // normalized vector est_issue: ten APSK accumulators, the three block sums, then the
+  // three first-half and the three second-half sums of the powers
   reg signed [CAR_POW_W-1:0] norm_re;
   reg signed [CAR_POW_W-1:0] norm_im;
   reg [4:0] norm_shift;
   reg signed [CAR_POW_W-1:0] norm_re_shifted;
   reg signed [CAR_POW_W-1:0] norm_im_shifted;
   reg [TKD_CPX_W-1:0] norm_vector;
-  reg [3:0] norm_power;
+  reg [4:0] norm_power;
+  reg [4:0] norm_half;
 
   always @(*) begin
-    norm_power = est_issue - CAR_ACCS[3:0];
+    norm_power = est_issue - CAR_ACCS[4:0];
+    norm_half = est_issue - CAR_ACCS[4:0] - CAR_POWERS[4:0];
     if (est_issue < CAR_ACCS) begin
       norm_re = {{CAR_POW_W - CAR_ACC_W{est_word[2*CAR_ACC_W*est_issue+CAR_ACC_W-1]}},
                  est_word[2*CAR_ACC_W*est_issue+:CAR_ACC_W]};
       norm_im = {{CAR_POW_W - CAR_ACC_W{est_word[2*CAR_ACC_W*est_issue+2*CAR_ACC_W-1]}},
                  est_word[2*CAR_ACC_W*est_issue+CAR_ACC_W+:CAR_ACC_W]};
-    end else begin
+    end else if (est_issue < CAR_ACCS + CAR_POWERS) begin
       norm_re = est_pow[2*CAR_POW_W*norm_power+:CAR_POW_W];
       norm_im = est_pow[2*CAR_POW_W*norm_power+CAR_POW_W+:CAR_POW_W];
+    end else begin
+      norm_re = {{CAR_POW_W - CAR_HALF_SUM_W{est_word[CAR_ACC_WORD_W+2*CAR_HALF_SUM_W*norm_half+CAR_HALF_SUM_W-1]}},
+                 est_word[CAR_ACC_WORD_W+2*CAR_HALF_SUM_W*norm_half+:CAR_HALF_SUM_W]};
+      norm_im = {{CAR_POW_W - CAR_HALF_SUM_W{est_word[CAR_ACC_WORD_W+2*CAR_HALF_SUM_W*norm_half+2*CAR_HALF_SUM_W-1]}},
+                 est_word[CAR_ACC_WORD_W+2*CAR_HALF_SUM_W*norm_half+CAR_HALF_SUM_W+:CAR_HALF_SUM_W]};
     end
     norm_shift = 5'd0;
     for (i = CAR_POW_W - 2; i >= TKD_SMP_W - 1; i = i - 1) begin
@@ -128,6 +142,22 @@ module tkd_car_apsk_est (
       .in_x(est_vector),
       .out_angle(est_angle)
   );
+
+  // frequency of each power as the angle of the second half sum less that of the first, and the
+  // angle of the block sum taken forward by delta (n + 31) / 1024 to the phase loop start
+  localparam [31:0] EXT_HALF = 32'd512;
+  reg [CAR_POWERS*CAR_ANGLE_W-1:0] est_delta_v;
+  reg [CAR_POWERS*CAR_ANGLE_W-1:0] est_ext;
+  reg signed [31:0] ext_product;
+  wire [CAR_ANGLE_W-2:0] ext_span = {1'b0, est_count} + 15'd31;
+
+  always @(*) begin
+    for (i = 0; i < CAR_POWERS; i = i + 1) begin
+      est_delta_v[CAR_ANGLE_W*i+:CAR_ANGLE_W] = est_v[CAR_ACCS+2*CAR_POWERS+i] - est_v[CAR_ACCS+CAR_POWERS+i];
+    end
+  end
+
+  wire apsk_ext_unused = ^{ext_product[31:26], ext_product[9:0]};
 
   // lag chains of both orders, four cycles per lag
   // only bits 35:20 of M L w are used, so the products are kept modulo 2^36
@@ -170,9 +200,9 @@ module tkd_car_apsk_est (
       est_ready <= {TKD_LANES{1'b0}};
       est_lane <= {TKD_LANE_W{1'b0}};
       est_wait <= 2'd0;
-      est_issue <= 4'd0;
-      est_angle_wait <= 5'd0;
-      est_collect <= 4'd0;
+      est_issue <= 5'd0;
+      est_issued <= {CAR_CORDIC_STAGES + 1{1'b0}};
+      est_collect <= 5'd0;
       est_step <= 3'd0;
       est_phase <= 2'd0;
     end else begin
@@ -193,28 +223,22 @@ module tkd_car_apsk_est (
         ST_WAIT: begin
           est_wait <= est_wait - 2'd1;
           if (est_wait == 2'd1) begin
-            est_issue <= 4'd0;
+            est_issue <= 5'd0;
+            est_collect <= 5'd0;
             est_state <= ST_ISSUE;
           end
         end
         ST_ISSUE: begin
-          est_issue <= est_issue + 4'd1;
+          est_issue <= est_issue + 5'd1;
           if (est_issue == CAR_VECTORS - 1) begin
-            est_angle_wait <= CAR_CORDIC_STAGES[4:0] + 5'd1 - CAR_VECTORS[4:0];
-            est_collect <= 4'd0;
             est_state <= ST_ANGLE;
           end
         end
         ST_ANGLE: begin
-          if (est_angle_wait != 5'd0) begin
-            est_angle_wait <= est_angle_wait - 5'd1;
-          end else begin
-            est_collect <= est_collect + 4'd1;
-            if (est_collect == CAR_VECTORS - 1) begin
-              est_step <= 3'd0;
-              est_phase <= 2'd0;
-              est_state <= ST_CHAIN;
-            end
+          if (est_issued[CAR_CORDIC_STAGES] && est_collect == CAR_VECTORS - 1) begin
+            est_step <= 3'd0;
+            est_phase <= 2'd0;
+            est_state <= ST_CHAIN;
           end
         end
         ST_CHAIN: begin
@@ -231,6 +255,10 @@ module tkd_car_apsk_est (
           est_state <= ST_IDLE;
         end
       endcase
+      est_issued <= {est_issued[CAR_CORDIC_STAGES-1:0], est_state == ST_ISSUE};
+      if (est_issued[CAR_CORDIC_STAGES]) begin
+        est_collect <= est_collect + 5'd1;
+      end
       if (end_valid) begin
         est_pending[end_lane] <= 1'b1;
       end
@@ -244,13 +272,27 @@ module tkd_car_apsk_est (
     if (est_state == ST_WAIT && est_wait == 2'd1) begin
       est_word <= dump_used ? dump_word : {CAR_APSK_WORD_W{1'b0}};
       est_pow <= dump_used ? dump_powers : {2 * CAR_POWERS * CAR_POW_W{1'b0}};
+      est_count <= dump_count;
     end
-    if (est_state == ST_ANGLE && est_angle_wait == 5'd0) begin
+    if (est_issued[CAR_CORDIC_STAGES]) begin
       est_v[est_collect] <= est_angle;
     end
     if (est_state == ST_ANGLE) begin
       est_w12 <= {CAR_EST_W{1'b0}};
       est_w16 <= {CAR_EST_W{1'b0}};
+    end
+    if (est_state == ST_CHAIN && est_step < CAR_POWERS) begin
+      case (est_phase)
+        2'd0: begin
+          ext_product <= $signed(est_delta_v[CAR_ANGLE_W*est_step+:CAR_ANGLE_W]) * $signed({1'b0, ext_span})
+                       + $signed(EXT_HALF);
+        end
+        2'd1: begin
+          est_ext[CAR_ANGLE_W*est_step+:CAR_ANGLE_W] <= est_v[CAR_ACCS+{2'b00, est_step}] + ext_product[25:10];
+        end
+        default: begin
+        end
+      endcase
     end
     if (est_state == ST_CHAIN) begin
       case (est_phase)
@@ -260,8 +302,8 @@ module tkd_car_apsk_est (
           chain_p16 <= chain_w16_low << ({1'b0, est_step} + 4'd4);
         end
         2'd1: begin
-          chain_d12 <= est_v[{1'b0, est_step}] - chain_p12[35:20];
-          chain_d16 <= est_v[CAR_LAGS+{1'b0, est_step}] - chain_p16[35:20];
+          chain_d12 <= est_v[{2'b00, est_step}] - chain_p12[35:20];
+          chain_d16 <= est_v[CAR_LAGS+{2'b00, est_step}] - chain_p16[35:20];
         end
         2'd2: begin
           chain_inc12 <= $signed(chain_d12) * $signed({1'b0, CAR_RECIP12}) + chain_half;
@@ -277,11 +319,15 @@ module tkd_car_apsk_est (
     if (est_state == ST_STORE) begin
       est_out12[est_lane] <= sat32(est_w12);
       est_out16[est_lane] <= sat32(est_w16);
-      est_out_phase[est_lane] <= {est_v[CAR_ACCS+2], est_v[CAR_ACCS+1] - CAR_HALF_TURN, est_v[CAR_ACCS]};
+      est_out_phase[est_lane] <= {est_ext[2*CAR_ANGLE_W+:CAR_ANGLE_W],
+                                  est_ext[CAR_ANGLE_W+:CAR_ANGLE_W] - CAR_HALF_TURN,
+                                  est_ext[0+:CAR_ANGLE_W]};
+      est_out_delta[est_lane] <= est_delta_v;
     end
   end
 
   wire apsk_chain_unused = ^{chain_p12[19:0], chain_p16[19:0]};
+
 
   genvar l;
   generate
@@ -289,6 +335,7 @@ module tkd_car_apsk_est (
       assign est_omega12[CAR_PHASE_W*l+:CAR_PHASE_W] = est_out12[l];
       assign est_omega16[CAR_PHASE_W*l+:CAR_PHASE_W] = est_out16[l];
       assign est_theta[CAR_POWERS*CAR_ANGLE_W*l+:CAR_POWERS*CAR_ANGLE_W] = est_out_phase[l];
+      assign est_delta[CAR_POWERS*CAR_ANGLE_W*l+:CAR_POWERS*CAR_ANGLE_W] = est_out_delta[l];
     end
   endgenerate
 

@@ -50,7 +50,7 @@ localparam CAR_ACC_W = 28;
 localparam CAR_ACCS = 10;
 localparam CAR_LAGS = 5;
 localparam CAR_LAG_HIST = 16;
-localparam CAR_APSK_WORD_W = CAR_ACCS * 2 * CAR_ACC_W;
+localparam CAR_ACC_WORD_W = CAR_ACCS * 2 * CAR_ACC_W;
 localparam CAR_Q_W = 18;
 localparam CAR_WINDOW_SUM_W = 26;
 localparam CAR_RING_SQ_W = 18;
@@ -58,10 +58,15 @@ localparam CAR_GATE_W = 22;
 localparam CAR_EST_W = 40;
 localparam CAR_RECIP12 = 17'd87381;
 
-// phase at the decision from y^2, y^4 and y^8 over the block
+// phase and frequency at the decision from y^2, y^4 and y^8 over the block
 localparam CAR_POWERS = 3;
 localparam CAR_POW_W = 32;
-localparam CAR_VECTORS = CAR_ACCS + CAR_POWERS;
+localparam CAR_HALF_SUM_W = 25;
+localparam CAR_HALF_LEN = 512;
+localparam CAR_HALF_WORD_W = 2 * CAR_POWERS * 2 * CAR_HALF_SUM_W;
+localparam CAR_APSK_WORD_W = CAR_ACC_WORD_W + CAR_HALF_WORD_W;
+localparam CAR_BLOCK_COUNT_W = 14;
+localparam CAR_VECTORS = CAR_ACCS + 3 * CAR_POWERS;
 localparam CAR_HALF_TURN = 16'h8000;
 
 // round(2^16 atan(2^-i) / (2 pi)), i = 0 .. 13

@@ -206,6 +206,7 @@ uint32_t Model::theta_for(Lane& lane, uint64_t k) {
 void Model::apsk_accumulate(Lane& lane, int32_t y_re, int32_t y_im, int64_t q) {
     int64_t p_re = y_re;
     int64_t p_im = y_im;
+    const uint32_t index = lane.block_count;
     for (int power = 0; power < 3; ++power) {
         const int64_t next_re = sat(rnd(p_re * p_re - p_im * p_im, 15), 16);
         const int64_t next_im = sat(rnd(2 * p_re * p_im, 15), 16);
@@ -213,7 +214,13 @@ void Model::apsk_accumulate(Lane& lane, int32_t y_re, int32_t y_im, int64_t q) {
         p_im = next_im;
         lane.power_re[power] = wrap(lane.power_re[power] + p_re, 32);
         lane.power_im[power] = wrap(lane.power_im[power] + p_im, 32);
+        if (index < 2 * kHalf) {
+            const int half = index < kHalf ? 0 : 1;
+            lane.half_re[half][power] += p_re;
+            lane.half_im[half][power] += p_im;
+        }
     }
+    if (lane.block_count < kBlockCountMax) ++lane.block_count;
 
     const int32_t angle = cordic_angle(y_re, y_im);
     const std::array<bool, 2> gate = {q >= lane.gate12, q >= lane.gate16};
@@ -260,22 +267,49 @@ int64_t Model::apsk_estimate(const Lane& lane, unsigned cls) const {
     return w;
 }
 
-uint32_t Model::block_phase(const Lane& lane, unsigned cls) const {
-    int power = -1;
-    if (cls == kBpsk) power = 0;
-    if (cls == kQpsk || cls == k16qam || cls == k64qam) power = 1;
-    if (cls == k8psk) power = 2;
-    if (power < 0) return 0;
-    int64_t s_re = lane.power_re[power];
-    int64_t s_im = lane.power_im[power];
-    while (s_re < -32768 || s_re > 32767 || s_im < -32768 || s_im > 32767) {
-        s_re >>= 1;
-        s_im >>= 1;
+namespace {
+
+int power_of(unsigned cls) {
+    if (cls == kBpsk) return 0;
+    if (cls == kQpsk || cls == k16qam || cls == k64qam) return 1;
+    if (cls == k8psk) return 2;
+    return -1;
+}
+
+int32_t sum_angle(int64_t re, int64_t im) {
+    while (re < -32768 || re > 32767 || im < -32768 || im > 32767) {
+        re >>= 1;
+        im >>= 1;
     }
-    const uint32_t v = uint32_t(cordic_angle(s_re, s_im));
+    return cordic_angle(re, im);
+}
+
+}  // namespace
+
+// angle of the M-th power over the second half of the block minus that over the first, 2^-16 turns
+static int32_t half_delta(const Lane& lane, int power) {
+    const int32_t first = sum_angle(lane.half_re[0][power], lane.half_im[0][power]);
+    const int32_t second = sum_angle(lane.half_re[1][power], lane.half_im[1][power]);
+    return int32_t(wrap(second - first, 16));
+}
+
+uint32_t Model::block_phase(const Lane& lane, unsigned cls) const {
+    const int power = power_of(cls);
+    if (power < 0) return 0;
+
+    // the angle over the block, taken forward from its centre to symbol k0 + 15
+    const int64_t centre = sum_angle(lane.power_re[power], lane.power_im[power]);
+    const int64_t span = int64_t(lane.block_count) + 31;
+    const uint32_t v = uint32_t(centre + rnd(int64_t(half_delta(lane, power)) * span, 10)) & 0xFFFFu;
     if (power == 0) return v << 15;
     if (power == 1) return ((v - 32768u) & 0xFFFFu) << 14;
     return v << 13;
+}
+
+int64_t Model::block_omega(const Lane& lane, unsigned cls) const {
+    const int power = power_of(cls);
+    if (power < 0) return 0;
+    return int64_t(half_delta(lane, power)) * (int64_t(1) << (10 - power));
 }
 
 void Model::block_start(Lane& lane, unsigned lane_index, const LaneSettings& port) {
@@ -319,6 +353,9 @@ void Model::block_start(Lane& lane, unsigned lane_index, const LaneSettings& por
     for (auto& order : lane.acc_im) order.fill(0);
     lane.power_re.fill(0);
     lane.power_im.fill(0);
+    lane.block_count = 0;
+    for (auto& half : lane.half_re) half.fill(0);
+    for (auto& half : lane.half_im) half.fill(0);
 }
 
 void Model::decide(Lane& lane, unsigned lane_index, unsigned gain) {
@@ -334,11 +371,12 @@ void Model::decide(Lane& lane, unsigned lane_index, unsigned gain) {
     lane.phi = lane.phi_start;
     lane.loop_index = lane.symbols;
     lane.loop_base = lane.symbols;
-    lane.omega = 0;
     if (lane.cls == k16apsk || lane.cls == k32apsk) {
         lane.omega = sat(apsk_estimate(lane, lane.cls), 32);
-        omega_loaded[lane_index].push_back(lane.omega);
+    } else {
+        lane.omega = block_omega(lane, lane.cls);
     }
+    omega_loaded[lane_index].push_back(lane.omega);
     const bool run = lane.cls >= kBpsk && lane.cls <= k64qam;
     lane.mode = run ? kRun : kAcq;
     lane.acq_flag = !run;

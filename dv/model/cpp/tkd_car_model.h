@@ -14,6 +14,8 @@ constexpr int kTaps = 12;
 constexpr int kUpdateDelay = 16;
 constexpr int kPhaseDelay = 15;
 constexpr int kWindow = 256;
+constexpr uint32_t kHalf = 512;
+constexpr uint32_t kBlockCountMax = (1u << 14) - 1;
 
 enum Class : unsigned {
     kNone = 0,
@@ -134,6 +136,11 @@ struct Lane {
     // phase of the block from the second, fourth and eighth powers
     std::array<int64_t, 3> power_re{};
     std::array<int64_t, 3> power_im{};
+
+    // sums of the same powers over block symbols 0 to 511 and 512 to 1023
+    uint32_t block_count = 0;
+    std::array<std::array<int64_t, 3>, 2> half_re{};
+    std::array<std::array<int64_t, 3>, 2> half_im{};
 };
 
 // constellation points of a class in Q2.14, indexed by label
@@ -175,6 +182,7 @@ class Model {
     void apsk_accumulate(Lane& lane, int32_t y_re, int32_t y_im, int64_t q);
     int64_t apsk_estimate(const Lane& lane, unsigned cls) const;
     uint32_t block_phase(const Lane& lane, unsigned cls) const;
+    int64_t block_omega(const Lane& lane, unsigned cls) const;
     std::array<Lane, kLanes> lanes_;
 };
 

@@ -86,7 +86,7 @@ int run_lock(Bench& bench, unsigned cls, const char* name) {
         measure_lock(bench, 2 * variant + int(cls % 2), streams[variant], kEsN0 - 1.0, name);
     for (int lane = 0; lane < kLanes; ++lane) {
         for (int64_t omega : bench.model().omega_loaded[lane])
-            std::printf("  lane %d: apsk offset estimate %.6f cycles per symbol\n", lane, double(omega) / 68719476736.0);
+            std::printf("  lane %d: offset estimate %.6f cycles per symbol\n", lane, double(omega) / 68719476736.0);
     }
     return 0;
 }
@@ -126,6 +126,40 @@ int test_apsk_estimate(Bench& bench) {
     }
     return 0;
 }
+
+// frequency of the block for the classes with a line, residual within the line error of tkd_cyc, against
+// the bounds of the tkd_car page (Phase and frequency of the block)
+int run_frequency(Bench& bench, double esn0_db, double bound) {
+    const unsigned classes[kLanes] = {tkd_car::kBpsk,  tkd_car::kQpsk,  tkd_car::k8psk,  tkd_car::k16qam,
+                                      tkd_car::k64qam, tkd_car::kQpsk, tkd_car::k16qam, tkd_car::k64qam};
+    const char* names[8] = {"", "bpsk", "qpsk", "8psk", "16apsk", "32apsk", "16qam", "64qam"};
+    std::array<double, kLanes> residual{};
+    for (int lane = 0; lane < kLanes; ++lane) {
+        const unsigned cls = classes[lane];
+        LaneSpec spec = lock_spec(cls, lane % 4);
+        spec.residual = line_error(cls) * (-1.0 + 2.0 * double(bench.rng() % 10001) / 10000.0);
+        spec.channel.esn0_db = esn0_db;
+        spec.channel.symbols = spec.block_at + spec.block_symbols + 600;
+        residual[lane] = spec.residual;
+        bench.settings[lane].bank = spec.bank;
+        bench.add(unsigned(lane), make_lane_stream(bench.rng, spec, unsigned(lane)), cls);
+    }
+    bench.run(kWatchdog);
+    bench.compare("block frequency");
+    for (int lane = 0; lane < kLanes; ++lane) {
+        const auto& loaded = bench.model().omega_loaded[lane];
+        bench.result().check(loaded.size() == 1, "one estimate per lane");
+        if (loaded.empty()) continue;
+        const double error = std::fabs(double(loaded[0]) / 68719476736.0 - residual[lane]);
+        std::printf("  lane %d %-5s %.0f dB: residual %9.2e, error %.2e cycles per symbol\n", lane,
+                    names[classes[lane]], esn0_db, residual[lane], error);
+        bench.result().check(error < bound, "block frequency within the bound");
+    }
+    return 0;
+}
+
+int test_frequency_10db(Bench& bench) { return run_frequency(bench, 10.0, 6e-5); }
+int test_frequency_20db(Bench& bench) { return run_frequency(bench, 20.0, 4e-5); }
 
 // cma until the decision, then decision-directed for a class, acquisition again for none and reject
 int test_cma_to_dd(Bench& bench) {
@@ -582,6 +616,8 @@ int main(int argc, char** argv) {
         {"car_lock_16qam", test_lock_16qam, 20000},
         {"car_lock_64qam", test_lock_64qam, 20000},
         {"car_apsk_offset", test_apsk_estimate, 20000},
+        {"car_frequency_10db", test_frequency_10db, 20000},
+        {"car_frequency_20db", test_frequency_20db, 20000},
         {"car_cma_to_dd", test_cma_to_dd, 20000},
         {"car_hold", test_hold, 20000},
         {"car_noise_gain", test_noise_gain, 20000},
