@@ -145,10 +145,10 @@ module tkd_car_apsk_est (
 
   // frequency of each power as the angle of the second half sum less that of the first, and the
   // angle of the block sum taken forward by delta (n + 31) / 1024 to the phase loop start
-  localparam [31:0] EXT_HALF = 32'd512;
   reg [CAR_POWERS*CAR_ANGLE_W-1:0] est_delta_v;
   reg [CAR_POWERS*CAR_ANGLE_W-1:0] est_ext;
   reg signed [31:0] ext_product;
+  reg [CAR_ANGLE_W:0] ext_round;
   wire [CAR_ANGLE_W-2:0] ext_span = {1'b0, est_count} + 15'd31;
 
   always @(*) begin
@@ -157,7 +157,7 @@ module tkd_car_apsk_est (
     end
   end
 
-  wire apsk_ext_unused = ^{ext_product[31:26], ext_product[9:0]};
+  wire apsk_ext_unused = ^{ext_product[31:26], ext_product[8:0], ext_round[0]};
 
   // lag chains of both orders, four cycles per lag
   // only bits 35:20 of M L w are used, so the products are kept modulo 2^36
@@ -284,11 +284,13 @@ module tkd_car_apsk_est (
     if (est_state == ST_CHAIN && est_step < CAR_POWERS) begin
       case (est_phase)
         2'd0: begin
-          ext_product <= $signed(est_delta_v[CAR_ANGLE_W*est_step+:CAR_ANGLE_W]) * $signed({1'b0, ext_span})
-                       + $signed(EXT_HALF);
+          ext_product <= $signed(est_delta_v[CAR_ANGLE_W*est_step+:CAR_ANGLE_W]) * $signed({1'b0, ext_span});
         end
         2'd1: begin
-          est_ext[CAR_ANGLE_W*est_step+:CAR_ANGLE_W] <= est_v[CAR_ACCS+{2'b00, est_step}] + ext_product[25:10];
+          ext_round <= ext_product[25:9] + 17'd1;
+        end
+        2'd2: begin
+          est_ext[CAR_ANGLE_W*est_step+:CAR_ANGLE_W] <= est_v[CAR_ACCS+{2'b00, est_step}] + ext_round[16:1];
         end
         default: begin
         end
