@@ -601,6 +601,12 @@ meets the threshold with that gain.
        residual within +-0.015, estimate within 6e-4 cycles per symbol
      - D13
      - exists
+   * - ``car_frequency_10db``, ``car_frequency_20db``
+     - frequency of the block for BPSK, QPSK, 8PSK, 16QAM and 64QAM over
+       1,024-symbol blocks, residual within the tkd_cyc line error, omega
+       within 6e-5 cycles per symbol at 10 dB and 4e-5 at 20 dB
+     - 
+     - exists
    * - ``car_cma_to_dd``
      - ACQ flag, label and class across decisions to a class, NONE and REJECT
      - 

@@ -278,8 +278,8 @@ symbols gives zero sums. For each M:
 
 ::
 
-   d = (b - a) as a signed 16-bit value          turn of y^M in 512 symbols
-   u = (v + rnd(d (n + 31), 10)) mod 2^16        phase of y^M at symbol k0 + 15
+   h = (b - a) as a signed 16-bit value          turn of y^M in 512 symbols
+   u = (v + rnd(h (n + 31), 10)) mod 2^16        phase of y^M at symbol k0 + 15
 
 where k0 is the first symbol after the decision. The decision loads, in
 units of 2^-32 cycles for phi0 and 2^-36 cycles per symbol for omega:
@@ -287,14 +287,14 @@ units of 2^-32 cycles for phi0 and 2^-36 cycles per symbol for omega:
 ======================== ============================== ===============
 Class                    phi0                           omega
 ======================== ============================== ===============
-BPSK                     u2 << 15                       d2 << 10
-QPSK, 16QAM, 64QAM       ((u4 - 2^15) mod 2^16) << 14   d4 << 9
-8PSK                     u8 << 13                       d8 << 8
+BPSK                     u2 << 15                       h2 << 10
+QPSK, 16QAM, 64QAM       ((u4 - 2^15) mod 2^16) << 14   h4 << 9
+8PSK                     u8 << 13                       h8 << 8
 16APSK, 32APSK           0                              w12 or w16
 any other                0                              0
 ======================== ============================== ===============
 
-d is sign-extended before the shift. The half turn for the M = 4 classes is
+h is sign-extended before the shift. The half turn for the M = 4 classes is
 the phase of the mean of s^4, which is negative and real for QPSK and the
 square QAMs. v is the phase at the middle of the block, and u carries it
 forward by (n + 31) / 2 symbols at the measured frequency, to the symbol
@@ -383,12 +383,13 @@ The following rules complete the description above.
 * w is kept exact, d is the 16-bit two's complement value of (v - p) mod
   2^16, and the loaded omega is sat(w, 32).
 
-w12, w16, u2, u4, u8, d2, d4 and d8 are formed after the boundary token that
+w12, w16, u2, u4, u8, h2, h4 and h8 are formed after the boundary token that
 ends the block, by one sequential engine that serves the lanes lowest first
 in 60 cycles each. It takes the angles of 19 vectors through one CORDIC and
-forms the three products d (n + 31) beside the lag chain. The decision token therefore must not reach tkd_car earlier
-than 512 cycles after the boundary token of its lane when it commits a class
-from BPSK to 64QAM. The pause for the cumulant job is expected to cover
+forms the three products h (n + 31) in the cycles of the lag chain. The
+decision token therefore must not reach tkd_car earlier than 512 cycles
+after the boundary token of its lane when it commits a class from BPSK to
+64QAM. The pause for the cumulant job is expected to cover
 this, and the bound checker reports estimates that are not ready at their
 decision.
 
@@ -507,7 +508,7 @@ Module                 Contents
 ``tkd_car_noise``      noise gain engine
 ``tkd_car_apsk``       APSK power, window power, gates, lag history, power sums
 ``tkd_car_apsk_acc``   unit vectors, half sums and the accumulator RAM
-``tkd_car_apsk_est``   estimate engine for w12, w16, u and d
+``tkd_car_apsk_est``   estimate engine for w12, w16, u and h
 ``tkd_car_cordic``     CORDIC angle, used by the APSK front and the engine
 ====================== ========================================================
 
