@@ -374,6 +374,9 @@ int test_one_lane_smoke(TopBench& bench) {
     bench.program(lane_addr(lane, 0x098), 0x3FF);
     bench.program(0x024, 1u << lane);
 
+    // bursts of 1,024 lane samples, so that a lane that stays in RUN closes two records within the run
+    bench.program(0x0A0, 1);
+
     RingHost& ring = enable_ring(bench, lane, 0x80F0000000ull, 5, 31, 0x8100000000ull, 1024);
 
     bench.program(lane_addr(lane, 0x00C), 4u << 8);
