@@ -607,6 +607,15 @@ the phase loop and far beyond the range of the frequency of the block, which
 then aliases. Lag differences of the M-th power over short lags, as in the
 APSK estimate, would cover them, and are not specified yet.
 
+The block itself is not derotated. With the residual offset that tkd_cyc
+leaves without interpolated peaks (6e-5 of the rate for QPSK and the QAMs,
+1.3e-4 for BPSK) a 4,096-symbol block turns far enough to average C20 and
+C40 out, and BPSK, QPSK and the QAMs are then misclassified. A fourth-power
+phase loop during acquisition was tried in the model. It corrected those
+blocks but broke 16QAM and 64QAM at 15 dB with the residual of 1e-5, because
+the phase of the fourth power of a square QAM is mostly self-noise, so it
+was not adopted.
+
 The frequency of the block uses only its first 1,024 symbols. Its error
 for 16QAM and 64QAM, whose fourth power is mostly self-noise, stays near
 2e-5 cycles per symbol at 20 dB, and on a block longer than 1,024 symbols
