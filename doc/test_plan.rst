@@ -1030,9 +1030,10 @@ these are model figures.
    * - ``demod_classify_residual``
      - BPSK, QPSK, 8PSK, 16QAM and 64QAM at 15 dB decide the class sent with
        the residual offset that the tkd_cyc page gives as the 95th percentile
-       of its line (1.3e-4, 6e-5 or 3e-5 of the symbol rate)
+       of its interpolated line at 15 dB (2.2e-6 for BPSK, 4.4e-6 for QPSK,
+       8e-6 for 8PSK, 1e-5 for the QAMs)
      - 
-     - exists, fails (see below)
+     - exists
    * - ``demod_acq_block_length``
      - every acquisition block holds N symbols, 28 blocks over seven classes
        and four rates
@@ -1087,11 +1088,12 @@ because recip and the shift both truncate, so tkd_cum marks the block SHORT
 and the attempt is rejected. ``demod_steady_no_reclass`` fails for 16APSK at
 3.1 samples per symbol, where ERROR requests come 512 to 11,347 symbols after
 a commit. ``demod_ber_20db`` fails for the same 16APSK lanes at SEED=7 with
-a bit error rate of 5.5e-2. In ``demod_classify_residual`` BPSK and QPSK are
-decided 8PSK and 16QAM and 64QAM are decided 32APSK. The phase loop is off
-during the acquisition block, so the constellation turns by the residual
-times N over the block, a quarter turn at 6e-5 and 4,096 symbols, and C20 and
-C40 average out. The tkd_cum figures assume a residual of at most 1e-5.
+a bit error rate of 5.5e-2. Before the x^n peaks of tkd_cyc were
+interpolated, ``demod_classify_residual`` ran at 1.3e-4, 6e-5 and 3e-5 of the
+symbol rate, and BPSK and QPSK were decided 8PSK and 16QAM and 64QAM 32APSK.
+The phase loop is off during the acquisition block, so the constellation
+turns by the residual times N over the block, and C20 and C40 average out.
+The tkd_cum figures assume a residual of at most 1e-5.
 
 The model takes a maximum burst boundary b as pending in tkd_cap for a
 request at q when b - 2,048 <= q. tkd_sch decides this from the writer

@@ -349,9 +349,11 @@ int test_classify_residual(uint64_t seed) {
     Result r("demod_classify_residual");
     std::mt19937_64 rng(seed);
     for (RunSpec spec : class_specs(15.0)) {
-        if (spec.cls == kChannelBpsk) spec.residual = 1.3e-4;
-        else if (spec.cls == kChannel8psk) spec.residual = 3e-5;
-        else if (spec.cls == kChannelQpsk || spec.cls == kChannel16qam || spec.cls == kChannel64qam) spec.residual = 6e-5;
+        // interpolated line offsets of the tkd_cyc page at 15 dB; 64QAM takes the 16QAM figure
+        if (spec.cls == kChannelBpsk) spec.residual = 2.2e-6;
+        else if (spec.cls == kChannelQpsk) spec.residual = 4.4e-6;
+        else if (spec.cls == kChannel8psk) spec.residual = 8.0e-6;
+        else if (spec.cls == kChannel16qam || spec.cls == kChannel64qam) spec.residual = 1.0e-5;
         else continue;
         spec.symbols = 26000;
         Run run;
