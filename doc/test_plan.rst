@@ -85,6 +85,14 @@ tkd_psd
        every later pass against the model
      - 
      - exists
+   * - ``psd_reset_values``, ``psd_wide_4``, ``psd_wide_16``
+     - every table against the model and one entry per carrier within the
+       tolerances of ``psd_single``: the two carriers of 180 and 260 bins
+       of ``top_detect_reset_values`` at the reset values of PSD_CTRL.FCODE,
+       PSD_THRESHOLD and PSD_SHAPE, and the carrier of 874 bins of
+       ``top_detect_wide_4`` at 4 and 16 frames per period
+     - 
+     - exists
 
 Cover points: dip split, run at the spectrum edge, run below the minimum
 width, every fcode.

@@ -20,6 +20,8 @@ module tkd_psd_chk (
     input logic         acc_write_bank,
     input logic         scan_active,
     input logic         step_valid,
+    input logic [ 15:0] smooth_window,
+    input logic [ 15:0] smooth_sum,
     input logic         det_run,
     input logic         det_cand,
     input logic         pass_start,
@@ -134,6 +136,10 @@ module tkd_psd_chk (
   assert property (@(posedge clk) disable iff (!rst_n) !(scan_active && step_valid))
   else $error("tkd_psd: histogram scan overlaps a pass");
 
+  a_smooth_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) smooth_window == '0 |-> smooth_sum == '0)
+  else $error("tkd_psd: moving sum %0d with no step in its window", smooth_sum);
+
   a_detect_state :
   assert property (@(posedge clk) disable iff (!rst_n) !(det_run && det_cand))
   else $error("tkd_psd: detector in a run with a streak open");
@@ -166,6 +172,8 @@ bind tkd_psd tkd_psd_chk u_tkd_psd_chk (
     .acc_write_bank(u_welch.acc_tag_s4[u_welch.TAG_BANK]),
     .scan_active(u_floor.scan_active),
     .step_valid(step_valid),
+    .smooth_window(u_smooth.smooth_valid_pipe),
+    .smooth_sum(u_smooth.smooth_sum),
     .det_run(u_detect.det_run),
     .det_cand(u_detect.det_cand),
     .pass_start(pass_start),

@@ -44,6 +44,12 @@ localparam PSD_EXP_W = 6;
 // thresholds and dip depth, unsigned q4.6 log2
 localparam PSD_TH_W = 10;
 
+// centred moving average of 16 bins for the dip decisions
+localparam PSD_SMOOTH_LOG2 = 4;
+localparam PSD_SMOOTH_BINS = 16;
+localparam PSD_SMOOTH_HALF = 8;
+localparam PSD_SMOOTH_W = 16;
+
 // signed detector levels
 localparam PSD_LVL_W = 14;
 

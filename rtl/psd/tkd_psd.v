@@ -70,7 +70,13 @@ module tkd_psd (
   wire [PSD_BIN_W-1:0] step_index;
   wire [PSD_LOG_W-1:0] step_power;
   wire [PSD_CSUM_W-1:0] step_csum;
-  wire [PSD_CSUM_W-1:0] step_cprev;
+
+  wire smooth_valid;
+  wire [PSD_BIN_W-1:0] smooth_index;
+  wire [PSD_LOG_W-1:0] smooth_power;
+  wire [PSD_LOG_W-1:0] smooth_level;
+  wire [PSD_CSUM_W-1:0] smooth_csum;
+  wire [PSD_CSUM_W-1:0] smooth_cprev;
 
   wire [PSD_LOG_W-1:0] floor_level;
   wire floor_valid;
@@ -143,8 +149,7 @@ module tkd_psd (
       .step_valid(step_valid),
       .step_index(step_index),
       .step_power(step_power),
-      .step_csum (step_csum),
-      .step_cprev(step_cprev)
+      .step_csum (step_csum)
   );
 
   // spectrum stream in frequency order
@@ -164,6 +169,21 @@ module tkd_psd (
       .floor_valid(floor_valid)
   );
 
+  tkd_psd_smooth u_smooth (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .step_valid  (step_valid),
+      .step_index  (step_index),
+      .step_power  (step_power),
+      .step_csum   (step_csum),
+      .smooth_valid(smooth_valid),
+      .smooth_index(smooth_index),
+      .smooth_power(smooth_power),
+      .smooth_level(smooth_level),
+      .smooth_csum (smooth_csum),
+      .smooth_cprev(smooth_cprev)
+  );
+
   tkd_psd_detect u_detect (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -172,11 +192,12 @@ module tkd_psd (
       .cfg_on_th    (reg_psd_on_th),
       .cfg_off_th   (reg_psd_off_th),
       .cfg_dip      (reg_psd_dip),
-      .step_valid   (step_valid),
-      .step_index   (step_index),
-      .step_power   (step_power),
-      .step_csum    (step_csum),
-      .step_cprev   (step_cprev),
+      .step_valid   (smooth_valid),
+      .step_index   (smooth_index),
+      .step_power   (smooth_power),
+      .step_level   (smooth_level),
+      .step_csum    (smooth_csum),
+      .step_cprev   (smooth_cprev),
       .emit_valid   (emit_valid),
       .emit_done    (emit_done),
       .emit_start   (emit_start),

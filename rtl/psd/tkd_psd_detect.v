@@ -9,6 +9,7 @@ module tkd_psd_detect (
     step_valid,
     step_index,
     step_power,
+    step_level,
     step_csum,
     step_cprev,
     emit_valid,
@@ -31,6 +32,7 @@ module tkd_psd_detect (
   input wire step_valid;
   input wire [PSD_BIN_W-1:0] step_index;
   input wire [PSD_LOG_W-1:0] step_power;
+  input wire [PSD_LOG_W-1:0] step_level;
   input wire [PSD_CSUM_W-1:0] step_csum;
   input wire [PSD_CSUM_W-1:0] step_cprev;
   output reg emit_valid;
@@ -66,6 +68,7 @@ module tkd_psd_detect (
   reg [PSD_CSUM_W-1:0] det_last_sum;
 
   wire signed [PSD_LVL_W-1:0] det_power;
+  wire signed [PSD_LVL_W-1:0] det_level;
   wire signed [PSD_LVL_W-1:0] det_dip_level;
   wire signed [PSD_LVL_W-1:0] det_rise_level;
   wire det_above_off;
@@ -101,20 +104,21 @@ module tkd_psd_detect (
     end
   end
 
-  // comparisons for this step
+  // edges on the bin power, dips on the smoothed level
   assign det_power = level(step_power);
+  assign det_level = level(step_level);
   assign det_dip_level = level(det_run_peak) - det_dip;
   assign det_rise_level = level(det_min_value) + det_dip;
   assign det_above_off = det_power >= det_off_level;
   assign det_above_on = det_power >= det_on_level;
-  assign det_dip_enter = !det_dip_open && (det_power < det_dip_level);
-  assign det_rise = det_dip_open && (det_power >= det_rise_level);
-  assign det_new_min = det_dip_open && (step_power < det_min_value);
+  assign det_dip_enter = !det_dip_open && (det_level < det_dip_level);
+  assign det_rise = det_dip_open && (det_level >= det_rise_level);
+  assign det_new_min = det_dip_open && (step_level < det_min_value);
   assign det_last_step = step_valid && (step_index == PSD_LAST_BIN);
 
   assign det_streak_start = det_cand ? det_cand_start : step_index;
   assign det_streak_base = det_cand ? det_cand_base : step_cprev;
-  assign det_streak_peak = det_cand ? larger(det_cand_peak, step_power) : step_power;
+  assign det_streak_peak = det_cand ? larger(det_cand_peak, step_level) : step_level;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -173,23 +177,23 @@ module tkd_psd_detect (
       det_run_peak   <= det_streak_peak;
     end else if (step_valid && det_run && det_above_off) begin
       if (det_dip_enter) begin
-        det_min_value <= step_power;
+        det_min_value <= step_level;
         det_min_index <= step_index;
         det_min_sum <= step_csum;
-        det_after_peak <= step_power;
+        det_after_peak <= step_level;
       end else if (!det_dip_open) begin
-        det_run_peak <= larger(det_run_peak, step_power);
+        det_run_peak <= larger(det_run_peak, step_level);
       end else if (det_rise) begin
         det_run_start <= det_min_index + 1'b1;
         det_run_base  <= det_min_sum;
-        det_run_peak  <= larger(det_after_peak, step_power);
+        det_run_peak  <= larger(det_after_peak, step_level);
       end else if (det_new_min) begin
-        det_min_value <= step_power;
+        det_min_value <= step_level;
         det_min_index <= step_index;
         det_min_sum <= step_csum;
-        det_after_peak <= step_power;
+        det_after_peak <= step_level;
       end else begin
-        det_after_peak <= larger(det_after_peak, step_power);
+        det_after_peak <= larger(det_after_peak, step_level);
       end
     end
   end

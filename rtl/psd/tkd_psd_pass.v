@@ -8,8 +8,7 @@ module tkd_psd_pass (
     step_valid,
     step_index,
     step_power,
-    step_csum,
-    step_cprev
+    step_csum
 );
 
   `include "tkd_psd_defs.vh"
@@ -28,7 +27,6 @@ module tkd_psd_pass (
   output wire [PSD_BIN_W-1:0] step_index;
   output reg [PSD_LOG_W-1:0] step_power;
   output reg [PSD_CSUM_W-1:0] step_csum;
-  output reg [PSD_CSUM_W-1:0] step_cprev;
 
   reg [STAGES-1:0] pass_valid_pipe;
   reg [PSD_BIN_W-1:0] pass_step_pipe[0:STAGES-1];
@@ -107,7 +105,6 @@ module tkd_psd_pass (
   always @(posedge clk) begin
     pass_csum_s4 <= {pass_hi_s3, pass_lo_s3};
     step_csum <= pass_csum_s4;
-    step_cprev <= (pass_step_pipe[3] == {PSD_BIN_W{1'b0}}) ? {PSD_CSUM_W{1'b0}} : step_csum;
   end
 
 endmodule

@@ -5,6 +5,8 @@
 namespace {
 
 constexpr int kEntries = 16;
+constexpr int kSmoothLog2 = 4;
+constexpr int kSmoothBins = 1 << kSmoothLog2;
 
 std::vector<unsigned> build_log_table() {
     std::vector<unsigned> table(64);
@@ -131,6 +133,16 @@ void TkdPsdModel::start_pass(const TkdPsdThresholds& thresholds, TkdPsdPass* pas
     }
     pass->power = power;
 
+    // centred moving average for the dip decisions, zero outside the pass
+    std::vector<unsigned> smooth(kPoints);
+    for (int j = 0; j < kPoints; ++j) {
+        unsigned total = 0;
+        for (int i = j - kSmoothBins / 2; i < j + kSmoothBins / 2; ++i) {
+            if (i >= 0 && i < kPoints) total += power[i];
+        }
+        smooth[j] = total >> kSmoothLog2;
+    }
+
     // detector against the floor of earlier passes
     TkdPsdTable building;
     const bool publish = floor_valid_;
@@ -158,6 +170,7 @@ void TkdPsdModel::start_pass(const TkdPsdThresholds& thresholds, TkdPsdPass* pas
     int cand_peak = 0, run_peak = 0, min_value = 0, after_peak = 0;
     for (int j = 0; j < kPoints; ++j) {
         const int s = int(power[j]);
+        const int d = int(smooth[j]);
         if (!running_state) {
             if (s < off) {
                 candidate = false;
@@ -166,9 +179,9 @@ void TkdPsdModel::start_pass(const TkdPsdThresholds& thresholds, TkdPsdPass* pas
             if (!candidate) {
                 cand_start = j;
                 cand_base = before(j);
-                cand_peak = s;
+                cand_peak = d;
             } else {
-                cand_peak = std::max(cand_peak, s);
+                cand_peak = std::max(cand_peak, d);
             }
             if (s >= on) {
                 running_state = true;
@@ -186,27 +199,27 @@ void TkdPsdModel::start_pass(const TkdPsdThresholds& thresholds, TkdPsdPass* pas
             emit(run_start, j - 1, before(j) - run_base);
             running_state = false;
             candidate = false;
-        } else if (!dip && s < run_peak - depth) {
+        } else if (!dip && d < run_peak - depth) {
             dip = true;
-            min_value = s;
+            min_value = d;
             min_step = j;
             min_sum = running[j];
-            after_peak = s;
+            after_peak = d;
         } else if (!dip) {
-            run_peak = std::max(run_peak, s);
-        } else if (s >= min_value + depth) {
+            run_peak = std::max(run_peak, d);
+        } else if (d >= min_value + depth) {
             emit(run_start, min_step, min_sum - run_base);
             run_start = min_step + 1;
             run_base = min_sum;
-            run_peak = std::max(after_peak, s);
+            run_peak = std::max(after_peak, d);
             dip = false;
-        } else if (s < min_value) {
-            min_value = s;
+        } else if (d < min_value) {
+            min_value = d;
             min_step = j;
             min_sum = running[j];
-            after_peak = s;
+            after_peak = d;
         } else {
-            after_peak = std::max(after_peak, s);
+            after_peak = std::max(after_peak, d);
         }
     }
     if (running_state) emit(run_start, kPoints - 1, running[kPoints - 1] - run_base);

@@ -8,15 +8,16 @@ CASES := $(TKD_ROOT)/dv/tests/cases
 CHANNEL := $(TKD_ROOT)/dv/model/py/tkd_channel.py
 PYTHON ?= python3
 
-SCENARIOS := psd_single psd_multi psd_adjacent psd_wide psd_many psd_noise
-TESTS := psd_exact psd_reset psd_reset_period_end psd_long psd_single psd_multi psd_wide psd_adjacent psd_many psd_noise psd_hysteresis
+SCENARIOS := psd_single psd_multi psd_adjacent psd_wide psd_many psd_noise top_detect_two top_detect_wide
+TESTS := psd_exact psd_reset psd_reset_period_end psd_long psd_single psd_multi psd_wide psd_adjacent psd_many psd_noise psd_hysteresis \
+	psd_reset_values psd_wide_4 psd_wide_16
 
-$(BUILD)/Vtkd_psd: $(wildcard $(TKD_RTL)/psd/*.v $(TKD_RTL)/common/*.v $(TKD_RTL)/include/*.vh $(TKD_CHECKERS)/*.sv) $(wildcard *.sv) tb_psd.cpp $(wildcard $(MODEL)/tkd_psd_model.* $(MODEL)/tkd_fft_model.*)
+$(BUILD)/Vtkd_psd: $(wildcard $(TKD_RTL)/psd/*.v $(TKD_RTL)/common/*.v $(TKD_RTL)/include/*.vh $(TKD_CHECKERS)/*.sv) $(wildcard *.sv) tb_psd.cpp $(TKD_ROOT)/sw/tkd_regs.h $(wildcard $(MODEL)/tkd_psd_model.* $(MODEL)/tkd_fft_model.*)
 	@mkdir -p $(BUILD)
 	@rm -f $@
 	@$(call tkd_verilate,$(BUILD),tkd_psd,-F $(TKD_RTL)/tkd_psd.f \
 		$(wildcard $(foreach module,tkd_psd tkd_fft_frame tkd_fft_sdf tkd_ram_1r1w,$(TKD_CHECKERS)/$(module)_chk.sv)) $(wildcard $(CURDIR)/*.sv) \
-		-CFLAGS -I$(MODEL) -CFLAGS -I$(COMMON_TB) -CFLAGS -DCASE_DIR='\"$(BUILD)/cases\"' \
+		-CFLAGS -I$(MODEL) -CFLAGS -I$(COMMON_TB) -CFLAGS -I$(TKD_ROOT)/sw -CFLAGS -DCASE_DIR='\"$(BUILD)/cases\"' \
 		$(CURDIR)/tb_psd.cpp $(MODEL)/tkd_psd_model.cpp $(MODEL)/tkd_fft_model.cpp) > $(BUILD)/build.log 2>&1 \
 		|| (tail -30 $(BUILD)/build.log; exit 1)
 

@@ -8,6 +8,7 @@
 #include "Vtkd_psd.h"
 #include "tb_common.h"
 #include "tkd_psd_model.h"
+#include "tkd_regs.h"
 
 namespace {
 
@@ -15,7 +16,7 @@ constexpr int kPoints = 4096;
 constexpr int kEntries = 16;
 constexpr long kLatency = 4133;
 constexpr long kSettingPoint = 2085;
-constexpr int kPublishAfterStart = 4112;
+constexpr int kPublishAfterStart = 4120;
 constexpr long kCoreDelay = 6;
 constexpr double kFs = 450e6;
 constexpr double kBinHz = kFs / kPoints;
@@ -448,6 +449,12 @@ double center_bins(const TkdPsdEntry& entry) {
     return signed_center;
 }
 
+void print_entries(const TkdPsdTable& table) {
+    for (unsigned e = 0; e < table.count && e < kEntries; ++e) {
+        std::printf("    entry %u: centre %.0f width %u\n", e, center_bins(table.entries[e]), table.entries[e].width);
+    }
+}
+
 struct Detection {
     double center;
     double width;
@@ -563,6 +570,57 @@ int test_adjacent(VerilatedContext* context, uint64_t seed) {
         result.fail("outer edges do not cover the carriers");
     }
     return result.finish(kPoints);
+}
+
+unsigned reg_field(uint32_t value, unsigned lsb, unsigned width) { return (value >> lsb) & ((1u << width) - 1); }
+
+double to_db(unsigned units) { return units * 10 * std::log10(2.0) / 64; }
+
+// every published table of a scenario holds exactly its carriers, one entry each
+int test_every_table(VerilatedContext* context, uint64_t seed, const std::string& test, const std::string& name,
+                     const Settings& settings) {
+    TbResult result(context, test);
+    const Scenario scenario = load(name);
+    if (!scenario.loaded) return missing(result, name);
+    const int points = int(scenario.stream.i.size() / kPoints) + 1;
+    const std::vector<Settings> schedule(points, settings);
+    const auto tables = run_scenario(context, result, scenario, schedule, seed);
+    const double off_db = to_db(settings.thresholds.off);
+    for (size_t t = 0; t < tables.size(); ++t) {
+        std::printf("  table %zu: %u entries\n", t, tables[t].count);
+        result.count_check();
+        if (tables[t].count != scenario.carriers.size()) {
+            result.fail("table %zu: %u entries for %zu carriers", t, tables[t].count, scenario.carriers.size());
+            print_entries(tables[t]);
+            continue;
+        }
+        const auto found = detections(tables[t]);
+        for (const Carrier& carrier : scenario.carriers) {
+            check_carrier(result, found, carrier, scenario.noise_db, 2 << settings.fcode, off_db);
+        }
+    }
+    return result.finish(kPoints);
+}
+
+// the reset values of PSD_CTRL.FCODE, PSD_THRESHOLD and PSD_SHAPE on two carriers of 180 and 260 bins
+int test_reset_values(VerilatedContext* context, uint64_t seed) {
+    Settings settings;
+    settings.fcode = reg_field(TKD_REG_PSD_CTRL_RST, TKD_REG_PSD_CTRL_FCODE_LSB, TKD_REG_PSD_CTRL_FCODE_W);
+    settings.thresholds.on = reg_field(TKD_REG_PSD_THRESHOLD_RST, TKD_REG_PSD_THRESHOLD_ON_LSB, TKD_REG_PSD_THRESHOLD_ON_W);
+    settings.thresholds.off =
+        reg_field(TKD_REG_PSD_THRESHOLD_RST, TKD_REG_PSD_THRESHOLD_OFF_LSB, TKD_REG_PSD_THRESHOLD_OFF_W);
+    settings.thresholds.dip = reg_field(TKD_REG_PSD_SHAPE_RST, TKD_REG_PSD_SHAPE_DIP_LSB, TKD_REG_PSD_SHAPE_DIP_W);
+    settings.thresholds.min_width =
+        reg_field(TKD_REG_PSD_SHAPE_RST, TKD_REG_PSD_SHAPE_MIN_WIDTH_LSB, TKD_REG_PSD_SHAPE_MIN_WIDTH_W);
+    return test_every_table(context, seed, "psd_reset_values", "top_detect_two", settings);
+}
+
+// one carrier of 874 bins at 37 dB above the floor, on 20 dB, off 6 dB and dip 8 dB
+int test_wide_carrier(VerilatedContext* context, uint64_t seed, unsigned fcode) {
+    Settings settings;
+    settings.fcode = fcode;
+    settings.thresholds = {0x1A9, 0x080, 0x0AA, kMinWidth};
+    return test_every_table(context, seed, "psd_wide_" + std::to_string(2 << fcode), "top_detect_wide", settings);
 }
 
 // more carriers than entries, the first 16 in frequency order are kept
@@ -810,5 +868,8 @@ int main(int argc, char** argv) {
     run([&](VerilatedContext* c) { return test_many(c, seed); });
     run([&](VerilatedContext* c) { return test_noise(c, seed); });
     run([&](VerilatedContext* c) { return test_hysteresis(c, seed); });
+    run([&](VerilatedContext* c) { return test_reset_values(c, seed); });
+    run([&](VerilatedContext* c) { return test_wide_carrier(c, seed, 1); });
+    run([&](VerilatedContext* c) { return test_wide_carrier(c, seed, 3); });
     return status;
 }
