@@ -1263,13 +1263,13 @@ Top level
        PSD_SHAPE at reset, the table equal to the tkd_psd model, one entry per
        carrier within the tolerances of ``top_psd_detect``
      - 
-     - exists, fails (12 entries)
+     - exists
    * - ``top_detect_wide_4``, ``top_detect_wide_16``
      - one carrier of 874 bins at 37 dB, on 20 dB, off 6 dB and dip 8 dB, 4 and
        16 frames per period: one entry of the occupied bandwidth in each of
        three tables, tables equal to the model
      - 
-     - exist, ``top_detect_wide_4`` fails (16 entries)
+     - exist
    * - ``top_detect_merged``
      - two overlapping carriers reported as one entry. The lane tuned to it
        leaves ANALYSE for BACKOFF twice, never reaches RUN, counts two
