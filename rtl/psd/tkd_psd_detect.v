@@ -205,7 +205,7 @@ module tkd_psd_detect (
       emit_end <= PSD_LAST_BIN;
       emit_sum_end <= det_last_sum;
       emit_sum_base <= det_run_base;
-    end else if (det_rise) begin
+    end else if (det_rise && det_above_off) begin
       emit_start <= det_run_start;
       emit_end <= det_min_index;
       emit_sum_end <= det_min_sum;

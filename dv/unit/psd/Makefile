@@ -9,7 +9,7 @@ CHANNEL := $(TKD_ROOT)/dv/model/py/tkd_channel.py
 PYTHON ?= python3
 
 SCENARIOS := psd_single psd_multi psd_adjacent psd_wide psd_many psd_noise top_detect_two top_detect_wide
-TESTS := psd_exact psd_reset psd_reset_period_end psd_long psd_single psd_multi psd_wide psd_adjacent psd_many psd_noise psd_hysteresis \
+TESTS := psd_exact psd_exact_next psd_reset psd_reset_period_end psd_long psd_single psd_multi psd_wide psd_adjacent psd_many psd_noise psd_hysteresis \
 	psd_reset_values psd_wide_4 psd_wide_16
 
 $(BUILD)/Vtkd_psd: $(wildcard $(TKD_RTL)/psd/*.v $(TKD_RTL)/common/*.v $(TKD_RTL)/include/*.vh $(TKD_CHECKERS)/*.sv) $(wildcard *.sv) tb_psd.cpp $(TKD_ROOT)/sw/tkd_regs.h $(wildcard $(MODEL)/tkd_psd_model.* $(MODEL)/tkd_fft_model.*)

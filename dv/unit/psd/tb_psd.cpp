@@ -721,8 +721,8 @@ int test_hysteresis(VerilatedContext* context, uint64_t seed) {
 }
 
 // tones, noise, full-scale and zero frames with gaps, enable drops, an fcode change and random thresholds
-int test_exact(VerilatedContext* context, uint64_t seed) {
-    TbResult result(context, "psd_exact");
+int test_exact(VerilatedContext* context, uint64_t seed, const std::string& name) {
+    TbResult result(context, name);
     std::mt19937_64 rng(seed * 13 + 1);
     const int frames = 48;
     Stream stream;
@@ -857,7 +857,10 @@ int main(int argc, char** argv) {
         context->fatalOnError(false);
         status |= test(context.get());
     };
-    run([&](VerilatedContext* c) { return test_exact(c, seed); });
+    run([&](VerilatedContext* c) { return test_exact(c, seed, "psd_exact"); });
+
+    // a second random stream, which at the default seed ends a run on a step whose smoothed level rises out of a dip
+    run([&](VerilatedContext* c) { return test_exact(c, seed + 1, "psd_exact_next"); });
     run([&](VerilatedContext* c) { return test_reset(c, seed); });
     run([&](VerilatedContext* c) { return test_reset_period_end(c, seed); });
     run([&](VerilatedContext* c) { return test_long(c, seed); });
