@@ -75,9 +75,11 @@ tkd_psd
        the dip split, more carriers than entries, noise only
      - 
      - exists
-   * - ``psd_hysteresis``, ``psd_exact``, ``psd_long``, ``psd_reset``
+   * - ``psd_hysteresis``, ``psd_exact``, ``psd_exact_next``, ``psd_long``,
+       ``psd_reset``
      - on and off levels, bit-exact frames with gaps, enable drops and fcode
-       change, the longest period, reset in mid-accumulation and mid-pass
+       change (two random streams), the longest period, reset in
+       mid-accumulation and mid-pass
      - 
      - exists
    * - ``psd_reset_period_end``
