@@ -75,14 +75,24 @@ tkd_psd
        the dip split, more carriers than entries, noise only
      - 
      - exists
-   * - ``psd_hysteresis``, ``psd_exact``, ``psd_long``, ``psd_reset``
+   * - ``psd_hysteresis``, ``psd_exact``, ``psd_exact_next``, ``psd_long``,
+       ``psd_reset``
      - on and off levels, bit-exact frames with gaps, enable drops and fcode
-       change, the longest period, reset in mid-accumulation and mid-pass
+       change (two random streams), the longest period, reset in
+       mid-accumulation and mid-pass
      - 
      - exists
    * - ``psd_reset_period_end``
      - a one-cycle reset in each of 25 cycles around the end of a period,
        every later pass against the model
+     - 
+     - exists
+   * - ``psd_reset_values``, ``psd_wide_4``, ``psd_wide_16``
+     - every table against the model and one entry per carrier within the
+       tolerances of ``psd_single``: the two carriers of 180 and 260 bins
+       of ``top_detect_reset_values`` at the reset values of PSD_CTRL.FCODE,
+       PSD_THRESHOLD and PSD_SHAPE, and the carrier of 874 bins of
+       ``top_detect_wide_4`` at 4 and 16 frames per period
      - 
      - exists
 
@@ -1318,13 +1328,13 @@ Top level
        PSD_SHAPE at reset, the table equal to the tkd_psd model, one entry per
        carrier within the tolerances of ``top_psd_detect``
      - 
-     - exists, fails (12 entries)
+     - exists
    * - ``top_detect_wide_4``, ``top_detect_wide_16``
      - one carrier of 874 bins at 37 dB, on 20 dB, off 6 dB and dip 8 dB, 4 and
        16 frames per period: one entry of the occupied bandwidth in each of
        three tables, tables equal to the model
      - 
-     - exist, ``top_detect_wide_4`` fails (16 entries)
+     - exist
    * - ``top_detect_merged``
      - two overlapping carriers reported as one entry. The lane tuned to it
        leaves ANALYSE for BACKOFF twice, never reaches RUN, counts two
