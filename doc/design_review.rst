@@ -239,17 +239,23 @@ specified. They were worked through the same way as the review findings.
        tkd_cum takes the first N symbols of the block.
      - ``demod_acq_block_length``, ``top_acq_decimation_boundary`` (exist)
    * - 20
-     - The phase loop is off during the acquisition block, and the residual
-       offset of tkd_cyc (up to 1.3e-4 of the symbol rate, because the x^n
-       peaks are not interpolated) turns the constellation by up to a cycle
-       over 4,096 symbols. C40 and C42 average down, and QPSK is committed as
-       16QAM, 8PSK as 16APSK.
+     - QPSK is committed as 16QAM, 8PSK and 16APSK as the next APSK class, at
+       about 40 dB. Two causes add up. The Gardner loop (BnT 0.002) is still
+       pulling in when the acquisition block starts 256 symbols after the
+       anchor, so the held taps see the timing move by up to 0.3 symbol over
+       the block and C42 reads -0.68 for 8PSK. The phase loop is off during
+       the block, and the residual offset of tkd_cyc (up to 1.3e-4 of the
+       symbol rate, because the x^n peaks were not interpolated) turns the
+       constellation over a 4,096-symbol block, so C20 and C40 average down.
      - High
-     - None yet. The offset must be made accurate enough before the block
-       (interpolated x^n peaks, or a fine estimate during the settle count),
-       or the features made insensitive to a slow rotation.
+     - SCH_SETTLE resets to 3,072 symbols. tkd_cyc interpolates the x^n
+       peaks (2e-6 to 1e-5 of the symbol rate at 15 dB). tkd_car measures
+       the frequency of every block from the change of the M-th power phase
+       between its halves and loads it as omega at the decision for every
+       class.
      - ``demod_classify_residual``, ``top_blind_lock_*``,
-       ``top_steady_41db`` (exist, fail)
+       ``top_steady_41db``, ``top_steady_30db``, ``cyc_offset_interp``,
+       ``car_frequency_10db``, ``car_frequency_20db`` (exist)
    * - 21
      - A lane whose record token never comes stays in DRAIN for ever, and a
        refused RING is retried for ever. After an overflow the slots were
@@ -277,3 +283,32 @@ specified. They were worked through the same way as the review findings.
      - The epoch is checked again in the input register, and a stale token
        is dropped there.
      - ``cum_stale_block_token`` (exists)
+   * - 24
+     - tkd_psd measures a dip against the running peak of single bins, and
+       the spread of a Welch average over a few frames passes the dip depth
+       over a wide carrier. From its reset values two carriers of 180 and
+       260 bins gave 12 entries, and an 874-bin carrier at 4 frames gave 16.
+     - Medium
+     - Dip decisions use a 16-bin moving average of the log spectrum, while
+       the on and off levels still use single bins. The reset dip of 3 dB
+       suits 16 frames or more.
+     - ``psd_reset_values``, ``psd_wide_4``, ``psd_wide_16``,
+       ``top_detect_reset_values``, ``top_detect_wide_4`` (exist)
+   * - 25
+     - After a ring overflow in RECLASS the acquisition records of the
+       following attempts carry the class committed before, not NONE, and
+       STATUS.CLASS reads it in CAPTURE.
+     - Medium
+     - None yet.
+     - ``top_corner_overflow_record`` (exists, fails)
+   * - 26
+     - tkd_psd measures a carrier only a few bins wide 2 to 3.5 bins too
+       wide, and tkd_cyc searches the rate only between W/1.5 and W/0.95, so
+       a narrow carrier at D = 128 or 256 can get a rate outside the window,
+       in the block model sometimes with status OK (0.38 Msym/s at D = 256
+       came out 37% high).
+     - High
+     - None yet. Agreement of two captures would not catch it, because
+       both share the bias.
+     - ``top_eight_auto`` avoids it (0.62 Msym/s at D = 256), no test
+       reaches it

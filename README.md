@@ -23,10 +23,13 @@ shared demodulation pipeline. Verilog-2005, one clock `clk` at 450 MHz, ASAP7.
 Every unit has RTL and unit tests on main, and `tkd_top` connects all eleven
 of them. A bit-true transaction model of the whole block
 (`dv/model/cpp/tkd_block_model.*` with the demodulation back end in
-`tkd_demod_model.*`) supplies expected values for the top-level tests. In the
-use-case-1 tests `tkd_top` equals the model on every record field and LLR,
-but four of ten carriers are classified wrongly (see Known issues), so use
-case 1 is not met yet. Use cases 2, 3 and 4 have no top-level test yet.
+`tkd_demod_model.*`) supplies expected values for the top-level tests, one
+lane or eight. Use case 1 passes at the top level on ten seeded carriers. Use
+cases 2, 3 and 4 have top-level tests, and the ones that fail are listed
+under Known issues: two of eight carriers are classified wrongly in the
+eight-lane auto test, and the fading modulation steps are decided 8PSK. The
+MER of use case 4 is measured on the bit-true model, which the top level
+equals on four points.
 
 | Unit | RTL | Unit tests (`make test`) |
 |---|---|---|
@@ -109,7 +112,8 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | tkd_cum pure noise, 100 bursts | rejected | 100 rejected | `make test` (`cum_classify`) |
 | tkd_cum after an SNR step, QPSK at 6 dB then 32APSK at 16 dB | right class | 20 of 20 and 20 of 20 | `make test` (`cum_noise_step_reclass`) |
 | tkd_tim Farrow instant against the exact instant (1/W rule) | within 6 LSBs of mu | 3.1 LSBs | `make test` (`tim_farrow_instant`) |
-| tkd_car MER at Es/N0 20 dB from 2,500 symbols after the decision, every class | test threshold 19 dB | 19.1 dB or more on seed 1 | `make test` (`car_lock_*`) |
+| tkd_car MER at Es/N0 20 dB from 2,500 symbols after the decision, every class | test threshold 19 dB | 19.13 dB or more on seeds 1 to 5 (64QAM 19.44 dB), lock within 500 symbols | `make test` (`car_lock_*`) |
+| tkd_car frequency of the block, 1,024-symbol blocks, residual within the tkd_cyc line error, BPSK to 64QAM | omega error below 6e-5 at 10 dB and 4e-5 at 20 dB cycles per symbol | at most 2.6e-5 at 10 dB and 1.4e-5 at 20 dB, seeds 1 to 5 | `make test` (`car_frequency_10db`, `car_frequency_20db`) |
 | tkd_sch jobs over 64, weights 3 and 1, unknown rates only | within 3% of weight | 48 and 16 | `make test` (`sch_retry_weight_share`) |
 | tkd_sch wait of a requesting lane for its job | within seven job budgets (8,024 cycles here) | 6,719 cycles | `make test` (`sch_drr_wait`) |
 | tkd_sch DRAIN and paused lane whose record token never comes | restart at 2^22 cycles | failed attempt, new epoch and RESTART 4,194,304 cycles after DRAIN | `make test` (`sch_drain_expire`, `sch_halt_expire`) |
@@ -117,7 +121,7 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | tkd_llr queues at the worst specified rate | no overflow of the 8-entry input queue or the 48-item beat queue | peaks of 8 entries and 28 items | `make test` (`llr_queue_worst`) |
 | tkd_dma join FIFOs, three records of every lane back to back, every record merging | no overflow | none with four entries (the two-entry FIFOs overrun) | `make test` (`dma_join_crowd`) |
 | One lane in auto mode on a QPSK carrier through `tkd_top`, default tree | RUN with QPSK | QPSK in RUN with LOCK, RATE off by 2.2e-6 relative, two demodulated records | `make test` (`top_one_lane_smoke`) |
-| Use case 1 through `tkd_top`: one lane in auto mode per scenario, one seeded carrier per class and two low-rate carriers (3.3 to 31 Msym/s, D = 4 to 32, about 39 to 49 dB), three data bursts of 1,024 lane samples each | records and LLRs equal to the block model, the scenario's class committed | records and LLRs equal in all ten, class right in six and wrong in four (seed 1) | `make test` (`top_blind_lock_*`) |
+| Use case 1 through `tkd_top`: one lane in auto mode per scenario, one seeded carrier per class and two low-rate carriers (3.3 to 31 Msym/s, D = 4 to 32, about 39 to 49 dB), three data bursts of 1,024 lane samples each | records and LLRs equal to the block model, the scenario's class committed | records and LLRs equal in all ten, class right in all ten (seed 1), and in the four that failed at SCH_SETTLE 256 also at SEED=3 | `make test` (`top_blind_lock_*`) |
 | Use case 2 through `tkd_top`: eight lanes in auto mode, one carrier each at 0.62 to 31 Msym/s (D = 4 to 256, all seven decimations), roll-off 0.1 to 0.29, unequal weights, 4K quotas filling the 32K pool | every lane in RUN with data, records and LLRs equal to the block model, no overflow, the carrier's class | all eight in RUN, 979 records and 666,432 LLR bytes equal to the block model, no overflow, RATE within 3.1e-4, class right in six and wrong in two (seed 1), 2.1 million cycles | `make test` (`top_eight_auto`) |
 | Commit with QUOTA one unit below the quota rule, CLEN 0, 1 and 2 | refused with code QUOTA | refused, lane stays OFF, for all three | `make test` (`top_eight_auto`) |
 | Use case 2 isolation: six carriers (D = 4 to 32) alone and beside a pure-noise lane and a lane whose ring stalls for 14 bursts | the six rings bit-identical to the run without the two lanes | 370 completions and 137,808 buffer bytes identical, every lane of both runs equal to the block model; noise lane 4 failed attempts and no data; 14 stalled bursts in 4 records (the last merging 11), CNT_DROP 301 equal to the DROP_COUNT sum, RUN with LOCK throughout | `make test` (`top_eight_isolation`) |
@@ -136,86 +140,114 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | Use case 4: fixed-point MER against the floating-point chain at Es/N0 20 dB, 32APSK and 64QAM, timing phase, drift (up to 2e-4) and residual offset sweeps, 2.25 to 5.3 samples per symbol, 30 points | within 0.25 dB on every point | largest difference 0.01 dB (0.06 dB over seeds 1 to 3), fixed MER 19.2 to 20.2 dB | `make test` (`mer_32apsk_*`, `mer_64qam_*`) |
 | 32APSK and 64QAM at Es/N0 20 dB through `tkd_top`, 2.7 to 5.0 samples per symbol, class forced by the tree | records and LLRs equal to the block model | equal in all four, 12,352 to 27,648 LLRs each | `make test` (`top_mer_*`) |
 | Two overlapping carriers reported as one band | unknown rate, BACKOFF, a record per attempt | BACKOFF twice, CNT_RETRY 2, EVENT.RESTART, two records of zero symbols | `make test` (`top_detect_merged`) |
+| tkd_psd from its reset values, two carriers of 180 and 260 bins, through `tkd_top` | one entry per carrier | 2 entries | `make test` (`top_detect_reset_values`, `psd_reset_values`) |
+| One 874-bin carrier at 37 dB, dip 8 dB, 4 and 16 frames per period | one entry in every table | one at 4 frames and one at 16 | `make test` (`top_detect_wide_4`, `top_detect_wide_16`, `psd_wide_4`, `psd_wide_16`) |
 | Roll-off 0.05, three carriers at 15, 20 and 25 dB, 9 captures through `tkd_top` | no wrong rate in RATE or a record | all 9 unknown, RATE 0 in the register and every record | `make test` (`top_detect_rolloff005`) |
-| 50 Msym/s QPSK, roll-off 0.35, Es/N0 28 dB, auto mode | DCODE by the dcode rule, RATE within 2.5e-4, QPSK in RUN | width 602 bins, DCODE 0, RATE off by 5.0e-7, decided 32APSK (missed) | `make test` (`top_acq_50msym`) |
+| 50 Msym/s QPSK, roll-off 0.35, Es/N0 28 dB, auto mode | DCODE by the dcode rule, RATE within 2.5e-4, QPSK in RUN | width 602 bins, DCODE 0, RATE off by 5.0e-7, QPSK in RUN, the first data burst carries RECLASS | `make test` (`top_acq_50msym`) |
 | QPSK whose occupied bandwidth lies on the dcode 0 to 1 boundary (256 bins), Es/N0 28 dB | as above | width 251, DCODE 1, RATE off by 1.6e-7, QPSK in RUN | `make test` (`top_acq_decimation_boundary`) |
-| Clean QPSK at 41.5 dB and 30 dB, 20,000 symbols after the decision | RUN without RECLASS | reclassification in the first one or two bursts after the decision, then QPSK in RUN (missed) | `make test` (`top_steady_41db`, `top_steady_30db`) |
+| Clean QPSK at 41.5 dB and 30 dB, 20,000 symbols after the decision | RUN without RECLASS | 20,390 and 20,389 symbols in RUN, no RECLASS (seed 1) | `make test` (`top_steady_41db`, `top_steady_30db`) |
 | Global reset and lane reset in mid-traffic | accesses in the first cycle after reset taken as specified, no hang | read, write and ADC beat in cycle 0 taken in cycle 1, open buffer closed with ERROR, the other lane untouched | `make test` (`top_reset_first_access`, `top_lane_reset_in_flight`) |
 | `tkd_top` simulation speed in Verilator, one lane streaming | | 9,800 to 12,200 cycles per second per test, five tests at once on eight cores | `make test` (each top test prints it) |
 | Block model back end, class of the first acquisition block, 4,096 symbols at 15 dB, seven classes, no residual offset | class sent | 7 of 7 | `make test` (`demod_classify_15db`) |
 | Block model back end, bit errors of the LLR signs at 20 dB from 3,000 symbols after the commit | ideal slicer at 19 dB plus 3 errors | none for BPSK, QPSK, 8PSK and 16APSK, 16QAM 9.7e-6, 32APSK 1.6e-3, 64QAM 8.8e-3 (seed 1) | `make test` (`demod_ber_20db`) |
 | Block model back end, 8PSK to QPSK step at 20 dB | request within 512 symbols, QPSK decided | requests after 175 and 216 symbols, QPSK | `make test` (`demod_reclass_step`) |
 | Planted faults in CI, 31 rows of every unit but tkd_sch (m017 left the table when its line was removed) | every row killed, proved or waived (at most two) | 28 killed, 1 proved equivalent (m023), 2 waived (m025, m027), in 905 s with 4 jobs | `make ci` (`mutants-ci`) |
-| Planted faults of tkd_sch, 4 rows | as above | m031, m033 and m034 killed, m032 open (run before the last merges) | `make mutants` |
+| Planted faults of tkd_sch, 4 rows | every row killed or proved | m031, m033 and m034 killed, m032 proved equivalent by eqy, 213 s with 2 jobs | `python3 scripts/mutants.py run --units sch -j 2` |
 | SymbiYosys proofs at small sizes | proved | FIFO order, DRR start bound and capture ring table proved unbounded, slot allocator to depth 10 | `make ci` (`formal`) |
-| tkd_psd synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 138,390 cells (95 regfile macros), worst slack +425 ps | `make synth TOP=tkd_psd` |
+| tkd_psd synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 138,390 cells (95 regfile macros), worst slack +425 ps (before the 16-bin moving average of the dip decisions) | `make synth TOP=tkd_psd` |
 | tkd_ddc synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 446,952 cells, 60,912 um2, worst slack +512 ps (one folded quarter-wave table per lane) | `make synth TOP=tkd_ddc` |
 | tkd_llr synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 260,493 cells (27 regfile macros), 39,291 um2, worst slack +398 ps on the lane scale select and its 16 x 17 product | `make synth TOP=tkd_llr` |
 | tkd_dma synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 143,832 cells (17 regfile macros), 23,298 um2, worst slack +263 ps from the lane reset through the write grant into the completion sequence count | `make synth TOP=tkd_dma` |
 | tkd_reg synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 64,201 cells, worst slack +943 ps | `make synth TOP=tkd_reg` |
 | tkd_cum synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 108,999 cells, worst slack +369 ps | `make synth TOP=tkd_cum` |
 | tkd_tim synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 331,356 cells, 44,415 um2, worst slack +472 ps on the mu product (run before the correction queue became a flat vector) | `make synth TOP=tkd_tim` |
-| tkd_car synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 657,791 cells, worst slack +172 ps (before the tkd_car split, the rotator table halves and the pipelining of the phase step, noise gain and APSK chain) | `make synth TOP=tkd_car` |
+| tkd_car synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 657,791 cells, worst slack +172 ps (before the tkd_car split, the rotator table halves and the pipelining of the phase step, noise gain and APSK chain, and before the block frequency for every class) | `make synth TOP=tkd_car` |
 | tkd_cap synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 93,046 cells (16 SRAM macros), worst slack +493 ps | `make synth TOP=tkd_cap` |
-| tkd_sch synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 16,069 um2, worst slack +145 ps (before the bounded waits, the block margin, the overflow end and the lane split) |
-| tkd_cyc synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 546,141 cells (156 regfile macros), 116,225 um2, worst slack +264 ps on a 24 x 16 FFT product, run before the multiplier split and the search and count pipelining (57 minutes) | `make synth TOP=tkd_cyc` | `make synth TOP=tkd_sch` |
+| tkd_sch synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 16,069 um2, worst slack +145 ps (before the bounded waits, the block margin, the overflow end, the lane split and the single retune stop) | `make synth TOP=tkd_sch` |
+| tkd_cyc synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 546,141 cells (156 regfile macros), 116,225 um2, worst slack +264 ps on a 24 x 16 FFT product, run before the multiplier split, the search and count pipelining and the interpolated x^n peaks (57 minutes) | `make synth TOP=tkd_cyc` |
+| Whole-block synthesis of `tkd_top` | no negative slack at 2.222 ns | not finished: stopped after 3 h 17 min in the generic optimization after technology mapping, before ABC, at about 12 GB, on a machine shared with other builds | `make synth TOP=tkd_top` |
 
 No layout has been run. The synthesis figures time data pins only, with ideal
 clocks and no wire load, so they say little about the routed design.
 
 ## Known issues
 
-- Use case 1 is not met. In `top_blind_lock_*` every record field and every
-  LLR of `tkd_top` equals the block model, but four of the ten carriers
-  (QPSK, 16APSK and the two low-rate carriers at seed 1) commit the wrong
-  class. The acquisition block runs with the phase loop off, so the residual
-  carrier offset that tkd_cyc leaves (the x^n peaks are not interpolated and
-  are accurate to half a bin, up to 1.3e-4 of the symbol rate) turns the
-  constellation by up to a cycle over the block, and C40 and C42 average
-  down (C40 0.53 instead of about 1 for QPSK). The model test
-  `demod_classify_residual` shows the same at 15 dB. The same residual makes
-  the held equalizer output degrade to about -16 dB by the end of the block,
-  so the first burst after a decision ends in a reclassification
-  (`top_steady_41db`, `top_steady_30db`, error sums 152,891 and 145,833
-  against a threshold of 16,384), and it is the likely cause of 50 Msym/s
-  QPSK being decided 32APSK (`top_acq_50msym`). Which classes fail depends
-  on the seed. These tests are listed in `dv/known_issues.list`.
+- Use case 2 is not met for classification. In `top_eight_auto` all eight
+  lanes equal the block model, but two carriers commit the wrong class at
+  seed 1 (see `dv/known_issues.list` for the classes), and in the block model
+  the class of a lane changed with T0 moved by a few beats.
+- Use case 3 is met for rising steps (`top_mod_steps_up`) but not for
+  falling ones. In `top_mod_steps_down` the blocks after the steps to QPSK
+  and BPSK decide 8PSK (C40 0.000, C20 at most 0.002), and steady 8PSK after
+  32APSK asks for reclassification in every burst, so the step requests come
+  from that cycle rather than from the point-count rule. A steady 32APSK or
+  QPSK lane also asks at the first judged window of several bursts after its
+  commit, and at 50 Msym/s the first data burst carries RECLASS.
 - 16APSK at 20 dB and 3.1 samples per symbol raises ERROR reclassification
-  requests 512 to 11,347 symbols after a commit in the model
-  (`demod_steady_no_reclass`). The derotated symbols keep a mean phase error
-  of about -5 degrees for over 1,000 symbols. The cause is not confirmed.
-- The use-case-1 tests run one lane at a time at 3.3 to 31 Msym/s (D = 4 to
-  32), one carrier per class plus two low-rate carriers, with CLEN 0, NCODE 0
-  and 1,024-sample bursts, checked up to the third data burst. D = 64 to 256
-  is not in CI because one run needs up to 2.7 million cycles. Merged and
-  truncated records, failures before admission, overflow, AXI errors,
-  retunes and lane resets are not reached by the block model's tests. The
-  latency from a commit to tuning is left open by the pages, so T0 is taken
-  from the first record and checked to lie between the commit write and the
-  first CAPTURE.
-- Not built: the top-level tests of use cases 2, 3 and 4 (isolation, analysis
-  shares, modulation steps, MER), the eight-lane use of the block model,
-  coverage and `make pnr`. `tkd_top` has not been synthesized. The tkd_cyc
-  synthesis of the RTL before this round of changes took 57 minutes, and the
-  whole block is about five times larger. The lane count and the capture pool
-  size are not parameters of the build yet.
+  requests 511 to 12,044 symbols after a commit in the model
+  (`demod_steady_no_reclass`). Loading omega or a 12th-power start phase
+  does not remove them, and the cause is not confirmed.
+- After a ring overflow in RECLASS the acquisition records of the following
+  attempts carry the class committed before, not NONE
+  (`top_corner_overflow_record`, design review finding 25).
+- No rule in the lane keeps a wrong rate out of RATE and the records yet.
+  tkd_cyc alone gives 1 wrong rate in 300 roll-off 0.05 captures
+  (`cyc_unknown_rate`). Through `tkd_top` all 9 roll-off 0.05 captures came
+  back unknown, so the known-rate path at roll-off 0.05 is not exercised. A
+  carrier only a few bins wide is measured 2 to 3.5 bins too wide by
+  tkd_psd, so at D = 128 or 256 its rate can fall outside the tkd_cyc window,
+  in the block model sometimes with status OK (design review finding 26).
+- SCH_SETTLE resets to 3,072 symbols, because the tkd_tim timing loop (BnT
+  0.002) needs 2,000 to 3,000 symbols to pull in and CMA hardly moves the
+  taps in that time. Acquisition takes about 2,800 symbols longer than with
+  256. The acquisition block is not derotated, so the class relies on the
+  interpolated tkd_cyc offset (right at 1e-5 of the symbol rate, wrong from
+  2e-5 at 4,096 symbols). The block frequency of tkd_car aliases beyond
+  1/(1,024 M) of the symbol rate and uses only the first 1,024 block
+  symbols.
+- The tkd_cyc offset goal (1e-5 of the rate for x^4, 5e-6 for x^8) is missed
+  in the prototype for QPSK at 6 dB (1.3e-5), 16QAM below 15 dB (1.5e-5 to
+  2.2e-5) and 8PSK at 15 dB (8.0e-6). 8PSK below about 13 dB and 16QAM at
+  6 dB give no line.
+- At D = 128 and 256 with unity GAIN, C42 of the acquisition block reads
+  about -2.0 for 8PSK carriers at 26 dB in the block model, so the 8PSK
+  decisions of those lanes in `top_eight_auto` rest on a degenerate feature.
+- The MER of use case 4 is measured on the bit-true model (`mer_*`). The
+  top level is shown equal to the model on four points (`top_mer_*`) and
+  does not measure MER itself. The floating-point chain loads omega from the
+  block estimate for the APSK classes only, while tkd_car now loads it for
+  every class, so the two chains differ on the 64QAM offset points. The
+  sweep uses the ideal roll-off bank.
+- The analysis share figure covers the first 64 cyclic jobs of all lanes,
+  not 64 per lane, with exactly periodic retries, so saturation of the
+  cyclic engine is not probed. The replay handover bound of `top_admission`
+  is derived from the seven-eighths rule, because the pages give none. AXI
+  errors are injected only on a buffer write and a descriptor fetch. EVENT
+  has no bit for an admission refusal.
+- The pages leave open the flags, RATE and OFFSET of the record of a failure
+  before admission, and how software tells an unknown rate from another
+  failure before admission. The RTL writes RATE and OFFSET zero, and the
+  block model carries the values in force (zero before the first admitted
+  attempt), which the tests reach only before a first admission.
+- tkd_psd decides dips on a 16-bin moving average, but its on and off
+  levels use single bins. With thresholds a few dB above the floor and 4
+  frames or fewer per period, noise bins reach the on level and a carrier
+  near the off level can break into pieces. The reset dip depth of 3 dB is
+  meant for 16 frames or more.
+- Not built: coverage, `make pnr`, and the lane count and capture pool size
+  as parameters of the build. The whole-block synthesis of `tkd_top` did not
+  finish (see the synthesis rows).
 - `cyc_unknown_rate` fails and is listed. At the default rate threshold (11
   dB) one roll-off 0.05 capture in 300 is reported with a wrong rate. On
   held-out captures no threshold gives both no wrong rate and 95% within
   2.5e-4 at 6 dB (a threshold of 248 gives 1 wrong in 1,800 and 95.1%, 252
   gives none and 94.3%).
-- The tkd_llr monitor threshold has a floor of 2^-9 (about 27 dB), taken from
-  the prototype's implementation loss, not from hardware. With TE set below
-  about 0.55 the floor no longer covers that loss.
-- `car_lock_64qam` passes on the CI seed but reaches only 18.07 dB against its
-  19 dB threshold on seed 3, because the phase loop starts from zero frequency
-  for the non-APSK classes. RTL and model agree there.
 - A fixed-mode lane committed before PSD_FLOOR.VALID latches a floor of zero
   and reports an SNR of 96.38 dB. The interface page does not tell software
   to wait for the floor.
-- In a lane reset the open buffer's ERROR completion carries BURST 0, as the
-  tkd_dma page gives, where the interface page asks for the burst of the data
-  in the buffer. No test checks the field.
+- The tkd_llr monitor threshold has a floor of 2^-9 (about 27 dB), taken from
+  the prototype's implementation loss, not from hardware. With TE set below
+  about 0.55 the floor no longer covers that loss.
 - tkd_sch does not latch the claimed entry's band power, because no unit
   reads it. The reject distance and record timestamp at dcode 6 have no unit
   test. An expired DRAIN or RING wait shows only as a failed attempt
@@ -240,21 +272,17 @@ clocks and no wire load, so they say little about the routed design.
   The slot allocator is proved to depth 10 only, which reaches no repack. The
   DRR start bound assumes the base quantum is constant after reset.
 - The floating-point prototype misses two figures. The MER loss at 2.4
-  samples per symbol is 0.35 dB for 32APSK against 0.25 dB, because of the
-  cubic Farrow's own error (`make -C dv/model/py mer`). The APSK offset
-  estimate needs blocks of at least 4,096 symbols and 32APSK at 16 dB or more
-  (`make -C dv/model/py apsk`). 8PSK below about 13 dB and 16QAM at 6 dB give
-  the cyclic unit no offset line.
+  samples per symbol is 0.35 dB for 32APSK against 0.25 dB, measured against
+  the ideal demodulator, because of the cubic Farrow's own error
+  (`make -C dv/model/py mer`). The APSK offset estimate needs blocks of at
+  least 4,096 symbols and 32APSK at 16 dB or more
+  (`make -C dv/model/py apsk`).
 - The built tkd_cap differs from the Murphi models in two places. A lane
   reset is closed by a token from tkd_sch straight to tkd_llr, and the
   analysis port reads the capture twice. The two-lane Murphi runs took 110 to
   270 s against their 300 s limit on a loaded machine, and the cuts leave out
   two lanes with the demod reader, boundaries and resets together, and ring
   changes in the pipeline model.
-- The top-level tests program the tkd_psd thresholds, because at their reset
-  values a two-carrier stream breaks into 16 entries. tkd_psd splits a wide
-  carrier at interior dips when averaging is short (4 or 16 frames), because
-  the dip is measured against the run's peak.
 - Constant tables (NCO sine, FFT twiddles, window, LLR tables) synthesize as
   logic, so the flow's memory limit is raised to 65,536 bits in
   `syn/config.mk`. `tkd_ram_1r1w` arrays deeper than 128 words tile many
@@ -262,27 +290,28 @@ clocks and no wire load, so they say little about the routed design.
   42 bits).
 - Paths still wider than the per-stage rule: tkd_car compares 35-bit slicer
   distances and selects one of 17 products before an add in single stages,
-  rounds the tap update in one stage, and has single adds of 35 to 40 bits in
-  the noise gain engine and the APSK lag chain. tkd_tim sums four or five
-  20-bit terms in the Farrow and reads a 256-to-1 queue before a 34-bit add,
-  both in the Gardner loop path, which has no spare cycle. tkd_llr keeps its
-  distance stage, minimum trees and bit difference at 35 bits. The
-  running-peak compare of tkd_cyc (48-bit power and 13-bit key) is a loop,
-  split into 24-bit halves that are joined in the same stage. None of these
-  has a measured slack.
-- Only tkd_ddc has been synthesized after this round of changes. Synthesis
-  runs of one unit take up to an hour here and were queued behind each other,
-  so the other synthesis figures above predate the changes named in them. No
-  unit has been placed. The APSK estimate's rotator table copies were about
-  17,000 cells of tkd_car, so they are not what makes it large; the half
-  tables save about 9,500 cells by a module-level estimate, not by the flow.
-- `tkd_dma_lane.v` has not been split along its sub-functions yet.
-- Mutant m032 (tkd_sch, the default of `sch_llr_close_lane`) survives. It
-  differs only while `sch_llr_close_valid` is low, and no equivalence proof
-  has closed yet, so the tkd_sch rows are not part of `make ci`. Row m034
-  was first named with `sch_max_burst`, which never reaches its line, and now
-  names `sch_reclass`, which kills it. The ddc and psd rows run every test of
-  their bench, because those benches take no `+test`.
+  rounds the tap update in one stage, has single adds of 35 to 40 bits in the
+  noise gain engine and the APSK lag chain, and multiplies and rounds
+  d x 87381 in one stage. Another slicer stage would move the symbol token
+  and fits the 31-cycle correction budget only once. tkd_cyc still counts
+  leading signs of its 64-bit interpolation sums per 16-bit part. tkd_tim's
+  correction queue became a flat vector after its last synthesis, because as
+  an array synthesis put the 256-to-1 read back in front of the 34-bit add,
+  and it has not been synthesized since.
+- Below 20% slack before placement: tkd_dma +263 ps from the lane reset
+  through the write grant into the 32-bit completion sequence count, tkd_llr
+  +398 ps on the scale select and product and +438 ps on the 16 x 16
+  coordinate products (`make synth TOP=tkd_dma`, `make synth TOP=tkd_llr`).
+- Synthesis of tkd_car, tkd_cyc, tkd_psd and tkd_sch was not rerun after
+  this round's changes (each waited behind the others on this machine), so
+  their rows predate the changes named in them. The two x^n line stores of
+  tkd_cyc add 64 regfile macros by the tiling rule of the RAM wrapper, not
+  by the flow. No unit has been placed.
+- In tkd_llr a record token now reaches tkd_dma two cycles later relative to
+  its record fields. The block models are transaction-level and do not see
+  this, and the delay from fields to token is not checked.
+- The ddc and psd mutant rows run every test of their bench, because those
+  benches take no `+test`.
 - A planted-fault probe of the common, FFT, tkd_ddc and tkd_psd tests caught
   14 of 19 faults. Four survivors were deleted reset assignments on
   registers that are loaded before use, and one was a register with no
