@@ -1,7 +1,7 @@
 include ../../verilator.mk
 
 BUILD ?= $(TKD_ROOT)/build/unit/top
-JOBS ?= 5
+JOBS ?= $(shell nproc)
 
 MODEL := $(TKD_ROOT)/dv/model/cpp
 COMMON_TB := $(TKD_ROOT)/dv/unit/common
@@ -39,8 +39,9 @@ cases: $(foreach scenario,$(SCENARIOS),$(BUILD)/cases/$(scenario).bin)
 # a scenario that fails to generate fails its test inside the binary.
 run:
 	@mkdir -p $(BUILD)
-	@$(MAKE) --no-print-directory -k cases || true
-	@if $(MAKE) --no-print-directory build && tests="$$($(BUILD)/Vtkd_top +list)" && [ -n "$$tests" ]; then \
+	@($(MAKE) --no-print-directory -k -j $(JOBS) cases > $(BUILD)/cases.log 2>&1 || true) & cases=$$!; \
+	$(MAKE) --no-print-directory build; built=$$?; wait $$cases; \
+	if [ $$built = 0 ] && tests="$$($(BUILD)/Vtkd_top +list)" && [ -n "$$tests" ]; then \
 		echo $$tests | tr ' ' '\n' | xargs -P $(JOBS) -I{} sh -c \
 			'timeout 1800 $(BUILD)/Vtkd_top $(TKD_RUN_ARGS) +test={} > $(BUILD)/{}.log 2>&1; echo $$? > $(BUILD)/{}.code'; \
 		status=0; \
