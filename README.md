@@ -135,7 +135,7 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | Use case 3 through `tkd_top`: one carrier at 31.25 Msym/s (D = 4, about 28 dB), QPSK to 8PSK to 32APSK, no maximum burst length | request within 512 symbols of each step, new class committed, records and LLRs equal to the block model | requests 214 and 248 symbols after the steps (68 and 102 at seed 2), 8PSK and 32APSK committed, records and LLRs equal, one epoch | `make test` (`top_mod_steps_up`) |
 | As above, 32APSK to 8PSK to QPSK to BPSK | as above | requests 31, 77 and 123 symbols after the steps (from a steady reclassification cycle), records and LLRs equal, QPSK and BPSK decided 8PSK (missed) | `make test` (`top_mod_steps_down`) |
 | Shadow bank rewrite of one of three streaming lanes | other lanes equal to the model, the lane switching at its next boundary | all records and LLRs equal to the block model, the lane unchanged in 9 bursts before its next boundary and changed in 3 after | `make test` (`top_reprogram_traffic`) |
-| Retune, lane reset, ring overflow and a carrier appearing at a retune, under traffic | closing record of the open burst, other lanes equal to the model, re-acquisition | retune record ends between commit write and take; reset closes the open buffer with ERROR; overflow cuts at the block end, but later acquisition records carry the old class (missed); new carrier locked; every record equal to the model | `make test` (`top_corner_*`) |
+| Retune, lane reset, ring overflow and a carrier appearing at a retune, under traffic | closing record of the open burst, other lanes equal to the model, re-acquisition | reset closes the open buffer with ERROR; overflow cuts at the block end, but later acquisition records carry the old class (missed); the retune-record and new-carrier tests passed at SCH_SETTLE 256 and fail at 3,072 (missed, not analysed) | `make test` (`top_corner_*`) |
 | Global reset and a soft reset of every lane, eight lanes streaming | accesses in the first cycle after reset taken as specified | read and write in cycle 0 taken in cycle 1, each lane's first commit accepted 0 to 2 cycles after CTRL.RESET read 0, all lanes back in RUN | `make test` (`top_corner_reset_every_lane`) |
 | Use case 4: fixed-point MER against the floating-point chain at Es/N0 20 dB, 32APSK and 64QAM, timing phase, drift (up to 2e-4) and residual offset sweeps, 2.25 to 5.3 samples per symbol, 30 points | within 0.25 dB on every point | largest difference 0.01 dB (0.06 dB over seeds 1 to 3), fixed MER 19.2 to 20.2 dB | `make test` (`mer_32apsk_*`, `mer_64qam_*`) |
 | 32APSK and 64QAM at Es/N0 20 dB through `tkd_top`, 2.7 to 5.0 samples per symbol, class forced by the tree | records and LLRs equal to the block model | equal in all four, 12,352 to 27,648 LLRs each | `make test` (`top_mer_*`) |
@@ -190,6 +190,10 @@ clocks and no wire load, so they say little about the routed design.
 - After a ring overflow in RECLASS the acquisition records of the following
   attempts carry the class committed before, not NONE
   (`top_corner_overflow_record`, design review finding 25).
+- `top_corner_retune_record` and `top_corner_carrier_during_retune` passed
+  with SCH_SETTLE at 256 and fail at 3,072. Their commit times were chosen
+  for the shorter acquisition, and whether the test or the design is at
+  fault has not been analysed.
 - No rule in the lane keeps a wrong rate out of RATE and the records yet.
   tkd_cyc alone gives 1 wrong rate in 300 roll-off 0.05 captures
   (`cyc_unknown_rate`). Through `tkd_top` all 9 roll-off 0.05 captures came
