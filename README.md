@@ -75,12 +75,12 @@ make mutants # every planted fault of dv/mutants/mutants.tsv
 make synth TOP=tkd_psd   # OpenROAD synthesis and slow-corner timing of one build
 ```
 
-`make ci` runs the mutant rows of every unit except tkd_sch (MUTANT_JOBS, default
-4). Under `make test` each area's Verilator build uses half the cores, and a
-unit Makefile run alone uses every core unless TKD_JOBS is set. On an
-eight-core machine `.ci/run` on a clean clone with an empty HOME took 26
-minutes: 12 for the tests, with lint, elab and formal beside them, then 15 for
-the mutant rows.
+`make ci` runs the mutant rows of every unit (MUTANT_JOBS, default 4), the
+rows of the top-level bench first. Under `make test` each area's Verilator
+build uses half the cores, a unit Makefile run alone uses every core unless
+TKD_JOBS is set, and the top-level tests run one per core. Before this round
+added its top-level tests, `.ci/run` on a clean clone with an empty HOME took
+26 minutes on an eight-core machine. It has not been repeated in full since.
 Unit logs are in `build/unit/<area>.log`. Expected failures are listed with a
 reason in `dv/known_issues.list`.
 
@@ -93,7 +93,7 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
-| `.ci/run` on a clean clone, eight cores | | 25 min 41 s; 328 tests passed, the known failures listed, every mutant row in CI answered, four proofs | `.ci/run` |
+| `.ci/run` on a clean clone, eight cores | | 25 min 41 s before this round added its top-level tests; 328 tests passed, the known failures listed, every mutant row in CI answered, four proofs | `.ci/run` |
 | Reciprocal, every 24-bit input | exact floor(2^E/x) | all 16,777,216 inputs | `make test` (`recip_24`) |
 | DRR share over 64 jobs, every lane backlogged, fixed item cost | within 3% of weight | 0.00% | `make test` (`drr_8_share_fixed_cost`) |
 | DRR jobs of other lanes before a requesting lane starts | at most 7 | 7 | `make test` (`drr_8_share_fixed_cost`) |
