@@ -416,6 +416,14 @@ one read pointer per lane, so the handover neither loses nor repeats a
 sample. A live lane that falls behind, after a pause for example, returns to
 replay.
 
+A lane in replay gains on its writer only through spare slots, of which every
+64-cycle period has at least 8 while admission holds the reservations at or
+below 56. With k lanes in replay sharing them round robin, a replay episode
+that peaks at backlog B must hand over to live within
+64 ceil(k (B - THRESHOLD) / 8) + 128 cycles of the peak, the last term
+covering the calendar period in progress and the pipeline from pop to
+backlog count. This is the bound that verification checks.
+
 Burst boundaries and commits
 ----------------------------
 
