@@ -30,11 +30,15 @@ VERILATOR_LINT = verilator --lint-only -Wall rtl/lint/verilator.vlt +incdir+$(IN
 SLANG_LINT = slang -q -Wextra -Werror --error-limit 0 +incdir+$(INCDIR)
 YOSYS_ELAB = yosys -q -c syn/elab.tcl
 
+# the small build of the proofs, two lanes and a pool of 256 samples (16-sample minimum rings)
+SMALL_BUILD := -DTKD_BUILD_LANES=2 -DTKD_BUILD_POOL=256
+
 # one line per item: <label> | <top> | <file lists and parameters> | <macro build>
 define lint_items
 	for list in $(BUILD_LISTS); do \
 		echo "build $$list|$$(basename $$list .f)|-F $$list|no"; \
 	done; \
+	echo "build rtl/tkd_top.f small ($(SMALL_BUILD))|tkd_top|$(SMALL_BUILD) -F rtl/tkd_top.f|no"; \
 	for module in $(COMMON_MODULES); do \
 		case " $(MACRO_MODULES) " in \
 		*" $$module "*) echo "common $$module (macro build)|$$module|$(LIBRARY_F)|yes";; \

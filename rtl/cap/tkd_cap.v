@@ -47,8 +47,8 @@ module tkd_cap (
   `include "tkd_cap_defs.vh"
   parameter LANES = TKD_LANES;
   parameter LANE_W = TKD_LANE_W;
-  parameter UNIT_LOG2 = 7;
-  parameter CAP_WORDS_LOG2 = 8;
+  parameter UNIT_LOG2 = TKD_RING_UNIT_LOG2;
+  parameter CAP_WORDS_LOG2 = UNIT_LOG2 + 1;
   localparam ADDR_W = TKD_CAP_BASE_W + UNIT_LOG2;
   localparam DEPTH = TKD_CAP_UNITS << UNIT_LOG2;
   localparam CAPW_W = CAP_WORDS_LOG2 + 2;

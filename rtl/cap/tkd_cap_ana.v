@@ -26,8 +26,8 @@ module tkd_cap_ana (
   `include "tkd_defs.vh"
   `include "tkd_cap_defs.vh"
   parameter LANE_W = TKD_LANE_W;
-  parameter ADDR_W = 12;
-  parameter CAPW_W = 10;
+  parameter ADDR_W = TKD_CAP_ADDR_W;
+  parameter CAPW_W = TKD_RING_UNIT_LOG2 + 3;
   localparam PAIR_W = 2 * TKD_CPX_W;
 
   input wire clk;

@@ -52,8 +52,8 @@ module tkd_cap_lane (
 );
   `include "tkd_defs.vh"
   `include "tkd_cap_defs.vh"
-  parameter UNIT_LOG2 = 7;
-  parameter CAP_WORDS_LOG2 = 8;
+  parameter UNIT_LOG2 = TKD_RING_UNIT_LOG2;
+  parameter CAP_WORDS_LOG2 = UNIT_LOG2 + 1;
   localparam ADDR_W = TKD_CAP_BASE_W + UNIT_LOG2;
   localparam LAG_W = TKD_CAP_QUOTA_W + UNIT_LOG2;
   localparam CAPW_W = CAP_WORDS_LOG2 + 2;

@@ -22,6 +22,7 @@ module tkd_cum_accum (
 
   localparam H = CUM_HALF_W;
   localparam CELLS = TKD_LANES * CUM_TERMS;
+  localparam CELL_W = $clog2(CELLS);
 
   input wire clk;
   input wire rst_n;
@@ -48,7 +49,7 @@ module tkd_cum_accum (
   reg [H-1:0] acc_lo[0:CELLS-1];
   reg [CELLS-1:0] acc_carry;
 
-  wire [6:0] acc_base = {4'd0, in_lane} * CUM_TERMS[6:0];
+  wire [CELL_W-1:0] acc_base = {{(CELL_W - TKD_LANE_W) {1'b0}}, in_lane} * CUM_TERMS[CELL_W-1:0];
   reg [H:0] acc_low_sum[0:CUM_TERMS-1];
   reg [H-1:0] acc_high_sum[0:CUM_TERMS-1];
   reg [H-1:0] acc_term[0:CUM_TERMS-1];
@@ -57,9 +58,9 @@ module tkd_cum_accum (
   always @(*) begin
     for (term = 0; term < CUM_TERMS; term = term + 1) begin
       acc_term[term] = in_terms[term*CUM_TERM_W+:CUM_TERM_W];
-      acc_low_sum[term] = {1'b0, acc_lo[acc_base+term[6:0]]} + {1'b0, acc_term[term]};
-      acc_high_sum[term] = acc_hi[acc_base+term[6:0]] + {H{acc_term[term][H-1]}}
-          + {{H - 1{1'b0}}, acc_carry[acc_base+term[6:0]]};
+      acc_low_sum[term] = {1'b0, acc_lo[acc_base+term[CELL_W-1:0]]} + {1'b0, acc_term[term]};
+      acc_high_sum[term] = acc_hi[acc_base+term[CELL_W-1:0]] + {H{acc_term[term][H-1]}}
+          + {{H - 1{1'b0}}, acc_carry[acc_base+term[CELL_W-1:0]]};
     end
   end
 
@@ -67,13 +68,13 @@ module tkd_cum_accum (
     if (in_valid && in_add) begin
       for (term = 0; term < CUM_TERMS; term = term + 1) begin
         if (in_first) begin
-          acc_lo[acc_base+term[6:0]] <= acc_term[term];
-          acc_hi[acc_base+term[6:0]] <= {H{acc_term[term][H-1]}};
-          acc_carry[acc_base+term[6:0]] <= 1'b0;
+          acc_lo[acc_base+term[CELL_W-1:0]] <= acc_term[term];
+          acc_hi[acc_base+term[CELL_W-1:0]] <= {H{acc_term[term][H-1]}};
+          acc_carry[acc_base+term[CELL_W-1:0]] <= 1'b0;
         end else begin
-          acc_lo[acc_base+term[6:0]] <= acc_low_sum[term][H-1:0];
-          acc_hi[acc_base+term[6:0]] <= acc_high_sum[term];
-          acc_carry[acc_base+term[6:0]] <= acc_low_sum[term][H];
+          acc_lo[acc_base+term[CELL_W-1:0]] <= acc_low_sum[term][H-1:0];
+          acc_hi[acc_base+term[CELL_W-1:0]] <= acc_high_sum[term];
+          acc_carry[acc_base+term[CELL_W-1:0]] <= acc_low_sum[term][H];
         end
       end
     end
@@ -91,7 +92,8 @@ module tkd_cum_accum (
     end
   end
 
-  wire [6:0] rd_cell = {4'd0, rd_lane} * CUM_TERMS[6:0] + {3'd0, rd_term};
+  wire [CELL_W-1:0] rd_cell = {{(CELL_W - TKD_LANE_W) {1'b0}}, rd_lane} * CUM_TERMS[CELL_W-1:0] +
+      {{(CELL_W - 4) {1'b0}}, rd_term};
 
   assign rd_hi = acc_hi[rd_cell];
   assign rd_lo = acc_lo[rd_cell];

@@ -27,7 +27,7 @@ localparam [2:0] TKD_CAP_PHASE_RESET = 3'd5;
 // ring fields
 localparam TKD_CAP_BASE_W = 5;
 localparam TKD_CAP_QUOTA_W = 6;
-localparam TKD_CAP_UNITS = 32;
+localparam TKD_CAP_UNITS = TKD_RING_UNITS;
 
 // prefetch fifo and credit, in samples
 localparam TKD_CAP_FIFO_LOG2 = 4;

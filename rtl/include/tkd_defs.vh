@@ -1,8 +1,17 @@
+// build size, the shipped block is 8 lanes and a pool of 32,768 samples. The
+// proofs and the small lint build set TKD_BUILD_LANES=2 and TKD_BUILD_POOL=256.
+`ifndef TKD_BUILD_LANES
+`define TKD_BUILD_LANES 8
+`endif
+`ifndef TKD_BUILD_POOL
+`define TKD_BUILD_POOL 32768
+`endif
+
 // lanes and calendar
-localparam TKD_LANES = 8;
-localparam TKD_LANE_W = 3;
+localparam TKD_LANES = `TKD_BUILD_LANES;
+localparam TKD_LANE_W = $clog2(TKD_LANES);
 localparam TKD_SLOTS = 64;
-localparam TKD_SLOT_W = 6;
+localparam TKD_SLOT_W = $clog2(TKD_SLOTS);
 localparam TKD_SLOTS_RESERVED_MAX = 56;
 
 // adc stream, tdata is {q, i}
@@ -40,14 +49,19 @@ localparam TKD_DCODE_MAX = 6;
 // nco
 localparam TKD_NCO_W = 32;
 
-// capture memory
+// capture pool of 32 ring units, a ring holds at least two
 localparam TKD_CAP_WORD_SMP = 8;
 localparam TKD_CAP_WORD_W = 256;
-localparam TKD_CAP_WORDS = 4096;
-localparam TKD_RING_UNIT = 1024;
+localparam TKD_POOL = `TKD_BUILD_POOL;
+localparam TKD_RING_UNITS = 32;
+localparam TKD_RING_UNIT = TKD_POOL / TKD_RING_UNITS;
 localparam TKD_RING_MIN_UNITS = 2;
+localparam TKD_CAP_WORDS = TKD_POOL / TKD_CAP_WORD_SMP;
+localparam TKD_CAP_ADDR_W = $clog2(TKD_CAP_WORDS);
+localparam TKD_RING_UNIT_LOG2 = $clog2(TKD_RING_UNIT / TKD_CAP_WORD_SMP);
 
-// capture length, C = 2048 << clen
+// capture length, C = 2 << clen ring units (2048 << clen samples when shipped)
+localparam TKD_CAPTURE_MIN = TKD_RING_MIN_UNITS * TKD_RING_UNIT;
 localparam TKD_CLEN_W = 2;
 localparam TKD_CLEN_2K = 2'd0;
 localparam TKD_CLEN_4K = 2'd1;

@@ -8,12 +8,12 @@ localparam TKD_DR_BURST_LSB = 192;
 localparam TKD_DR_CLS_LSB = 208;
 localparam TKD_DR_DCODE_LSB = 212;
 localparam TKD_DR_LANE_LSB = 215;
-localparam TKD_DR_EPOCH_LSB = 218;
-localparam TKD_DR_TOKEN = 222;
-localparam TKD_DR_ACQ = 223;
-localparam TKD_DR_REJECT = 224;
-localparam TKD_DR_ERROR = 225;
-localparam TKD_DR_W = 226;
+localparam TKD_DR_EPOCH_LSB = TKD_DR_LANE_LSB + TKD_LANE_W;
+localparam TKD_DR_TOKEN = TKD_DR_EPOCH_LSB + TKD_EPOCH_W;
+localparam TKD_DR_ACQ = TKD_DR_TOKEN + 1;
+localparam TKD_DR_REJECT = TKD_DR_TOKEN + 2;
+localparam TKD_DR_ERROR = TKD_DR_TOKEN + 3;
+localparam TKD_DR_W = TKD_DR_TOKEN + 4;
 
 // output fifo per lane, in beats
 localparam TKD_DMA_FIFO_AW = 6;

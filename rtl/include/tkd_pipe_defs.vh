@@ -4,9 +4,9 @@ localparam TKD_HS_Q_LSB = 16;
 localparam TKD_HS_SEQ_LSB = 32;
 localparam TKD_HS_EPOCH_LSB = 64;
 localparam TKD_HS_LANE_LSB = 68;
-localparam TKD_HS_FLAG_LSB = 71;
+localparam TKD_HS_FLAG_LSB = TKD_HS_LANE_LSB + TKD_LANE_W;
 localparam TKD_HS_FLAG_W = 4;
-localparam TKD_HS_W = 75;
+localparam TKD_HS_W = TKD_HS_FLAG_LSB + TKD_HS_FLAG_W;
 localparam TKD_HS_DATA_W = 16;
 localparam TKD_HS_FRAC = 15;
 
@@ -19,9 +19,9 @@ localparam TKD_SY_CLS_LSB = 38;
 localparam TKD_SY_SEQ_LSB = 42;
 localparam TKD_SY_EPOCH_LSB = 74;
 localparam TKD_SY_LANE_LSB = 78;
-localparam TKD_SY_FLAG_LSB = 81;
+localparam TKD_SY_FLAG_LSB = TKD_SY_LANE_LSB + TKD_LANE_W;
 localparam TKD_SY_FLAG_W = 4;
-localparam TKD_SY_W = 85;
+localparam TKD_SY_W = TKD_SY_FLAG_LSB + TKD_SY_FLAG_W;
 localparam TKD_SY_DATA_W = 16;
 localparam TKD_SY_FRAC = 14;
 
@@ -45,7 +45,7 @@ localparam TKD_LB_BEAT_W = 2;
 localparam TKD_LB_KIND_LSB = 130;
 localparam TKD_LB_EPOCH_LSB = 131;
 localparam TKD_LB_LANE_LSB = 135;
-localparam TKD_LB_W = 138;
+localparam TKD_LB_W = TKD_LB_LANE_LSB + TKD_LANE_W;
 localparam TKD_LB_KIND_DATA = 1'b0;
 localparam TKD_LB_KIND_RECORD = 1'b1;
 
@@ -70,9 +70,9 @@ localparam TKD_RT_FLAG_SHORT = 3;
 localparam TKD_RQ_SEQ_LSB = 0;
 localparam TKD_RQ_EPOCH_LSB = 32;
 localparam TKD_RQ_LANE_LSB = 36;
-localparam TKD_RQ_REASON_LSB = 39;
+localparam TKD_RQ_REASON_LSB = TKD_RQ_LANE_LSB + TKD_LANE_W;
 localparam TKD_RQ_REASON_W = 2;
-localparam TKD_RQ_W = 41;
+localparam TKD_RQ_W = TKD_RQ_REASON_LSB + TKD_RQ_REASON_W;
 localparam TKD_RQ_REASON_ERROR = 2'd1;
 localparam TKD_RQ_REASON_POINTS = 2'd2;
 
@@ -91,7 +91,7 @@ localparam TKD_CYR_STATUS_W = 3;
 localparam TKD_CYR_SRC_LSB = 88;
 localparam TKD_CYR_EPOCH_LSB = 89;
 localparam TKD_CYR_LANE_LSB = 93;
-localparam TKD_CYR_W = 96;
+localparam TKD_CYR_W = TKD_CYR_LANE_LSB + TKD_LANE_W;
 
 // cyclic result status
 localparam TKD_CYS_OK = 3'd0;
@@ -122,7 +122,7 @@ localparam TKD_CMR_STATUS_LSB = 47;
 localparam TKD_CMR_STATUS_W = 2;
 localparam TKD_CMR_EPOCH_LSB = 49;
 localparam TKD_CMR_LANE_LSB = 53;
-localparam TKD_CMR_W = 56;
+localparam TKD_CMR_W = TKD_CMR_LANE_LSB + TKD_LANE_W;
 localparam TKD_CMS_OK = 2'd0;
 localparam TKD_CMS_REJECT = 2'd1;
 localparam TKD_CMS_SHORT = 2'd2;
@@ -156,15 +156,15 @@ localparam TKD_FEAT_COUNT = 8;
 
 // cyclic job word, tkd_sch to tkd_cyc
 localparam TKD_CYJ_LANE_LSB = 0;
-localparam TKD_CYJ_EPOCH_LSB = 3;
-localparam TKD_CYJ_CLEN_LSB = 7;
-localparam TKD_CYJ_DCODE_LSB = 9;
-localparam TKD_CYJ_BW_LSB = 12;
+localparam TKD_CYJ_EPOCH_LSB = TKD_CYJ_LANE_LSB + TKD_LANE_W;
+localparam TKD_CYJ_CLEN_LSB = TKD_CYJ_EPOCH_LSB + TKD_EPOCH_W;
+localparam TKD_CYJ_DCODE_LSB = TKD_CYJ_CLEN_LSB + TKD_CLEN_W;
+localparam TKD_CYJ_BW_LSB = TKD_CYJ_DCODE_LSB + TKD_DCODE_W;
 localparam TKD_CYJ_BW_W = 13;
-localparam TKD_CYJ_W = 25;
+localparam TKD_CYJ_W = TKD_CYJ_BW_LSB + TKD_CYJ_BW_W;
 
 // cumulant job word, tkd_sch to tkd_cum
 localparam TKD_CUJ_LANE_LSB = 0;
-localparam TKD_CUJ_EPOCH_LSB = 3;
-localparam TKD_CUJ_BANK_LSB = 7;
-localparam TKD_CUJ_W = 8;
+localparam TKD_CUJ_EPOCH_LSB = TKD_CUJ_LANE_LSB + TKD_LANE_W;
+localparam TKD_CUJ_BANK_LSB = TKD_CUJ_EPOCH_LSB + TKD_EPOCH_W;
+localparam TKD_CUJ_W = TKD_CUJ_BANK_LSB + 1;

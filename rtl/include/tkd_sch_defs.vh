@@ -60,7 +60,7 @@ localparam SCH_OFFSET_W = 32;
 
 // reciprocal port
 localparam SCH_RECIP_IN_W = 24;
-localparam SCH_RECIP_TAG_W = 3;
+localparam SCH_RECIP_TAG_W = TKD_LANE_W;
 
 // event bits on sch_reg_event
 localparam SCH_EV_LOCK = 0;

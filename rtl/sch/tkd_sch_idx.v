@@ -29,6 +29,7 @@ module tkd_sch_idx (
   localparam L = TKD_LANES;
   localparam S = TKD_SEQ_W;
   localparam GAP_W = SCH_BACKOFF_BASE_W + 16;
+  localparam [S-1:0] CAPTURE_MIN = TKD_CAPTURE_MIN;
 
   input wire clk;
   input wire rst_n;
@@ -190,7 +191,7 @@ module tkd_sch_idx (
     idx_backoff_s3 <= idx_backoff_s2[2+:S] >> idx_dcode_s2;
     idx_settle_s3 <= {13'd0, idx_settle_prod_s2[31:13]};
     idx_span_s3 <= idx_span_s2 + (idx_span_s2 >> SCH_SPAN_MARGIN_SHIFT) + SCH_SPAN_MARGIN;
-    idx_capture_s3 <= 32'd2048 << idx_clen_s2;
+    idx_capture_s3 <= CAPTURE_MIN << idx_clen_s2;
   end
 
   // stage 4, c + R and the anchor distance
