@@ -485,6 +485,79 @@ the block: ``reg_cap_lane_reset`` (tkd_cap learns of a lane reset from
 tkd_sch) and ``psd_spec_valid``, ``psd_spec_bin`` and ``psd_spec_power``,
 which are observed by the tkd_psd checker.
 
+Build size
+~~~~~~~~~~
+
+The lane count and the capture pool are set for the whole build by two
+macros, which ``rtl/include/tkd_defs.vh`` defaults when they are not given on
+the command line. The shipped block uses the defaults. The lane count must be
+a power of two of at least 2, because lane counters wrap by their width. The
+pool always has 32 ring units, so the RING.BASE and RING.QUOTA fields and the
+refusal rules of the register map do not depend on it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - Macro
+     - Default
+     - Sets
+   * - ``TKD_BUILD_LANES``
+     - 8
+     - ``TKD_LANES``
+   * - ``TKD_BUILD_POOL``
+     - 32768
+     - ``TKD_POOL``, capture SRAM size in samples
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 44 14 14
+
+   * - Localparam
+     - Formula
+     - Shipped
+     - Small
+   * - ``TKD_LANE_W``
+     - $clog2(TKD_LANES)
+     - 3
+     - 1
+   * - ``TKD_RING_UNIT``
+     - TKD_POOL / 32, in samples
+     - 1,024
+     - 8
+   * - ``TKD_CAP_WORDS``
+     - TKD_POOL / 8
+     - 4,096
+     - 32
+   * - ``TKD_CAP_ADDR_W``
+     - $clog2(TKD_CAP_WORDS)
+     - 12
+     - 5
+   * - ``TKD_RING_UNIT_LOG2``
+     - $clog2(TKD_RING_UNIT / 8), words of a unit
+     - 7
+     - 0
+   * - ``TKD_CAPTURE_MIN``
+     - 2 x TKD_RING_UNIT, capture length C at CLEN 0
+     - 2,048
+     - 16
+
+The lane fields of the internal tokens and job words (``TKD_HS_*``,
+``TKD_SY_*``, ``TKD_LB_*``, ``TKD_RQ_*``, ``TKD_CYR_*``, ``TKD_CMR_*``,
+``TKD_CYJ_*``, ``TKD_CUJ_*`` and ``TKD_DR_*``) are ``TKD_LANE_W`` wide, and
+the fields above them move down with it. Fields seen by software keep their
+width and hold the lane number zero-extended: CONFIG.LANES,
+INT_STATUS.LANE, DET_FLAGS.LANE, the claim word of tkd_sch and the LANE field
+of a record. The lane pages stay at 0x1000 x (lane + 1), and pages above
+``TKD_LANES`` answer as unmapped.
+
+The small build (``TKD_BUILD_LANES=2``, ``TKD_BUILD_POOL=256``) gives two
+lanes and rings of 8-sample units, so the smallest ring holds 16 samples. It
+is linted and elaborated by ``make lint`` and ``make elab`` and is the size of
+the capture proofs. The capture length scales with the unit, but the analysis
+units keep their transform sizes, so the small build cannot run a capture
+through analysis and is not simulated.
+
 .. include:: uarch/tkd_common.rst
 
 .. include:: uarch/tkd_fft.rst

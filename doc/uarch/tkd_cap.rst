@@ -388,11 +388,11 @@ parameters.
      - 8, 3
      - Number of lanes and width of a lane number
    * - ``UNIT_LOG2``
-     - 7
-     - Words of a ring unit, as a power of two. The SRAM holds 32 units.
+     - ``TKD_RING_UNIT_LOG2``
+     - Words of a ring unit, as a power of two (7 when shipped). The SRAM holds 32 units.
    * - ``CAP_WORDS_LOG2``
-     - 8
-     - Words of a capture with clen 0, as a power of two
+     - ``UNIT_LOG2`` + 1
+     - Words of a capture with clen 0, as a power of two (8 when shipped)
 
 .. list-table::
    :header-rows: 1

@@ -217,6 +217,7 @@ module tkd_dma_input_chk (
     input logic discard
 );
 
+  `include "tkd_defs.vh"
   `include "tkd_dma_defs.vh"
 
   wire token_push = in_record && !discard;

@@ -49,7 +49,7 @@ module tkd_sch_claim (
         if (lane_claimed[cl] && (ce < psd_det_count)
             && (lane_claimed_centre[cl*SCH_DET_CENTRE_W+:SCH_DET_CENTRE_W] == psd_det_center[ce*SCH_DET_CENTRE_W+:SCH_DET_CENTRE_W])) begin
           claim_next[ce*SCH_CLAIM_W+:SCH_CLAIM_W] = {
-              {(SCH_CLAIM_W - 1 - TKD_LANE_W) {1'b0}}, cl[TKD_LANE_W-1:0], 1'b1
+            {(SCH_CLAIM_W - 1 - TKD_LANE_W) {1'b0}}, cl[TKD_LANE_W-1:0], 1'b1
           };
         end
       end
