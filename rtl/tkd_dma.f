@@ -1,5 +1,6 @@
 -F common.f
 dma/tkd_dma_input.v
+dma/tkd_dma_ring_addr.v
 dma/tkd_dma_fetch.v
 dma/tkd_dma_store.v
 dma/tkd_dma_complete.v

@@ -105,6 +105,7 @@ llr/tkd_llr_pack.v
 llr/tkd_llr_scale.v
 llr/tkd_llr.v
 dma/tkd_dma_input.v
+dma/tkd_dma_ring_addr.v
 dma/tkd_dma_fetch.v
 dma/tkd_dma_store.v
 dma/tkd_dma_complete.v

@@ -273,6 +273,8 @@ tkd_dma_fetch       one per lane: fetch size and request, descriptor reads
 tkd_dma_store       one per lane: record store entries and burst numbers
 tkd_dma_complete    one per lane: completion order, ring indices, outstanding
                     transactions and the completion word
+tkd_dma_ring_addr   descriptor address, base + 16 x index with the carry into
+                    the upper bits, used by tkd_dma_fetch and tkd_dma_complete
 tkd_dma_write       weighted arbiter, AW and W channels
 tkd_dma_read        AR channel
 =================== ===========================================================

@@ -84,17 +84,6 @@ module tkd_dma_complete (
   output wire desc_pulse;
   output wire record_pulse;
 
-  // base + 16 x index, the upper part only takes the carry
-  function [AW-1:0] ring_addr;
-    input [AW-1:4] base;
-    input [IW-1:0] index;
-    reg [IW:0] low;
-    begin
-      low = {1'b0, base[4+:IW]} + {1'b0, index};
-      ring_addr = {low[IW] ? base[AW-1:IW+4] + 1'b1 : base[AW-1:IW+4], low[IW-1:0], 4'b0000};
-    end
-  endfunction
-
   reg [IW-1:0] issue_index;
   reg [IW-1:0] head_index;
   reg [TKD_CPL_SEQ_W-1:0] issue_seq;
@@ -173,8 +162,16 @@ module tkd_dma_complete (
   assign comp_ready = slot_valid[ci] && slot_closed[ci] && !slot_done[ci] && slot_idle[ci] &&
       !(fill_pending && fill_slot == ci);
 
+  wire [AW-1:0] comp_ring_addr;
+
+  tkd_dma_ring_addr u_comp_addr (
+      .base (ring_base[AW-1:4]),
+      .index(issue_index),
+      .addr (comp_ring_addr)
+  );
+
   always @(posedge clk) begin
-    comp_addr <= ring_addr(ring_base[AW-1:4], issue_index);
+    comp_addr <= comp_ring_addr;
     comp_word <= {
       issue_seq,
       8'h00,

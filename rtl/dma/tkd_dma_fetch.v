@@ -67,17 +67,6 @@ module tkd_dma_fetch (
   output wire r_end;
   output wire r_bad;
 
-  // base + 16 x index, the upper part only takes the carry
-  function [AW-1:0] ring_addr;
-    input [AW-1:4] base;
-    input [IW-1:0] index;
-    reg [IW:0] low;
-    begin
-      low = {1'b0, base[4+:IW]} + {1'b0, index};
-      ring_addr = {low[IW] ? base[AW-1:IW+4] + 1'b1 : base[AW-1:IW+4], low[IW-1:0], 4'b0000};
-    end
-  endfunction
-
   function [FETCH_W-1:0] min_beats;
     input [FETCH_W-1:0] a;
     input [FETCH_W-1:0] b;
@@ -134,8 +123,16 @@ module tkd_dma_fetch (
     end
   end
 
+  wire [AW-1:0] fetch_ring_addr;
+
+  tkd_dma_ring_addr u_fetch_addr (
+      .base (ring_base[AW-1:4]),
+      .index(fetch_index),
+      .addr (fetch_ring_addr)
+  );
+
   always @(posedge clk) begin
-    fetch_addr_q <= ring_addr(ring_base[AW-1:4], fetch_index);
+    fetch_addr_q <= fetch_ring_addr;
   end
 
   // fetch index
