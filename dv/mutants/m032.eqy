@@ -1,8 +1,9 @@
 # m032 changes sch_llr_close_lane only while sch_llr_close_valid is low, where the interface leaves the lane open
 # and tkd_llr does not read it. Both designs are tkd_sch seen through m032_wrap, which passes every other port and
 # gives the close lane qualified by its valid. The submodules, the same in both, are black boxes, so the proof
-# covers the logic of tkd_sch.v.
+# covers the logic of tkd_sch.v. m032_ports.tcl stops the proof when the wrapper's ports no longer match tkd_sch.
 [gold]
+tcl m032_ports.tcl
 read_verilog -sv -I include gold/rtl/common/tkd_drr.v gold/rtl/sch/tkd_sch_idx.v gold/rtl/sch/tkd_sch_job.v
 read_verilog -sv -I include gold/rtl/sch/tkd_sch_alloc.v gold/rtl/sch/tkd_sch_place.v gold/rtl/sch/tkd_sch_lane_calc.v
 read_verilog -sv -I include gold/rtl/sch/tkd_sch_lane_ctl.v gold/rtl/sch/tkd_sch_lane_run.v gold/rtl/sch/tkd_sch_claim.v
