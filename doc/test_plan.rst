@@ -1509,8 +1509,14 @@ The target is not part of ``ci``.
      - an active ring lies inside the RAM and holds at least two units, the
        active rings of two lanes never share a unit, and no lane's active
        ring covers a ring that another lane still holds for a read in flight
-     - ``LANES`` 2, 32 units
+     - small build, 2 lanes and 32 units
      - abc pdr, unbounded
+     - PASS
+   * - ``tkd_cap_own``
+     - every write and demod read of a lane lies inside its active ring, and
+       every analysis read inside the active or held ring of the lane it reads
+     - small build, whole tkd_cap with 8-sample units
+     - abc bmc3, depth 30
      - PASS
 
 The concurrent counterparts are ``a_order_kept`` and ``a_order_head`` of
@@ -1520,7 +1526,10 @@ The concurrent counterparts are ``a_order_kept`` and ``a_order_head`` of
 ``tkd_sch_alloc_chk`` with ``a_slots_move`` of ``tkd_sch_alloc_move_chk``
 in ``dv/checkers/tkd_sch_chk.sv``, and ``a_ring_inside``, ``a_ring_apart``
 and ``a_ring_held`` of ``tkd_cap_ring_span_chk`` in
-``dv/checkers/tkd_cap_chk.sv``.
+``dv/checkers/tkd_cap_chk.sv``. The ring bounds of ``tkd_cap_own`` are ``a_write_in_ring``
+and ``a_read_in_ring`` of ``tkd_cap_lane_chk``. Its analysis property has no
+counterpart of its own, and the nearest check in simulation is
+``a_ana_in_capture``.
 
 The proofs leave out the following:
 
@@ -1537,13 +1546,19 @@ The proofs leave out the following:
   pdr on the same harness was stopped undecided after 20 minutes. The calendar
   shadow, the writes to tkd_tim and the class chosen by the buddy rule are
   not checked.
-* Of tkd_cap only the ring allocator ``tkd_cap_ring`` is proved, with free
-  commands, lane pulses and ``lane_busy``. That the lanes write and read only
-  inside their own rings, and the sample order through replay
-  (``formal_sample_order`` and ``formal_ownership`` above), are not proved
-  and stay planned. tkd_cap elaborates with two lanes and ``UNIT_LOG2`` 0,
-  which gives 16-sample minimum rings, but its RAM keeps 32 words of 256 bits
-  at any parameter setting.
+* The small build is the one of ``make lint``, two lanes and a pool of 256
+  samples, so the smallest ring holds 16 samples. ``tkd_cap_ring`` is proved
+  with free commands, lane pulses and ``lane_busy``. ``tkd_cap_own`` reads the
+  whole unit with the SRAM replaced by a model whose read data is free, and
+  assumes the command rules of the phase table, pops only of ready lanes,
+  analysis starts only on a complete capture, RESTART only with a granted
+  ring and an anchor at least C after the capture start, and sample numbers
+  from tkd_ddc that count up from 0. It is bounded,
+  so ring changes after long runs and the wrap of the 32-bit sample count are
+  not reached. That two lanes never share a unit is left to
+  ``tkd_cap_ring``. The sample order through replay
+  (``formal_sample_order``) and the slot half of ``formal_ownership`` are not
+  proved and stay planned.
 * The FIFO and arbiter are proved at one small size each. ``tkd_fifo`` is
   also used with ``DEPTH_LOG2`` 4 and wider words, which the proof does not
   cover.

@@ -5,7 +5,7 @@ mode prove
 abc pdr
 
 [script]
-read_slang -I . tkd_cap_ring.v tkd_cap_ring_formal.sv --top tkd_cap_ring_formal
+read_slang -I . -DTKD_BUILD_LANES=2 -DTKD_BUILD_POOL=256 tkd_cap_ring.v tkd_cap_ring_formal.sv --top tkd_cap_ring_formal
 prep -top tkd_cap_ring_formal
 
 [files]

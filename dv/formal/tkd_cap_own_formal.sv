@@ -1,0 +1,253 @@
+// Read data of the capture SRAM is left free, because only addresses are checked.
+module tkd_ram_sp #(
+    parameter WIDTH = 32,
+    parameter DEPTH = 1024
+) (
+    input  wire                     clk,
+    input  wire                     en,
+    input  wire                     we,
+    input  wire [$clog2(DEPTH)-1:0] addr,
+    input  wire [        WIDTH-1:0] wdata,
+    output reg  [        WIDTH-1:0] rdata
+);
+  (* anyseq *) wire [WIDTH-1:0] any_rdata;
+
+  always @(posedge clk) rdata <= any_rdata;
+
+endmodule
+
+module tkd_cap_own_formal (
+    clk,
+    ddc_cap_valid,
+    ddc_cap_data,
+    tim_cap_pop,
+    tim_cap_lane,
+    sch_cap_ana_start,
+    sch_cap_ana_lane,
+    cyc_cap_next,
+    sch_cap_ana_abort,
+    sch_cap_cmd_valid,
+    sch_cap_cmd_op,
+    sch_cap_cmd_lane,
+    sch_cap_cmd_epoch,
+    sch_cap_cmd_tune_epoch,
+    sch_cap_cmd_index,
+    sch_cap_cmd_anchor,
+    sch_cap_cmd_clen,
+    sch_cap_cmd_kind,
+    sch_cap_cmd_base,
+    sch_cap_cmd_quota
+);
+  `include "tkd_defs.vh"
+  `include "tkd_cap_defs.vh"
+  localparam int LANES = TKD_LANES;
+  localparam int UNIT_LOG2 = TKD_RING_UNIT_LOG2;
+  localparam int ADDR_W = TKD_CAP_ADDR_W;
+
+  input logic clk;
+  input logic [LANES-1:0] ddc_cap_valid;
+  input logic [LANES*TKD_LS_W-1:0] ddc_cap_data;
+  input logic tim_cap_pop;
+  input logic [TKD_LANE_W-1:0] tim_cap_lane;
+  input logic sch_cap_ana_start;
+  input logic [TKD_LANE_W-1:0] sch_cap_ana_lane;
+  input logic cyc_cap_next;
+  input logic sch_cap_ana_abort;
+  input logic sch_cap_cmd_valid;
+  input logic [TKD_CAP_OP_W-1:0] sch_cap_cmd_op;
+  input logic [TKD_LANE_W-1:0] sch_cap_cmd_lane;
+  input logic [TKD_EPOCH_W-1:0] sch_cap_cmd_epoch;
+  input logic [TKD_EPOCH_W-1:0] sch_cap_cmd_tune_epoch;
+  input logic [TKD_SEQ_W-1:0] sch_cap_cmd_index;
+  input logic [TKD_SEQ_W-1:0] sch_cap_cmd_anchor;
+  input logic [TKD_CLEN_W-1:0] sch_cap_cmd_clen;
+  input logic [TKD_CAP_KIND_W-1:0] sch_cap_cmd_kind;
+  input logic [TKD_CAP_BASE_W-1:0] sch_cap_cmd_base;
+  input logic [TKD_CAP_QUOTA_W-1:0] sch_cap_cmd_quota;
+
+  logic started = 1'b0;
+  logic rst_n;
+
+  assign rst_n = started;
+
+  always_ff @(posedge clk) started <= 1'b1;
+
+  logic [LANES-1:0] cap_tim_ready;
+  logic cap_tim_valid;
+  logic [TKD_LANE_W-1:0] cap_tim_lane;
+  logic [TKD_DS_W-1:0] cap_tim_sample;
+  logic cap_cyc_valid;
+  logic [2*TKD_CPX_W-1:0] cap_cyc_data;
+  logic cap_cyc_first;
+  logic cap_cyc_last;
+  logic [TKD_LANE_W-1:0] cap_cyc_lane;
+  logic [TKD_EPOCH_W-1:0] cap_cyc_epoch;
+  logic cap_sch_ana_busy;
+  logic cap_sch_cmd_done;
+  logic cap_sch_cmd_accept;
+  logic [LANES*TKD_EPOCH_W-1:0] cap_sch_epoch;
+  logic [LANES-1:0] cap_sch_capture_done;
+  logic [LANES-1:0] cap_sch_boundary;
+  logic [LANES-1:0] cap_sch_overflow;
+  logic [LANES*TKD_SEQ_W-1:0] cap_sch_wr_seq;
+  logic [LANES-1:0] cap_sch_drained;
+  logic [LANES*TKD_CAP_BACKLOG_W-1:0] cap_sch_backlog;
+  logic [LANES-1:0] cap_reg_overflow;
+  logic [LANES-1:0] cap_reg_release;
+
+  tkd_cap dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .ddc_cap_valid         (ddc_cap_valid),
+      .ddc_cap_data          (ddc_cap_data),
+      .cap_tim_ready         (cap_tim_ready),
+      .tim_cap_pop           (tim_cap_pop),
+      .tim_cap_lane          (tim_cap_lane),
+      .cap_tim_valid         (cap_tim_valid),
+      .cap_tim_lane          (cap_tim_lane),
+      .cap_tim_sample        (cap_tim_sample),
+      .cap_cyc_valid         (cap_cyc_valid),
+      .cap_cyc_data          (cap_cyc_data),
+      .cap_cyc_first         (cap_cyc_first),
+      .cap_cyc_last          (cap_cyc_last),
+      .cap_cyc_lane          (cap_cyc_lane),
+      .cap_cyc_epoch         (cap_cyc_epoch),
+      .sch_cap_ana_start     (sch_cap_ana_start),
+      .sch_cap_ana_lane      (sch_cap_ana_lane),
+      .cyc_cap_next          (cyc_cap_next),
+      .sch_cap_ana_abort     (sch_cap_ana_abort),
+      .cap_sch_ana_busy      (cap_sch_ana_busy),
+      .sch_cap_cmd_valid     (sch_cap_cmd_valid),
+      .sch_cap_cmd_op        (sch_cap_cmd_op),
+      .sch_cap_cmd_lane      (sch_cap_cmd_lane),
+      .sch_cap_cmd_epoch     (sch_cap_cmd_epoch),
+      .sch_cap_cmd_tune_epoch(sch_cap_cmd_tune_epoch),
+      .sch_cap_cmd_index     (sch_cap_cmd_index),
+      .sch_cap_cmd_anchor    (sch_cap_cmd_anchor),
+      .sch_cap_cmd_clen      (sch_cap_cmd_clen),
+      .sch_cap_cmd_kind      (sch_cap_cmd_kind),
+      .sch_cap_cmd_base      (sch_cap_cmd_base),
+      .sch_cap_cmd_quota     (sch_cap_cmd_quota),
+      .cap_sch_cmd_done      (cap_sch_cmd_done),
+      .cap_sch_cmd_accept    (cap_sch_cmd_accept),
+      .cap_sch_epoch         (cap_sch_epoch),
+      .cap_sch_capture_done  (cap_sch_capture_done),
+      .cap_sch_boundary      (cap_sch_boundary),
+      .cap_sch_overflow      (cap_sch_overflow),
+      .cap_sch_wr_seq        (cap_sch_wr_seq),
+      .cap_sch_drained       (cap_sch_drained),
+      .cap_sch_backlog       (cap_sch_backlog),
+      .cap_reg_overflow      (cap_reg_overflow),
+      .cap_reg_release       (cap_reg_release)
+  );
+
+  // active rings in words and as unit masks, held rings as unit masks
+  localparam int UNITS = TKD_RING_UNITS;
+
+  logic [ADDR_W:0] ring_lo[LANES];
+  logic [ADDR_W:0] ring_hi[LANES];
+  logic [UNITS-1:0] ring[LANES];
+  logic [UNITS-1:0] held[LANES];
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      ring_lo[l] = (ADDR_W + 1)'(dut.ring_active_base[l*TKD_CAP_BASE_W+:TKD_CAP_BASE_W]) << UNIT_LOG2;
+      ring_hi[l] = ((ADDR_W + 1)'(dut.ring_active_base[l*TKD_CAP_BASE_W+:TKD_CAP_BASE_W]) +
+                    (ADDR_W + 1)'(dut.ring_active_quota[l*TKD_CAP_QUOTA_W+:TKD_CAP_QUOTA_W])) << UNIT_LOG2;
+      for (int u = 0; u < UNITS; u++) begin
+        ring[l][u] = dut.u_ring.act_valid[l] && (ADDR_W + 1)'(u << UNIT_LOG2) >= ring_lo[l] &&
+            (ADDR_W + 1)'(u << UNIT_LOG2) < ring_hi[l];
+      end
+    end
+  end
+
+  // a replaced ring stays held until the lane has nothing in flight
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      if (!rst_n) begin
+        held[l] <= '0;
+      end else begin
+        held[l] <= (dut.lane_busy[l] ? held[l] : '0) |
+            ((dut.lane_restart_take[l] && dut.u_ring.pend_valid[l]) || dut.lane_reset_take[l] ? ring[l] : '0);
+      end
+    end
+  end
+
+  // tkd_ddc numbers the samples of a lane in order from 0 after reset
+  logic [TKD_SEQ_W-1:0] ddc_seq[LANES];
+
+  always_ff @(posedge clk) begin
+    for (int l = 0; l < LANES; l++) begin
+      if (!rst_n) ddc_seq[l] <= '0;
+      else if (ddc_cap_valid[l]) ddc_seq[l] <= ddc_seq[l] + 1'b1;
+    end
+  end
+
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      assume (ddc_cap_data[l*TKD_LS_W+TKD_LS_SEQ_LSB+:TKD_SEQ_W] == ddc_seq[l]);
+    end
+  end
+
+  // the command rules of tkd_sch, per lane
+  always_comb begin
+    if (started) begin
+      if (tim_cap_pop) assume (cap_tim_ready[tim_cap_lane]);
+      if (sch_cap_ana_start) assume (dut.lane_capture_valid[sch_cap_ana_lane] && !cap_sch_ana_busy);
+    end
+  end
+
+  // the anchor follows the capture start by A >= C
+  wire [TKD_SEQ_W-1:0] anchor_lead = sch_cap_cmd_anchor - sch_cap_cmd_index;
+  wire [TKD_SEQ_W-1:0] capture_length = TKD_SEQ_W'(TKD_CAPTURE_MIN) << sch_cap_cmd_clen;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_rules
+    wire cmd = sch_cap_cmd_valid && sch_cap_cmd_lane == l;
+    wire [2:0] phase = dut.g_lane[l].u_lane.phase;
+
+    always_comb begin
+      if (started && cmd) begin
+        if (sch_cap_cmd_op == TKD_CAP_OP_RESTART) begin
+          assume (dut.g_lane[l].u_lane.restart_ok && (dut.u_ring.act_valid[l] || dut.u_ring.pend_valid[l]));
+          assume (anchor_lead >= capture_length && anchor_lead < (1 << 24));
+        end
+        if (sch_cap_cmd_op == TKD_CAP_OP_DEMOD)
+          assume (phase == TKD_CAP_PHASE_STOP ||
+                  ((phase == TKD_CAP_PHASE_SKIP || phase == TKD_CAP_PHASE_RUN) &&
+                   dut.g_lane[l].u_lane.capture_valid && !dut.g_lane[l].u_lane.cap_held));
+        if (sch_cap_cmd_op == TKD_CAP_OP_RESUME)
+          assume (dut.g_lane[l].u_lane.paused || phase == TKD_CAP_PHASE_STOP);
+        if (sch_cap_cmd_op == TKD_CAP_OP_END)
+          assume (phase == TKD_CAP_PHASE_STOP ||
+                  ((phase == TKD_CAP_PHASE_CAPTURE || phase == TKD_CAP_PHASE_SKIP ||
+                    phase == TKD_CAP_PHASE_RUN) && !dut.g_lane[l].u_lane.rd_en));
+        if (sch_cap_cmd_op == TKD_CAP_OP_RESET)
+          assume (sch_cap_cmd_epoch != dut.g_lane[l].u_lane.epoch);
+      end
+    end
+
+    // every sram access of a lane stays inside its own active ring
+    always_comb begin
+      if (started) begin
+        if (dut.lane_wr_grant[l] && !dut.lane_wr_overflow[l]) begin
+          assert ((ADDR_W + 1)'(dut.lane_wr_addr[l]) >= ring_lo[l]);
+          assert ((ADDR_W + 1)'(dut.lane_wr_addr[l]) < ring_hi[l]);
+        end
+        if (dut.lane_rd_grant[l]) begin
+          assert ((ADDR_W + 1)'(dut.lane_rd_addr[l]) >= ring_lo[l]);
+          assert ((ADDR_W + 1)'(dut.lane_rd_addr[l]) < ring_hi[l]);
+        end
+      end
+    end
+  end
+
+  // Analysis reads stay in the active or held ring of their lane. That rings of two lanes never
+  // share a unit is proved on the ring table alone by tkd_cap_ring.
+  wire [UNITS-1:0] ana_unit = UNITS'(1) << (dut.ana_addr >> UNIT_LOG2);
+
+  always_comb begin
+    if (started && dut.ana_go)
+      assert ((ana_unit & (ring[dut.ana_lane] | held[dut.ana_lane])) != '0);
+  end
+
+endmodule
