@@ -20,6 +20,14 @@ TKD_VFLAGS = --cc --exe --build -j $(TKD_JOBS) --assert \
 	+incdir+$(TKD_RTL)/include +incdir+$(TKD_CHECKERS) \
 	$(VFLAGS_EXTRA)
 
+# compiler cache shared by every bench and mutant build of the tree. Only the files that a change
+# touches are compiled again; without ccache on PATH every build compiles in full.
+OBJCACHE ?= $(if $(shell command -v ccache),ccache)
+export OBJCACHE
+export CCACHE_DIR ?= $(TKD_ROOT)/build/ccache
+# precompiled headers need the first two, and the generated headers are younger than the compile start
+export CCACHE_SLOPPINESS ?= pch_defines,time_macros,include_file_mtime,include_file_ctime
+
 TKD_RUN_ARGS := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 
 # $(call tkd_verilate,<build dir>,<top module>,<sources, file lists and flags>)

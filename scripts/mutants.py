@@ -318,7 +318,7 @@ def bench_makefile(unit):
 
 
 def prepare_cases(units):
-    # scenario files are made once per unit and copied into every build of that unit. They go to
+    # scenario files are made once per unit and linked into every build of that unit. They go to
     # the folder of make test, where make ci has already made them.
     made = {}
     os.makedirs(os.path.join(BUILD, "cases"), exist_ok=True)
@@ -350,9 +350,9 @@ def run_row(row, timeout, cases, baseline):
         return "ERROR", f"scenario files of {unit} not made, see {BUILD}/cases/{unit}.log"
     work = tempfile.mkdtemp(prefix=f"tkd_mutant_{row['id']}_", dir="/tmp")
     try:
-        for folder in ("rtl", "dv", "sw"):
-            shutil.copytree(os.path.join(ROOT, folder), os.path.join(work, folder), symlinks=True,
-                            ignore=shutil.ignore_patterns("obj_dir", "__pycache__"))
+        # only rtl/ is copied: the bench, models and checkers of the tree build against it, so that
+        # the compiler cache filled by the unit tests serves every file the row leaves unchanged
+        shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(work, "rtl"), symlinks=True)
         relative, number, note = locate(row, work)
         if relative is None:
             return "ERROR", f"not applied, {note}"
@@ -369,14 +369,15 @@ def run_row(row, timeout, cases, baseline):
         shutil.rmtree(build, ignore_errors=True)
         os.makedirs(build)
         if unit in cases:
-            shutil.copytree(cases[unit][0], os.path.join(build, "cases"))
+            os.symlink(cases[unit][0], os.path.join(build, "cases"))
         binary = os.path.join(build, BINARY.get(unit, f"Vtkd_{unit}"))
-        bench = os.path.join(work, row["test_area"])
+        bench = os.path.join(ROOT, row["test_area"])
         # one compile process per row, so that the job count caps the whole run
         build_log = os.path.join(build, "make.log")
         with open(build_log, "w") as log:
             made = subprocess.run(["make", "--no-print-directory", "-C", bench, f"BUILD={build}",
-                                   f"PYTHON={sys.executable}", "TKD_JOBS=1", binary],
+                                   f"PYTHON={sys.executable}", f"TKD_RTL={os.path.join(work, 'rtl')}",
+                                   "TKD_JOBS=1", binary],
                                   stdout=log, stderr=subprocess.STDOUT)
         if made.returncode != 0:
             with open(build_log, errors="replace") as handle:

@@ -12,6 +12,18 @@
 #include <string>
 #include <vector>
 
+#include <unistd.h>
+
+// scenario files sit in cases/ beside the bench binary, so that no build folder is compiled in and
+// a compiler cache serves every copy of a bench
+inline std::string tb_case_dir() {
+    char path[4096];
+    const ssize_t length = readlink("/proc/self/exe", path, sizeof(path) - 1);
+    if (length <= 0) return "cases";
+    const std::string binary(path, static_cast<size_t>(length));
+    return binary.substr(0, binary.rfind('/')) + "/cases";
+}
+
 // seed from +verilator+seed+N so that the rtl and the stimulus follow one number
 inline uint64_t tb_seed(int argc, char** argv) {
     const char* key = "+verilator+seed+";

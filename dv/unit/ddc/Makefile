@@ -14,7 +14,7 @@ $(BUILD)/Vtkd_ddc: $(wildcard $(TKD_RTL)/ddc/*.v $(TKD_RTL)/include/*.vh $(TKD_C
 	@rm -f $@
 	@$(call tkd_verilate,$(BUILD),tkd_ddc,-F $(TKD_RTL)/tkd_ddc.f \
 		$(wildcard $(TKD_CHECKERS)/tkd_ddc*_chk.sv) $(wildcard $(CURDIR)/*.sv) \
-		-CFLAGS -I$(MODEL) -CFLAGS -I$(COMMON_TB) -CFLAGS -DCASE_DIR='\"$(BUILD)/cases\"' \
+		-CFLAGS -I$(MODEL) -CFLAGS -I$(COMMON_TB) \
 		$(CURDIR)/tb_ddc.cpp $(MODEL)/tkd_ddc_model.cpp) > $(BUILD)/build.log 2>&1 \
 		|| (tail -30 $(BUILD)/build.log; exit 1)
 

@@ -506,7 +506,7 @@ int test_spectral(VerilatedContext* context, uint64_t seed) {
 // carriers from the channel model, each lane tuned to one, output power against the carrier power
 int test_carriers(VerilatedContext* context, uint64_t seed) {
     TbResult result(context, "ddc_carriers");
-    const std::string base = std::string(CASE_DIR) + "/ddc_multi";
+    const std::string base = tb_case_dir() + "/ddc_multi";
     std::ifstream data(base + ".bin", std::ios::binary);
     std::ifstream truth(base + ".txt");
     std::vector<Beat> stream;

@@ -386,7 +386,7 @@ struct Scenario {
 
 Scenario load(const std::string& name) {
     Scenario scenario;
-    const std::string base = std::string(CASE_DIR) + "/" + name;
+    const std::string base = tb_case_dir() + "/" + name;
     std::ifstream data(base + ".bin", std::ios::binary);
     std::ifstream truth(base + ".txt");
     if (!data || !truth) return scenario;

@@ -24,7 +24,7 @@ $(BUILD)/Vtkd_top: $(wildcard $(TKD_RTL)/*/*.v $(TKD_RTL)/*.v $(TKD_RTL)/include
 	@rm -f $@
 	@$(call tkd_verilate,$(BUILD),tkd_top,-Wno-fatal -F $(TOP_F) $(CHECKERS) \
 		-CFLAGS -std=c++17 -CFLAGS -I$(TOP_TB) -CFLAGS -I$(COMMON_TB) -CFLAGS -I$(TKD_ROOT)/sw -CFLAGS -I$(MODEL) \
-		-CFLAGS -DCASE_DIR='\"$(BUILD)/cases\"' $(SOURCES) $(TOP_MODELS)) \
+		$(SOURCES) $(TOP_MODELS)) \
 		> $(BUILD)/build.log 2>&1 || (tail -30 $(BUILD)/build.log; exit 1)
 
 $(BUILD)/cases/%.bin: $(CASES)/%.json $(CHANNEL)

@@ -63,7 +63,7 @@ struct Scenario {
 
 inline Scenario load_scenario(TopBench& bench, const std::string& name) {
     Scenario scenario;
-    const std::string base = std::string(CASE_DIR) + "/" + name;
+    const std::string base = tb_case_dir() + "/" + name;
     scenario.loaded = load_stream(base + ".bin", scenario.stream) && load_truth(base + ".txt", scenario.truth);
     bench.result.count_check();
     if (!scenario.loaded) bench.result.fail("scenario %s not generated", name.c_str());
