@@ -1552,11 +1552,16 @@ The proofs leave out the following:
   whole unit with the SRAM replaced by a model whose read data is free, and
   assumes the command rules of the phase table, pops only of ready lanes,
   analysis starts only on a complete capture, RESTART only with a granted
-  ring and an anchor at least C after the capture start, and sample numbers
-  from tkd_ddc that count up from 0. It is bounded,
-  so ring changes after long runs and the wrap of the 32-bit sample count are
-  not reached. That two lanes never share a unit is left to
-  ``tkd_cap_ring``. The sample order through replay
+  ring that meets the quota rule of tkd_reg and an anchor at least C after
+  the capture start, and sample numbers from tkd_ddc that count up from 0.
+  Without the quota rule the anchor of a ring exactly C long lies one past
+  the ring, and the demod reader starts outside it, so the rule is a
+  requirement on tkd_reg for the ring bounds. Depth 30 reaches the first
+  writes, the anchor and the first demod reads, but not the wrap of the
+  write pointer, which needs about 37 cycles with the smallest ring the
+  quota rule allows. A planted wrap fault is found at step 27 only when
+  rings of two units are allowed. That two lanes never share a unit is left
+  to ``tkd_cap_ring``. The sample order through replay
   (``formal_sample_order``) and the slot half of ``formal_ownership`` are not
   proved and stay planned.
 * The FIFO and arbiter are proved at one small size each. ``tkd_fifo`` is

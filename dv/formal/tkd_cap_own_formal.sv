@@ -205,11 +205,16 @@ module tkd_cap_own_formal (
     wire cmd = sch_cap_cmd_valid && sch_cap_cmd_lane == l;
     wire [2:0] phase = dut.g_lane[l].u_lane.phase;
 
+    // tkd_reg refuses a commit that breaks the quota rule, so the ring a RESTART uses holds C + 2 units
+    wire [TKD_CAP_QUOTA_W-1:0] restart_quota = dut.u_ring.pend_valid[l] ? dut.u_ring.pend_quota[l] :
+        dut.ring_active_quota[l*TKD_CAP_QUOTA_W+:TKD_CAP_QUOTA_W];
+
     always_comb begin
       if (started && cmd) begin
         if (sch_cap_cmd_op == TKD_CAP_OP_RESTART) begin
           assume (dut.g_lane[l].u_lane.restart_ok && (dut.u_ring.act_valid[l] || dut.u_ring.pend_valid[l]));
           assume (anchor_lead >= capture_length && anchor_lead < (1 << 24));
+          assume (restart_quota >= (2 << sch_cap_cmd_clen) + TKD_RING_MIN_UNITS);
         end
         if (sch_cap_cmd_op == TKD_CAP_OP_DEMOD)
           assume (phase == TKD_CAP_PHASE_STOP ||
