@@ -1557,11 +1557,11 @@ The proofs leave out the following:
   Without the quota rule the anchor of a ring exactly C long lies one past
   the ring, and the demod reader starts outside it, so the rule is a
   requirement on tkd_reg for the ring bounds. Depth 30 reaches the first
-  writes, the anchor and the first demod reads, but not the wrap of the
-  write pointer, which needs about 37 cycles with the smallest ring the
-  quota rule allows. A planted wrap fault is found at step 27 only when
-  rings of two units are allowed. That two lanes never share a unit is left
-  to ``tkd_cap_ring``. The sample order through replay
+  writes, the anchor and the first demod reads, but not the first wrap of
+  the write pointer. A planted fault that drops the wrap is found at step 43,
+  and a single run of the unchanged design passed steps 0 to 43 in about 27
+  minutes before its time limit, too long for ``make formal``. That two
+  lanes never share a unit is left to ``tkd_cap_ring``. The sample order through replay
   (``formal_sample_order``) and the slot half of ``formal_ownership`` are not
   proved and stay planned.
 * The FIFO and arbiter are proved at one small size each. ``tkd_fifo`` is
