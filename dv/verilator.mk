@@ -9,12 +9,15 @@ VFLAGS_EXTRA ?=
 
 # compile jobs for a Verilator build, 0 takes every core; on a shared machine pass TKD_JOBS=2
 TKD_JOBS ?= 0
-# statements per generated file and per function. Verilator concatenates the files into one unit per
-# job, and small functions keep each unit's compile time in proportion to its size.
+# statements per generated file and per function. Small functions keep each unit's compile time in
+# proportion to its size.
 TKD_SPLIT ?= 3000
+# the generated files are concatenated into this many compile units whatever the job count, so that a
+# change to one module recompiles only the units that hold it and the compiler cache serves the rest
+TKD_GROUPS ?= 24
 
 TKD_VFLAGS = --cc --exe --build -j $(TKD_JOBS) --assert \
-	--output-split $(TKD_SPLIT) --output-split-cfuncs $(TKD_SPLIT) \
+	--output-split $(TKD_SPLIT) --output-split-cfuncs $(TKD_SPLIT) --output-groups $(TKD_GROUPS) \
 	--x-assign unique --x-initial unique \
 	-O3 -CFLAGS -O2 \
 	+incdir+$(TKD_RTL)/include +incdir+$(TKD_CHECKERS) \
