@@ -153,7 +153,8 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | Block model back end, 8PSK to QPSK step at 20 dB | request within 512 symbols, QPSK decided | requests after 175 and 216 symbols, QPSK | `make test` (`demod_reclass_step`) |
 | Planted faults in CI, 31 rows of every unit but tkd_sch (m017 left the table when its line was removed) | every row killed, proved or waived (at most two) | 28 killed, 1 proved equivalent (m023), 2 waived (m025, m027), in 905 s with 4 jobs | `make ci` (`mutants-ci`) |
 | Planted faults of tkd_sch, 4 rows | every row killed or proved | m031, m033 and m034 killed, m032 proved equivalent by eqy, 213 s with 2 jobs | `python3 scripts/mutants.py run --units sch -j 2` |
-| SymbiYosys proofs at small sizes | proved | FIFO order, DRR start bound and capture ring table proved unbounded, slot allocator to depth 10 | `make ci` (`formal`) |
+| SymbiYosys proofs at small sizes | proved | FIFO order, DRR start bound and capture ring table (two lanes, 32 units) proved unbounded, slot allocator to depth 10, tkd_cap lane writes, demod reads and analysis reads inside their rings at two lanes and 8-sample units to depth 30 | `make formal` |
+| `tkd_top` at two lanes and a 256-sample pool (TKD_BUILD_LANES, TKD_BUILD_POOL) | lint and elaboration clean | 0 failures in Verilator, slang and Yosys | `make lint`, `make elab` (item `build rtl/tkd_top.f small`) |
 | tkd_psd synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 138,390 cells (95 regfile macros), worst slack +425 ps (before the 16-bin moving average of the dip decisions) | `make synth TOP=tkd_psd` |
 | tkd_ddc synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 446,952 cells, 60,912 um2, worst slack +512 ps (one folded quarter-wave table per lane) | `make synth TOP=tkd_ddc` |
 | tkd_llr synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 260,493 cells (27 regfile macros), 39,291 um2, worst slack +398 ps on the lane scale select and its 16 x 17 product | `make synth TOP=tkd_llr` |
@@ -240,9 +241,22 @@ clocks and no wire load, so they say little about the routed design.
   frames or fewer per period, noise bins reach the on level and a carrier
   near the off level can break into pieces. The reset dip depth of 3 dB is
   meant for 16 frames or more.
-- Not built: coverage, `make pnr`, and the lane count and capture pool size
-  as parameters of the build. The whole-block synthesis of `tkd_top` did not
-  finish (see the synthesis rows).
+- Not built: coverage and `make pnr`. The whole-block synthesis of `tkd_top`
+  did not finish (see the synthesis rows).
+- The lane count and the capture pool are build parameters
+  (`TKD_BUILD_LANES`, `TKD_BUILD_POOL`), but the two-lane build is only
+  linted, elaborated and proved, because the analysis units keep their
+  transform sizes. The lane count must be a power of two, and nothing
+  checks it.
+- The capture ownership proof `tkd_cap_own` is bounded to depth 30, which
+  does not reach the first wrap of a lane's write pointer. A planted fault
+  that drops the wrap is found at step 43, and one run of the design passed
+  steps 0 to 43 in about 27 minutes, too long for `make formal`. The proof
+  relies on the quota rule of tkd_reg: with a ring only as long as the
+  capture, the demod reader starts outside the ring. An analysis start in
+  the same cycle as a RESTART of the same lane is not cancelled, so the
+  analysis port reads the replaced ring, which stays reserved until the
+  analysis ends. Whether tkd_sch can issue both in one cycle is not checked.
 - `cyc_unknown_rate` fails and is listed. At the default rate threshold (11
   dB) one roll-off 0.05 capture in 300 is reported with a wrong rate. On
   held-out captures no threshold gives both no wrong rate and 95% within
@@ -273,8 +287,7 @@ clocks and no wire load, so they say little about the routed design.
   by different engineers, so a misreading they share would not show.
   Functional coverage is not measured. Most top-level tests ran at seed 1
   only.
-- The proofs leave out the sample order and ring ownership of tkd_cap's
-  readers and writers, and the capture SRAM cannot be shrunk by a parameter.
+- The proofs leave out the sample order of tkd_cap's readers and writers.
   The slot allocator is proved to depth 10 only, which reaches no repack. The
   DRR start bound assumes the base quantum is constant after reset.
 - The floating-point prototype misses two figures. The MER loss at 2.4
