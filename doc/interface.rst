@@ -768,7 +768,8 @@ after the entries and sees the same value has a consistent table.
      - DET_BANDWIDTH
      - VALUE
      - 12:0
-     - occupied bandwidth in bins (1 to 4096)
+     - occupied bandwidth in bins (1 to 4096), less the spreading of the
+       analysis window as given on the tkd_psd page
    * - +0x8
      - DET_POWER
      - VALUE

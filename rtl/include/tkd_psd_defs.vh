@@ -60,6 +60,13 @@ localparam PSD_CSUM_LO_W = 26;
 // carrier width in bins, 1 to 4096
 localparam PSD_WIDTH_W = 13;
 
+// heights of the largest bin above the off level, q6.6, at which one more bin of window spreading is taken off
+localparam signed [PSD_LVL_W-1:0] PSD_NARROW_STEP1 = 14'sd128;
+localparam signed [PSD_LVL_W-1:0] PSD_NARROW_STEP2 = 14'sd256;
+localparam signed [PSD_LVL_W-1:0] PSD_NARROW_STEP3 = 14'sd416;
+localparam signed [PSD_LVL_W-1:0] PSD_NARROW_STEP4 = 14'sd608;
+localparam signed [PSD_LVL_W-1:0] PSD_NARROW_STEP5 = 14'sd768;
+
 // floor histogram, 1/8 octave bins, 25th percentile
 localparam PSD_HIST_BINS = 256;
 localparam PSD_HIST_IDX_W = 8;

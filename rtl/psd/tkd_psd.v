@@ -87,6 +87,8 @@ module tkd_psd (
   wire [PSD_BIN_W-1:0] emit_end;
   wire [PSD_CSUM_W-1:0] emit_sum_end;
   wire [PSD_CSUM_W-1:0] emit_sum_base;
+  wire [PSD_LOG_W-1:0] emit_top;
+  wire signed [PSD_LVL_W-1:0] off_level;
 
   tkd_psd_window u_window (
       .clk       (clk),
@@ -203,7 +205,9 @@ module tkd_psd (
       .emit_start   (emit_start),
       .emit_end     (emit_end),
       .emit_sum_end (emit_sum_end),
-      .emit_sum_base(emit_sum_base)
+      .emit_sum_base(emit_sum_base),
+      .emit_top     (emit_top),
+      .off_level    (off_level)
   );
 
   tkd_psd_table u_table (
@@ -220,6 +224,8 @@ module tkd_psd (
       .emit_end        (emit_end),
       .emit_sum_end    (emit_sum_end),
       .emit_sum_base   (emit_sum_base),
+      .emit_top        (emit_top),
+      .off_level       (off_level),
       .psd_det_pulse   (psd_det_pulse),
       .psd_det_count   (psd_det_count),
       .psd_det_overflow(psd_det_overflow),

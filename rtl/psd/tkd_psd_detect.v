@@ -17,7 +17,9 @@ module tkd_psd_detect (
     emit_start,
     emit_end,
     emit_sum_end,
-    emit_sum_base
+    emit_sum_base,
+    emit_top,
+    off_level
 );
 
   `include "tkd_psd_defs.vh"
@@ -41,6 +43,8 @@ module tkd_psd_detect (
   output reg [PSD_BIN_W-1:0] emit_end;
   output reg [PSD_CSUM_W-1:0] emit_sum_end;
   output reg [PSD_CSUM_W-1:0] emit_sum_base;
+  output reg [PSD_LOG_W-1:0] emit_top;
+  output wire signed [PSD_LVL_W-1:0] off_level;
 
   // levels for the pass
   reg signed [PSD_LVL_W-1:0] det_on_level;
@@ -52,6 +56,7 @@ module tkd_psd_detect (
   reg [PSD_BIN_W-1:0] det_cand_start;
   reg [PSD_CSUM_W-1:0] det_cand_base;
   reg [PSD_LOG_W-1:0] det_cand_peak;
+  reg [PSD_LOG_W-1:0] det_cand_top;
 
   // run and dip
   reg det_run;
@@ -63,6 +68,11 @@ module tkd_psd_detect (
   reg [PSD_BIN_W-1:0] det_min_index;
   reg [PSD_CSUM_W-1:0] det_min_sum;
   reg [PSD_LOG_W-1:0] det_after_peak;
+
+  // largest bin power of the run, of the part up to the dip minimum and of the part after it
+  reg [PSD_LOG_W-1:0] det_run_top;
+  reg [PSD_LOG_W-1:0] det_low_top;
+  reg [PSD_LOG_W-1:0] det_after_top;
 
   reg det_flush;
   reg [PSD_CSUM_W-1:0] det_last_sum;
@@ -80,6 +90,9 @@ module tkd_psd_detect (
   wire [PSD_BIN_W-1:0] det_streak_start;
   wire [PSD_CSUM_W-1:0] det_streak_base;
   wire [PSD_LOG_W-1:0] det_streak_peak;
+  wire [PSD_LOG_W-1:0] det_streak_top;
+  wire [PSD_LOG_W-1:0] det_split_top;
+  wire [PSD_LOG_W-1:0] det_open_top;
 
   function [PSD_LOG_W-1:0] larger;
     input [PSD_LOG_W-1:0] left;
@@ -119,6 +132,10 @@ module tkd_psd_detect (
   assign det_streak_start = det_cand ? det_cand_start : step_index;
   assign det_streak_base = det_cand ? det_cand_base : step_cprev;
   assign det_streak_peak = det_cand ? larger(det_cand_peak, step_level) : step_level;
+  assign det_streak_top = det_cand ? larger(det_cand_top, step_power) : step_power;
+  assign det_split_top = larger(det_low_top, det_after_top);
+  assign det_open_top = det_dip_open ? det_split_top : det_run_top;
+  assign off_level = det_off_level;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -172,28 +189,37 @@ module tkd_psd_detect (
       det_cand_start <= det_streak_start;
       det_cand_base  <= det_streak_base;
       det_cand_peak  <= det_streak_peak;
+      det_cand_top   <= det_streak_top;
       det_run_start  <= det_streak_start;
       det_run_base   <= det_streak_base;
       det_run_peak   <= det_streak_peak;
+      det_run_top    <= det_streak_top;
     end else if (step_valid && det_run && det_above_off) begin
       if (det_dip_enter) begin
         det_min_value <= step_level;
         det_min_index <= step_index;
         det_min_sum <= step_csum;
         det_after_peak <= step_level;
+        det_low_top <= larger(det_run_top, step_power);
+        det_after_top <= {PSD_LOG_W{1'b0}};
       end else if (!det_dip_open) begin
         det_run_peak <= larger(det_run_peak, step_level);
+        det_run_top  <= larger(det_run_top, step_power);
       end else if (det_rise) begin
         det_run_start <= det_min_index + 1'b1;
         det_run_base  <= det_min_sum;
         det_run_peak  <= larger(det_after_peak, step_level);
+        det_run_top   <= larger(det_after_top, step_power);
       end else if (det_new_min) begin
         det_min_value <= step_level;
         det_min_index <= step_index;
         det_min_sum <= step_csum;
         det_after_peak <= step_level;
+        det_low_top <= larger(det_split_top, step_power);
+        det_after_top <= {PSD_LOG_W{1'b0}};
       end else begin
         det_after_peak <= larger(det_after_peak, step_level);
+        det_after_top  <= larger(det_after_top, step_power);
       end
     end
   end
@@ -205,16 +231,19 @@ module tkd_psd_detect (
       emit_end <= PSD_LAST_BIN;
       emit_sum_end <= det_last_sum;
       emit_sum_base <= det_run_base;
+      emit_top <= det_open_top;
     end else if (det_rise && det_above_off) begin
       emit_start <= det_run_start;
       emit_end <= det_min_index;
       emit_sum_end <= det_min_sum;
       emit_sum_base <= det_run_base;
+      emit_top <= det_low_top;
     end else begin
       emit_start <= det_run_start;
       emit_end <= step_index - 1'b1;
       emit_sum_end <= step_cprev;
       emit_sum_base <= det_run_base;
+      emit_top <= det_open_top;
     end
   end
 

@@ -12,6 +12,8 @@ module tkd_psd_table (
     emit_end,
     emit_sum_end,
     emit_sum_base,
+    emit_top,
+    off_level,
     psd_det_pulse,
     psd_det_count,
     psd_det_overflow,
@@ -45,6 +47,8 @@ module tkd_psd_table (
   input wire [PSD_BIN_W-1:0] emit_end;
   input wire [PSD_CSUM_W-1:0] emit_sum_end;
   input wire [PSD_CSUM_W-1:0] emit_sum_base;
+  input wire [PSD_LOG_W-1:0] emit_top;
+  input wire signed [PSD_LVL_W-1:0] off_level;
   output reg psd_det_pulse;
   output reg [PSD_DET_CNT_W-1:0] psd_det_count;
   output reg psd_det_overflow;
@@ -71,6 +75,9 @@ module tkd_psd_table (
   reg [SUM_HI_W-1:0] entry_base_hi_s1;
   reg [PSD_CSUM_W-1:0] entry_sum_s2;
   reg [PSD_LOG_W-1:0] entry_power_s6;
+  reg signed [PSD_LVL_W-1:0] entry_height_s1;
+  reg [2:0] entry_cut_s2;
+  reg [PSD_DET_WIDTH_W-1:0] entry_narrow_pipe[2:STAGES-1];
 
   wire [PSD_BIN_W:0] entry_span_s0;
   wire [PSD_CSUM_LO_W:0] entry_lo_diff_s0;
@@ -127,6 +134,18 @@ module tkd_psd_table (
       entry_center_pipe[stage] <= entry_center_pipe[stage-1];
       entry_width_pipe[stage]  <= entry_width_pipe[stage-1];
     end
+    entry_height_s1 <= $signed({{(PSD_LVL_W - PSD_LOG_W) {1'b0}}, emit_top}) - off_level;
+    entry_cut_s2 <= {2'd0, entry_height_s1 >= PSD_NARROW_STEP1}
+                  + {2'd0, entry_height_s1 >= PSD_NARROW_STEP2}
+                  + {2'd0, entry_height_s1 >= PSD_NARROW_STEP3}
+                  + {2'd0, entry_height_s1 >= PSD_NARROW_STEP4}
+                  + {2'd0, entry_height_s1 >= PSD_NARROW_STEP5};
+    entry_narrow_pipe[2] <= (entry_width_pipe[1] > {{(PSD_DET_WIDTH_W - 3) {1'b0}}, entry_cut_s2})
+        ? entry_width_pipe[1] - {{(PSD_DET_WIDTH_W - 3) {1'b0}}, entry_cut_s2}
+        : {{(PSD_DET_WIDTH_W - 1) {1'b0}}, 1'b1};
+    for (stage = 3; stage < STAGES; stage = stage + 1) begin
+      entry_narrow_pipe[stage] <= entry_narrow_pipe[stage-1];
+    end
     entry_lo_s1 <= entry_lo_diff_s0[PSD_CSUM_LO_W-1:0];
     entry_borrow_s1 <= entry_lo_diff_s0[PSD_CSUM_LO_W];
     entry_end_hi_s1 <= emit_sum_end[PSD_CSUM_W-1:PSD_CSUM_LO_W];
@@ -177,7 +196,7 @@ module tkd_psd_table (
         for (slot = 0; slot < TKD_DET_MAX; slot = slot + 1) begin
           if (build_count == slot[PSD_DET_CNT_W-1:0]) begin
             build_center[slot*PSD_DET_CENTER_W+:PSD_DET_CENTER_W] <= entry_center_pipe[STAGES-1];
-            build_width[slot*PSD_DET_WIDTH_W+:PSD_DET_WIDTH_W] <= entry_width_pipe[STAGES-1];
+            build_width[slot*PSD_DET_WIDTH_W+:PSD_DET_WIDTH_W] <= entry_narrow_pipe[STAGES-1];
             build_power[slot*PSD_DET_POWER_W+:PSD_DET_POWER_W] <= entry_power_s6;
           end
         end

@@ -24,6 +24,17 @@ std::vector<unsigned> build_window_table() {
 
 }  // namespace
 
+const std::array<int, TkdPsdModel::kNarrowSteps>& TkdPsdModel::narrow_steps() {
+    static const std::array<int, kNarrowSteps> steps = {128, 256, 416, 608, 768};
+    return steps;
+}
+
+unsigned TkdPsdModel::narrowed_width(unsigned width, int height) {
+    unsigned cut = 0;
+    for (int step : narrow_steps()) cut += height >= step ? 1 : 0;
+    return width > cut ? width - cut : 1;
+}
+
 bool operator==(const TkdPsdTable& a, const TkdPsdTable& b) {
     if (a.count != b.count || a.overflow != b.overflow || a.floor != b.floor || a.floor_valid != b.floor_valid) {
         return false;
@@ -145,13 +156,14 @@ void TkdPsdModel::start_pass(const TkdPsdThresholds& thresholds, TkdPsdPass* pas
 
     // detector against the floor of earlier passes
     TkdPsdTable building;
+    pass->tops.clear();
     const bool publish = floor_valid_;
     const int floor = int(floor_level());
     const int on = floor + int(thresholds.on);
     const int off = floor + int(thresholds.off);
     const int depth = int(thresholds.dip);
     auto before = [&](int j) { return j == 0 ? uint64_t(0) : running[j - 1]; };
-    auto emit = [&](int start, int end, uint64_t band) {
+    auto emit = [&](int start, int end, uint64_t band, int top) {
         const unsigned width = unsigned(end - start + 1);
         if (width < thresholds.min_width) return;
         if (building.count >= kEntries) {
@@ -160,14 +172,16 @@ void TkdPsdModel::start_pass(const TkdPsdThresholds& thresholds, TkdPsdPass* pas
         }
         TkdPsdEntry& entry = building.entries[building.count++];
         entry.center = (unsigned(start + end) / 2) ^ 2048u;
-        entry.width = width;
+        entry.width = narrowed_width(width, top - off);
         entry.power = per_frame(band);
+        if (pass->tops.size() < kEntries) pass->tops.push_back(top - off);
     };
 
     bool running_state = false, candidate = false, dip = false;
     int cand_start = 0, run_start = 0, min_step = 0;
     uint64_t cand_base = 0, run_base = 0, min_sum = 0;
     int cand_peak = 0, run_peak = 0, min_value = 0, after_peak = 0;
+    int cand_top = 0, run_top = 0, low_top = 0, after_top = 0;
     for (int j = 0; j < kPoints; ++j) {
         const int s = int(power[j]);
         const int d = int(smooth[j]);
@@ -180,14 +194,17 @@ void TkdPsdModel::start_pass(const TkdPsdThresholds& thresholds, TkdPsdPass* pas
                 cand_start = j;
                 cand_base = before(j);
                 cand_peak = d;
+                cand_top = s;
             } else {
                 cand_peak = std::max(cand_peak, d);
+                cand_top = std::max(cand_top, s);
             }
             if (s >= on) {
                 running_state = true;
                 run_start = cand_start;
                 run_base = cand_base;
                 run_peak = cand_peak;
+                run_top = cand_top;
                 dip = false;
                 candidate = false;
             } else {
@@ -196,7 +213,7 @@ void TkdPsdModel::start_pass(const TkdPsdThresholds& thresholds, TkdPsdPass* pas
             continue;
         }
         if (s < off) {
-            emit(run_start, j - 1, before(j) - run_base);
+            emit(run_start, j - 1, before(j) - run_base, dip ? std::max(low_top, after_top) : run_top);
             running_state = false;
             candidate = false;
         } else if (!dip && d < run_peak - depth) {
@@ -205,24 +222,33 @@ void TkdPsdModel::start_pass(const TkdPsdThresholds& thresholds, TkdPsdPass* pas
             min_step = j;
             min_sum = running[j];
             after_peak = d;
+            low_top = std::max(run_top, s);
+            after_top = 0;
         } else if (!dip) {
             run_peak = std::max(run_peak, d);
+            run_top = std::max(run_top, s);
         } else if (d >= min_value + depth) {
-            emit(run_start, min_step, min_sum - run_base);
+            emit(run_start, min_step, min_sum - run_base, low_top);
             run_start = min_step + 1;
             run_base = min_sum;
             run_peak = std::max(after_peak, d);
+            run_top = std::max(after_top, s);
             dip = false;
         } else if (d < min_value) {
             min_value = d;
             min_step = j;
             min_sum = running[j];
             after_peak = d;
+            low_top = std::max(std::max(low_top, after_top), s);
+            after_top = 0;
         } else {
             after_peak = std::max(after_peak, d);
+            after_top = std::max(after_top, s);
         }
     }
-    if (running_state) emit(run_start, kPoints - 1, running[kPoints - 1] - run_base);
+    if (running_state) {
+        emit(run_start, kPoints - 1, running[kPoints - 1] - run_base, dip ? std::max(low_top, after_top) : run_top);
+    }
 
     pass->published = publish;
     if (publish) {

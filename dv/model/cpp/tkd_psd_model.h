@@ -34,6 +34,8 @@ struct TkdPsdPass {
     bool published = false;
     TkdPsdTable table;
     unsigned floor_estimate = 0;
+    // largest bin power of each entry above the off level, for tests
+    std::vector<int> tops;
 };
 
 bool operator==(const TkdPsdTable& a, const TkdPsdTable& b);
@@ -57,6 +59,12 @@ class TkdPsdModel {
     void clear_floor() { floor_valid_ = false; }
 
     void reset();
+
+    static constexpr int kNarrowSteps = 5;
+
+    // width of a run less the window spreading, from the height of its largest bin above the off level
+    static unsigned narrowed_width(unsigned width, int height);
+    static const std::array<int, kNarrowSteps>& narrow_steps();
 
     static unsigned log2_power(uint64_t value);
     static unsigned window(unsigned position);

@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <array>
 #include <cmath>
 #include <fstream>
 #include <functional>
@@ -91,6 +92,8 @@ class PsdBench {
     const std::vector<Publish>& publishes() const { return publishes_; }
     long passes_checked() const { return passes_checked_; }
     long cancelled_updates() const { return cancelled_updates_; }
+    // entries of the compared tables by the number of bins the window correction took off
+    const std::array<long, TkdPsdModel::kNarrowSteps + 1>& cuts() const { return cuts_; }
 
   private:
     void reset(int cycles) {
@@ -291,6 +294,11 @@ class PsdBench {
             if (!want.pass.published || publish_cycle >= end) continue;
             publish_cycles.push_back(publish_cycle);
             const TkdPsdTable at_publish = table_at(publish_cycle);
+            for (unsigned e = 0; e < want.pass.table.count && e < want.pass.tops.size(); ++e) {
+                int cut = 0;
+                for (int step : TkdPsdModel::narrow_steps()) cut += want.pass.tops[e] >= step ? 1 : 0;
+                ++cuts_[size_t(cut)];
+            }
             result_.count_check();
             if (!(at_publish == want.pass.table)) {
                 result_.fail("pass %zu: table in cycle %ld differs from the model", p, publish_cycle);
@@ -355,6 +363,7 @@ class PsdBench {
     std::vector<Publish> publishes_;
     long passes_checked_ = 0;
     long cancelled_updates_ = 0;
+    std::array<long, TkdPsdModel::kNarrowSteps + 1> cuts_{};
     TkdPsdTable last_table_;
     std::vector<Change> table_changes_;
     std::vector<long> pulses_;
@@ -562,9 +571,14 @@ int test_adjacent(VerilatedContext* context, uint64_t seed) {
     const double high_start = found[1].center - (found[1].width - 1) / 2;
     std::printf("  split between %.0f and %.0f, carriers at %.1f and %.1f\n", low_end, high_start, low, high);
 
-    // the split lies at the dip minimum, within three bins of the midpoint between the carriers
+    // the split lies at the dip minimum, within three bins of the midpoint between the carriers. each reported
+    // width is narrowed by up to one bin per width step, half of it on each side, so the inner edges leave a gap
+    const double split = (low_end + high_start - 1) / 2;
+    const double gap = high_start - 1 - low_end;
     result.count_check();
-    if (std::fabs(low_end - middle) > 3 || std::fabs(high_start - 1 - low_end) > 1.5) result.fail("split at %.0f, midpoint %.1f", low_end, middle);
+    if (std::fabs(split - middle) > 3 || gap < -1.5 || gap > TkdPsdModel::kNarrowSteps + 1.5) {
+        result.fail("split at %.1f with a gap of %.0f bins, midpoint %.1f", split, gap, middle);
+    }
     result.count_check();
     if (found[0].center - (found[0].width - 1) / 2 > low - 60 || found[1].center + (found[1].width - 1) / 2 < high + 60) {
         result.fail("outer edges do not cover the carriers");
@@ -772,6 +786,15 @@ int test_exact(VerilatedContext* context, uint64_t seed, const std::string& name
     if (bench.publishes().size() < 8) result.fail("only %zu tables published", bench.publishes().size());
     result.count_check();
     if (bench.cancelled_updates() < 1) result.fail("no enable drop met a floor update in flight");
+    std::printf("  exact: entries by bins taken off the width:");
+    int kinds = 0;
+    for (size_t cut = 0; cut < bench.cuts().size(); ++cut) {
+        std::printf(" %zu: %ld", cut, bench.cuts()[cut]);
+        kinds += bench.cuts()[cut] > 0 ? 1 : 0;
+    }
+    std::printf("\n");
+    result.count_check();
+    if (kinds < 3) result.fail("entries with only %d of the width corrections", kinds);
     return result.finish(kPoints * 6);
 }
 
