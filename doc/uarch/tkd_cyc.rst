@@ -136,14 +136,17 @@ Search windows
 --------------
 
 With the occupied bandwidth as a rate word, BW = B << (dcode + 22) (the
-bandwidth in cycles per lane sample times 2^32), and its bin count
-bw = B << (dcode + 3), the windows are:
+bandwidth in cycles per lane sample times 2^32), its bin count
+bw = B << (dcode + 3), and the bin counts widened by the margin M = 4,
+bw_lo = max(0, B - M) << (dcode + 3) and bw_hi = (B + M) << (dcode + 3),
+the windows are:
 
 ============== ============================================================
 Spectrum       Window
 ============== ============================================================
-``|x|^2``      k from max(2, (bw 43691) >> 16) to min(4094, (bw 68985) >> 16),
-               rate between bw/1.5 and bw/0.95
+``|x|^2``      k from max(2, (bw_lo 43691) >> 16) to
+               min(4094, (bw_hi 68985) >> 16), rate between bw_lo/1.5 and
+               bw_hi/0.95
 x^n, n = 2,4,8 signed bins c - h .. c + h, taken modulo 8,192, with the
                centre c = (n a) >> 3 and the half-width
                h = clamp((bw 21845) >> 16, 1, 4095)
@@ -159,9 +162,15 @@ For each spectrum the search keeps the largest P(k) in its window (the lowest
 signed index on ties), the sum S of P over the window and the window size
 n_w. Bins stream in bit-reversed order, which the search does not need.
 
-The window of ``|x|^2`` is empty when (bw 43691) >> 16 exceeds 4,094
-(see LOW_SPS below) or when the clamped bounds cross, which happens only for
-B = 0. k_n, the peak of x^n, is the signed index s in c - h .. c + h of the
+The margin M, in bins of fs/4096, covers the error of B that tkd_psd leaves
+on a carrier a few bins wide, which reached four bins at 16 frames per
+period and Es/N0 of 6 dB in ``cyc_narrow_rate``. At D = 128 and 256 a
+carrier spans at most 16 bins, and without the margin its rate can lie
+outside bw/1.5 to bw/0.95. For a wide carrier the margin is small against
+the range of roll-offs that the window allows.
+
+The window of ``|x|^2`` is empty when (bw_lo 43691) >> 16 exceeds 4,094
+(see LOW_SPS below) or when B = 0. k_n, the peak of x^n, is the signed index s in c - h .. c + h of the
 bin s modulo 8,192 that holds the peak. It is not reduced to -4,096 .. 4,095,
 so the offset is the n-th root nearest the centroid. The window size is
 n_w = 2h + 1.
@@ -285,7 +294,7 @@ The rate is reported as unknown, with the first status that applies:
 ============= ===================================================================
 Status        Condition
 ============= ===================================================================
-LOW_SPS       the window is empty because (bw 43691) >> 16 exceeds 4094, or the
+LOW_SPS       the window is empty because (bw_lo 43691) >> 16 exceeds 4094, or the
               peak lies on bin 4094 of a window that the clamp cut short: the
               line is at or beyond half the lane rate, fewer than 2 samples
               per symbol
@@ -383,7 +392,8 @@ Rate accuracy
 Figures of the floating-point prototype (``make -C dv/model/py cyc``, QPSK,
 300 captures per row, normalized rate inside the decimation rule, roll-off
 0.2 to 0.35, random timing and offset, occupied bandwidth known to 3% rms).
-A capture reported as unknown counts as outside.
+A capture reported as unknown counts as outside. The prototype searches
+bw/1.5 to bw/0.95 without the margin M.
 These are prototype figures, not hardware results.
 
 ====== ====== ============ ========== ============ ========== =======
@@ -424,7 +434,7 @@ C      Es/N0  within       95th pct   unknown
 ====== ====== ============ ========== =======
 8,192  6 dB   0.980        9.7e-5     6
 4,096  6 dB   0.873        unknown    30
-2,048  6 dB   0.513        unknown    114
+2,048  6 dB   0.510        unknown    115
 8,192  10 dB  1.000        5.2e-5     0
 ====== ====== ============ ========== =======
 
@@ -432,6 +442,35 @@ Without a threshold the line search and the interpolation meet the target
 at C = 8,192, so the quality statistic is the weak point. At C = 2,048 the
 line is often too weak at 6 dB, and the residual rate error left to the
 Gardner loop is up to about 5e-4 at 10 dB.
+
+Narrow carriers are covered by ``cyc_narrow_rate``. QPSK carriers of 2 to 16
+bins of fs/4096 (roll-off 0.1, 0.2 and 0.35, two of each) are measured by
+the tkd_psd model from two periods of ADC samples, and every carrier whose
+entry is 16 bins or less is analysed with B from that entry at D = 256 (up
+to 8 bins) or 128, C = 8,192. The capture is synthesised at the lane rate,
+so the tkd_ddc filter and the tuning error are not part of it. The RTL
+gave these figures, every result equal to the bit-true model:
+
+====== ====== ======== ============ ======= =========== ============
+Frames Es/N0  analyses within       wrong   LOW_QUALITY width error
+====== ====== ======== ============ ======= =========== ============
+16     6 dB   44       0.523        0       21          -4 to +4
+16     15 dB  53       0.774        0       12          -2 to +2
+4      6 dB   47       0.532        0       22          -5 to +6
+4      15 dB  51       0.725        0       14          -2 to +6
+====== ====== ======== ============ ======= =========== ============
+
+"wrong" counts OK results more than 2.5e-3 off, and the width error is
+that of the entry against Rs (1 + alpha) in bins. No rate was reported
+wrong, and at 16 frames every rate lay inside its window. The target of
+95% within 2.5e-4 at 6 dB is missed for these carriers
+(``cyc_narrow_accuracy``). They have up to 11 samples per symbol, so as
+few as 750 symbols in the capture, and the line then often stays below the
+rate threshold. In a model run at 30 dB the unknown results came from
+roll-off 0.1 with more than 5 samples per symbol, where the low-frequency
+part of the ``|x|^2`` spectrum won over the weak line, and from carriers
+measured narrow enough for D = 256 that had fewer than 2.2 samples per
+symbol.
 
 Cycles
 ------
@@ -572,7 +611,7 @@ statistic does not fully separate weak 6 dB lines from the spurious peaks at
 roll-off 0.05. In the prototype the rate target at 6 dB is missed by 1%,
 while the bit-true test (see Rate accuracy) meets it. In ``cyc_unknown_rate``
 of ``make -C dv/unit/cyc run``, one roll-off 0.05 capture of 300 at 15 dB
-passed the rate threshold of 234 with a rate error above 2.5e-3 (296 were
+passed the rate threshold of 234 with a rate error above 2.5e-3 (299 were
 reported unknown), the RTL being equal to the bit-true model, where the
 prototype run had none at 11 dB. The threshold has not been changed, because
 a higher one costs accuracy at 6 dB.

@@ -45,6 +45,9 @@ module tkd_cyc_window (
   // rate window and line half-width from the occupied bandwidth
   reg [3:0] win_step;
   reg [21:0] win_bw;
+  reg [21:0] win_bw_lo;
+  reg [21:0] win_bw_hi;
+  reg win_bw_zero;
   reg [31:0] win_lo_low;
   reg [21:0] win_lo_high;
   reg [31:0] win_hi_low;
@@ -68,12 +71,18 @@ module tkd_cyc_window (
 
   always @(posedge clk) begin
     case (win_step)
-      4'd0: win_bw <= {9'd0, job_bw} << ({1'b0, job_dcode} + 4'd3);
+      4'd0: begin
+        win_bw <= {9'd0, job_bw} << ({1'b0, job_dcode} + 4'd3);
+        win_bw_lo <= (job_bw > CYC_WIDTH_MARGIN) ? {9'd0, job_bw - CYC_WIDTH_MARGIN} << ({1'b0, job_dcode} + 4'd3)
+            : 22'd0;
+        win_bw_hi <= {8'd0, {1'b0, job_bw} + {1'b0, CYC_WIDTH_MARGIN}} << ({1'b0, job_dcode} + 4'd3);
+        win_bw_zero <= job_bw == {TKD_CYJ_BW_W{1'b0}};
+      end
       4'd1: begin
-        win_lo_low    <= win_bw[15:0] * CYC_WIN_LO[15:0];
-        win_lo_high   <= win_bw[21:16] * CYC_WIN_LO[15:0];
-        win_hi_low    <= win_bw[15:0] * CYC_WIN_HI[15:0];
-        win_hi_high   <= win_bw[21:16] * CYC_WIN_HI[15:0];
+        win_lo_low    <= win_bw_lo[15:0] * CYC_WIN_LO[15:0];
+        win_lo_high   <= win_bw_lo[21:16] * CYC_WIN_LO[15:0];
+        win_hi_low    <= win_bw_hi[15:0] * CYC_WIN_HI[15:0];
+        win_hi_high   <= win_bw_hi[21:16] * CYC_WIN_HI[15:0];
         win_half_low  <= win_bw[15:0] * CYC_WIN_HALF[15:0];
         win_half_high <= win_bw[21:16] * CYC_WIN_HALF[15:0];
       end
@@ -83,14 +92,14 @@ module tkd_cyc_window (
         win_half_raw <= {1'b0, win_half_high} + {7'd0, win_half_low[31:16]};
       end
       4'd3: begin
-        win_hi_raw <= win_hi_sum + {1'b0, win_bw};
+        win_hi_raw <= win_hi_sum + {1'b0, win_bw_hi};
       end
       4'd4: begin
-        rate_sps     <= win_lo_raw > CYC_K_MAX;
+        rate_sps <= win_lo_raw > CYC_K_MAX;
         rate_lo      <= (win_lo_raw < CYC_K_MIN) ? CYC_K_MIN[CYC_HALF_W-1:0] : win_lo_raw[CYC_HALF_W-1:0];
         rate_hi      <= (win_hi_raw > CYC_K_MAX) ? CYC_K_MAX[CYC_HALF_W-1:0] : win_hi_raw[CYC_HALF_W-1:0];
         rate_clamped <= win_hi_raw > CYC_K_MAX;
-        rate_empty   <= win_lo_raw > CYC_K_MAX || win_hi_raw < CYC_K_MIN;
+        rate_empty <= win_lo_raw > CYC_K_MAX || win_hi_raw < CYC_K_MIN || win_bw_zero;
         line_half    <= (win_half_raw == 23'd0) ? 12'd1
             : (win_half_raw > CYC_H_MAX) ? CYC_H_MAX[CYC_HALF_W-1:0] : win_half_raw[CYC_HALF_W-1:0];
       end

@@ -61,6 +61,7 @@ localparam PSD_CSUM_LO_W = 26;
 localparam PSD_WIDTH_W = 13;
 
 // heights of the largest bin above the off level, q6.6, at which one more bin of window spreading is taken off
+localparam PSD_CUT_W = 3;
 localparam signed [PSD_LVL_W-1:0] PSD_NARROW_STEP1 = 14'sd128;
 localparam signed [PSD_LVL_W-1:0] PSD_NARROW_STEP2 = 14'sd256;
 localparam signed [PSD_LVL_W-1:0] PSD_NARROW_STEP3 = 14'sd416;

@@ -88,7 +88,7 @@ module tkd_psd (
   wire [PSD_CSUM_W-1:0] emit_sum_end;
   wire [PSD_CSUM_W-1:0] emit_sum_base;
   wire [PSD_LOG_W-1:0] emit_top;
-  wire signed [PSD_LVL_W-1:0] off_level;
+  wire [PSD_LVL_W-1:0] off_level;
 
   tkd_psd_window u_window (
       .clk       (clk),

@@ -44,7 +44,7 @@ module tkd_psd_detect (
   output reg [PSD_CSUM_W-1:0] emit_sum_end;
   output reg [PSD_CSUM_W-1:0] emit_sum_base;
   output reg [PSD_LOG_W-1:0] emit_top;
-  output wire signed [PSD_LVL_W-1:0] off_level;
+  output wire [PSD_LVL_W-1:0] off_level;
 
   // levels for the pass
   reg signed [PSD_LVL_W-1:0] det_on_level;

@@ -48,7 +48,7 @@ module tkd_psd_table (
   input wire [PSD_CSUM_W-1:0] emit_sum_end;
   input wire [PSD_CSUM_W-1:0] emit_sum_base;
   input wire [PSD_LOG_W-1:0] emit_top;
-  input wire signed [PSD_LVL_W-1:0] off_level;
+  input wire [PSD_LVL_W-1:0] off_level;
   output reg psd_det_pulse;
   output reg [PSD_DET_CNT_W-1:0] psd_det_count;
   output reg psd_det_overflow;
@@ -76,7 +76,7 @@ module tkd_psd_table (
   reg [PSD_CSUM_W-1:0] entry_sum_s2;
   reg [PSD_LOG_W-1:0] entry_power_s6;
   reg signed [PSD_LVL_W-1:0] entry_height_s1;
-  reg [2:0] entry_cut_s2;
+  reg [PSD_CUT_W-1:0] entry_cut_s2;
   reg [PSD_DET_WIDTH_W-1:0] entry_narrow_pipe[2:STAGES-1];
 
   wire [PSD_BIN_W:0] entry_span_s0;
@@ -134,14 +134,14 @@ module tkd_psd_table (
       entry_center_pipe[stage] <= entry_center_pipe[stage-1];
       entry_width_pipe[stage]  <= entry_width_pipe[stage-1];
     end
-    entry_height_s1 <= $signed({{(PSD_LVL_W - PSD_LOG_W) {1'b0}}, emit_top}) - off_level;
-    entry_cut_s2 <= {2'd0, entry_height_s1 >= PSD_NARROW_STEP1}
-                  + {2'd0, entry_height_s1 >= PSD_NARROW_STEP2}
-                  + {2'd0, entry_height_s1 >= PSD_NARROW_STEP3}
-                  + {2'd0, entry_height_s1 >= PSD_NARROW_STEP4}
-                  + {2'd0, entry_height_s1 >= PSD_NARROW_STEP5};
-    entry_narrow_pipe[2] <= (entry_width_pipe[1] > {{(PSD_DET_WIDTH_W - 3) {1'b0}}, entry_cut_s2})
-        ? entry_width_pipe[1] - {{(PSD_DET_WIDTH_W - 3) {1'b0}}, entry_cut_s2}
+    entry_height_s1 <= $signed({{(PSD_LVL_W - PSD_LOG_W) {1'b0}}, emit_top}) - $signed(off_level);
+    entry_cut_s2 <= {{(PSD_CUT_W - 1) {1'b0}}, entry_height_s1 >= PSD_NARROW_STEP1}
+        + {{(PSD_CUT_W - 1) {1'b0}}, entry_height_s1 >= PSD_NARROW_STEP2}
+        + {{(PSD_CUT_W - 1) {1'b0}}, entry_height_s1 >= PSD_NARROW_STEP3}
+        + {{(PSD_CUT_W - 1) {1'b0}}, entry_height_s1 >= PSD_NARROW_STEP4}
+        + {{(PSD_CUT_W - 1) {1'b0}}, entry_height_s1 >= PSD_NARROW_STEP5};
+    entry_narrow_pipe[2] <= (entry_width_pipe[1] > {{(PSD_DET_WIDTH_W - PSD_CUT_W) {1'b0}}, entry_cut_s2})
+        ? entry_width_pipe[1] - {{(PSD_DET_WIDTH_W - PSD_CUT_W) {1'b0}}, entry_cut_s2}
         : {{(PSD_DET_WIDTH_W - 1) {1'b0}}, 1'b1};
     for (stage = 3; stage < STAGES; stage = stage + 1) begin
       entry_narrow_pipe[stage] <= entry_narrow_pipe[stage-1];

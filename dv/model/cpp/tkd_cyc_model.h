@@ -19,6 +19,8 @@ enum Source : unsigned { kLine = 0, kCentroid = 1 };
 
 constexpr int kRateThreshold = 234;
 constexpr int kHintThreshold = 298;
+// bins of fs/4096 by which the rate window allows the occupied bandwidth to be off
+constexpr unsigned kWidthMargin = 4;
 
 struct Sample {
     int16_t re = 0;

@@ -14,6 +14,7 @@
 #include "Vtb_cyc_top.h"
 #include "tb_common.h"
 #include "tb_cyc_channel.h"
+#include "tb_cyc_narrow.h"
 #include "tkd_cyc_model.h"
 
 namespace {
@@ -631,6 +632,139 @@ int test_offset_interp(const std::string& name, uint64_t seed, int argc, char** 
     return bench.finish(long(captures) * 4 + 4);
 }
 
+// carriers of 2 to 40 bins of fs/4096 through the tkd_psd model, then the narrow ones through tkd_cyc at the
+// decimation their measured width gives (D = 256 up to 8 bins, 128 up to 16)
+struct NarrowRow {
+    int found = 0;
+    int missed = 0;
+    int jobs = 0;
+    int within = 0;
+    int wrong = 0;
+    int differ = 0;
+    int status[8] = {};
+    double error_sum = 0.0;
+    int error_low = 1 << 20;
+    int error_high = -(1 << 20);
+};
+
+std::map<std::pair<unsigned, int>, NarrowRow> narrow_sweep(Bench& bench, uint64_t seed, int trials, int* outside) {
+    const double widths[] = {2, 3, 4, 5, 6, 8, 10, 13, 16, 20, 28, 40};
+    std::mt19937_64 rng(seed * 13 + 5);
+    std::map<std::pair<unsigned, int>, NarrowRow> rows;
+    std::printf("  width error of tkd_psd against the occupied bandwidth, bins of fs/4096: mean [lowest, highest]\n");
+    for (unsigned fcode : {1u, 3u}) {
+        for (double esn0 : {6.0, 15.0}) {
+            NarrowRow& row = rows[{2u << fcode, int(esn0)}];
+            for (double width : widths) {
+                std::printf("  frames %2u Es/N0 %4.1f dB width %4.1f:", 2u << fcode, esn0, width);
+                for (double alpha : {0.1, 0.2, 0.35}) {
+                    int sum = 0, count = 0, low = 1 << 20, high = -(1 << 20);
+                    for (int t = 0; t < trials; ++t) {
+                        const NarrowCarrier carrier = narrow_measure(rng, width, alpha, esn0, fcode);
+                        if (!carrier.found) {
+                            ++row.missed;
+                            continue;
+                        }
+                        const int error = int(std::lround(carrier.width - width));
+                        sum += error;
+                        ++count;
+                        low = std::min(low, error);
+                        high = std::max(high, error);
+                        if (width > 16) continue;
+                        ++row.found;
+                        row.error_sum += error;
+                        row.error_low = std::min(row.error_low, error);
+                        row.error_high = std::max(row.error_high, error);
+                        // the rate window spans (B - margin) / 1.5 to (B + margin) / 0.95
+                        const double rate_bins = width / (1.0 + alpha);
+                        const double margin = tkd_cyc::kWidthMargin;
+                        if (fcode == 3 && (rate_bins < (carrier.width - margin) / 1.5 ||
+                                           rate_bins > (carrier.width + margin) / 0.95)) {
+                            ++*outside;
+                        }
+                        if (carrier.width > 16) continue;
+
+                        Case c;
+                        c.label = "narrow carrier " + std::to_string(row.jobs);
+                        const unsigned dcode = carrier.width <= 8 ? 6 : 5;
+                        c.capture = narrow_capture(rng, carrier, dcode);
+                        c.job.clen = 2;
+                        c.job.dcode = dcode;
+                        c.job.bandwidth = carrier.width;
+                        c.job.lane = unsigned(rng() & 7);
+                        c.job.epoch = unsigned(rng() & 15);
+                        const Outcome outcome = bench.run_job(c.capture.samples, c.job);
+                        if (!compare(bench, c, outcome)) ++row.differ;
+                        ++row.jobs;
+                        if (!outcome.valid) continue;
+                        ++row.status[outcome.result.status & 7];
+                        if (outcome.result.status != tkd_cyc::kOk) continue;
+                        const double seen = outcome.result.rate / 4294967296.0;
+                        const double relative = std::fabs(seen - c.capture.rate) / c.capture.rate;
+                        if (relative <= 2.5e-4) ++row.within;
+                        if (relative > 2.5e-3) {
+                            ++row.wrong;
+                            std::printf(" [rate %.4f of %.4f, D %u]", seen, c.capture.rate, 4u << dcode);
+                        }
+                    }
+                    if (count) std::printf("  a %.2f %+5.2f [%+d, %+d]", alpha, double(sum) / count, low, high);
+                    else std::printf("  a %.2f not found", alpha);
+                }
+                std::printf("\n");
+            }
+        }
+    }
+    return rows;
+}
+
+void print_narrow(const std::map<std::pair<unsigned, int>, NarrowRow>& rows) {
+    for (const auto& entry : rows) {
+        const NarrowRow& row = entry.second;
+        std::printf("  captures frames %2u Es/N0 %2d dB, up to 16 bins: found %d, missed %d, width error mean %+.2f "
+                    "[%+d, %+d]; %d analyses: OK %d, within 2.5e-4 %d (%.3f), wrong %d, LOW_QUALITY %d, BANDWIDTH %d, "
+                    "LOW_SPS %d, differing from the model %d\n",
+                    entry.first.first, entry.first.second, row.found, row.missed,
+                    row.found ? row.error_sum / row.found : 0.0, row.error_low, row.error_high, row.jobs,
+                    row.status[tkd_cyc::kOk], row.within, row.jobs ? double(row.within) / row.jobs : 0.0, row.wrong,
+                    row.status[tkd_cyc::kLowQuality], row.status[tkd_cyc::kBandwidth], row.status[tkd_cyc::kLowSps],
+                    row.differ);
+    }
+}
+
+// a narrow carrier may be reported unknown, never with a wrong rate, and at 16 frames its measured width puts the
+// symbol rate inside the rate window
+int test_narrow_rate(const std::string& name, uint64_t seed, int argc, char** argv, int trials) {
+    Bench bench(name, seed, argc, argv);
+    bench.reset(8);
+    int outside = 0;
+    const auto rows = narrow_sweep(bench, seed, trials, &outside);
+    print_narrow(rows);
+    int jobs = 0;
+    for (const auto& entry : rows) {
+        jobs += entry.second.jobs;
+        bench.result().check(entry.second.wrong == 0, "narrow carrier reported with a wrong rate");
+    }
+    std::printf("  carriers at 16 frames whose rate lies outside the window of their measured width: %d\n", outside);
+    bench.result().check(outside == 0, "rate outside the window of the measured width at 16 frames");
+    bench.result().check(jobs >= 100, "fewer than 100 narrow analyses");
+    return bench.finish(jobs + 6);
+}
+
+// 95% of the narrow carriers within 2.5e-4 at 6 dB, as for the wide ones
+int test_narrow_accuracy(const std::string& name, uint64_t seed, int argc, char** argv, int trials) {
+    Bench bench(name, seed, argc, argv);
+    bench.reset(8);
+    int outside = 0;
+    const auto rows = narrow_sweep(bench, seed + 1, trials, &outside);
+    print_narrow(rows);
+    for (const auto& entry : rows) {
+        if (entry.first.second != 6) continue;
+        const NarrowRow& row = entry.second;
+        bench.result().check(row.jobs > 0 && row.within >= 0.95 * row.jobs, "narrow carriers at 6 dB below 95% within 2.5e-4");
+    }
+    return bench.finish(4);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -652,6 +786,8 @@ int main(int argc, char** argv) {
     tests["cyc_abort"] = [&]() { return test_abort("cyc_abort", seed, argc, argv); };
     tests["cyc_stale_epoch"] = [&]() { return test_stale_epoch("cyc_stale_epoch", seed, argc, argv); };
     tests["cyc_job_clear"] = [&]() { return test_job_clear("cyc_job_clear", seed, argc, argv); };
+    tests["cyc_narrow_rate"] = [&]() { return test_narrow_rate("cyc_narrow_rate", seed, argc, argv, 2); };
+    tests["cyc_narrow_accuracy"] = [&]() { return test_narrow_accuracy("cyc_narrow_accuracy", seed, argc, argv, 2); };
     tests["cyc_offset_interp"] = [&]() { return test_offset_interp("cyc_offset_interp", seed, argc, argv, 60); };
 
     auto found = tests.find(test);
