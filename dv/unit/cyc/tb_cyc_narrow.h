@@ -27,7 +27,7 @@ constexpr double kNarrowNoise = 64.0;
 // settings in force after reset, with the minimum width of 4 bins
 inline TkdPsdThresholds narrow_thresholds() { return {0x080, 0x040, 0x040, 4}; }
 
-// qpsk carrier of the given occupied bandwidth in bins of fs/4096 over two periods of frames, rrc at exact instants
+// qpsk carrier of the given occupied bandwidth in bins of fs/4096 over two periods of frames
 inline NarrowCarrier narrow_measure(std::mt19937_64& rng, double occupied, double rolloff, double esn0_db,
                                     unsigned fcode) {
     std::uniform_real_distribution<double> unit(0.0, 1.0);
