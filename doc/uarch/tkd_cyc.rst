@@ -443,34 +443,39 @@ at C = 8,192, so the quality statistic is the weak point. At C = 2,048 the
 line is often too weak at 6 dB, and the residual rate error left to the
 Gardner loop is up to about 5e-4 at 10 dB.
 
-Narrow carriers are covered by ``cyc_narrow_rate``. QPSK carriers of 2 to 16
+Narrow carriers are covered by ``cyc_narrow_rate``. QPSK carriers of 2 to 40
 bins of fs/4096 (roll-off 0.1, 0.2 and 0.35, two of each) are measured by
-the tkd_psd model from two periods of ADC samples, and every carrier whose
-entry is 16 bins or less is analysed with B from that entry at D = 256 (up
-to 8 bins) or 128, C = 8,192. The capture is synthesised at the lane rate,
-so the tkd_ddc filter and the tuning error are not part of it. The RTL
-gave these figures, every result equal to the bit-true model:
+the tkd_psd model from two periods of ADC samples at 4 and 16 frames. At 16
+frames every carrier whose entry is 16 bins or less then passes the tkd_ddc
+model, tuned to the entry at D = 256 (up to 8 bins) or 128, and a capture
+of C = 8,192 lane samples is analysed with B from the entry. The RTL gave
+these figures, every result equal to the bit-true model:
 
-====== ====== ======== ============ ======= =========== ============
-Frames Es/N0  analyses within       wrong   LOW_QUALITY width error
-====== ====== ======== ============ ======= =========== ============
-16     6 dB   44       0.523        0       21          -4 to +4
-16     15 dB  53       0.774        0       12          -2 to +2
-4      6 dB   47       0.532        0       22          -5 to +6
-4      15 dB  51       0.725        0       14          -2 to +6
-====== ====== ======== ============ ======= =========== ============
+====== ======== ============ ======= ========= =========== ============
+Es/N0  analyses within       wrong   BANDWIDTH LOW_QUALITY width error
+====== ======== ============ ======= ========= =========== ============
+6 dB   46       0.000        17      28        1           -4 to +2
+15 dB  52       0.692        10      0         6           -2 to +1
+====== ======== ============ ======= ========= =========== ============
 
 "wrong" counts OK results more than 2.5e-3 off, and the width error is
-that of the entry against Rs (1 + alpha) in bins. No rate was reported
-wrong, and at 16 frames every rate lay inside its window. The target of
-95% within 2.5e-4 at 6 dB is missed for these carriers
-(``cyc_narrow_accuracy``). They have up to 11 samples per symbol, so as
-few as 750 symbols in the capture, and the line then often stays below the
-rate threshold. In a model run at 30 dB the unknown results came from
-roll-off 0.1 with more than 5 samples per symbol, where the low-frequency
-part of the ``|x|^2`` spectrum won over the weak line, and from carriers
-measured narrow enough for D = 256 that had fewer than 2.2 samples per
-symbol.
+that of the entry against Rs (1 + alpha) in bins. Every rate lay inside its
+window, so the width is no longer the cause. The wrong rates are low by 22%
+to 97%. At 6 dB they come from D = 128, at 15 dB from the narrowest
+carriers at D = 256. A model run with the same lane chain (two carriers per
+width of 3 to 16 bins and roll-off, other seeds) gave these counts of wrong
+rates, with line qualities of 238 to 444 for the wrong ones:
+
+============================= ========== ========== ==========
+Design                        6 dB       15 dB      30 dB
+============================= ========== ========== ==========
+without M and the width steps 19 of 50   16 of 50   1 of 47
+with both                     21 of 50   4 of 54    0 of 54
+============================= ========== ========== ==========
+
+The source of these lines in the decimated lane has not been found. The same carriers synthesised directly at the lane rate gave no
+wrong rate, so the test runs through the tkd_ddc model. The target of 95%
+within 2.5e-4 at 6 dB is missed by a wide margin (``cyc_narrow_accuracy``).
 
 Cycles
 ------
@@ -615,6 +620,10 @@ passed the rate threshold of 234 with a rate error above 2.5e-3 (299 were
 reported unknown), the RTL being equal to the bit-true model, where the
 prototype run had none at 11 dB. The threshold has not been changed, because
 a higher one costs accuracy at 6 dB.
+
+Narrow carriers at D = 128 and 256 that come through the tkd_ddc model are
+still reported with wrong rates at 6 and 15 dB (see Rate accuracy), so the
+rule that a rate may be unknown but never wrong is not met for them.
 
 The two line stores map to 32 regfile macros of 128 x 64 each by the tiling
 rule of ``tkd_ram_1r1w``, about 29,800 um2 with their halos. The unit has

@@ -632,8 +632,9 @@ int test_offset_interp(const std::string& name, uint64_t seed, int argc, char** 
     return bench.finish(long(captures) * 4 + 4);
 }
 
-// carriers of 2 to 40 bins of fs/4096 through the tkd_psd model, then the narrow ones through tkd_cyc at the
-// decimation their measured width gives (D = 256 up to 8 bins, 128 up to 16)
+// carriers of 2 to 40 bins of fs/4096 through the tkd_psd model at 4 and 16 frames, then at 16 frames the narrow
+// ones through the tkd_ddc model and tkd_cyc at the decimation their measured width gives (D = 256 up to 8 bins,
+// 128 up to 16)
 struct NarrowRow {
     int found = 0;
     int missed = 0;
@@ -660,7 +661,9 @@ std::map<std::pair<unsigned, int>, NarrowRow> narrow_sweep(Bench& bench, uint64_
                 for (double alpha : {0.1, 0.2, 0.35}) {
                     int sum = 0, count = 0, low = 1 << 20, high = -(1 << 20);
                     for (int t = 0; t < trials; ++t) {
-                        const NarrowCarrier carrier = narrow_measure(rng, width, alpha, esn0, fcode);
+                        const long length = long(4 * kNarrowPoints) << fcode;
+                        NarrowChannel channel(rng, width, alpha, esn0, length + (8192L + kNarrowSettle + 64) * 256);
+                        const NarrowCarrier carrier = narrow_measure(channel, width, fcode);
                         if (!carrier.found) {
                             ++row.missed;
                             continue;
@@ -682,12 +685,13 @@ std::map<std::pair<unsigned, int>, NarrowRow> narrow_sweep(Bench& bench, uint64_
                                            rate_bins > (carrier.width + margin) / 0.95)) {
                             ++*outside;
                         }
-                        if (carrier.width > 16) continue;
+                        // the lane capture takes up to 2.1 million adc samples, so only the default of 16 frames is analysed
+                        if (carrier.width > 16 || fcode != 3) continue;
 
                         Case c;
                         c.label = "narrow carrier " + std::to_string(row.jobs);
                         const unsigned dcode = carrier.width <= 8 ? 6 : 5;
-                        c.capture = narrow_capture(rng, carrier, dcode);
+                        c.capture = narrow_capture(channel, carrier, dcode);
                         c.job.clen = 2;
                         c.job.dcode = dcode;
                         c.job.bandwidth = carrier.width;
@@ -746,7 +750,7 @@ int test_narrow_rate(const std::string& name, uint64_t seed, int argc, char** ar
     }
     std::printf("  carriers at 16 frames whose rate lies outside the window of their measured width: %d\n", outside);
     bench.result().check(outside == 0, "rate outside the window of the measured width at 16 frames");
-    bench.result().check(jobs >= 100, "fewer than 100 narrow analyses");
+    bench.result().check(jobs >= 80, "fewer than 80 narrow analyses");
     return bench.finish(jobs + 6);
 }
 
@@ -758,11 +762,11 @@ int test_narrow_accuracy(const std::string& name, uint64_t seed, int argc, char*
     const auto rows = narrow_sweep(bench, seed + 1, trials, &outside);
     print_narrow(rows);
     for (const auto& entry : rows) {
-        if (entry.first.second != 6) continue;
         const NarrowRow& row = entry.second;
-        bench.result().check(row.jobs > 0 && row.within >= 0.95 * row.jobs, "narrow carriers at 6 dB below 95% within 2.5e-4");
+        if (entry.first.second != 6 || row.jobs == 0) continue;
+        bench.result().check(row.within >= 0.95 * row.jobs, "narrow carriers at 6 dB below 95% within 2.5e-4");
     }
-    return bench.finish(4);
+    return bench.finish(1);
 }
 
 }  // namespace

@@ -3,123 +3,154 @@
 #include <algorithm>
 #include <cmath>
 #include <complex>
+#include <memory>
 #include <random>
 #include <vector>
 
 #include "tb_cyc_channel.h"
 #include "tkd_cyc_model.h"
+#include "tkd_ddc_model.h"
 #include "tkd_psd_model.h"
-
-// one carrier at the adc, measured by the tkd_psd model
-struct NarrowCarrier {
-    double occupied = 0.0;
-    double rolloff = 0.0;
-    double esn0_db = 0.0;
-    unsigned frames = 0;
-    bool found = false;
-    unsigned width = 0;
-    int top = 0;
-};
 
 constexpr int kNarrowPoints = 4096;
 constexpr double kNarrowNoise = 64.0;
+constexpr int kNarrowSpan = 24;
+constexpr int kNarrowSteps = 512;
+constexpr int kNarrowSettle = 128;
+
+// qpsk carrier at the adc with awgn, samples in order from index 0
+class NarrowChannel {
+  public:
+    NarrowChannel(std::mt19937_64& rng, double occupied, double rolloff, double esn0_db, long length)
+        : rng_(rng), rolloff_(rolloff), esn0_db_(esn0_db) {
+        std::uniform_real_distribution<double> unit(0.0, 1.0);
+        sps_ = kNarrowPoints * (1.0 + rolloff) / occupied;
+        offset_ = (200.0 + 400.0 * unit(rng)) / kNarrowPoints;
+        tau_ = unit(rng);
+        const auto points = cyc_points("QPSK");
+        symbols_.resize(size_t(length / sps_) + kNarrowSpan + 4);
+        for (auto& s : symbols_) s = points[rng() & 3];
+
+        // symbol energy against the noise density of the adc, one sample per fs
+        const double noise_power = 2.0 * kNarrowNoise * kNarrowNoise;
+        gain_ = std::sqrt(std::pow(10.0, esn0_db / 10.0) * noise_power / sps_);
+
+        // pulse sampled at 1/512 symbol, interpolated linearly
+        pulse_.resize(size_t(kNarrowSpan * kNarrowSteps + 2));
+        for (size_t p = 0; p < pulse_.size(); ++p) pulse_[p] = rrc_pulse(rolloff, double(p) / kNarrowSteps - kNarrowSpan / 2.0);
+    }
+
+    void next(int* i, int* q) {
+        const double t = double(index_++) / sps_ - tau_ + kNarrowSpan / 2.0;
+        const long first = long(std::floor(t - kNarrowSpan / 2.0));
+        std::complex<double> acc = 0.0;
+        for (int d = 0; d <= kNarrowSpan; ++d) {
+            const long k = first + d;
+            if (k < 0 || k >= long(symbols_.size())) continue;
+            acc += symbols_[size_t(k)] * shape(t - double(k));
+        }
+        const std::complex<double> x = acc * gain_ * std::polar(1.0, 2.0 * M_PI * offset_ * double(index_ - 1)) +
+                                       std::complex<double>(kNarrowNoise * gauss_(rng_), kNarrowNoise * gauss_(rng_));
+        *i = int(std::lround(std::min(2047.0, std::max(-2048.0, x.real()))));
+        *q = int(std::lround(std::min(2047.0, std::max(-2048.0, x.imag()))));
+    }
+
+    double sps() const { return sps_; }
+    double centre_bins() const { return offset_ * kNarrowPoints; }
+    double rolloff() const { return rolloff_; }
+    double esn0_db() const { return esn0_db_; }
+
+  private:
+    double shape(double t) const {
+        const double position = (t + kNarrowSpan / 2.0) * kNarrowSteps;
+        const int p = int(position);
+        if (p < 0 || p + 1 >= int(pulse_.size())) return 0.0;
+        return pulse_[size_t(p)] + (position - p) * (pulse_[size_t(p) + 1] - pulse_[size_t(p)]);
+    }
+
+    std::mt19937_64& rng_;
+    std::normal_distribution<double> gauss_{0.0, 1.0};
+    double rolloff_;
+    double esn0_db_;
+    double sps_ = 0.0;
+    double offset_ = 0.0;
+    double tau_ = 0.0;
+    double gain_ = 0.0;
+    long index_ = 0;
+    std::vector<std::complex<double>> symbols_;
+    std::vector<double> pulse_;
+};
+
+// the carrier as the tkd_psd model measures it
+struct NarrowCarrier {
+    double occupied = 0.0;
+    unsigned frames = 0;
+    bool found = false;
+    unsigned center = 0;
+    unsigned width = 0;
+};
 
 // settings in force after reset, with the minimum width of 4 bins
 inline TkdPsdThresholds narrow_thresholds() { return {0x080, 0x040, 0x040, 4}; }
 
-// qpsk carrier of the given occupied bandwidth in bins of fs/4096 over two periods of frames
-inline NarrowCarrier narrow_measure(std::mt19937_64& rng, double occupied, double rolloff, double esn0_db,
-                                    unsigned fcode) {
-    std::uniform_real_distribution<double> unit(0.0, 1.0);
-    std::normal_distribution<double> gauss(0.0, 1.0);
+// two periods of frames, the table of the second is taken
+inline NarrowCarrier narrow_measure(NarrowChannel& channel, double occupied, unsigned fcode) {
     NarrowCarrier carrier;
     carrier.occupied = occupied;
-    carrier.rolloff = rolloff;
-    carrier.esn0_db = esn0_db;
     carrier.frames = 2u << fcode;
-
-    const double sps = kNarrowPoints * (1.0 + rolloff) / occupied;
-    const double offset = (200.0 + 400.0 * unit(rng)) / kNarrowPoints;
-    const double tau = unit(rng);
-    const int frames = int(2 * carrier.frames);
-    const int count = frames * kNarrowPoints;
-    const int span = 24;
-    const auto points = cyc_points("QPSK");
-    const int nsym = int(count / sps) + span + 4;
-    std::vector<std::complex<double>> symbols(nsym);
-    for (auto& s : symbols) s = points[rng() & 3];
-
-    // symbol energy against the noise density of the adc, one sample per fs
-    const double noise_power = 2.0 * kNarrowNoise * kNarrowNoise;
-    const double signal_power = std::pow(10.0, esn0_db / 10.0) * noise_power / sps;
-    const double pulse_gain = std::sqrt(signal_power);
-
-    // pulse sampled at 1/512 symbol, interpolated linearly
-    const int steps = 512;
-    std::vector<double> pulse(size_t(span * steps + 2));
-    for (size_t p = 0; p < pulse.size(); ++p) pulse[p] = rrc_pulse(rolloff, double(p) / steps - span / 2.0);
-    auto shape = [&](double t) {
-        const double position = (t + span / 2.0) * steps;
-        const int p = int(position);
-        if (p < 0 || p + 1 >= int(pulse.size())) return 0.0;
-        return pulse[size_t(p)] + (position - p) * (pulse[size_t(p) + 1] - pulse[size_t(p)]);
-    };
-
     TkdPsdModel model;
     std::vector<int> i(kNarrowPoints), q(kNarrowPoints);
     TkdPsdPass pass;
-    for (int f = 0; f < frames; ++f) {
-        for (int n = 0; n < kNarrowPoints; ++n) {
-            const int index = f * kNarrowPoints + n;
-            const double t = index / sps - tau + span / 2.0;
-            const int first = int(std::floor(t - span / 2.0));
-            std::complex<double> acc = 0.0;
-            for (int d = 0; d <= span; ++d) {
-                const int k = first + d;
-                if (k < 0 || k >= nsym) continue;
-                acc += symbols[k] * shape(t - k);
-            }
-            const std::complex<double> x = acc * pulse_gain * std::polar(1.0, 2.0 * M_PI * offset * index) +
-                                           std::complex<double>(kNarrowNoise * gauss(rng), kNarrowNoise * gauss(rng));
-            i[n] = int(std::lround(std::min(2047.0, std::max(-2048.0, x.real()))));
-            q[n] = int(std::lround(std::min(2047.0, std::max(-2048.0, x.imag()))));
-        }
+    for (unsigned f = 0; f < 2 * carrier.frames; ++f) {
+        for (int n = 0; n < kNarrowPoints; ++n) channel.next(&i[size_t(n)], &q[size_t(n)]);
         if (!model.output_frame(model.frame_power(i, q), true, fcode)) continue;
         model.start_pass(narrow_thresholds(), &pass);
         model.update_floor(pass.floor_estimate);
     }
 
     // the entry nearest the carrier centre
-    const double centre = offset * kNarrowPoints;
     double best = 1e9;
     for (unsigned e = 0; pass.published && e < pass.table.count; ++e) {
         const TkdPsdEntry& entry = pass.table.entries[e];
         const double seen = entry.center >= 2048 ? double(entry.center) - 4096.0 : double(entry.center);
-        if (std::fabs(seen - centre) < best && std::fabs(seen - centre) <= 2.0 + entry.width / 2.0) {
-            best = std::fabs(seen - centre);
+        const double distance = std::fabs(seen - channel.centre_bins());
+        if (distance < best && distance <= 2.0 + entry.width / 2.0) {
+            best = distance;
             carrier.found = true;
+            carrier.center = entry.center;
             carrier.width = entry.width;
-            carrier.top = e < pass.tops.size() ? pass.tops[e] : 0;
         }
     }
     return carrier;
 }
 
-// lane capture of the same carrier after decimation by 4 << dcode, c = 8,192 samples
-inline CycCapture narrow_capture(std::mt19937_64& rng, const NarrowCarrier& carrier, unsigned dcode) {
-    std::uniform_real_distribution<double> unit(0.0, 1.0);
+// c = 8,192 lane samples through the tkd_ddc model tuned to the entry, after the filters have settled
+inline CycCapture narrow_capture(NarrowChannel& channel, const NarrowCarrier& carrier, unsigned dcode) {
     CycCapture capture;
     const double decimation = double(4u << dcode);
-    const double sps = kNarrowPoints * (1.0 + carrier.rolloff) / carrier.occupied / decimation;
-    capture.rolloff = carrier.rolloff;
-    capture.offset = 0.01 * (2.0 * unit(rng) - 1.0);
-    capture.rate = 1.0 / sps;
+    capture.rolloff = channel.rolloff();
+    capture.rate = decimation / channel.sps();
     capture.dcode = dcode;
     capture.bins = carrier.width;
-    const int length = 8192;
-    const auto x = cyc_waveform(rng, "QPSK", int(length / sps) + 60, sps, carrier.rolloff, carrier.esn0_db, unit(rng),
-                                capture.offset);
-    capture.samples.resize(length);
-    for (int n = 0; n < length; ++n) capture.samples[n] = {cyc_quantize(x[n].real()), cyc_quantize(x[n].imag())};
+
+    TkdDdcLaneModel ddc;
+    TkdLaneTuning tuning;
+    tuning.enable = true;
+    tuning.word = carrier.center << 20;
+    tuning.dcode = dcode;
+    tuning.gain = 0x100;
+    ddc.commit(tuning);
+    int settled = 0;
+    while (capture.samples.size() < 8192) {
+        int i = 0, q = 0;
+        channel.next(&i, &q);
+        TkdLaneSample lane;
+        if (!ddc.push(i, q, &lane)) continue;
+        if (settled < kNarrowSettle) {
+            ++settled;
+            continue;
+        }
+        capture.samples.push_back({int16_t(lane.i), int16_t(lane.q)});
+    }
     return capture;
 }
