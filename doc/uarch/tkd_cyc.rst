@@ -473,7 +473,14 @@ without M and the width steps 19 of 50   16 of 50   1 of 47
 with both                     21 of 50   4 of 54    0 of 54
 ============================= ========== ========== ==========
 
-The source of these lines in the decimated lane has not been found. The same carriers synthesised directly at the lane rate gave no
+The lines come from the level of the lane. With unity GAIN the lane noise
+of these runs is about 61 LSB rms at D = 128 and 43 at D = 256, and pass 1
+rounds ``|x|^2`` by 15 bits without the block exponent of pass 2, so most
+of its samples are 0 or 1 and the spectrum of ``|x|^2`` is that of the
+rounding. The same model run with GAIN 0x1000 (16 times) gave no wrong rate
+in 25 analyses at 6 dB and 27 at 15 dB. A shift for pass 1 chosen before
+the first read (for example from the band power of the entry and the lane
+gain) would remove this, and is not in the design yet. The same carriers synthesised directly at the lane rate gave no
 wrong rate, so the test runs through the tkd_ddc model. The target of 95%
 within 2.5e-4 at 6 dB is missed by a wide margin (``cyc_narrow_accuracy``).
 
@@ -621,9 +628,10 @@ reported unknown), the RTL being equal to the bit-true model, where the
 prototype run had none at 11 dB. The threshold has not been changed, because
 a higher one costs accuracy at 6 dB.
 
-Narrow carriers at D = 128 and 256 that come through the tkd_ddc model are
-still reported with wrong rates at 6 and 15 dB (see Rate accuracy), so the
-rule that a rate may be unknown but never wrong is not met for them.
+Narrow carriers at D = 128 and 256 that come through the tkd_ddc model with
+unity GAIN are still reported with wrong rates at 6 and 15 dB, because pass
+1 rounds ``|x|^2`` of a low lane level away (see Rate accuracy). The rule
+that a rate may be unknown but never wrong is not met for them.
 
 The two line stores map to 32 regfile macros of 128 x 64 each by the tiling
 rule of ``tkd_ram_1r1w``, about 29,800 um2 with their halos. The unit has
