@@ -136,14 +136,17 @@ Search windows
 --------------
 
 With the occupied bandwidth as a rate word, BW = B << (dcode + 22) (the
-bandwidth in cycles per lane sample times 2^32), and its bin count
-bw = B << (dcode + 3), the windows are:
+bandwidth in cycles per lane sample times 2^32), its bin count
+bw = B << (dcode + 3), and the bin counts widened by the margin M = 4,
+bw_lo = max(0, B - M) << (dcode + 3) and bw_hi = (B + M) << (dcode + 3),
+the windows are:
 
 ============== ============================================================
 Spectrum       Window
 ============== ============================================================
-``|x|^2``      k from max(2, (bw 43691) >> 16) to min(4094, (bw 68985) >> 16),
-               rate between bw/1.5 and bw/0.95
+``|x|^2``      k from max(2, (bw_lo 43691) >> 16) to
+               min(4094, (bw_hi 68985) >> 16), rate between bw_lo/1.5 and
+               bw_hi/0.95
 x^n, n = 2,4,8 signed bins c - h .. c + h, taken modulo 8,192, with the
                centre c = (n a) >> 3 and the half-width
                h = clamp((bw 21845) >> 16, 1, 4095)
@@ -159,9 +162,15 @@ For each spectrum the search keeps the largest P(k) in its window (the lowest
 signed index on ties), the sum S of P over the window and the window size
 n_w. Bins stream in bit-reversed order, which the search does not need.
 
-The window of ``|x|^2`` is empty when (bw 43691) >> 16 exceeds 4,094
-(see LOW_SPS below) or when the clamped bounds cross, which happens only for
-B = 0. k_n, the peak of x^n, is the signed index s in c - h .. c + h of the
+The margin M, in bins of fs/4096, covers the error of B that tkd_psd leaves
+on a carrier a few bins wide, which reached four bins at 16 frames per
+period and Es/N0 of 6 dB in ``cyc_narrow_rate``. At D = 128 and 256 a
+carrier spans at most 16 bins, and without the margin its rate can lie
+outside bw/1.5 to bw/0.95. For a wide carrier the margin is small against
+the range of roll-offs that the window allows.
+
+The window of ``|x|^2`` is empty when (bw_lo 43691) >> 16 exceeds 4,094
+(see LOW_SPS below) or when B = 0. k_n, the peak of x^n, is the signed index s in c - h .. c + h of the
 bin s modulo 8,192 that holds the peak. It is not reduced to -4,096 .. 4,095,
 so the offset is the n-th root nearest the centroid. The window size is
 n_w = 2h + 1.
@@ -285,7 +294,7 @@ The rate is reported as unknown, with the first status that applies:
 ============= ===================================================================
 Status        Condition
 ============= ===================================================================
-LOW_SPS       the window is empty because (bw 43691) >> 16 exceeds 4094, or the
+LOW_SPS       the window is empty because (bw_lo 43691) >> 16 exceeds 4094, or the
               peak lies on bin 4094 of a window that the clamp cut short: the
               line is at or beyond half the lane rate, fewer than 2 samples
               per symbol
@@ -383,7 +392,8 @@ Rate accuracy
 Figures of the floating-point prototype (``make -C dv/model/py cyc``, QPSK,
 300 captures per row, normalized rate inside the decimation rule, roll-off
 0.2 to 0.35, random timing and offset, occupied bandwidth known to 3% rms).
-A capture reported as unknown counts as outside.
+A capture reported as unknown counts as outside. The prototype searches
+bw/1.5 to bw/0.95 without the margin M.
 These are prototype figures, not hardware results.
 
 ====== ====== ============ ========== ============ ========== =======
@@ -424,7 +434,7 @@ C      Es/N0  within       95th pct   unknown
 ====== ====== ============ ========== =======
 8,192  6 dB   0.980        9.7e-5     6
 4,096  6 dB   0.873        unknown    30
-2,048  6 dB   0.513        unknown    114
+2,048  6 dB   0.510        unknown    115
 8,192  10 dB  1.000        5.2e-5     0
 ====== ====== ============ ========== =======
 
@@ -432,6 +442,47 @@ Without a threshold the line search and the interpolation meet the target
 at C = 8,192, so the quality statistic is the weak point. At C = 2,048 the
 line is often too weak at 6 dB, and the residual rate error left to the
 Gardner loop is up to about 5e-4 at 10 dB.
+
+Narrow carriers are covered by ``cyc_narrow_rate``. QPSK carriers of 2 to 40
+bins of fs/4096 (roll-off 0.1, 0.2 and 0.35, two of each) are measured by
+the tkd_psd model from two periods of ADC samples at 4 and 16 frames. At 16
+frames every carrier whose entry is 16 bins or less then passes the tkd_ddc
+model, tuned to the entry at D = 256 (up to 8 bins) or 128, and a capture
+of C = 8,192 lane samples is analysed with B from the entry. The RTL gave
+these figures, every result equal to the bit-true model:
+
+====== ======== ============ ======= ========= =========== ============
+Es/N0  analyses within       wrong   BANDWIDTH LOW_QUALITY width error
+====== ======== ============ ======= ========= =========== ============
+6 dB   46       0.000        17      28        1           -4 to +2
+15 dB  52       0.692        10      0         6           -2 to +1
+====== ======== ============ ======= ========= =========== ============
+
+"wrong" counts OK results more than 2.5e-3 off, and the width error is
+that of the entry against Rs (1 + alpha) in bins. Every rate lay inside its
+window, so the width is no longer the cause. The wrong rates are low by 22%
+to 97%. At 6 dB they come from D = 128, at 15 dB from the narrowest
+carriers at D = 256. A model run with the same lane chain (two carriers per
+width of 3 to 16 bins and roll-off, other seeds) gave these counts of wrong
+rates, with line qualities of 238 to 444 for the wrong ones:
+
+============================= ========== ========== ==========
+Design                        6 dB       15 dB      30 dB
+============================= ========== ========== ==========
+without M and the width steps 19 of 50   16 of 50   1 of 47
+with both                     21 of 50   4 of 54    0 of 54
+============================= ========== ========== ==========
+
+The lines come from the level of the lane. With unity GAIN the lane noise
+of these runs is about 61 LSB rms at D = 128 and 43 at D = 256, and pass 1
+rounds ``|x|^2`` by 15 bits without the block exponent of pass 2, so most
+of its samples are 0 or 1 and the spectrum of ``|x|^2`` is that of the
+rounding. The same model run with GAIN 0x1000 (16 times) gave no wrong rate
+in 25 analyses at 6 dB and 27 at 15 dB. A shift for pass 1 chosen before
+the first read (for example from the band power of the entry and the lane
+gain) would remove this, and is not in the design yet. The same carriers synthesised directly at the lane rate gave no
+wrong rate, so the test runs through the tkd_ddc model. The target of 95%
+within 2.5e-4 at 6 dB is missed by a wide margin (``cyc_narrow_accuracy``).
 
 Cycles
 ------
@@ -572,10 +623,15 @@ statistic does not fully separate weak 6 dB lines from the spurious peaks at
 roll-off 0.05. In the prototype the rate target at 6 dB is missed by 1%,
 while the bit-true test (see Rate accuracy) meets it. In ``cyc_unknown_rate``
 of ``make -C dv/unit/cyc run``, one roll-off 0.05 capture of 300 at 15 dB
-passed the rate threshold of 234 with a rate error above 2.5e-3 (296 were
+passed the rate threshold of 234 with a rate error above 2.5e-3 (299 were
 reported unknown), the RTL being equal to the bit-true model, where the
 prototype run had none at 11 dB. The threshold has not been changed, because
 a higher one costs accuracy at 6 dB.
+
+Narrow carriers at D = 128 and 256 that come through the tkd_ddc model with
+unity GAIN are still reported with wrong rates at 6 and 15 dB, because pass
+1 rounds ``|x|^2`` of a low lane level away (see Rate accuracy). The rule
+that a rate may be unknown but never wrong is not met for them.
 
 The two line stores map to 32 regfile macros of 128 x 64 each by the tiling
 rule of ``tkd_ram_1r1w``, about 29,800 um2 with their halos. The unit has
