@@ -308,7 +308,10 @@ specified. They were worked through the same way as the review findings.
        in the block model sometimes with status OK (0.38 Msym/s at D = 256
        came out 37% high).
      - High
-     - None yet. Agreement of two captures would not catch it, because
-       both share the bias.
-     - ``top_eight_auto`` avoids it (0.62 Msym/s at D = 256), no test
-       reaches it
+     - tkd_psd takes one bin off the width for each of five height steps
+       of the run's largest bin above the off level, and tkd_cyc widens its
+       window to (B - 4)/1.5 to (B + 4)/0.95. Every narrow rate now lies in
+       the window. The wrong rates that remain at unity lane GAIN come from
+       pass 1 of tkd_cyc rounding the squared magnitude of a low lane level
+       away, which is not fixed.
+     - ``cyc_narrow_rate``, ``cyc_narrow_accuracy`` (exist, fail)

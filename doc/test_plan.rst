@@ -264,6 +264,13 @@ bandwidth known to 3% rms). The second pass starts three cycles after
        a relative error above 2.5e-3
      - 
      - exists
+   * - ``cyc_narrow_rate``, ``cyc_narrow_accuracy``
+     - QPSK carriers 2 to 16 bins wide at D = 128 and 256 through the tkd_ddc
+       model at unity GAIN and tkd_psd's width, Es/N0 6 and 15 dB: every
+       rate inside the tkd_cyc window, none reported OK with a wrong rate,
+       and 95% within 2.5e-4 at 6 dB
+     - 
+     - exist, fail
    * - ``cyc_merged_carriers``
      - 50 captures of two adjacent QPSK carriers of equal power inside one
        occupied bandwidth, 15 dB, C = 8,192: none reported OK with a rate

@@ -101,8 +101,10 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | tkd_llr reclassification request after QPSK to 8PSK, 8PSK to QPSK and QPSK to BPSK | within 512 symbols | 255 to 511 symbols | `make test` (`llr_monitor_*`) |
 | Capture ring models, cut-down sizes | no error within 5 minutes each | no error, 77,949 to 14,096,460 states | `make model` |
 | tkd_cyc rate within 2.5e-4, 300 captures, Es/N0 6 dB, roll-off 0.2 to 0.35, C = 8,192 | at least 95% | 98.0% (294), 6 reported unknown | `make test` (`cyc_rate_accuracy`) |
-| tkd_cyc rate within 2.5e-4, as above at C = 4,096 and 2,048 | reported | 87.3% and 51.3% | `make test` (`cyc_rate_accuracy`) |
-| tkd_cyc at roll-off 0.05, 300 captures at 15 dB | unknown, never a wrong rate | 296 unknown, 3 right, 1 wrong (missed) | `make test` (`cyc_unknown_rate`) |
+| tkd_cyc rate within 2.5e-4, as above at C = 4,096 and 2,048 | reported | 87.3% and 51.0% | `make test` (`cyc_rate_accuracy`) |
+| tkd_cyc at roll-off 0.05, 300 captures at 15 dB | unknown, never a wrong rate | 299 unknown, 0 right, 1 wrong (missed) | `make test` (`cyc_unknown_rate`) |
+| tkd_psd width of QPSK carriers of 2 to 16 bins against Rs (1 + alpha), 16 frames, Es/N0 6 and 15 dB | rate inside the tkd_cyc window (margin 4 bins) | -4 to +2 bins at 6 dB, -2 to +1 at 15 dB, every rate inside its window | `make test` (`cyc_narrow_rate`) |
+| tkd_cyc on carriers of 2 to 16 bins through the tkd_ddc model at unity GAIN, D = 128 and 256, C = 8,192 | unknown, never a wrong rate; 95% within 2.5e-4 at 6 dB | 6 dB: 17 wrong, none within of 46; 15 dB: 10 wrong, 69.2% within of 52 (missed) | `make test` (`cyc_narrow_rate`, `cyc_narrow_accuracy`) |
 | tkd_cyc on two merged carriers, 50 captures | unknown | 50 unknown | `make test` (`cyc_merged_carriers`) |
 | tkd_cyc cycles per analysis | at most 13,000 | 12,474 | `make test` (`cyc_cycles_per_analysis`) |
 | tkd_cyc offset error of the hint line, interpolated x^n peaks, 60 captures per row, C = 8,192, 95th percentile in units of Rs | within twice the prototype figure: BPSK 15 dB 4.4e-6, QPSK 15 dB 8.8e-6, 8PSK 15 dB 1.6e-5, QPSK 10 dB 1.46e-5 | 2.6e-6, 4.8e-6, 5.7e-6, 6.7e-6 | `make test` (`cyc_offset_interp`) |
@@ -144,7 +146,7 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | One 874-bin carrier at 37 dB, dip 8 dB, 4 and 16 frames per period | one entry in every table | one at 4 frames and one at 16 | `make test` (`top_detect_wide_4`, `top_detect_wide_16`, `psd_wide_4`, `psd_wide_16`) |
 | Roll-off 0.05, three carriers at 15, 20 and 25 dB, 9 captures through `tkd_top` | no wrong rate in RATE or a record | all 9 unknown, RATE 0 in the register and every record | `make test` (`top_detect_rolloff005`) |
 | 50 Msym/s QPSK, roll-off 0.35, Es/N0 28 dB, auto mode | DCODE by the dcode rule, RATE within 2.5e-4, QPSK in RUN | width 602 bins, DCODE 0, RATE off by 5.0e-7, QPSK in RUN, the first data burst carries RECLASS | `make test` (`top_acq_50msym`) |
-| QPSK whose occupied bandwidth lies on the dcode 0 to 1 boundary (256 bins), Es/N0 28 dB | as above | width 251, DCODE 1, RATE off by 1.6e-7, QPSK in RUN | `make test` (`top_acq_decimation_boundary`) |
+| QPSK whose occupied bandwidth lies on the dcode 0 to 1 boundary (256 bins), Es/N0 28 dB | as above | width 248, DCODE 1, RATE off by 1.5e-7, QPSK in RUN | `make test` (`top_acq_decimation_boundary`) |
 | Clean QPSK at 41.5 dB and 30 dB, 20,000 symbols after the decision | RUN without RECLASS | 20,390 and 20,389 symbols in RUN, no RECLASS (seed 1) | `make test` (`top_steady_41db`, `top_steady_30db`) |
 | Global reset and lane reset in mid-traffic | accesses in the first cycle after reset taken as specified, no hang | read, write and ADC beat in cycle 0 taken in cycle 1, open buffer closed with ERROR, the other lane untouched | `make test` (`top_reset_first_access`, `top_lane_reset_in_flight`) |
 | `tkd_top` simulation speed in Verilator, one lane streaming | | 9,800 to 12,200 cycles per second per test, five tests at once on eight cores | `make test` (each top test prints it) |
@@ -200,10 +202,19 @@ clocks and no wire load, so they say little about the routed design.
 - No rule in the lane keeps a wrong rate out of RATE and the records yet.
   tkd_cyc alone gives 1 wrong rate in 300 roll-off 0.05 captures
   (`cyc_unknown_rate`). Through `tkd_top` all 9 roll-off 0.05 captures came
-  back unknown, so the known-rate path at roll-off 0.05 is not exercised. A
-  carrier only a few bins wide is measured 2 to 3.5 bins too wide by
-  tkd_psd, so at D = 128 or 256 its rate can fall outside the tkd_cyc window,
-  in the block model sometimes with status OK (design review finding 26).
+  back unknown, so the known-rate path at roll-off 0.05 is not exercised.
+- tkd_psd takes the window spreading out of its widths and tkd_cyc widens
+  its rate window by 4 bins, so a narrow carrier's rate now lies inside the
+  window (`cyc_narrow_rate`). Through the tkd_ddc model at unity GAIN,
+  narrow carriers at D = 128 and 256 are still reported with wrong rates
+  (17 of 46 at 6 dB, 10 of 52 at 15 dB), because pass 1 of tkd_cyc rounds
+  |x|^2 of the low lane level away without a block exponent; the model with
+  GAIN 0x1000 gave none. 95% within 2.5e-4 at 6 dB is missed for these
+  carriers (`cyc_narrow_accuracy`), and at 4 frames per period the remaining
+  width error (up to +6 bins) exceeds the margin. Wide carriers at low SNR
+  are reported 2 to 8 bins narrower than their occupied bandwidth. The
+  floating-point prototype of tkd_cyc still uses the window without the
+  margin. The new tkd_psd and tkd_cyc paths have not been synthesized.
 - SCH_SETTLE resets to 3,072 symbols, because the tkd_tim timing loop (BnT
   0.002) needs 2,000 to 3,000 symbols to pull in and CMA hardly moves the
   taps in that time. Acquisition takes about 2,800 symbols longer than with
