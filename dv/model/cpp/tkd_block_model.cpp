@@ -81,7 +81,7 @@ std::array<int, tkd_sch::kDetMax> claim_flags(const TkdPsdTable& table,
         const int half = int(table.entries[e].width / 2);
         for (const auto& [lane, word] : tuned_words) {
             const int bin = int(word >> 20) - ((word & 0x80000000u) ? 4096 : 0);
-            if (std::abs(bin - centre) <= half) flags[e] = lane;
+            if (std::abs(bin - centre) <= half && (flags[e] < 0 || lane < flags[e])) flags[e] = lane;
         }
     }
     return flags;

@@ -27,11 +27,41 @@ unsigned last_data_epoch(const ComparedLane& lane) {
     return epoch;
 }
 
+// PUBLISH as the polls saw it, so that the table in force at a tuning can be told from T0
+struct TableLog {
+    struct Seen {
+        unsigned publish;
+        uint64_t before;
+        uint64_t after;
+    };
+    std::vector<Seen> seen;
+    uint64_t last_poll = 0;
+
+    void note(TopBench& bench) {
+        const uint64_t before = bench.adc.beats_since_reset;
+        const unsigned publish = field(bench.read(0x050), 16, 16);
+        if (seen.empty() || seen.back().publish != publish) seen.push_back({publish, last_poll, before});
+        last_poll = bench.adc.beats_since_reset;
+    }
+
+    // the table published last before beat t0, 0 when a publication falls between two polls around t0
+    unsigned in_force(uint64_t t0) const {
+        unsigned publish = 0;
+        for (const Seen& table : seen) {
+            if (table.after <= t0) publish = table.publish;
+            if (table.before < t0 && t0 < table.after) return 0;
+        }
+        return publish;
+    }
+};
+
 // serves the lanes until one of them has demodulated records in an epoch other than the given one
-bool wait_for_new_epoch(TrafficRun& run, ComparedLane& lane, unsigned old_epoch, unsigned records, long limit) {
+bool wait_for_new_epoch(TrafficRun& run, ComparedLane& lane, unsigned old_epoch, unsigned records, long limit,
+                        TableLog* tables = nullptr) {
     const long start = run.bench.cycle;
     while (run.bench.alive() && run.bench.cycle - start < limit) {
         serve_compared(run.bench, run.all);
+        if (tables) tables->note(run.bench);
         unsigned count = 0;
         for (const BurstCollector::Seen& seen : lane.collector->bursts) {
             count += !seen.record.acquisition && seen.record.epoch != old_epoch;
@@ -50,8 +80,9 @@ struct CommitWindow {
     uint64_t taken = 0;
 };
 
-CommitWindow commit_and_wait(TrafficRun& run, int lane, long limit) {
+CommitWindow commit_and_wait(TrafficRun& run, int lane, long limit, TableLog* tables = nullptr) {
     CommitWindow window;
+    if (tables) tables->note(run.bench);
     window.written = run.bench.adc.beats_since_reset;
     run.bench.program(lane_addr(lane, kCtrl), 0x1);
     const long start = run.bench.cycle;
@@ -61,6 +92,7 @@ CommitWindow commit_and_wait(TrafficRun& run, int lane, long limit) {
             break;
         }
         serve_compared(run.bench, run.all);
+        if (tables) tables->note(run.bench);
     }
     run.bench.result.count_check();
     if (!window.taken) run.bench.result.fail("lane %d: commit still pending %ld cycles after its write", lane, limit);
@@ -95,16 +127,55 @@ const Record* closing_record(TopBench& bench, const ComparedLane& lane, unsigned
         }
     }
     const uint32_t boundary = closing->first_seq + closing->sample_count;
-    const uint64_t end_beat = t0 + uint64_t(4u << closing->dcode) * boundary;
+    const uint64_t decimation = 4u << closing->dcode;
+    const uint64_t end_beat = t0 + decimation * boundary;
     std::printf("  lane %d closing record of epoch %u: burst %u, lane samples %u + %u, end at beat %" PRIu64
                 ", commit written at beat %" PRIu64 " and taken by %" PRIu64 ", ERROR %d\n", lane.lane, epoch,
                 closing->burst, closing->first_seq, closing->sample_count, end_beat, window.written, window.taken,
                 closing->error);
+
+    // lane samples that entered the lane between the write and the take bound the delivered count
+    const int64_t least = (int64_t(window.written) - int64_t(t0)) / int64_t(decimation) - closing->first_seq;
+    const int64_t most = (int64_t(window.taken) - int64_t(t0)) / int64_t(decimation) - closing->first_seq + 1;
+    std::printf("  lane %d closing burst: SAMPLE_COUNT %u, delivered count between %" PRId64 " and %" PRId64
+                " by the commit window\n", lane.lane, closing->sample_count, least, most);
     bench.result.count_check();
     if (end_beat + 1024 < window.written || end_beat > window.taken + 1024) {
         bench.result.fail("lane %d: end boundary at beat %" PRIu64 " outside the commit window", lane.lane, end_beat);
     }
     return closing;
+}
+
+// DET_FLAGS of the table in force against the claim rule of the interface for the given tunings
+void check_claims(TopBench& bench, const char* what, tkd_block::BlockModel& block,
+                  const std::vector<std::pair<int, uint32_t>>& words) {
+    uint32_t status = 0;
+    uint32_t floor = 0;
+    std::vector<Entry> entries;
+    if (!read_table(bench, status, floor, entries)) return;
+    const unsigned publish = field(status, 16, 16);
+    const TkdPsdTable& table = block.table(publish);
+    const std::array<int, tkd_sch::kDetMax> flags = tkd_block::claim_flags(table, words);
+    std::printf("  %s: table %u, entries (centre, width, claimed by, model)", what, publish);
+    for (unsigned e = 0; e < table.count && e < entries.size(); ++e) {
+        const int lane = field(entries[e].flags, 1, 1) ? int(field(entries[e].flags, 4, 3)) : -1;
+        std::printf(" (%u, %u, %d, %d)", unsigned(entries[e].centre) & 0xFFF, entries[e].width, lane, flags[e]);
+    }
+    std::printf("\n");
+    for (unsigned e = 0; e < table.count && e < entries.size(); ++e) {
+        const int lane = field(entries[e].flags, 1, 1) ? int(field(entries[e].flags, 4, 3)) : -1;
+        bench.result.count_check();
+        if (lane != flags[e]) {
+            bench.result.fail("%s: table %u entry %u at centre 0x%03x claimed by %d, the model has %d", what, publish, e,
+                              unsigned(entries[e].centre) & 0xFFF, lane, flags[e]);
+        }
+    }
+}
+
+std::vector<std::pair<int, uint32_t>> tuned_words(const TrafficRun& run) {
+    std::vector<std::pair<int, uint32_t>> words;
+    for (const ComparedLane* lane : run.all) words.push_back({lane->lane, lane->tuning.word});
+    return words;
 }
 
 // a retune of one lane while three stream: the open burst closes with its record, the lane acquires again
@@ -126,15 +197,13 @@ int test_retune_record(TopBench& bench) {
     while (bench.alive() && state_of(bench.read(lane_addr(2, kStatus))) != kRun && bench.cycle - wait < 400000) {
         serve_compared(bench, run.all);
     }
+    check_claims(bench, "claims before the retune", *run.block, tuned_words(run));
     tkd_block::LaneBank bank = target.bank;
     bank.gain = 0x00C0;
     bench.program(lane_addr(2, kGain), bank.gain);
-    const CommitWindow window = commit_and_wait(run, 2, 400000);
-    const unsigned publish = field(bench.read(0x050), 16, 16);
-    if (!wait_for_new_epoch(run, target, old_epoch, 2, 2500000)) return 0;
-    if (field(bench.read(0x050), 16, 16) != publish) {
-        std::printf("  a table was published after the take, the model claims from table %u\n", publish);
-    }
+    TableLog tables;
+    const CommitWindow window = commit_and_wait(run, 2, 400000, &tables);
+    if (!wait_for_new_epoch(run, target, old_epoch, 2, 2500000, &tables)) return 0;
 
     const Record* closing = closing_record(bench, target, old_epoch, t0, window);
     if (!closing) return 0;
@@ -142,9 +211,23 @@ int test_retune_record(TopBench& bench) {
     const uint32_t decimation = 4u << target.tuning.dcode;
     run.events.push_back({ModelEvent::kEnd, 2, t0 + uint64_t(decimation) * (boundary - 64), boundary, bank,
                           target.tuning, 0});
-    const tkd_block::Tuning retuned = run.block->claim(2, publish);
-    run.events.push_back({ModelEvent::kTune, 2, 0, 0, bank, retuned, window.taken});
+
+    // the lane claims when it tunes after the drain, from the table in force at its new T0
     const unsigned new_epoch = last_data_epoch(target);
+    const uint64_t new_t0 = epoch_t0(bench, target, new_epoch, window.written);
+    const unsigned publish = tables.in_force(new_t0);
+    std::printf("  lane 2 tuned again at beat %" PRIu64 " with table %u in force\n", new_t0, publish);
+    bench.result.count_check();
+    if (!publish) {
+        bench.result.fail("lane 2: a table was published between the polls around T0 %" PRIu64, new_t0);
+        return 0;
+    }
+    const tkd_block::Tuning retuned = run.block->claim(2, publish);
+    std::printf("  model claims entry %d, width %u, dcode %u; the lane's records carry dcode %u\n", retuned.entry,
+                retuned.width, retuned.dcode, target.collector->bursts.back().record.dcode);
+    run.events.push_back({ModelEvent::kTune, 2, 0, 0, bank, retuned, window.written});
+    target.tuning = retuned;
+    check_claims(bench, "claims after the retune", *run.block, tuned_words(run));
     run.tuned(2, new_epoch);
     std::printf("  lane 2 epoch %u after epoch %u, new T0 %" PRIu64 "\n", new_epoch, old_epoch, run.events.back().beat);
     if (new_epoch != ((old_epoch + 2) & 15)) {
@@ -296,7 +379,8 @@ int test_carrier_during_retune(TopBench& bench) {
     tkd_block::LaneBank bank = lane.bank;
     bank.gain = 0x00E0;
     bench.program(lane_addr(0, kGain), bank.gain);
-    const CommitWindow window = commit_and_wait(run, 0, 400000);
+    TableLog tables;
+    const CommitWindow window = commit_and_wait(run, 0, 400000, &tables);
     bench.program(0x024, 0);
     bench.program(0x020, 0x100);
     std::printf("  table %u with the new carrier, retune written at beat %" PRIu64 " (%" PRIu64 " beats after the irq)\n",
@@ -307,7 +391,7 @@ int test_carrier_during_retune(TopBench& bench) {
     if (read_table(bench, det_status, floor, entries)) {
         compare_table(bench, "top_corner_new_carrier", run.block->table(field(det_status, 16, 16)), det_status, floor, entries);
     }
-    if (!wait_for_new_epoch(run, lane, old_epoch, 2, 3000000)) return 0;
+    if (!wait_for_new_epoch(run, lane, old_epoch, 2, 3000000, &tables)) return 0;
     const uint32_t status = bench.read(lane_addr(0, kStatus));
     const uint32_t rate = bench.read(lane_addr(0, kRate));
     const double want = rate_word(carriers[1].symbol_rate, dcode_of(status));
@@ -324,10 +408,19 @@ int test_carrier_during_retune(TopBench& bench) {
     const uint32_t decimation = 4u << lane.tuning.dcode;
     run.events.push_back({ModelEvent::kEnd, 0, t0 + uint64_t(decimation) * (boundary - 64), boundary, bank,
                           lane.tuning, 0});
-    const tkd_block::Tuning retuned = run.block->claim(0, publish);
-    std::printf("  model claims entry %d, width %u, dcode %u\n", retuned.entry, retuned.width, retuned.dcode);
-    run.events.push_back({ModelEvent::kTune, 0, 0, 0, bank, retuned, window.taken});
-    run.tuned(0, last_data_epoch(lane));
+    const unsigned new_epoch = last_data_epoch(lane);
+    const uint64_t new_t0 = epoch_t0(bench, lane, new_epoch, window.written);
+    const unsigned claimed_from = tables.in_force(new_t0);
+    bench.result.count_check();
+    if (!claimed_from) {
+        bench.result.fail("lane 0: a table was published between the polls around T0 %" PRIu64, new_t0);
+        return 0;
+    }
+    const tkd_block::Tuning retuned = run.block->claim(0, claimed_from);
+    std::printf("  lane 0 tuned again at beat %" PRIu64 " with table %u in force, the model claims entry %d, width "
+                "%u, dcode %u\n", new_t0, claimed_from, retuned.entry, retuned.width, retuned.dcode);
+    run.events.push_back({ModelEvent::kTune, 0, 0, 0, bank, retuned, window.written});
+    run.tuned(0, new_epoch);
 
     // the first record of the new tuning starts at lane sample 0, after the closing record
     for (size_t k = 0; k < lane.collector->bursts.size(); ++k) {
