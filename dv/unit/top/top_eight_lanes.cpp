@@ -264,6 +264,8 @@ struct ModelMatch {
     size_t records = 0;
     size_t bursts = 0;
     size_t llr_bytes = 0;
+    uint64_t samples = 0;
+    uint64_t model_samples = 0;
     unsigned mismatched = 0;
 };
 
@@ -334,6 +336,8 @@ ModelMatch compare_with_model(TopBench& bench, const char* what, int lane, const
             ++check.mismatches;
         }
         match.llr_bytes += seen.llr_bytes.size();
+        match.samples += r.sample_count;
+        match.model_samples += w.sample_count;
         match.bursts += covered;
         ++match.records;
         next += covered;
@@ -481,8 +485,9 @@ const unsigned kAutoClasses[] = {k32apsk, kBpsk, kBpsk, k16apsk, kBpsk, kBpsk, k
 // well above the drift of 20 ppm
 constexpr double kRateTolerance = 2e-3;
 
-// the D = 256 lane closes its first data burst near beat 2,000,000
-constexpr uint64_t kAutoBeats = 2500000;
+// the D = 256 lane settles for 3,072 symbols after its anchor and closes its first data burst near beat
+// 4,030,000, so the scenario is 4,400,000 samples long and never wraps within the run
+constexpr uint64_t kAutoBeats = 4300000;
 
 const Carrier* carrier_at(const Truth& truth, uint32_t word) {
     const double bin = double(int32_t(word)) / 1048576.0;
@@ -595,6 +600,8 @@ int test_eight_auto(TopBench& bench) {
         block.run_lane(unsigned(lane), end_beat);
         const ModelMatch match = compare_with_model(bench, what, lane, model, *state.output);
         const int64_t margin = check_analyses(bench, what, state, model);
+        std::printf("  lane %d: SAMPLE_COUNT of %zu closed bursts adds to %" PRIu64 ", the model delivers %" PRIu64
+                    " lane samples to the same bursts\n", lane, match.records, match.samples, match.model_samples);
 
         const uint32_t overflows = bench.read(lane_addr(lane, kCntOverflow));
         const uint32_t ring_in_force = bench.read(lane_addr(lane, kRing + 0x40));
@@ -835,6 +842,8 @@ void isolation_model(TopBench& bench, const char* what, const Scenario& scenario
         block.run_lane(unsigned(lane), run.end_beat);
         const ModelMatch match = compare_with_model(bench, what, lane, model, *state.output);
         const int64_t margin = check_analyses(bench, what, state, model);
+        std::printf("  lane %d: SAMPLE_COUNT of %zu closed bursts adds to %" PRIu64 ", the model delivers %" PRIu64
+                    " lane samples to the same bursts\n", lane, match.records, match.samples, match.model_samples);
         std::printf("  %s, lane %d: D %u T0 %" PRIu64 ", %zu records for %zu bursts, %u data, %zu LLR bytes equal to "
                     "the model, class %s (carrier %s), %zu analyses ended %" PRId64 " beats or more before their "
                     "anchor\n",
@@ -1009,6 +1018,6 @@ int test_eight_isolation(TopBench& bench) {
 }  // namespace
 
 namespace {
-const TopTestAdd kEightAuto("top_eight_auto", test_eight_auto, 5000000, 2000);
+const TopTestAdd kEightAuto("top_eight_auto", test_eight_auto, 6000000, 2000);
 const TopTestAdd kEightIsolation("top_eight_isolation", test_eight_isolation, 4000000, 2000);
 }  // namespace
