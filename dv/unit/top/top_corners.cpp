@@ -134,11 +134,12 @@ const Record* closing_record(TopBench& bench, const ComparedLane& lane, unsigned
                 closing->burst, closing->first_seq, closing->sample_count, end_beat, window.written, window.taken,
                 closing->error);
 
-    // lane samples that entered the lane between the write and the take bound the delivered count
-    const int64_t least = (int64_t(window.written) - int64_t(t0)) / int64_t(decimation) - closing->first_seq;
-    const int64_t most = (int64_t(window.taken) - int64_t(t0)) / int64_t(decimation) - closing->first_seq + 1;
-    std::printf("  lane %d closing burst: SAMPLE_COUNT %u, delivered count between %" PRId64 " and %" PRId64
-                " by the commit window\n", lane.lane, closing->sample_count, least, most);
+    // lane samples that entered the lane between the write and the take
+    const int64_t written = (int64_t(window.written) - int64_t(t0)) / int64_t(decimation);
+    const int64_t taken = (int64_t(window.taken) - int64_t(t0)) / int64_t(decimation) + 1;
+    std::printf("  lane %d closing burst: SAMPLE_COUNT %u delivers lane samples %u to %u, the commit window spans lane "
+                "samples %" PRId64 " to %" PRId64 "\n", lane.lane, closing->sample_count, closing->first_seq,
+                boundary - 1, written, taken);
     bench.result.count_check();
     if (end_beat + 1024 < window.written || end_beat > window.taken + 1024) {
         bench.result.fail("lane %d: end boundary at beat %" PRIu64 " outside the commit window", lane.lane, end_beat);
