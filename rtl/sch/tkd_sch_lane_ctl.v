@@ -403,6 +403,27 @@ module tkd_sch_lane_ctl (
     end
   endtask
 
+  // retuning commit before the demod reader runs, the lane stops with END
+  task stop_for_retune;
+    input cancel_job;
+    input release_slots;
+    begin
+      take_bank;
+      after_stop <= pend_enable ? AFTER_TUNE : AFTER_OFF;
+      tune_centre <= pend_centre;
+      if (cancel_job) begin
+        cyc_req <= 1'b0;
+        cyc_cancel <= 1'b1;
+      end
+      if (release_slots) begin
+        alloc_req <= 1'b0;
+        alloc_release <= 1'b1;
+      end
+      step <= ST_STOP;
+      cmd_step <= CS_IDLE;
+    end
+  endtask
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= SCH_OFF;
@@ -664,14 +685,10 @@ module tkd_sch_lane_ctl (
 
           ST_CAPTURE: begin
             state <= SCH_CAPTURE;
-            if (pending_seen) begin
+            if (pending_seen && reg_retune) begin
+              stop_for_retune(1'b0, 1'b0);
+            end else if (pending_seen) begin
               take_bank;
-              if (reg_retune) begin
-                after_stop <= pend_enable ? AFTER_TUNE : AFTER_OFF;
-                tune_centre <= pend_centre;
-                step <= ST_STOP;
-                cmd_step <= CS_IDLE;
-              end
             end else if (pulse_overflow) begin
               fail_early(cap_wr_seq, 1'b0);
             end else if (pulse_capture) begin
@@ -683,13 +700,7 @@ module tkd_sch_lane_ctl (
           ST_ANALYSE: begin
             state <= SCH_ANALYSE;
             if (pending_seen && reg_retune) begin
-              take_bank;
-              after_stop <= pend_enable ? AFTER_TUNE : AFTER_OFF;
-              tune_centre <= pend_centre;
-              cyc_req <= 1'b0;
-              cyc_cancel <= 1'b1;
-              step <= ST_STOP;
-              cmd_step <= CS_IDLE;
+              stop_for_retune(1'b1, 1'b0);
             end else begin
               if (pending_seen) take_bank;
               if (pulse_overflow) begin
@@ -726,13 +737,7 @@ module tkd_sch_lane_ctl (
           ST_ADMIT: begin
             state <= SCH_ADMIT;
             if (pending_seen && reg_retune) begin
-              take_bank;
-              after_stop <= pend_enable ? AFTER_TUNE : AFTER_OFF;
-              tune_centre <= pend_centre;
-              alloc_req <= 1'b0;
-              alloc_release <= 1'b1;
-              step <= ST_STOP;
-              cmd_step <= CS_IDLE;
+              stop_for_retune(1'b0, 1'b1);
             end else begin
               if (pending_seen) take_bank;
               if (pulse_overflow) begin
