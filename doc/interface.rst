@@ -995,7 +995,8 @@ relative to the lane's page.
      - 13:12
      - RO
      - 0
-     - PSK order hint of the last cyclic result
+     - PSK order hint of the confirmed cyclic result, 0 until a rate is
+       confirmed
    * -
      -
      - REFUSE
@@ -1017,13 +1018,21 @@ relative to the lane's page.
      - RO
      - 0
      - lane epoch
+   * -
+     -
+     - ANALYSIS
+     - 30:28
+     - RO
+     - 0
+     - outcome of the lane's last cyclic result, codes below
    * - 0x088
      - RATE
      - VALUE
      - 31:0
      - RO
      - 0
-     - symbol rate in force, Rs/(fs/D) x 2^32
+     - confirmed symbol rate in force, Rs/(fs/D) x 2^32, 0 from a tuning
+       until a rate is confirmed
    * - 0x08C
      - OFFSET
      - VALUE
@@ -1031,7 +1040,7 @@ relative to the lane's page.
      - RO
      - 0
      - carrier offset removed by the front rotator, cycles per lane sample x
-       2^32, signed
+       2^32, signed, 0 from a tuning until a rate is confirmed
    * - 0x090
      - SNR
      - VALUE
@@ -1220,16 +1229,18 @@ Codes
      - not enabled, or out of a lane reset
    * - 1
      - TUNE
-     - enabled in auto mode, waiting for an unclaimed detection
+     - enabled in auto mode, waiting for an unclaimed detection, or in fixed
+       mode, waiting for PSD_FLOOR.VALID
    * - 2
      - CAPTURE
-     - writing the C samples of the capture
+     - writing the C samples of the capture, or waiting for the confirming
+       capture after a first rate
    * - 3
      - ANALYSE
      - waiting for the cyclic result
    * - 4
      - ADMIT
-     - rate known, waiting for calendar slots
+     - rate confirmed, waiting for calendar slots
    * - 5
      - ACQUIRE
      - demodulating blind, accumulating the acquisition block
@@ -1285,6 +1296,38 @@ Codes
      - the request moves or drops the ring while the previous ring of the
        lane is still being released
 
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 78
+
+   * - ANALYSIS
+     - Name
+     - Meaning
+   * - 0
+     - NONE
+     - no cyclic result since the last tuning or lane reset
+   * - 1
+     - LOW_QUALITY
+     - the rate line is below CYC_THRESHOLD.RATE, the rate is unknown
+   * - 2
+     - BANDWIDTH
+     - the rate does not fit the bandwidth, as for two merged carriers
+   * - 3
+     - LOW_SPS
+     - fewer than two lane samples per symbol
+   * - 4
+     - CANDIDATE
+     - a first rate was found and a confirming capture follows
+   * - 5
+     - CONFIRMED
+     - the confirming capture gave the same rate, RATE holds it
+   * - 6
+     - MISMATCH
+     - the confirming capture gave another rate, the attempt failed
+   * - 7
+     - ABORT
+     - the cyclic job was aborted or its result came after the anchor
+
 The class codes are those of ``tkd_defs.vh``: 0 none, 1 BPSK, 2 QPSK, 3 8PSK,
 4 16APSK, 5 32APSK, 6 16QAM, 7 64QAM and 15 reject. The hint codes are 0 none,
 1 two-fold, 2 four-fold and 3 eight-fold symmetry.
@@ -1332,6 +1375,39 @@ acquisition with a new epoch (with ENABLE 0 it stops). Every other change
 keeps timing and carrier lock. CLEN applies from the next capture, NCODE
 from the next block, the weights from the next scheduling decision, and
 LLR_SCALE and the radii from the boundary.
+
+Acquisition outcome
+~~~~~~~~~~~~~~~~~~~
+
+Every acquisition attempt analyses two captures of the lane and uses a rate
+only when both give it within a relative 4.9e-4 (tkd_sch page, Rate
+confirmation). A rate of a single capture never reaches RATE, OFFSET, HINT
+or a record. Software sees the outcome of an attempt as follows:
+
+* confirmed: STATUS.ANALYSIS is CONFIRMED, RATE and OFFSET hold the rate of
+  the second capture, STATE goes on to ADMIT, and the acquisition record
+  carries the same RATE;
+* failed before admission (an unknown rate, a mismatch, an abort or a late
+  result): STATUS.ANALYSIS gives the cause, STATE is BACKOFF, CNT_RETRY
+  counts the attempt, and one record is written with ACQUISITION and ERROR
+  set, SAMPLE_COUNT, RATE and OFFSET zero, and FIRST_SEQ the start of the
+  last capture of the attempt. EVENT.RESTART is set when the next attempt
+  starts.
+
+RATE keeps a confirmed rate through later failures of the same tuning, and
+is cleared by a tuning and a lane reset.
+
+A detection that covers two adjacent carriers gives an unknown rate
+(BANDWIDTH or LOW_QUALITY) or a MISMATCH in nearly every attempt. The lane
+keeps its claim and retries with the growing backoff, so software that sees
+a lane in BACKOFF with CNT_RETRY rising and ANALYSIS BANDWIDTH should retune
+it in fixed mode to each carrier. The record flag MERGED has another
+meaning (records joined in the record store).
+
+A lane in fixed mode tunes only once PSD_FLOOR.VALID is 1, because the floor
+latched at tuning sets the noise level of its class decisions and SNR. Until
+then it stays in TUNE and takes commits, so tkd_psd must be enabled for
+fixed-mode lanes too.
 
 Interrupt
 ~~~~~~~~~

@@ -327,7 +327,8 @@ Expected indices, slot classes and record fields come from
      - exists
    * - ``sch_lifecycle``
      - one fixed lane from the commit to RUN: dcode and NCO word, RESTART
-       with c = 0 and a = c + A, cyclic job fields, reciprocal input, BLOCK,
+       with c = 0 and a = c + A, the confirming RESTART at max(c + R, a) in
+       the next epoch, both cyclic jobs' fields, reciprocal input, BLOCK,
        BND (pause) and DEMOD in order at the model indices, RESUME, tkd_tim
        rate and recip, class and noise, calendar class, acquisition record
      - 
@@ -476,6 +477,37 @@ Expected indices, slot classes and record fields come from
    * - ``sch_ring_expire``
      - a RING refused at the bound count gives a failed attempt and a new
        epoch, and a new bank is taken in BACKOFF
+     - 
+     - exists
+   * - ``sch_rate_confirm``
+     - the rate confirmation on the RTL with pairs of bit-true tkd_cyc model
+       results: the 300 roll-off 0.05 captures of ``cyc_unknown_rate`` and
+       the 300 captures at 6 dB of ``cyc_rate_accuracy``, each paired with an
+       independent capture of the same carrier. Every outcome, RATE, OFFSET
+       and HINT follows the rule, no wrong rate is confirmed, no rate shows
+       before a confirmation, and at least 95% of the 6 dB pairs are within
+       2.5e-4
+     - 
+     - exists
+   * - ``sch_rate_mismatch``
+     - a first rate, its confirming capture at max(c + R, a) without
+       backoff or RESTART event, a mismatch just outside the tolerance as a
+       failure with a record of RATE 0, the retry with backoff, a match at
+       the edge of the tolerance, RATE, OFFSET and HINT of the second result,
+       and RATE, OFFSET and ANALYSIS cleared by a retune
+     - 
+     - exists
+   * - ``sch_fixed_floor_wait``
+     - a fixed lane committed before ``psd_floor_valid`` waits in TUNE and
+       takes commits, tunes with the last centre once the floor is valid and
+       holds the floor of that cycle for the tuning
+     - 
+     - exists
+   * - ``sch_merged_carriers``
+     - an auto lane on a detection of two carriers: BANDWIDTH, LOW_QUALITY
+       and a mismatch each give STATUS.ANALYSIS, BACKOFF, a record with
+       ACQUISITION and ERROR and no rate, and a RESTART event, while the lane
+       keeps its claim and tuning
      - 
      - exists
 

@@ -340,6 +340,8 @@
 #define TKD_LREG_STATUS_DCODE_W          3u
 #define TKD_LREG_STATUS_EPOCH_LSB        24u
 #define TKD_LREG_STATUS_EPOCH_W          4u
+#define TKD_LREG_STATUS_ANALYSIS_LSB     28u
+#define TKD_LREG_STATUS_ANALYSIS_W       3u
 
 #define TKD_LREG_RATE                    0x0088u
 #define TKD_LREG_RATE_RST                0x00000000u
@@ -467,6 +469,16 @@
 #define TKD_REFUSE_BANDWIDTH             5u
 #define TKD_REFUSE_RESET                 6u
 #define TKD_REFUSE_RELEASE               7u
+
+#define TKD_ANALYSIS_W                   3u
+#define TKD_ANALYSIS_NONE                0u
+#define TKD_ANALYSIS_LOW_QUALITY         1u
+#define TKD_ANALYSIS_BANDWIDTH           2u
+#define TKD_ANALYSIS_LOW_SPS             3u
+#define TKD_ANALYSIS_CANDIDATE           4u
+#define TKD_ANALYSIS_CONFIRMED           5u
+#define TKD_ANALYSIS_MISMATCH            6u
+#define TKD_ANALYSIS_ABORT               7u
 
 /* fixed rules checked at commit */
 #define TKD_QUOTA_MARGIN_UNITS           2u

@@ -28,16 +28,19 @@ The state codes are those of STATUS.STATE on the interface page.
      - To
    * - OFF
      - a commit with ENABLE is taken
-     - TUNE (auto) or CAPTURE after tuning (fixed)
+     - TUNE (auto, or fixed while ``psd_floor_valid`` is low) or CAPTURE
+       after tuning (fixed)
    * - TUNE
-     - a published table has an unclaimed entry
+     - a published table has an unclaimed entry (auto), or
+       ``psd_floor_valid`` is high (fixed)
      - CAPTURE after tuning
    * - CAPTURE
      - tkd_cap reports sample c + C - 1 written
      - ANALYSE, the cyclic item is queued
    * - ANALYSE
      - the cyclic result arrives with the lane's epoch
-     - ADMIT when the rate is known, otherwise BACKOFF
+     - CAPTURE of the confirming capture for a first rate, ADMIT for a
+       confirmed rate, otherwise BACKOFF
    * - ADMIT
      - slots are granted, or the ring overflows
      - ACQUIRE, or BACKOFF
@@ -73,7 +76,12 @@ Tuning
 
 Tuning computes the lane's NCO word, decimation and gain and commits them to
 tkd_ddc with a new epoch (``sch_ddc_commit``). In fixed mode the NCO word is
-CENTRE and the bandwidth W is BANDWIDTH in bins. In auto mode the lane claims
+CENTRE and the bandwidth W is BANDWIDTH in bins, and the lane tunes only once
+``psd_floor_valid`` is high. Before the first published table it waits in
+TUNE, where it takes commits as in auto mode, because the floor latched at
+tuning sets the noise level of every decision of the tuning (tkd_cum page).
+A fixed-mode lane therefore needs tkd_psd running (PSD_CTRL.ENABLE) like an
+auto lane. In auto mode the lane claims
 the valid entry of the published table with the highest power that no other
 lane claims (ties to the lowest entry), and uses NCO word = centre << 20 and
 W = the entry's width. Lanes that claim in the same cycle are served in
@@ -134,7 +142,7 @@ is known:
 
    * - Failure
      - x
-   * - unknown rate, job abort, discarded result
+   * - unknown rate, rate mismatch, job abort, discarded result
      - c + A, the anchor
    * - reject
      - e + ceil((512 + 8 x SCH_CUM_BUDGET) / D), where e is the block end
@@ -148,7 +156,8 @@ and occur only when a lane's own limits are broken. After an overflow the
 lane drains first, and if it is still in DRAIN when sample c' is written, the
 capture starts at the first sample written after the drain ends.
 
-Because every searching lane asks for analysis once per R lane samples, that
+Because every searching lane asks for analysis once per R lane samples
+(the confirming capture included), that
 is once per PERIOD / WEIGHT.LANE cycles, the analysis shares follow the
 weights whatever the traffic, provided R >= A for every searching lane and
 the cyclic unit is not saturated (the sum over searching lanes of
@@ -157,13 +166,91 @@ this, because a lane never has a second item queued. With weights 3 and 1 it
 would split 64 jobs 32 to 32, and lanes with different D would skew equal
 weights.
 
+Rate confirmation
+-----------------
+
+A single cyclic result can carry a wrong rate (a spurious line at roll-off
+0.05, tkd_cyc page), so a rate is used only when two captures of one
+acquisition attempt agree. The first result with status OK of an attempt is
+a candidate r1. The lane keeps it internally, ends the capture like a
+failure (END, then both epoch views advance when tkd_cap reports the lane
+drained) and starts a confirming capture at
+
+.. code-block:: none
+
+   c2 = max(c + R, a)
+
+where c is the capture start of the first capture, a its anchor and R the
+retry spacing of the section Retry timing. The backoff G is not added, the
+failure count is unchanged, and no record, RESTART event or CNT_RETRY count
+is produced. STATUS.STATE shows CAPTURE from the first result until the
+confirming capture is written. The confirming capture has its own anchor
+c2 + A, epoch and cyclic job, and queues one item like any capture.
+
+The result r2 of the confirming job confirms the rate when its status is OK,
+it arrives before its anchor, and
+
+.. code-block:: none
+
+   r1 - (r1 >> 11) <= r2 <= r1 + (r1 >> 11)
+
+a relative tolerance of 4.9e-4, twice the accuracy target of one capture.
+The lane then takes the rate word, offset, roll-off bank and hint of r2 and
+goes on as the section Rate, bank and slot allocation says. Any other
+outcome of the confirming job (another status, a mismatch, an abort or a
+result after the anchor) is a failure with x = c2 + A, or the next sample to
+be written for a late result, and the next attempt starts with a new first
+capture. An overflow, a retune, a RING expiry and a lane reset drop the
+candidate. Because a searching lane still asks for one cyclic item per
+capture and the confirming capture keeps the spacing R, the share and wait
+rules of the section Analysis scheduling of the microarchitecture page hold
+unchanged. An acquisition costs two cyclic jobs instead of one.
+
+``make -C dv/unit/sch run`` (``sch_rate_confirm``) applies this rule with
+the bit-true tkd_cyc model to pairs of independent captures of one carrier.
+On the 300 roll-off 0.05 captures at 15 dB of ``cyc_unknown_rate`` the
+first captures give 296 unknown rates, 3 right ones and 1 wrong one, and no
+pair confirms a rate. On the 300 captures at 6 dB and roll-off 0.2 to 0.35 of
+``cyc_rate_accuracy``, 289 pairs (96.3%) confirm a rate within 2.5e-4, and
+the one second capture with a wrong rate is refused as a mismatch.
+
+STATUS.ANALYSIS (interface page) shows the outcome of the lane's last cyclic
+result:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 72
+
+   * - Code
+     - Name
+     - Set when
+   * - 0
+     - NONE
+     - the lane tunes or leaves a lane reset
+   * - 1, 2, 3
+     - LOW_QUALITY, BANDWIDTH, LOW_SPS
+     - a result of the lane's epoch arrives with that status
+   * - 4
+     - CANDIDATE
+     - a first rate is found, the confirming capture follows
+   * - 5
+     - CONFIRMED
+     - the confirming result agrees, RATE holds its rate
+   * - 6
+     - MISMATCH
+     - the confirming result has status OK and another rate
+   * - 7
+     - ABORT
+     - a result with status ABORT, or a result after the anchor, arrives
+
 Rate, bank and slot allocation
 ------------------------------
 
-A cyclic result with status OK gives the rate word (Rs/(fs/D) x 2^32, which
-is also the Farrow step W in U2.30), the offset and the roll-off bank. tkd_sch
-sets the front rotator step to the offset, computes 1/W and asks for slots.
-Any other status is an unknown rate. 1/W in U1.15 comes from tkd_recip
+A confirmed rate gives the rate word (Rs/(fs/D) x 2^32, which is also the
+Farrow step W in U2.30), the offset and the roll-off bank. tkd_sch sets the
+front rotator step to the offset, computes 1/W and asks for slots. RATE,
+OFFSET and HINT are written only here, and they read zero from every tuning
+and lane reset until the lane's next confirmed rate. 1/W in U1.15 comes from tkd_recip
 (IN_W = 24) with the input x = rate >> 8, which gives M and E, as
 
 .. code-block:: none
@@ -338,8 +425,8 @@ token, and tkd_dma writes their record with zero symbols. The fields of a
 burst are sent when its end is known, at the lock of its boundary or at the
 decision for a block end.
 
-The acquisition burst starts at the capture start c of its attempt and ends
-at the block end e, so its record has FIRST_SEQ = c, SAMPLE_COUNT = e - c and
+The acquisition burst starts at the capture start c of the confirming
+capture and ends at the block end e, so its record has FIRST_SEQ = c, SAMPLE_COUNT = e - c and
 the timestamp T0 + D x c. The samples from the end of the capture to the
 anchor are counted although they were never stored. Every later burst of the
 epoch starts where the previous one ended.
@@ -457,7 +544,8 @@ Per-lane buses are packed with lane 0 in the least significant field.
    * - ``sch_reg_status``
      - out
      - TKD_LANES x 32
-     - STATUS fields at their register positions, REFUSE bits zero
+     - STATUS fields at their register positions, REFUSE bits zero, with
+       ANALYSIS in bits 30:28
    * - ``sch_reg_rate``, ``sch_reg_offset``
      - out
      - TKD_LANES x 32
@@ -486,7 +574,8 @@ Per-lane buses are packed with lane 0 in the least significant field.
    * - ``psd_det_*``, ``psd_floor*``
      - in
      - as tkd_psd
-     - published detection table and floor
+     - published detection table, floor, and ``psd_floor_valid`` that lets
+       a fixed-mode lane tune
    * - ``sch_ddc_*``
      - out
      - as tkd_ddc
@@ -638,9 +727,9 @@ built from three modules:
      - Contents
    * - ``tkd_sch_lane_ctl``
      - the steps from OFF to the grant and after the stream (TUNE, CAPTURE,
-       ANALYSE, ADMIT, BACKOFF, OFF and RESET), the bank in force, the
-       tuning and rate settings, the epochs, the failure count and the
-       index operands
+       ANALYSE, ADMIT, BACKOFF, OFF and RESET), the rate candidate and its
+       confirmation, the bank in force, the tuning and rate settings, the
+       epochs, the failure count and the index operands
    * - ``tkd_sch_lane_run``
      - the steps from the grant to the end of the drain (the acquisition
        block, DECIDE, RUN, RECLASS, DRAIN and the bounded waits), the
@@ -658,7 +747,8 @@ index, the slot release and the step that follows the stream). The
 sample index arithmetic (A, R, G, c', the acquisition block start, the
 block length and the reject distance) is one shared pipeline
 (``tkd_sch_idx``) that visits one lane per cycle, so every lane's results
-are refreshed once per eight cycles. The products PERIOD x RW[w] and
+are refreshed once per eight cycles. A lane operand bit marks the confirming
+capture, for which the pipeline forms G = 0. The products PERIOD x RW[w] and
 SETTLE.COUNT x recip are formed in one pipeline stage of two 16 x 17 and one
 16 x 16 multipliers instead of a shift-and-add, and N x recip is a shift. A
 lane uses the results only after 20 cycles without a change of its operands,
@@ -798,7 +888,10 @@ Decisions of the built design
        refused block end BND ends the burst like an AXI error.
    * - Records
      - A failure before admission gives FIRST_SEQ = c, SAMPLE_COUNT = 0,
-       ACQUISITION and ERROR set and TOKEN clear. CLASS is the class in force
+       RATE = 0, OFFSET = 0, ACQUISITION and ERROR set and TOKEN clear,
+       with c the start of the last capture of the attempt (the confirming
+       capture when there was one). The first capture of a confirmed or
+       refused pair has no record of its own. CLASS is the class in force
        during the burst. Burst
        numbers restart at zero with every demodulator epoch, as in tkd_llr.
    * - Resume after a decision
@@ -816,13 +909,29 @@ Decisions of the built design
        reset ended).
    * - Events
      - RESTART pulses at every RESTART except the first capture after a
-       tuning. LOCK pulses at the first class of every acquisition.
+       tuning and a confirming capture. LOCK pulses at the first class of every acquisition.
    * - T0
      - ``ddc_sch_adc_count`` in the cycle after the ``sch_ddc_commit``
        pulse.
    * - Status
      - STATUS.EPOCH shows the current view. ``sch_cum_gain`` is GAIN in
        force.
+   * - Rate agreement
+     - The bounds r1 - (r1 >> 11) and r1 + (r1 >> 11) are registered at the
+       first result, and r2 is compared with them in the cycle after its
+       result. An overflow in that cycle fails the attempt as in ANALYSE.
+       STATUS is registered once more than RATE, so ANALYSIS shows CONFIRMED
+       one cycle after RATE changes.
+   * - Merged carriers
+     - A lane tuned to a detection that covers two adjacent carriers
+       normally gets status BANDWIDTH or LOW_QUALITY, or a first rate that
+       the confirming capture does not repeat. Each attempt is then a
+       failure before admission. Software sees STATUS.ANALYSIS at 2, 1 or 6
+       and STATE BACKOFF, one record with ACQUISITION and ERROR set and
+       RATE zero per attempt, CNT_RETRY counting, and EVENT.RESTART at
+       every retry (an interrupt when enabled). The lane keeps its claim
+       and retries with the growing backoff until software retunes it. The
+       record flag MERGED is unrelated, it marks records joined by tkd_dma.
 
 Not built
 ---------

@@ -335,6 +335,8 @@ localparam TKD_LREG_STATUS_DCODE_LSB = 20;
 localparam TKD_LREG_STATUS_DCODE_W = 3;
 localparam TKD_LREG_STATUS_EPOCH_LSB = 24;
 localparam TKD_LREG_STATUS_EPOCH_W = 4;
+localparam TKD_LREG_STATUS_ANALYSIS_LSB = 28;
+localparam TKD_LREG_STATUS_ANALYSIS_W = 3;
 
 localparam TKD_LREG_RATE = 16'h0088;
 localparam [31:0] TKD_LREG_RATE_RST = 32'h0000_0000;
@@ -462,6 +464,16 @@ localparam TKD_REFUSE_WEIGHT = 4'd4;
 localparam TKD_REFUSE_BANDWIDTH = 4'd5;
 localparam TKD_REFUSE_RESET = 4'd6;
 localparam TKD_REFUSE_RELEASE = 4'd7;
+
+localparam TKD_ANALYSIS_W = 3;
+localparam TKD_ANALYSIS_NONE = 3'd0;
+localparam TKD_ANALYSIS_LOW_QUALITY = 3'd1;
+localparam TKD_ANALYSIS_BANDWIDTH = 3'd2;
+localparam TKD_ANALYSIS_LOW_SPS = 3'd3;
+localparam TKD_ANALYSIS_CANDIDATE = 3'd4;
+localparam TKD_ANALYSIS_CONFIRMED = 3'd5;
+localparam TKD_ANALYSIS_MISMATCH = 3'd6;
+localparam TKD_ANALYSIS_ABORT = 3'd7;
 
 // fixed rules checked at commit
 localparam TKD_QUOTA_MARGIN_UNITS = 2;

@@ -62,6 +62,18 @@ localparam SCH_OFFSET_W = 32;
 localparam SCH_RECIP_IN_W = 24;
 localparam SCH_RECIP_TAG_W = 3;
 
+// rate confirmation, the second rate must lie within r1 >> 11 of the first
+localparam SCH_CONFIRM_SHIFT = 11;
+
+// STATUS.ANALYSIS codes, 1 to 3 and 7 are the tkd_cyc status codes
+localparam SCH_ANALYSIS_W = 3;
+localparam SCH_ANALYSIS_LSB = 28;
+localparam [2:0] SCH_AN_NONE = 3'd0;
+localparam [2:0] SCH_AN_CANDIDATE = 3'd4;
+localparam [2:0] SCH_AN_CONFIRMED = 3'd5;
+localparam [2:0] SCH_AN_MISMATCH = 3'd6;
+localparam [2:0] SCH_AN_ABORT = 3'd7;
+
 // event bits on sch_reg_event
 localparam SCH_EV_LOCK = 0;
 localparam SCH_EV_RESTART = 1;

@@ -323,6 +323,7 @@ module tkd_sch (
   wire [L*S-1:0] lane_idx_start;
   wire [L*S-1:0] lane_idx_fail_seq;
   wire [L*SCH_FAIL_W-1:0] lane_idx_fails;
+  wire [L-1:0] lane_idx_confirm;
   wire [L*SCH_SETTLE_W-1:0] lane_idx_settle;
   wire [L*SCH_CYC_BUDGET_W-1:0] lane_idx_cyc_budget;
   wire [L*SCH_SPACING_W-1:0] lane_idx_spacing;
@@ -342,6 +343,7 @@ module tkd_sch (
   wire [L*SCH_BW_W-1:0] lane_bandwidth;
   wire [L*SCH_RECIP_W-1:0] lane_recip;
   wire [L*TKD_HINT_W-1:0] lane_hint;
+  wire [L*SCH_ANALYSIS_W-1:0] lane_analysis;
   wire [L*TKD_CLS_W-1:0] lane_cls;
   wire [L-1:0] lane_tree_bank;
   wire [L-1:0] lane_tree_held;
@@ -390,6 +392,7 @@ module tkd_sch (
           .cfg_max_burst(reg_sch_cfg_max_burst),
           .cfg_tree_select(reg_sch_cfg_tree_select),
           .psd_floor(psd_floor),
+          .psd_floor_valid(psd_floor_valid),
           .psd_fcode(reg_psd_fcode),
           .ddc_adc_count(ddc_sch_adc_count),
           .reg_reset(reg_sch_lane_reset[l]),
@@ -478,6 +481,7 @@ module tkd_sch (
           .idx_cyc_budget(lane_idx_cyc_budget[l*SCH_CYC_BUDGET_W+:SCH_CYC_BUDGET_W]),
           .idx_spacing(lane_idx_spacing[l*SCH_SPACING_W+:SCH_SPACING_W]),
           .idx_cum_budget(lane_idx_cum_budget[l*SCH_CUM_BUDGET_W+:SCH_CUM_BUDGET_W]),
+          .idx_confirm(lane_idx_confirm[l]),
           .idx_anchor(idx_anchor[l*S+:S]),
           .idx_next(idx_next[l*S+:S]),
           .idx_acq_start(idx_acq_start[l*S+:S]),
@@ -499,6 +503,7 @@ module tkd_sch (
           .offset(sch_tim_rot[l*SCH_OFFSET_W+:SCH_OFFSET_W]),
           .bank(sch_tim_bank[l*TKD_BANK_W+:TKD_BANK_W]),
           .hint(lane_hint[l*TKD_HINT_W+:TKD_HINT_W]),
+          .analysis(lane_analysis[l*SCH_ANALYSIS_W+:SCH_ANALYSIS_W]),
           .recip(lane_recip[l*SCH_RECIP_W+:SCH_RECIP_W]),
           .cls(lane_cls[l*TKD_CLS_W+:TKD_CLS_W]),
           .cls_gain(sch_car_gain[l*SCH_CAR_GAIN_W+:SCH_CAR_GAIN_W]),
@@ -539,7 +544,8 @@ module tkd_sch (
     end else begin
       sch_reg_tree_busy <= {SCH_TREE_BANKS{1'b0}};
       for (t = 0; t < L; t = t + 1) begin
-        sch_reg_status[t*SCH_DATA_W+:SCH_DATA_W] <= {4'd0, lane_epoch_cur[t*E+:E], 1'b0,
+        sch_reg_status[t*SCH_DATA_W+:SCH_DATA_W] <= {1'b0, lane_analysis[t*SCH_ANALYSIS_W+:SCH_ANALYSIS_W],
+                                                      lane_epoch_cur[t*E+:E], 1'b0,
                                                       lane_dcode[t*TKD_DCODE_W+:TKD_DCODE_W], 4'd0, 2'd0,
                                                       lane_hint[t*TKD_HINT_W+:TKD_HINT_W], 1'b0,
                                                       lane_alloc_granted[t], sch_tim_replay[t],
@@ -578,6 +584,7 @@ module tkd_sch (
       .lane_dcode(lane_dcode),
       .lane_clen(lane_clen),
       .lane_fails(lane_idx_fails),
+      .lane_confirm(lane_idx_confirm),
       .lane_weight(lane_weight),
       .lane_settle(lane_idx_settle),
       .lane_cyc_budget(lane_idx_cyc_budget),
@@ -766,6 +773,6 @@ module tkd_sch (
       .sch_reg_claim(sch_reg_claim)
   );
 
-  wire sch_unused = ^{alloc_total, llr_sch_req[TKD_RQ_REASON_LSB+:TKD_RQ_REASON_W], psd_det_overflow, psd_floor_valid, lane_cum_start};
+  wire sch_unused = ^{alloc_total, llr_sch_req[TKD_RQ_REASON_LSB+:TKD_RQ_REASON_W], psd_det_overflow, lane_cum_start};
 
 endmodule

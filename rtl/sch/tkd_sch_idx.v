@@ -9,6 +9,7 @@ module tkd_sch_idx (
     lane_dcode,
     lane_clen,
     lane_fails,
+    lane_confirm,
     lane_weight,
     lane_settle,
     lane_cyc_budget,
@@ -40,6 +41,7 @@ module tkd_sch_idx (
   input wire [L*TKD_DCODE_W-1:0] lane_dcode;
   input wire [L*TKD_CLEN_W-1:0] lane_clen;
   input wire [L*SCH_FAIL_W-1:0] lane_fails;
+  input wire [L-1:0] lane_confirm;
   input wire [L*SCH_WEIGHT_W-1:0] lane_weight;
   input wire [L*SCH_SETTLE_W-1:0] lane_settle;
   input wire [L*SCH_CYC_BUDGET_W-1:0] lane_cyc_budget;
@@ -96,6 +98,7 @@ module tkd_sch_idx (
   reg [TKD_DCODE_W-1:0] idx_dcode_s1;
   reg [TKD_CLEN_W-1:0] idx_clen_s1;
   reg [SCH_FAIL_W-1:0] idx_fails_s1;
+  reg idx_confirm_s1;
   reg [SCH_RW_W-1:0] idx_rw_s1;
   reg [SCH_SETTLE_W-1:0] idx_settle_s1;
   reg [SCH_CYC_BUDGET_W-1:0] idx_cyc_budget_s1;
@@ -111,6 +114,7 @@ module tkd_sch_idx (
     idx_dcode_s1 <= lane_dcode[idx_lane_s0*TKD_DCODE_W+:TKD_DCODE_W];
     idx_clen_s1 <= lane_clen[idx_lane_s0*TKD_CLEN_W+:TKD_CLEN_W];
     idx_fails_s1 <= lane_fails[idx_lane_s0*SCH_FAIL_W+:SCH_FAIL_W];
+    idx_confirm_s1 <= lane_confirm[idx_lane_s0];
     idx_rw_s1 <= retry_weight(lane_weight[idx_lane_s0*SCH_WEIGHT_W+:SCH_WEIGHT_W]);
     idx_settle_s1 <= lane_settle[idx_lane_s0*SCH_SETTLE_W+:SCH_SETTLE_W];
     idx_cyc_budget_s1 <= lane_cyc_budget[idx_lane_s0*SCH_CYC_BUDGET_W+:SCH_CYC_BUDGET_W];
@@ -155,7 +159,8 @@ module tkd_sch_idx (
     idx_settle_prod_s2 <= idx_settle_s1 * idx_recip_s1;
     idx_wait_s2 <= {5'd0, idx_cyc_budget_s1, 3'd0} + {16'd0, idx_spacing_s1} + idx_dshift_s1;
     idx_reject_s2 <= {17'd0, idx_cum_budget_s1, 3'd0} + 32'd512 + idx_dshift_s1;
-    idx_backoff_s2 <= {16'd0, cfg_backoff_base} << idx_shift_s1;
+    // no backoff before a confirming capture
+    idx_backoff_s2 <= idx_confirm_s1 ? {GAP_W{1'b0}} : {16'd0, cfg_backoff_base} << idx_shift_s1;
     idx_span_s2 <= ({16'd0, idx_recip_s1} << idx_ncode_s1) >> 3;
   end
 

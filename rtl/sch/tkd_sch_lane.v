@@ -9,6 +9,7 @@ module tkd_sch_lane (
     cfg_max_burst,
     cfg_tree_select,
     psd_floor,
+    psd_floor_valid,
     psd_fcode,
     ddc_adc_count,
     reg_reset,
@@ -97,6 +98,7 @@ module tkd_sch_lane (
     idx_cyc_budget,
     idx_spacing,
     idx_cum_budget,
+    idx_confirm,
     idx_anchor,
     idx_next,
     idx_acq_start,
@@ -118,6 +120,7 @@ module tkd_sch_lane (
     offset,
     bank,
     hint,
+    analysis,
     recip,
     cls,
     cls_gain,
@@ -145,6 +148,7 @@ module tkd_sch_lane (
   input wire [SCH_MAX_BURST_W-1:0] cfg_max_burst;
   input wire cfg_tree_select;
   input wire [SCH_FLOOR_W-1:0] psd_floor;
+  input wire psd_floor_valid;
   input wire [SCH_FCODE_W-1:0] psd_fcode;
   input wire [TKD_TS_W-1:0] ddc_adc_count;
   input wire reg_reset;
@@ -233,6 +237,7 @@ module tkd_sch_lane (
   output wire [SCH_CYC_BUDGET_W-1:0] idx_cyc_budget;
   output wire [SCH_SPACING_W-1:0] idx_spacing;
   output wire [SCH_CUM_BUDGET_W-1:0] idx_cum_budget;
+  output wire idx_confirm;
   input wire [S-1:0] idx_anchor;
   input wire [S-1:0] idx_next;
   input wire [S-1:0] idx_acq_start;
@@ -254,6 +259,7 @@ module tkd_sch_lane (
   output wire [SCH_OFFSET_W-1:0] offset;
   output wire [TKD_BANK_W-1:0] bank;
   output wire [TKD_HINT_W-1:0] hint;
+  output wire [SCH_ANALYSIS_W-1:0] analysis;
   output wire [SCH_RECIP_W-1:0] recip;
   output wire [TKD_CLS_W-1:0] cls;
   output wire [SCH_CAR_GAIN_W-1:0] cls_gain;
@@ -313,6 +319,7 @@ module tkd_sch_lane (
       .cfg_spacing(cfg_spacing),
       .cfg_settle(cfg_settle),
       .psd_floor(psd_floor),
+      .psd_floor_valid(psd_floor_valid),
       .psd_fcode(psd_fcode),
       .ddc_adc_count(ddc_adc_count),
       .reg_reset(reg_reset),
@@ -388,6 +395,7 @@ module tkd_sch_lane (
       .idx_cyc_budget(idx_cyc_budget),
       .idx_spacing(idx_spacing),
       .idx_cum_budget(idx_cum_budget),
+      .idx_confirm(idx_confirm),
       .idx_anchor(idx_anchor),
       .idx_next(idx_next),
       .idx_ready(idx_ready),
@@ -411,6 +419,7 @@ module tkd_sch_lane (
       .offset(offset),
       .bank(bank),
       .hint(hint),
+      .analysis(analysis),
       .recip(recip),
       .act_enable(act_enable),
       .capture_start(capture_start),
@@ -562,6 +571,7 @@ module tkd_sch_lane (
       .idx_cyc_budget(idx_cyc_budget),
       .idx_spacing(idx_spacing),
       .idx_cum_budget(idx_cum_budget),
+      .idx_confirm(idx_confirm),
       .dcode(dcode),
       .clen(clen),
       .weight(weight),

@@ -12,6 +12,7 @@ module tkd_sch_lane_calc (
     idx_cyc_budget,
     idx_spacing,
     idx_cum_budget,
+    idx_confirm,
     dcode,
     clen,
     weight,
@@ -45,7 +46,7 @@ module tkd_sch_lane_calc (
   `include "tkd_sch_defs.vh"
 
   localparam S = TKD_SEQ_W;
-  localparam KEY_W = S + S + SCH_FAIL_W + SCH_SETTLE_W + SCH_CYC_BUDGET_W + SCH_SPACING_W + SCH_CUM_BUDGET_W
+  localparam KEY_W = 1 + S + S + SCH_FAIL_W + SCH_SETTLE_W + SCH_CYC_BUDGET_W + SCH_SPACING_W + SCH_CUM_BUDGET_W
       + TKD_DCODE_W + TKD_CLEN_W + SCH_WEIGHT_W + SCH_RECIP_W + SCH_NCODE_W;
 
   input wire clk;
@@ -61,6 +62,7 @@ module tkd_sch_lane_calc (
   input wire [SCH_CYC_BUDGET_W-1:0] idx_cyc_budget;
   input wire [SCH_SPACING_W-1:0] idx_spacing;
   input wire [SCH_CUM_BUDGET_W-1:0] idx_cum_budget;
+  input wire idx_confirm;
   input wire [TKD_DCODE_W-1:0] dcode;
   input wire [TKD_CLEN_W-1:0] clen;
   input wire [SCH_WEIGHT_W-1:0] weight;
@@ -115,7 +117,7 @@ module tkd_sch_lane_calc (
   reg [KEY_W-1:0] idx_key_last;
   reg [4:0] idx_wait;
 
-  assign idx_key = {idx_start, idx_fail_seq, idx_fails, idx_settle, idx_cyc_budget, idx_spacing, idx_cum_budget,
+  assign idx_key = {idx_confirm, idx_start, idx_fail_seq, idx_fails, idx_settle, idx_cyc_budget, idx_spacing, idx_cum_budget,
                     dcode, clen, weight, recip, ncode};
   assign idx_ready = (idx_wait == 5'd0) && (idx_key == idx_key_last);
 

@@ -7,6 +7,7 @@ module tkd_sch_lane_ctl (
     cfg_spacing,
     cfg_settle,
     psd_floor,
+    psd_floor_valid,
     psd_fcode,
     ddc_adc_count,
     reg_reset,
@@ -82,6 +83,7 @@ module tkd_sch_lane_ctl (
     idx_cyc_budget,
     idx_spacing,
     idx_cum_budget,
+    idx_confirm,
     idx_anchor,
     idx_next,
     idx_ready,
@@ -105,6 +107,7 @@ module tkd_sch_lane_ctl (
     offset,
     bank,
     hint,
+    analysis,
     recip,
     act_enable,
     capture_start,
@@ -140,23 +143,24 @@ module tkd_sch_lane_ctl (
   localparam S = TKD_SEQ_W;
 
   // steps up to the grant and after the stream
-  localparam STEP_W = 4;
-  localparam [3:0] ST_OFF = 4'd0;
-  localparam [3:0] ST_TUNE = 4'd1;
-  localparam [3:0] ST_TUNING = 4'd2;
-  localparam [3:0] ST_RING = 4'd3;
-  localparam [3:0] ST_START = 4'd4;
-  localparam [3:0] ST_CAPTURE = 4'd5;
-  localparam [3:0] ST_ANALYSE = 4'd6;
-  localparam [3:0] ST_RECIP = 4'd7;
-  localparam [3:0] ST_ADMIT = 4'd8;
-  localparam [3:0] ST_STREAM = 4'd9;
-  localparam [3:0] ST_STOP = 4'd10;
-  localparam [3:0] ST_FAIL_END = 4'd11;
-  localparam [3:0] ST_FAIL = 4'd12;
-  localparam [3:0] ST_BACKOFF = 4'd13;
-  localparam [3:0] ST_OFF_RESET = 4'd14;
-  localparam [3:0] ST_RESET = 4'd15;
+  localparam STEP_W = 5;
+  localparam [4:0] ST_OFF = 5'd0;
+  localparam [4:0] ST_TUNE = 5'd1;
+  localparam [4:0] ST_TUNING = 5'd2;
+  localparam [4:0] ST_RING = 5'd3;
+  localparam [4:0] ST_START = 5'd4;
+  localparam [4:0] ST_CAPTURE = 5'd5;
+  localparam [4:0] ST_ANALYSE = 5'd6;
+  localparam [4:0] ST_RECIP = 5'd7;
+  localparam [4:0] ST_ADMIT = 5'd8;
+  localparam [4:0] ST_STREAM = 5'd9;
+  localparam [4:0] ST_STOP = 5'd10;
+  localparam [4:0] ST_FAIL_END = 5'd11;
+  localparam [4:0] ST_FAIL = 5'd12;
+  localparam [4:0] ST_BACKOFF = 5'd13;
+  localparam [4:0] ST_OFF_RESET = 5'd14;
+  localparam [4:0] ST_RESET = 5'd15;
+  localparam [4:0] ST_CONFIRM = 5'd16;
 
   // what follows a stop
   localparam [1:0] AFTER_TUNE = 2'd0;
@@ -175,6 +179,7 @@ module tkd_sch_lane_ctl (
   input wire [SCH_SPACING_W-1:0] cfg_spacing;
   input wire [SCH_SETTLE_W-1:0] cfg_settle;
   input wire [SCH_FLOOR_W-1:0] psd_floor;
+  input wire psd_floor_valid;
   input wire [SCH_FCODE_W-1:0] psd_fcode;
   input wire [TKD_TS_W-1:0] ddc_adc_count;
   input wire reg_reset;
@@ -250,6 +255,7 @@ module tkd_sch_lane_ctl (
   output reg [SCH_CYC_BUDGET_W-1:0] idx_cyc_budget;
   output reg [SCH_SPACING_W-1:0] idx_spacing;
   output reg [SCH_CUM_BUDGET_W-1:0] idx_cum_budget;
+  output reg idx_confirm;
   input wire [S-1:0] idx_anchor;
   input wire [S-1:0] idx_next;
   input wire idx_ready;
@@ -273,6 +279,7 @@ module tkd_sch_lane_ctl (
   output reg [SCH_OFFSET_W-1:0] offset;
   output reg [TKD_BANK_W-1:0] bank;
   output reg [TKD_HINT_W-1:0] hint;
+  output reg [SCH_ANALYSIS_W-1:0] analysis;
   output reg [SCH_RECIP_W-1:0] recip;
   output reg act_enable;
   output reg [S-1:0] capture_start;
@@ -324,6 +331,21 @@ module tkd_sch_lane_ctl (
   reg time_zero_due;
   reg [SCH_CENTRE_W-1:0] tune_centre;
 
+  // rate candidate of the first capture and the result of the confirming one
+  reg [SCH_RATE_W-1:0] confirm_low;
+  reg [SCH_RATE_W:0] confirm_high;
+  reg [SCH_RATE_W-1:0] second_rate;
+  reg [SCH_OFFSET_W-1:0] second_offset;
+  reg [TKD_BANK_W-1:0] second_bank;
+  reg [TKD_HINT_W-1:0] second_hint;
+  wire rate_agrees;
+  wire [SCH_RATE_W-1:0] cyc_rate;
+  wire [SCH_RATE_W-1:0] cyc_rate_margin;
+
+  assign cyc_rate = cyc_result[TKD_CYR_RATE_LSB+:TKD_CYR_RATE_W];
+  assign cyc_rate_margin = cyc_rate >> SCH_CONFIRM_SHIFT;
+  assign rate_agrees = (second_rate >= confirm_low) && ({1'b0, second_rate} <= confirm_high);
+
   // lane pulses of the epoch shown by tkd_cap
   wire cap_current;
   wire pulse_capture;
@@ -348,13 +370,13 @@ module tkd_sch_lane_ctl (
   // reset request edge
   assign reset_start = reg_reset && !reset_seen;
 
-  assign claim_want = (step == ST_TUNE) && !reg_reset;
+  assign claim_want = (step == ST_TUNE) && act_auto && !reg_reset;
   assign claimed = act_enable && act_auto && (step != ST_OFF) && (step != ST_TUNE) && (step != ST_RESET);
 
   // steps that tkd_sch_lane_run follows in the same cycle
   assign go = !reset_start && (step == ST_ADMIT) && !(pending_seen && reg_retune) && !pulse_overflow && alloc_grant;
   assign tune_now = !reset_start && (step == ST_TUNING);
-  assign fail_record = !reset_start && (step == ST_FAIL) && (drained || pulse_drained);
+  assign fail_record = !reset_start && (step == ST_FAIL) && !idx_confirm && (drained || pulse_drained);
   assign reset_end = !reset_start && (step == ST_RESET) && (cmd_step != CS_SEND) && dma_idle && !job_busy;
 
   // command to tkd_cap
@@ -377,6 +399,7 @@ module tkd_sch_lane_ctl (
     input end_needed;
     begin
       idx_fail_seq <= fail_at;
+      idx_confirm <= 1'b0;
       cyc_req <= 1'b0;
       cyc_cancel <= 1'b1;
       alloc_req <= 1'b0;
@@ -403,6 +426,15 @@ module tkd_sch_lane_ctl (
     end
   endtask
 
+  // a fixed lane tunes once the floor is valid, until then it waits in TUNE
+  function [STEP_W-1:0] tune_step;
+    input automatic_mode;
+    input floor_valid;
+    begin
+      tune_step = (automatic_mode || !floor_valid) ? ST_TUNE : ST_TUNING;
+    end
+  endfunction
+
   // retuning commit before the demod reader runs, the lane stops with END
   task stop_for_retune;
     input cancel_job;
@@ -411,6 +443,7 @@ module tkd_sch_lane_ctl (
       take_bank;
       after_stop <= pend_enable ? AFTER_TUNE : AFTER_OFF;
       tune_centre <= pend_centre;
+      idx_confirm <= 1'b0;
       if (cancel_job) begin
         cyc_req <= 1'b0;
         cyc_cancel <= 1'b1;
@@ -462,6 +495,7 @@ module tkd_sch_lane_ctl (
       idx_cyc_budget <= {SCH_CYC_BUDGET_W{1'b0}};
       idx_spacing <= {SCH_SPACING_W{1'b0}};
       idx_cum_budget <= {SCH_CUM_BUDGET_W{1'b0}};
+      idx_confirm <= 1'b0;
       epoch_cur <= {TKD_EPOCH_W{1'b0}};
       epoch_dem <= {TKD_EPOCH_W{1'b0}};
       ddc_epoch <= {TKD_EPOCH_W{1'b0}};
@@ -477,6 +511,7 @@ module tkd_sch_lane_ctl (
       offset <= {SCH_OFFSET_W{1'b0}};
       bank <= {TKD_BANK_W{1'b0}};
       hint <= {TKD_HINT_W{1'b0}};
+      analysis <= SCH_AN_NONE;
       recip <= {SCH_RECIP_W{1'b0}};
       act_enable <= 1'b0;
       act_auto <= 1'b0;
@@ -498,6 +533,12 @@ module tkd_sch_lane_ctl (
       time_zero <= {TKD_TS_W{1'b0}};
       time_zero_due <= 1'b0;
       tune_centre <= {SCH_CENTRE_W{1'b0}};
+      confirm_low <= {SCH_RATE_W{1'b0}};
+      confirm_high <= {SCH_RATE_W + 1{1'b0}};
+      second_rate <= {SCH_RATE_W{1'b0}};
+      second_offset <= {SCH_OFFSET_W{1'b0}};
+      second_bank <= {TKD_BANK_W{1'b0}};
+      second_hint <= {TKD_HINT_W{1'b0}};
     end else begin
       take <= 1'b0;
       reset_done <= 1'b0;
@@ -549,6 +590,7 @@ module tkd_sch_lane_ctl (
         recip_req <= 1'b0;
         ddc_enable <= 1'b0;
         idx_fails <= {SCH_FAIL_W{1'b0}};
+        idx_confirm <= 1'b0;
         ring_valid <= 1'b0;
         cmd_req <= 1'b1;
         cmd_op <= TKD_CAP_OP_RESET;
@@ -563,7 +605,7 @@ module tkd_sch_lane_ctl (
             state <= SCH_OFF;
             if (pending_seen) begin
               take_bank;
-              if (pend_enable) step <= pend_auto ? ST_TUNE : ST_TUNING;
+              if (pend_enable) step <= tune_step(pend_auto, psd_floor_valid);
               tune_centre <= pend_centre;
             end
           end
@@ -574,9 +616,11 @@ module tkd_sch_lane_ctl (
               take_bank;
               if (reg_retune) begin
                 after_stop <= pend_enable ? AFTER_TUNE : AFTER_OFF;
-                step <= pend_enable ? (pend_auto ? ST_TUNE : ST_TUNING) : ST_OFF_RESET;
+                step <= pend_enable ? tune_step(pend_auto, psd_floor_valid) : ST_OFF_RESET;
                 tune_centre <= pend_centre;
               end
+            end else if (!act_auto) begin
+              if (psd_floor_valid) step <= ST_TUNING;
             end else if (claim_grant) begin
               claimed_centre <= claim_centre;
               tune_centre <= {claim_centre, 20'd0};
@@ -597,10 +641,15 @@ module tkd_sch_lane_ctl (
             ddc_dcode <= tune_dcode;
             ddc_gain <= gain;
             dcode <= tune_dcode;
+            rate <= {SCH_RATE_W{1'b0}};
+            offset <= {SCH_OFFSET_W{1'b0}};
+            hint <= {TKD_HINT_W{1'b0}};
+            analysis <= SCH_AN_NONE;
             floor_level <= psd_floor;
             fcode <= psd_fcode;
             idx_start <= {S{1'b0}};
             idx_fails <= {SCH_FAIL_W{1'b0}};
+            idx_confirm <= 1'b0;
             tuned_fresh <= 1'b1;
             step <= ST_RING;
             cmd_step <= CS_IDLE;
@@ -637,6 +686,7 @@ module tkd_sch_lane_ctl (
                       epoch_dem <= epoch_cur + 1'b1;
                       idx_fails <= (idx_fails == {SCH_FAIL_W{1'b1}}) ? idx_fails : idx_fails + 1'b1;
                       idx_fail_seq <= idx_start;
+                      idx_confirm <= 1'b0;
                       events[SCH_EV_RETRY] <= 1'b1;
                       step <= ST_BACKOFF;
                     end else begin
@@ -677,7 +727,7 @@ module tkd_sch_lane_ctl (
                   drained <= 1'b0;
                   step <= ST_CAPTURE;
                   tuned_fresh <= 1'b0;
-                  events[SCH_EV_RESTART] <= !tuned_fresh;
+                  events[SCH_EV_RESTART] <= !tuned_fresh && !idx_confirm;
                 end
               end
             endcase
@@ -707,18 +757,47 @@ module tkd_sch_lane_ctl (
                 fail_early(cap_wr_seq, 1'b0);
               end else if (cyc_mine) begin
                 if (cyc_status != TKD_CYS_OK) begin
+                  analysis <= cyc_status;
                   fail_early(anchor, 1'b1);
                 end else if (anchor_written) begin
+                  analysis <= SCH_AN_ABORT;
                   fail_early(cap_wr_seq, 1'b1);
+                end else if (!idx_confirm) begin
+                  // first rate, ended like a failure but kept for the confirming capture
+                  analysis <= SCH_AN_CANDIDATE;
+                  confirm_low <= cyc_rate - cyc_rate_margin;
+                  confirm_high <= {1'b0, cyc_rate} + {1'b0, cyc_rate_margin};
+                  fail_early(anchor, 1'b1);
+                  idx_confirm <= 1'b1;
                 end else begin
-                  rate <= cyc_result[TKD_CYR_RATE_LSB+:TKD_CYR_RATE_W];
-                  offset <= cyc_result[TKD_CYR_OFFSET_LSB+:TKD_CYR_OFFSET_W];
-                  bank <= cyc_result[TKD_CYR_BANK_LSB+:TKD_CYR_BANK_W];
-                  hint <= cyc_result[TKD_CYR_HINT_LSB+:TKD_HINT_W];
-                  recip_req <= 1'b1;
-                  step <= ST_RECIP;
+                  second_rate <= cyc_rate;
+                  second_offset <= cyc_result[TKD_CYR_OFFSET_LSB+:TKD_CYR_OFFSET_W];
+                  second_bank <= cyc_result[TKD_CYR_BANK_LSB+:TKD_CYR_BANK_W];
+                  second_hint <= cyc_result[TKD_CYR_HINT_LSB+:TKD_HINT_W];
+                  step <= ST_CONFIRM;
                 end
               end
+            end
+          end
+
+          ST_CONFIRM: begin
+            // the two rates are compared a cycle after the result, from registers
+            state <= SCH_ANALYSE;
+            if (pending_seen && !reg_retune) take_bank;
+            if (pulse_overflow) begin
+              fail_early(cap_wr_seq, 1'b0);
+            end else if (rate_agrees) begin
+              analysis <= SCH_AN_CONFIRMED;
+              idx_confirm <= 1'b0;
+              rate <= second_rate;
+              offset <= second_offset;
+              bank <= second_bank;
+              hint <= second_hint;
+              recip_req <= 1'b1;
+              step <= ST_RECIP;
+            end else begin
+              analysis <= SCH_AN_MISMATCH;
+              fail_early(anchor, 1'b1);
             end
           end
 
@@ -765,7 +844,7 @@ module tkd_sch_lane_ctl (
               case (run_next)
                 SCH_NEXT_FAIL: fail_early(run_fail_seq, 1'b0);
                 SCH_NEXT_FAIL_END: fail_early(run_fail_seq, 1'b1);
-                SCH_NEXT_TUNE: step <= act_auto ? ST_TUNE : ST_TUNING;
+                SCH_NEXT_TUNE: step <= tune_step(act_auto, psd_floor_valid);
                 SCH_NEXT_OFF: begin
                   ddc_enable <= 1'b0;
                   ddc_commit <= 1'b1;
@@ -792,7 +871,7 @@ module tkd_sch_lane_ctl (
                   alloc_req <= 1'b0;
                   alloc_release <= 1'b1;
                   if (after_stop == AFTER_TUNE) begin
-                    step <= act_auto ? ST_TUNE : ST_TUNING;
+                    step <= tune_step(act_auto, psd_floor_valid);
                   end else begin
                     ddc_enable <= 1'b0;
                     ddc_commit <= 1'b1;
@@ -804,7 +883,7 @@ module tkd_sch_lane_ctl (
           end
 
           ST_FAIL_END: begin
-            state <= SCH_BACKOFF;
+            state <= idx_confirm ? SCH_CAPTURE : SCH_BACKOFF;
             case (cmd_step)
               CS_IDLE: send_cmd(TKD_CAP_OP_END, capture_start, TKD_CAP_KIND_END);
               default: begin
@@ -818,24 +897,27 @@ module tkd_sch_lane_ctl (
 
           ST_FAIL: begin
             // record without token, both views move on, then c' is formed
-            state <= SCH_BACKOFF;
+            state <= idx_confirm ? SCH_CAPTURE : SCH_BACKOFF;
             if (drained || pulse_drained) begin
               epoch_cur <= epoch_cur + 1'b1;
               epoch_dem <= epoch_cur + 1'b1;
-              idx_fails <= (idx_fails == {SCH_FAIL_W{1'b1}}) ? idx_fails : idx_fails + 1'b1;
-              events[SCH_EV_RETRY] <= 1'b1;
+              if (!idx_confirm) begin
+                idx_fails <= (idx_fails == {SCH_FAIL_W{1'b1}}) ? idx_fails : idx_fails + 1'b1;
+              end
+              events[SCH_EV_RETRY] <= !idx_confirm;
               step <= ST_BACKOFF;
               cmd_step <= CS_IDLE;
             end
           end
 
           ST_BACKOFF: begin
-            state <= SCH_BACKOFF;
+            state <= idx_confirm ? SCH_CAPTURE : SCH_BACKOFF;
             if (pending_seen) begin
               take_bank;
               if (reg_retune) begin
                 tune_centre <= pend_centre;
-                step <= pend_enable ? (pend_auto ? ST_TUNE : ST_TUNING) : ST_OFF_RESET;
+                step <= pend_enable ? tune_step(pend_auto, psd_floor_valid) : ST_OFF_RESET;
+                idx_confirm <= 1'b0;
                 ddc_enable <= pend_enable;
                 ddc_commit <= !pend_enable;
                 cmd_step <= CS_IDLE;
@@ -898,6 +980,7 @@ module tkd_sch_lane_ctl (
               rate <= {SCH_RATE_W{1'b0}};
               offset <= {SCH_OFFSET_W{1'b0}};
               hint <= {TKD_HINT_W{1'b0}};
+              analysis <= SCH_AN_NONE;
               dcode <= {TKD_DCODE_W{1'b0}};
             end
           end

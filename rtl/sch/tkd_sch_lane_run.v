@@ -500,8 +500,10 @@ module tkd_sch_lane_run (
         burst <= {TKD_BURST_W{1'b0}};
       end
       if (fail_record) begin
-        // failure before admission, no token and both views move on
+        // failure before admission, no token and no rate, both views move on
         build_record(capture_start, {S{1'b0}}, 1'b0, 1'b1, 1'b0, 1'b1);
+        rec_fields[TKD_DR_RATE_LSB+:SCH_RATE_W] <= {SCH_RATE_W{1'b0}};
+        rec_fields[TKD_DR_OFFSET_LSB+:SCH_OFFSET_W] <= {SCH_OFFSET_W{1'b0}};
         burst <= {TKD_BURST_W{1'b0}};
       end
 

@@ -73,6 +73,7 @@ void LaneModel::tune(const LaneBank& bank, const Tuning& tuning, uint64_t t0) {
     next_seq_ = 0;
     epoch_ = (epoch_ + 1) & 15;
     failures_ = 0;
+    confirming_ = false;
     attempts_.clear();
     bursts_.clear();
 
@@ -133,9 +134,23 @@ void LaneModel::analyse() {
     job.rate_threshold = settings_.cyc_rate_threshold;
     job.hint_threshold = settings_.cyc_hint_threshold;
     attempt.analysis = tkd_cyc::analyse(capture_, job);
-    attempt.rate_known = attempt.analysis.status == tkd_cyc::kOk;
+    const bool found = attempt.analysis.status == tkd_cyc::kOk;
+    const bool first = !confirming_;
+    attempt.rate_known = found && !first && tkd_sch::rate_agrees(first_rate_, attempt.analysis.rate);
     attempts_.push_back(attempt);
 
+    // a first rate only schedules the confirming capture, without a failure or a record
+    if (found && first) {
+        confirming_ = true;
+        first_rate_ = attempt.analysis.rate;
+        const uint32_t spacing = tkd_sch::retry_spacing(settings_.retry_period, bank_.weight_lane, tuning_.dcode);
+        capture_start_ = tkd_sch::confirm_capture(capture_start_, attempt.anchor, spacing);
+        capture_.clear();
+        epoch_ = (epoch_ + 1) & 15;
+        phase_ = Phase::kWait;
+        return;
+    }
+    confirming_ = false;
     if (!attempt.rate_known) {
         fail(attempt.anchor, true);
         return;
@@ -241,13 +256,14 @@ void LaneModel::fail(uint32_t known_at, bool before_admission) {
         burst.record.acquisition = true;
         burst.record.error = true;
 
-        // the pages leave RATE and OFFSET of a failed attempt open, the analysis result is taken
-        burst.record.rate = attempts_.back().analysis.rate;
-        burst.record.offset = attempts_.back().analysis.offset;
+        // no rate is known, RATE and OFFSET are zero
+        burst.record.rate = 0;
+        burst.record.offset = 0;
         bursts_.push_back(burst);
     }
 
     ++failures_;
+    confirming_ = false;
     const uint32_t spacing = tkd_sch::retry_spacing(settings_.retry_period, bank_.weight_lane, tuning_.dcode);
     const uint32_t gap = tkd_sch::backoff(settings_.backoff_base, settings_.backoff_cap, failures_, tuning_.dcode);
     capture_start_ = tkd_sch::next_capture(capture_start_, known_at, spacing, gap);

@@ -110,6 +110,7 @@ struct Attempt {
     uint32_t capture_start = 0;
     uint32_t anchor = 0;
     tkd_cyc::Result analysis;
+    // set only for a rate that the confirming capture repeated
     bool rate_known = false;
     uint32_t recip = 0;
     uint32_t block_start = 0;
@@ -196,6 +197,8 @@ class LaneModel {
     uint32_t next_seq_ = 0;
     unsigned epoch_ = 0;
     unsigned failures_ = 0;
+    bool confirming_ = false;
+    uint32_t first_rate_ = 0;
 
     Phase phase_ = Phase::kIdle;
     uint32_t capture_start_ = 0;

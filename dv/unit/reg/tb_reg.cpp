@@ -1026,7 +1026,7 @@ void test_inputs(RegBench& tb) {
 
     // lane status from tkd_sch, REFUSE from the commit check
     for (int lane = 0; lane < kRegLanes; ++lane) {
-        tb.hw.status[lane] = 0x0A3037A7u & 0x0F7037FFu;
+        tb.hw.status[lane] = 0x5A3037A7u & 0x7F7037FFu;
         tb.hw.rate[lane] = 0x10000000u * uint32_t(lane) + 0x1234u;
         tb.hw.offset[lane] = 0xFFFF0000u - uint32_t(lane);
         tb.hw.snr[lane] = uint16_t(0x8000 + lane);
@@ -1037,7 +1037,7 @@ void test_inputs(RegBench& tb) {
         tb.write(lane_addr(lane, TKD_LREG_BANDWIDTH), 10);
         check_value(tb, "weight refusal", commit(tb, lane), TKD_REFUSE_WEIGHT);
         check_value(tb, "STATUS", tb.read(lane_addr(lane, TKD_LREG_STATUS)),
-                    (0x0A3037A7u & 0x0F7037FFu) | (uint32_t(TKD_REFUSE_WEIGHT) << TKD_LREG_STATUS_REFUSE_LSB));
+                    (0x5A3037A7u & 0x7F7037FFu) | (uint32_t(TKD_REFUSE_WEIGHT) << TKD_LREG_STATUS_REFUSE_LSB));
         check_value(tb, "RATE", tb.read(lane_addr(lane, TKD_LREG_RATE)), 0x10000000u * uint32_t(lane) + 0x1234u);
         check_value(tb, "OFFSET", tb.read(lane_addr(lane, TKD_LREG_OFFSET)), 0xFFFF0000u - uint32_t(lane));
         check_value(tb, "SNR", tb.read(lane_addr(lane, TKD_LREG_SNR)), 0x8000u + lane);

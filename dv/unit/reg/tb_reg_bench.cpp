@@ -4,7 +4,7 @@ namespace tkd {
 
 namespace {
 
-constexpr uint32_t kStatusFieldsMask = 0x0F7037FF;  // STATUS fields without REFUSE
+constexpr uint32_t kStatusFieldsMask = 0x7F7037FF;  // STATUS fields without REFUSE
 constexpr int kClaimW = 4;
 constexpr int kSnrW = 16;
 constexpr int kIndexW = TKD_LREG_RING_TAIL_INDEX_W;

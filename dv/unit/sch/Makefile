@@ -8,18 +8,23 @@ TESTS := sch_model sch_lifecycle sch_admission_limit sch_admission_repack sch_re
 	sch_stale_result sch_lane_reset_close sch_global_reset sch_auto_claim \
 	sch_anchor sch_budget_abort sch_retry_reject sch_max_burst sch_max_burst_zero sch_handover sch_retry_share_dcode sch_reclass \
 	sch_drain_epoch sch_commit_lock sch_admission_buddy sch_axi_error sch_cum_abort sch_overflow_refused \
-	sch_overflow_count sch_drain_expire sch_halt_expire sch_ring_expire
-SOURCES := tb_sch.cpp tb_sch_bench.cpp
+	sch_overflow_count sch_drain_expire sch_halt_expire sch_ring_expire sch_rate_confirm sch_rate_mismatch \
+	sch_fixed_floor_wait sch_merged_carriers
+SOURCES := tb_sch.cpp tb_sch_bench.cpp tb_sch_rate.cpp
+# the bit-true tkd_cyc model and the capture generation of the tkd_cyc bench give the rate pairs
+CYC_TB := $(TKD_ROOT)/dv/unit/cyc
+MODEL_SOURCES := $(MODEL)/tkd_sch_model.cpp $(MODEL)/tkd_cyc_model.cpp $(MODEL)/tkd_cum_model.cpp \
+	$(MODEL)/tkd_fft_model.cpp
 CHECKERS := $(TKD_CHECKERS)/tkd_sch_chk.sv
 
 $(BUILD)/Vtkd_sch: $(wildcard $(TKD_RTL)/sch/*.v $(TKD_RTL)/common/*.v $(TKD_RTL)/include/*.vh) \
-		$(TKD_RTL)/tkd_sch.f $(CHECKERS) $(wildcard *.h) $(SOURCES) \
-		$(MODEL)/tkd_sch_model.cpp $(MODEL)/tkd_sch_model.h
+		$(TKD_RTL)/tkd_sch.f $(CHECKERS) $(wildcard *.h) $(SOURCES) $(MODEL_SOURCES) \
+		$(MODEL)/tkd_sch_model.h $(MODEL)/tkd_cyc_model.h $(CYC_TB)/tb_cyc_channel.h
 	@mkdir -p $(BUILD)
 	@rm -f $@
 	@$(call tkd_verilate,$(BUILD),tkd_sch,-Wno-fatal -F $(TKD_RTL)/tkd_sch.f $(CHECKERS) \
-		-CFLAGS -std=c++17 -CFLAGS -I$(MODEL) -CFLAGS -I$(COMMON_TB) -CFLAGS -I$(CURDIR) \
-		$(addprefix $(CURDIR)/,$(SOURCES)) $(MODEL)/tkd_sch_model.cpp) \
+		-CFLAGS -std=c++17 -CFLAGS -I$(MODEL) -CFLAGS -I$(COMMON_TB) -CFLAGS -I$(CURDIR) -CFLAGS -I$(CYC_TB) \
+		$(addprefix $(CURDIR)/,$(SOURCES)) $(MODEL_SOURCES)) \
 		> $(BUILD)/build.log 2>&1 || (tail -30 $(BUILD)/build.log; exit 1)
 
 .PHONY: run build

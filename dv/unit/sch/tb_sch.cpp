@@ -5,6 +5,7 @@
 #include <map>
 
 #include "tb_sch_bench.h"
+#include "tb_sch_rate.h"
 
 using namespace tb_sch;
 namespace model = tkd_sch;
@@ -50,8 +51,10 @@ void check_acquisition(Bench& b, int lane, const Bank& bank, const CycAnswer& cy
     TbResult& r = b.result();
     const unsigned dcode = model::decimation_code(bank.bandwidth);
     const uint32_t anchor = anchor_of(b, bank, dcode);
+    const uint32_t spacing = model::retry_spacing(b.config.retry_period, bank.weight, dcode);
+    const uint32_t second = model::confirm_capture(0, anchor, spacing);
     const uint32_t recip = model::recip_of_rate(cyc.rate);
-    const uint32_t start = model::acquisition_start(anchor, b.config.settle, recip);
+    const uint32_t start = model::acquisition_start(second + anchor, b.config.settle, recip);
     const uint32_t end = model::block_end(start, bank.ncode, recip);
 
     r.check(b.ddc_dcode(lane) == dcode, "ddc dcode follows the bandwidth rule");
@@ -66,6 +69,19 @@ void check_acquisition(Bench& b, int lane, const Bank& bank, const CycAnswer& cy
         if (restart->anchor != anchor) std::printf("  anchor %u expected %u\n", restart->anchor, anchor);
         r.check(restart->clen == bank.clen, "RESTART clen");
         r.check(restart->tune_epoch == epoch, "RESTART tuning epoch is the ddc epoch");
+        r.check(restart->epoch == epoch, "first capture in the tuning epoch");
+    }
+    const CapCommand* confirming =
+        restart ? find_command(b, lane, kOpRestart, size_t(restart - b.commands.data()) + 1) : nullptr;
+    r.check(confirming != nullptr, "RESTART of the confirming capture");
+    if (confirming) {
+        r.check(confirming->index == second, "confirming capture at max(c + R, a)");
+        if (confirming->index != second) std::printf("  confirming capture %u expected %u\n", confirming->index, second);
+        r.check(confirming->anchor == second + anchor, "confirming anchor");
+        r.check(confirming->epoch == ((epoch + 1) & 15) && confirming->tune_epoch == epoch,
+                "confirming capture in the next epoch of the same tuning");
+        const CapCommand* end_cmd = find_command(b, lane, kOpEnd, command_from);
+        r.check(end_cmd && end_cmd->cycle < confirming->cycle, "END of the first capture before the confirming one");
     }
     const CapCommand* block = find_command(b, lane, kOpBlock, command_from);
     const CapCommand* bnd = find_command(b, lane, kOpBnd, command_from);
@@ -93,19 +109,20 @@ void check_acquisition(Bench& b, int lane, const Bank& bank, const CycAnswer& cy
                             (unsigned long long)b.commands[i].cycle, b.commands[i].op, b.commands[i].index,
                             b.commands[i].kind, b.commands[i].accepted);
 
-    bool job_seen = false;
+    int jobs_seen = 0;
     for (const CycJob& job : b.cyc_jobs) {
-        if (job.lane != unsigned(lane) || job.epoch != epoch) continue;
-        job_seen = true;
+        if (job.lane != unsigned(lane) || (job.epoch != epoch && job.epoch != ((epoch + 1) & 15))) continue;
+        ++jobs_seen;
         r.check(job.clen == bank.clen && job.dcode == dcode && job.bandwidth == bank.bandwidth,
                 "cyclic job fields");
     }
-    r.check(job_seen, "cyclic job with the lane epoch");
+    r.check(jobs_seen == 2, "cyclic jobs of the first and the confirming capture");
     bool recip_seen = false;
     for (auto& request : b.recip_requests) recip_seen |= request.second == (cyc.rate >> 8);
     r.check(recip_seen, "reciprocal asked for rate >> 8");
 
     r.check(b.tim_rate(lane) == cyc.rate, "tkd_tim rate word");
+    r.check(b.reg_rate(lane) == cyc.rate && b.analysis(lane) == model::kAnConfirmed, "RATE and STATUS.ANALYSIS");
     r.check(b.tim_recip(lane) == recip, "tkd_tim recip in U1.15");
     if (b.tim_recip(lane) != recip) std::printf("  recip %u expected %u\n", b.tim_recip(lane), recip);
     r.check(b.car_cls(lane) == cum.cls, "class committed to tkd_car");
@@ -114,11 +131,11 @@ void check_acquisition(Bench& b, int lane, const Bank& bank, const CycAnswer& cy
     // record of the acquisition burst
     model::Record expect;
     expect.lane = unsigned(lane);
-    expect.epoch = epoch;
+    expect.epoch = (epoch + 1) & 15;
     expect.burst = 0;
-    expect.first_seq = 0;
-    expect.samples = end;
-    expect.time = model::record_time(b.t0[lane], dcode, 0);
+    expect.first_seq = second;
+    expect.samples = end - second;
+    expect.time = model::record_time(b.t0[lane], dcode, second);
     expect.rate = cyc.rate;
     expect.offset = cyc.offset;
     expect.cls = 0;
@@ -540,16 +557,21 @@ int test_claim(uint64_t seed, int argc, char** argv) {
 
 struct Acquisition {
     unsigned dcode = 0;
+    uint32_t capture = 0;
     uint32_t anchor = 0;
     uint32_t recip = 0;
     uint32_t start = 0;
     uint32_t end = 0;
 };
 
+// the attempt whose first capture starts at capture, admitted from its confirming capture
 Acquisition expected_acquisition(const Bench& b, const Bank& bank, uint32_t capture, uint32_t rate) {
     Acquisition acq;
     acq.dcode = model::decimation_code(bank.bandwidth);
-    acq.anchor = capture + anchor_of(b, bank, acq.dcode);
+    const uint32_t distance = anchor_of(b, bank, acq.dcode);
+    const uint32_t spacing = model::retry_spacing(b.config.retry_period, bank.weight, acq.dcode);
+    acq.capture = model::confirm_capture(capture, capture + distance, spacing);
+    acq.anchor = acq.capture + distance;
     acq.recip = model::recip_of_rate(rate);
     acq.start = model::acquisition_start(acq.anchor, b.config.settle, acq.recip);
     acq.end = model::block_end(acq.start, bank.ncode, acq.recip);
@@ -664,8 +686,8 @@ int test_retry_reject(uint64_t seed, int argc, char** argv) {
     };
     const Bank bank = fixed_bank(5, 300, 1);
     b.commit(5, bank);
-    b.wait_for([&] { return commands_of(b, 5, kOpRestart).size() >= 4; }, 2000000, "four captures");
-    if (commands_of(b, 5, kOpRestart).size() < 4) {
+    b.wait_for([&] { return commands_of(b, 5, kOpRestart).size() >= 7; }, 2000000, "four attempts");
+    if (commands_of(b, 5, kOpRestart).size() < 7) {
         std::printf("  lane 5 state %u\n", b.state(5));
         for (const CapCommand& c : b.commands)
             if (c.lane == 5)
@@ -678,21 +700,25 @@ int test_retry_reject(uint64_t seed, int argc, char** argv) {
     for (auto& record : b.records)
         if (record.second.lane == 5) seen.push_back(record.second);
     r.check(seen.size() >= 3, "records of rejected attempts");
-    for (size_t i = 1; i < restarts.size(); ++i) {
+    // restarts alternate between the first capture of an attempt and its confirming capture
+    for (size_t i = 2; i < restarts.size(); i += 2) {
+        const size_t attempt = i / 2;
+        const Acquisition acq = expected_acquisition(b, bank, restarts[i - 2]->index, CycAnswer{}.rate);
+        r.check(restarts[i - 1]->index == acq.capture, "confirming capture at max(c + R, a)");
         const uint32_t c = restarts[i - 1]->index;
-        const Acquisition acq = expected_acquisition(b, bank, c, CycAnswer{}.rate);
         const uint32_t x = model::reject_index(acq.end, b.config.cum_budget, acq.dcode);
-        const uint32_t gap = model::backoff(b.config.backoff_base, b.config.backoff_cap, unsigned(i), acq.dcode);
+        const uint32_t gap = model::backoff(b.config.backoff_base, b.config.backoff_cap, unsigned(attempt), acq.dcode);
         const uint32_t expect = model::next_capture(c, x, spacing, gap);
         r.check(restarts[i]->index == expect, "retry after a reject at c'");
-        if (restarts[i]->index != expect) std::printf("  retry %zu at %u expected %u\n", i, restarts[i]->index, expect);
+        if (restarts[i]->index != expect)
+            std::printf("  retry %zu at %u expected %u\n", attempt, restarts[i]->index, expect);
         const CapCommand* reset = nullptr;
         for (const CapCommand& command : b.commands)
             if (command.lane == 5 && command.op == kOpReset && command.cycle > restarts[i - 1]->cycle &&
                 command.cycle < restarts[i]->cycle)
                 reset = &command;
         r.check(reset != nullptr, "paused lane stopped with RESET before the retry");
-        if (i - 1 < seen.size()) {
+        if (attempt - 1 < seen.size()) {
             model::Record expect_record;
             expect_record.lane = 5;
             expect_record.epoch = restarts[i - 1]->epoch;
@@ -705,7 +731,7 @@ int test_retry_reject(uint64_t seed, int argc, char** argv) {
             expect_record.token = true;
             expect_record.acquisition = true;
             expect_record.reject = true;
-            check_record(r, seen[i - 1], expect_record, "record of a rejected acquisition");
+            check_record(r, seen[attempt - 1], expect_record, "record of a rejected acquisition");
         }
     }
     return finish(b, 10);
@@ -1104,7 +1130,8 @@ int test_axi_error(uint64_t seed, int argc, char** argv) {
     const CapCommand* restart = find_command(b, 4, kOpRestart, mark);
     const uint32_t spacing = model::retry_spacing(b.config.retry_period, bank.weight, acq.dcode);
     const uint32_t expect =
-        model::next_capture(0, x, spacing, model::backoff(b.config.backoff_base, b.config.backoff_cap, 1, acq.dcode));
+        model::next_capture(acq.capture, x, spacing,
+                            model::backoff(b.config.backoff_base, b.config.backoff_cap, 1, acq.dcode));
     if (restart) {
         // x is wr_seq in the cycle the error is seen, one cycle of slack for a sample written in between
         const bool close = restart->index == expect || restart->index == expect + 1;
@@ -1152,7 +1179,7 @@ int test_cum_abort(uint64_t seed, int argc, char** argv) {
     };
     const Bank bank = fixed_bank(6, 200, 2);
     b.commit(6, bank);
-    b.wait_for([&] { return commands_of(b, 6, kOpRestart).size() >= 3; }, 2000000, "three captures");
+    b.wait_for([&] { return commands_of(b, 6, kOpRestart).size() >= 5; }, 2000000, "three attempts");
     r.check(b.cum_jobs.size() >= 2 && b.cum_aborts.size() >= 2, "cumulant jobs aborted");
     for (size_t i = 0; i < b.cum_jobs.size() && i < b.cum_aborts.size(); ++i) {
         const uint64_t ran = b.cum_aborts[i] - b.cum_jobs[i].first;
@@ -1166,9 +1193,11 @@ int test_cum_abort(uint64_t seed, int argc, char** argv) {
     const uint32_t a = anchor_of(b, bank, dcode);
     int on_time = 0;
     for (size_t i = 1; i < restarts.size(); ++i) {
+        // odd captures confirm the rate of the one before, even ones retry after an abort
         const uint32_t c = restarts[i - 1]->index;
-        const uint32_t gap = model::backoff(b.config.backoff_base, b.config.backoff_cap, unsigned(i), dcode);
-        const uint32_t expect = model::next_capture(c, c + a, spacing, gap);
+        const uint32_t gap = model::backoff(b.config.backoff_base, b.config.backoff_cap, unsigned(i / 2), dcode);
+        const uint32_t expect =
+            i % 2 ? model::confirm_capture(c, c + a, spacing) : model::next_capture(c, c + a, spacing, gap);
         // a c' already written moves to wr_seq + 64, with wr_seq taken some cycles before the command
         const bool late = restarts[i]->wr_at + 64 > expect;
         on_time += !late;
@@ -1178,7 +1207,7 @@ int test_cum_abort(uint64_t seed, int argc, char** argv) {
         if (!ok)
             std::printf("  retry %zu at %u expected %u (wr_seq %u)\n", i, restarts[i]->index, expect, restarts[i]->wr_at);
     }
-    r.check(on_time >= 2, "retries placed by c' rather than by a late restart");
+    r.check(on_time >= 3, "captures placed by the rule rather than by a late restart");
     return finish(b, 6);
 }
 
@@ -1217,7 +1246,8 @@ int test_overflow_refused(uint64_t seed, int argc, char** argv) {
     for (auto& record : b.records) {
         const model::Record& seen = record.second;
         if (seen.lane != lane || record.first < pulse) continue;
-        record_ok = seen.first_seq == restarts.front()->index && seen.samples == 0 && seen.acquisition && seen.error &&
+        record_ok = restarts.size() >= 2 && seen.first_seq == restarts[restarts.size() - 2]->index &&
+                    seen.samples == 0 && seen.rate == 0 && seen.offset == 0 && seen.acquisition && seen.error &&
                     !seen.token;
         if (!record_ok) print_record("seen", seen);
         break;
@@ -1514,6 +1544,10 @@ int main(int argc, char** argv) {
     tests["sch_halt_expire"] = [&]() { return test_halt_expire(seed, argc, argv); };
     tests["sch_ring_expire"] = [&]() { return test_ring_expire(seed, argc, argv); };
     tests["sch_auto_claim"] = [&]() { return test_claim(seed, argc, argv); };
+    tests["sch_rate_confirm"] = [&]() { return test_rate_confirm(seed, argc, argv); };
+    tests["sch_rate_mismatch"] = [&]() { return test_rate_mismatch(seed, argc, argv); };
+    tests["sch_fixed_floor_wait"] = [&]() { return test_floor_wait(seed, argc, argv); };
+    tests["sch_merged_carriers"] = [&]() { return test_merged_carriers(seed, argc, argv); };
 
     auto found = tests.find(test);
     if (found == tests.end()) {

@@ -136,8 +136,8 @@ void Bench::drive_inputs() {
         port_set_field(t.psd_det_width, 13 * e, 13, d.width);
         port_set_field(t.psd_det_power, 12 * e, 12, d.power);
     }
-    t.psd_floor = 0x180;
-    t.psd_floor_valid = 1;
+    t.psd_floor = floor;
+    t.psd_floor_valid = floor_valid;
     t.ddc_sch_adc_count = cycle_;
 
     // capture stand-in
@@ -580,6 +580,7 @@ void Bench::observe() {
     for (int l = 0; l < kLanes; ++l) {
         if (field_of(t.sch_reg_event, 6 * l + 5, 1)) ++refusals[l];
         if (field_of(t.sch_reg_event, 6 * l + 4, 1)) retry_events.emplace_back(cycle_, unsigned(l));
+        if (field_of(t.sch_reg_event, 6 * l + 1, 1)) restart_events.emplace_back(cycle_, unsigned(l));
         if (field_of(t.sch_reg_take, l, 1)) {
             if (pending_valid[l]) active[l] = pending[l];
             pending_valid[l] = false;
@@ -651,6 +652,11 @@ unsigned Bench::tim_epoch(int lane) const { return unsigned(field_of(top_->sch_t
 unsigned Bench::cum_epoch(int lane) const { return unsigned(field_of(top_->sch_cum_epoch, 4 * lane, 4)); }
 unsigned Bench::car_cls(int lane) const { return unsigned(field_of(top_->sch_car_cls, 4 * lane, 4)); }
 uint32_t Bench::tim_rate(int lane) const { return uint32_t(field_of(top_->sch_tim_rate, 32 * lane, 32)); }
+unsigned Bench::analysis(int lane) const { return unsigned(field_of(top_->sch_reg_status, 32 * lane + 28, 3)); }
+uint32_t Bench::reg_rate(int lane) const { return uint32_t(field_of(top_->sch_reg_rate, 32 * lane, 32)); }
+uint32_t Bench::reg_offset(int lane) const { return uint32_t(field_of(top_->sch_reg_offset, 32 * lane, 32)); }
+unsigned Bench::hint(int lane) const { return unsigned(field_of(top_->sch_reg_status, 32 * lane + 12, 2)); }
+uint32_t Bench::cum_floor(int lane) const { return uint32_t(field_of(top_->sch_cum_floor, 12 * lane, 12)); }
 uint32_t Bench::tim_recip(int lane) const { return uint32_t(field_of(top_->sch_tim_recip, 16 * lane, 16)); }
 uint32_t Bench::llr_noise(int lane) const { return uint32_t(field_of(top_->sch_llr_noise, 22 * lane, 22)); }
 uint32_t Bench::ddc_nco(int lane) const { return uint32_t(field_of(top_->sch_ddc_nco_word, 32 * lane, 32)); }

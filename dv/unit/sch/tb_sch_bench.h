@@ -178,6 +178,8 @@ public:
     // published table
     std::vector<tkd_sch::Detection> table;
     unsigned table_count = 0;
+    uint32_t floor = 0x180;
+    bool floor_valid = true;
 
     // analysis stand-ins
     std::function<CycAnswer(const CycJob&)> cyc_answer;
@@ -207,6 +209,7 @@ public:
     std::array<bool, kLanes> drop_tokens{};
     std::array<uint32_t, kLanes> end_read{};
     std::vector<std::pair<uint64_t, unsigned>> retry_events;
+    std::vector<std::pair<uint64_t, unsigned>> restart_events;
     std::vector<uint64_t> cyc_aborts;
     std::vector<std::pair<uint64_t, unsigned>> locks;
     std::vector<uint64_t> cum_aborts;
@@ -232,6 +235,11 @@ public:
     unsigned cum_epoch(int lane) const;
     unsigned car_cls(int lane) const;
     uint32_t tim_rate(int lane) const;
+    unsigned analysis(int lane) const;
+    uint32_t reg_rate(int lane) const;
+    uint32_t reg_offset(int lane) const;
+    unsigned hint(int lane) const;
+    uint32_t cum_floor(int lane) const;
     uint32_t tim_recip(int lane) const;
     uint32_t llr_noise(int lane) const;
     uint32_t ddc_nco(int lane) const;

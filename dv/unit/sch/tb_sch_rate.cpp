@@ -1,0 +1,486 @@
+#include "tb_sch_rate.h"
+
+#include <cmath>
+#include <cstdio>
+#include <random>
+#include <vector>
+
+#include "tb_cyc_channel.h"
+#include "tb_sch_bench.h"
+#include "tkd_cyc_model.h"
+
+namespace tb_sch {
+
+namespace {
+
+namespace model = tkd_sch;
+
+constexpr double kWithin = 2.5e-4;
+constexpr double kWrong = 2.5e-3;
+constexpr int kCaptureLength = 8192;
+
+Bank lane_bank(int lane, uint32_t bandwidth) {
+    Bank bank;
+    bank.enable = true;
+    bank.centre = 0x01000000u * unsigned(lane + 1) + 0x5678;
+    bank.bandwidth = bandwidth;
+    bank.base = unsigned(4 * lane);
+    bank.quota = 4;
+    return bank;
+}
+
+int finish(Bench& b, long min_checks) {
+    if (b.protocol_errors) b.result().fail("%llu capture protocol errors", (unsigned long long)b.protocol_errors);
+    return b.result().finish(min_checks);
+}
+
+const CapCommand* find_command(const Bench& b, unsigned lane, unsigned op, size_t from = 0) {
+    for (size_t i = from; i < b.commands.size(); ++i)
+        if (b.commands[i].lane == lane && b.commands[i].op == op) return &b.commands[i];
+    return nullptr;
+}
+
+size_t count_of(const std::vector<std::pair<uint64_t, unsigned>>& events, unsigned lane) {
+    size_t count = 0;
+    for (const auto& event : events) count += event.second == lane;
+    return count;
+}
+
+double rate_error(uint32_t word, double rate) { return std::fabs(word / 4294967296.0 - rate) / rate; }
+
+// two independent captures of one carrier, analysed by the bit-true tkd_cyc model
+struct Pair {
+    tkd_cyc::Result first;
+    tkd_cyc::Result second;
+    double rate = 0.0;
+};
+
+// capture i of the tkd_cyc unit test with the same seed is the first capture of pair i, because the draws are
+// repeated in the same order. The second capture has its own symbols, noise and timing phase.
+std::vector<Pair> capture_pairs(uint64_t seed, double esn0_db, double alpha_low, double alpha_high, int count) {
+    std::mt19937_64 rng(seed);
+    std::vector<Pair> pairs;
+    for (int i = 0; i < count; ++i) {
+        const CycCapture first = cyc_capture(rng, kCaptureLength, esn0_db, alpha_low, alpha_high);
+        tkd_cyc::Job job;
+        job.clen = 2;
+        job.dcode = first.dcode;
+        job.bandwidth = first.bins;
+        job.lane = unsigned(rng() & 7);
+        job.epoch = unsigned(rng() & 15);
+
+        std::mt19937_64 other(seed * 7919 + uint64_t(i));
+        const double tau = std::uniform_real_distribution<double>(0.0, 1.0)(other);
+        const double sps = 1.0 / first.rate;
+        const auto x = cyc_waveform(other, "QPSK", int(kCaptureLength / sps) + 60, sps, first.rolloff, esn0_db, tau,
+                                    first.offset);
+        std::vector<tkd_cyc::Sample> second(kCaptureLength);
+        for (int n = 0; n < kCaptureLength; ++n) second[n] = {cyc_quantize(x[n].real()), cyc_quantize(x[n].imag())};
+
+        Pair pair;
+        pair.first = tkd_cyc::analyse(first.samples, job);
+        pair.second = tkd_cyc::analyse(second, job);
+        pair.rate = first.rate;
+        pairs.push_back(pair);
+    }
+    return pairs;
+}
+
+CycAnswer answer_of(const tkd_cyc::Result& result) {
+    CycAnswer answer;
+    answer.status = result.status;
+    answer.rate = result.rate;
+    answer.offset = result.offset;
+    answer.bank = result.bank;
+    answer.hint = result.hint;
+    answer.latency = 300;
+    return answer;
+}
+
+// STATUS.ANALYSIS that the page gives at the end of the attempt
+unsigned expected_analysis(const Pair& pair) {
+    if (pair.first.status != tkd_cyc::kOk) return model::analysis_code(pair.first.status, false, true, 0, 0);
+    return model::analysis_code(pair.second.status, false, false, pair.first.rate, pair.second.rate);
+}
+
+struct Tally {
+    int count = 0;
+    int unknown = 0;
+    int within = 0;
+    int wrong = 0;
+    int mismatch = 0;
+    int confirmed = 0;
+    int differ = 0;
+    int rate_shown = 0;
+};
+
+// one capture alone, as tkd_cyc reports it
+Tally single_tally(const std::vector<Pair>& pairs) {
+    Tally tally;
+    for (const Pair& pair : pairs) {
+        ++tally.count;
+        if (pair.first.status != tkd_cyc::kOk) {
+            ++tally.unknown;
+            continue;
+        }
+        const double error = rate_error(pair.first.rate, pair.rate);
+        tally.within += error <= kWithin;
+        tally.wrong += error > kWrong;
+    }
+    return tally;
+}
+
+// every pair on the RTL from a fresh tuning, eight lanes at once, each lane reset after its outcome
+Tally run_pairs(Bench& b, const std::vector<Pair>& pairs) {
+    struct LaneRun {
+        int pair = -1;
+        size_t retries = 0;
+        size_t records = 0;
+        bool resetting = false;
+        bool early = false;
+    };
+    std::array<LaneRun, kLanes> runs{};
+    Tally tally;
+
+    b.cyc_answer = [&](const CycJob& job) {
+        const LaneRun& run = runs[job.lane];
+        CycAnswer none;
+        none.status = tkd_cyc::kLowQuality;
+        none.latency = 300;
+        if (run.pair < 0 || run.resetting) return none;
+        const Pair& pair = pairs[size_t(run.pair)];
+        const unsigned tuning = b.ddc_epoch(int(job.lane));
+        if (job.epoch == tuning) return answer_of(pair.first);
+        if (job.epoch == ((tuning + 1) & 15)) return answer_of(pair.second);
+        return none;
+    };
+
+    size_t next = 0;
+    auto start = [&](int lane) {
+        runs[lane] = LaneRun{};
+        if (next >= pairs.size()) return;
+        runs[lane].pair = int(next);
+        runs[lane].retries = count_of(b.retry_events, unsigned(lane));
+        runs[lane].records = b.records.size();
+        Bank bank = lane_bank(lane, 300);
+        bank.centre += unsigned(next) << 8;
+        ++next;
+        b.commit(lane, bank);
+    };
+    for (int l = 0; l < kLanes; ++l) start(l);
+
+    const uint64_t limit = b.cycle() + 60000ull * (pairs.size() / kLanes + 2);
+    size_t finished = 0;
+    while (finished < pairs.size() && b.cycle() < limit) {
+        b.step();
+        for (int l = 0; l < kLanes; ++l) {
+            LaneRun& run = runs[l];
+            if (run.pair < 0) continue;
+            if (run.resetting) {
+                if (!b.lane_reset[l]) start(l);
+                continue;
+            }
+            const Pair& pair = pairs[size_t(run.pair)];
+            const unsigned want = expected_analysis(pair);
+
+            // RATE and OFFSET stay zero unless this attempt confirms a rate, STATUS.ANALYSIS shows it a cycle later
+            const bool confirmed_now = b.analysis(l) == model::kAnConfirmed;
+            if (run.early && !confirmed_now) ++tally.rate_shown;
+            run.early = !confirmed_now && (b.reg_rate(l) != 0 || b.reg_offset(l) != 0);
+
+            const bool failed = count_of(b.retry_events, unsigned(l)) > run.retries;
+            if (!confirmed_now && !failed) continue;
+
+            ++tally.count;
+            const unsigned seen = b.analysis(l);
+            if (seen != want) {
+                ++tally.differ;
+                if (tally.differ <= 5)
+                    std::printf("  pair %d: STATUS.ANALYSIS %u, the rule gives %u\n", run.pair, seen, want);
+            }
+            if (confirmed_now) {
+                ++tally.confirmed;
+                const bool same = b.reg_rate(l) == pair.second.rate && b.tim_rate(l) == pair.second.rate &&
+                                  b.reg_offset(l) == pair.second.offset && b.hint(l) == pair.second.hint;
+                if (!same) ++tally.differ;
+                const double error = rate_error(b.reg_rate(l), pair.rate);
+                tally.within += error <= kWithin;
+                tally.wrong += error > kWrong;
+            } else {
+                seen == model::kAnMismatch ? ++tally.mismatch : ++tally.unknown;
+            }
+            for (size_t i = run.records; i < b.records.size(); ++i) {
+                const model::Record& record = b.records[i].second;
+                if (record.lane != unsigned(l)) continue;
+                if (record.rate != 0 || record.offset != 0 || !record.acquisition || !record.error) ++tally.rate_shown;
+            }
+            b.lane_reset[l] = true;
+            run.resetting = true;
+            ++finished;
+        }
+    }
+    if (finished < pairs.size())
+        b.result().fail("watchdog: %zu of %zu pairs finished by cycle %llu", finished, pairs.size(),
+                        (unsigned long long)b.cycle());
+    return tally;
+}
+
+void print_single(const char* label, const Tally& t) {
+    std::printf("  %s, one capture: unknown %d, within 2.5e-4 %d, wrong (error above 2.5e-3) %d, of %d\n", label,
+                t.unknown, t.within, t.wrong, t.count);
+}
+
+void print_pairs(const char* label, const Tally& t) {
+    std::printf("  %s, pairs on the RTL: confirmed %d (within 2.5e-4 %d, %.1f%%, wrong %d), mismatch %d, unknown %d, "
+                "of %d; outcome differing from the rule %d, nonzero RATE or OFFSET before a confirmation %d\n",
+                label, t.confirmed, t.within, 100.0 * t.within / std::max(1, t.count), t.wrong, t.mismatch, t.unknown,
+                t.count, t.differ, t.rate_shown);
+}
+
+}  // namespace
+
+int test_rate_confirm(uint64_t seed, int argc, char** argv) {
+    Bench b("sch_rate_confirm", seed, argc, argv);
+    TbResult& r = b.result();
+    b.config.retry_period = 0x4000;
+    b.reset();
+
+    // the capture sets of cyc_unknown_rate (seed 5) and cyc_rate_accuracy at C 8192 and 6 dB
+    const std::vector<Pair> narrow = capture_pairs(5, 15.0, 0.05, 0.05, 300);
+    const std::vector<Pair> noisy = capture_pairs(20261221 + 2 * 1000 + 6, 6.0, 0.2, 0.35, 300);
+    print_single("roll-off 0.05 at 15 dB", single_tally(narrow));
+    print_single("roll-off 0.2 to 0.35 at 6 dB", single_tally(noisy));
+
+    const Tally narrow_pairs = run_pairs(b, narrow);
+    print_pairs("roll-off 0.05 at 15 dB", narrow_pairs);
+    const Tally noisy_pairs = run_pairs(b, noisy);
+    print_pairs("roll-off 0.2 to 0.35 at 6 dB", noisy_pairs);
+
+    for (const Tally* t : {&narrow_pairs, &noisy_pairs}) {
+        r.check(t->count == 300, "every pair has an outcome");
+        r.check(t->wrong == 0, "no wrong rate confirmed");
+        r.check(t->differ == 0, "outcome, RATE, OFFSET and HINT follow the rule");
+        r.check(t->rate_shown == 0, "no unconfirmed rate in RATE, OFFSET or a record");
+    }
+    r.check(noisy_pairs.within >= 0.95 * noisy_pairs.count, "95% of the 6 dB pairs within 2.5e-4");
+    return finish(b, 9);
+}
+
+// a mismatch fails the attempt, the next attempt confirms at the edge of the tolerance
+int test_rate_mismatch(uint64_t seed, int argc, char** argv) {
+    Bench b("sch_rate_mismatch", seed, argc, argv);
+    TbResult& r = b.result();
+    b.config.backoff_base = 40000;
+    b.config.backoff_cap = 2;
+    b.reset();
+    const uint32_t base = 0x50000000u;
+    const uint32_t margin = base >> model::kConfirmShift;
+    const uint32_t rates[4] = {base, base + margin + 1, base - 5, base - 5 + ((base - 5) >> model::kConfirmShift)};
+    int job = 0;
+    b.cyc_answer = [&](const CycJob&) {
+        CycAnswer answer;
+        answer.rate = rates[std::min(job, 3)];
+        answer.offset = 0x00100000u + unsigned(job);
+        answer.hint = unsigned(job + 1) & 3;
+        ++job;
+        return answer;
+    };
+    const int lane = 2;
+    const Bank bank = lane_bank(lane, 200);
+    const unsigned dcode = model::decimation_code(bank.bandwidth);
+    const uint32_t distance = model::anchor_distance(bank.clen, dcode, b.config.cyc_budget, b.config.anchor_spacing);
+    const uint32_t spacing = model::retry_spacing(b.config.retry_period, bank.weight, dcode);
+    b.commit(lane, bank);
+
+    // RATE stays zero until the fourth result confirms the third. STATUS is registered once more than RATE, so
+    // ANALYSIS may show CONFIRMED one cycle after the rate.
+    int shown = 0;
+    bool early = false;
+    auto watch = [&](const std::function<bool()>& done) {
+        return [&, done] {
+            const bool confirmed = b.analysis(lane) == model::kAnConfirmed;
+            if (early && !confirmed && shown++ == 0)
+                std::printf("  cycle %llu: RATE %08x OFFSET %08x with STATUS.ANALYSIS %u\n",
+                            (unsigned long long)b.cycle(), b.reg_rate(lane), b.reg_offset(lane), b.analysis(lane));
+            early = !confirmed && (b.reg_rate(lane) != 0 || b.reg_offset(lane) != 0);
+            return done();
+        };
+    };
+
+    b.wait_for(watch([&] { return b.analysis(lane) == model::kAnCandidate; }), 200000, "first rate");
+    const unsigned tuning = b.ddc_epoch(lane);
+    b.run(20);
+    r.check(b.state(lane) == kCapture, "STATE CAPTURE while the confirming capture waits");
+    r.check(b.retry_events.empty() && b.records.empty(), "no failure and no record for a first rate");
+    b.wait_for(watch([&] { return b.state(lane) == kAnalyse && b.cyc_jobs.size() == 2; }), 200000,
+               "confirming job");
+    const CapCommand* first = find_command(b, lane, kOpRestart);
+    const CapCommand* second = first ? find_command(b, lane, kOpRestart, size_t(first - b.commands.data()) + 1) : nullptr;
+    r.check(first && second, "two captures");
+    uint32_t c2 = 0;
+    if (first && second) {
+        c2 = second->index;
+        const uint32_t want = model::confirm_capture(first->index, first->anchor, spacing);
+        r.check(c2 == want, "confirming capture at max(c + R, a) without backoff");
+        if (c2 != want) std::printf("  confirming capture %u expected %u\n", c2, want);
+        r.check(second->epoch == ((tuning + 1) & 15) && b.cyc_jobs[1].epoch == second->epoch,
+                "confirming capture and job in the next epoch");
+    }
+    r.check(b.restart_events.empty(), "no RESTART event for the confirming capture");
+
+    b.wait_for(watch([&] { return !b.retry_events.empty(); }), 200000, "mismatch failure");
+    b.run(20);
+    r.check(b.analysis(lane) == model::kAnMismatch, "STATUS.ANALYSIS MISMATCH");
+    r.check(b.records.size() == 1, "one record for the refused pair");
+    if (!b.records.empty()) {
+        const model::Record& record = b.records[0].second;
+        r.check(record.first_seq == c2 && record.samples == 0 && record.rate == 0 && record.offset == 0 &&
+                    record.acquisition && record.error && !record.token && record.epoch == ((tuning + 1) & 15),
+                "failure record of the confirming capture without a rate");
+    }
+
+    b.wait_for(watch([&] { return b.state(lane) == kRun; }), 400000, "lane in RUN after the next attempt");
+    const auto restarts = [&] {
+        std::vector<const CapCommand*> list;
+        for (const CapCommand& command : b.commands)
+            if (command.lane == unsigned(lane) && command.op == kOpRestart) list.push_back(&command);
+        return list;
+    }();
+    r.check(restarts.size() == 4, "four captures");
+    if (restarts.size() == 4) {
+        const uint32_t gap = model::backoff(b.config.backoff_base, b.config.backoff_cap, 1, dcode);
+        const uint32_t c3 = model::next_capture(c2, c2 + distance, spacing, gap);
+        r.check(restarts[2]->index == c3, "retry after the mismatch with the backoff of one failure");
+        if (restarts[2]->index != c3) std::printf("  third capture %u expected %u\n", restarts[2]->index, c3);
+        const uint32_t c4 = model::confirm_capture(c3, c3 + distance, spacing);
+        r.check(restarts[3]->index == c4, "confirming capture after a failure has no backoff either");
+        if (restarts[3]->index != c4) std::printf("  fourth capture %u expected %u\n", restarts[3]->index, c4);
+        r.check(count_of(b.restart_events, unsigned(lane)) == 1, "RESTART event for the retry only");
+    }
+    r.check(b.analysis(lane) == model::kAnConfirmed, "STATUS.ANALYSIS CONFIRMED");
+    r.check(b.reg_rate(lane) == rates[3] && b.tim_rate(lane) == rates[3], "RATE is the confirming rate");
+    r.check(b.reg_offset(lane) == 0x00100003u && b.hint(lane) == 0, "OFFSET and HINT of the confirming result");
+    r.check(shown == 0, "no RATE or OFFSET before the confirmation");
+    r.check(b.retry_events.size() == 1, "one failed attempt");
+    b.run(2000);
+    bool acquisition_seen = false;
+    for (const auto& entry : b.records) {
+        const model::Record& record = entry.second;
+        if (!record.token) continue;
+        acquisition_seen = true;
+        r.check(record.acquisition && record.rate == rates[3] && restarts.size() == 4 &&
+                    record.first_seq == restarts[3]->index,
+                "acquisition record from the confirming capture with its rate");
+    }
+    r.check(acquisition_seen, "acquisition record");
+
+    // a retune clears RATE, OFFSET and STATUS.ANALYSIS
+    Bank moved = bank;
+    moved.centre += 0x100000;
+    b.commit(lane, moved);
+    b.wait_for([&] { return b.ddc_commits[lane] == 2; }, 400000, "retune");
+    b.run(2);
+    r.check(b.reg_rate(lane) == 0 && b.reg_offset(lane) == 0 && b.analysis(lane) == model::kAnNone,
+            "RATE, OFFSET and ANALYSIS zero after a tuning");
+    return finish(b, 25);
+}
+
+// a fixed lane waits in TUNE for the first floor
+int test_floor_wait(uint64_t seed, int argc, char** argv) {
+    Bench b("sch_fixed_floor_wait", seed, argc, argv);
+    TbResult& r = b.result();
+    b.floor = 0;
+    b.floor_valid = false;
+    b.reset();
+    const int lane = 1;
+    Bank bank = lane_bank(lane, 300);
+    b.commit(lane, bank);
+    b.run(3000);
+    r.check(b.take_count[lane] == 1, "commit taken before the floor");
+    r.check(b.state(lane) == kTune, "STATE TUNE while PSD_FLOOR.VALID is low");
+    r.check(b.ddc_commits[lane] == 0 && b.commands.empty() && b.cyc_jobs.empty(), "no tuning and no capture");
+
+    // a retuning commit while waiting is taken and its centre used
+    bank.centre += 0x40000;
+    b.commit(lane, bank);
+    b.run(100);
+    r.check(b.take_count[lane] == 2 && b.state(lane) == kTune && b.ddc_commits[lane] == 0,
+            "second commit taken, still waiting");
+
+    b.floor = 0x1A5;
+    b.floor_valid = true;
+    b.wait_for([&] { return b.ddc_commits[lane] == 1; }, 100, "tuning once the floor is valid");
+    b.run(2);
+    r.check(b.cum_floor(lane) == 0x1A5, "floor latched at the tuning is the published one");
+    r.check(b.ddc_nco(lane) == bank.centre, "NCO word of the last commit");
+    r.check(b.state(lane) == kCapture, "CAPTURE after the tuning");
+    b.floor = 0x0C0;
+    b.wait_for([&] { return b.state(lane) == kRun; }, 300000, "lane in RUN");
+    r.check(b.cum_floor(lane) == 0x1A5, "floor held for the whole tuning");
+
+    // an auto lane is not held by the rule, it waits for a table anyway
+    b.table = {{700, 300, 60}};
+    b.table_count = 1;
+    Bank automatic = lane_bank(3, 0);
+    automatic.automatic = true;
+    b.commit(3, automatic);
+    b.wait_for([&] { return b.ddc_commits[3] == 1; }, 20000, "auto lane tuned");
+    r.check(b.cum_floor(3) == 0x0C0, "auto lane latches the floor of its table");
+    return finish(b, 10);
+}
+
+// a detection of two adjacent carriers: unknown rates, backoff, and what software sees
+int test_merged_carriers(uint64_t seed, int argc, char** argv) {
+    Bench b("sch_merged_carriers", seed, argc, argv);
+    TbResult& r = b.result();
+    b.config.backoff_base = 20000;
+    b.table = {{1200, 420, 90}};
+    b.table_count = 1;
+    b.reset();
+
+    // BANDWIDTH, LOW_QUALITY, then a first rate of one carrier and a second rate of the other
+    const unsigned statuses[4] = {tkd_cyc::kBandwidth, tkd_cyc::kLowQuality, tkd_cyc::kOk, tkd_cyc::kOk};
+    const uint32_t rates[4] = {0, 0, 0x3A000000u, 0x46000000u};
+    int job = 0;
+    b.cyc_answer = [&](const CycJob&) {
+        CycAnswer answer;
+        answer.status = statuses[job % 4];
+        answer.rate = statuses[job % 4] == tkd_cyc::kOk ? rates[job % 4] : 0;
+        ++job;
+        return answer;
+    };
+    const int lane = 0;
+    Bank bank = lane_bank(lane, 0);
+    bank.automatic = true;
+    b.commit(lane, bank);
+
+    const unsigned want[3] = {model::kAnBandwidth, model::kAnLowQuality, model::kAnMismatch};
+    int shown = 0;
+    for (int attempt = 0; attempt < 3; ++attempt) {
+        b.wait_for([&] {
+            if (b.reg_rate(lane) != 0 || b.reg_offset(lane) != 0) ++shown;
+            return b.retry_events.size() == size_t(attempt + 1);
+        }, 400000, "failed attempt");
+        b.run(3);
+        r.check(b.analysis(lane) == want[attempt], "STATUS.ANALYSIS gives the cause");
+        if (b.analysis(lane) != want[attempt])
+            std::printf("  attempt %d: ANALYSIS %u expected %u\n", attempt, b.analysis(lane), want[attempt]);
+        r.check(b.state(lane) == kBackoff, "STATE BACKOFF");
+        const uint64_t claim = uint64_t(b.top().sch_reg_claim) & 15;
+        r.check(claim == 1, "the merged detection stays claimed by the lane");
+    }
+    b.wait_for([&] { return count_of(b.restart_events, lane) >= 3; }, 400000, "third retry");
+    r.check(b.ddc_commits[lane] == 1, "no retune, the lane keeps its tuning");
+    r.check(b.records.size() >= 3, "one record per attempt");
+    for (const auto& entry : b.records) {
+        const model::Record& record = entry.second;
+        r.check(record.acquisition && record.error && !record.token && record.samples == 0 && record.rate == 0 &&
+                    record.offset == 0,
+                "record with ACQUISITION and ERROR and no rate");
+    }
+    r.check(shown == 0, "RATE and OFFSET stay zero");
+    r.check(b.cyc_jobs.size() >= 4, "the mismatched pair took two jobs");
+    return finish(b, 15);
+}
+
+}  // namespace tb_sch
