@@ -1311,7 +1311,8 @@ Codes
      - the rate line is below CYC_THRESHOLD.RATE, the rate is unknown
    * - 2
      - BANDWIDTH
-     - the rate does not fit the bandwidth, as for two merged carriers
+     - the rate line lies outside the range the bandwidth allows, as with
+       two merged carriers
    * - 3
      - LOW_SPS
      - fewer than two lane samples per symbol
@@ -1399,9 +1400,9 @@ is cleared by a tuning and a lane reset.
 
 A detection that covers two adjacent carriers gives an unknown rate
 (BANDWIDTH or LOW_QUALITY) or a MISMATCH in nearly every attempt. The lane
-keeps its claim and retries with the growing backoff, so software that sees
-a lane in BACKOFF with CNT_RETRY rising and ANALYSIS BANDWIDTH should retune
-it in fixed mode to each carrier. The record flag MERGED has another
+keeps its claim and retries with the growing backoff. Software that sees a
+lane in BACKOFF with CNT_RETRY rising and ANALYSIS BANDWIDTH can tune two
+lanes in fixed mode, one to each carrier. The record flag MERGED has another
 meaning (records joined in the record store).
 
 A lane in fixed mode tunes only once PSD_FLOOR.VALID is 1, because the floor

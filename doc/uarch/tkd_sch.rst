@@ -783,8 +783,9 @@ path then ran from ``psd_det_count`` through the claim search.
 Bound checker
 -------------
 
-``dv/checkers/tkd_sch_chk.sv`` binds ``tkd_sch_chk`` to ``tkd_sch`` and
-``tkd_sch_alloc_chk`` to ``tkd_sch_alloc``. Every property is a concurrent
+``dv/checkers/tkd_sch_chk.sv`` binds ``tkd_sch_chk`` to ``tkd_sch``,
+``tkd_sch_alloc_chk`` to ``tkd_sch_alloc`` and ``tkd_sch_rate_chk`` to every
+``tkd_sch_lane_ctl``. Every property is a concurrent
 assertion with the reset as disable condition. The phase of each lane is
 rebuilt from the commands and the lane pulses of tkd_cap.
 
@@ -824,6 +825,10 @@ rebuilt from the commands and the lane pulses of tkd_cap.
    * - ``a_slots_count``, ``a_slots_keep``
      - a lane's class does not hold its slot count, or a granted lane loses
        or changes its count without a release
+   * - ``a_rate_confirmed``
+     - a lane's rate or offset changes to a value other than zero without
+       STATUS.ANALYSIS CONFIRMED, or to a rate outside the tolerance of the
+       first rate
 
 Decisions of the built design
 -----------------------------

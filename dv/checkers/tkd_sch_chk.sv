@@ -350,3 +350,34 @@ bind tkd_sch_alloc tkd_sch_alloc_move_chk u_tkd_sch_alloc_move_chk (
     .lane_masks({alloc_lane_mask[7], alloc_lane_mask[6], alloc_lane_mask[5], alloc_lane_mask[4],
                  alloc_lane_mask[3], alloc_lane_mask[2], alloc_lane_mask[1], alloc_lane_mask[0]})
 );
+
+// a lane's rate changes only to zero or to a confirmed value within the tolerance of the first rate
+module tkd_sch_rate_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [31:0] rate,
+    input logic [31:0] offset,
+    input logic [ 2:0] analysis,
+    input logic [31:0] confirm_low,
+    input logic [32:0] confirm_high
+);
+
+  localparam logic [2:0] AN_CONFIRMED = 3'd5;
+
+  a_rate_confirmed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (rate != $past(rate) || offset != $past(offset)) && (rate != 32'd0 || offset != 32'd0)
+      |-> analysis == AN_CONFIRMED && rate >= confirm_low && {1'b0, rate} <= confirm_high)
+  else $error("tkd_sch: rate %08x offset %08x taken without a confirmation", rate, offset);
+
+endmodule
+
+bind tkd_sch_lane_ctl tkd_sch_rate_chk u_tkd_sch_rate_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .rate(rate),
+    .offset(offset),
+    .analysis(analysis),
+    .confirm_low(confirm_low),
+    .confirm_high(confirm_high)
+);
