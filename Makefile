@@ -143,8 +143,7 @@ formal:
 # rows built and run at once, each row compiles with one process.
 MUTANT_JOBS ?= 4
 # units whose unit tests pass on main apart from the known issues, their rows run in make ci.
-# tkd_sch is left out while m032 survives without a test or a proof.
-MUTANT_CI_UNITS := ddc psd reg dma llr cap tim car cyc cum top
+MUTANT_CI_UNITS := ddc psd reg dma llr cap tim car cyc cum sch top
 mutants: tools-test
 	python3 scripts/mutants.py run -j $(MUTANT_JOBS)
 

@@ -1449,8 +1449,8 @@ all control. Row m017 left the table when the demod return rotation of
 tkd_cap was removed, because its line is gone.
 
 The table gives the result of each row in the last run of ``make ci`` on
-main, and for the tkd_sch rows in ``make mutants`` before the last merges,
-on seed 1.
+main, and for the tkd_sch rows in ``python3 scripts/mutants.py run --units
+sch`` on the branch that added the rate confirmation, on seed 1.
 
 .. list-table::
    :header-rows: 1
@@ -1647,7 +1647,7 @@ on seed 1.
      - datapath
      - bit_flip
      - ``sch_lane_reset_close``
-     - survived, no answer yet
+     - survived, equivalent (eqy)
    * - m033
      - sch
      - control
@@ -1699,10 +1699,18 @@ when the spurious outputs carry the ids of the line qualities still in
 flight. On m028 four results of that test differ from the model in the hint
 and the offset.
 
-Row m032 survives without an answer, so ``make mutants`` fails and the
-tkd_sch rows are kept out of ``make ci``. It changes the default of
-``sch_llr_close_lane``, which differs only while ``sch_llr_close_valid`` is
-low. An eqy proof with the lane masked by the valid did not close, because
-the partition cuts at the valid. Row m034 was first named with
+Row m032 changes the default of ``sch_llr_close_lane``, which differs only
+while ``sch_llr_close_valid`` is low. The interface leaves the lane open
+then, and tkd_llr takes it only with the valid, so no test can see the row.
+``dv/mutants/m032.eqy`` proves it equivalent at the level of tkd_sch seen
+through ``dv/mutants/m032_wrap.v``, which passes every other port and gives
+the lane qualified by its valid. The submodules, which the row does not
+touch, are black boxes, and the design is flattened so that the wrapper's
+mask and the lane are in one partition, with the driver of the valid amended
+into it. Without the amendment the partition cuts at the valid and the proof
+fails, which is why the first attempt did not close. A copy in which the
+highest closing lane wins instead of the lowest fails the same script, at
+the qualified lane. The proof takes about 3.5 minutes. The tkd_sch rows
+now run in ``make ci``. Row m034 was first named with
 ``sch_max_burst``, which never reaches its line, and now names
 ``sch_reclass``, which kills it.
