@@ -204,7 +204,11 @@ capture. An overflow, a retune, a RING expiry and a lane reset drop the
 candidate. Because a searching lane still asks for one cyclic item per
 capture and the confirming capture keeps the spacing R, the share and wait
 rules of the section Analysis scheduling of the microarchitecture page hold
-unchanged. An acquisition costs two cyclic jobs instead of one.
+unchanged. An acquisition costs two cyclic jobs instead of one, and the
+confirming capture starts R lane samples after the first when R exceeds A.
+With the reset value of SCH_RETRY.PERIOD and weight 1, R is 2^18 >> dcode
+lane samples, about 2.3 ms at any D, so software that wants a faster
+acquisition sets a smaller PERIOD, down to the one that makes R equal to A.
 
 ``make -C dv/unit/sch run`` (``sch_rate_confirm``) applies this rule with
 the bit-true tkd_cyc model to pairs of independent captures of one carrier.
