@@ -323,18 +323,19 @@ Lane life cycle
 
 A lane starts when a commit of its bank with ENABLE is taken. In auto mode it
 claims the strongest unclaimed detection, in fixed mode it uses the centre
-and bandwidth of its bank. Tuning sets the NCO word, the decimation D and the
+and bandwidth of its bank once tkd_psd has published a floor. Tuning sets the NCO word, the decimation D and the
 gain, restarts the lane's sample sequence at zero and advances its epoch, and
 the lane latches its floor and band power from tkd_psd. The first C lane
-samples are the capture. After the cyclic unit has measured the rate the lane
-asks for calendar slots, and once admitted the demodulator reads its ring
+samples are the capture. After the cyclic unit has measured the same rate on
+this capture and on a confirming one R lane samples later, the lane asks for
+calendar slots, and once admitted the demodulator reads its ring
 from the anchor. tkd_car adapts blind while tkd_cum accumulates the
 acquisition block, and at the block end the lane pauses for the class
 decision, which is committed at that sample. LLRs start with the first symbol
 after it. In operation the quality monitor of tkd_llr can request a
 reclassification block, after which the new class is committed the same way
-without losing timing lock. An unknown rate, a reject, an overflow or an AXI
-error ends the attempt with a record and restarts acquisition at a retry
+without losing timing lock. An unknown rate, a rate the confirming capture
+does not repeat, a reject, an overflow or an AXI error ends the attempt with a record and restarts acquisition at a retry
 capture. The states, their transitions and the retry rule are on the tkd_sch
 page.
 
