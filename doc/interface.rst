@@ -1229,8 +1229,7 @@ Codes
      - not enabled, or out of a lane reset
    * - 1
      - TUNE
-     - enabled in auto mode, waiting for an unclaimed detection, or in fixed
-       mode, waiting for PSD_FLOOR.VALID
+     - enabled in auto mode, waiting for an unclaimed detection
    * - 2
      - CAPTURE
      - writing the C samples of the capture, or waiting for the confirming
@@ -1405,10 +1404,14 @@ lane in BACKOFF with CNT_RETRY rising and ANALYSIS BANDWIDTH can tune two
 lanes in fixed mode, one to each carrier. The record flag MERGED has another
 meaning (records joined in the record store).
 
-A lane in fixed mode tunes only once PSD_FLOOR.VALID is 1, because the floor
-latched at tuning sets the noise level of its class decisions and SNR. Until
-then it stays in TUNE and takes commits, so tkd_psd must be enabled for
-fixed-mode lanes too.
+A lane in fixed mode tunes at once, also before PSD_FLOOR.VALID is 1. The
+floor sets the noise level of its class decisions and its SNR. A lane tuned
+before the first published table takes the floor of that table once, when
+PSD_FLOOR.VALID becomes 1, and keeps it to the end of the tuning. Decisions
+of blocks that start earlier use floor 0 after reset, so their noise
+correction and SNR (about 96 dB) are not meaningful. Software that needs
+them from the first decision enables tkd_psd and waits for PSD_FLOOR.VALID
+before the commit.
 
 Interrupt
 ~~~~~~~~~

@@ -323,7 +323,7 @@ Lane life cycle
 
 A lane starts when a commit of its bank with ENABLE is taken. In auto mode it
 claims the strongest unclaimed detection, in fixed mode it uses the centre
-and bandwidth of its bank once tkd_psd has published a floor. Tuning sets the NCO word, the decimation D and the
+and bandwidth of its bank. Tuning sets the NCO word, the decimation D and the
 gain, restarts the lane's sample sequence at zero and advances its epoch, and
 the lane latches its floor and band power from tkd_psd. The first C lane
 samples are the capture. After the cyclic unit has measured the same rate on

@@ -509,10 +509,10 @@ Expected indices, slot classes and record fields come from
        and RATE, OFFSET and ANALYSIS cleared by a retune
      - 
      - exists
-   * - ``sch_fixed_floor_wait``
-     - a fixed lane committed before ``psd_floor_valid`` waits in TUNE and
-       takes commits, tunes with the last centre once the floor is valid and
-       holds the floor of that cycle for the tuning
+   * - ``sch_fixed_floor_late``
+     - a fixed lane committed before ``psd_floor_valid`` tunes at once, takes
+       the first valid floor once and holds it to RUN, and a retune with a
+       valid floor latches it and ignores later floors
      - 
      - exists
    * - ``sch_merged_carriers``

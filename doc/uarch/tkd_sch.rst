@@ -28,11 +28,9 @@ The state codes are those of STATUS.STATE on the interface page.
      - To
    * - OFF
      - a commit with ENABLE is taken
-     - TUNE (auto, or fixed while ``psd_floor_valid`` is low) or CAPTURE
-       after tuning (fixed)
+     - TUNE (auto) or CAPTURE after tuning (fixed)
    * - TUNE
-     - a published table has an unclaimed entry (auto), or
-       ``psd_floor_valid`` is high (fixed)
+     - a published table has an unclaimed entry
      - CAPTURE after tuning
    * - CAPTURE
      - tkd_cap reports sample c + C - 1 written
@@ -76,12 +74,7 @@ Tuning
 
 Tuning computes the lane's NCO word, decimation and gain and commits them to
 tkd_ddc with a new epoch (``sch_ddc_commit``). In fixed mode the NCO word is
-CENTRE and the bandwidth W is BANDWIDTH in bins, and the lane tunes only once
-``psd_floor_valid`` is high. Before the first published table it waits in
-TUNE, where it takes commits as in auto mode, because the floor latched at
-tuning sets the noise level of every decision of the tuning (tkd_cum page).
-A fixed-mode lane therefore needs tkd_psd running (PSD_CTRL.ENABLE) like an
-auto lane. In auto mode the lane claims
+CENTRE and the bandwidth W is BANDWIDTH in bins. In auto mode the lane claims
 the valid entry of the published table with the highest power that no other
 lane claims (ties to the lowest entry), and uses NCO word = centre << 20 and
 W = the entry's width. Lanes that claim in the same cycle are served in
@@ -91,7 +84,14 @@ The decimation code is the largest dcode from 0 to 6 with W <= 512 >> dcode,
 and 0 when W exceeds 512 bins. This is the largest D = 4 << dcode with
 fs/D at least twice the occupied bandwidth. At the commit tkd_sch latches the
 floor and the entry's band power from tkd_psd (in fixed mode the band power
-is zero), and T0 = ``ddc_sch_adc_count`` of the following cycle. The lane
+is zero), and T0 = ``ddc_sch_adc_count`` of the following cycle. A lane
+tuned while ``psd_floor_valid`` is low (a fixed-mode commit before the first
+published table) takes ``psd_floor`` and PSD_CTRL.FCODE again in the first
+cycle in which ``psd_floor_valid`` is high, once per tuning, and holds them
+to the end of the tuning. A decision of a block that starts before then
+uses the floor of the tuning cycle, 0 after reset, and its noise and SNR
+are not meaningful. Fixed mode does not need tkd_psd, so a lane whose
+tkd_psd never publishes keeps floor 0. The lane
 sample sequence restarts at zero, so the capture of a new tuning starts at
 c = 0.
 
@@ -578,8 +578,8 @@ Per-lane buses are packed with lane 0 in the least significant field.
    * - ``psd_det_*``, ``psd_floor*``
      - in
      - as tkd_psd
-     - published detection table, floor, and ``psd_floor_valid`` that lets
-       a fixed-mode lane tune
+     - published detection table, floor, and ``psd_floor_valid``, which
+       tells a lane tuned before the first table to take the first floor
    * - ``sch_ddc_*``
      - out
      - as tkd_ddc

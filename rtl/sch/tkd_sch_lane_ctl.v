@@ -330,6 +330,7 @@ module tkd_sch_lane_ctl (
   reg tuned_fresh;
   reg time_zero_due;
   reg [SCH_CENTRE_W-1:0] tune_centre;
+  reg floor_due;
 
   // rate candidate of the first capture and the result of the confirming one
   reg [SCH_RATE_W-1:0] confirm_low;
@@ -370,7 +371,7 @@ module tkd_sch_lane_ctl (
   // reset request edge
   assign reset_start = reg_reset && !reset_seen;
 
-  assign claim_want = (step == ST_TUNE) && act_auto && !reg_reset;
+  assign claim_want = (step == ST_TUNE) && !reg_reset;
   assign claimed = act_enable && act_auto && (step != ST_OFF) && (step != ST_TUNE) && (step != ST_RESET);
 
   // steps that tkd_sch_lane_run follows in the same cycle
@@ -425,15 +426,6 @@ module tkd_sch_lane_ctl (
       gain <= pend_gain;
     end
   endtask
-
-  // a fixed lane tunes once the floor is valid, until then it waits in TUNE
-  function [STEP_W-1:0] tune_step;
-    input automatic_mode;
-    input floor_valid;
-    begin
-      tune_step = (automatic_mode || !floor_valid) ? ST_TUNE : ST_TUNING;
-    end
-  endfunction
 
   // retuning commit before the demod reader runs, the lane stops with END
   task stop_for_retune;
@@ -533,6 +525,7 @@ module tkd_sch_lane_ctl (
       time_zero <= {TKD_TS_W{1'b0}};
       time_zero_due <= 1'b0;
       tune_centre <= {SCH_CENTRE_W{1'b0}};
+      floor_due <= 1'b0;
       confirm_low <= {SCH_RATE_W{1'b0}};
       confirm_high <= {SCH_RATE_W + 1{1'b0}};
       second_rate <= {SCH_RATE_W{1'b0}};
@@ -571,6 +564,13 @@ module tkd_sch_lane_ctl (
         ring_refusals <= {SCH_RING_TRIES_W{1'b0}};
       end
 
+      // a lane tuned before the first published table takes the first floor once
+      if (floor_due && psd_floor_valid) begin
+        floor_level <= psd_floor;
+        fcode <= psd_fcode;
+        floor_due <= 1'b0;
+      end
+
       // a commit pending at a boundary lock is taken
       if (pulse_boundary && bnd_out && pending_seen) begin
         take_bank;
@@ -591,6 +591,7 @@ module tkd_sch_lane_ctl (
         ddc_enable <= 1'b0;
         idx_fails <= {SCH_FAIL_W{1'b0}};
         idx_confirm <= 1'b0;
+        floor_due <= 1'b0;
         ring_valid <= 1'b0;
         cmd_req <= 1'b1;
         cmd_op <= TKD_CAP_OP_RESET;
@@ -605,7 +606,7 @@ module tkd_sch_lane_ctl (
             state <= SCH_OFF;
             if (pending_seen) begin
               take_bank;
-              if (pend_enable) step <= tune_step(pend_auto, psd_floor_valid);
+              if (pend_enable) step <= pend_auto ? ST_TUNE : ST_TUNING;
               tune_centre <= pend_centre;
             end
           end
@@ -616,11 +617,9 @@ module tkd_sch_lane_ctl (
               take_bank;
               if (reg_retune) begin
                 after_stop <= pend_enable ? AFTER_TUNE : AFTER_OFF;
-                step <= pend_enable ? tune_step(pend_auto, psd_floor_valid) : ST_OFF_RESET;
+                step <= pend_enable ? (pend_auto ? ST_TUNE : ST_TUNING) : ST_OFF_RESET;
                 tune_centre <= pend_centre;
               end
-            end else if (!act_auto) begin
-              if (psd_floor_valid) step <= ST_TUNING;
             end else if (claim_grant) begin
               claimed_centre <= claim_centre;
               tune_centre <= {claim_centre, 20'd0};
@@ -647,6 +646,7 @@ module tkd_sch_lane_ctl (
             analysis <= SCH_AN_NONE;
             floor_level <= psd_floor;
             fcode <= psd_fcode;
+            floor_due <= !psd_floor_valid;
             idx_start <= {S{1'b0}};
             idx_fails <= {SCH_FAIL_W{1'b0}};
             idx_confirm <= 1'b0;
@@ -844,7 +844,7 @@ module tkd_sch_lane_ctl (
               case (run_next)
                 SCH_NEXT_FAIL: fail_early(run_fail_seq, 1'b0);
                 SCH_NEXT_FAIL_END: fail_early(run_fail_seq, 1'b1);
-                SCH_NEXT_TUNE: step <= tune_step(act_auto, psd_floor_valid);
+                SCH_NEXT_TUNE: step <= act_auto ? ST_TUNE : ST_TUNING;
                 SCH_NEXT_OFF: begin
                   ddc_enable <= 1'b0;
                   ddc_commit <= 1'b1;
@@ -871,7 +871,7 @@ module tkd_sch_lane_ctl (
                   alloc_req <= 1'b0;
                   alloc_release <= 1'b1;
                   if (after_stop == AFTER_TUNE) begin
-                    step <= tune_step(act_auto, psd_floor_valid);
+                    step <= act_auto ? ST_TUNE : ST_TUNING;
                   end else begin
                     ddc_enable <= 1'b0;
                     ddc_commit <= 1'b1;
@@ -916,7 +916,7 @@ module tkd_sch_lane_ctl (
               take_bank;
               if (reg_retune) begin
                 tune_centre <= pend_centre;
-                step <= pend_enable ? tune_step(pend_auto, psd_floor_valid) : ST_OFF_RESET;
+                step <= pend_enable ? (pend_auto ? ST_TUNE : ST_TUNING) : ST_OFF_RESET;
                 idx_confirm <= 1'b0;
                 ddc_enable <= pend_enable;
                 ddc_commit <= !pend_enable;

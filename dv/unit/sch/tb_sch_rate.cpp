@@ -385,48 +385,41 @@ int test_rate_mismatch(uint64_t seed, int argc, char** argv) {
     return finish(b, 25);
 }
 
-// a fixed lane waits in TUNE for the first floor
-int test_floor_wait(uint64_t seed, int argc, char** argv) {
-    Bench b("sch_fixed_floor_wait", seed, argc, argv);
+// a fixed lane tuned before the first published table takes the first floor once
+int test_floor_late(uint64_t seed, int argc, char** argv) {
+    Bench b("sch_fixed_floor_late", seed, argc, argv);
     TbResult& r = b.result();
-    b.floor = 0;
+    b.floor = 0x155;
     b.floor_valid = false;
     b.reset();
     const int lane = 1;
-    Bank bank = lane_bank(lane, 300);
+    const Bank bank = lane_bank(lane, 300);
     b.commit(lane, bank);
-    b.run(3000);
-    r.check(b.take_count[lane] == 1, "commit taken before the floor");
-    r.check(b.state(lane) == kTune, "STATE TUNE while PSD_FLOOR.VALID is low");
-    r.check(b.ddc_commits[lane] == 0 && b.commands.empty() && b.cyc_jobs.empty(), "no tuning and no capture");
-
-    // a retuning commit while waiting is taken and its centre used
-    bank.centre += 0x40000;
-    b.commit(lane, bank);
-    b.run(100);
-    r.check(b.take_count[lane] == 2 && b.state(lane) == kTune && b.ddc_commits[lane] == 0,
-            "second commit taken, still waiting");
+    b.wait_for([&] { return b.ddc_commits[lane] == 1; }, 100, "tuning without a valid floor");
+    b.run(2000);
+    r.check(b.state(lane) != kTune && b.state(lane) != kOff, "a fixed lane does not wait for the floor");
+    r.check(b.cum_floor(lane) == 0x155, "floor of the tuning cycle latched while not yet valid");
 
     b.floor = 0x1A5;
     b.floor_valid = true;
-    b.wait_for([&] { return b.ddc_commits[lane] == 1; }, 100, "tuning once the floor is valid");
-    b.run(2);
-    r.check(b.cum_floor(lane) == 0x1A5, "floor latched at the tuning is the published one");
-    r.check(b.ddc_nco(lane) == bank.centre, "NCO word of the last commit");
-    r.check(b.state(lane) == kCapture, "CAPTURE after the tuning");
+    b.run(3);
+    r.check(b.cum_floor(lane) == 0x1A5, "first valid floor taken");
     b.floor = 0x0C0;
     b.wait_for([&] { return b.state(lane) == kRun; }, 300000, "lane in RUN");
-    r.check(b.cum_floor(lane) == 0x1A5, "floor held for the whole tuning");
+    r.check(b.cum_floor(lane) == 0x1A5, "later floors not taken within the tuning");
+    r.check(b.ddc_commits[lane] == 1, "one tuning");
 
-    // an auto lane is not held by the rule, it waits for a table anyway
-    b.table = {{700, 300, 60}};
-    b.table_count = 1;
-    Bank automatic = lane_bank(3, 0);
-    automatic.automatic = true;
-    b.commit(3, automatic);
-    b.wait_for([&] { return b.ddc_commits[3] == 1; }, 20000, "auto lane tuned");
-    r.check(b.cum_floor(3) == 0x0C0, "auto lane latches the floor of its table");
-    return finish(b, 10);
+    // a tuning with a valid floor latches it and holds it
+    Bank moved = bank;
+    moved.centre += 0x100000;
+    b.commit(lane, moved);
+    b.wait_for([&] { return b.ddc_commits[lane] == 2; }, 400000, "retune");
+    b.run(2);
+    r.check(b.cum_floor(lane) == 0x0C0, "floor of the retune");
+    b.floor = 0x0D0;
+    b.run(2000);
+    r.check(b.cum_floor(lane) == 0x0C0, "floor held after a tuning with a valid floor");
+    return finish(b, 8);
 }
 
 // a detection of two adjacent carriers: unknown rates, backoff, and what software sees

@@ -6,7 +6,7 @@ namespace tb_sch {
 
 int test_rate_confirm(uint64_t seed, int argc, char** argv);
 int test_rate_mismatch(uint64_t seed, int argc, char** argv);
-int test_floor_wait(uint64_t seed, int argc, char** argv);
+int test_floor_late(uint64_t seed, int argc, char** argv);
 int test_merged_carriers(uint64_t seed, int argc, char** argv);
 
 }  // namespace tb_sch
