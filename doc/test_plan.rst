@@ -1237,18 +1237,33 @@ Top level
        block model. The data bursts carry the class of the scenario.
      - 
      - exists
-   * - ``top_acq_eight_lanes``
-     - eight lanes at mixed D, one at D = 4, acquiring at once with 4K quotas,
-       no overflow
+   * - ``top_eight_auto``
+     - eight lanes in auto mode committed before the first table, one carrier
+       each at D = 4 to 256 with mixed roll-offs, classes and weights, and 4K
+       quotas that fill the 32K pool. A commit one QUOTA unit below the quota
+       rule is refused with code QUOTA for every CLEN. The table and its claim
+       flags equal the block model, T0 of each lane lies between the end of
+       the first period and the first poll past TUNE, every ANALYSE seen in
+       STATUS lies between the capture end and the anchor, and every record
+       field and LLR of every lane equals the block model. Every lane reaches
+       RUN with a data burst, RATE within 2e-3 of its carrier, the carrier's
+       class and no overflow
      - D1
-     - planned
-   * - ``top_isolation``
-     - eight lanes, one pure noise and one with a stalled ring, the other six
-       LLR streams identical to a run without those two
+     - exists, fails (two lanes decide a wrong class)
+   * - ``top_eight_isolation``
+     - six carriers in auto mode, once alone and once beside a seventh auto
+       lane whose descriptors stop for 14 maximum bursts and an eighth lane
+       in fixed mode over pure noise. The ADC stream has no valid gaps, so
+       the six lanes tune at the same beat in both runs. The noise lane only
+       retries and writes no data. The stalled lane stays in RUN, its dropped
+       groups are counted, its records merge in the last free store entry
+       and none is lost, and its bursts after the stall are whole. Every
+       completion and buffer byte of the six lanes is the same in both runs,
+       and every lane of both runs equals the block model
      - 
-     - planned
+     - exists
    * - ``top_isolation_retry``
-     - as ``top_isolation`` with one lane made to retry
+     - as ``top_eight_isolation`` with one lane made to retry
      - D6
      - planned
    * - ``top_share_weights``
@@ -1273,17 +1288,25 @@ Top level
        one-lane block model
      - 
      - exists
-   * - ``top_modulation_steps``
-     - QPSK to 8PSK to 32APSK and back down, request within 512 symbols,
-       LLRs from the first symbol after each commit, records and sequence
-       tags without loss or repeat
+   * - ``top_mod_steps_up``, ``top_mod_steps_down``
+     - one carrier on one symbol clock stepping QPSK to 8PSK to 32APSK, and
+       32APSK to 8PSK to QPSK to BPSK, with no maximum burst length: a
+       request within 512 symbols of each step (taken from the block end of
+       the burst with RECLASS, latency printed), the burst from the block
+       end in the new class, epoch, CNT_RETRY and LOCK kept, symbol counts
+       against the rate, every record and LLR equal to the block model,
+       FIRST_SEQ and FIRST_SYMBOL tiling the run, and the burst open at the
+       final disable closed with its record
      - D7, D15
-     - planned
-   * - ``top_shadow_reprogram``
-     - reprogramming one lane's shadow bank under traffic leaves the others
-       identical
+     - exist, ``top_mod_steps_down`` fails (QPSK and BPSK decided 8PSK)
+   * - ``top_reprogram_traffic``
+     - LLR_SCALE of one of three streaming lanes set to zero and committed
+       after a burst boundary: records and LLRs of every lane equal to the
+       block model, the lane equal to the same lane without the commit up
+       to its next boundary and different after it, no epoch change that
+       the model does not make
      - 
-     - planned
+     - exists
    * - ``top_mer_32apsk``, ``top_mer_64qam``, ``top_mer_32apsk_low_sps``,
        ``top_mer_64qam_low_sps``
      - one lane in auto mode at Es/N0 20 dB, 5.0 and 4.8 samples per symbol
@@ -1307,10 +1330,13 @@ Top level
        after the decision: RUN with QPSK and no RECLASS in any record
      - 
      - exists, both fail (reclassification in the first bursts)
-   * - ``top_corner_cases``
-     - carrier appearing during reconfiguration
+   * - ``top_corner_carrier_during_retune``
+     - a stronger carrier appears, and a retune of the lane is committed as
+       the first table that holds it is published: the open burst closed
+       with its record, the lane locked on the new carrier, the new tuning's
+       records from lane sample 0 and equal to the block model
      - 
-     - planned
+     - exists
    * - ``top_detect_reset_values``
      - two carriers with only PSD_CTRL.ENABLE written: PSD_THRESHOLD and
        PSD_SHAPE at reset, the table equal to the tkd_psd model, one entry per
@@ -1354,17 +1380,31 @@ Top level
        re-acquisition in the new epoch
      - D10
      - exists
+   * - ``top_corner_reset_every_lane``
+     - eight fixed lanes streaming: global reset with a write in flight and
+       a read, a write and an ADC beat in cycle 0 taken in cycle 1, reset
+       values of every page, then a soft reset of every lane in turn with a
+       write in flight and commits written back to back, the first commit
+       after the end accepted, the other lanes' epochs kept, every lane back
+       in RUN
+     - D10
+     - exists
    * - ``top_stalled_ring_class_change``
      - ring stalled across a class change, released later, truncation
        reported, no two bursts in one buffer
      - D11
      - planned
-   * - ``top_retune_record``, ``top_overflow_record``,
-       ``top_lane_reset_close``
-     - the closing burst has its record and flushed packer after a retune,
-       an overflow and a lane reset
+   * - ``top_corner_retune_record``, ``top_corner_overflow_record``,
+       ``top_corner_lane_reset_traffic``
+     - a retune (GAIN) and a lane reset of one of three streaming lanes, and
+       a reclassification block held paused until the ring overflows: the
+       retune's closing record ends between the commit write and its take
+       and precedes the new epoch, the overflow's closing record ends at
+       the block end and not at the writer, the reset completes the open
+       buffer with ERROR and writes no record of its epoch, every record
+       and LLR equal to the block model and the lane back in RUN
      - D14
-     - planned
+     - exist
    * - ``top_apsk_offset_lock``
      - 16APSK and 32APSK with offsets up to the coarse error lock and match
        the model

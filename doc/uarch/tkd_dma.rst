@@ -186,7 +186,10 @@ TAIL is sampled one cycle before the read address is presented.
 
 BURST of a data completion is the BURST of the lane's oldest record entry if
 there is one, and otherwise the burst the input side is filling (the last
-token's BURST plus one, 0 in a new epoch). TRUNCATED is set on the LAST data
+token's BURST plus one, 0 in a new epoch). It is taken when each data burst
+is issued into the buffer, so data of an old epoch keeps its number after
+the epoch changes. A record descriptor takes the BURST of its record, also
+when it is too short for the record. TRUNCATED is set on the LAST data
 descriptor and on the record descriptor of a truncated burst.
 
 Writes
@@ -205,6 +208,11 @@ A lane can issue one of three kinds of write burst:
   bursts, split at the boundary, and the entry is free after the second;
 * completion: one beat at RING_BASE + 16 x index, once every write into that
   buffer has its response. Completions are issued in ring order.
+
+The three limits of a data burst (the rest of the buffer, the 4 KB boundary
+and the end mark) are compared with each other in parallel, and the FIFO
+compare and the next positions are formed for each limit and then selected,
+so the size of the next burst takes one compare level, not a chain.
 
 Lanes with a write ready are served by weighted round robin. In a round each
 lane may issue up to WEIGHT.DMA bursts, and a lane without a ready burst
@@ -241,13 +249,44 @@ normally. The open buffer is the held descriptor into which at least one
 burst (data, or a part of a record) has been issued and which is not yet
 completed. When none is outstanding, the open buffer, if any, is completed
 with ERROR, RECORD if it was taken for a record, LAST and
-TRUNCATED clear, BURST as above and BYTES counting every burst issued into
-it, and the lane waits for that response. Descriptors held but not used are
+TRUNCATED clear, BURST of the data or record part issued into it (as
+above) and BYTES counting every burst issued into it, and the lane waits
+for that response. Descriptors held but not used are
 given back, the fetch index returning to the head index. ``dma_sch_idle`` is
 then high. After an error the lane leaves the stopping state when it is idle
 and tkd_sch has advanced its demodulator epoch, whichever comes last. After
 a lane reset it leaves when the reset level falls. The shared channels are
 never reset by a lane.
+
+Modules
+-------
+
+=================== ===========================================================
+Module              Contents
+=================== ===========================================================
+tkd_dma_input       FIFO pointers, group drops and end marks of every lane,
+                    record tokens and fields into the join FIFOs
+tkd_dma_join        join engine and merge of the record store
+tkd_dma_lane        one per lane: held descriptors, write candidate and
+                    position, stopping state
+tkd_dma_fetch       one per lane: fetch size and request, descriptor reads
+tkd_dma_store       one per lane: record store entries and burst numbers
+tkd_dma_complete    one per lane: completion order, ring indices, outstanding
+                    transactions and the completion word
+tkd_dma_write       weighted arbiter, AW and W channels
+tkd_dma_read        AR channel
+=================== ===========================================================
+
+Synthesis
+---------
+
+The flow of ``make synth TOP=tkd_dma`` (stock synthesis, then timing of the
+netlist at the slow corner before placement, ideal clock, no wires) gives
+143,832 cells (17 regfile macros) and 23,298 um2, with a worst setup slack of
+263 ps at 2,222 ps. The worst paths start at ``reg_dma_lane_reset``, which
+gates the write requests, and run through the write arbiter's grant into the
+32-bit completion sequence count. Placement, wires and clock skew are not
+included, so the slack is an upper bound.
 
 Ports
 -----

@@ -34,6 +34,12 @@ class BurstCollector {
 
     std::vector<Seen> bursts;
 
+    // a lane reset or an error leaves data without a record, and burst numbers restart
+    void drop_open() {
+        data_.clear();
+        data_error_.clear();
+    }
+
     unsigned data_bursts() const {
         unsigned count = 0;
         for (const Seen& seen : bursts) count += !seen.record.acquisition;
