@@ -193,9 +193,9 @@ void LaneModel::analyse() {
     const bool found = attempt.analysis.status == tkd_cyc::kOk;
     const bool first = !confirming_;
     attempt.rate_known = found && !first && tkd_sch::rate_agrees(first_rate_, attempt.analysis.rate);
-    attempts_.push_back(attempt);
 
-    // a first rate only schedules the confirming capture, without a failure or a record
+    // a first rate only schedules the confirming capture, without a failure or a record, so the attempt is the
+    // pair and is listed once, with the confirming capture
     if (found && first) {
         confirming_ = true;
         first_rate_ = attempt.analysis.rate;
@@ -207,6 +207,7 @@ void LaneModel::analyse() {
         return;
     }
     confirming_ = false;
+    attempts_.push_back(attempt);
     if (!attempt.rate_known) {
         fail(attempt.anchor, true);
         return;

@@ -104,7 +104,7 @@ struct Burst {
     std::vector<uint8_t> llr_bytes;
 };
 
-// one acquisition attempt from its capture start
+// one acquisition attempt from the start of its last capture, the confirming one after a first rate
 struct Attempt {
     unsigned epoch = 0;
     uint32_t capture_start = 0;
