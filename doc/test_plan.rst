@@ -75,14 +75,24 @@ tkd_psd
        the dip split, more carriers than entries, noise only
      - 
      - exists
-   * - ``psd_hysteresis``, ``psd_exact``, ``psd_long``, ``psd_reset``
+   * - ``psd_hysteresis``, ``psd_exact``, ``psd_exact_next``, ``psd_long``,
+       ``psd_reset``
      - on and off levels, bit-exact frames with gaps, enable drops and fcode
-       change, the longest period, reset in mid-accumulation and mid-pass
+       change (two random streams), the longest period, reset in
+       mid-accumulation and mid-pass
      - 
      - exists
    * - ``psd_reset_period_end``
      - a one-cycle reset in each of 25 cycles around the end of a period,
        every later pass against the model
+     - 
+     - exists
+   * - ``psd_reset_values``, ``psd_wide_4``, ``psd_wide_16``
+     - every table against the model and one entry per carrier within the
+       tolerances of ``psd_single``: the two carriers of 180 and 260 bins
+       of ``top_detect_reset_values`` at the reset values of PSD_CTRL.FCODE,
+       PSD_THRESHOLD and PSD_SHAPE, and the carrier of 874 bins of
+       ``top_detect_wide_4`` at 4 and 16 frames per period
      - 
      - exists
 
@@ -645,6 +655,12 @@ meets the threshold with that gain.
        residual within +-0.015, estimate within 6e-4 cycles per symbol
      - D13
      - exists
+   * - ``car_frequency_10db``, ``car_frequency_20db``
+     - frequency of the block for BPSK, QPSK, 8PSK, 16QAM and 64QAM over
+       1,024-symbol blocks, residual within the tkd_cyc line error, omega
+       within 6e-5 cycles per symbol at 10 dB and 4e-5 at 20 dB
+     - 
+     - exists
    * - ``car_cma_to_dd``
      - ACQ flag, label and class across decisions to a class, NONE and REJECT
      - 
@@ -1056,9 +1072,10 @@ these are model figures.
    * - ``demod_classify_residual``
      - BPSK, QPSK, 8PSK, 16QAM and 64QAM at 15 dB decide the class sent with
        the residual offset that the tkd_cyc page gives as the 95th percentile
-       of its line (1.3e-4, 6e-5 or 3e-5 of the symbol rate)
+       of its interpolated line at 15 dB (2.2e-6 for BPSK, 4.4e-6 for QPSK,
+       8e-6 for 8PSK, 1e-5 for the QAMs)
      - 
-     - exists, fails (see below)
+     - exists
    * - ``demod_acq_block_length``
      - every acquisition block holds N symbols, 28 blocks over seven classes
        and four rates
@@ -1113,11 +1130,12 @@ because recip and the shift both truncate, so tkd_cum marks the block SHORT
 and the attempt is rejected. ``demod_steady_no_reclass`` fails for 16APSK at
 3.1 samples per symbol, where ERROR requests come 512 to 11,347 symbols after
 a commit. ``demod_ber_20db`` fails for the same 16APSK lanes at SEED=7 with
-a bit error rate of 5.5e-2. In ``demod_classify_residual`` BPSK and QPSK are
-decided 8PSK and 16QAM and 64QAM are decided 32APSK. The phase loop is off
-during the acquisition block, so the constellation turns by the residual
-times N over the block, a quarter turn at 6e-5 and 4,096 symbols, and C20 and
-C40 average out. The tkd_cum figures assume a residual of at most 1e-5.
+a bit error rate of 5.5e-2. Before the x^n peaks of tkd_cyc were
+interpolated, ``demod_classify_residual`` ran at 1.3e-4, 6e-5 and 3e-5 of the
+symbol rate, and BPSK and QPSK were decided 8PSK and 16QAM and 64QAM 32APSK.
+The phase loop is off during the acquisition block, so the constellation
+turns by the residual times N over the block, and C20 and C40 average out.
+The tkd_cum figures assume a residual of at most 1e-5.
 
 The model takes a maximum burst boundary b as pending in tkd_cap for a
 request at q when b - 2,048 <= q. tkd_sch decides this from the writer
@@ -1342,13 +1360,13 @@ Top level
        PSD_SHAPE at reset, the table equal to the tkd_psd model, one entry per
        carrier within the tolerances of ``top_psd_detect``
      - 
-     - exists, fails (12 entries)
+     - exists
    * - ``top_detect_wide_4``, ``top_detect_wide_16``
      - one carrier of 874 bins at 37 dB, on 20 dB, off 6 dB and dip 8 dB, 4 and
        16 frames per period: one entry of the occupied bandwidth in each of
        three tables, tables equal to the model
      - 
-     - exist, ``top_detect_wide_4`` fails (16 entries)
+     - exist
    * - ``top_detect_merged``
      - two overlapping carriers reported as one entry. The lane tuned to it
        leaves ANALYSE for BACKOFF twice, never reaches RUN, counts two
@@ -1631,7 +1649,7 @@ tkd_cap was removed, because its line is gone.
 
 The table gives the result of each row in the last run of ``make ci`` on
 main, and for the tkd_sch rows in ``python3 scripts/mutants.py run --units
-sch`` on the branch that added the rate confirmation, on seed 1.
+sch``, on seed 1.
 
 .. list-table::
    :header-rows: 1

@@ -167,8 +167,8 @@ int test_global_reset(TopBench& bench) {
         bench.result.fail("write taken in cycle %ld after reset, expected 1", write_done.accept_cycle - bench.cycle0);
     }
     bench.result.count_check();
-    if (read_done.resp != kRespOkay || read_done.data != 256) {
-        bench.result.fail("SCH_SETTLE read in cycle 1: 0x%08x resp %d, expected the reset value 256", read_done.data,
+    if (read_done.resp != kRespOkay || read_done.data != 3072) {
+        bench.result.fail("SCH_SETTLE read in cycle 1: 0x%08x resp %d, expected the reset value 3072", read_done.data,
                           read_done.resp);
     }
     bench.result.check(write_done.resp == kRespOkay, "write in cycle 1 answered OKAY");
@@ -373,6 +373,9 @@ int test_one_lane_smoke(TopBench& bench) {
     start_psd(bench);
     bench.program(lane_addr(lane, 0x098), 0x3FF);
     bench.program(0x024, 1u << lane);
+
+    // bursts of 1,024 lane samples, so that a lane that stays in RUN closes two records within the run
+    bench.program(0x0A0, 1);
 
     RingHost& ring = enable_ring(bench, lane, 0x80F0000000ull, 5, 31, 0x8100000000ull, 1024);
 
