@@ -490,6 +490,13 @@ Expected indices, slot classes and record fields come from
        last delivered sample, with and without a pending boundary
      - 
      - exists
+   * - ``sch_overflow_class``
+     - after an overflow in RECLASS the cut burst keeps its class, while
+       STATUS.CLASS reads 0 from the end of the drain to the next decision
+       and the failure and acquisition records of the next attempts carry
+       CLASS 0
+     - 
+     - exists
    * - ``sch_drain_expire``, ``sch_halt_expire``
      - a lane in DRAIN, or paused for its block end, whose record token never
        comes gives a failed attempt, RESET to tkd_cap, a new epoch and a

@@ -901,8 +901,11 @@ Decisions of the built design
        with c the start of the last capture of the attempt (the confirming
        capture when there was one). The first capture of a confirmed or
        refused pair has no record of its own. CLASS is the class in force
-       during the burst. Burst
-       numbers restart at zero with every demodulator epoch, as in tkd_llr.
+       during the burst. The class in force is cleared when a drain ends or
+       expires, so the failure and acquisition records of the attempts
+       after an overflow carry CLASS 0, and STATUS.CLASS reads 0 until the
+       next decision. Burst numbers restart at zero with every demodulator
+       epoch, as in tkd_llr.
    * - Resume after a decision
      - RESUME is sent no earlier than 512 cycles after the lock of the block
        end, so that tkd_car has the fine offset of an APSK block ready

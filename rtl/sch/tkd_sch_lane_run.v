@@ -490,7 +490,7 @@ module tkd_sch_lane_run (
       end
 
       // settings cleared by the attempt control
-      if (tune_now || reset_end) begin
+      if (tune_now || reset_end || drain_exit || expire_reset) begin
         cls <= TKD_CLS_NONE;
       end
       if (reset_end) begin

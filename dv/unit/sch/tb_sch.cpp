@@ -1321,6 +1321,76 @@ int test_overflow_count(uint64_t seed, int argc, char** argv) {
     return finish(b, 16);
 }
 
+// an overflow in RECLASS ends the class in force, the next attempts carry none
+int test_overflow_class(uint64_t seed, int argc, char** argv) {
+    Bench b("sch_overflow_class", seed, argc, argv);
+    TbResult& r = b.result();
+    b.reset();
+    b.allow_overflow = true;
+    bool failing = false;
+    b.cyc_answer = [&](const CycJob&) {
+        CycAnswer a;
+        if (failing) a.status = 1;
+        return a;
+    };
+    const Bank bank = fixed_bank(1, 300);
+    b.commit(1, bank);
+    b.wait_for([&] { return b.state(1) == kRun; }, 300000, "lane 1 in RUN");
+    b.run(2000);
+    r.check(b.status_class(1) == CumAnswer{}.cls, "STATUS.CLASS in RUN");
+
+    // reclassification block, then the reader stops until the ring overflows
+    b.request_reclass(1, b.llr_epoch(1), b.cap[1].rd);
+    b.wait_for([&] { return b.state(1) == kReclass; }, 100, "RECLASS");
+    const unsigned epoch = b.llr_epoch(1);
+    const size_t record_mark = b.records.size();
+    b.stall_reader[1] = true;
+    b.wait_for([&] { return !b.overflows.empty() || b.state(1) != kReclass; }, 400000, "overflow in RECLASS");
+    r.check(!b.overflows.empty(), "ring overflow while the lane is in RECLASS");
+    if (b.overflows.empty()) return finish(b, 10);
+    failing = true;
+    b.stall_reader[1] = false;
+    b.wait_for([&] { return b.state(1) == kBackoff || b.state(1) == kCapture; }, 400000, "lane 1 leaves DRAIN");
+
+    // every state before the next admission
+    unsigned wrong_status = 0;
+    unsigned failures = 0;
+    b.wait_for([&] {
+        const unsigned state = b.state(1);
+        if ((state == kBackoff || state == kCapture || state == kAnalyse) && b.status_class(1) != 0) ++wrong_status;
+        for (size_t i = record_mark; i < b.records.size(); ++i)
+            if (b.records[i].second.lane == 1 && b.records[i].second.epoch != epoch) failures = 1;
+        return failures != 0;
+    }, 2000000, "failure record of the attempt after the overflow");
+    r.check(wrong_status == 0, "STATUS.CLASS reads none in BACKOFF, CAPTURE and ANALYSE after the overflow");
+    if (wrong_status) std::printf("  %u cycles with a class in force before admission\n", wrong_status);
+    failing = false;
+    b.wait_for([&] { return b.state(1) == kRun; }, 2000000, "lane 1 in RUN again");
+    b.run(2000);
+
+    // the cut burst keeps the class, the later acquisition records carry none
+    unsigned cut = 0;
+    unsigned acquisitions = 0;
+    for (size_t i = record_mark; i < b.records.size(); ++i) {
+        const model::Record& seen = b.records[i].second;
+        if (seen.lane != 1) continue;
+        if (seen.epoch == epoch) {
+            ++cut;
+            r.check(seen.cls == CumAnswer{}.cls && seen.error && !seen.acquisition, "record of the cut burst");
+            continue;
+        }
+        r.check(seen.acquisition, "only acquisition records after the overflow");
+        r.check(seen.cls == 0, "acquisition record after the overflow carries no class");
+        if (seen.cls != 0 || !seen.acquisition) print_record("seen", seen);
+        ++acquisitions;
+    }
+    std::printf("  %u records of the cut epoch %u, %u acquisition records after it\n", cut, epoch, acquisitions);
+    r.check(cut >= 1, "record of the burst cut by the overflow");
+    r.check(acquisitions >= 2, "failure and acquisition records after the overflow");
+    r.check(b.status_class(1) == CumAnswer{}.cls, "STATUS.CLASS of the new decision");
+    return finish(b, 12);
+}
+
 // a record token that never comes ends DRAIN after 2^22 cycles
 int test_drain_expire(uint64_t seed, int argc, char** argv) {
     Bench b("sch_drain_expire", seed, argc, argv);
@@ -1540,6 +1610,7 @@ int main(int argc, char** argv) {
     tests["sch_cum_abort"] = [&]() { return test_cum_abort(seed, argc, argv); };
     tests["sch_overflow_refused"] = [&]() { return test_overflow_refused(seed, argc, argv); };
     tests["sch_overflow_count"] = [&]() { return test_overflow_count(seed, argc, argv); };
+    tests["sch_overflow_class"] = [&]() { return test_overflow_class(seed, argc, argv); };
     tests["sch_drain_expire"] = [&]() { return test_drain_expire(seed, argc, argv); };
     tests["sch_halt_expire"] = [&]() { return test_halt_expire(seed, argc, argv); };
     tests["sch_ring_expire"] = [&]() { return test_ring_expire(seed, argc, argv); };

@@ -640,6 +640,7 @@ bool Bench::wait_for(const std::function<bool()>& done, uint64_t limit, const ch
 }
 
 unsigned Bench::state(int lane) const { return unsigned(field_of(top_->sch_reg_status, 32 * lane, 4)); }
+unsigned Bench::status_class(int lane) const { return unsigned(field_of(top_->sch_reg_status, 32 * lane + 4, 4)); }
 unsigned Bench::status_epoch(int lane) const {
     return unsigned(field_of(top_->sch_reg_status, 32 * lane + 24, 4));
 }

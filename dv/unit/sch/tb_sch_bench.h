@@ -226,6 +226,7 @@ public:
     // decoded outputs
     unsigned state(int lane) const;
     unsigned status_epoch(int lane) const;
+    unsigned status_class(int lane) const;
     bool admitted(int lane) const;
     unsigned ddc_epoch(int lane) const;
     unsigned llr_epoch(int lane) const;
