@@ -995,8 +995,8 @@ relative to the lane's page.
      - 13:12
      - RO
      - 0
-     - PSK order hint of the confirmed cyclic result, 0 until a rate is
-       confirmed
+     - PSK order hint of the cyclic result whose rate was taken, 0 until a
+       rate is taken
    * -
      -
      - REFUSE
@@ -1031,8 +1031,8 @@ relative to the lane's page.
      - 31:0
      - RO
      - 0
-     - confirmed symbol rate in force, Rs/(fs/D) x 2^32, 0 from a tuning
-       until a rate is confirmed
+     - symbol rate in force, Rs/(fs/D) x 2^32, 0 from a tuning until a
+       rate is taken
    * - 0x08C
      - OFFSET
      - VALUE
@@ -1040,7 +1040,7 @@ relative to the lane's page.
      - RO
      - 0
      - carrier offset removed by the front rotator, cycles per lane sample x
-       2^32, signed, 0 from a tuning until a rate is confirmed
+       2^32, signed, 0 from a tuning until a rate is taken
    * - 0x090
      - SNR
      - VALUE
@@ -1233,13 +1233,13 @@ Codes
    * - 2
      - CAPTURE
      - writing the C samples of the capture, or waiting for the confirming
-       capture after a first rate
+       capture after a first rate below the confirm level
    * - 3
      - ANALYSE
      - waiting for the cyclic result
    * - 4
      - ADMIT
-     - rate confirmed, waiting for calendar slots
+     - rate taken, waiting for calendar slots
    * - 5
      - ACQUIRE
      - demodulating blind, accumulating the acquisition block
@@ -1317,10 +1317,12 @@ Codes
      - fewer than two lane samples per symbol
    * - 4
      - CANDIDATE
-     - a first rate was found and a confirming capture follows
+     - a first rate below the confirm level was found and a confirming
+       capture follows
    * - 5
      - CONFIRMED
-     - the confirming capture gave the same rate, RATE holds it
+     - the first rate reached the confirm level, or the confirming capture
+       gave the same rate, and RATE holds it
    * - 6
      - MISMATCH
      - the confirming capture gave another rate, the attempt failed
@@ -1379,14 +1381,17 @@ LLR_SCALE and the radii from the boundary.
 Acquisition outcome
 ~~~~~~~~~~~~~~~~~~~
 
-Every acquisition attempt analyses two captures of the lane and uses a rate
-only when both give it within a relative 4.9e-4 (tkd_sch page, Rate
-confirmation). A rate of a single capture never reaches RATE, OFFSET, HINT
-or a record. Software sees the outcome of an attempt as follows:
+An acquisition attempt uses the rate of its first capture at once when the
+line quality of the cyclic result reaches the confirm level of the tkd_sch
+page (section Rate confirmation). A weaker first rate is used only when a
+confirming capture gives it again within a relative 4.9e-4, so such an
+attempt analyses two captures. A first rate below the
+confirm level never reaches RATE, OFFSET, HINT or a record. Software sees
+the outcome of an attempt as follows:
 
-* confirmed: STATUS.ANALYSIS is CONFIRMED, RATE and OFFSET hold the rate of
-  the second capture, STATE goes on to ADMIT, and the acquisition record
-  carries the same RATE;
+* rate taken: STATUS.ANALYSIS is CONFIRMED, RATE and OFFSET hold the rate of
+  the capture that gave it (the second one when there were two), STATE goes
+  on to ADMIT, and the acquisition record carries the same RATE;
 * failed before admission (an unknown rate, a mismatch, an abort or a late
   result): STATUS.ANALYSIS gives the cause, STATE is BACKOFF, CNT_RETRY
   counts the attempt, and one record is written with ACQUISITION and ERROR
@@ -1394,7 +1399,7 @@ or a record. Software sees the outcome of an attempt as follows:
   last capture of the attempt. EVENT.RESTART is set when the next attempt
   starts.
 
-RATE keeps a confirmed rate through later failures of the same tuning, and
+RATE keeps the rate taken through later failures of the same tuning, and
 is cleared by a tuning and a lane reset.
 
 A detection that covers two adjacent carriers gives an unknown rate

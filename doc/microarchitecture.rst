@@ -326,9 +326,9 @@ claims the strongest unclaimed detection, in fixed mode it uses the centre
 and bandwidth of its bank. Tuning sets the NCO word, the decimation D and the
 gain, restarts the lane's sample sequence at zero and advances its epoch, and
 the lane latches its floor and band power from tkd_psd. The first C lane
-samples are the capture. After the cyclic unit has measured the same rate on
-this capture and on a confirming one R lane samples later, the lane asks for
-calendar slots, and once admitted the demodulator reads its ring
+samples are the capture. When the cyclic unit finds the rate with a line
+quality at the confirm level, or finds the same rate again on a confirming
+capture R lane samples later, the lane asks for calendar slots, and once admitted the demodulator reads its ring
 from the anchor. tkd_car adapts blind while tkd_cum accumulates the
 acquisition block, and at the block end the lane pauses for the class
 decision, which is committed at that sample. LLRs start with the first symbol

@@ -348,9 +348,9 @@ Expected indices, slot classes and record fields come from
      - 
      - exists
    * - ``sch_lifecycle``
-     - one fixed lane from the commit to RUN: dcode and NCO word, RESTART
-       with c = 0 and a = c + A, the confirming RESTART at max(c + R, a) in
-       the next epoch, both cyclic jobs' fields, reciprocal input, BLOCK,
+     - one fixed lane from the commit to RUN, with a first rate below the
+       confirm level: dcode and NCO word, RESTART with c = 0 and a = c + A,
+       the confirming RESTART at max(c + R, a) in the next epoch, both cyclic jobs' fields, reciprocal input, BLOCK,
        BND (pause) and DEMOD in order at the model indices, RESUME, tkd_tim
        rate and recip, class and noise, calendar class, acquisition record
      - 
@@ -512,18 +512,36 @@ Expected indices, slot classes and record fields come from
      - the rate confirmation on the RTL with pairs of bit-true tkd_cyc model
        results: the 300 roll-off 0.05 captures of ``cyc_unknown_rate`` and
        the 300 captures at 6 dB of ``cyc_rate_accuracy``, each paired with an
-       independent capture of the same carrier. Every outcome, RATE, OFFSET
-       and HINT follows the rule, no wrong rate is confirmed, no rate shows
-       before a confirmation, and at least 95% of the 6 dB pairs are within
-       2.5e-4
+       independent capture of the same carrier. Both sets are held out from
+       the choice of the confirm level. Every outcome, the number of cyclic
+       jobs, RATE, OFFSET and HINT follow the rule, no wrong rate is taken,
+       no rate shows before it is taken, and at least 95% of the 6 dB pairs
+       are within 2.5e-4
      - 
      - exists
    * - ``sch_rate_mismatch``
-     - a first rate, its confirming capture at max(c + R, a) without
-       backoff or RESTART event, a mismatch just outside the tolerance as a
-       failure with a record of RATE 0, the retry with backoff, a match at
-       the edge of the tolerance, RATE, OFFSET and HINT of the second result,
-       and RATE, OFFSET and ANALYSIS cleared by a retune
+     - a first rate below the confirm level, its confirming capture at
+       max(c + R, a) without backoff or RESTART event, a mismatch just
+       outside the tolerance as a failure with a record of RATE 0, the retry
+       with backoff, a match at the edge of the tolerance, RATE, OFFSET and
+       HINT of the second result, and RATE, OFFSET and ANALYSIS cleared by a
+       retune
+     - 
+     - exists
+   * - ``sch_rate_certain``
+     - a first rate with QUAL at the confirm level (288) is taken with one
+       cyclic job and its acquisition record starts at the first capture,
+       while QUAL 287 and a negative QUAL take the confirming capture
+     - 
+     - exists
+   * - ``sch_confirm_level``
+     - run by ``make -C dv/unit/sch level``, not by ``run``. The confirm rule
+       on the bit-true tkd_cyc model for levels 234 to 320 on the selection
+       pairs (3,000 roll-off 0.05 pairs at 15 dB, 1,000 roll-off 0.2 to 0.35
+       pairs at 6 dB), then the chosen level on held-out pairs (3,000 and
+       1,000 of the same kinds, 300 roll-off 0.2 to 0.35 pairs at 15 dB).
+       At the chosen level no wrong rate is taken in any set and at least
+       95% of the 6 dB attempts are within 2.5e-4
      - 
      - exists
    * - ``sch_fixed_floor_late``

@@ -37,8 +37,8 @@ The state codes are those of STATUS.STATE on the interface page.
      - ANALYSE, the cyclic item is queued
    * - ANALYSE
      - the cyclic result arrives with the lane's epoch
-     - CAPTURE of the confirming capture for a first rate, ADMIT for a
-       confirmed rate, otherwise BACKOFF
+     - CAPTURE of the confirming capture for a first rate below the
+       confirm level, ADMIT for a rate taken, otherwise BACKOFF
    * - ADMIT
      - slots are granted, or the ring overflows
      - ACQUIRE, or BACKOFF
@@ -169,12 +169,19 @@ weights.
 Rate confirmation
 -----------------
 
-A single cyclic result can carry a wrong rate (a spurious line at roll-off
-0.05, tkd_cyc page), so a rate is used only when two captures of one
-acquisition attempt agree. The first result with status OK of an attempt is
-a candidate r1. The lane keeps it internally, ends the capture like a
-failure (END, then both epoch views advance when tkd_cap reports the lane
-drained) and starts a confirming capture at
+A single cyclic result can carry a wrong rate from a spurious line at
+roll-off 0.05 (tkd_cyc page), and such lines have a low line quality. The
+first result with status OK of an acquisition attempt is therefore used at
+once only when its line quality Q (the QUAL field of the result, signed)
+reaches the confirm level of 288 (4.5 in Q.6 log2, about 13.5 dB,
+``SCH_CONFIRM_QUAL``). The lane then takes its rate word, offset, roll-off
+bank and hint and goes on as the section Rate, bank and slot allocation
+says, with no added time.
+
+A first result with status OK below the confirm level is a candidate r1.
+The lane keeps it internally, ends the capture like a failure (END, then
+both epoch views advance when tkd_cap reports the lane drained) and starts a
+confirming capture at
 
 .. code-block:: none
 
@@ -195,28 +202,79 @@ it arrives before its anchor, and
    r1 - (r1 >> 11) <= r2 <= r1 + (r1 >> 11)
 
 a relative tolerance of 4.9e-4, twice the accuracy target of one capture.
-The lane then takes the rate word, offset, roll-off bank and hint of r2 and
-goes on as the section Rate, bank and slot allocation says. Any other
+The quality of r2 is not compared with the confirm level. The lane then
+takes the rate word, offset, roll-off bank and hint of r2. Any other
 outcome of the confirming job (another status, a mismatch, an abort or a
 result after the anchor) is a failure with x = c2 + A, or the next sample to
 be written for a late result, and the next attempt starts with a new first
 capture. An overflow, a retune, a RING expiry and a lane reset drop the
-candidate. Because a searching lane still asks for one cyclic item per
-capture and the confirming capture keeps the spacing R, the share and wait
-rules of the section Analysis scheduling of the microarchitecture page hold
-unchanged. An acquisition costs two cyclic jobs instead of one, and the
-confirming capture starts R lane samples after the first when R exceeds A.
-With the reset value of SCH_RETRY.PERIOD and weight 1, R is 2^18 >> dcode
-lane samples, about 2.3 ms at any D, so software that wants a faster
-acquisition sets a smaller PERIOD, down to the one that makes R equal to A.
+candidate.
 
-``make -C dv/unit/sch run`` (``sch_rate_confirm``) applies this rule with
-the bit-true tkd_cyc model to pairs of independent captures of one carrier.
-On the 300 roll-off 0.05 captures at 15 dB of ``cyc_unknown_rate`` the
-first captures give 296 unknown rates, 3 right ones and 1 wrong one, and no
-pair confirms a rate. On the 300 captures at 6 dB and roll-off 0.2 to 0.35 of
-``cyc_rate_accuracy``, 289 pairs (96.3%) confirm a rate within 2.5e-4, and
-the one second capture with a wrong rate is refused as a mismatch.
+The confirmation adds time only to an attempt whose first rate lies below
+the confirm level. Such an attempt costs two cyclic jobs, and its
+acquisition starts c2 - c lane samples later, which is R when R exceeds A.
+With the reset value of SCH_RETRY.PERIOD and weight 1, R is 2^18 >> dcode
+lane samples, about 2.3 ms at any D (about 1,050,000 cycles). Software that
+wants a faster confirmation sets a smaller PERIOD, down to the one that
+makes R equal to A. Because a searching lane still asks for one cyclic item
+per capture and the confirming capture keeps the spacing R, the share and
+wait rules of the section Analysis scheduling of the microarchitecture page
+hold unchanged.
+
+The level was chosen on the pairs of captures of ``make -C dv/unit/sch
+level`` (selection set) and is shown on other pairs by
+``sch_rate_confirm`` of ``make -C dv/unit/sch run`` (held-out set). Both
+use the bit-true tkd_cyc model at C = 8,192 and the reset rate threshold of
+234. A rate counts as wrong when its error exceeds 2.5e-3, and the share
+within 2.5e-4 is taken over all attempts, so an unknown rate counts as
+outside.
+
+On the selection pairs the wrong rates that pass the rate threshold have a
+line quality of at most 257 (11 of 3,000 roll-off 0.05 pairs), and 272 is
+the lowest level at which none is taken. The level is set 16 steps (0.75 dB)
+higher, at 288:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 12 12 12 12
+
+   * - Pairs (make target)
+     - Count
+     - Wrong
+     - Within 2.5e-4
+     - Unknown or mismatch
+     - Confirming captures
+   * - selection, roll-off 0.05, 15 dB (``level``)
+     - 3,000
+     - 0
+     - 16
+     - 2,984
+     - 12
+   * - selection, roll-off 0.2 to 0.35, 6 dB (``level``)
+     - 1,000
+     - 0
+     - 96.2%
+     - 38
+     - 119
+   * - held out, roll-off 0.05, 15 dB (``run``, ``sch_rate_confirm``)
+     - 300
+     - 0
+     - 3
+     - 297
+     - 1
+   * - held out, roll-off 0.2 to 0.35, 6 dB (``run``, ``sch_rate_confirm``)
+     - 300
+     - 0
+     - 97.0%
+     - 9
+     - 35
+
+The held-out rows were run on the RTL, and every outcome, RATE, OFFSET and
+HINT equals the rule applied to the model results. The one wrong single
+capture of the held-out roll-off 0.05 set (QUAL 243) takes the confirming
+capture, which gives no rate, so the attempt fails. A confirming capture is
+needed for 12% of the 6 dB first rates and for 12 of the 3,000 roll-off
+0.05 selection captures.
 
 STATUS.ANALYSIS (interface page) shows the outcome of the lane's last cyclic
 result:
@@ -236,10 +294,12 @@ result:
      - a result of the lane's epoch arrives with that status
    * - 4
      - CANDIDATE
-     - a first rate is found, the confirming capture follows
+     - a first rate below the confirm level is found, the confirming
+       capture follows
    * - 5
      - CONFIRMED
-     - the confirming result agrees, RATE holds its rate
+     - a first rate at or above the confirm level, or a confirming result
+       that agrees, is taken and RATE holds it
    * - 6
      - MISMATCH
      - the confirming result has status OK and another rate
@@ -250,11 +310,11 @@ result:
 Rate, bank and slot allocation
 ------------------------------
 
-A confirmed rate gives the rate word (Rs/(fs/D) x 2^32, which is also the
+A rate taken gives the rate word (Rs/(fs/D) x 2^32, which is also the
 Farrow step W in U2.30), the offset and the roll-off bank. tkd_sch sets the
 front rotator step to the offset, computes 1/W and asks for slots. RATE,
 OFFSET and HINT are written only here, and they read zero from every tuning
-and lane reset until the lane's next confirmed rate. 1/W in U1.15 comes from tkd_recip
+and lane reset until the lane takes its next rate. 1/W in U1.15 comes from tkd_recip
 (IN_W = 24) with the input x = rate >> 8, which gives M and E, as
 
 .. code-block:: none
@@ -429,8 +489,9 @@ token, and tkd_dma writes their record with zero symbols. The fields of a
 burst are sent when its end is known, at the lock of its boundary or at the
 decision for a block end.
 
-The acquisition burst starts at the capture start c of the confirming
-capture and ends at the block end e, so its record has FIRST_SEQ = c, SAMPLE_COUNT = e - c and
+The acquisition burst starts at the capture start c of the capture whose
+rate is taken (the confirming capture when there was one) and ends at the
+block end e, so its record has FIRST_SEQ = c, SAMPLE_COUNT = e - c and
 the timestamp T0 + D x c. The samples from the end of the capture to the
 anchor are counted although they were never stored. Every later burst of the
 epoch starts where the previous one ended.
@@ -833,6 +894,9 @@ rebuilt from the commands and the lane pulses of tkd_cap.
      - a lane's rate or offset changes to a value other than zero without
        STATUS.ANALYSIS CONFIRMED, or to a rate outside the tolerance of the
        first rate
+   * - ``a_rate_certain``
+     - a rate is taken without a confirming capture, and the cyclic result
+       two cycles before is not the lane's or its QUAL is below 288
 
 Decisions of the built design
 -----------------------------
@@ -931,7 +995,9 @@ Decisions of the built design
    * - Rate agreement
      - The bounds r1 - (r1 >> 11) and r1 + (r1 >> 11) are registered at the
        first result, and r2 is compared with them in the cycle after its
-       result. An overflow in that cycle fails the attempt as in ANALYSE.
+       result. A first rate at the confirm level registers the bounds 0
+       and 2^32 - 1 and takes the same path, so it also reaches RATE two
+       cycles after its result. An overflow in that cycle fails the attempt as in ANALYSE.
        STATUS is registered once more than RATE, so ANALYSIS shows CONFIRMED
        one cycle after RATE changes.
    * - Merged carriers

@@ -359,16 +359,29 @@ module tkd_sch_rate_chk (
     input logic [31:0] offset,
     input logic [ 2:0] analysis,
     input logic [31:0] confirm_low,
-    input logic [32:0] confirm_high
+    input logic [32:0] confirm_high,
+    input logic        result_valid,
+    input logic [15:0] result_quality
 );
 
   localparam logic [2:0] AN_CONFIRMED = 3'd5;
+  localparam logic signed [15:0] CONFIRM_LEVEL = 16'sd288;
+
+  logic window_open;
+  assign window_open = confirm_low == 32'd0 && confirm_high == {1'b0, 32'hFFFF_FFFF};
 
   a_rate_confirmed :
   assert property (@(posedge clk) disable iff (!rst_n)
     (rate != $past(rate) || offset != $past(offset)) && (rate != 32'd0 || offset != 32'd0)
       |-> analysis == AN_CONFIRMED && rate >= confirm_low && {1'b0, rate} <= confirm_high)
   else $error("tkd_sch: rate %08x offset %08x taken without a confirmation", rate, offset);
+
+  // a rate taken without a second capture comes from the result two cycles before, at the confirm level
+  a_rate_certain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rate != $past(rate) && rate != 32'd0 && window_open
+      |-> $past(result_valid, 2) && $signed($past(result_quality, 2)) >= CONFIRM_LEVEL)
+  else $error("tkd_sch: rate %08x taken at once without a result at the confirm level", rate);
 
 endmodule
 
@@ -379,5 +392,7 @@ bind tkd_sch_lane_ctl tkd_sch_rate_chk u_tkd_sch_rate_chk (
     .offset(offset),
     .analysis(analysis),
     .confirm_low(confirm_low),
-    .confirm_high(confirm_high)
+    .confirm_high(confirm_high),
+    .result_valid(cyc_mine),
+    .result_quality(cyc_result[79:64])
 );

@@ -62,8 +62,10 @@ localparam SCH_OFFSET_W = 32;
 localparam SCH_RECIP_IN_W = 24;
 localparam SCH_RECIP_TAG_W = 3;
 
-// rate confirmation, the second rate must lie within r1 >> 11 of the first
+// rate confirmation below the confirm level (line quality in Q.6 log2, 13.5 dB), the second rate must lie
+// within r1 >> 11 of the first
 localparam SCH_CONFIRM_SHIFT = 11;
+localparam [15:0] SCH_CONFIRM_QUAL = 16'd288;
 
 // STATUS.ANALYSIS codes, 1 to 3 and 7 are the tkd_cyc status codes
 localparam SCH_ANALYSIS_W = 3;

@@ -342,9 +342,13 @@ module tkd_sch_lane_ctl (
   wire rate_agrees;
   wire [SCH_RATE_W-1:0] cyc_rate;
   wire [SCH_RATE_W-1:0] cyc_rate_margin;
+  wire [TKD_CYR_QUAL_W-1:0] cyc_quality;
+  wire cyc_certain;
 
   assign cyc_rate = cyc_result[TKD_CYR_RATE_LSB+:TKD_CYR_RATE_W];
   assign cyc_rate_margin = cyc_rate >> SCH_CONFIRM_SHIFT;
+  assign cyc_quality = cyc_result[TKD_CYR_QUAL_LSB+:TKD_CYR_QUAL_W];
+  assign cyc_certain = !cyc_quality[TKD_CYR_QUAL_W-1] && (cyc_quality >= SCH_CONFIRM_QUAL);
   assign rate_agrees = (second_rate >= confirm_low) && ({1'b0, second_rate} <= confirm_high);
 
   // lane pulses of the epoch shown by tkd_cap
@@ -762,7 +766,7 @@ module tkd_sch_lane_ctl (
                 end else if (anchor_written) begin
                   analysis <= SCH_AN_ABORT;
                   fail_early(cap_wr_seq, 1'b1);
-                end else if (!idx_confirm) begin
+                end else if (!idx_confirm && !cyc_certain) begin
                   // first rate, ended like a failure but kept for the confirming capture
                   analysis <= SCH_AN_CANDIDATE;
                   confirm_low <= cyc_rate - cyc_rate_margin;
@@ -770,6 +774,11 @@ module tkd_sch_lane_ctl (
                   fail_early(anchor, 1'b1);
                   idx_confirm <= 1'b1;
                 end else begin
+                  // a first rate above the confirm level opens the window fully, so it is taken at once
+                  if (!idx_confirm) begin
+                    confirm_low <= {SCH_RATE_W{1'b0}};
+                    confirm_high <= {1'b0, {SCH_RATE_W{1'b1}}};
+                  end
                   second_rate <= cyc_rate;
                   second_offset <= cyc_result[TKD_CYR_OFFSET_LSB+:TKD_CYR_OFFSET_W];
                   second_bank <= cyc_result[TKD_CYR_BANK_LSB+:TKD_CYR_BANK_W];
@@ -993,6 +1002,6 @@ module tkd_sch_lane_ctl (
     end
   end
 
-  wire ctl_unused = ^{ring_sent, alloc_granted, cyc_result[TKD_CYR_SRC_LSB], cyc_result[TKD_CYR_QUAL_LSB+:TKD_CYR_QUAL_W]};
+  wire ctl_unused = ^{ring_sent, alloc_granted, cyc_result[TKD_CYR_SRC_LSB]};
 
 endmodule

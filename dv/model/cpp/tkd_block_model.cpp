@@ -192,11 +192,12 @@ void LaneModel::analyse() {
     attempt.analysis = tkd_cyc::analyse(capture_, job);
     const bool found = attempt.analysis.status == tkd_cyc::kOk;
     const bool first = !confirming_;
-    attempt.rate_known = found && !first && tkd_sch::rate_agrees(first_rate_, attempt.analysis.rate);
+    const bool certain = tkd_sch::rate_certain(attempt.analysis.quality);
+    attempt.rate_known = found && (first ? certain : tkd_sch::rate_agrees(first_rate_, attempt.analysis.rate));
 
-    // a first rate only schedules the confirming capture, without a failure or a record, so the attempt is the
-    // pair and is listed once, with the confirming capture
-    if (found && first) {
+    // a first rate below the confirm level only schedules the confirming capture, without a failure or a record,
+    // so the attempt is the pair and is listed once, with the confirming capture
+    if (found && first && !certain) {
         confirming_ = true;
         first_rate_ = attempt.analysis.rate;
         const uint32_t spacing = tkd_sch::retry_spacing(settings_.retry_period, bank_.weight_lane, tuning_.dcode);

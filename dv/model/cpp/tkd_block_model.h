@@ -104,13 +104,14 @@ struct Burst {
     std::vector<uint8_t> llr_bytes;
 };
 
-// one acquisition attempt from the start of its last capture, the confirming one after a first rate
+// one acquisition attempt from the start of its last capture, the confirming one after a first rate below the
+// confirm level
 struct Attempt {
     unsigned epoch = 0;
     uint32_t capture_start = 0;
     uint32_t anchor = 0;
     tkd_cyc::Result analysis;
-    // set only for a rate that the confirming capture repeated
+    // set for a first rate at the confirm level and for a rate that the confirming capture repeated
     bool rate_known = false;
     uint32_t recip = 0;
     uint32_t block_start = 0;

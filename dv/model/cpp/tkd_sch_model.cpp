@@ -69,6 +69,8 @@ uint32_t reject_index(uint32_t block_end, uint32_t cum_budget, unsigned dcode) {
     return block_end + ceil_div(512ull + 8ull * cum_budget, decimation(dcode));
 }
 
+bool rate_certain(int quality) { return quality >= kConfirmQuality; }
+
 bool rate_agrees(uint32_t first, uint32_t second) {
     const uint64_t margin = first >> kConfirmShift;
     return uint64_t(second) + margin >= first && second <= uint64_t(first) + margin;
@@ -76,10 +78,10 @@ bool rate_agrees(uint32_t first, uint32_t second) {
 
 uint32_t confirm_capture(uint32_t c, uint32_t anchor, uint32_t spacing) { return std::max(c + spacing, anchor); }
 
-unsigned analysis_code(unsigned status, bool late, bool first, uint32_t first_rate, uint32_t rate) {
+unsigned analysis_code(unsigned status, bool late, bool first, int quality, uint32_t first_rate, uint32_t rate) {
     if (status != 0) return status;
     if (late) return kAnAbort;
-    if (first) return kAnCandidate;
+    if (first) return rate_certain(quality) ? kAnConfirmed : kAnCandidate;
     return rate_agrees(first_rate, rate) ? kAnConfirmed : kAnMismatch;
 }
 

@@ -43,8 +43,9 @@ uint32_t backoff(uint32_t base, unsigned cap, unsigned failures, unsigned dcode)
 uint32_t next_capture(uint32_t c, uint32_t x, uint32_t spacing, uint32_t gap);
 uint32_t reject_index(uint32_t block_end, uint32_t cum_budget, unsigned dcode);
 
-// rate confirmation, a first rate is used only when a second capture repeats it
+// rate confirmation, a first rate below the confirm level is used only when a second capture repeats it
 constexpr unsigned kConfirmShift = 11;
+constexpr int kConfirmQuality = 288;
 enum Analysis : unsigned {
     kAnNone = 0,
     kAnLowQuality = 1,
@@ -55,11 +56,13 @@ enum Analysis : unsigned {
     kAnMismatch = 6,
     kAnAbort = 7
 };
+bool rate_certain(int quality);
 bool rate_agrees(uint32_t first, uint32_t second);
 uint32_t confirm_capture(uint32_t c, uint32_t anchor, uint32_t spacing);
 
-// STATUS.ANALYSIS after a result, first says whether it is the first result of the attempt
-unsigned analysis_code(unsigned status, bool late, bool first, uint32_t first_rate, uint32_t rate);
+// STATUS.ANALYSIS after a result, first says whether it is the first result of the attempt and quality is the
+// line quality of that result
+unsigned analysis_code(unsigned status, bool late, bool first, int quality, uint32_t first_rate, uint32_t rate);
 
 // reciprocal of the rate word in U1.15
 struct Recip {

@@ -8,7 +8,7 @@ TESTS := sch_model sch_lifecycle sch_admission_limit sch_admission_repack sch_re
 	sch_stale_result sch_lane_reset_close sch_global_reset sch_auto_claim \
 	sch_anchor sch_budget_abort sch_retry_reject sch_max_burst sch_max_burst_zero sch_handover sch_retry_share_dcode sch_reclass \
 	sch_drain_epoch sch_commit_lock sch_admission_buddy sch_axi_error sch_cum_abort sch_overflow_refused \
-	sch_overflow_count sch_overflow_class sch_drain_expire sch_halt_expire sch_ring_expire sch_rate_confirm sch_rate_mismatch \
+	sch_overflow_count sch_overflow_class sch_drain_expire sch_halt_expire sch_ring_expire sch_rate_confirm sch_rate_mismatch sch_rate_certain \
 	sch_fixed_floor_late sch_merged_carriers
 SOURCES := tb_sch.cpp tb_sch_bench.cpp tb_sch_rate.cpp
 # the bit-true tkd_cyc model and the capture generation of the tkd_cyc bench give the rate pairs
@@ -27,8 +27,14 @@ $(BUILD)/Vtkd_sch: $(wildcard $(TKD_RTL)/sch/*.v $(TKD_RTL)/common/*.v $(TKD_RTL
 		$(addprefix $(CURDIR)/,$(SOURCES)) $(MODEL_SOURCES)) \
 		> $(BUILD)/build.log 2>&1 || (tail -30 $(BUILD)/build.log; exit 1)
 
-.PHONY: run build
+.PHONY: run build level
 build: $(BUILD)/Vtkd_sch
+
+# the confirm level of the rate confirmation on selection and held-out pairs, about 30 minutes on two threads
+level: build
+	@mkdir -p $(BUILD)
+	@$(BUILD)/Vtkd_sch $(TKD_RUN_ARGS) +test=sch_confirm_level +threads=2 | tee $(BUILD)/sch_confirm_level.log
+	@grep -q '^PASS sch_confirm_level$$' $(BUILD)/sch_confirm_level.log
 
 # every test runs in its own process, so one crash fails only that test
 run:

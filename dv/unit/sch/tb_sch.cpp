@@ -1617,6 +1617,8 @@ int main(int argc, char** argv) {
     tests["sch_auto_claim"] = [&]() { return test_claim(seed, argc, argv); };
     tests["sch_rate_confirm"] = [&]() { return test_rate_confirm(seed, argc, argv); };
     tests["sch_rate_mismatch"] = [&]() { return test_rate_mismatch(seed, argc, argv); };
+    tests["sch_rate_certain"] = [&]() { return test_rate_certain(seed, argc, argv); };
+    tests["sch_confirm_level"] = [&]() { return test_confirm_level(seed, argc, argv); };
     tests["sch_fixed_floor_late"] = [&]() { return test_floor_late(seed, argc, argv); };
     tests["sch_merged_carriers"] = [&]() { return test_merged_carriers(seed, argc, argv); };
 

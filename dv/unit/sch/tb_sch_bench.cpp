@@ -497,7 +497,7 @@ void Bench::observe() {
         std::vector<uint32_t> w(3, 0);
         w[0] = a.rate;
         w[1] = a.offset;
-        w[2] = 0x1234u | (uint32_t(a.hint & 3) << 16) | (uint32_t(a.bank & 7) << 18) |
+        w[2] = (uint32_t(a.quality) & 0xFFFFu) | (uint32_t(a.hint & 3) << 16) | (uint32_t(a.bank & 7) << 18) |
                (uint32_t(status & 7) << 21) | (uint32_t(epoch & 15) << 25) | (uint32_t(lane & 7) << 29);
         if (status == 7) w[0] = w[1] = 0, w[2] &= ~0x1fffffu;
         return w;

@@ -81,6 +81,8 @@ struct CycAnswer {
     uint32_t offset = 0x01234567;
     unsigned bank = 2;
     unsigned hint = 0;
+    // a weak line by default, so that an attempt takes the confirming capture
+    int quality = 240;
     int epoch_delta = 0;
     uint32_t latency = 500;
 };

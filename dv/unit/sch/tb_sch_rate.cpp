@@ -2,7 +2,10 @@
 
 #include <cmath>
 #include <cstdio>
+#include <cstdlib>
+#include <cstring>
 #include <random>
+#include <thread>
 #include <vector>
 
 #include "tb_cyc_channel.h"
@@ -56,33 +59,47 @@ struct Pair {
 };
 
 // capture i of the tkd_cyc unit test with the same seed is the first capture of pair i, because the draws are
-// repeated in the same order. The second capture has its own symbols, noise and timing phase.
-std::vector<Pair> capture_pairs(uint64_t seed, double esn0_db, double alpha_low, double alpha_high, int count) {
+// repeated in the same order. The second capture has its own symbols, noise and timing phase. The first captures
+// are drawn in order, the rest runs on the given number of threads.
+std::vector<Pair> capture_pairs(uint64_t seed, double esn0_db, double alpha_low, double alpha_high, int count,
+                                unsigned threads = 1) {
     std::mt19937_64 rng(seed);
-    std::vector<Pair> pairs;
+    std::vector<CycCapture> firsts;
+    std::vector<tkd_cyc::Job> jobs;
     for (int i = 0; i < count; ++i) {
-        const CycCapture first = cyc_capture(rng, kCaptureLength, esn0_db, alpha_low, alpha_high);
+        firsts.push_back(cyc_capture(rng, kCaptureLength, esn0_db, alpha_low, alpha_high));
         tkd_cyc::Job job;
         job.clen = 2;
-        job.dcode = first.dcode;
-        job.bandwidth = first.bins;
+        job.dcode = firsts.back().dcode;
+        job.bandwidth = firsts.back().bins;
         job.lane = unsigned(rng() & 7);
         job.epoch = unsigned(rng() & 15);
-
-        std::mt19937_64 other(seed * 7919 + uint64_t(i));
-        const double tau = std::uniform_real_distribution<double>(0.0, 1.0)(other);
-        const double sps = 1.0 / first.rate;
-        const auto x = cyc_waveform(other, "QPSK", int(kCaptureLength / sps) + 60, sps, first.rolloff, esn0_db, tau,
-                                    first.offset);
-        std::vector<tkd_cyc::Sample> second(kCaptureLength);
-        for (int n = 0; n < kCaptureLength; ++n) second[n] = {cyc_quantize(x[n].real()), cyc_quantize(x[n].imag())};
-
-        Pair pair;
-        pair.first = tkd_cyc::analyse(first.samples, job);
-        pair.second = tkd_cyc::analyse(second, job);
-        pair.rate = first.rate;
-        pairs.push_back(pair);
+        jobs.push_back(job);
     }
+
+    std::vector<Pair> pairs(static_cast<size_t>(count));
+    auto work = [&](unsigned part) {
+        for (int i = int(part); i < count; i += int(threads)) {
+            const CycCapture& first = firsts[size_t(i)];
+            std::mt19937_64 other(seed * 7919 + uint64_t(i));
+            const double tau = std::uniform_real_distribution<double>(0.0, 1.0)(other);
+            const double sps = 1.0 / first.rate;
+            const auto x = cyc_waveform(other, "QPSK", int(kCaptureLength / sps) + 60, sps, first.rolloff, esn0_db,
+                                        tau, first.offset);
+            std::vector<tkd_cyc::Sample> second(kCaptureLength);
+            for (int n = 0; n < kCaptureLength; ++n)
+                second[n] = {cyc_quantize(x[n].real()), cyc_quantize(x[n].imag())};
+
+            Pair& pair = pairs[size_t(i)];
+            pair.first = tkd_cyc::analyse(first.samples, jobs[size_t(i)]);
+            pair.second = tkd_cyc::analyse(second, jobs[size_t(i)]);
+            pair.rate = first.rate;
+        }
+    };
+    std::vector<std::thread> pool;
+    for (unsigned part = 1; part < threads; ++part) pool.emplace_back(work, part);
+    work(0);
+    for (std::thread& thread : pool) thread.join();
     return pairs;
 }
 
@@ -93,14 +110,17 @@ CycAnswer answer_of(const tkd_cyc::Result& result) {
     answer.offset = result.offset;
     answer.bank = result.bank;
     answer.hint = result.hint;
+    answer.quality = result.quality;
     answer.latency = 300;
     return answer;
 }
 
 // STATUS.ANALYSIS that the page gives at the end of the attempt
 unsigned expected_analysis(const Pair& pair) {
-    if (pair.first.status != tkd_cyc::kOk) return model::analysis_code(pair.first.status, false, true, 0, 0);
-    return model::analysis_code(pair.second.status, false, false, pair.first.rate, pair.second.rate);
+    if (pair.first.status != tkd_cyc::kOk || model::rate_certain(pair.first.quality))
+        return model::analysis_code(pair.first.status, false, true, pair.first.quality, 0, 0);
+    return model::analysis_code(pair.second.status, false, false, pair.second.quality, pair.first.rate,
+                                pair.second.rate);
 }
 
 struct Tally {
@@ -112,6 +132,8 @@ struct Tally {
     int confirmed = 0;
     int differ = 0;
     int rate_shown = 0;
+    int second_captures = 0;
+    int first_ok = 0;
 };
 
 // one capture alone, as tkd_cyc reports it
@@ -138,6 +160,8 @@ Tally run_pairs(Bench& b, const std::vector<Pair>& pairs) {
         size_t records = 0;
         bool resetting = false;
         bool early = false;
+        uint64_t start_cycle = 0;
+        unsigned jobs = 0;
     };
     std::array<LaneRun, kLanes> runs{};
     Tally tally;
@@ -162,6 +186,7 @@ Tally run_pairs(Bench& b, const std::vector<Pair>& pairs) {
         runs[lane].pair = int(next);
         runs[lane].retries = count_of(b.retry_events, unsigned(lane));
         runs[lane].records = b.records.size();
+        runs[lane].start_cycle = b.cycle();
         Bank bank = lane_bank(lane, 300);
         bank.centre += unsigned(next) << 8;
         ++next;
@@ -200,8 +225,9 @@ Tally run_pairs(Bench& b, const std::vector<Pair>& pairs) {
             }
             if (confirmed_now) {
                 ++tally.confirmed;
-                const bool same = b.reg_rate(l) == pair.second.rate && b.tim_rate(l) == pair.second.rate &&
-                                  b.reg_offset(l) == pair.second.offset && b.hint(l) == pair.second.hint;
+                const tkd_cyc::Result& taken = model::rate_certain(pair.first.quality) ? pair.first : pair.second;
+                const bool same = b.reg_rate(l) == taken.rate && b.tim_rate(l) == taken.rate &&
+                                  b.reg_offset(l) == taken.offset && b.hint(l) == taken.hint;
                 if (!same) ++tally.differ;
                 const double error = rate_error(b.reg_rate(l), pair.rate);
                 tally.within += error <= kWithin;
@@ -214,6 +240,11 @@ Tally run_pairs(Bench& b, const std::vector<Pair>& pairs) {
                 if (record.lane != unsigned(l)) continue;
                 if (record.rate != 0 || record.offset != 0 || !record.acquisition || !record.error) ++tally.rate_shown;
             }
+            for (const CycJob& job : b.cyc_jobs)
+                if (job.lane == unsigned(l) && job.cycle >= run.start_cycle) ++run.jobs;
+            tally.second_captures += run.jobs > 1;
+            if (run.jobs != (pair.first.status == tkd_cyc::kOk && !model::rate_certain(pair.first.quality) ? 2 : 1))
+                ++tally.differ;
             b.lane_reset[l] = true;
             run.resetting = true;
             ++finished;
@@ -231,10 +262,49 @@ void print_single(const char* label, const Tally& t) {
 }
 
 void print_pairs(const char* label, const Tally& t) {
-    std::printf("  %s, pairs on the RTL: confirmed %d (within 2.5e-4 %d, %.1f%%, wrong %d), mismatch %d, unknown %d, "
-                "of %d; outcome differing from the rule %d, nonzero RATE or OFFSET before a confirmation %d\n",
+    std::printf("  %s, pairs on the RTL: rate taken %d (within 2.5e-4 %d, %.1f%%, wrong %d), mismatch %d, unknown %d, "
+                "of %d; confirming captures %d; outcome differing from the rule %d, nonzero RATE or OFFSET before a "
+                "rate is taken %d\n",
                 label, t.confirmed, t.within, 100.0 * t.within / std::max(1, t.count), t.wrong, t.mismatch, t.unknown,
-                t.count, t.differ, t.rate_shown);
+                t.count, t.second_captures, t.differ, t.rate_shown);
+}
+
+// outcome of every pair under the confirm rule at a given level, from the model alone
+Tally rule_tally(const std::vector<Pair>& pairs, int level) {
+    Tally tally;
+    for (const Pair& pair : pairs) {
+        ++tally.count;
+        if (pair.first.status != tkd_cyc::kOk) {
+            ++tally.unknown;
+            continue;
+        }
+        ++tally.first_ok;
+        const tkd_cyc::Result* taken = &pair.first;
+        if (pair.first.quality < level) {
+            ++tally.second_captures;
+            if (pair.second.status != tkd_cyc::kOk) {
+                ++tally.unknown;
+                continue;
+            }
+            if (!model::rate_agrees(pair.first.rate, pair.second.rate)) {
+                ++tally.mismatch;
+                continue;
+            }
+            taken = &pair.second;
+        }
+        ++tally.confirmed;
+        const double error = rate_error(taken->rate, pair.rate);
+        tally.within += error <= kWithin;
+        tally.wrong += error > kWrong;
+    }
+    return tally;
+}
+
+void print_rule(const char* label, int level, const Tally& t) {
+    std::printf("  %s, level %d: rate taken %d (within 2.5e-4 %d, %.1f%%, wrong %d), mismatch %d, unknown %d, of %d; "
+                "confirming captures %d of %d first rates\n",
+                label, level, t.confirmed, t.within, 100.0 * t.within / std::max(1, t.count), t.wrong, t.mismatch,
+                t.unknown, t.count, t.second_captures, t.first_ok);
 }
 
 }  // namespace
@@ -383,6 +453,112 @@ int test_rate_mismatch(uint64_t seed, int argc, char** argv) {
     r.check(b.reg_rate(lane) == 0 && b.reg_offset(lane) == 0 && b.analysis(lane) == model::kAnNone,
             "RATE, OFFSET and ANALYSIS zero after a tuning");
     return finish(b, 25);
+}
+
+// the confirm level: outcomes on the selection pairs for a range of levels, then the chosen level on held-out pairs
+int test_confirm_level(uint64_t seed, int argc, char** argv) {
+    Bench b("sch_confirm_level", seed, argc, argv);
+    TbResult& r = b.result();
+    unsigned threads = 2;
+    for (int i = 1; i < argc; ++i)
+        if (std::strncmp(argv[i], "+threads=", 9) == 0) threads = unsigned(std::max(1, std::atoi(argv[i] + 9)));
+
+    struct Set {
+        const char* label;
+        uint64_t seed;
+        double esn0_db;
+        double alpha_low;
+        double alpha_high;
+        int count;
+        bool held_out;
+    };
+    const Set sets[] = {{"selection, roll-off 0.05 at 15 dB", 101, 15.0, 0.05, 0.05, 3000, false},
+                        {"selection, roll-off 0.2 to 0.35 at 6 dB", 102, 6.0, 0.2, 0.35, 1000, false},
+                        {"held out, roll-off 0.05 at 15 dB", 201, 15.0, 0.05, 0.05, 3000, true},
+                        {"held out, roll-off 0.2 to 0.35 at 6 dB", 202, 6.0, 0.2, 0.35, 1000, true},
+                        {"held out, roll-off 0.2 to 0.35 at 15 dB", 203, 15.0, 0.2, 0.35, 300, true}};
+    const int levels[] = {234, 256, 272, 288, 304, 320};
+    for (const Set& set : sets) {
+        const std::vector<Pair> pairs =
+            capture_pairs(set.seed, set.esn0_db, set.alpha_low, set.alpha_high, set.count, threads);
+        for (int level : levels) {
+            if (set.held_out && level != model::kConfirmQuality) continue;
+            const Tally t = rule_tally(pairs, level);
+            print_rule(set.label, level, t);
+            if (level != model::kConfirmQuality) continue;
+            r.check(t.wrong == 0, "no wrong rate taken at the confirm level");
+            if (set.alpha_low > 0.1 && set.esn0_db < 10.0)
+                r.check(t.within >= 0.95 * t.count, "95% of the 6 dB attempts within 2.5e-4 at the confirm level");
+        }
+        std::fflush(stdout);
+    }
+    return b.result().finish(7);
+}
+
+// a first rate at the confirm level is taken without a second capture, one step below it is confirmed
+int test_rate_certain(uint64_t seed, int argc, char** argv) {
+    Bench b("sch_rate_certain", seed, argc, argv);
+    TbResult& r = b.result();
+    b.reset();
+    const int qualities[3] = {model::kConfirmQuality, model::kConfirmQuality - 1, -300};
+    const int lanes[3] = {1, 4, 6};
+    const uint32_t rate = 0x48000000u;
+    b.cyc_answer = [&](const CycJob& job) {
+        CycAnswer answer;
+        answer.rate = rate + job.lane;
+        answer.offset = 0x00200000u + job.lane;
+        answer.hint = 2;
+        for (int k = 0; k < 3; ++k)
+            if (job.lane == unsigned(lanes[k])) answer.quality = qualities[k];
+        return answer;
+    };
+    std::array<Bank, 3> banks;
+    for (int k = 0; k < 3; ++k) {
+        banks[k] = lane_bank(lanes[k], 300);
+        b.commit(lanes[k], banks[k]);
+    }
+
+    int shown = 0;
+    b.wait_for([&] {
+        for (int lane : lanes)
+            if (b.analysis(lane) != model::kAnConfirmed && (b.reg_rate(lane) != 0 || b.reg_offset(lane) != 0)) ++shown;
+        return b.state(lanes[0]) == kRun && b.state(lanes[1]) == kRun && b.state(lanes[2]) == kRun;
+    }, 600000, "three lanes in RUN");
+    b.run(2000);
+    r.check(shown <= 3, "RATE and OFFSET change at most one cycle before STATUS.ANALYSIS");
+
+    for (int k = 0; k < 3; ++k) {
+        const int lane = lanes[k];
+        const bool certain = k == 0;
+        const unsigned dcode = model::decimation_code(banks[k].bandwidth);
+        const uint32_t distance = model::anchor_distance(banks[k].clen, dcode, b.config.cyc_budget,
+                                                         b.config.anchor_spacing);
+        const uint32_t spacing = model::retry_spacing(b.config.retry_period, banks[k].weight, dcode);
+        const uint32_t capture = certain ? 0 : model::confirm_capture(0, distance, spacing);
+        unsigned jobs = 0;
+        for (const CycJob& job : b.cyc_jobs) jobs += job.lane == unsigned(lane);
+        std::printf("  lane %d, quality %d: %u cyclic jobs, acquisition capture at %u\n", lane, qualities[k], jobs,
+                    capture);
+        r.check(jobs == (certain ? 1u : 2u), certain ? "one capture at the confirm level" : "confirming capture below it");
+        r.check(b.analysis(lane) == model::kAnConfirmed && b.reg_rate(lane) == rate + unsigned(lane) &&
+                    b.reg_offset(lane) == 0x00200000u + unsigned(lane) && b.hint(lane) == 2,
+                "STATUS.ANALYSIS, RATE, OFFSET and HINT");
+        r.check(b.retry_events.empty() && b.restart_events.empty(), "no failure and no RESTART event");
+
+        const CapCommand* block = find_command(b, unsigned(lane), kOpBlock);
+        const uint32_t recip = model::recip_of_rate(rate + unsigned(lane));
+        const uint32_t start = model::acquisition_start(capture + distance, b.config.settle, recip);
+        const uint32_t end = model::block_end(start, banks[k].ncode, recip);
+        r.check(block && block->index == start, "acquisition block from the anchor of the capture that gave the rate");
+        const model::Record* acquisition = nullptr;
+        for (const auto& entry : b.records)
+            if (entry.second.lane == unsigned(lane)) acquisition = &entry.second;
+        r.check(acquisition && acquisition->acquisition && acquisition->token && acquisition->first_seq == capture &&
+                    acquisition->samples == end - capture && acquisition->rate == rate + unsigned(lane) &&
+                    acquisition->cls == 0,
+                "one acquisition record from the capture that gave the rate");
+    }
+    return finish(b, 16);
 }
 
 // a fixed lane tuned before the first published table takes the first floor once
