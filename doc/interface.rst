@@ -1394,10 +1394,8 @@ the outcome of an attempt as follows:
   on to ADMIT, and the acquisition record carries the same RATE;
 * failed before admission (an unknown rate, a mismatch, an abort or a late
   result): STATUS.ANALYSIS gives the cause, STATE is BACKOFF, CNT_RETRY
-  counts the attempt, and one record is written with ACQUISITION and ERROR
-  set, SAMPLE_COUNT, RATE and OFFSET zero, and FIRST_SEQ the start of the
-  last capture of the attempt. EVENT.RESTART is set when the next attempt
-  starts.
+  counts the attempt, and one record of the failure is written (Records).
+  EVENT.RESTART is set when the next attempt starts.
 
 RATE keeps the rate taken through later failures of the same tuning, and
 is cleared by a tuning and a lane reset.
@@ -1672,6 +1670,12 @@ as the group word above.
      - decimation of the burst, D = 4 << DCODE
 
 Bits 363 and 375 are zero.
+
+A failure before admission is recorded with ACQUISITION and ERROR set,
+SAMPLE_COUNT, SYMBOL_COUNT, RATE, OFFSET and CLASS zero, and FIRST_SEQ the
+start of the last capture of the attempt. No rate has been taken at that
+point, so RATE and OFFSET are zero even when the lane holds a rate from an
+earlier attempt of the same tuning.
 
 A record store entry normally holds one burst and closes at the burst's end.
 When a burst ends while only one entry of the lane's store is free, its
