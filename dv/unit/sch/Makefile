@@ -30,7 +30,8 @@ $(BUILD)/Vtkd_sch: $(wildcard $(TKD_RTL)/sch/*.v $(TKD_RTL)/common/*.v $(TKD_RTL
 .PHONY: run build level
 build: $(BUILD)/Vtkd_sch
 
-# the confirm level of the rate confirmation on selection and held-out pairs, about 30 minutes on two threads
+# the confirm level of the rate confirmation on selection and held-out pairs, 8,300 pairs of the bit-true tkd_cyc
+# model on two threads, which takes tens of minutes
 level: build
 	@mkdir -p $(BUILD)
 	@$(BUILD)/Vtkd_sch $(TKD_RUN_ARGS) +test=sch_confirm_level +threads=2 | tee $(BUILD)/sch_confirm_level.log
