@@ -221,9 +221,9 @@ per capture and the confirming capture keeps the spacing R, the share and
 wait rules of the section Analysis scheduling of the microarchitecture page
 hold unchanged.
 
-The level was chosen on the pairs of captures of ``make -C dv/unit/sch
-level`` (selection set) and is shown on other pairs by
-``sch_rate_confirm`` of ``make -C dv/unit/sch run`` (held-out set). Both
+The level was chosen on the selection pairs of ``make -C dv/unit/sch
+level`` and is shown on the held-out pairs of the same target and of
+``sch_rate_confirm`` in ``make -C dv/unit/sch run``. All
 use the bit-true tkd_cyc model at C = 8,192 and the reset rate threshold of
 234. A rate counts as wrong when its error exceeds 2.5e-3, and the share
 within 2.5e-4 is taken over all attempts, so an unknown rate counts as
@@ -256,6 +256,24 @@ higher, at 288:
      - 96.2%
      - 38
      - 119
+   * - held out, roll-off 0.05, 15 dB (``level``)
+     - 3,000
+     - 0
+     - 11
+     - 2,989
+     - 11
+   * - held out, roll-off 0.2 to 0.35, 6 dB (``level``)
+     - 1,000
+     - 0
+     - 95.7%
+     - 43
+     - 139
+   * - held out, roll-off 0.2 to 0.35, 15 dB (``level``)
+     - 300
+     - 0
+     - 100%
+     - 0
+     - 0
    * - held out, roll-off 0.05, 15 dB (``run``, ``sch_rate_confirm``)
      - 300
      - 0
@@ -269,12 +287,14 @@ higher, at 288:
      - 9
      - 35
 
-The held-out rows were run on the RTL, and every outcome, RATE, OFFSET and
-HINT equals the rule applied to the model results. The one wrong single
-capture of the held-out roll-off 0.05 set (QUAL 243) takes the confirming
+The ``level`` rows apply the rule to the model results. The two
+``sch_rate_confirm`` rows were run on the RTL, and every outcome, RATE,
+OFFSET and HINT equals the rule applied to the model results. The one wrong
+single capture of that roll-off 0.05 set (QUAL 243) takes the confirming
 capture, which gives no rate, so the attempt fails. A confirming capture is
-needed for 12% of the 6 dB first rates and for 12 of the 3,000 roll-off
-0.05 selection captures.
+needed for 12% to 14% of the 6 dB first rates, for none of the 300 first
+rates at 15 dB and roll-off 0.2 to 0.35, and for about half of the rare
+first rates at roll-off 0.05.
 
 STATUS.ANALYSIS (interface page) shows the outcome of the lane's last cyclic
 result:
