@@ -774,7 +774,7 @@ module tkd_sch_lane_ctl (
                   fail_early(anchor, 1'b1);
                   idx_confirm <= 1'b1;
                 end else begin
-                  // a first rate above the confirm level opens the window fully, so it is taken at once
+                  // a first rate at or above the confirm level opens the window fully, so it is taken at once
                   if (!idx_confirm) begin
                     confirm_low <= {SCH_RATE_W{1'b0}};
                     confirm_high <= {1'b0, {SCH_RATE_W{1'b1}}};
