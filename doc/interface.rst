@@ -996,7 +996,8 @@ relative to the lane's page.
      - 13:12
      - RO
      - 0
-     - PSK order hint of the last cyclic result
+     - PSK order hint of the cyclic result whose rate was taken, 0 until a
+       rate is taken
    * -
      -
      - REFUSE
@@ -1018,13 +1019,21 @@ relative to the lane's page.
      - RO
      - 0
      - lane epoch
+   * -
+     -
+     - ANALYSIS
+     - 30:28
+     - RO
+     - 0
+     - outcome of the lane's last cyclic result, codes below
    * - 0x088
      - RATE
      - VALUE
      - 31:0
      - RO
      - 0
-     - symbol rate in force, Rs/(fs/D) x 2^32
+     - symbol rate in force, Rs/(fs/D) x 2^32, 0 from a tuning until a
+       rate is taken
    * - 0x08C
      - OFFSET
      - VALUE
@@ -1032,7 +1041,7 @@ relative to the lane's page.
      - RO
      - 0
      - carrier offset removed by the front rotator, cycles per lane sample x
-       2^32, signed
+       2^32, signed, 0 from a tuning until a rate is taken
    * - 0x090
      - SNR
      - VALUE
@@ -1224,13 +1233,14 @@ Codes
      - enabled in auto mode, waiting for an unclaimed detection
    * - 2
      - CAPTURE
-     - writing the C samples of the capture
+     - writing the C samples of the capture, or waiting for the confirming
+       capture after a first rate below the confirm level
    * - 3
      - ANALYSE
      - waiting for the cyclic result
    * - 4
      - ADMIT
-     - rate known, waiting for calendar slots
+     - rate taken, waiting for calendar slots
    * - 5
      - ACQUIRE
      - demodulating blind, accumulating the acquisition block
@@ -1286,6 +1296,41 @@ Codes
      - the request moves or drops the ring while the previous ring of the
        lane is still being released
 
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 78
+
+   * - ANALYSIS
+     - Name
+     - Meaning
+   * - 0
+     - NONE
+     - no cyclic result since the last tuning or lane reset
+   * - 1
+     - LOW_QUALITY
+     - the rate line is below CYC_THRESHOLD.RATE, the rate is unknown
+   * - 2
+     - BANDWIDTH
+     - the rate line lies outside the range the bandwidth allows, as with
+       two merged carriers
+   * - 3
+     - LOW_SPS
+     - fewer than two lane samples per symbol
+   * - 4
+     - CANDIDATE
+     - a first rate below the confirm level was found and a confirming
+       capture follows
+   * - 5
+     - CONFIRMED
+     - the first rate reached the confirm level, or the confirming capture
+       gave the same rate, and RATE holds it
+   * - 6
+     - MISMATCH
+     - the confirming capture gave another rate, the attempt failed
+   * - 7
+     - ABORT
+     - the cyclic job was aborted or its result came after the anchor
+
 The class codes are those of ``tkd_defs.vh``: 0 none, 1 BPSK, 2 QPSK, 3 8PSK,
 4 16APSK, 5 32APSK, 6 16QAM, 7 64QAM and 15 reject. The hint codes are 0 none,
 1 two-fold, 2 four-fold and 3 eight-fold symmetry.
@@ -1333,6 +1378,44 @@ acquisition with a new epoch (with ENABLE 0 it stops). Every other change
 keeps timing and carrier lock. CLEN applies from the next capture, NCODE
 from the next block, the weights from the next scheduling decision, and
 LLR_SCALE and the radii from the boundary.
+
+Acquisition outcome
+~~~~~~~~~~~~~~~~~~~
+
+An acquisition attempt uses the rate of its first capture at once when the
+line quality of the cyclic result reaches the confirm level of the tkd_sch
+page (section Rate confirmation). A weaker first rate is used only when a
+confirming capture gives it again within a relative 4.9e-4, so such an
+attempt analyses two captures. A first rate below the
+confirm level never reaches RATE, OFFSET, HINT or a record. Software sees
+the outcome of an attempt as follows:
+
+* rate taken: STATUS.ANALYSIS is CONFIRMED, RATE and OFFSET hold the rate of
+  the capture that gave it (the second one when there were two), STATE goes
+  on to ADMIT, and the acquisition record carries the same RATE;
+* failed before admission (an unknown rate, a mismatch, an abort or a late
+  result): STATUS.ANALYSIS gives the cause, STATE is BACKOFF, CNT_RETRY
+  counts the attempt, and one record of the failure is written (Records).
+  EVENT.RESTART is set when the next attempt starts.
+
+RATE keeps the rate taken through later failures of the same tuning, and
+is cleared by a tuning and a lane reset.
+
+A detection that covers two adjacent carriers gives an unknown rate
+(BANDWIDTH or LOW_QUALITY) or a MISMATCH in nearly every attempt. The lane
+keeps its claim and retries with the growing backoff. Software that sees a
+lane in BACKOFF with CNT_RETRY rising and ANALYSIS BANDWIDTH can tune two
+lanes in fixed mode, one to each carrier. The record flag MERGED has another
+meaning (records joined in the record store).
+
+A lane in fixed mode tunes at once, also before PSD_FLOOR.VALID is 1. The
+floor sets the noise level of its class decisions and its SNR. A lane tuned
+before the first published table takes the floor of that table once, when
+PSD_FLOOR.VALID becomes 1, and keeps it to the end of the tuning. Decisions
+of blocks that start earlier use floor 0 after reset, so their noise
+correction and SNR (about 96 dB) are not meaningful. Software that needs
+them from the first decision enables tkd_psd and waits for PSD_FLOOR.VALID
+before the commit.
 
 Interrupt
 ~~~~~~~~~
@@ -1588,6 +1671,12 @@ as the group word above.
      - decimation of the burst, D = 4 << DCODE
 
 Bits 363 and 375 are zero.
+
+A failure before admission is recorded with ACQUISITION and ERROR set,
+SAMPLE_COUNT, SYMBOL_COUNT, RATE, OFFSET and CLASS zero, and FIRST_SEQ the
+start of the last capture of the attempt. No rate has been taken at that
+point, so RATE and OFFSET are zero even when the lane holds a rate from an
+earlier attempt of the same tuning.
 
 A record store entry normally holds one burst and closes at the burst's end.
 When a burst ends while only one entry of the lane's store is free, its

@@ -355,8 +355,9 @@ Expected indices, slot classes and record fields come from
      - 
      - exists
    * - ``sch_lifecycle``
-     - one fixed lane from the commit to RUN: dcode and NCO word, RESTART
-       with c = 0 and a = c + A, cyclic job fields, reciprocal input, BLOCK,
+     - one fixed lane from the commit to RUN, with a first rate below the
+       confirm level: dcode and NCO word, RESTART with c = 0 and a = c + A,
+       the confirming RESTART at max(c + R, a) in the next epoch, both cyclic jobs' fields, reciprocal input, BLOCK,
        BND (pause) and DEMOD in order at the model indices, RESUME, tkd_tim
        rate and recip, class and noise, calendar class, acquisition record
      - 
@@ -496,6 +497,13 @@ Expected indices, slot classes and record fields come from
        last delivered sample, with and without a pending boundary
      - 
      - exists
+   * - ``sch_overflow_class``
+     - after an overflow in RECLASS the cut burst keeps its class, while
+       STATUS.CLASS reads 0 from the end of the drain to the next decision
+       and the failure and acquisition records of the next attempts carry
+       CLASS 0
+     - 
+     - exists
    * - ``sch_drain_expire``, ``sch_halt_expire``
      - a lane in DRAIN, or paused for its block end, whose record token never
        comes gives a failed attempt, RESET to tkd_cap, a new epoch and a
@@ -505,6 +513,55 @@ Expected indices, slot classes and record fields come from
    * - ``sch_ring_expire``
      - a RING refused at the bound count gives a failed attempt and a new
        epoch, and a new bank is taken in BACKOFF
+     - 
+     - exists
+   * - ``sch_rate_confirm``
+     - the rate confirmation on the RTL with pairs of bit-true tkd_cyc model
+       results: the 300 roll-off 0.05 captures of ``cyc_unknown_rate`` and
+       the 300 captures at 6 dB of ``cyc_rate_accuracy``, each paired with an
+       independent capture of the same carrier. Both sets are held out from
+       the choice of the confirm level. Every outcome, the number of cyclic
+       jobs, RATE, OFFSET and HINT follow the rule, no wrong rate is taken,
+       no rate shows before it is taken, and at least 95% of the 6 dB pairs
+       are within 2.5e-4
+     - 
+     - exists
+   * - ``sch_rate_mismatch``
+     - a first rate below the confirm level, its confirming capture at
+       max(c + R, a) without backoff or RESTART event, a mismatch just
+       outside the tolerance as a failure with a record of RATE 0, the retry
+       with backoff, a match at the edge of the tolerance, RATE, OFFSET and
+       HINT of the second result, and RATE, OFFSET and ANALYSIS cleared by a
+       retune
+     - 
+     - exists
+   * - ``sch_rate_certain``
+     - a first rate with QUAL at the confirm level (288) is taken with one
+       cyclic job and its acquisition record starts at the first capture,
+       while QUAL 287 and a negative QUAL take the confirming capture
+     - 
+     - exists
+   * - ``sch_confirm_level``
+     - run by ``make -C dv/unit/sch level``, not by ``run``. The confirm rule
+       on the bit-true tkd_cyc model for levels 234 to 320 on the selection
+       pairs (3,000 roll-off 0.05 pairs at 15 dB, 1,000 roll-off 0.2 to 0.35
+       pairs at 6 dB), then the chosen level on held-out pairs (3,000 and
+       1,000 of the same kinds, 300 roll-off 0.2 to 0.35 pairs at 15 dB).
+       At the chosen level no wrong rate is taken in any set and at least
+       95% of the 6 dB attempts are within 2.5e-4
+     - 
+     - exists
+   * - ``sch_fixed_floor_late``
+     - a fixed lane committed before ``psd_floor_valid`` tunes at once, takes
+       the first valid floor once and holds it to RUN, and a retune with a
+       valid floor latches it and ignores later floors
+     - 
+     - exists
+   * - ``sch_merged_carriers``
+     - an auto lane on a detection of two carriers: BANDWIDTH, LOW_QUALITY
+       and a mismatch each give STATUS.ANALYSIS, BACKOFF, a record with
+       ACQUISITION and ERROR and no rate, and a RESTART event, while the lane
+       keeps its claim and tuning
      - 
      - exists
 

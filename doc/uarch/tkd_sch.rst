@@ -37,7 +37,8 @@ The state codes are those of STATUS.STATE on the interface page.
      - ANALYSE, the cyclic item is queued
    * - ANALYSE
      - the cyclic result arrives with the lane's epoch
-     - ADMIT when the rate is known, otherwise BACKOFF
+     - CAPTURE of the confirming capture for a first rate below the
+       confirm level, ADMIT for a rate taken, otherwise BACKOFF
    * - ADMIT
      - slots are granted, or the ring overflows
      - ACQUIRE, or BACKOFF
@@ -83,7 +84,14 @@ The decimation code is the largest dcode from 0 to 6 with W <= 512 >> dcode,
 and 0 when W exceeds 512 bins. This is the largest D = 4 << dcode with
 fs/D at least twice the occupied bandwidth. At the commit tkd_sch latches the
 floor and the entry's band power from tkd_psd (in fixed mode the band power
-is zero), and T0 = ``ddc_sch_adc_count`` of the following cycle. The lane
+is zero), and T0 = ``ddc_sch_adc_count`` of the following cycle. A lane
+tuned while ``psd_floor_valid`` is low (a fixed-mode commit before the first
+published table) takes ``psd_floor`` and PSD_CTRL.FCODE again in the first
+cycle in which ``psd_floor_valid`` is high, once per tuning, and holds them
+to the end of the tuning. A decision of a block that starts before then
+uses the floor of the tuning cycle, 0 after reset, and its noise and SNR
+are not meaningful. Fixed mode does not need tkd_psd, so a lane whose
+tkd_psd never publishes keeps floor 0. The lane
 sample sequence restarts at zero, so the capture of a new tuning starts at
 c = 0.
 
@@ -134,7 +142,7 @@ is known:
 
    * - Failure
      - x
-   * - unknown rate, job abort, discarded result
+   * - unknown rate, rate mismatch, job abort, discarded result
      - c + A, the anchor
    * - reject
      - e + ceil((512 + 8 x SCH_CUM_BUDGET) / D), where e is the block end
@@ -148,7 +156,8 @@ and occur only when a lane's own limits are broken. After an overflow the
 lane drains first, and if it is still in DRAIN when sample c' is written, the
 capture starts at the first sample written after the drain ends.
 
-Because every searching lane asks for analysis once per R lane samples, that
+Because every searching lane asks for analysis once per R lane samples
+(the confirming capture included), that
 is once per PERIOD / WEIGHT.LANE cycles, the analysis shares follow the
 weights whatever the traffic, provided R >= A for every searching lane and
 the cyclic unit is not saturated (the sum over searching lanes of
@@ -157,13 +166,175 @@ this, because a lane never has a second item queued. With weights 3 and 1 it
 would split 64 jobs 32 to 32, and lanes with different D would skew equal
 weights.
 
+Rate confirmation
+-----------------
+
+A single cyclic result can carry a wrong rate from a spurious line at
+roll-off 0.05 (tkd_cyc page), and such lines have a low line quality. The
+first result with status OK of an acquisition attempt is therefore used at
+once only when its line quality Q (the QUAL field of the result, signed)
+reaches the confirm level of 288 (4.5 in Q.6 log2, about 13.5 dB,
+``SCH_CONFIRM_QUAL``). The lane then takes its rate word, offset, roll-off
+bank and hint and goes on as the section Rate, bank and slot allocation
+says, with no added time.
+
+A first result with status OK below the confirm level is a candidate r1.
+The lane keeps it internally, ends the capture like a failure (END, then
+both epoch views advance when tkd_cap reports the lane drained) and starts a
+confirming capture at
+
+.. code-block:: none
+
+   c2 = max(c + R, a)
+
+where c is the capture start of the first capture, a its anchor and R the
+retry spacing of the section Retry timing. The backoff G is not added, the
+failure count is unchanged, and no record, RESTART event or CNT_RETRY count
+is produced. STATUS.STATE shows CAPTURE from the first result until the
+confirming capture is written. The confirming capture has its own anchor
+c2 + A, epoch and cyclic job, and queues one item like any capture.
+
+The result r2 of the confirming job confirms the rate when its status is OK,
+it arrives before its anchor, and
+
+.. code-block:: none
+
+   r1 - (r1 >> 11) <= r2 <= r1 + (r1 >> 11)
+
+a relative tolerance of 4.9e-4, twice the accuracy target of one capture.
+The quality of r2 is not compared with the confirm level. The lane then
+takes the rate word, offset, roll-off bank and hint of r2. Any other
+outcome of the confirming job (another status, a mismatch, an abort or a
+result after the anchor) is a failure with x = c2 + A, or the next sample to
+be written for a late result, and the next attempt starts with a new first
+capture. An overflow, a retune, a RING expiry and a lane reset drop the
+candidate.
+
+The confirmation adds time only to an attempt whose first rate lies below
+the confirm level. Such an attempt costs two cyclic jobs, and its
+acquisition starts c2 - c lane samples later, which is R when R exceeds A.
+With the reset value of SCH_RETRY.PERIOD and weight 1, R is 2^18 >> dcode
+lane samples, about 2.3 ms at any D (about 1,050,000 cycles). Software that
+wants a faster confirmation sets a smaller PERIOD, down to the one that
+makes R equal to A. Because a searching lane still asks for one cyclic item
+per capture and the confirming capture keeps the spacing R, the share and
+wait rules of the section Analysis scheduling of the microarchitecture page
+hold unchanged.
+
+The level was chosen on the selection pairs of ``make -C dv/unit/sch
+level`` and is shown on the held-out pairs of the same target and of
+``sch_rate_confirm`` in ``make -C dv/unit/sch run``. All
+use the bit-true tkd_cyc model at C = 8,192 and the reset rate threshold of
+234. A rate counts as wrong when its error exceeds 2.5e-3, and the share
+within 2.5e-4 is taken over all attempts, so an unknown rate counts as
+outside.
+
+On the selection pairs the wrong rates that pass the rate threshold have a
+line quality of at most 257 (11 of 3,000 roll-off 0.05 pairs), and 272 is
+the lowest level at which none is taken. The level is set 16 steps (0.75 dB)
+higher, at 288:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 12 12 12 12 12
+
+   * - Pairs (make target)
+     - Count
+     - Wrong
+     - Within 2.5e-4
+     - Unknown or mismatch
+     - Confirming captures
+   * - selection, roll-off 0.05, 15 dB (``level``)
+     - 3,000
+     - 0
+     - 16
+     - 2,984
+     - 12
+   * - selection, roll-off 0.2 to 0.35, 6 dB (``level``)
+     - 1,000
+     - 0
+     - 96.2%
+     - 38
+     - 119
+   * - held out, roll-off 0.05, 15 dB (``level``)
+     - 3,000
+     - 0
+     - 11
+     - 2,989
+     - 11
+   * - held out, roll-off 0.2 to 0.35, 6 dB (``level``)
+     - 1,000
+     - 0
+     - 95.7%
+     - 43
+     - 139
+   * - held out, roll-off 0.2 to 0.35, 15 dB (``level``)
+     - 300
+     - 0
+     - 100%
+     - 0
+     - 0
+   * - held out, roll-off 0.05, 15 dB (``run``, ``sch_rate_confirm``)
+     - 300
+     - 0
+     - 3
+     - 297
+     - 1
+   * - held out, roll-off 0.2 to 0.35, 6 dB (``run``, ``sch_rate_confirm``)
+     - 300
+     - 0
+     - 97.0%
+     - 9
+     - 35
+
+The ``level`` rows apply the rule to the model results. The two
+``sch_rate_confirm`` rows were run on the RTL, and every outcome, RATE,
+OFFSET and HINT equals the rule applied to the model results. The one wrong
+single capture of that roll-off 0.05 set (QUAL 243) takes the confirming
+capture, which gives no rate, so the attempt fails. A confirming capture is
+needed for 12% to 14% of the 6 dB first rates, for none of the 300 first
+rates at 15 dB and roll-off 0.2 to 0.35, and for about half of the rare
+first rates at roll-off 0.05.
+
+STATUS.ANALYSIS (interface page) shows the outcome of the lane's last cyclic
+result:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 72
+
+   * - Code
+     - Name
+     - Set when
+   * - 0
+     - NONE
+     - the lane tunes or leaves a lane reset
+   * - 1, 2, 3
+     - LOW_QUALITY, BANDWIDTH, LOW_SPS
+     - a result of the lane's epoch arrives with that status
+   * - 4
+     - CANDIDATE
+     - a first rate below the confirm level is found, the confirming
+       capture follows
+   * - 5
+     - CONFIRMED
+     - a first rate at or above the confirm level, or a confirming result
+       that agrees, is taken and RATE holds it
+   * - 6
+     - MISMATCH
+     - the confirming result has status OK and another rate
+   * - 7
+     - ABORT
+     - a result with status ABORT, or a result after the anchor, arrives
+
 Rate, bank and slot allocation
 ------------------------------
 
-A cyclic result with status OK gives the rate word (Rs/(fs/D) x 2^32, which
-is also the Farrow step W in U2.30), the offset and the roll-off bank. tkd_sch
-sets the front rotator step to the offset, computes 1/W and asks for slots.
-Any other status is an unknown rate. 1/W in U1.15 comes from tkd_recip
+A rate taken gives the rate word (Rs/(fs/D) x 2^32, which is also the
+Farrow step W in U2.30), the offset and the roll-off bank. tkd_sch sets the
+front rotator step to the offset, computes 1/W and asks for slots. RATE,
+OFFSET and HINT are written only here, and they read zero from every tuning
+and lane reset until the lane takes its next rate. 1/W in U1.15 comes from tkd_recip
 (IN_W = 24) with the input x = rate >> 8, which gives M and E, as
 
 .. code-block:: none
@@ -338,8 +509,9 @@ token, and tkd_dma writes their record with zero symbols. The fields of a
 burst are sent when its end is known, at the lock of its boundary or at the
 decision for a block end.
 
-The acquisition burst starts at the capture start c of its attempt and ends
-at the block end e, so its record has FIRST_SEQ = c, SAMPLE_COUNT = e - c and
+The acquisition burst starts at the capture start c of the capture whose
+rate is taken (the confirming capture when there was one) and ends at the
+block end e, so its record has FIRST_SEQ = c, SAMPLE_COUNT = e - c and
 the timestamp T0 + D x c. The samples from the end of the capture to the
 anchor are counted although they were never stored. Every later burst of the
 epoch starts where the previous one ended.
@@ -457,7 +629,8 @@ Per-lane buses are packed with lane 0 in the least significant field.
    * - ``sch_reg_status``
      - out
      - TKD_LANES x 32
-     - STATUS fields at their register positions, REFUSE bits zero
+     - STATUS fields at their register positions, REFUSE bits zero, with
+       ANALYSIS in bits 30:28
    * - ``sch_reg_rate``, ``sch_reg_offset``
      - out
      - TKD_LANES x 32
@@ -486,7 +659,8 @@ Per-lane buses are packed with lane 0 in the least significant field.
    * - ``psd_det_*``, ``psd_floor*``
      - in
      - as tkd_psd
-     - published detection table and floor
+     - published detection table, floor, and ``psd_floor_valid``, which
+       tells a lane tuned before the first table to take the first floor
    * - ``sch_ddc_*``
      - out
      - as tkd_ddc
@@ -638,9 +812,9 @@ built from three modules:
      - Contents
    * - ``tkd_sch_lane_ctl``
      - the steps from OFF to the grant and after the stream (TUNE, CAPTURE,
-       ANALYSE, ADMIT, BACKOFF, OFF and RESET), the bank in force, the
-       tuning and rate settings, the epochs, the failure count and the
-       index operands
+       ANALYSE, ADMIT, BACKOFF, OFF and RESET), the rate candidate and its
+       confirmation, the bank in force, the tuning and rate settings, the
+       epochs, the failure count and the index operands
    * - ``tkd_sch_lane_run``
      - the steps from the grant to the end of the drain (the acquisition
        block, DECIDE, RUN, RECLASS, DRAIN and the bounded waits), the
@@ -658,7 +832,8 @@ index, the slot release and the step that follows the stream). The
 sample index arithmetic (A, R, G, c', the acquisition block start, the
 block length and the reject distance) is one shared pipeline
 (``tkd_sch_idx``) that visits one lane per cycle, so every lane's results
-are refreshed once per eight cycles. The products PERIOD x RW[w] and
+are refreshed once per eight cycles. A lane operand bit marks the confirming
+capture, for which the pipeline forms G = 0. The products PERIOD x RW[w] and
 SETTLE.COUNT x recip are formed in one pipeline stage of two 16 x 17 and one
 16 x 16 multipliers instead of a shift-and-add, and N x recip is a shift. A
 lane uses the results only after 20 cycles without a change of its operands,
@@ -693,8 +868,9 @@ path then ran from ``psd_det_count`` through the claim search.
 Bound checker
 -------------
 
-``dv/checkers/tkd_sch_chk.sv`` binds ``tkd_sch_chk`` to ``tkd_sch`` and
-``tkd_sch_alloc_chk`` to ``tkd_sch_alloc``. Every property is a concurrent
+``dv/checkers/tkd_sch_chk.sv`` binds ``tkd_sch_chk`` to ``tkd_sch``,
+``tkd_sch_alloc_chk`` to ``tkd_sch_alloc`` and ``tkd_sch_rate_chk`` to every
+``tkd_sch_lane_ctl``. Every property is a concurrent
 assertion with the reset as disable condition. The phase of each lane is
 rebuilt from the commands and the lane pulses of tkd_cap.
 
@@ -734,6 +910,13 @@ rebuilt from the commands and the lane pulses of tkd_cap.
    * - ``a_slots_count``, ``a_slots_keep``
      - a lane's class does not hold its slot count, or a granted lane loses
        or changes its count without a release
+   * - ``a_rate_confirmed``
+     - a lane's rate or offset changes to a value other than zero without
+       STATUS.ANALYSIS CONFIRMED, or to a rate outside the tolerance of the
+       first rate
+   * - ``a_rate_certain``
+     - a rate is taken without a confirming capture, and the cyclic result
+       two cycles before is not the lane's or its QUAL is below 288
 
 Decisions of the built design
 -----------------------------
@@ -798,9 +981,15 @@ Decisions of the built design
        refused block end BND ends the burst like an AXI error.
    * - Records
      - A failure before admission gives FIRST_SEQ = c, SAMPLE_COUNT = 0,
-       ACQUISITION and ERROR set and TOKEN clear. CLASS is the class in force
-       during the burst. Burst
-       numbers restart at zero with every demodulator epoch, as in tkd_llr.
+       RATE = 0, OFFSET = 0, ACQUISITION and ERROR set and TOKEN clear,
+       with c the start of the last capture of the attempt (the confirming
+       capture when there was one). The first capture of a confirmed or
+       refused pair has no record of its own. CLASS is the class in force
+       during the burst. The class in force is cleared when a drain ends or
+       expires, so the failure and acquisition records of the attempts
+       after an overflow carry CLASS 0, and STATUS.CLASS reads 0 until the
+       next decision. Burst numbers restart at zero with every demodulator
+       epoch, as in tkd_llr.
    * - Resume after a decision
      - RESUME is sent no earlier than 512 cycles after the lock of the block
        end, so that tkd_car has the fine offset of an APSK block ready
@@ -816,13 +1005,31 @@ Decisions of the built design
        reset ended).
    * - Events
      - RESTART pulses at every RESTART except the first capture after a
-       tuning. LOCK pulses at the first class of every acquisition.
+       tuning and a confirming capture. LOCK pulses at the first class of every acquisition.
    * - T0
      - ``ddc_sch_adc_count`` in the cycle after the ``sch_ddc_commit``
        pulse.
    * - Status
      - STATUS.EPOCH shows the current view. ``sch_cum_gain`` is GAIN in
        force.
+   * - Rate agreement
+     - The bounds r1 - (r1 >> 11) and r1 + (r1 >> 11) are registered at the
+       first result, and r2 is compared with them in the cycle after its
+       result. A first rate at the confirm level registers the bounds 0
+       and 2^32 - 1 and takes the same path, so it also reaches RATE two
+       cycles after its result. An overflow in that cycle fails the attempt as in ANALYSE.
+       STATUS is registered once more than RATE, so ANALYSIS shows CONFIRMED
+       one cycle after RATE changes.
+   * - Merged carriers
+     - A lane tuned to a detection that covers two adjacent carriers
+       normally gets status BANDWIDTH or LOW_QUALITY, or a first rate that
+       the confirming capture does not repeat. Each attempt is then a
+       failure before admission. Software sees STATUS.ANALYSIS at 2, 1 or 6
+       and STATE BACKOFF, one record with ACQUISITION and ERROR set and
+       RATE zero per attempt, CNT_RETRY counting, and EVENT.RESTART at
+       every retry (an interrupt when enabled). The lane keeps its claim
+       and retries with the growing backoff until software retunes it. The
+       record flag MERGED is unrelated, it marks records joined by tkd_dma.
 
 Not built
 ---------

@@ -97,6 +97,7 @@ void LaneModel::tune(const LaneBank& bank, const Tuning& tuning, uint64_t t0) {
     next_seq_ = 0;
     epoch_ = (epoch_ + 1) & 15;
     failures_ = 0;
+    confirming_ = false;
     attempts_.clear();
     bursts_.clear();
 
@@ -189,9 +190,25 @@ void LaneModel::analyse() {
     job.rate_threshold = settings_.cyc_rate_threshold;
     job.hint_threshold = settings_.cyc_hint_threshold;
     attempt.analysis = tkd_cyc::analyse(capture_, job);
-    attempt.rate_known = attempt.analysis.status == tkd_cyc::kOk;
-    attempts_.push_back(attempt);
+    const bool found = attempt.analysis.status == tkd_cyc::kOk;
+    const bool first = !confirming_;
+    const bool certain = tkd_sch::rate_certain(attempt.analysis.quality);
+    attempt.rate_known = found && (first ? certain : tkd_sch::rate_agrees(first_rate_, attempt.analysis.rate));
 
+    // a first rate below the confirm level only schedules the confirming capture, without a failure or a record,
+    // so the attempt is the pair and is listed once, with the confirming capture
+    if (found && first && !certain) {
+        confirming_ = true;
+        first_rate_ = attempt.analysis.rate;
+        const uint32_t spacing = tkd_sch::retry_spacing(settings_.retry_period, bank_.weight_lane, tuning_.dcode);
+        capture_start_ = tkd_sch::confirm_capture(capture_start_, attempt.anchor, spacing);
+        capture_.clear();
+        epoch_ = (epoch_ + 1) & 15;
+        phase_ = Phase::kWait;
+        return;
+    }
+    confirming_ = false;
+    attempts_.push_back(attempt);
     if (!attempt.rate_known) {
         fail(attempt.anchor, true);
         return;
@@ -298,17 +315,14 @@ void LaneModel::fail(uint32_t known_at, bool before_admission) {
         burst.record.acquisition = true;
         burst.record.error = true;
 
-        // RATE and OFFSET are the values in force, those of the last admitted attempt of the tuning and zero
-        // before the first, because the rotator takes an offset only with a known rate
-        for (const Attempt& earlier : attempts_) {
-            if (!earlier.rate_known) continue;
-            burst.record.rate = earlier.analysis.rate;
-            burst.record.offset = earlier.analysis.offset;
-        }
+        // no rate is known, RATE and OFFSET are zero
+        burst.record.rate = 0;
+        burst.record.offset = 0;
         bursts_.push_back(burst);
     }
 
     ++failures_;
+    confirming_ = false;
     const uint32_t spacing = tkd_sch::retry_spacing(settings_.retry_period, bank_.weight_lane, tuning_.dcode);
     const uint32_t gap = tkd_sch::backoff(settings_.backoff_base, settings_.backoff_cap, failures_, tuning_.dcode);
     capture_start_ = tkd_sch::next_capture(capture_start_, known_at, spacing, gap);

@@ -104,12 +104,14 @@ struct Burst {
     std::vector<uint8_t> llr_bytes;
 };
 
-// one acquisition attempt from its capture start
+// one acquisition attempt from the start of its last capture, the confirming one after a first rate below the
+// confirm level
 struct Attempt {
     unsigned epoch = 0;
     uint32_t capture_start = 0;
     uint32_t anchor = 0;
     tkd_cyc::Result analysis;
+    // set for a first rate at the confirm level and for a rate that the confirming capture repeated
     bool rate_known = false;
     uint32_t recip = 0;
     uint32_t block_start = 0;
@@ -215,6 +217,8 @@ class LaneModel {
     uint32_t next_seq_ = 0;
     unsigned epoch_ = 0;
     unsigned failures_ = 0;
+    bool confirming_ = false;
+    uint32_t first_rate_ = 0;
 
     Phase phase_ = Phase::kIdle;
     uint32_t capture_start_ = 0;

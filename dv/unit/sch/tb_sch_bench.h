@@ -81,6 +81,8 @@ struct CycAnswer {
     uint32_t offset = 0x01234567;
     unsigned bank = 2;
     unsigned hint = 0;
+    // a weak line by default, so that an attempt takes the confirming capture
+    int quality = 240;
     int epoch_delta = 0;
     uint32_t latency = 500;
 };
@@ -178,6 +180,8 @@ public:
     // published table
     std::vector<tkd_sch::Detection> table;
     unsigned table_count = 0;
+    uint32_t floor = 0x180;
+    bool floor_valid = true;
 
     // analysis stand-ins
     std::function<CycAnswer(const CycJob&)> cyc_answer;
@@ -207,6 +211,7 @@ public:
     std::array<bool, kLanes> drop_tokens{};
     std::array<uint32_t, kLanes> end_read{};
     std::vector<std::pair<uint64_t, unsigned>> retry_events;
+    std::vector<std::pair<uint64_t, unsigned>> restart_events;
     std::vector<uint64_t> cyc_aborts;
     std::vector<std::pair<uint64_t, unsigned>> locks;
     std::vector<uint64_t> cum_aborts;
@@ -223,6 +228,7 @@ public:
     // decoded outputs
     unsigned state(int lane) const;
     unsigned status_epoch(int lane) const;
+    unsigned status_class(int lane) const;
     bool admitted(int lane) const;
     unsigned ddc_epoch(int lane) const;
     unsigned llr_epoch(int lane) const;
@@ -232,6 +238,11 @@ public:
     unsigned cum_epoch(int lane) const;
     unsigned car_cls(int lane) const;
     uint32_t tim_rate(int lane) const;
+    unsigned analysis(int lane) const;
+    uint32_t reg_rate(int lane) const;
+    uint32_t reg_offset(int lane) const;
+    unsigned hint(int lane) const;
+    uint32_t cum_floor(int lane) const;
     uint32_t tim_recip(int lane) const;
     uint32_t llr_noise(int lane) const;
     uint32_t ddc_nco(int lane) const;
