@@ -299,8 +299,10 @@ specified. They were worked through the same way as the review findings.
        following attempts carry the class committed before, not NONE, and
        STATUS.CLASS reads it in CAPTURE.
      - Medium
-     - None yet.
-     - ``top_corner_overflow_record`` (exists, fails)
+     - tkd_sch clears the class in force when a drain ends or expires, not
+       only at a tuning or a lane reset. The burst cut by the overflow keeps
+       its class.
+     - ``sch_overflow_class``, ``top_corner_overflow_record`` (exist)
    * - 26
      - tkd_psd measures a carrier only a few bins wide 2 to 3.5 bins too
        wide, and tkd_cyc searches the rate only between W/1.5 and W/0.95, so
@@ -315,3 +317,12 @@ specified. They were worked through the same way as the review findings.
        pass 1 of tkd_cyc rounding the squared magnitude of a low lane level
        away, which is not fixed.
      - ``cyc_narrow_rate``, ``cyc_narrow_accuracy`` (exist, fail)
+   * - 27
+     - DET_FLAGS marked an entry claimed only when a lane was tuned exactly
+       to its centre, while the interface allows half the entry's width. A
+       centre that moved by one bin between tables freed the entry, and
+       another auto lane took the carrier of a running lane.
+     - High
+     - The claim compares the distance between the tuned centre and the
+       entry centre with half the entry's width, rounded down.
+     - ``sch_claim_near``, ``top_corner_retune_record`` (exist)

@@ -487,6 +487,12 @@ Expected indices, slot classes and record fields come from
        ties to the lowest entry, NCO word and dcode of the entry, claim field
      - 
      - exists
+   * - ``sch_claim_near``
+     - an entry whose centre moves to exactly half its width (rounded down)
+       from the tuned centre of its lane stays claimed by that lane, and one
+       bin further it is free
+     - 
+     - exists
    * - ``sch_max_burst_zero``
      - SCH_MAX_BURST.LENGTH 0 places no maximum burst boundary, and a new
        LENGTH takes effect at the next lock

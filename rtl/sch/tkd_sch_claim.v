@@ -36,18 +36,33 @@ module tkd_sch_claim (
   output reg [SCH_DET_WIDTH_W-1:0] claim_width;
   output reg [D*SCH_CLAIM_W-1:0] sch_reg_claim;
 
-  // an entry is claimed while an auto lane is tuned to its centre
+  // an entry is claimed while an auto lane is tuned within half its width of its centre
   reg [D-1:0] claim_taken;
   reg [D*SCH_CLAIM_W-1:0] claim_next;
   integer ce;
   integer cl;
+
+  function claim_near;
+    input [SCH_DET_CENTRE_W-1:0] tuned;
+    input [SCH_DET_CENTRE_W-1:0] centre;
+    input [SCH_DET_WIDTH_W-2:0] half;
+    reg signed [SCH_DET_CENTRE_W:0] offset;
+    reg [SCH_DET_CENTRE_W:0] distance;
+    begin
+      offset = $signed({tuned[SCH_DET_CENTRE_W-1], tuned}) - $signed({centre[SCH_DET_CENTRE_W-1], centre});
+      distance = offset[SCH_DET_CENTRE_W] ? -offset : offset;
+      claim_near = distance <= {1'b0, half};
+    end
+  endfunction
 
   always @(*) begin
     claim_next = {D * SCH_CLAIM_W{1'b0}};
     for (ce = 0; ce < D; ce = ce + 1) begin
       for (cl = L - 1; cl >= 0; cl = cl - 1) begin
         if (lane_claimed[cl] && (ce < psd_det_count)
-            && (lane_claimed_centre[cl*SCH_DET_CENTRE_W+:SCH_DET_CENTRE_W] == psd_det_center[ce*SCH_DET_CENTRE_W+:SCH_DET_CENTRE_W])) begin
+            && claim_near(lane_claimed_centre[cl*SCH_DET_CENTRE_W+:SCH_DET_CENTRE_W],
+                          psd_det_center[ce*SCH_DET_CENTRE_W+:SCH_DET_CENTRE_W],
+                          psd_det_width[ce*SCH_DET_WIDTH_W+1+:SCH_DET_WIDTH_W-1])) begin
           claim_next[ce*SCH_CLAIM_W+:SCH_CLAIM_W] = {
             {(SCH_CLAIM_W - 1 - TKD_LANE_W) {1'b0}}, cl[TKD_LANE_W-1:0], 1'b1
           };

@@ -555,6 +555,58 @@ int test_claim(uint64_t seed, int argc, char** argv) {
     return finish(b, 9);
 }
 
+// an entry stays claimed while its lane is tuned within half its width of the centre, rounded down
+int test_claim_near(uint64_t seed, int argc, char** argv) {
+    Bench b("sch_claim_near", seed, argc, argv);
+    TbResult& r = b.result();
+    b.table = {{100, 300, 50}, {900, 200, 80}, {1700, 121, 80}, {2500, 60, 20}};
+    b.table_count = 4;
+    b.reset();
+    for (int l = 0; l < 2; ++l) {
+        Bank bank = fixed_bank(l, 0);
+        bank.automatic = true;
+        bank.centre = 0;
+        b.commit(l, bank);
+    }
+    b.wait_for([&] { return b.ddc_commits[0] && b.ddc_commits[1]; }, 20000, "two tunings");
+    std::array<int, model::kDetMax> claims;
+    claims.fill(-1);
+    const auto chosen = model::claim_entries(b.table, b.table_count, {0, 1}, claims);
+    r.check(chosen[0] >= 0 && chosen[1] >= 0, "both lanes hold an entry");
+    if (chosen[0] < 0 || chosen[1] < 0) return finish(b, 1);
+    const unsigned tuned[2] = {b.table[chosen[0]].centre, b.table[chosen[1]].centre};
+
+    auto flags = [&](int entry) { return unsigned((uint64_t(b.top().sch_reg_claim) >> (4 * entry)) & 15); };
+    auto expected = [&](int entry) {
+        const auto& d = b.table[entry];
+        for (unsigned l = 0; l < 2; ++l) {
+            if (std::abs(int(tuned[l]) - int(d.centre)) <= int(d.width / 2)) return 1u | (l << 1);
+        }
+        return 0u;
+    };
+    auto check_table = [&](const char* what) {
+        b.run(8);
+        for (int e = 0; e < 4; ++e) {
+            if (flags(e) != expected(e)) {
+                r.fail("%s: entry %d at %u width %u has claim %u, expected %u", what, e, b.table[e].centre,
+                       b.table[e].width, flags(e), expected(e));
+            }
+            r.count_check();
+        }
+    };
+
+    check_table("claimed table");
+    b.table[1].centre = 1000;
+    b.table[2].centre = 1640;
+    check_table("centres moved to the edge of half the width");
+    r.check(flags(1) != 0 && flags(2) != 0, "entries at the edge stay claimed");
+    b.table[1].centre = 1001;
+    b.table[2].centre = 1639;
+    check_table("centres moved past half the width");
+    r.check(flags(1) == 0 && flags(2) == 0, "entries past the edge are free");
+    return finish(b, 14);
+}
+
 struct Acquisition {
     unsigned dcode = 0;
     uint32_t capture = 0;
@@ -1621,6 +1673,7 @@ int main(int argc, char** argv) {
     tests["sch_confirm_level"] = [&]() { return test_confirm_level(seed, argc, argv); };
     tests["sch_fixed_floor_late"] = [&]() { return test_floor_late(seed, argc, argv); };
     tests["sch_merged_carriers"] = [&]() { return test_merged_carriers(seed, argc, argv); };
+    tests["sch_claim_near"] = [&]() { return test_claim_near(seed, argc, argv); };
 
     auto found = tests.find(test);
     if (found == tests.end()) {

@@ -116,6 +116,8 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | tkd_tim Farrow instant against the exact instant (1/W rule) | within 6 LSBs of mu | 3.1 LSBs | `make test` (`tim_farrow_instant`) |
 | tkd_car MER at Es/N0 20 dB from 2,500 symbols after the decision, every class | test threshold 19 dB | 19.13 dB or more on seeds 1 to 5 (64QAM 19.44 dB), lock within 500 symbols | `make test` (`car_lock_*`) |
 | tkd_car frequency of the block, 1,024-symbol blocks, residual within the tkd_cyc line error, BPSK to 64QAM | omega error below 6e-5 at 10 dB and 4e-5 at 20 dB cycles per symbol | at most 2.6e-5 at 10 dB and 1.4e-5 at 20 dB, seeds 1 to 5 | `make test` (`car_frequency_10db`, `car_frequency_20db`) |
+| tkd_sch rate confirmation on the RTL, held-out pairs, confirm level 288 | no wrong rate at roll-off 0.05, 95% within 2.5e-4 at 6 dB | 0 wrong of 300 at roll-off 0.05 and 15 dB, 97.0% of 300 at 6 dB (35 confirming captures) | `make test` (`sch_rate_confirm`) |
+| tkd_sch confirm level on bit-true tkd_cyc model pairs | as above | selection (seeds 101, 102): 0 wrong of 3,000, 96.2% of 1,000 at 6 dB; held out (seeds 201 to 203): 0 wrong of 3,000, 95.7% of 1,000 at 6 dB, 100% of 300 at 15 dB with no confirming capture | `make -C dv/unit/sch level` |
 | tkd_sch jobs over 64, weights 3 and 1, unknown rates only | within 3% of weight | 48 and 16 | `make test` (`sch_retry_weight_share`) |
 | tkd_sch wait of a requesting lane for its job | within seven job budgets (8,024 cycles here) | 6,719 cycles | `make test` (`sch_drr_wait`) |
 | tkd_sch DRAIN and paused lane whose record token never comes | restart at 2^22 cycles | failed attempt, new epoch and RESTART 4,194,304 cycles after DRAIN | `make test` (`sch_drain_expire`, `sch_halt_expire`) |
@@ -192,17 +194,21 @@ clocks and no wire load, so they say little about the routed design.
   requests 511 to 12,044 symbols after a commit in the model
   (`demod_steady_no_reclass`). Loading omega or a 12th-power start phase
   does not remove them, and the cause is not confirmed.
-- After a ring overflow in RECLASS the acquisition records of the following
-  attempts carry the class committed before, not NONE
-  (`top_corner_overflow_record`, design review finding 25).
 - `top_corner_retune_record` and `top_corner_carrier_during_retune` passed
   with SCH_SETTLE at 256 and fail at 3,072. Their commit times were chosen
   for the shorter acquisition, and whether the test or the design is at
   fault has not been analysed.
-- No rule in the lane keeps a wrong rate out of RATE and the records yet.
-  tkd_cyc alone gives 1 wrong rate in 300 roll-off 0.05 captures
-  (`cyc_unknown_rate`). Through `tkd_top` all 9 roll-off 0.05 captures came
-  back unknown, so the known-rate path at roll-off 0.05 is not exercised.
+- tkd_cyc alone gives 1 wrong rate in 300 roll-off 0.05 captures
+  (`cyc_unknown_rate`, kept as the measure of the cyclic unit). tkd_sch
+  takes a first rate whose line quality is 288 or more at once and confirms
+  a weaker one with a second capture, which adds about R lane samples
+  (about 2.3 ms at the reset PERIOD). The confirm level is a constant, not a
+  register, and does not follow a changed CYC_THRESHOLD.RATE. The worst
+  wrong line seen (quality 257) lies only 1.5 dB below it, spurious lines
+  were tested only at roll-off 0.05 and 15 dB, and the 6 dB held-out model
+  set reaches 95.7% against 95%. Through `tkd_top` all 9 roll-off 0.05
+  captures came back unknown, so the known-rate path at roll-off 0.05 is
+  not exercised there.
 - tkd_psd takes the window spreading out of its widths and tkd_cyc widens
   its rate window by 4 bins, so a narrow carrier's rate now lies inside the
   window (`cyc_narrow_rate`). Through the tkd_ddc model at unity GAIN,
