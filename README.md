@@ -126,7 +126,7 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | tkd_dma join FIFOs, three records of every lane back to back, every record merging | no overflow | none with four entries (the two-entry FIFOs overrun) | `make test` (`dma_join_crowd`) |
 | One lane in auto mode on a QPSK carrier through `tkd_top`, default tree | RUN with QPSK | QPSK in RUN with LOCK, RATE off by 2.2e-6 relative, two demodulated records | `make test` (`top_one_lane_smoke`) |
 | Use case 1 through `tkd_top`: one lane in auto mode per scenario, one seeded carrier per class and two low-rate carriers (3.3 to 31 Msym/s, D = 4 to 32, about 39 to 49 dB), three data bursts of 1,024 lane samples each | records and LLRs equal to the block model, the scenario's class committed | records and LLRs equal in all ten, class right in all ten (seed 1), and in the four that failed at SCH_SETTLE 256 also at SEED=3 | `make test` (`top_blind_lock_*`) |
-| Use case 2 through `tkd_top`: eight lanes in auto mode, one carrier each at 0.62 to 31 Msym/s (D = 4 to 256, all seven decimations), roll-off 0.1 to 0.29, unequal weights, 4K quotas filling the 32K pool | every lane in RUN with data, records and LLRs equal to the block model, no overflow, the carrier's class | seven lanes (D = 4 to 128) in RUN with records and LLRs equal to the block model, class right in five and wrong in two (seed 1); the D = 256 lane writes no record within 2.5 million beats since SCH_SETTLE resets to 3,072 (missed) | `make test` (`top_eight_auto`) |
+| Use case 2 through `tkd_top`: eight lanes in auto mode, one carrier each at 0.62 to 31 Msym/s (D = 4 to 256, all seven decimations), roll-off 0.1 to 0.29, unequal weights, 4K quotas filling the 32K pool | every lane in RUN with data, records and LLRs equal to the block model, no overflow, the carrier's class | all eight lanes (D = 4 to 256) stream by beat 4,036,036 of a 4.4 million-sample scenario with every record, LLR and SAMPLE_COUNT total equal to the block model, RATE within 4.9e-4 at C = 2,048; class right in six and wrong in two (seed 1, missed) | `make test` (`top_eight_auto`) |
 | Commit with QUOTA one unit below the quota rule, CLEN 0, 1 and 2 | refused with code QUOTA | refused, lane stays OFF, for all three | `make test` (`top_eight_auto`) |
 | Use case 2 isolation: six carriers (D = 4 to 32) alone and beside a pure-noise lane and a lane whose ring stalls for 14 bursts | the six rings bit-identical to the run without the two lanes | 370 completions and 137,808 buffer bytes identical, every lane of both runs equal to the block model; noise lane 4 failed attempts and no data; 14 stalled bursts in 4 records (the last merging 11), CNT_DROP 301 equal to the DROP_COUNT sum, RUN with LOCK throughout | `make test` (`top_eight_isolation`) |
 | Analysis shares through `tkd_top`, weights 3, 1, 2, 2, 1, 1, 4, 2, D = 4 to 16, five lanes on noise, the first 64 cyclic jobs of all lanes | within 3% of weight | 0.00% for every lane (the retry spacing is exactly periodic, so the engine is not saturated) | `make test` (`top_share_weights`) |
@@ -147,6 +147,7 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | tkd_psd from its reset values, two carriers of 180 and 260 bins, through `tkd_top` | one entry per carrier | 2 entries | `make test` (`top_detect_reset_values`, `psd_reset_values`) |
 | One 874-bin carrier at 37 dB, dip 8 dB, 4 and 16 frames per period | one entry in every table | one at 4 frames and one at 16 | `make test` (`top_detect_wide_4`, `top_detect_wide_16`, `psd_wide_4`, `psd_wide_16`) |
 | Roll-off 0.05, three carriers at 15, 20 and 25 dB, 9 captures through `tkd_top` | no wrong rate in RATE or a record | all 9 unknown, RATE 0 in the register and every record | `make test` (`top_detect_rolloff005`) |
+| Narrow carriers through `tkd_top`: 0.7 Msym/s at D = 128 and 0.38 Msym/s at D = 256, C = 8,192, SCH_SETTLE 512 | RATE within 2.5e-4 or unknown, never wrong | 0.7 Msym/s within 3.3e-5; 0.38 Msym/s reported OK 60% high in RATE and its records, equal to the block model (missed, design review finding 26) | `make test` (`top_narrow_rates`) |
 | 50 Msym/s QPSK, roll-off 0.35, Es/N0 28 dB, auto mode | DCODE by the dcode rule, RATE within 2.5e-4, QPSK in RUN | width 602 bins, DCODE 0, RATE off by 5.0e-7, QPSK in RUN, the first data burst carries RECLASS | `make test` (`top_acq_50msym`) |
 | QPSK whose occupied bandwidth lies on the dcode 0 to 1 boundary (256 bins), Es/N0 28 dB | as above | width 248, DCODE 1, RATE off by 1.5e-7, QPSK in RUN | `make test` (`top_acq_decimation_boundary`) |
 | Clean QPSK at 41.5 dB and 30 dB, 20,000 symbols after the decision | RUN without RECLASS | 20,390 and 20,389 symbols in RUN, no RECLASS (seed 1) | `make test` (`top_steady_41db`, `top_steady_30db`) |
@@ -180,9 +181,7 @@ clocks and no wire load, so they say little about the routed design.
 - Use case 2 is not met for classification. In `top_eight_auto` the seven
   lanes that stream equal the block model, but two carriers commit the wrong
   class at seed 1 (see `dv/known_issues.list` for the classes), and in the
-  block model the class of a lane changed with T0 moved by a few beats. The
-  D = 256 lane writes no record within the 2.5 million beats of the test
-  since the settle count grew to 3,072 symbols.
+  block model the class of a lane changed with T0 moved by a few beats.
 - Use case 3 is met for rising steps (`top_mod_steps_up`) but not for
   falling ones. In `top_mod_steps_down` the blocks after the steps to QPSK
   and BPSK decide 8PSK (C40 0.000, C20 at most 0.002), and steady 8PSK after
