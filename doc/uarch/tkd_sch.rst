@@ -972,8 +972,9 @@ Decisions of the built design
      - The current view advances when the drain starts and the demodulator
        view follows when it ends. A retune then advances both once more.
    * - Claims
-     - An entry is claimed while an enabled auto lane past TUNE is tuned to
-       its centre value, recomputed every cycle from the published table.
+     - An entry is claimed while an enabled auto lane past TUNE is tuned
+       within half the entry's width (rounded down) of its centre,
+       recomputed every cycle from the published table.
        Requests are served one at a time, lowest lane first, about eight
        cycles each.
    * - Reclassification refused
