@@ -56,6 +56,8 @@ module tkd_lane_traffic_chk (
     input logic [  7:0] sch_tim_replay
 );
 
+  import "DPI-C" function void tkd_invariant_stop();
+
   localparam logic [2:0] OP_RESTART = 3'd0;
   localparam logic [2:0] OP_RING = 3'd7;
 
@@ -152,12 +154,18 @@ module tkd_lane_traffic_chk (
   a_job_lane_cyc :
   assert property (@(posedge clk) disable iff (!rst_n)
     (cyc_running && cyc_sch_valid) |-> (cyc_sch_result[95:93] == cyc_lane))
-  else $error("tkd_lane_traffic: cyclic result of lane %0d for a job of lane %0d", cyc_sch_result[95:93], cyc_lane);
+  else begin
+    $error("tkd_lane_traffic: cyclic result of lane %0d for a job of lane %0d", cyc_sch_result[95:93], cyc_lane);
+    tkd_invariant_stop();
+  end
 
   a_job_lane_cum :
   assert property (@(posedge clk) disable iff (!rst_n)
     (cum_running && cum_sch_valid) |-> (cum_sch_result[55:53] == cum_lane))
-  else $error("tkd_lane_traffic: cumulant result of lane %0d for a job of lane %0d", cum_sch_result[55:53], cum_lane);
+  else begin
+    $error("tkd_lane_traffic: cumulant result of lane %0d for a job of lane %0d", cum_sch_result[55:53], cum_lane);
+    tkd_invariant_stop();
+  end
 
 endmodule
 
@@ -173,6 +181,8 @@ module tkd_lane_order_chk (
     input logic [ 2:0] cap_tim_lane,
     input logic [69:0] cap_tim_sample
 );
+
+  import "DPI-C" function void tkd_invariant_stop();
 
   logic [   7:0] seen;
   logic [  31:0] last_epoch;
@@ -217,7 +227,10 @@ module tkd_lane_order_chk (
 
   a_lane_order :
   assert property (@(posedge clk) disable iff (!rst_n) (live && same_epoch) |-> (sample_seq == want_seq))
-  else $error("tkd_lane_order: lane %0d sample %0d after %0d", cap_tim_lane, sample_seq, want_seq - 32'd1);
+  else begin
+    $error("tkd_lane_order: lane %0d sample %0d after %0d", cap_tim_lane, sample_seq, want_seq - 32'd1);
+    tkd_invariant_stop();
+  end
 
 endmodule
 

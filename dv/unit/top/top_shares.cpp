@@ -1,6 +1,8 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <cstdlib>
+#include <cstring>
 #include <vector>
 
 #include "top_lanes.h"
@@ -8,6 +10,15 @@
 #include "top_traffic.h"
 
 using namespace tkd;
+
+// a lane invariant that fails ends the process at once, because the bench runs on with assertion errors
+// and a broken invariant corrupts everything measured after it
+extern "C" void tkd_invariant_stop() {
+    const char* test = Verilated::commandArgsPlusMatch("test=");
+    if (test && *test) std::printf("FAIL %s\n", test + 6);
+    std::fflush(nullptr);
+    std::_Exit(1);
+}
 
 extern "C" void tkd_traffic_note(int kind, int lane, int a, int b, int c) {
     TrafficLog* log = active_traffic();
@@ -40,6 +51,7 @@ constexpr int kShareJobs = 64;
 
 struct ShareVariant {
     bool changed = false;
+    uint32_t period = kSharePeriod;
 };
 
 struct ShareRun {
@@ -51,7 +63,7 @@ void setup_shares(TopBench& bench, const Scenario& scenario, ShareRun& run, cons
     start_stream(bench, scenario);
     bench.program(kSchCycBudget, kCycBudget);
     bench.program(kSchBackoff, 4u << 24);
-    bench.program(kSchRetry, kSharePeriod);
+    bench.program(kSchRetry, variant.period);
     run.lanes.resize(8);
     for (int lane = 0; lane < 8; ++lane) {
         LaneRun& lr = run.lanes[lane];
@@ -69,9 +81,9 @@ long jobs_ended(const TrafficLog& traffic) { return long(traffic.of(kCycEnd).siz
 
 // attempt starts against c' = max(c + R, x) + G with G = 0 (tkd_sch, Retry timing)
 void check_attempts(TopBench& bench, const TrafficLog& traffic, const RingHost& ring, int lane, unsigned dcode,
-                    unsigned weight, long& checked) {
+                    unsigned weight, long& checked, uint32_t period = kSharePeriod) {
     const uint32_t a = anchor_distance(0, dcode, kCycBudget, kSpacing);
-    const uint32_t r = retry_spacing(kSharePeriod, weight, dcode);
+    const uint32_t r = retry_spacing(period, weight, dcode);
     const uint32_t d = 4u << dcode;
     const std::vector<TrafficEvent> restarts = traffic.of(kRestartCmd, lane);
     bench.result.count_check();
@@ -266,6 +278,182 @@ int test_share_weights(TopBench& bench) {
     check_invariants(*second.bench, second.traffic, rings_b, options);
     second.finish(bench);
     watch(bench, traffic);
+    return 0;
+}
+
+// analysis shares with the cyclic engine busy
+
+// a cyclic job ends at most 12,500 cycles after its start (tkd_cyc, Cycles)
+constexpr long kJobCycles = 12500;
+constexpr int kBusyJobs = 64;
+// about 15 minutes at 10,000 cycles per second. 64 jobs of a weight-1 lane need 64 periods, about
+// 29 million cycles, so the test stops short of them and says how far it got.
+constexpr long kBusyCycles = 9000000;
+
+// the shortest period, in steps of 1,024 cycles, with R >= A for every lane (tkd_sch, Retry timing)
+uint32_t busy_period() {
+    for (uint32_t period = 1024;; period += 1024) {
+        bool fits = true;
+        for (const FixedLane& spec : kShareLanes) {
+            const unsigned dcode = dcode_for(spec.bandwidth);
+            fits &= retry_spacing(period, spec.weight, dcode) >= anchor_distance(0, dcode, kCycBudget, kSpacing);
+        }
+        if (fits) return period;
+    }
+}
+
+struct JobSpan {
+    int lane;
+    long start;
+    long end;
+    long requested;
+};
+
+int test_share_busy(TopBench& bench) {
+    TrafficLog traffic;
+    watch(bench, traffic);
+    Scenario scenario = load_scenario(bench, "top_share_weights");
+    if (!scenario.loaded) return 1;
+
+    ShareVariant variant;
+    variant.period = busy_period();
+    double load = 0;
+    for (const FixedLane& spec : kShareLanes) load += double(spec.weight) * kJobCycles / variant.period;
+    std::printf("  SCH_RETRY.PERIOD %u cycles, offered engine load %.3f, all lanes start together\n", variant.period,
+                load);
+    ShareRun run;
+    setup_shares(bench, scenario, run, variant);
+    const long start = bench.cycle;
+
+    std::array<long, 8> ended{};
+    auto fewest = [&] {
+        ended.fill(0);
+        for (const TrafficEvent& e : traffic.of(kCycEnd)) ++ended[e.lane];
+        return *std::min_element(ended.begin(), ended.end());
+    };
+    // +share_cycles=N shortens the run on a loaded machine
+    long limit = kBusyCycles;
+    const char* arg = bench.context->commandArgsPlusMatch("share_cycles=");
+    if (arg && *arg) limit = std::atol(arg + std::strlen("+share_cycles="));
+    long reported = start;
+    while (bench.alive() && fewest() < kBusyJobs && bench.cycle - start < limit) {
+        refill_all(bench, run.lanes);
+        bench.ticks(65536);
+        if (bench.cycle - reported >= 1000000) {
+            reported = bench.cycle;
+            std::printf("  cycle %ld: jobs ended per lane", bench.cycle);
+            for (long jobs : ended) std::printf(" %ld", jobs);
+            std::printf("\n");
+        }
+    }
+    const long reached = fewest();
+    std::printf("  every lane ended at least %ld cyclic jobs by cycle %ld (%ld cycles after the commits, limit %ld)\n",
+                reached, bench.cycle, bench.cycle - start, limit);
+    bench.result.check(reached >= kBusyJobs, "every lane ended 64 cyclic jobs");
+
+    // jobs from the handshake to the result, each with the capture that queued it
+    const std::vector<TrafficEvent> starts = traffic.of(kCycStart);
+    const std::vector<TrafficEvent> ends = traffic.of(kCycEnd);
+    const std::vector<TrafficEvent> captured = traffic.of(kCaptureDone);
+    std::vector<JobSpan> jobs;
+    long aborted = 0;
+    for (std::size_t k = 0; k < starts.size() && k < ends.size(); ++k) {
+        bench.result.count_check();
+        if (starts[k].lane != ends[k].lane) {
+            bench.result.fail("job %zu: started for lane %d, ended for lane %d", k, starts[k].lane, ends[k].lane);
+        }
+        long requested = -1;
+        for (const TrafficEvent& c : captured) {
+            if (c.lane == starts[k].lane && c.cycle <= starts[k].cycle) requested = c.cycle;
+        }
+        jobs.push_back({starts[k].lane, starts[k].cycle, ends[k].cycle, requested});
+        aborted += ends[k].a == 0xFFFFFFFFu;
+    }
+    bench.result.check(aborted == 0, "no cyclic job aborted at its budget");
+
+    // shares up to the end of the job in which the last lane reached 64, or as many as every lane ended
+    const long target = std::min<long>(reached, kBusyJobs);
+    long window_end = 0;
+    std::array<long, 8> count{};
+    for (const JobSpan& job : jobs) {
+        if (++count[job.lane] == target) window_end = std::max(window_end, job.end);
+    }
+    bench.result.check(target > 0, "a job of every lane in the window");
+    std::array<long, 8> cycles{};
+    std::array<long, 8> in_window{};
+    long total = 0;
+    for (const JobSpan& job : jobs) {
+        if (job.start >= window_end) continue;
+        const long length = std::min(job.end, window_end) - job.start;
+        cycles[job.lane] += length;
+        in_window[job.lane] += 1;
+        total += length;
+    }
+    const long span = window_end - start;
+    std::printf("  window of %ld cycles, engine busy %.1f%% of it\n", span, span > 0 ? 100.0 * total / span : 0.0);
+    std::printf("  lane weight  D  expected  jobs    cycles  measured   error\n");
+    double worst_error = 0;
+    for (int lane = 0; lane < 8; ++lane) {
+        const double expected = kShareLanes[lane].weight / 16.0;
+        const double measured = total ? double(cycles[lane]) / double(total) : 0;
+        const double error = measured - expected;
+        worst_error = std::max(worst_error, std::fabs(error));
+        std::printf("  %4d %6u %3u %8.2f%% %5ld %9ld %8.2f%% %+6.2f%%\n", lane, kShareLanes[lane].weight,
+                    4u << dcode_for(kShareLanes[lane].bandwidth), 100 * expected, in_window[lane], cycles[lane],
+                    100 * measured, 100 * error);
+        bench.result.count_check();
+        if (std::fabs(error) > 0.03) {
+            bench.result.fail("lane %d: share %.2f%% against %.2f%%, beyond 3%%", lane, 100 * measured, 100 * expected);
+        }
+    }
+    std::printf("  worst share error %.2f%% (limit 3%%)\n", 100 * worst_error);
+
+    // queue depth from the capture written to the job start, and the worst wait
+    std::vector<std::pair<long, int>> edges;
+    long worst_wait = 0;
+    int worst_lane = -1;
+    long queued_jobs = 0;
+    for (const JobSpan& job : jobs) {
+        if (job.requested < 0) continue;
+        edges.push_back({job.requested, +1});
+        edges.push_back({job.start, -1});
+        queued_jobs += job.start - job.requested > 0;
+        if (job.start - job.requested > worst_wait) {
+            worst_wait = job.start - job.requested;
+            worst_lane = job.lane;
+        }
+    }
+    std::sort(edges.begin(), edges.end());
+    int depth = 0;
+    int deepest = 0;
+    for (const auto& edge : edges) {
+        depth += edge.second;
+        deepest = std::max(deepest, depth);
+    }
+    std::printf("  %ld of %zu jobs waited behind another, at most %d lanes waiting at once\n", queued_jobs, jobs.size(),
+                deepest);
+    bench.result.check(deepest >= 4, "requests of at least four lanes queued at once");
+    const long wait_bound = 7L * kCycBudget;
+    std::printf("  worst wait for a cyclic job %ld cycles (lane %d), bound seven budgets %ld cycles\n", worst_wait,
+                worst_lane, wait_bound);
+    bench.result.count_check();
+    if (worst_wait > wait_bound) bench.result.fail("lane %d waited %ld cycles for its job", worst_lane, worst_wait);
+
+    long attempts_checked = 0;
+    std::array<int, 8> dcodes{};
+    std::vector<RingHost*> rings;
+    for (int lane = 0; lane < 8; ++lane) {
+        dcodes[lane] = int(dcode_for(kShareLanes[lane].bandwidth));
+        check_attempts(bench, traffic, *run.lanes[lane].ring, lane, unsigned(dcodes[lane]), kShareLanes[lane].weight,
+                       attempts_checked, variant.period);
+        rings.push_back(run.lanes[lane].ring);
+    }
+    std::printf("  %ld retry captures at c' = max(c + R, x)\n", attempts_checked);
+    check_calendar(bench, traffic, dcodes);
+    InvariantOptions options;
+    options.one_tuning.fill(true);
+    for (int lane = 0; lane < 8; ++lane) options.capture_ring[lane] = committed_ring(lane);
+    check_invariants(bench, traffic, rings, options);
     return 0;
 }
 
@@ -533,6 +721,7 @@ int test_admission_repack(TopBench& bench) {
 }
 
 const TopTestAdd kShareWeights("top_share_weights", test_share_weights, 2600000, 200);
+const TopTestAdd kShareBusy("top_share_busy", test_share_busy, 9600000, 200);
 const TopTestAdd kAdmission("top_admission", test_admission, 3000000, 100);
 const TopTestAdd kAdmissionRepack("top_admission_repack", test_admission_repack, 2500000, 100);
 

@@ -531,6 +531,10 @@ inline void check_replay(TopBench& bench, const TrafficLog& traffic) {
     long worst_bound = 0;
     long worst_backlog = 0;
     long episodes = 0;
+    long least_margin = 1L << 60;
+    long margin_took = 0;
+    long margin_bound = 0;
+    int margin_sharing = 0;
     for (const TrafficEvent& off : traffic.of(kReplayOff)) {
         const long peak_cycle = off.cycle - long(off.b);
         // lanes in replay at some point of [peak, off]
@@ -558,9 +562,19 @@ inline void check_replay(TopBench& bench, const TrafficLog& traffic) {
             worst_bound = bound;
             worst_backlog = long(off.a);
         }
+        if (bound - took < least_margin) {
+            least_margin = bound - took;
+            margin_took = took;
+            margin_bound = bound;
+            margin_sharing = sharing;
+        }
     }
     std::printf("  replay: %ld episodes handed over to live, longest %ld cycles from a peak backlog of %ld samples "
                 "against a bound of %ld\n", episodes, worst, worst_backlog, worst_bound);
+    if (episodes) {
+        std::printf("  replay: least margin %ld cycles (%ld against %ld, k = %d)\n", least_margin, margin_took,
+                    margin_bound, margin_sharing);
+    }
     bench.result.check(episodes > 0, "replay episodes seen");
 }
 

@@ -1,0 +1,507 @@
+module tkd_lane_flow_chk (
+    input logic           clk,
+    input logic           rst_n,
+    input logic [    7:0] ddc_cap_valid,
+    input logic [  543:0] ddc_cap_data,
+    input logic [    7:0] sch_ddc_commit,
+    input logic           sch_cap_cmd_valid,
+    input logic [    2:0] sch_cap_cmd_op,
+    input logic [    2:0] sch_cap_cmd_lane,
+    input logic [    3:0] sch_cap_cmd_epoch,
+    input logic [    3:0] sch_cap_cmd_tune_epoch,
+    input logic [   31:0] sch_cap_cmd_anchor,
+    input logic           cap_tim_valid,
+    input logic [    2:0] cap_tim_lane,
+    input logic [   69:0] cap_tim_sample,
+    input logic [    7:0] cap_tim_ready,
+    input logic           tim_cap_pop,
+    input logic [    2:0] tim_cap_lane,
+    input logic [    7:0] sch_tim_replay,
+    input logic           sch_tim_cal_we,
+    input logic [    5:0] sch_tim_cal_slot,
+    input logic           sch_tim_cal_valid,
+    input logic [    2:0] sch_tim_cal_lane
+);
+
+  import "DPI-C" function void tkd_invariant_stop();
+
+  localparam logic [2:0] OP_RESTART = 3'd0;
+  localparam int SB_DEPTH = 32768;
+
+  // lane sample tags as tkd_ddc writes them
+  logic [ 7:0] ddc_seen;
+  logic [ 7:0] ddc_fresh;
+  logic [31:0] ddc_next_seq  [8];
+  logic [ 3:0] ddc_last_epoch[8];
+
+  // every sample tkd_ddc produced, by lane and sequence number modulo the largest ring
+  logic [31:0] sb_data [8][SB_DEPTH];
+  logic [31:0] sb_seq  [8][SB_DEPTH];
+  logic [ 3:0] sb_epoch[8][SB_DEPTH];
+
+  // per lane and demodulator epoch: anchor and tuning epoch of the RESTART that opened it
+  logic [15:0] opened      [8];
+  logic [31:0] open_anchor [8][16];
+  logic [ 3:0] open_tune   [8][16];
+
+  // next sample due at tkd_tim, by lane and epoch
+  logic [15:0] started     [8];
+  logic [31:0] out_next_seq[8][16];
+
+  // calendar as tkd_sch writes it, slot s in force while the slot counter is s
+  logic [63:0] cal_valid;
+  logic [ 2:0] cal_lane [64];
+  logic [ 5:0] slot;
+
+  // ring to tkd_tim
+  wire [ 3:0] out_sample_epoch = cap_tim_sample[67:64];
+  wire [31:0] out_sample_seq = cap_tim_sample[63:32];
+  wire [14:0] out_index = out_sample_seq[14:0];
+  wire        out_opened = opened[cap_tim_lane][out_sample_epoch];
+  wire        out_first = !started[cap_tim_lane][out_sample_epoch];
+  wire [31:0] out_want_seq = out_first ? open_anchor[cap_tim_lane][out_sample_epoch]
+                                       : out_next_seq[cap_tim_lane][out_sample_epoch];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ddc_seen <= '0;
+      ddc_fresh <= '0;
+      opened <= '{default: '0};
+      started <= '{default: '0};
+      cal_valid <= '0;
+      slot <= '0;
+    end else begin
+      slot <= slot + 6'd1;
+      for (int lane = 0; lane < 8; lane++) begin
+        if (sch_ddc_commit[lane]) ddc_fresh[lane] <= 1'b1;
+        if (ddc_cap_valid[lane]) begin
+          if (ddc_cap_data[lane*68+32+:32] == 32'd0) ddc_fresh[lane] <= 1'b0;
+          ddc_seen[lane] <= 1'b1;
+          ddc_last_epoch[lane] <= ddc_cap_data[lane*68+64+:4];
+          ddc_next_seq[lane] <= ddc_cap_data[lane*68+32+:32] + 32'd1;
+          sb_data[lane][ddc_cap_data[lane*68+32+:15]] <= ddc_cap_data[lane*68+:32];
+          sb_seq[lane][ddc_cap_data[lane*68+32+:15]] <= ddc_cap_data[lane*68+32+:32];
+          sb_epoch[lane][ddc_cap_data[lane*68+32+:15]] <= ddc_cap_data[lane*68+64+:4];
+        end
+      end
+
+      if (sch_cap_cmd_valid && sch_cap_cmd_op == OP_RESTART) begin
+        opened[sch_cap_cmd_lane][sch_cap_cmd_epoch] <= 1'b1;
+        started[sch_cap_cmd_lane][sch_cap_cmd_epoch] <= 1'b0;
+        open_anchor[sch_cap_cmd_lane][sch_cap_cmd_epoch] <= sch_cap_cmd_anchor;
+        open_tune[sch_cap_cmd_lane][sch_cap_cmd_epoch] <= sch_cap_cmd_tune_epoch;
+      end
+
+      if (cap_tim_valid) begin
+        started[cap_tim_lane][out_sample_epoch] <= 1'b1;
+        out_next_seq[cap_tim_lane][out_sample_epoch] <= out_sample_seq + 32'd1;
+      end
+
+      if (sch_tim_cal_we) begin
+        cal_valid[sch_tim_cal_slot] <= sch_tim_cal_valid;
+        cal_lane[sch_tim_cal_slot] <= sch_tim_cal_lane;
+      end
+    end
+  end
+
+  // adc to ring. A tuning restarts the sequence at zero, also when the epoch number has come round.
+  logic [7:0] ddc_order_ok;
+  always_comb begin
+    for (int lane = 0; lane < 8; lane++) begin
+      ddc_order_ok[lane] = !ddc_cap_valid[lane] || !ddc_seen[lane]
+          || (ddc_cap_data[lane*68+64+:4] == ddc_last_epoch[lane]
+              && ddc_cap_data[lane*68+32+:32] == ddc_next_seq[lane])
+          || ((ddc_cap_data[lane*68+64+:4] != ddc_last_epoch[lane] || ddc_fresh[lane])
+              && ddc_cap_data[lane*68+32+:32] == 32'd0);
+    end
+  end
+
+  a_ddc_sequence :
+  assert property (@(posedge clk) disable iff (!rst_n) &ddc_order_ok)
+  else begin
+    $error("tkd_lane_flow: tkd_ddc lane samples out of sequence (lanes 0x%02x)", ~ddc_order_ok);
+    tkd_invariant_stop();
+  end
+
+  a_demod_epoch_opened :
+  assert property (@(posedge clk) disable iff (!rst_n) cap_tim_valid |-> out_opened)
+  else begin
+    $error("tkd_lane_flow: lane %0d sample %0d of epoch %0d, which no RESTART opened", cap_tim_lane,
+              out_sample_seq, out_sample_epoch);
+    tkd_invariant_stop();
+  end
+
+  a_demod_sequence :
+  assert property (@(posedge clk) disable iff (!rst_n) cap_tim_valid && out_opened |-> out_sample_seq == out_want_seq)
+  else begin
+    $error("tkd_lane_flow: lane %0d epoch %0d delivers sample %0d, expected %0d (%s)", cap_tim_lane,
+              out_sample_epoch, out_sample_seq, out_want_seq, out_first ? "anchor" : "next");
+    tkd_invariant_stop();
+  end
+
+  // the assertion reads a registered result, because Verilator keeps a sampled copy of every array an
+  // assertion names and would copy the whole scoreboard each cycle
+  logic        sample_due;
+  logic        sample_match;
+  logic [ 2:0] sample_lane;
+  logic [31:0] sample_seq;
+  logic [31:0] sample_seen;
+  logic [31:0] sample_written;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sample_due <= 1'b0;
+    end else begin
+      sample_due <= cap_tim_valid && out_opened;
+      sample_match <= sb_seq[cap_tim_lane][out_index] == out_sample_seq
+          && sb_data[cap_tim_lane][out_index] == cap_tim_sample[31:0]
+          && sb_epoch[cap_tim_lane][out_index] == open_tune[cap_tim_lane][out_sample_epoch];
+      sample_lane <= cap_tim_lane;
+      sample_seq <= out_sample_seq;
+      sample_seen <= cap_tim_sample[31:0];
+      sample_written <= sb_data[cap_tim_lane][out_index];
+    end
+  end
+
+  a_demod_sample :
+  assert property (@(posedge clk) disable iff (!rst_n) sample_due |-> sample_match)
+  else begin
+    $error("tkd_lane_flow: lane %0d sample %0d reached tkd_tim as 0x%08x, tkd_ddc wrote 0x%08x for it", sample_lane,
+           sample_seq, sample_seen, sample_written);
+    tkd_invariant_stop();
+  end
+
+  // slots as tkd_sch wrote them. tkd_tim_chk checks the same rule against the calendar that tkd_tim received.
+  wire       slot_held = cal_valid[slot];
+  wire [2:0] slot_owner = cal_lane[slot];
+  wire       owner_ready = slot_held && cap_tim_ready[slot_owner];
+
+  a_slot_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) owner_ready |-> tim_cap_pop && tim_cap_lane == slot_owner)
+  else begin
+    $error("tkd_lane_flow: slot %0d of lane %0d taken by %s while its owner is ready", slot, slot_owner,
+              tim_cap_pop ? "another lane" : "no lane");
+    tkd_invariant_stop();
+  end
+
+  a_slot_spare :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tim_cap_pop && !(slot_held && tim_cap_lane == slot_owner) |-> sch_tim_replay[tim_cap_lane])
+  else begin
+    $error("tkd_lane_flow: lane %0d read in slot %0d of %s without being in replay", tim_cap_lane, slot,
+              slot_held ? "another lane" : "no lane");
+    tkd_invariant_stop();
+  end
+
+endmodule
+
+module tkd_lane_wait_chk (
+    input logic         clk,
+    input logic         rst_n,
+    input logic [ 23:0] reg_sch_cfg_cyc_budget,
+    input logic [ 11:0] reg_sch_cfg_cum_budget,
+    input logic [ 15:0] reg_sch_cfg_anchor_spacing,
+    input logic [ 11:0] reg_sch_cfg_handover,
+    input logic [  7:0] reg_sch_lane_reset,
+    input logic [  7:0] sch_ddc_commit,
+    input logic [  7:0] cap_sch_overflow,
+    input logic [  7:0] dma_sch_error,
+    input logic         sch_cap_cmd_valid,
+    input logic [  2:0] sch_cap_cmd_op,
+    input logic [  2:0] sch_cap_cmd_lane,
+    input logic [  7:0] cap_sch_capture_done,
+    input logic [ 31:0] cap_sch_epoch,
+    input logic [ 31:0] sch_tim_epoch,
+    input logic         sch_cyc_job_valid,
+    input logic         cyc_sch_job_ready,
+    input logic [ 24:0] sch_cyc_job,
+    input logic [  7:0] cum_sch_block_done,
+    input logic         sch_cum_job_valid,
+    input logic         cum_sch_job_ready,
+    input logic [  7:0] sch_cum_job,
+    input logic [127:0] cap_sch_backlog,
+    input logic [  7:0] sch_tim_replay
+);
+
+  import "DPI-C" function void tkd_invariant_stop();
+
+  localparam logic [2:0] OP_RESTART = 3'd0;
+  localparam logic [2:0] OP_END = 3'd5;
+  localparam logic [2:0] OP_RESET = 3'd6;
+  localparam int CUM_GUARD = 512;
+
+  // cyclic budget and spacing as latched at the capture start
+  logic [23:0] cyc_budget[8];
+  logic [15:0] spacing   [8];
+
+  logic [ 7:0] cyc_waiting;
+  logic [31:0] cyc_wait  [8];
+  logic [ 7:0] cum_waiting;
+  logic [31:0] cum_wait  [8];
+  logic [31:0] epoch_q;
+
+  wire cyc_take = sch_cyc_job_valid && cyc_sch_job_ready;
+  wire cum_take = sch_cum_job_valid && cum_sch_job_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cyc_waiting <= '0;
+      cum_waiting <= '0;
+      epoch_q <= '0;
+      cyc_budget <= '{default: '0};
+      spacing <= '{default: '0};
+    end else begin
+      epoch_q <= sch_tim_epoch;
+      if (sch_cap_cmd_valid && sch_cap_cmd_op == OP_RESTART) begin
+        cyc_budget[sch_cap_cmd_lane] <= reg_sch_cfg_cyc_budget;
+        spacing[sch_cap_cmd_lane] <= reg_sch_cfg_anchor_spacing;
+      end
+      for (int lane = 0; lane < 8; lane++) begin
+        cyc_wait[lane] <= cyc_wait[lane] + 32'd1;
+        cum_wait[lane] <= cum_wait[lane] + 32'd1;
+
+        // a reset, a retune, a restart or the end of the attempt takes the queued item away
+        if (reg_sch_lane_reset[lane] || sch_ddc_commit[lane] || cap_sch_overflow[lane] || dma_sch_error[lane]
+            || sch_tim_epoch[lane*4+:4] != epoch_q[lane*4+:4]
+            || (sch_cap_cmd_valid && sch_cap_cmd_lane == 3'(lane)
+                && (sch_cap_cmd_op == OP_RESTART || sch_cap_cmd_op == OP_END || sch_cap_cmd_op == OP_RESET))) begin
+          cyc_waiting[lane] <= 1'b0;
+          cum_waiting[lane] <= 1'b0;
+        end
+        if (cyc_take && sch_cyc_job[2:0] == 3'(lane)) cyc_waiting[lane] <= 1'b0;
+        if (cum_take && sch_cum_job[2:0] == 3'(lane)) cum_waiting[lane] <= 1'b0;
+
+        if (cap_sch_capture_done[lane] && cap_sch_epoch[lane*4+:4] == sch_tim_epoch[lane*4+:4]) begin
+          cyc_waiting[lane] <= 1'b1;
+          cyc_wait[lane] <= 32'd0;
+        end
+        if (cum_sch_block_done[lane]) begin
+          cum_waiting[lane] <= 1'b1;
+          cum_wait[lane] <= 32'd0;
+        end
+      end
+    end
+  end
+
+  // the spacing holds the arbitration cycles between the seven jobs (Microarchitecture, Anchor and quota)
+  logic [7:0] cyc_in_bound;
+  logic [7:0] cum_in_bound;
+  always_comb begin
+    for (int lane = 0; lane < 8; lane++) begin
+      cyc_in_bound[lane] = !cyc_waiting[lane]
+          || 64'(cyc_wait[lane]) <= 64'(7) * 64'(cyc_budget[lane]) + 64'(spacing[lane]);
+      cum_in_bound[lane] = !cum_waiting[lane]
+          || 64'(cum_wait[lane]) <= 64'(7) * 64'(reg_sch_cfg_cum_budget) + 64'(CUM_GUARD);
+    end
+  end
+
+  a_cyc_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) &cyc_in_bound)
+  else begin
+    $error("tkd_lane_wait: cyclic item of lanes 0x%02x queued beyond seven job budgets", ~cyc_in_bound);
+    tkd_invariant_stop();
+  end
+
+  a_cum_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) &cum_in_bound)
+  else begin
+    $error("tkd_lane_wait: cumulant item of lanes 0x%02x queued beyond seven job budgets", ~cum_in_bound);
+    tkd_invariant_stop();
+  end
+
+  // replay episodes, timed from the largest backlog. k counts every lane in replay since that peak,
+  // and the threshold is the lowest one written since, because software may lower it mid-episode.
+  logic [ 7:0] replay_q;
+  logic [15:0] peak      [8];
+  logic [31:0] since_peak[8];
+  logic [ 7:0] sharing   [8];
+  logic [11:0] threshold [8];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      replay_q <= '0;
+    end else begin
+      replay_q <= sch_tim_replay;
+      for (int lane = 0; lane < 8; lane++) begin
+        if (sch_tim_replay[lane] && (!replay_q[lane] || cap_sch_backlog[lane*16+:16] > peak[lane])) begin
+          peak[lane] <= cap_sch_backlog[lane*16+:16];
+          since_peak[lane] <= 32'd0;
+          sharing[lane] <= sch_tim_replay;
+          threshold[lane] <= reg_sch_cfg_handover;
+        end else begin
+          since_peak[lane] <= since_peak[lane] + 32'd1;
+          sharing[lane] <= sharing[lane] | sch_tim_replay;
+          if (reg_sch_cfg_handover < threshold[lane]) threshold[lane] <= reg_sch_cfg_handover;
+        end
+      end
+    end
+  end
+
+  function automatic logic [63:0] handover_bound(input logic [15:0] backlog, input logic [11:0] limit,
+                                                 input logic [7:0] lanes);
+    logic [63:0] excess;
+    excess = backlog > 16'(limit) ? 64'(backlog - 16'(limit)) : 64'd0;
+    return 64'd64 * ((64'($countones(lanes)) * excess + 64'd7) / 64'd8) + 64'd128;
+  endfunction
+
+  logic [7:0] replay_in_bound;
+  always_comb begin
+    for (int lane = 0; lane < 8; lane++) begin
+      replay_in_bound[lane] = !sch_tim_replay[lane] || !replay_q[lane]
+          || 64'(since_peak[lane]) < handover_bound(peak[lane], threshold[lane], sharing[lane]);
+    end
+  end
+
+  a_replay_handover :
+  assert property (@(posedge clk) disable iff (!rst_n) &replay_in_bound)
+  else begin
+    $error("tkd_lane_wait: replay of lanes 0x%02x not handed over within 64 ceil(k (B - THRESHOLD) / 8) + 128 cycles",
+              ~replay_in_bound);
+    tkd_invariant_stop();
+  end
+
+endmodule
+
+module tkd_lane_ring_chk #(
+    parameter int ADDR_W = 12
+) (
+    input logic              clk,
+    input logic              rst_n,
+    input logic              sch_cap_cmd_valid,
+    input logic [       2:0] sch_cap_cmd_op,
+    input logic [       2:0] sch_cap_cmd_lane,
+    input logic [       4:0] sch_cap_cmd_base,
+    input logic [       5:0] sch_cap_cmd_quota,
+    input logic              cap_sch_cmd_done,
+    input logic              cap_sch_cmd_accept,
+    input logic [       7:0] wr_grant,
+    input logic [       7:0] wr_overflow,
+    input logic [ADDR_W-1:0] wr_addr    [8],
+    input logic [       7:0] rd_grant,
+    input logic [ADDR_W-1:0] rd_addr    [8]
+);
+
+  import "DPI-C" function void tkd_invariant_stop();
+
+  localparam logic [2:0] OP_RING = 3'd7;
+  localparam int UNIT_WORDS = 1 << (ADDR_W - 5);
+
+  // rings that tkd_cap accepted, from the answer of the next cycle
+  logic       ring_due;
+  logic [2:0] ring_lane;
+  logic [4:0] ring_base;
+  logic [5:0] ring_quota;
+  logic [7:0] has_ring;
+  int unsigned ring_lo[8];
+  int unsigned ring_hi[8];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ring_due <= 1'b0;
+      has_ring <= '0;
+    end else begin
+      ring_due <= sch_cap_cmd_valid && sch_cap_cmd_op == OP_RING;
+      ring_lane <= sch_cap_cmd_lane;
+      ring_base <= sch_cap_cmd_base;
+      ring_quota <= sch_cap_cmd_quota;
+      if (ring_due && cap_sch_cmd_done && cap_sch_cmd_accept) begin
+        has_ring[ring_lane] <= 1'b1;
+        ring_lo[ring_lane] <= int'(ring_base) * UNIT_WORDS;
+        ring_hi[ring_lane] <= (int'(ring_base) + int'(ring_quota)) * UNIT_WORDS;
+      end
+    end
+  end
+
+  logic [7:0] access_ok;
+  always_comb begin
+    for (int lane = 0; lane < 8; lane++) begin
+      access_ok[lane] = 1'b1;
+      if (wr_grant[lane] && !wr_overflow[lane]) begin
+        access_ok[lane] = has_ring[lane] && int'(wr_addr[lane]) >= ring_lo[lane] && int'(wr_addr[lane]) < ring_hi[lane];
+      end
+      if (rd_grant[lane]) begin
+        access_ok[lane] &= has_ring[lane] && int'(rd_addr[lane]) >= ring_lo[lane] && int'(rd_addr[lane]) < ring_hi[lane];
+      end
+    end
+  end
+
+  a_ring_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) &access_ok)
+  else begin
+    $error("tkd_lane_ring: lanes 0x%02x reached the sram outside the ring tkd_cap accepted for them", ~access_ok);
+    tkd_invariant_stop();
+  end
+
+endmodule
+
+bind tkd_top tkd_lane_flow_chk u_tkd_lane_flow_chk (
+    .clk                   (clk),
+    .rst_n                 (rst_n_sync),
+    .ddc_cap_valid         (ddc_cap_valid),
+    .ddc_cap_data          (ddc_cap_data),
+    .sch_ddc_commit        (sch_ddc_commit),
+    .sch_cap_cmd_valid     (sch_cap_cmd_valid),
+    .sch_cap_cmd_op        (sch_cap_cmd_op),
+    .sch_cap_cmd_lane      (sch_cap_cmd_lane),
+    .sch_cap_cmd_epoch     (sch_cap_cmd_epoch),
+    .sch_cap_cmd_tune_epoch(sch_cap_cmd_tune_epoch),
+    .sch_cap_cmd_anchor    (sch_cap_cmd_anchor),
+    .cap_tim_valid         (cap_tim_valid),
+    .cap_tim_lane          (cap_tim_lane),
+    .cap_tim_sample        (cap_tim_sample),
+    .cap_tim_ready         (cap_tim_ready),
+    .tim_cap_pop           (tim_cap_pop),
+    .tim_cap_lane          (tim_cap_lane),
+    .sch_tim_replay        (sch_tim_replay),
+    .sch_tim_cal_we        (sch_tim_cal_we),
+    .sch_tim_cal_slot      (sch_tim_cal_slot),
+    .sch_tim_cal_valid     (sch_tim_cal_valid),
+    .sch_tim_cal_lane      (sch_tim_cal_lane)
+);
+
+bind tkd_top tkd_lane_wait_chk u_tkd_lane_wait_chk (
+    .clk                       (clk),
+    .rst_n                     (rst_n_sync),
+    .reg_sch_cfg_cyc_budget    (reg_sch_cfg_cyc_budget),
+    .reg_sch_cfg_cum_budget    (reg_sch_cfg_cum_budget),
+    .reg_sch_cfg_anchor_spacing(reg_sch_cfg_anchor_spacing),
+    .reg_sch_cfg_handover      (reg_sch_cfg_handover),
+    .reg_sch_lane_reset        (reg_sch_lane_reset),
+    .sch_ddc_commit            (sch_ddc_commit),
+    .cap_sch_overflow          (cap_sch_overflow),
+    .dma_sch_error             (dma_sch_error),
+    .sch_cap_cmd_valid         (sch_cap_cmd_valid),
+    .sch_cap_cmd_op            (sch_cap_cmd_op),
+    .sch_cap_cmd_lane          (sch_cap_cmd_lane),
+    .cap_sch_capture_done      (cap_sch_capture_done),
+    .cap_sch_epoch             (cap_sch_epoch),
+    .sch_tim_epoch             (sch_tim_epoch),
+    .sch_cyc_job_valid         (sch_cyc_job_valid),
+    .cyc_sch_job_ready         (cyc_sch_job_ready),
+    .sch_cyc_job               (sch_cyc_job),
+    .cum_sch_block_done        (cum_sch_block_done),
+    .sch_cum_job_valid         (sch_cum_job_valid),
+    .cum_sch_job_ready         (cum_sch_job_ready),
+    .sch_cum_job               (sch_cum_job),
+    .cap_sch_backlog           (cap_sch_backlog),
+    .sch_tim_replay            (sch_tim_replay)
+);
+
+bind tkd_cap tkd_lane_ring_chk #(
+    .ADDR_W(ADDR_W)
+) u_tkd_lane_ring_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .sch_cap_cmd_valid (sch_cap_cmd_valid),
+    .sch_cap_cmd_op    (sch_cap_cmd_op),
+    .sch_cap_cmd_lane  (sch_cap_cmd_lane),
+    .sch_cap_cmd_base  (sch_cap_cmd_base),
+    .sch_cap_cmd_quota (sch_cap_cmd_quota),
+    .cap_sch_cmd_done  (cap_sch_cmd_done),
+    .cap_sch_cmd_accept(cap_sch_cmd_accept),
+    .wr_grant          (lane_wr_grant),
+    .wr_overflow       (lane_wr_overflow),
+    .wr_addr           (lane_wr_addr),
+    .rd_grant          (lane_rd_grant),
+    .rd_addr           (lane_rd_addr)
+);
