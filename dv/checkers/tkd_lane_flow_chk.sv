@@ -283,7 +283,7 @@ module tkd_lane_wait_chk (
     end
   end
 
-  // the spacing holds the arbitration cycles between the seven jobs (Microarchitecture, Anchor and quota)
+  // the spacing covers the arbitration cycles between the seven jobs
   logic [7:0] cyc_in_bound;
   logic [7:0] cum_in_bound;
   always_comb begin

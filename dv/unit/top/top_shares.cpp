@@ -283,14 +283,14 @@ int test_share_weights(TopBench& bench) {
 
 // analysis shares with the cyclic engine busy
 
-// a cyclic job ends at most 12,500 cycles after its start (tkd_cyc, Cycles)
+// longest cyclic job in cycles
 constexpr long kJobCycles = 12500;
 constexpr int kBusyJobs = 64;
 // about 15 minutes at 10,000 cycles per second. 64 jobs of a weight-1 lane need 64 periods, about
 // 29 million cycles, so the test stops short of them and says how far it got.
 constexpr long kBusyCycles = 9000000;
 
-// the shortest period, in steps of 1,024 cycles, with R >= A for every lane (tkd_sch, Retry timing)
+// shortest period, in steps of 1,024 cycles, with R >= A for every lane
 uint32_t busy_period() {
     for (uint32_t period = 1024;; period += 1024) {
         bool fits = true;
@@ -417,7 +417,9 @@ int test_share_busy(TopBench& bench) {
         if (job.requested < 0) continue;
         edges.push_back({job.requested, +1});
         edges.push_back({job.start, -1});
-        queued_jobs += job.start - job.requested > 0;
+        bool engine_busy = false;
+        for (const JobSpan& other : jobs) engine_busy |= other.start <= job.requested && job.requested < other.end;
+        queued_jobs += engine_busy;
         if (job.start - job.requested > worst_wait) {
             worst_wait = job.start - job.requested;
             worst_lane = job.lane;
@@ -430,8 +432,8 @@ int test_share_busy(TopBench& bench) {
         depth += edge.second;
         deepest = std::max(deepest, depth);
     }
-    std::printf("  %ld of %zu jobs waited behind another, at most %d lanes waiting at once\n", queued_jobs, jobs.size(),
-                deepest);
+    std::printf("  %ld of %zu jobs requested while the engine was busy, at most %d lanes waiting at once\n", queued_jobs,
+                jobs.size(), deepest);
     bench.result.check(deepest >= 4, "requests of at least four lanes queued at once");
     const long wait_bound = 7L * kCycBudget;
     std::printf("  worst wait for a cyclic job %ld cycles (lane %d), bound seven budgets %ld cycles\n", worst_wait,
