@@ -239,6 +239,7 @@ module tkd_lane_wait_chk (
   logic [ 7:0] cum_waiting;
   logic [31:0] cum_wait  [8];
   logic [31:0] epoch_q;
+  logic [ 7:0] draining;
 
   wire cyc_take = sch_cyc_job_valid && cyc_sch_job_ready;
   wire cum_take = sch_cum_job_valid && cum_sch_job_ready;
@@ -248,6 +249,7 @@ module tkd_lane_wait_chk (
       cyc_waiting <= '0;
       cum_waiting <= '0;
       epoch_q <= '0;
+      draining <= '0;
       cyc_budget <= '{default: '0};
       spacing <= '{default: '0};
     end else begin
@@ -275,7 +277,10 @@ module tkd_lane_wait_chk (
           cyc_waiting[lane] <= 1'b1;
           cyc_wait[lane] <= 32'd0;
         end
-        if (cum_sch_block_done[lane]) begin
+        // a block that closes while the lane drains after an overflow or an AXI error queues nothing
+        if (cap_sch_overflow[lane] || dma_sch_error[lane]) draining[lane] <= 1'b1;
+        if (reg_sch_lane_reset[lane] || sch_tim_epoch[lane*4+:4] != epoch_q[lane*4+:4]) draining[lane] <= 1'b0;
+        if (cum_sch_block_done[lane] && !draining[lane]) begin
           cum_waiting[lane] <= 1'b1;
           cum_wait[lane] <= 32'd0;
         end
