@@ -141,7 +141,7 @@ module tkd_sch_idx (
   reg [S-1:0] idx_fail_s2;
   reg [TKD_DCODE_W-1:0] idx_dcode_s2;
   reg [TKD_CLEN_W-1:0] idx_clen_s2;
-  reg [SCH_PERIOD_W+1:0] idx_prod_lo_s2;
+  reg [32:0] idx_prod_lo_s2;
   reg [SCH_PERIOD_W+1:0] idx_prod_hi_s2;
   reg [31:0] idx_settle_prod_s2;
   reg [31:0] idx_wait_s2;
@@ -155,7 +155,7 @@ module tkd_sch_idx (
     idx_fail_s2 <= idx_fail_s1;
     idx_dcode_s2 <= idx_dcode_s1;
     idx_clen_s2 <= idx_clen_s1;
-    idx_prod_lo_s2 <= {14'd0, cfg_period[15:0]} * {13'd0, idx_rw_s1};
+    idx_prod_lo_s2 <= {17'd0, cfg_period[15:0]} * {16'd0, idx_rw_s1};
     idx_prod_hi_s2 <= {18'd0, cfg_period[SCH_PERIOD_W-1:16]} * {13'd0, idx_rw_s1};
     idx_settle_prod_s2 <= idx_settle_s1 * idx_recip_s1;
     idx_wait_s2 <= {5'd0, idx_cyc_budget_s1, 3'd0} + {16'd0, idx_spacing_s1} + idx_dshift_s1;
@@ -168,7 +168,7 @@ module tkd_sch_idx (
   // stage 3, retry spacing and anchor distance
   wire [49:0] idx_prod_s2;
 
-  assign idx_prod_s2 = {20'd0, idx_prod_lo_s2} + {4'd0, idx_prod_hi_s2, 16'd0};
+  assign idx_prod_s2 = {17'd0, idx_prod_lo_s2} + {4'd0, idx_prod_hi_s2, 16'd0};
 
   // log2 D reaches 8 at dcode 6, one bit wider than dcode
   wire [TKD_DCODE_W:0] idx_dlog_s2;

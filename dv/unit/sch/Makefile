@@ -5,7 +5,7 @@ BUILD ?= $(TKD_ROOT)/build/unit/sch
 MODEL := $(TKD_ROOT)/dv/model/cpp
 COMMON_TB := $(TKD_ROOT)/dv/unit/common
 TESTS := sch_model sch_lifecycle sch_admission_limit sch_admission_repack sch_retry_weight_share sch_drr_wait sch_retry_backoff \
-	sch_stale_result sch_lane_reset_close sch_global_reset sch_auto_claim sch_claim_near \
+	sch_stale_result sch_lane_reset_close sch_global_reset sch_auto_claim sch_claim_near sch_retry_period_bits \
 	sch_anchor sch_budget_abort sch_retry_reject sch_max_burst sch_max_burst_zero sch_handover sch_retry_share_dcode sch_reclass \
 	sch_drain_epoch sch_commit_lock sch_admission_buddy sch_axi_error sch_cum_abort sch_overflow_refused \
 	sch_overflow_count sch_overflow_class sch_drain_expire sch_halt_expire sch_ring_expire sch_rate_confirm sch_rate_mismatch sch_rate_certain \

@@ -607,6 +607,37 @@ int test_claim_near(uint64_t seed, int argc, char** argv) {
     return finish(b, 14);
 }
 
+// R = (PERIOD x RW) >> (18 + dcode) with every bit of PERIOD, here with its low 16 bits set
+int test_retry_period_bits(uint64_t seed, int argc, char** argv) {
+    Bench b("sch_retry_period_bits", seed, argc, argv);
+    TbResult& r = b.result();
+    b.reset();
+    b.config.retry_period = 0x6EC00;
+    b.config.backoff_base = 8000;
+    b.config.backoff_cap = 1;
+    b.cyc_answer = [&](const CycJob&) {
+        CycAnswer a;
+        a.latency = 100 * b.config.cyc_budget;
+        return a;
+    };
+    const Bank bank = fixed_bank(4, 300, 3);
+    b.commit(4, bank);
+    b.wait_for([&] { return commands_of(b, 4, kOpRestart).size() >= 4; }, 4000000, "four captures");
+    const auto restarts = commands_of(b, 4, kOpRestart);
+    const uint32_t spacing = model::retry_spacing(b.config.retry_period, bank.weight, 0);
+    const uint32_t a = anchor_of(b, bank, 0);
+    r.check(restarts.size() >= 4, "four captures");
+    r.check(spacing > a, "retry spacing longer than the anchor distance");
+    for (size_t i = 1; i < restarts.size(); ++i) {
+        const uint32_t c = restarts[i - 1]->index;
+        const uint32_t gap = model::backoff(b.config.backoff_base, b.config.backoff_cap, unsigned(i), 0);
+        const uint32_t expect = model::next_capture(c, c + a, spacing, gap);
+        r.check(restarts[i]->index == expect, "retry at c' with the full period product");
+        if (restarts[i]->index != expect) std::printf("  retry %zu at %u expected %u\n", i, restarts[i]->index, expect);
+    }
+    return finish(b, 5);
+}
+
 struct Acquisition {
     unsigned dcode = 0;
     uint32_t capture = 0;
@@ -1674,6 +1705,7 @@ int main(int argc, char** argv) {
     tests["sch_fixed_floor_late"] = [&]() { return test_floor_late(seed, argc, argv); };
     tests["sch_merged_carriers"] = [&]() { return test_merged_carriers(seed, argc, argv); };
     tests["sch_claim_near"] = [&]() { return test_claim_near(seed, argc, argv); };
+    tests["sch_retry_period_bits"] = [&]() { return test_retry_period_bits(seed, argc, argv); };
 
     auto found = tests.find(test);
     if (found == tests.end()) {
