@@ -28,7 +28,7 @@ Mode         Equalizer                    Phase loop            Symbol flag
 ============ ============================ ===================== ==============
 ACQ          CMA                          off, theta = 0        ACQ set
 RUN          decision-directed LMS        running               ACQ clear
-HOLD         held                         omega only            as before
+HOLD         held                         mean frequency only   as before
 ============ ============================ ===================== ==============
 
 A token whose epoch differs from ``sch_car_epoch`` of its lane in the cycle
@@ -56,10 +56,10 @@ symbol is formed, the lane also:
 
 * scales the taps by ``sch_car_gain``, the signal gain that tkd_cum returns
   with the class, as f(n) = sat(rnd(f(n) gain, 14), 16) and F(n) = f(n) 2^16;
-* loads phi and the phi history with the phase of the block and omega with
-  the frequency of the block for BPSK, QPSK, 8PSK, 16QAM and 64QAM, clears
-  phi and loads omega with the APSK offset estimate for an APSK class, or
-  clears both for any other class code (all below);
+* adds the phase and the frequency of the block to the held loop for BPSK,
+  QPSK, 8PSK, 16QAM and 64QAM and loads phi and the phi history with the
+  sum, clears phi and loads omega with the APSK offset estimate for an APSK
+  class, or clears both for any other class code (all below);
 * enters RUN for a class of BPSK to 64QAM, or ACQ for any other class code.
 
 Any other boundary (maximum burst length, a software commit) changes nothing
@@ -147,22 +147,33 @@ job starts, so the block must not end before that, which every block of
 Derotation and phase loop
 -------------------------
 
-The phase loop holds a 32-bit phase phi (cycles times 2^32) and a 32-bit
-signed frequency omega (cycles per symbol times 2^36). Symbol k is derotated
-by theta(k) = phi(k - 15). The decision loads phi and its history with
-phi0, the phase of the block, so with k0 the first symbol after the
-decision, phi(k0) = phi0, omega(k0) is the loaded omega, and
-theta(k0 + i) = phi0 for i = 0 .. 15. theta is also zero in ACQ and
-in a HOLD entered from ACQ, where the loop state does not move. In a HOLD
-entered from RUN the loop keeps running with e = 0:
+The phase loop holds a 32-bit phase phi (cycles times 2^32), a 32-bit
+signed frequency omega (cycles per symbol times 2^36) and its mean
+omegam in the same units. Symbol k is derotated by theta(k) = phi(k - 15).
+The decision loads phi and its history with phi0 (see the phase of the
+block), so with k0 the first symbol after the decision, phi(k0) = phi0,
+omega(k0) = omegam(k0) is the loaded omega, and theta(k0 + i) = phi0 for
+i = 0 .. 15. theta is zero in ACQ and in a HOLD entered from ACQ, where
+the loop state does not move. In RUN the loop steps as follows:
 
 ::
 
    y'(k)  = y(k) exp(-j 2 pi theta(k) / 2^32)             table and rounding as
                                                           the tkd_tim rotator
    e(k)   = sat(rnd(y'_im(k) d_re(k) - y'_re(k) d_im(k), 14), 16)
-   phi(k+1)   = phi(k) + rnd(omega(k), 4) + KPC e(k)      mod 2^32
-   omega(k+1) = sat(omega(k) + KIC e(k), 32)
+   phi(k+1)    = phi(k) + rnd(omega(k), 4) + KPC e(k)     mod 2^32
+   omegam(k+1) = omegam(k) + ((omega(k) - omegam(k)) >> 11)
+   omega(k+1)  = sat(omega(k) + KIC e(k), 32)
+
+In a HOLD entered from RUN, phi advances at the mean alone, as
+phi(k+1) = phi(k) + rnd(omegam(k), 4), and omega and omegam do not change.
+The mean follows omega over about 2,048 symbols. It is used in the block
+because a step to a new class pulls the loop away from the carrier for a few
+hundred symbols. A step from QPSK to BPSK, for example, starts with the BPSK
+points on the QPSK decision boundaries, and the 45 degree pull-in moves
+omega by about 5e-4 cycles per symbol, which is still present when the
+block starts and turns the held constellation far enough to average C20
+and C40 out. The mean moves by less than 6e-5 in the same case.
 
 Both errors of symbol j are discarded (no tap update, and e(j) = 0) when j
 is one of the 16 symbols before the first symbol of a block, or lies between
@@ -257,14 +268,14 @@ pulled in by its decision-directed detector alone can take thousands of
 symbols from near 45 degrees. The residual offset that tkd_cyc leaves also
 turns the constellation, and a loop that starts from zero frequency has to
 pull it in after the decision. The unit therefore measures the phase and the
-frequency of every block from the M-th power of the equalizer output and
+frequency of every block from the M-th power of the derotated symbols y' and
 starts the phase loop with both. Over the block symbols (as defined for the
 APSK estimate below), with j the index of a symbol within the block from
 zero, it forms:
 
 ::
 
-   p2(k) = y(k) y(k),  p4(k) = p2(k) p2(k),  p8(k) = p4(k) p4(k)
+   p2(k) = y'(k) y'(k),  p4(k) = p2(k) p2(k),  p8(k) = p4(k) p4(k)
    each part of each product: sat(rnd(re or im of the exact product, 15), 16)
    S2, S4, S8 = sums of p2, p4, p8 over the block, exact in 32 bits per part
    A2, A4, A8 = sums over the symbols with j < 512, exact in 25 bits per part
@@ -278,23 +289,36 @@ symbols gives zero sums. For each M:
 
 ::
 
-   h = (b - a) as a signed 16-bit value          turn of y^M in 512 symbols
-   u = (v + rnd(h (n + 31), 10)) mod 2^16        phase of y^M at symbol k0 + 15
+   h = (b - a) as a signed 16-bit value          turn of y'^M in 512 symbols
+   u = (v + rnd(h (n + 31), 10)) mod 2^16        phase of y'^M at symbol k0 + 15
 
-where k0 is the first symbol after the decision. The decision loads, in
-units of 2^-32 cycles for phi0 and 2^-36 cycles per symbol for omega:
+where k0 is the first symbol after the decision. The block is held at the
+phase theta of the loop, so u and h are measured against the held loop,
+and the decision adds them to it. With k1 the last symbol before the
+decision, the held loop reaches symbol k0 + 15 at
 
-======================== ============================== ===============
-Class                    phi0                           omega
-======================== ============================== ===============
-BPSK                     u2 << 15                       h2 << 10
-QPSK, 16QAM, 64QAM       ((u4 - 2^15) mod 2^16) << 14   h4 << 9
-8PSK                     u8 << 13                       h8 << 8
-16APSK, 32APSK           0                              w12 or w16
-any other                0                              0
-======================== ============================== ===============
+::
 
-h is sign-extended before the shift. The half turn for the M = 4 classes is
+   phic   = theta(k1) + (rnd(omegam, 4) << 4)   mod 2^32
+   omegac = omegam
+
+which is zero for a lane that held from ACQ. The decision loads, in units of
+2^-32 cycles for phi0 and 2^-36 cycles per symbol for omega:
+
+======================== ======================================== ========================
+Class                    phi0                                     omega
+======================== ======================================== ========================
+BPSK                     phic + (u2 << 15)                        sat(omegac + (h2 << 10))
+QPSK, 16QAM, 64QAM       phic + (((u4 - 2^15) mod 2^16) << 14)    sat(omegac + (h4 << 9))
+8PSK                     phic + (u8 << 13)                        sat(omegac + (h8 << 8))
+16APSK, 32APSK           0                                        w12 or w16
+any other                0                                        0
+======================== ======================================== ========================
+
+phi0 is taken mod 2^32 and omega is saturated to 32 bits. h is sign-extended
+before the shift. The APSK estimate is taken from y, before the derotator,
+and is loaded as it is, because it covers offsets far beyond the range of
+the M-th power. The half turn for the M = 4 classes is
 the phase of the mean of s^4, which is negative and real for QPSK and the
 square QAMs. v is the phase at the middle of the block, and u carries it
 forward by (n + 31) / 2 symbols at the measured frequency, to the symbol
@@ -302,8 +326,8 @@ k0 + 15 from which theta follows phi. Both are correct only up to the
 M-fold symmetry of the constellation, which the decision-directed loop has
 as well.
 
-The frequency is unambiguous while the residual offset stays below
-1/(1,024 M) of the symbol rate, which is 4.9e-4 for BPSK, 2.4e-4 for the
+The frequency is unambiguous while the offset left by the held loop stays
+below 1/(1,024 M) of the symbol rate, which is 4.9e-4 for BPSK, 2.4e-4 for the
 M = 4 classes and 1.2e-4 for 8PSK, so it covers the line offsets of
 tkd_cyc. It uses the first 1,024 symbols of a block of any length. With a
 residual offset within the line error of tkd_cyc, the error of omega must
@@ -428,13 +452,16 @@ state is read and written in one stage, so two tokens of one lane in
 consecutive cycles see each other's updates in token order without
 forwarding. Cycle t is the cycle in which the T/2 token is on the port.
 
-The one exception is phi + rnd(omega, 4), which is formed at t + 2 from the
-lane state so that the phase step at t + 3 adds only KPC e(k). It misses the
-write of the token one cycle ahead. That token changes phi or omega only when
-it is the first token of an epoch, a decision or a symbol that steps the
-loop, and the token after it in the same lane then never steps the loop,
-because it is in ACQ, within the settle count or completes no symbol. The
-bound checker compares the early sum with the state at every step.
+The one exception is the set of loop sums formed at t + 2 from the lane
+state, so that each sum at t + 3 takes one add: phi + rnd(omega, 4) (with
+omegam in HOLD), phic and omega - omegam. They miss the write of the token
+one cycle ahead. That token changes the loop state only when it is the
+first token of an epoch, a decision or a symbol that steps the loop, and
+the token after it in the same lane then never steps the loop, because it
+is in ACQ, within the settle count or completes no symbol. A decision token
+uses phic, and it follows the previous token of its lane by at least 512
+cycles. The bound checker compares the early sum with the state at every
+step.
 
 =========== ===================================================================
 Cycle       Step
@@ -442,8 +469,9 @@ Cycle       Step
 t           epoch check, settings of the lane sampled
 t + 1       context step: flags, mode, latches, history shift, queue read
 t + 2       update products err(k - 16) conj(z), loop filter products,
-            phi + rnd(omega, 4) of the lane
-t + 3       update sums, phase loop step (phi, omega, theta)
+            early loop sums of the lane
+t + 3       update sums, phase loop step or decision (phi, omega, omegam,
+            theta)
 t + 4       update rounding rnd(p, s + 1), tap gain products at a decision
 t + 5       tap write (start taps, gain scaling or update), history select
 t + 6       equalizer products
@@ -467,7 +495,7 @@ t + 30      rounding, errors written to the queue entry k mod 16
 
 The APSK estimate takes y(k) at t + 13 into a 15-stage CORDIC and the
 power q(k) beside it, and the powers p2, p4 and p8 are formed in six stages
-from t + 13, added to the block sums at t + 31 and to the half sums in the
+from y'(k) at t + 18, added to the block sums at t + 31 and to the half sums in the
 accumulator word at t + 33. At t + 29 the window power is updated and P latched,
 at t + 30 the gate products are formed, and at t + 31 the thresholds, the
 gates, the lag history (16 angles and gate pairs per lane, in flip-flops)
@@ -529,13 +557,13 @@ Field                           Bits    Contents
 T/2 history                     1,376   z(t - 1) to z(t - 43)
 taps                            768     F(n), 12 complex, 32 bits per part
 correction queue                832     16 entries of err, e, generation, valid
-phase loop                      69      phi, omega, settle count
+phase loop                      101     phi, omega, omegam, settle count
 settings                        129     class, shifts, gains, bank, radii
 control                         26      epoch, mode, flags, counts, generation
 block estimates                 745     APSK lag history, thresholds, window
                                         power, block count, power sums S2 to
                                         S8, results and flags
-total                           3,945
+total                           3,977
 =============================== ======= ==========================================
 
 The generation counts the entries into HOLD. An update is applied only when

@@ -31,7 +31,12 @@ module tkd_car_chk (
     input logic        phase_step,
     input logic [31:0] phase_base,
     input logic [31:0] phase_phi,
-    input logic [31:0] phase_omega
+    input logic [31:0] phase_omega,
+    input logic        phase_decide,
+    input logic [31:0] phase_carry,
+    input logic [31:0] phase_mean,
+    input logic [32:0] phase_drift,
+    input logic [31:0] phase_rate
 );
 
   localparam int LATENCY = 27;
@@ -180,12 +185,21 @@ module tkd_car_chk (
   assert property (@(posedge clk) disable iff (!rst_n) apsk_decide |-> apsk_ready[apsk_lane])
   else $error("tkd_car: block estimates of lane %0d not ready at its class decision", apsk_lane);
 
-  // the phase step adds KPC e to phi + rnd(omega, 4) formed a stage early,
-  // which must equal the value from the state the step reads
+  // the loop sums formed a stage early must equal those from the state the step reads
   a_phase_base :
   assert property (@(posedge clk) disable iff (!rst_n)
-      phase_step |-> phase_base == phase_phi + {{4{phase_omega[31]}}, phase_omega[31:4]} + {31'd0, phase_omega[3]})
+      phase_step |-> phase_base == phase_phi + {{4{phase_rate[31]}}, phase_rate[31:4]} + {31'd0, phase_rate[3]})
   else $error("tkd_car: phase step of lane %0d used a stale phi + omega", apsk_lane);
+
+  a_phase_drift :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phase_step |-> phase_drift == {phase_omega[31], phase_omega} - {phase_mean[31], phase_mean})
+  else $error("tkd_car: phase step of lane %0d used a stale omega - omegam", apsk_lane);
+
+  a_phase_carry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      phase_decide |-> phase_carry == {phase_phi[31:4] + phase_mean[31:4] + {27'd0, phase_mean[3]}, phase_phi[3:0]})
+  else $error("tkd_car: decision of lane %0d used a stale held phase", apsk_lane);
 
 endmodule
 
@@ -224,5 +238,10 @@ bind tkd_car tkd_car_chk u_tkd_car_chk (
                 && !pipe_side[3][SD_FIRST] && !pipe_side[3][SD_DECIDE] && u_phase.ph_settle[c3_lane] == 5'd0),
     .phase_base(u_phase.c3_base),
     .phase_phi(u_phase.ph_phi[c3_lane]),
-    .phase_omega(u_phase.ph_omega[c3_lane])
+    .phase_omega(u_phase.ph_omega[c3_lane]),
+    .phase_decide(pipe_valid[3] && pipe_side[3][SD_DECIDE] && !pipe_side[3][SD_FIRST]),
+    .phase_carry(u_phase.c3_carry),
+    .phase_mean(u_phase.ph_mean[c3_lane]),
+    .phase_drift(u_phase.c3_drift),
+    .phase_rate(pipe_side[3][SD_MODE+:2] == 2'd2 ? u_phase.ph_mean[c3_lane] : u_phase.ph_omega[c3_lane])
 );

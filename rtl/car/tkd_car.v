@@ -394,6 +394,7 @@ module tkd_car (
   wire [TKD_LANE_W-1:0] c3_lane = c3_side[SD_LANE+:TKD_LANE_W];
   wire [CAR_PHASE_W-1:0] c3_apsk_omega;
   wire [CAR_PHASE_W-1:0] c3_start_phi;
+  wire c3_carry;
   wire [CAR_PHASE_W-1:0] c4_theta;
 
   tkd_car_phase u_phase (
@@ -403,12 +404,15 @@ module tkd_car (
       .in_kpc(c2_kpc),
       .in_kic(c2_kic),
       .early_lane(pipe_side[2][SD_LANE+:TKD_LANE_W]),
+      .early_hold(pipe_side[2][SD_MODE+:CAR_MODE_W] == CAR_MODE_HOLD),
       .step_valid(pipe_valid[3]),
       .step_lane(c3_lane),
       .step_first(c3_side[SD_FIRST]),
       .step_decide(c3_side[SD_DECIDE]),
+      .step_carry(c3_carry),
       .step_symbol(c3_side[SD_SYMBOL]),
       .step_on(c3_side[SD_PHASE]),
+      .step_hold(c3_side[SD_MODE+:CAR_MODE_W] == CAR_MODE_HOLD),
       .step_omega(c3_apsk_omega),
       .step_phi(c3_start_phi),
       .out_theta(c4_theta)
@@ -642,6 +646,7 @@ module tkd_car (
       .clk(clk),
       .rst_n(rst_n),
       .in_y(c13_y),
+      .in_yd(c18_y),
       .in_valid(pipe_valid[29]),
       .in_lane(c29_side[SD_LANE+:TKD_LANE_W]),
       .in_symbol(c29_side[SD_SYMBOL]),
@@ -676,7 +681,11 @@ module tkd_car (
                        ? {{7{c3_delta4[CAR_ANGLE_W-1]}}, c3_delta4, 9'd0}
                        : {CAR_PHASE_W{1'b0}};
 
-  // phase of the decision, the angle of y^M over the block divided by M
+  // classes whose decision adds the block estimate to the held loop
+  assign c3_carry = (c3_cls == TKD_CLS_BPSK) || (c3_cls == TKD_CLS_QPSK) || (c3_cls == TKD_CLS_8PSK)
+                  || (c3_cls == TKD_CLS_16QAM) || (c3_cls == TKD_CLS_64QAM);
+
+  // phase of the decision, the angle of y'^M over the block divided by M
   wire [CAR_POWERS*CAR_ANGLE_W-1:0] c3_theta_lane = apsk_theta[CAR_POWERS*CAR_ANGLE_W*c3_lane+:CAR_POWERS*CAR_ANGLE_W];
 
   assign c3_start_phi = (c3_cls == TKD_CLS_BPSK) ? {1'b0, c3_theta_lane[0+:CAR_ANGLE_W], 15'd0}

@@ -2,6 +2,7 @@ module tkd_car_apsk (
     clk,
     rst_n,
     in_y,
+    in_yd,
     in_valid,
     in_lane,
     in_symbol,
@@ -27,6 +28,7 @@ module tkd_car_apsk (
   input wire clk;
   input wire rst_n;
   input wire [TKD_CPX_W-1:0] in_y;
+  input wire [TKD_CPX_W-1:0] in_yd;
   input wire in_valid;
   input wire [TKD_LANE_W-1:0] in_lane;
   input wire in_symbol;
@@ -79,7 +81,7 @@ module tkd_car_apsk (
     sym_angle[31] <= sym_angle[30];
   end
 
-  // y^2, y^4 and y^8, each complex product rounded by 15 bits and saturated
+  // y'^2, y'^4 and y'^8 of the derotated symbol, each complex product rounded by 15 bits and saturated
   function [TKD_CPX_W-1:0] round_pair;
     input signed [2*TKD_SMP_W:0] product_re;
     input signed [2*TKD_SMP_W:0] product_im;
@@ -100,33 +102,33 @@ module tkd_car_apsk (
   reg signed [2*TKD_SMP_W-1:0] pw_rr[0:2];
   reg signed [2*TKD_SMP_W-1:0] pw_ii[0:2];
   reg signed [2*TKD_SMP_W-1:0] pw_ri[0:2];
-  reg [TKD_CPX_W-1:0] pw_y2[15:31];
-  reg [TKD_CPX_W-1:0] pw_y4[17:31];
-  reg [TKD_CPX_W-1:0] pw_y8[19:31];
+  reg [TKD_CPX_W-1:0] pw_y2[20:31];
+  reg [TKD_CPX_W-1:0] pw_y4[22:31];
+  reg [TKD_CPX_W-1:0] pw_y8[24:31];
 
   always @(posedge clk) begin
-    pw_rr[0] <= $signed(in_y[TKD_SMP_W-1:0]) * $signed(in_y[TKD_SMP_W-1:0]);
-    pw_ii[0] <= $signed(in_y[TKD_CPX_W-1:TKD_SMP_W]) * $signed(in_y[TKD_CPX_W-1:TKD_SMP_W]);
-    pw_ri[0] <= $signed(in_y[TKD_SMP_W-1:0]) * $signed(in_y[TKD_CPX_W-1:TKD_SMP_W]);
-    pw_y2[15] <= round_pair({pw_rr[0][2*TKD_SMP_W-1], pw_rr[0]} - {pw_ii[0][2*TKD_SMP_W-1], pw_ii[0]},
+    pw_rr[0] <= $signed(in_yd[TKD_SMP_W-1:0]) * $signed(in_yd[TKD_SMP_W-1:0]);
+    pw_ii[0] <= $signed(in_yd[TKD_CPX_W-1:TKD_SMP_W]) * $signed(in_yd[TKD_CPX_W-1:TKD_SMP_W]);
+    pw_ri[0] <= $signed(in_yd[TKD_SMP_W-1:0]) * $signed(in_yd[TKD_CPX_W-1:TKD_SMP_W]);
+    pw_y2[20] <= round_pair({pw_rr[0][2*TKD_SMP_W-1], pw_rr[0]} - {pw_ii[0][2*TKD_SMP_W-1], pw_ii[0]},
                             {pw_ri[0], 1'b0});
-    pw_rr[1] <= $signed(pw_y2[15][TKD_SMP_W-1:0]) * $signed(pw_y2[15][TKD_SMP_W-1:0]);
-    pw_ii[1] <= $signed(pw_y2[15][TKD_CPX_W-1:TKD_SMP_W]) * $signed(pw_y2[15][TKD_CPX_W-1:TKD_SMP_W]);
-    pw_ri[1] <= $signed(pw_y2[15][TKD_SMP_W-1:0]) * $signed(pw_y2[15][TKD_CPX_W-1:TKD_SMP_W]);
-    pw_y4[17] <= round_pair({pw_rr[1][2*TKD_SMP_W-1], pw_rr[1]} - {pw_ii[1][2*TKD_SMP_W-1], pw_ii[1]},
+    pw_rr[1] <= $signed(pw_y2[20][TKD_SMP_W-1:0]) * $signed(pw_y2[20][TKD_SMP_W-1:0]);
+    pw_ii[1] <= $signed(pw_y2[20][TKD_CPX_W-1:TKD_SMP_W]) * $signed(pw_y2[20][TKD_CPX_W-1:TKD_SMP_W]);
+    pw_ri[1] <= $signed(pw_y2[20][TKD_SMP_W-1:0]) * $signed(pw_y2[20][TKD_CPX_W-1:TKD_SMP_W]);
+    pw_y4[22] <= round_pair({pw_rr[1][2*TKD_SMP_W-1], pw_rr[1]} - {pw_ii[1][2*TKD_SMP_W-1], pw_ii[1]},
                             {pw_ri[1], 1'b0});
-    pw_rr[2] <= $signed(pw_y4[17][TKD_SMP_W-1:0]) * $signed(pw_y4[17][TKD_SMP_W-1:0]);
-    pw_ii[2] <= $signed(pw_y4[17][TKD_CPX_W-1:TKD_SMP_W]) * $signed(pw_y4[17][TKD_CPX_W-1:TKD_SMP_W]);
-    pw_ri[2] <= $signed(pw_y4[17][TKD_SMP_W-1:0]) * $signed(pw_y4[17][TKD_CPX_W-1:TKD_SMP_W]);
-    pw_y8[19] <= round_pair({pw_rr[2][2*TKD_SMP_W-1], pw_rr[2]} - {pw_ii[2][2*TKD_SMP_W-1], pw_ii[2]},
+    pw_rr[2] <= $signed(pw_y4[22][TKD_SMP_W-1:0]) * $signed(pw_y4[22][TKD_SMP_W-1:0]);
+    pw_ii[2] <= $signed(pw_y4[22][TKD_CPX_W-1:TKD_SMP_W]) * $signed(pw_y4[22][TKD_CPX_W-1:TKD_SMP_W]);
+    pw_ri[2] <= $signed(pw_y4[22][TKD_SMP_W-1:0]) * $signed(pw_y4[22][TKD_CPX_W-1:TKD_SMP_W]);
+    pw_y8[24] <= round_pair({pw_rr[2][2*TKD_SMP_W-1], pw_rr[2]} - {pw_ii[2][2*TKD_SMP_W-1], pw_ii[2]},
                             {pw_ri[2], 1'b0});
-    for (i = 16; i <= 31; i = i + 1) begin
+    for (i = 21; i <= 31; i = i + 1) begin
       pw_y2[i] <= pw_y2[i-1];
     end
-    for (i = 18; i <= 31; i = i + 1) begin
+    for (i = 23; i <= 31; i = i + 1) begin
       pw_y4[i] <= pw_y4[i-1];
     end
-    for (i = 20; i <= 31; i = i + 1) begin
+    for (i = 25; i <= 31; i = i + 1) begin
       pw_y8[i] <= pw_y8[i-1];
     end
   end

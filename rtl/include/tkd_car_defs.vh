@@ -26,6 +26,7 @@ localparam CAR_MODE_HOLD = 2'd2;
 localparam CAR_PHASE_W = 32;
 localparam CAR_GAIN_W = 16;
 localparam CAR_SETTLE_W = 5;
+localparam CAR_MEAN_SHIFT = 11;
 
 // slicer
 localparam CAR_SLOTS = 32;

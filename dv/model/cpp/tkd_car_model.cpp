@@ -194,8 +194,13 @@ uint32_t Model::theta_for(Lane& lane, uint64_t k) {
             if (entry.symbol == lane.loop_index) e = entry.phase_error;
         const int64_t phase_step = int64_t(lane.latched.kpc) * e;
         const int64_t freq_step = int64_t(lane.latched.kic) * e;
-        lane.phi = uint32_t(int64_t(lane.phi) + rnd(lane.omega, 4) + phase_step);
-        lane.omega = sat(lane.omega + freq_step, 32);
+        if (lane.mode == kHold) {
+            lane.phi = uint32_t(int64_t(lane.phi) + rnd(lane.omega_mean, 4));
+        } else {
+            lane.phi = uint32_t(int64_t(lane.phi) + rnd(lane.omega, 4) + phase_step);
+            lane.omega_mean += (lane.omega - lane.omega_mean) >> kMeanShift;
+            lane.omega = sat(lane.omega + freq_step, 32);
+        }
         ++lane.loop_index;
         while (!lane.pending_phase.empty() && lane.pending_phase.front().symbol < lane.loop_index)
             lane.pending_phase.pop_front();
@@ -203,9 +208,9 @@ uint32_t Model::theta_for(Lane& lane, uint64_t k) {
     return lane.phi;
 }
 
-void Model::apsk_accumulate(Lane& lane, int32_t y_re, int32_t y_im, int64_t q) {
-    int64_t p_re = y_re;
-    int64_t p_im = y_im;
+void Model::apsk_accumulate(Lane& lane, int32_t y_re, int32_t y_im, int64_t q, int32_t d_re, int32_t d_im) {
+    int64_t p_re = d_re;
+    int64_t p_im = d_im;
     const uint32_t index = lane.block_count;
     for (int power = 0; power < 3; ++power) {
         const int64_t next_re = sat(rnd(p_re * p_re - p_im * p_im, 15), 16);
@@ -365,17 +370,30 @@ void Model::decide(Lane& lane, unsigned lane_index, unsigned gain) {
         lane.taps_re[n] = f_re * 65536;
         lane.taps_im[n] = f_im * 65536;
     }
+    // phase and frequency of the held loop carried on to symbol k0 + 15
+    uint32_t held_phi = 0;
+    int64_t held_omega = 0;
+    if (!lane.acq_flag) {
+        held_phi = theta_for(lane, lane.symbols + kPhaseDelay);
+        held_omega = lane.omega_mean;
+    }
+
     lane.pending.clear();
     lane.pending_phase.clear();
-    lane.phi_start = block_phase(lane, lane.cls);
-    lane.phi = lane.phi_start;
     lane.loop_index = lane.symbols;
     lane.loop_base = lane.symbols;
     if (lane.cls == k16apsk || lane.cls == k32apsk) {
+        lane.phi_start = 0;
         lane.omega = sat(apsk_estimate(lane, lane.cls), 32);
+    } else if (power_of(lane.cls) >= 0) {
+        lane.phi_start = held_phi + block_phase(lane, lane.cls);
+        lane.omega = sat(held_omega + block_omega(lane, lane.cls), 32);
     } else {
-        lane.omega = block_omega(lane, lane.cls);
+        lane.phi_start = 0;
+        lane.omega = 0;
     }
+    lane.phi = lane.phi_start;
+    lane.omega_mean = lane.omega;
     omega_loaded[lane_index].push_back(lane.omega);
     const bool run = lane.cls >= kBpsk && lane.cls <= k64qam;
     lane.mode = run ? kRun : kAcq;
@@ -446,7 +464,7 @@ void Model::symbol(Lane& lane, uint64_t k, Symbol& out) {
     lane.first_after_decision = false;
 
     // apsk power windows and block accumulation
-    if (lane.mode == kHold) apsk_accumulate(lane, y_re, y_im, q);
+    if (lane.mode == kHold) apsk_accumulate(lane, y_re, y_im, q, d_re, d_im);
     lane.window_sum += q;
     if (k % kWindow == kWindow - 1) {
         lane.last_window = lane.window_sum;

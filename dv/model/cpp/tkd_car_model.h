@@ -13,6 +13,7 @@ constexpr int kLanes = 8;
 constexpr int kTaps = 12;
 constexpr int kUpdateDelay = 16;
 constexpr int kPhaseDelay = 15;
+constexpr int kMeanShift = 11;
 constexpr int kWindow = 256;
 constexpr uint32_t kHalf = 512;
 constexpr uint32_t kBlockCountMax = (1u << 14) - 1;
@@ -121,6 +122,7 @@ struct Lane {
     uint64_t loop_base = 0;
     uint32_t phi = 0;
     int64_t omega = 0;
+    int64_t omega_mean = 0;
     uint32_t phi_start = 0;
     bool first_after_decision = false;
 
@@ -179,7 +181,7 @@ class Model {
     void apply_updates(Lane& lane, uint64_t k);
     uint32_t theta_for(Lane& lane, uint64_t k);
     void symbol(Lane& lane, uint64_t k, Symbol& out);
-    void apsk_accumulate(Lane& lane, int32_t y_re, int32_t y_im, int64_t q);
+    void apsk_accumulate(Lane& lane, int32_t y_re, int32_t y_im, int64_t q, int32_t d_re, int32_t d_im);
     int64_t apsk_estimate(const Lane& lane, unsigned cls) const;
     uint32_t block_phase(const Lane& lane, unsigned cls) const;
     int64_t block_omega(const Lane& lane, unsigned cls) const;
