@@ -811,6 +811,69 @@ int test_reclass(uint64_t seed) {
     return r.finish(20);
 }
 
+// steps onto a smaller constellation: each is requested within 512 symbols, the block decides the new class and
+// the new class holds without another request
+int test_reclass_down(uint64_t seed) {
+    Result r("demod_reclass_down");
+    std::mt19937_64 rng(seed);
+    struct Step {
+        unsigned from;
+        unsigned to;
+        double residual;
+    };
+    // the APSK carrier keeps the residual of a centroid offset, which its own estimate takes out
+    const Step steps[] = {{kChannel32apsk, kChannel8psk, 2e-3}, {kChannelQpsk, kChannelBpsk, 1e-5},
+                          {kChannel8psk, kChannelQpsk, 1e-5}};
+    for (const Step& step : steps) {
+        RunSpec spec;
+        spec.cls = step.from;
+        spec.sps = 3.6;
+        spec.bank = 4;
+        spec.esn0_db = 20.0;
+        spec.symbols = 30000;
+        spec.switch_at = 16000;
+        spec.switch_cls = step.to;
+        spec.max_burst = 0;
+        spec.residual = step.residual;
+        Run run;
+        make_run(rng, spec, run);
+        const double switch_seq = spec.switch_at * spec.sps;
+        const tkd_demod::ReclassRequest* placed = nullptr;
+        const Attempt* seen_change = nullptr;
+        for (const Attempt& attempt : run.attempts) {
+            for (const auto& seen : attempt.decisions)
+                std::printf("  %s to %s: block %u to %u decided %s status %u\n", class_name(step.from), class_name(step.to),
+                            seen.block_start, seen.block_end, class_name(seen.result.cls), seen.result.status);
+            for (const auto& request : attempt.requests) {
+                std::printf("  %s to %s: request at %u reason %u placed %d\n", class_name(step.from), class_name(step.to),
+                            request.seq, request.reason, request.placed);
+                if (request.placed && request.seq > switch_seq && !placed) {
+                    placed = &request;
+                    seen_change = &attempt;
+                }
+            }
+        }
+        if (!r.check(placed != nullptr, "%s to %s: no request after the step", class_name(step.from),
+                     class_name(step.to)))
+            continue;
+        r.check(placed->seq < switch_seq + 512 * spec.sps, "%s to %s: request %.0f symbols after the step",
+                class_name(step.from), class_name(step.to), (placed->seq - switch_seq) / spec.sps);
+        const tkd_demod::Decision* again = nullptr;
+        for (const auto& decision : seen_change->decisions)
+            if (decision.block_start == placed->block_start) again = &decision;
+        if (r.check(again != nullptr, "%s to %s: no decision on the block", class_name(step.from), class_name(step.to))) {
+            r.check(again->result.cls == step.to, "%s to %s: block decided %s", class_name(step.from),
+                    class_name(step.to), class_name(again->result.cls));
+        }
+        for (const auto& request : seen_change->requests) {
+            r.check(request.seq <= placed->seq, "%s to %s: request at %u, %.0f symbols after the new commit",
+                    class_name(step.from), class_name(step.to), request.seq,
+                    (double(request.seq) - placed->block_end) / spec.sps);
+        }
+    }
+    return r.finish(9);
+}
+
 // a commit taken at the next boundary doubles the LLR gain, and an end boundary closes the lane with ERROR
 int test_commit_end(uint64_t seed) {
     Result r("demod_commit_end");
@@ -911,6 +974,7 @@ int main(int argc, char** argv) {
         {"demod_reject_noise", [&] { return test_reject(seed); }},
         {"demod_snr_20db", [&] { return test_snr(seed); }},
         {"demod_reclass_step", [&] { return test_reclass(seed); }},
+        {"demod_reclass_down", [&] { return test_reclass_down(seed); }},
         {"demod_steady_no_reclass", [&] { return test_steady(seed); }},
         {"demod_commit_end", [&] { return test_commit_end(seed); }},
     };
