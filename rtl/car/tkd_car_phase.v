@@ -91,6 +91,9 @@ module tkd_car_phase (
   reg signed [CAR_PHASE_W-1:0] c3_omega_sat;
   reg signed [CAR_PHASE_W:0] c3_mean_sum;
 
+  // the mean moves toward omega, so its sum never leaves 32 bits
+  wire phase_mean_unused = c3_mean_sum[CAR_PHASE_W];
+
   always @(*) begin
     c3_phi_sum = (step_decide ? c3_carry : c3_base) + (step_decide ? step_phi : c3_prop);
     if (step_decide) begin
