@@ -635,6 +635,21 @@ the phase loop and far beyond the range of the frequency of the block, which
 then aliases. Lag differences of the M-th power over short lags, as in the
 APSK estimate, would cover them, and are not specified yet.
 
+An APSK decision clears phi, and the decision-directed loop can then lock
+with the 12-point ring one point (30 degrees) away from its place. The
+outer ring holds the loop there, and the inner ring, which is 90 degree
+symmetric and carries a quarter of the symbols at a sixth of the phase
+detector gain, cannot pull it out. In the first 16APSK run of
+``demod_steady_no_reclass`` (20 dB, seed 1, model) the lane in this state
+shows a mean phase error of about +0.06 on the inner ring and -0.02 on the
+outer ring, an inner ring error power of 0.045 against 0.010 on the outer
+ring, and a monitor error of about twice the decision noise. Every request
+of that test at seed 1 ends a window with such an error. A start phase from
+the 12th power has the same 30 degree ambiguity. The fourth power of the
+inner ring alone (symbols below the ring gate) gives the phase modulo 90
+degrees and would remove it, and it is not specified yet. 32APSK has not
+been examined for the same effect.
+
 The block itself is not derotated. With the residual offset that tkd_cyc
 leaves without interpolated peaks (6e-5 of the rate for QPSK and the QAMs,
 1.3e-4 for BPSK) a 4,096-symbol block turns far enough to average C20 and
