@@ -170,10 +170,12 @@ phi(k+1) = phi(k) + rnd(omegam(k), 4), and omega and omegam do not change.
 The mean follows omega over about 2,048 symbols. It is used in the block
 because a step to a new class pulls the loop away from the carrier for a few
 hundred symbols. A step from QPSK to BPSK, for example, starts with the BPSK
-points on the QPSK decision boundaries, and the 45 degree pull-in moves
-omega by about 5e-4 cycles per symbol, which is still present when the
-block starts and turns the held constellation far enough to average C20
-and C40 out. The mean moves by less than 6e-5 in the same case.
+points on the QPSK decision boundaries. The 45 degree pull-in that follows
+moves omega by (Ki / Kp) times the phase step, about 8e-4 cycles per symbol
+with the default gains, and this error decays over a few hundred symbols.
+Held at omega, a block that starts inside that time turns far enough to
+average C20 and C40 out, while the mean moves by the phase step over 2,048
+symbols (6e-5 cycles per symbol).
 
 Both errors of symbol j are discarded (no tap update, and e(j) = 0) when j
 is one of the 16 symbols before the first symbol of a block, or lies between
@@ -639,13 +641,13 @@ An APSK decision clears phi, and the decision-directed loop can then lock
 with the 12-point ring one point (30 degrees) away from its place. The
 outer ring holds the loop there, and the inner ring, which is 90 degree
 symmetric and carries a quarter of the symbols at a sixth of the phase
-detector gain, cannot pull it out. In the first 16APSK run of
-``demod_steady_no_reclass`` (20 dB, seed 1, model) the lane in this state
-shows a mean phase error of about +0.06 on the inner ring and -0.02 on the
-outer ring, an inner ring error power of 0.045 against 0.010 on the outer
-ring, and a monitor error of about twice the decision noise. Every request
-of that test at seed 1 ends a window with such an error. A start phase from
-the 12th power has the same 30 degree ambiguity. The fourth power of the
+detector gain, cannot pull it out. In that state the inner ring points lie
+about 30 degrees from their places, which adds an error power of about
+(2 r1 sin 15 degrees)^2 / 4 = 0.01 per symbol, so the monitor error of a
+lane at 20 dB is about twice the decision noise and close to the ERROR
+threshold. The requests of ``demod_steady_no_reclass`` come from lanes in
+this state. A start phase from the 12th power has the same 30 degree
+ambiguity. The fourth power of the
 inner ring alone (symbols below the ring gate) gives the phase modulo 90
 degrees and would remove it, and it is not specified yet. 32APSK has not
 been examined for the same effect.
