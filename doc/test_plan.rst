@@ -396,6 +396,12 @@ Expected indices, slot classes and record fields come from
        records of failures before admission (FIRST_SEQ = c, no token)
      - D6
      - exists
+   * - ``sch_retry_period_bits``
+     - c' after aborted jobs with SCH_RETRY.PERIOD 0x6EC00 and weight 3, so
+       that the product of the low 16 bits of the period and RW exceeds
+       30 bits
+     - D6
+     - exists
    * - ``sch_retry_reject``
      - rejects with backoff: RESET of the paused lane, c' with
        x = e + ceil((512 + 8 x SCH_CUM_BUDGET) / D), reject records
@@ -1150,6 +1156,12 @@ these are model figures.
        QPSK), the burst ending at the block keeps 8PSK with RECLASS
      - D15
      - exists
+   * - ``demod_reclass_down``
+     - steps from 32APSK to 8PSK, QPSK to BPSK and 8PSK to QPSK at 20 dB: a
+       request within 512 symbols, the new class decided and no further
+       request
+     - D15
+     - exists
    * - ``demod_steady_no_reclass``
      - no reclassification request for any class at 20 dB with the carrier
        phase at the anchor at 0, 15, 30 and 45 degrees
@@ -1334,6 +1346,16 @@ Top level
        model
      - D6, D17
      - exists
+   * - ``top_share_busy``
+     - the eight lanes of ``top_share_weights`` with SCH_RETRY.PERIOD
+       453,632, the shortest with R >= A for every lane, all starting
+       together so that requests queue. Cyclic engine shares within 3% of
+       the weights over 64 jobs per lane, every job started within seven job
+       budgets, every capture at c' = max(c + R, x). The run stops at 9
+       million cycles (``+share_cycles=N`` shortens it), which gives about 10
+       jobs per lane, so the 64-job check fails
+     - D6
+     - exists, fails
    * - ``top_admission``
      - three lanes at D = 4 and one at D = 8 reserve 56 slots. A fifth lane
        at D = 8 waits in ADMIT without slots, counts CNT_REFUSE, overflows
@@ -1421,6 +1443,12 @@ Top level
        the block model as in ``top_detect_merged``
      - 
      - exists
+   * - ``top_narrow_rates``
+     - a 0.7 Msym/s carrier at D = 128 and a 0.38 Msym/s carrier at D = 256,
+       C = 8,192: RATE and every record's RATE within 2.5e-4 of the
+       scenario's rate or zero, records and LLRs equal to the block model
+     - 
+     - exists, fails
    * - ``top_lane_reset_in_flight``
      - lane reset with a buffer write held in flight while another lane
        streams: the open buffer completed with ERROR, nothing of the lane
