@@ -131,13 +131,16 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | Use case 2 isolation: six carriers (D = 4 to 32) alone and beside a pure-noise lane and a lane whose ring stalls for 14 bursts | the six rings bit-identical to the run without the two lanes | 370 completions and 137,808 buffer bytes identical, every lane of both runs equal to the block model; noise lane 4 failed attempts and no data; 14 stalled bursts in 4 records (the last merging 11), CNT_DROP 301 equal to the DROP_COUNT sum, RUN with LOCK throughout | `make test` (`top_eight_isolation`) |
 | Analysis shares through `tkd_top`, weights 3, 1, 2, 2, 1, 1, 4, 2, D = 4 to 16, five lanes on noise, the first 64 cyclic jobs of all lanes | within 3% of weight | 0.00% for every lane (the retry spacing is exactly periodic, so the engine is not saturated) | `make test` (`top_share_weights`) |
 | Wait of a requesting lane for its cyclic job through `tkd_top` | within seven job budgets (91,000 cycles here) | 66,235 cycles | `make test` (`top_share_weights`) |
+| Analysis shares through `tkd_top` with requests queued: weights 3, 1, 2, 2, 1, 1, 4, 2, D = 4 to 16, five lanes on noise, SCH_RETRY.PERIOD 453,632 cycles, all lanes starting together | within 3% of weight over 64 jobs per lane | 10 jobs per lane in 4 million cycles (64 need about 29 million, not run), worst error 2.57%, up to 6 lanes waiting; captures of weight 1 to 3 early before the retry-spacing fix, not rerun since (missed) | `make test` (`top_share_busy`, run with `+share_cycles=4000000`) |
+| Wait of a requesting lane for its cyclic job with up to six lanes queued | within seven job budgets (91,000 cycles here) | 66,715 cycles | `make test` (`top_share_busy`) |
+| tkd_sch retry spacing with the low 16 bits of SCH_RETRY.PERIOD set | R = (PERIOD x RW) >> (18 + dcode) | every retry at c' (the RTL before the fix came 4,096 samples early) | `make test` (`sch_retry_period_bits`) |
 | Retry captures of six lanes with a neighbour's weight changed and another lane off | unchanged | unchanged, every capture at c' = max(c + R, x) | `make test` (`top_share_weights`) |
 | A fifth lane at 56 of 64 reserved slots | refused and reported | waits in ADMIT with CNT_REFUSE 1, its overflow ends the attempt, admitted after a lane leaves | `make test` (`top_admission`) |
-| Replay handover from peak backlog B with k lanes in replay | within 64 ceil(k (B - 32) / 8) + 128 cycles, derived from the 8 spare slots (the pages give no bound) | longest 2,510 cycles against 2,752, 27,457 episodes | `make test` (`top_admission`) |
+| Replay handover from peak backlog B with k lanes in replay | within 64 ceil(k (B - 32) / 8) + 128 cycles (Microarchitecture, Replay and handover), also asserted every cycle in every top-level test | longest 2,510 cycles against 2,752, least margin 187 cycles, 80,131 episodes | `make test` (`top_admission`) |
 | Repack for a D = 4 lane on a fragmented calendar | admitted, moved lanes' LLRs unchanged | admitted, three lanes moved, records and LLRs bit-identical to a run without the move | `make test` (`top_admission_repack`) |
 | AXI errors, a stalled ring and a lane reset under random AXI timing | other lanes bit-identical | lanes 0 and 4 identical (56 and 26 records), 174 groups dropped equal to the sum of DROP_COUNT, reset left with nothing outstanding after 829 cycles | `make test` (`top_axi_stress`) |
 | Use case 3 through `tkd_top`: one carrier at 31.25 Msym/s (D = 4, about 28 dB), QPSK to 8PSK to 32APSK, no maximum burst length | request within 512 symbols of each step, new class committed, records and LLRs equal to the block model | requests 214 and 248 symbols after the steps (68 and 102 at seed 2), 8PSK and 32APSK committed, records and LLRs equal, one epoch | `make test` (`top_mod_steps_up`) |
-| As above, 32APSK to 8PSK to QPSK to BPSK | as above | requests 31, 77 and 123 symbols after the steps (from a steady reclassification cycle), records and LLRs equal, QPSK and BPSK decided 8PSK (missed) | `make test` (`top_mod_steps_down`) |
+| As above, 32APSK to 8PSK to QPSK to BPSK | as above | requests 106.5, 372.5 and 126.4 symbols after the steps (ERROR, POINTS, ERROR), 8PSK, QPSK and BPSK committed, records and LLRs equal, one epoch (seed 1) | `make test` (`top_mod_steps_down`) |
 | Shadow bank rewrite of one of three streaming lanes | other lanes equal to the model, the lane switching at its next boundary | all records and LLRs equal to the block model, the lane unchanged in 9 bursts before its next boundary and changed in 3 after | `make test` (`top_reprogram_traffic`) |
 | Retune, lane reset, ring overflow and a carrier appearing at a retune, under traffic | closing record of the open burst, other lanes equal to the model, re-acquisition | reset closes the open buffer with ERROR; overflow cuts at the block end, but later acquisition records carry the old class (missed); the retune-record and new-carrier tests passed at SCH_SETTLE 256 and fail at 3,072 (missed, not analysed) | `make test` (`top_corner_*`) |
 | Global reset and a soft reset of every lane, eight lanes streaming | accesses in the first cycle after reset taken as specified | read and write in cycle 0 taken in cycle 1, each lane's first commit accepted 0 to 2 cycles after CTRL.RESET read 0, all lanes back in RUN | `make test` (`top_corner_reset_every_lane`) |
@@ -155,6 +158,7 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | `tkd_top` simulation speed in Verilator, one lane streaming | | 9,800 to 12,200 cycles per second per test, five tests at once on eight cores | `make test` (each top test prints it) |
 | Block model back end, class of the first acquisition block, 4,096 symbols at 15 dB, seven classes, no residual offset | class sent | 7 of 7 | `make test` (`demod_classify_15db`) |
 | Block model back end, bit errors of the LLR signs at 20 dB from 3,000 symbols after the commit | ideal slicer at 19 dB plus 3 errors | none for BPSK, QPSK, 8PSK and 16APSK, 16QAM 9.7e-6, 32APSK 1.6e-3, 64QAM 8.8e-3 (seed 1) | `make test` (`demod_ber_20db`) |
+| Block model back end, steps from 32APSK to 8PSK, QPSK to BPSK and 8PSK to QPSK at 20 dB | request within 512 symbols, new class decided, no further request | met at seeds 1, 2, 3 and 7 | `make test` (`demod_reclass_down`) |
 | Block model back end, 8PSK to QPSK step at 20 dB | request within 512 symbols, QPSK decided | requests after 175 and 216 symbols, QPSK | `make test` (`demod_reclass_step`) |
 | Planted faults in CI, 31 rows of every unit but tkd_sch (m017 left the table when its line was removed) | every row killed, proved or waived (at most two) | 28 killed, 1 proved equivalent (m023), 2 waived (m025, m027), in 905 s with 4 jobs | `make ci` (`mutants-ci`) |
 | Planted faults of tkd_sch, 4 rows | every row killed or proved | m031, m033 and m034 killed, m032 proved equivalent by eqy, 213 s with 2 jobs | `python3 scripts/mutants.py run --units sch -j 2` |
@@ -181,18 +185,23 @@ clocks and no wire load, so they say little about the routed design.
 - Use case 2 is not met for classification. In `top_eight_auto` the seven
   lanes that stream equal the block model, but two carriers commit the wrong
   class at seed 1 (see `dv/known_issues.list` for the classes), and in the
-  block model the class of a lane changed with T0 moved by a few beats.
-- Use case 3 is met for rising steps (`top_mod_steps_up`) but not for
-  falling ones. In `top_mod_steps_down` the blocks after the steps to QPSK
-  and BPSK decide 8PSK (C40 0.000, C20 at most 0.002), and steady 8PSK after
-  32APSK asks for reclassification in every burst, so the step requests come
-  from that cycle rather than from the point-count rule. A steady 32APSK or
-  QPSK lane also asks at the first judged window of several bursts after its
-  commit, and at 50 Msym/s the first data burst carries RECLASS.
+  block model the class of a lane changed with T0 moved by a few beats. In
+  the block model the BPSK lane at 25.4 Msym/s gets a tkd_cyc offset of
+  about 6.2 MHz with a QPSK hint, so its block features are smeared before
+  tkd_car, and the C42 of the 16APSK lane drifts around the -0.675
+  threshold.
+- Use case 3 is met for rising and falling steps at seed 1
+  (`top_mod_steps_up`, `top_mod_steps_down`). A block held from RUN is now
+  measured on the derotated symbols and its phase and frequency are added
+  to the held loop. Two of the three falling steps are requested for reason
+  ERROR, not POINTS. The tkd_car synthesis was not rerun after this change
+  (one more phase state per lane and three early sums).
 - 16APSK at 20 dB and 3.1 samples per symbol raises ERROR reclassification
-  requests 511 to 12,044 symbols after a commit in the model
-  (`demod_steady_no_reclass`). Loading omega or a 12th-power start phase
-  does not remove them, and the cause is not confirmed.
+  requests in the model (`demod_steady_no_reclass`). The lanes lock with the
+  12-point ring 30 degrees off, because an APSK decision clears phi and the
+  inner ring cannot pull it out. A start phase from the fourth power of the
+  inner ring removed most of them in a floating-point trial and is not
+  specified yet.
 - `top_corner_retune_record` and `top_corner_carrier_during_retune` passed
   with SCH_SETTLE at 256 and fail at 3,072. Their commit times were chosen
   for the shorter acquisition, and whether the test or the design is at
@@ -235,16 +244,24 @@ clocks and no wire load, so they say little about the routed design.
 - At D = 128 and 256 with unity GAIN, C42 of the acquisition block reads
   about -2.0 for 8PSK carriers at 26 dB in the block model, so the 8PSK
   decisions of those lanes in `top_eight_auto` rest on a degenerate feature.
+  The equalizer output is about 0.024 rms there, so p4 underflows its Q5.11
+  format and the tap gain saturates.
 - The MER of use case 4 is measured on the bit-true model (`mer_*`). The
   top level is shown equal to the model on four points (`top_mer_*`) and
   does not measure MER itself. The floating-point chain loads omega from the
   block estimate for the APSK classes only, while tkd_car now loads it for
   every class, so the two chains differ on the 64QAM offset points. The
   sweep uses the ideal roll-off bank.
-- The analysis share figure covers the first 64 cyclic jobs of all lanes,
-  not 64 per lane, with exactly periodic retries, so saturation of the
-  cyclic engine is not probed. The replay handover bound of `top_admission`
-  is derived from the seven-eighths rule, because the pages give none. AXI
+- Shares over 64 jobs per lane are not measured. `top_share_weights` covers
+  the first 64 jobs of all lanes with the engine never saturated, and
+  `top_share_busy`, with requests queued, reaches about 10 jobs per lane in
+  its run, because R >= A for the weight-4 lane at D = 4 keeps the engine
+  below about 45% load and 64 jobs of a weight-1 lane take about 29 million
+  cycles. It found tkd_sch dropping bits 30 and up of PERIOD[15:0] x RW in
+  the retry spacing, now fixed (`sch_retry_period_bits`); the top test was
+  not rerun after the fix. The rule that shares follow the weights when
+  R >= A ignores the reject distance x, so a rejected carrier at D = 8
+  retries after x, not R (lane 7 of `top_share_busy`, -2.57%). AXI
   errors are injected only on a buffer write and a descriptor fetch. EVENT
   has no bit for an admission refusal.
 - The pages leave open the flags, RATE and OFFSET of the record of a failure
