@@ -142,7 +142,7 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | Use case 3 through `tkd_top`: one carrier at 31.25 Msym/s (D = 4, about 28 dB), QPSK to 8PSK to 32APSK, no maximum burst length | request within 512 symbols of each step, new class committed, records and LLRs equal to the block model | requests 214 and 248 symbols after the steps (68 and 102 at seed 2), 8PSK and 32APSK committed, records and LLRs equal, one epoch | `make test` (`top_mod_steps_up`) |
 | As above, 32APSK to 8PSK to QPSK to BPSK | as above | requests 106.5, 372.5 and 126.4 symbols after the steps (ERROR, POINTS, ERROR), 8PSK, QPSK and BPSK committed, records and LLRs equal, one epoch (seed 1) | `make test` (`top_mod_steps_down`) |
 | Shadow bank rewrite of one of three streaming lanes | other lanes equal to the model, the lane switching at its next boundary | all records and LLRs equal to the block model, the lane unchanged in 9 bursts before its next boundary and changed in 3 after | `make test` (`top_reprogram_traffic`) |
-| Retune, lane reset, ring overflow and a carrier appearing at a retune, under traffic | closing record of the open burst, other lanes equal to the model, re-acquisition | reset closes the open buffer with ERROR; overflow cuts at the block end, but later acquisition records carry the old class (missed); the retune-record and new-carrier tests passed at SCH_SETTLE 256 and fail at 3,072 (missed, not analysed) | `make test` (`top_corner_*`) |
+| Retune, lane reset, ring overflow and a carrier appearing at a retune, under traffic | closing record of the open burst, other lanes equal to the model, re-acquisition | reset closes the open buffer with ERROR; overflow cuts at the block end and later acquisition records carry no class; a retune closes the open burst inside the commit window (SAMPLE_COUNT 8); a retune written in RECLASS ends the old stream 3,876 lane samples after the window (missed) | `make test` (`top_corner_*`) |
 | Global reset and a soft reset of every lane, eight lanes streaming | accesses in the first cycle after reset taken as specified | read and write in cycle 0 taken in cycle 1, each lane's first commit accepted 0 to 2 cycles after CTRL.RESET read 0, all lanes back in RUN | `make test` (`top_corner_reset_every_lane`) |
 | Use case 4: fixed-point MER against the floating-point chain at Es/N0 20 dB, 32APSK and 64QAM, timing phase, drift (up to 2e-4) and residual offset sweeps, 2.25 to 5.3 samples per symbol, 30 points | within 0.25 dB on every point | largest difference 0.01 dB (0.06 dB over seeds 1 to 3), fixed MER 19.2 to 20.2 dB | `make test` (`mer_32apsk_*`, `mer_64qam_*`) |
 | 32APSK and 64QAM at Es/N0 20 dB through `tkd_top`, 2.7 to 5.0 samples per symbol, class forced by the tree | records and LLRs equal to the block model | equal in all four, 12,352 to 27,648 LLRs each | `make test` (`top_mer_*`) |
@@ -202,10 +202,27 @@ clocks and no wire load, so they say little about the routed design.
   inner ring cannot pull it out. A start phase from the fourth power of the
   inner ring removed most of them in a floating-point trial and is not
   specified yet.
-- `top_corner_retune_record` and `top_corner_carrier_during_retune` passed
-  with SCH_SETTLE at 256 and fail at 3,072. Their commit times were chosen
-  for the shorter acquisition, and whether the test or the design is at
-  fault has not been analysed.
+- A retune written while a lane is in RECLASS with a maximum-burst boundary
+  pending is taken at that boundary's lock (CTRL.COMMIT reads 0), but the old
+  epoch streams on to the block end, 3,876 lane samples past the commit
+  window (`top_corner_carrier_during_retune`). The tkd_sch page takes such a
+  commit at the lock of the block end, while the interface (Commits) ends
+  the stream at the next sample to be written and says a retune does not
+  wait for the maximum burst length. The lane does end locked on the new
+  carrier. With SCH_MAX_BURST.LENGTH 2 a retune in RUN waits about 2,000
+  lane samples for the pending boundary, which the tkd_sch page allows and
+  the interface does not.
+- The block model keeps detection claims by entry number across tables, so
+  it would go wrong if a later table changed the order of entries. The
+  tables of the scenarios keep their order.
+- The lane invariant assertions (`dv/checkers/tkd_lane_flow_chk.sv`: sample
+  tags from tkd_ddc to tkd_tim, ring and slot ownership, analysis waits,
+  replay handover) were each shown to fire on a fault planted in a copy of
+  the RTL, but those faults are not rows of the mutant table, so CI does
+  not re-check them. The sample tags are checked up to tkd_tim, and reads
+  of the analysis stream are outside the ring assertion. The cyclic and
+  cumulant wait bounds add SCH_ANCHOR.SPACING and 512 cycles to seven job
+  budgets, a reading of the pages.
 - tkd_cyc alone gives 1 wrong rate in 300 roll-off 0.05 captures
   (`cyc_unknown_rate`, kept as the measure of the cyclic unit). tkd_sch
   takes a first rate whose line quality is 288 or more at once and confirms
