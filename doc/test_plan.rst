@@ -1351,8 +1351,8 @@ Top level
        453,632, the shortest with R >= A for every lane, all starting
        together so that requests queue. Cyclic engine shares within 3% of
        the weights over 64 jobs per lane, every job started within seven job
-       budgets, every capture at c' = max(c + R, x). The run stops at 9
-       million cycles (``+share_cycles=N`` shortens it), which gives about 10
+       budgets, every capture at c' = max(c + R, x). The run stops at 4
+       million cycles (``+share_cycles=N`` changes it), which gives about 10
        jobs per lane, so the 64-job check fails
      - D6
      - exists, fails

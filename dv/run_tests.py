@@ -12,8 +12,9 @@ UNIT_DIR = ROOT / "dv" / "unit"
 BUILD_DIR = ROOT / "build" / "unit"
 KNOWN_ISSUES = ROOT / "dv" / "known_issues.list"
 RESULT_LINE = re.compile(r"^(PASS|FAIL) (\S+)")
-# a test area that runs longer than this is killed and counted as failed
-AREA_TIMEOUT = 1800
+# a test area that runs longer than this is killed and counted as failed. The top-level area builds
+# its bench and then runs 48 tests of up to about 15 minutes each, one per core.
+AREA_TIMEOUT = 3600
 # compile jobs of each area's Verilator build, with up to eight areas building at once
 COMPILE_JOBS = max(2, (os.cpu_count() or 2) // 2)
 LONG_AREAS = ["top", "cyc", "cum", "cap", "car", "llr", "tim", "sch", "mer"]

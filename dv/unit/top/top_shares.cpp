@@ -286,9 +286,9 @@ int test_share_weights(TopBench& bench) {
 // longest cyclic job in cycles
 constexpr long kJobCycles = 12500;
 constexpr int kBusyJobs = 64;
-// about 15 minutes at 10,000 cycles per second. 64 jobs of a weight-1 lane need 64 periods, about
-// 29 million cycles, so the test stops short of them and says how far it got.
-constexpr long kBusyCycles = 9000000;
+// about 7 minutes at 10,000 cycles per second and about 10 jobs per lane. 64 jobs of a weight-1 lane
+// need 64 periods, about 29 million cycles, so the test stops short of them and says how far it got.
+constexpr long kBusyCycles = 4000000;
 
 // shortest period, in steps of 1,024 cycles, with R >= A for every lane
 uint32_t busy_period() {

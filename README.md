@@ -131,7 +131,7 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | Use case 2 isolation: six carriers (D = 4 to 32) alone and beside a pure-noise lane and a lane whose ring stalls for 14 bursts | the six rings bit-identical to the run without the two lanes | 370 completions and 137,808 buffer bytes identical, every lane of both runs equal to the block model; noise lane 4 failed attempts and no data; 14 stalled bursts in 4 records (the last merging 11), CNT_DROP 301 equal to the DROP_COUNT sum, RUN with LOCK throughout | `make test` (`top_eight_isolation`) |
 | Analysis shares through `tkd_top`, weights 3, 1, 2, 2, 1, 1, 4, 2, D = 4 to 16, five lanes on noise, the first 64 cyclic jobs of all lanes | within 3% of weight | 0.00% for every lane (the retry spacing is exactly periodic, so the engine is not saturated) | `make test` (`top_share_weights`) |
 | Wait of a requesting lane for its cyclic job through `tkd_top` | within seven job budgets (91,000 cycles here) | 66,235 cycles | `make test` (`top_share_weights`) |
-| Analysis shares through `tkd_top` with requests queued: weights 3, 1, 2, 2, 1, 1, 4, 2, D = 4 to 16, five lanes on noise, SCH_RETRY.PERIOD 453,632 cycles, all lanes starting together | within 3% of weight over 64 jobs per lane | 10 jobs per lane in 4 million cycles (64 need about 29 million, not run), worst error 2.57%, up to 6 lanes waiting; captures of weight 1 to 3 early before the retry-spacing fix, not rerun since (missed) | `make test` (`top_share_busy`, run with `+share_cycles=4000000`) |
+| Analysis shares through `tkd_top` with requests queued: weights 3, 1, 2, 2, 1, 1, 4, 2, D = 4 to 16, five lanes on noise, SCH_RETRY.PERIOD 453,632 cycles, all lanes starting together | within 3% of weight over 64 jobs per lane | 10 jobs per lane in 4 million cycles (64 need about 29 million, not run), worst error 2.57%, up to 6 lanes waiting; captures of weight 1 to 3 early before the retry-spacing fix, not rerun since (missed) | `make test` (`top_share_busy`) |
 | Wait of a requesting lane for its cyclic job with up to six lanes queued | within seven job budgets (91,000 cycles here) | 66,715 cycles | `make test` (`top_share_busy`) |
 | tkd_sch retry spacing with the low 16 bits of SCH_RETRY.PERIOD set | R = (PERIOD x RW) >> (18 + dcode) | every retry at c' (the RTL before the fix came 4,096 samples early) | `make test` (`sch_retry_period_bits`) |
 | Retry captures of six lanes with a neighbour's weight changed and another lane off | unchanged | unchanged, every capture at c' = max(c + R, x) | `make test` (`top_share_weights`) |
@@ -142,7 +142,7 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | Use case 3 through `tkd_top`: one carrier at 31.25 Msym/s (D = 4, about 28 dB), QPSK to 8PSK to 32APSK, no maximum burst length | request within 512 symbols of each step, new class committed, records and LLRs equal to the block model | requests 214 and 248 symbols after the steps (68 and 102 at seed 2), 8PSK and 32APSK committed, records and LLRs equal, one epoch | `make test` (`top_mod_steps_up`) |
 | As above, 32APSK to 8PSK to QPSK to BPSK | as above | requests 106.5, 372.5 and 126.4 symbols after the steps (ERROR, POINTS, ERROR), 8PSK, QPSK and BPSK committed, records and LLRs equal, one epoch (seed 1) | `make test` (`top_mod_steps_down`) |
 | Shadow bank rewrite of one of three streaming lanes | other lanes equal to the model, the lane switching at its next boundary | all records and LLRs equal to the block model, the lane unchanged in 9 bursts before its next boundary and changed in 3 after | `make test` (`top_reprogram_traffic`) |
-| Retune, lane reset, ring overflow and a carrier appearing at a retune, under traffic | closing record of the open burst, other lanes equal to the model, re-acquisition | reset closes the open buffer with ERROR; overflow cuts at the block end and later acquisition records carry no class; a retune closes the open burst inside the commit window (SAMPLE_COUNT 8); a retune written in RECLASS ends the old stream 3,876 lane samples after the window (missed) | `make test` (`top_corner_*`) |
+| Retune, lane reset, ring overflow and a carrier appearing at a retune, under traffic | closing record of the open burst, other lanes equal to the model, re-acquisition | reset closes the open buffer with ERROR; overflow cuts at the block end and later acquisition records carry no class, but the cumulant wait assertion fires after the overflow (missed, not analysed); a retune closes the open burst inside the commit window (SAMPLE_COUNT 8), but one LLR of that 8-sample burst differs from the model since the tkd_car held-loop change (missed); a retune written in RECLASS ends the old stream 3,876 lane samples after the window (missed) | `make test` (`top_corner_*`) |
 | Global reset and a soft reset of every lane, eight lanes streaming | accesses in the first cycle after reset taken as specified | read and write in cycle 0 taken in cycle 1, each lane's first commit accepted 0 to 2 cycles after CTRL.RESET read 0, all lanes back in RUN | `make test` (`top_corner_reset_every_lane`) |
 | Use case 4: fixed-point MER against the floating-point chain at Es/N0 20 dB, 32APSK and 64QAM, timing phase, drift (up to 2e-4) and residual offset sweeps, 2.25 to 5.3 samples per symbol, 30 points | within 0.25 dB on every point | largest difference 0.01 dB (0.06 dB over seeds 1 to 3), fixed MER 19.2 to 20.2 dB | `make test` (`mer_32apsk_*`, `mer_64qam_*`) |
 | 32APSK and 64QAM at Es/N0 20 dB through `tkd_top`, 2.7 to 5.0 samples per symbol, class forced by the tree | records and LLRs equal to the block model | equal in all four, 12,352 to 27,648 LLRs each | `make test` (`top_mer_*`) |
@@ -212,6 +212,14 @@ clocks and no wire load, so they say little about the routed design.
   carrier. With SCH_MAX_BURST.LENGTH 2 a retune in RUN waits about 2,000
   lane samples for the pending boundary, which the tkd_sch page allows and
   the interface does not.
+- Since the held-loop change of tkd_car, one LLR of the 8-sample burst that
+  a retune closes in `top_corner_retune_record` differs from the block model
+  (11 against 12). The cause is not analysed, and no other top-level test
+  shows a difference.
+- In `top_corner_overflow_record` the lane wait assertion `a_cum_wait` fires
+  after the overflow: lane 0's cumulant item waits longer than seven job
+  budgets plus 512 cycles. Whether the bound or tkd_sch is at fault is not
+  analysed.
 - The block model keeps detection claims by entry number across tables, so
   it would go wrong if a later table changed the order of entries. The
   tables of the scenarios keep their order.
