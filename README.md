@@ -78,9 +78,12 @@ make synth TOP=tkd_psd   # OpenROAD synthesis and slow-corner timing of one buil
 `make ci` runs the mutant rows of every unit (MUTANT_JOBS, default 4), the
 rows of the top-level bench first. Under `make test` each area's Verilator
 build uses half the cores, a unit Makefile run alone uses every core unless
-TKD_JOBS is set, and the top-level tests run one per core. Before this round
-added its top-level tests, `.ci/run` on a clean clone with an empty HOME took
-26 minutes on an eight-core machine. It has not been repeated in full since.
+TKD_JOBS is set, and the top-level tests run one per core. Every Verilator
+build compiles through ccache when it is on PATH (cache in `build/ccache`),
+and the generated code is grouped into 24 compile units whatever the job
+count, so a mutant row recompiles only the units its change touches: a
+top-level mutant row took about 3.5 minutes instead of 13 with two rows at
+once on a loaded machine.
 Unit logs are in `build/unit/<area>.log`. Expected failures are listed with a
 reason in `dv/known_issues.list`.
 
