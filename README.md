@@ -96,7 +96,7 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
-| `.ci/run` on a clean clone, eight cores | | 25 min 41 s before this round added its top-level tests; 328 tests passed, the known failures listed, every mutant row in CI answered, four proofs | `.ci/run` |
+| `.ci/run` on a clean clone with an empty HOME, eight cores shared with a whole-block synthesis | | 33 min 38 s: 378 tests passed, 0 failed, the ten known failures listed; 35 mutant rows in 297 s with 4 jobs; lint, elab and five proofs clean | `.ci/run` |
 | Reciprocal, every 24-bit input | exact floor(2^E/x) | all 16,777,216 inputs | `make test` (`recip_24`) |
 | DRR share over 64 jobs, every lane backlogged, fixed item cost | within 3% of weight | 0.00% | `make test` (`drr_8_share_fixed_cost`) |
 | DRR jobs of other lanes before a requesting lane starts | at most 7 | 7 | `make test` (`drr_8_share_fixed_cost`) |
@@ -163,8 +163,7 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | Block model back end, bit errors of the LLR signs at 20 dB from 3,000 symbols after the commit | ideal slicer at 19 dB plus 3 errors | none for BPSK, QPSK, 8PSK and 16APSK, 16QAM 9.7e-6, 32APSK 1.6e-3, 64QAM 8.8e-3 (seed 1) | `make test` (`demod_ber_20db`) |
 | Block model back end, steps from 32APSK to 8PSK, QPSK to BPSK and 8PSK to QPSK at 20 dB | request within 512 symbols, new class decided, no further request | met at seeds 1, 2, 3 and 7 | `make test` (`demod_reclass_down`) |
 | Block model back end, 8PSK to QPSK step at 20 dB | request within 512 symbols, QPSK decided | requests after 175 and 216 symbols, QPSK | `make test` (`demod_reclass_step`) |
-| Planted faults in CI, 31 rows of every unit but tkd_sch (m017 left the table when its line was removed) | every row killed, proved or waived (at most two) | 28 killed, 1 proved equivalent (m023), 2 waived (m025, m027), in 905 s with 4 jobs | `make ci` (`mutants-ci`) |
-| Planted faults of tkd_sch, 4 rows | every row killed or proved | m031, m033 and m034 killed, m032 proved equivalent by eqy, 213 s with 2 jobs | `python3 scripts/mutants.py run --units sch -j 2` |
+| Planted faults in CI, 35 rows of every unit (m017 left the table when its line was removed) | every row killed, proved or waived (at most two) | 31 killed, 2 proved equivalent by eqy (m023, m032), 2 waived (m025, m027), in 297 s with 4 jobs | `make ci` (`mutants-ci`) |
 | SymbiYosys proofs at small sizes | proved | FIFO order, DRR start bound and capture ring table (two lanes, 32 units) proved unbounded, slot allocator to depth 10, tkd_cap lane writes, demod reads and analysis reads inside their rings at two lanes and 8-sample units to depth 30 | `make formal` |
 | `tkd_top` at two lanes and a 256-sample pool (TKD_BUILD_LANES, TKD_BUILD_POOL) | lint and elaboration clean | 0 failures in Verilator, slang and Yosys | `make lint`, `make elab` (item `build rtl/tkd_top.f small`) |
 | tkd_psd synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 138,390 cells (95 regfile macros), worst slack +425 ps (before the 16-bin moving average of the dip decisions) | `make synth TOP=tkd_psd` |
@@ -178,7 +177,7 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | tkd_cap synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 93,046 cells (16 SRAM macros), worst slack +493 ps | `make synth TOP=tkd_cap` |
 | tkd_sch synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 16,069 um2, worst slack +145 ps (before the bounded waits, the block margin, the overflow end, the lane split and the single retune stop) | `make synth TOP=tkd_sch` |
 | tkd_cyc synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 546,141 cells (156 regfile macros), 116,225 um2, worst slack +264 ps on a 24 x 16 FFT product, run before the multiplier split, the search and count pipelining and the interpolated x^n peaks (57 minutes) | `make synth TOP=tkd_cyc` |
-| Whole-block synthesis of `tkd_top` | no negative slack at 2.222 ns | not finished: stopped after 3 h 17 min in the generic optimization after technology mapping, before ABC, at about 12 GB, on a machine shared with other builds | `make synth TOP=tkd_top` |
+| Whole-block synthesis of `tkd_top` | no negative slack at 2.222 ns | not finished in two attempts. Flat: stopped after 3 h 17 min in the generic optimization after technology mapping, before ABC, at about 12 GB. Hierarchical (`SYNTH_HIERARCHICAL=1`): reached ABC mapping of the kept modules after about 3 h 20 min at 10.6 GB, still running when this was written, on a machine shared with other builds | `make synth TOP=tkd_top` (`SYNTH_HIERARCHICAL=1` for the second) |
 
 No layout has been run. The synthesis figures time data pins only, with ideal
 clocks and no wire load, so they say little about the routed design.
