@@ -27,7 +27,8 @@ of them. A bit-true transaction model of the whole block
 lane or eight. Use case 1 passes at the top level on ten seeded carriers. Use
 cases 2, 3 and 4 have top-level tests, and the ones that fail are listed
 under Known issues: two of eight carriers are classified wrongly in the
-eight-lane auto test, and the fading modulation steps are decided 8PSK. The
+eight-lane auto test, three lane corner tests fail, and a narrow carrier at
+D = 256 gets a wrong rate. Rising and falling modulation steps pass. The
 MER of use case 4 is measured on the bit-true model, which the top level
 equals on four points.
 
