@@ -182,8 +182,8 @@ the design now carries a fix for each.
        256-symbol windows and requests reclassification when at most half
        the points are used, within 512 symbols.
      - ``llr_monitor_8psk_qpsk``, ``llr_monitor_qpsk_bpsk``,
-       ``top_mod_steps_up`` (exist), ``top_mod_steps_down`` (exists, fails
-       on the class of finding 20)
+       ``top_mod_steps_up``, ``top_mod_steps_down``, ``demod_reclass_down``
+       (exist)
    * - 16
      - With a ring stalled for good, the maximum burst length keeps forcing
        boundaries, each adds a record, and a finite record store must
@@ -252,8 +252,10 @@ specified. They were worked through the same way as the review findings.
        peaks (2e-6 to 1e-5 of the symbol rate at 15 dB). tkd_car measures
        the frequency of every block from the change of the M-th power phase
        between its halves and loads it as omega at the decision for every
-       class.
-     - ``demod_classify_residual``, ``top_blind_lock_*``,
+       class. A block held from RUN is measured on the derotated symbols,
+       and its phase and frequency are added to the held loop, which
+       advances at a running mean of omega.
+     - ``demod_classify_residual``, ``demod_reclass_down``, ``top_blind_lock_*``,
        ``top_steady_41db``, ``top_steady_30db``, ``cyc_offset_interp``,
        ``car_frequency_10db``, ``car_frequency_20db`` (exist)
    * - 21

@@ -1376,7 +1376,7 @@ Top level
        FIRST_SEQ and FIRST_SYMBOL tiling the run, and the burst open at the
        final disable closed with its record
      - D7, D15
-     - exist, ``top_mod_steps_down`` fails (QPSK and BPSK decided 8PSK)
+     - exist
    * - ``top_reprogram_traffic``
      - LLR_SCALE of one of three streaming lanes set to zero and committed
        after a burst boundary: records and LLRs of every lane equal to the
