@@ -607,34 +607,46 @@ int test_claim_near(uint64_t seed, int argc, char** argv) {
     return finish(b, 14);
 }
 
+// lane 4 at D = 4 whose cyclic jobs all run past their budget, until four captures
+void abort_every_job(Bench& b, const Bank& bank, uint64_t limit) {
+    b.config.backoff_base = 8000;
+    b.config.backoff_cap = 1;
+    b.cyc_answer = [&b](const CycJob&) {
+        CycAnswer a;
+        a.latency = 100 * b.config.cyc_budget;
+        return a;
+    };
+    b.commit(4, bank);
+    b.wait_for([&] { return commands_of(b, 4, kOpRestart).size() >= 4; }, limit, "four captures");
+}
+
+// every capture of lane 4 after an aborted job lies at c' with x = c + A
+void check_abort_retries(Bench& b, const Bank& bank, const char* what) {
+    TbResult& r = b.result();
+    const auto restarts = commands_of(b, 4, kOpRestart);
+    const uint32_t spacing = model::retry_spacing(b.config.retry_period, bank.weight, 0);
+    const uint32_t a = anchor_of(b, bank, 0);
+    for (size_t i = 1; i < restarts.size(); ++i) {
+        const uint32_t c = restarts[i - 1]->index;
+        const uint32_t gap = model::backoff(b.config.backoff_base, b.config.backoff_cap, unsigned(i), 0);
+        const uint32_t expect = model::next_capture(c, c + a, spacing, gap);
+        r.check(restarts[i]->index == expect, what);
+        if (restarts[i]->index != expect) std::printf("  retry %zu at %u expected %u\n", i, restarts[i]->index, expect);
+    }
+}
+
 // R = (PERIOD x RW) >> (18 + dcode) with every bit of PERIOD, here with its low 16 bits set
 int test_retry_period_bits(uint64_t seed, int argc, char** argv) {
     Bench b("sch_retry_period_bits", seed, argc, argv);
     TbResult& r = b.result();
     b.reset();
     b.config.retry_period = 0x6EC00;
-    b.config.backoff_base = 8000;
-    b.config.backoff_cap = 1;
-    b.cyc_answer = [&](const CycJob&) {
-        CycAnswer a;
-        a.latency = 100 * b.config.cyc_budget;
-        return a;
-    };
     const Bank bank = fixed_bank(4, 300, 3);
-    b.commit(4, bank);
-    b.wait_for([&] { return commands_of(b, 4, kOpRestart).size() >= 4; }, 4000000, "four captures");
-    const auto restarts = commands_of(b, 4, kOpRestart);
-    const uint32_t spacing = model::retry_spacing(b.config.retry_period, bank.weight, 0);
-    const uint32_t a = anchor_of(b, bank, 0);
-    r.check(restarts.size() >= 4, "four captures");
-    r.check(spacing > a, "retry spacing longer than the anchor distance");
-    for (size_t i = 1; i < restarts.size(); ++i) {
-        const uint32_t c = restarts[i - 1]->index;
-        const uint32_t gap = model::backoff(b.config.backoff_base, b.config.backoff_cap, unsigned(i), 0);
-        const uint32_t expect = model::next_capture(c, c + a, spacing, gap);
-        r.check(restarts[i]->index == expect, "retry at c' with the full period product");
-        if (restarts[i]->index != expect) std::printf("  retry %zu at %u expected %u\n", i, restarts[i]->index, expect);
-    }
+    abort_every_job(b, bank, 4000000);
+    r.check(commands_of(b, 4, kOpRestart).size() >= 4, "four captures");
+    r.check(model::retry_spacing(b.config.retry_period, bank.weight, 0) > anchor_of(b, bank, 0),
+            "retry spacing longer than the anchor distance");
+    check_abort_retries(b, bank, "retry at c' with the full period product");
     return finish(b, 5);
 }
 
@@ -720,16 +732,8 @@ int test_budget_abort(uint64_t seed, int argc, char** argv) {
     Bench b("sch_budget_abort", seed, argc, argv);
     TbResult& r = b.result();
     b.reset();
-    b.config.backoff_base = 8000;
-    b.config.backoff_cap = 1;
-    b.cyc_answer = [&](const CycJob&) {
-        CycAnswer a;
-        a.latency = 100 * b.config.cyc_budget;
-        return a;
-    };
     const Bank bank = fixed_bank(4, 300, 4);
-    b.commit(4, bank);
-    b.wait_for([&] { return commands_of(b, 4, kOpRestart).size() >= 4; }, 2000000, "four captures");
+    abort_every_job(b, bank, 2000000);
     const uint64_t budget = b.config.cyc_budget;
     const size_t jobs = std::min(b.cyc_jobs.size(), b.cyc_aborts.size());
     r.check(jobs >= 3, "aborted jobs");
@@ -740,16 +744,7 @@ int test_budget_abort(uint64_t seed, int argc, char** argv) {
             std::printf("  job %zu aborted after %llu cycles, budget %llu\n", i, (unsigned long long)ran,
                         (unsigned long long)budget);
     }
-    const auto restarts = commands_of(b, 4, kOpRestart);
-    const uint32_t spacing = model::retry_spacing(b.config.retry_period, bank.weight, 0);
-    const uint32_t a = anchor_of(b, bank, 0);
-    for (size_t i = 1; i < restarts.size(); ++i) {
-        const uint32_t c = restarts[i - 1]->index;
-        const uint32_t gap = model::backoff(b.config.backoff_base, b.config.backoff_cap, unsigned(i), 0);
-        const uint32_t expect = model::next_capture(c, c + a, spacing, gap);
-        r.check(restarts[i]->index == expect, "retry after an abort at c'");
-        if (restarts[i]->index != expect) std::printf("  retry %zu at %u expected %u\n", i, restarts[i]->index, expect);
-    }
+    check_abort_retries(b, bank, "retry after an abort at c'");
     return finish(b, 8);
 }
 
