@@ -155,12 +155,21 @@ mutants-ci: tools-test
 	python3 scripts/mutants.py run -j $(MUTANT_JOBS) --units $(MUTANT_CI_UNITS)
 
 # stock OpenROAD synthesis of one shipped build, then static timing of the
-# netlist at the slow corner before placement (make synth TOP=tkd_ddc)
+# netlist at the slow corner before placement (make synth TOP=tkd_ddc). The
+# whole block is done bottom-up (make synth TOP=tkd_top): the eleven units
+# alone, SYNTH_JOBS at a time, then the top glue with the units as black boxes
+# and one timing run that links every netlist.
 TOP ?= tkd_top
+SYNTH_JOBS ?= 2
 synth:
 	@command -v sta > /dev/null || { echo "synth: sta not found on PATH"; exit 1; }
+ifeq ($(TOP),tkd_top)
+	SYNTH_JOBS=$(SYNTH_JOBS) FLOW_HOME=$(FLOW_HOME) scripts/synth_block.sh units
+	FLOW_HOME=$(FLOW_HOME) scripts/synth_block.sh block
+else
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 		TKD_TOP=$(TOP) WORK_HOME=$(CURDIR)/build/syn/$(TOP) synth
 	FLOW_HOME=$(FLOW_HOME) TKD_TOP=$(TOP) TKD_NETLIST=$(CURDIR)/build/syn/$(TOP)/results/asap7/$(TOP)/base/1_2_yosys.v \
 		sta -no_init -exit syn/sta.tcl | tee build/syn/$(TOP)/sta.log
 	grep -A3 "Chip area" build/syn/$(TOP)/reports/asap7/$(TOP)/base/synth_stat.txt | head -1
+endif

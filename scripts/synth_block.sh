@@ -68,6 +68,11 @@ block)
   done
   FLOW_HOME=$flow_home TKD_TOP=tkd_top TKD_NETLIST="$nets" TKD_UNITS="$units" \
     sta -no_init -exit syn/sta.tcl | tee "$build/tkd_top/sta.log"
+  # a module the link cannot find becomes a black box with only a warning
+  if grep -q "not found. Creating black box" "$build/tkd_top/sta.log"; then
+    echo "synth: link error in the whole-block timing"
+    exit 1
+  fi
   grep -q "^wns" "$build/tkd_top/sta.log" || { echo "synth: no wns in the whole-block timing"; exit 1; }
   ;;
 *)
