@@ -51,7 +51,7 @@ define lint_items
 	done
 endef
 
-.PHONY: all lint elab test model mutants mutants-ci ci synth formal tools-lint tools-elab tools-test
+.PHONY: all lint elab test coverage model mutants mutants-ci ci synth formal tools-lint tools-elab tools-test
 
 all: ci
 
@@ -131,6 +131,14 @@ elab: tools-elab
 
 test: tools-test
 	python3 dv/run_tests.py
+
+# the test suite with every bench built for coverage in build/coverage, so that one run gives both the
+# test results and the merged line, branch and cover point figures per unit
+coverage: tools-test
+	@python3 dv/run_tests.py --coverage; test_status=$$?; \
+	python3 scripts/coverage.py build/coverage/data build/coverage/report; coverage_status=$$?; \
+	echo "coverage: test exit $$test_status, report exit $$coverage_status"; \
+	[ $$test_status -eq 0 ] && [ $$coverage_status -eq 0 ]
 
 model:
 	$(MAKE) -C dv/murphi run

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 import os
 import re
+import shutil
 import signal
 import subprocess
 import sys
@@ -9,7 +10,10 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent
 UNIT_DIR = ROOT / "dv" / "unit"
-BUILD_DIR = ROOT / "build" / "unit"
+# --coverage builds every bench with coverage in its own tree, and each test writes its data there
+COVERAGE = "--coverage" in sys.argv[1:]
+BUILD_DIR = ROOT / "build" / ("coverage/unit" if COVERAGE else "unit")
+COVERAGE_DIR = ROOT / "build" / "coverage" / "data"
 KNOWN_ISSUES = ROOT / "dv" / "known_issues.list"
 RESULT_LINE = re.compile(r"^(PASS|FAIL) (\S+)")
 # a test area that runs longer than this is killed and counted as failed. The top-level area builds
@@ -39,9 +43,16 @@ def run_area(area):
     log_path = BUILD_DIR / f"{area.name}.log"
     build = BUILD_DIR / area.name
     command = ["make", "-C", str(area), "run", f"BUILD={build}", f"TKD_JOBS={COMPILE_JOBS}"]
+    environment = dict(os.environ)
+    if COVERAGE:
+        command.append("TKD_COVERAGE=1")
+        data = COVERAGE_DIR / area.name
+        data.mkdir(parents=True, exist_ok=True)
+        environment["TKD_COVERAGE_DIR"] = str(data)
     timed_out = False
     with open(log_path, "w") as log:
-        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
+        process = subprocess.Popen(command, stdout=log, stderr=subprocess.STDOUT, start_new_session=True,
+                                   env=environment)
         try:
             process.wait(timeout=AREA_TIMEOUT)
         except subprocess.TimeoutExpired:
@@ -72,6 +83,8 @@ def main():
         print("0 passed, 0 failed")
         return 1
     BUILD_DIR.mkdir(parents=True, exist_ok=True)
+    if COVERAGE:
+        shutil.rmtree(COVERAGE_DIR, ignore_errors=True)
     jobs = min(8, os.cpu_count() or 1)
     print(f"running {len(areas)} test areas with {jobs} jobs: {' '.join(a.name for a in areas)}")
     sys.stdout.flush()

@@ -16,7 +16,11 @@ TKD_SPLIT ?= 3000
 # change to one module recompiles only the units that hold it and the compiler cache serves the rest
 TKD_GROUPS ?= 24
 
-TKD_VFLAGS = --cc --exe --build -j $(TKD_JOBS) --assert \
+# line and branch coverage and the cover properties, written by each test (make coverage)
+TKD_COVERAGE ?= 0
+TKD_COVERAGE_FLAGS := $(if $(filter 1,$(TKD_COVERAGE)),--coverage-line --coverage-user)
+
+TKD_VFLAGS = --cc --exe --build -j $(TKD_JOBS) --assert $(TKD_COVERAGE_FLAGS) \
 	--output-split $(TKD_SPLIT) --output-split-cfuncs $(TKD_SPLIT) --output-groups $(TKD_GROUPS) \
 	--x-assign unique --x-initial unique \
 	-O3 -CFLAGS -O2 \

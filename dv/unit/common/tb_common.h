@@ -1,6 +1,9 @@
 #pragma once
 
 #include <verilated.h>
+#if VM_COVERAGE
+#include <verilated_cov.h>
+#endif
 
 #include <cstdarg>
 #include <cstdint>
@@ -70,10 +73,21 @@ class TbResult {
         if (assert_errors) std::printf("  %s: %d assertion failures\n", name_.c_str(), assert_errors);
         std::printf("%s %s\n", ok ? "PASS" : "FAIL", name_.c_str());
         std::fflush(stdout);
+        write_coverage();
         return ok ? 0 : 1;
     }
 
   private:
+    // one file per test, so that tests running at once never share a file
+    void write_coverage() {
+#if VM_COVERAGE
+        const char* folder = std::getenv("TKD_COVERAGE_DIR");
+        if (folder == nullptr || *folder == '\0') return;
+        const std::string path = std::string(folder) + "/" + name_ + ".dat";
+        context_->coveragep()->write(path.c_str());
+#endif
+    }
+
     VerilatedContext* context_;
     std::string name_;
     long errors_ = 0;
