@@ -246,6 +246,14 @@ module tkd_cap_own_formal (
     end
   end
 
+  // The arbiter grants only a lane that asks, which tkd_cap_lane_own assumes.
+  always_comb begin
+    if (started) begin
+      assert ((dut.lane_wr_grant & ~dut.lane_wr_req) == '0);
+      assert ((dut.lane_rd_grant & ~dut.lane_rd_req) == '0);
+    end
+  end
+
   // Analysis reads stay in the active or held ring of their lane. That rings of two lanes never
   // share a unit is proved on the ring table alone by tkd_cap_ring.
   wire [UNITS-1:0] ana_unit = UNITS'(1) << (dut.ana_addr >> UNIT_LOG2);
