@@ -136,7 +136,7 @@ model:
 	$(MAKE) -C dv/murphi run
 
 # symbiyosys proofs of dv/formal, one line per proof
-FORMAL_ORDER := tkd_fifo tkd_drr tkd_sch_alloc tkd_cap_ring tkd_cap_own
+FORMAL_ORDER := tkd_fifo tkd_drr tkd_recip_share tkd_dma_read tkd_dma_write tkd_sch_alloc tkd_cap_ring tkd_cap_lane_own tkd_cap_own tkd_cap_order
 FORMAL_PROOFS := $(wildcard $(foreach name,$(FORMAL_ORDER),dv/formal/$(name).sby)) \
 	$(filter-out $(foreach name,$(FORMAL_ORDER),dv/formal/$(name).sby),$(sort $(wildcard dv/formal/*.sby)))
 formal:
