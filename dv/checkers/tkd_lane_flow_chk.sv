@@ -20,7 +20,9 @@ module tkd_lane_flow_chk (
     input logic           sch_tim_cal_we,
     input logic [    5:0] sch_tim_cal_slot,
     input logic           sch_tim_cal_valid,
-    input logic [    2:0] sch_tim_cal_lane
+    input logic [    2:0] sch_tim_cal_lane,
+    input logic           tim_car_valid,
+    input logic [   74:0] tim_car_token
 );
 
   import "DPI-C" function void tkd_invariant_stop();
@@ -48,6 +50,18 @@ module tkd_lane_flow_chk (
   logic [15:0] started     [8];
   logic [31:0] out_next_seq[8][16];
 
+  // symbol tokens of tkd_tim, by lane and epoch
+  logic [15:0] token_seen [8];
+  logic [31:0] token_last [8][16];
+
+  wire [ 2:0] token_lane = tim_car_token[70:68];
+  wire [ 3:0] token_epoch = tim_car_token[67:64];
+  wire [31:0] token_seq = tim_car_token[63:32];
+  wire        token_later = !token_seen[token_lane][token_epoch]
+      || $signed(token_seq - token_last[token_lane][token_epoch]) > 0;
+  wire        token_delivered = started[token_lane][token_epoch]
+      && $signed(out_next_seq[token_lane][token_epoch] - token_seq) > 0;
+
   // calendar as tkd_sch writes it, slot s in force while the slot counter is s
   logic [63:0] cal_valid;
   logic [ 2:0] cal_lane [64];
@@ -68,6 +82,7 @@ module tkd_lane_flow_chk (
       ddc_fresh <= '0;
       opened <= '{default: '0};
       started <= '{default: '0};
+      token_seen <= '{default: '0};
       cal_valid <= '0;
       slot <= '0;
     end else begin
@@ -95,6 +110,14 @@ module tkd_lane_flow_chk (
       if (cap_tim_valid) begin
         started[cap_tim_lane][out_sample_epoch] <= 1'b1;
         out_next_seq[cap_tim_lane][out_sample_epoch] <= out_sample_seq + 32'd1;
+      end
+
+      if (sch_cap_cmd_valid && sch_cap_cmd_op == OP_RESTART) begin
+        token_seen[sch_cap_cmd_lane][sch_cap_cmd_epoch] <= 1'b0;
+      end
+      if (tim_car_valid) begin
+        token_seen[token_lane][token_epoch] <= 1'b1;
+        token_last[token_lane][token_epoch] <= token_seq;
       end
 
       if (sch_tim_cal_we) begin
@@ -168,6 +191,25 @@ module tkd_lane_flow_chk (
   else begin
     $error("tkd_lane_flow: lane %0d sample %0d reached tkd_tim as 0x%08x, tkd_ddc wrote 0x%08x for it", sample_lane,
            sample_seq, sample_seen, sample_written);
+    tkd_invariant_stop();
+  end
+
+  // A token carries the tags of the lane sample it came from, so it belongs to an opened epoch, follows
+  // the earlier tokens of its lane and epoch and names a sample that tkd_cap has already delivered.
+  a_token_sample :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tim_car_valid |-> opened[token_lane][token_epoch] && token_delivered)
+  else begin
+    $error("tkd_lane_flow: token of lane %0d epoch %0d names sample %0d, which tkd_cap did not deliver", token_lane,
+           token_epoch, token_seq);
+    tkd_invariant_stop();
+  end
+
+  a_token_order :
+  assert property (@(posedge clk) disable iff (!rst_n) tim_car_valid |-> token_later)
+  else begin
+    $error("tkd_lane_flow: token of lane %0d epoch %0d for sample %0d after one for sample %0d", token_lane,
+           token_epoch, token_seq, token_last[token_lane][token_epoch]);
     tkd_invariant_stop();
   end
 
@@ -383,11 +425,15 @@ module tkd_lane_ring_chk #(
     input logic [       7:0] wr_overflow,
     input logic [ADDR_W-1:0] wr_addr    [8],
     input logic [       7:0] rd_grant,
-    input logic [ADDR_W-1:0] rd_addr    [8]
+    input logic [ADDR_W-1:0] rd_addr    [8],
+    input logic              ana_go,
+    input logic [       2:0] ana_lane,
+    input logic [ADDR_W-1:0] ana_addr
 );
 
   import "DPI-C" function void tkd_invariant_stop();
 
+  localparam logic [2:0] OP_RESTART = 3'd0;
   localparam logic [2:0] OP_RING = 3'd7;
   localparam int UNIT_WORDS = 1 << (ADDR_W - 5);
 
@@ -400,10 +446,16 @@ module tkd_lane_ring_chk #(
   int unsigned ring_lo[8];
   int unsigned ring_hi[8];
 
+  // ring in force at the last RESTART of each lane, which holds the capture that the analysis port reads
+  logic [7:0] capture_ring;
+  int unsigned capture_lo[8];
+  int unsigned capture_hi[8];
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       ring_due <= 1'b0;
       has_ring <= '0;
+      capture_ring <= '0;
     end else begin
       ring_due <= sch_cap_cmd_valid && sch_cap_cmd_op == OP_RING;
       ring_lane <= sch_cap_cmd_lane;
@@ -413,6 +465,11 @@ module tkd_lane_ring_chk #(
         has_ring[ring_lane] <= 1'b1;
         ring_lo[ring_lane] <= int'(ring_base) * UNIT_WORDS;
         ring_hi[ring_lane] <= (int'(ring_base) + int'(ring_quota)) * UNIT_WORDS;
+      end
+      if (sch_cap_cmd_valid && sch_cap_cmd_op == OP_RESTART) begin
+        capture_ring[sch_cap_cmd_lane] <= has_ring[sch_cap_cmd_lane];
+        capture_lo[sch_cap_cmd_lane] <= ring_lo[sch_cap_cmd_lane];
+        capture_hi[sch_cap_cmd_lane] <= ring_hi[sch_cap_cmd_lane];
       end
     end
   end
@@ -434,6 +491,16 @@ module tkd_lane_ring_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) &access_ok)
   else begin
     $error("tkd_lane_ring: lanes 0x%02x reached the sram outside the ring tkd_cap accepted for them", ~access_ok);
+    tkd_invariant_stop();
+  end
+
+  wire ana_in_ring = capture_ring[ana_lane] && int'(ana_addr) >= capture_lo[ana_lane]
+      && int'(ana_addr) < capture_hi[ana_lane];
+
+  a_ana_in_ring :
+  assert property (@(posedge clk) disable iff (!rst_n) ana_go |-> ana_in_ring)
+  else begin
+    $error("tkd_lane_ring: analysis read of lane %0d at word %0d outside the ring of its capture", ana_lane, ana_addr);
     tkd_invariant_stop();
   end
 
@@ -461,7 +528,9 @@ bind tkd_top tkd_lane_flow_chk u_tkd_lane_flow_chk (
     .sch_tim_cal_we        (sch_tim_cal_we),
     .sch_tim_cal_slot      (sch_tim_cal_slot),
     .sch_tim_cal_valid     (sch_tim_cal_valid),
-    .sch_tim_cal_lane      (sch_tim_cal_lane)
+    .sch_tim_cal_lane      (sch_tim_cal_lane),
+    .tim_car_valid         (tim_car_valid),
+    .tim_car_token         (tim_car_token)
 );
 
 bind tkd_top tkd_lane_wait_chk u_tkd_lane_wait_chk (
@@ -508,5 +577,241 @@ bind tkd_cap tkd_lane_ring_chk #(
     .wr_overflow       (lane_wr_overflow),
     .wr_addr           (lane_wr_addr),
     .rd_grant          (lane_rd_grant),
-    .rd_addr           (lane_rd_addr)
+    .rd_addr           (lane_rd_addr),
+    .ana_go            (ana_go),
+    .ana_lane          (ana_lane),
+    .ana_addr          (ana_addr)
+);
+
+module tkd_lane_share_chk #(
+    parameter int PORTS = 3
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic [        PORTS-1:0] req,
+    input logic [        PORTS-1:0] ack,
+    input logic                     share_ready,
+    input logic                     out_valid,
+    input logic [$clog2(PORTS)-1:0] out_port
+);
+
+  import "DPI-C" function void tkd_invariant_stop();
+
+  localparam int PORT_W = $clog2(PORTS);
+  localparam int LATENCY = 11;
+
+  // acknowledgements of other ports while a port waits, and the ports taken by cycle
+  logic [      PORT_W:0] waited    [PORTS];
+  logic [   LATENCY-1:0] taken_line;
+  logic [    PORT_W-1:0] port_line [LATENCY];
+  logic [    PORT_W-1:0] ack_port;
+
+  always_comb begin
+    ack_port = '0;
+    for (int port = 0; port < PORTS; port++) if (ack[port]) ack_port = PORT_W'(port);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waited <= '{default: '0};
+      taken_line <= '0;
+    end else begin
+      taken_line <= {taken_line[LATENCY-2:0], |ack};
+      port_line[0] <= ack_port;
+      for (int stage = 1; stage < LATENCY; stage++) port_line[stage] <= port_line[stage-1];
+      for (int port = 0; port < PORTS; port++) begin
+        if (!req[port] || ack[port]) waited[port] <= '0;
+        else if (|ack && waited[port] != '1) waited[port] <= waited[port] + 1'b1;
+      end
+    end
+  end
+
+  a_share_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(ack) && (ack & ~req) == '0)
+  else begin
+    $error("tkd_lane_share: acknowledgements 0x%0x for requests 0x%0x", ack, req);
+    tkd_invariant_stop();
+  end
+
+  a_share_serves :
+  assert property (@(posedge clk) disable iff (!rst_n) share_ready && |req |-> |ack)
+  else begin
+    $error("tkd_lane_share: requests 0x%0x left waiting in a free cycle", req);
+    tkd_invariant_stop();
+  end
+
+  generate
+    for (genvar port = 0; port < PORTS; port++) begin : g_port
+      a_share_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) waited[port] <= (PORT_W + 1)'(PORTS - 1))
+      else begin
+        $error("tkd_lane_share: port %0d waited for %0d other ports", port, waited[port]);
+        tkd_invariant_stop();
+      end
+    end
+  endgenerate
+
+  a_share_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      out_valid == taken_line[LATENCY-1] && (!out_valid || out_port == port_line[LATENCY-1]))
+  else begin
+    $error("tkd_lane_share: result of port %0d not 11 cycles after its acknowledgement", out_port);
+    tkd_invariant_stop();
+  end
+
+endmodule
+
+module tkd_lane_fetch_chk #(
+    parameter int LANES = 8
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic [LANES-1:0] fetch_req,
+    input logic [LANES-1:0] fetch_grant,
+    input logic             m_axi_arvalid
+);
+
+  import "DPI-C" function void tkd_invariant_stop();
+
+  localparam int LANE_W = $clog2(LANES);
+
+  logic [LANE_W:0] waited[LANES];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waited <= '{default: '0};
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (!fetch_req[lane] || fetch_grant[lane]) waited[lane] <= '0;
+        else if (|fetch_grant && waited[lane] != '1) waited[lane] <= waited[lane] + 1'b1;
+      end
+    end
+  end
+
+  a_fetch_one :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0(fetch_grant) && (fetch_grant & ~fetch_req) == '0)
+  else begin
+    $error("tkd_lane_fetch: grants 0x%0x for requests 0x%0x", fetch_grant, fetch_req);
+    tkd_invariant_stop();
+  end
+
+  a_fetch_serves :
+  assert property (@(posedge clk) disable iff (!rst_n) !m_axi_arvalid && |fetch_req |-> |fetch_grant)
+  else begin
+    $error("tkd_lane_fetch: fetches 0x%0x left waiting while the read port is free", fetch_req);
+    tkd_invariant_stop();
+  end
+
+  generate
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      a_fetch_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) waited[lane] <= (LANE_W + 1)'(LANES - 1))
+      else begin
+        $error("tkd_lane_fetch: lane %0d waited for %0d reads of other lanes", lane, waited[lane]);
+        tkd_invariant_stop();
+      end
+    end
+  endgenerate
+
+endmodule
+
+module tkd_lane_burst_chk #(
+    parameter int LANES = 8,
+    parameter int WEIGHT_W = 4
+) (
+    input logic                      clk,
+    input logic                      rst_n,
+    input logic [         LANES-1:0] wr_req,
+    input logic [LANES*WEIGHT_W-1:0] wr_weight,
+    input logic [         LANES-1:0] wr_grant,
+    input logic                      can_issue
+);
+
+  import "DPI-C" function void tkd_invariant_stop();
+
+  // bursts of each other lane while a lane waits, counted afresh when a weight changes
+  logic [WEIGHT_W-1:0] waited[LANES][LANES];
+  logic [LANES*WEIGHT_W-1:0] weight_q;
+  logic [LANES-1:0] in_bound;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waited <= '{default: '0};
+      weight_q <= '0;
+    end else begin
+      weight_q <= wr_weight;
+      for (int lane = 0; lane < LANES; lane++) begin
+        for (int other = 0; other < LANES; other++) begin
+          if (!wr_req[lane] || wr_grant[lane] || wr_weight != weight_q) waited[lane][other] <= '0;
+          else if (wr_grant[other] && waited[lane][other] != '1) waited[lane][other] <= waited[lane][other] + 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      in_bound[lane] = 1'b1;
+      for (int other = 0; other < LANES; other++) begin
+        if (other != lane && waited[lane][other] > wr_weight[other*WEIGHT_W+:WEIGHT_W]) in_bound[lane] = 1'b0;
+      end
+    end
+  end
+
+  a_burst_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(wr_grant) && (wr_grant & ~wr_req) == '0)
+  else begin
+    $error("tkd_lane_burst: grants 0x%0x for requests 0x%0x", wr_grant, wr_req);
+    tkd_invariant_stop();
+  end
+
+  a_burst_serves :
+  assert property (@(posedge clk) disable iff (!rst_n) can_issue && |wr_req |-> |wr_grant)
+  else begin
+    $error("tkd_lane_burst: bursts 0x%0x left waiting while a burst can issue", wr_req);
+    tkd_invariant_stop();
+  end
+
+  a_burst_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) &in_bound)
+  else begin
+    $error("tkd_lane_burst: lanes 0x%02x saw another lane issue more than WEIGHT.DMA bursts", ~in_bound);
+    tkd_invariant_stop();
+  end
+
+endmodule
+
+bind tkd_recip_share tkd_lane_share_chk #(
+    .PORTS(PORTS)
+) u_tkd_lane_share_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .req        (req),
+    .ack        (ack),
+    .share_ready(share_ready),
+    .out_valid  (out_valid),
+    .out_port   (out_port)
+);
+
+bind tkd_dma_read tkd_lane_fetch_chk #(
+    .LANES(LANES)
+) u_tkd_lane_fetch_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .fetch_req    (fetch_req),
+    .fetch_grant  (fetch_grant),
+    .m_axi_arvalid(m_axi_arvalid)
+);
+
+bind tkd_dma_write tkd_lane_burst_chk #(
+    .LANES   (LANES),
+    .WEIGHT_W(WW)
+) u_tkd_lane_burst_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .wr_req   (wr_req),
+    .wr_weight(wr_weight),
+    .wr_grant (wr_grant),
+    .can_issue(can_issue)
 );
