@@ -728,7 +728,7 @@ not been programmed rejects every carrier.
      - 19:16
      - RW
      - feature: 0 C20, 1 C40, 2 C41, 3 C42, 4 C60, 5 C63, 6 C80, 7 noise to
-       signal ratio
+       signal ratio, 8 the ratio 12 (-C42)^3 / C63^2, 9 to 15 the value 0
    * - FALSE
      - 25:20
      - RW

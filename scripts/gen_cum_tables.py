@@ -104,7 +104,10 @@ sub c40i m40i t40i
 sub h60r g1 g2
 add h60i g3 g4
 sub c42 d42 v42
+sub n42 v42 d42
 add c63 c63a z63b
+mul t63 c63 c63
+mul n2 n42 n42
 sub w60r m60r z60r
 sub w60i m60i z60i
 sub c80r m80r z80r
@@ -126,6 +129,8 @@ add ab41 sq41r sq41i
 add ab80 sq80r sq80i
 add ab60 sq60r sq60i
 rr r c21s
+rq t63
+mul n3 n2 n42
 mul r2 r r
 mul f7 s2 r
 mul r3 r2 r
@@ -137,14 +142,17 @@ mul r8 r4 r4
 mul f5 c63 r3
 mul f1 ab40 r4
 mul f2 ab41 r4
+mul n12 n3 k12
 mul f4 ab60 r6
 mul f6 ab80 r8
+rr rt t63
+mul f8 n12 rt
 end
 """
 
 OPS = {"end": 0, "mul": 1, "add": 2, "sub": 3, "raw": 4, "chk": 5, "rq": 6, "rr": 7}
 FIXED = {"c21s": 47, "f0": 48, "f1": 49, "f2": 50, "f3": 51, "f4": 52, "f5": 53, "f6": 54,
-         "f7": 55, "k2": 56, "k3": 57, "k9": 58, "k12": 59, "k15": 60, "k30": 61, "k35": 62}
+         "f7": 55, "f8": 56, "k2": 57, "k3": 58, "k9": 59, "k12": 60, "k15": 61, "k30": 62, "k35": 63}
 GENERAL = 47
 
 

@@ -38,9 +38,28 @@ q3      q2 q                    Q7.9     real
 p8      p4 p4                   Q9.7     complex
 ======= ======================= ======== ============
 
-The thirteen sums are exact in 32 bits (at most 8,192 terms of 16 bits). A
-term saturates only when ``|y|`` exceeds 2, which the CMA and LMS scaling
-makes rare. When the lane's BOUNDARY token arrives the block is closed and
+The powers are formed from the symbol scaled by the block shift s, y 2^s
+saturated to 16 bits, so that their fixed formats keep their precision when
+the equalizer output is small. Each lane keeps the OR of |re| and |im| over
+its symbols, where |x| is x for x >= 0 and -x - 1 otherwise (15 bits). The OR
+is kept in two registers, the recent one and the older one. Every symbol
+token of the lane (MARK tokens excluded, taken or not into a block) is ORed
+into the recent register, and at every 256th such token since the epoch
+start the recent register, with that token, moves to the older one and the
+recent one is cleared. At the BLOCK token the lane takes P = recent | older,
+as it stands before that token, and latches
+
+::
+
+   s = 0                            if P = 0
+   s = min(7, max(0, 13 - t))       otherwise, t the index of the top set bit of P
+
+so that the largest component of the last 256 to 511 symbols lands in
+[0.5, 1) and ``|y|`` stays below 2 with a margin of about 1.4 against a
+larger block peak. The shift holds for the whole block. A term saturates
+only when the scaled ``|y|`` exceeds 2.
+
+The thirteen sums are exact in 32 bits (at most 8,192 terms of 16 bits). When the lane's BOUNDARY token arrives the block is closed and
 ``cum_sch_block_done`` pulses for the lane. The symbol of the BOUNDARY token
 is counted first, while fewer than N are counted. A BOUNDARY token of a lane
 without an open block is ignored and gives no pulse. A block that closed with
@@ -63,7 +82,7 @@ start abandons an open or closed block and clears the equalizer gain to zero
 (so s2 = 0 until a gain arrives), and a gain of the new epoch taken in that
 same cycle is kept.
 
-``cum_sch_block_done`` follows the BOUNDARY token at the port by 12 cycles,
+``cum_sch_block_done`` follows the BOUNDARY token at the port by 13 cycles,
 when the last symbol has been added, and is suppressed if the lane's epoch
 changed in between. The sums are held as two 16-bit halves with the carry
 of the low half added to the high half at the next symbol of the lane, so
@@ -94,8 +113,9 @@ exponent. With nb(x) the least n >= 0 such that -2^n <= x < 2^n:
 An exponent below -128 makes the value zero, and one above 127 is held at
 127 with the mantissa saturated to 32767 or -32768. Complex values are pairs
 of such numbers, and a real times a complex value multiplies both parts. A
-sum becomes a moment by norm(sum, -f - 10 - NCODE), where f is the fraction
-width of its term, so that M21 is the mean of q and so on.
+sum becomes a moment by norm(sum, -f - 10 - NCODE - k s), where f is the
+fraction width of its term, k its order in y (2, 4, 6 or 8) and s the block
+shift, so that M21 is the mean of q and so on.
 
 Noise at the symbol input
 -------------------------
@@ -157,6 +177,8 @@ The job evaluates, in this order:
    C60  = add(sub(M60, kmul(cmul(M20, M40), 15)), kmul(cmul(A, M20), 30))
    C63  = add(sub(M63, kmul(mul(M21, M42), 9)), kmul(mul(mul(M21, M21), M21), 12))
    C80  = sub(M80, kmul(cmul(M40, M40), 35))
+   N42  = sub(kmul(mul(M21, M21), 2), sub(M42, abs2(M20)))        -C42
+   Q    = mul(kmul(mul(mul(N42, N42), N42), 12), rec(mul(C63, C63)))
 
 C63 and C80 are taken without their terms in M20, which vanish for every
 class except BPSK. The tree separates BPSK first. The noise affects only C21,
@@ -176,6 +198,8 @@ Code   Feature                  Expected value without noise
                                 32APSK 1.486, 16QAM 2.080, 64QAM 1.797
 6 C80  abs2(C80) r8             QPSK 1156, 16QAM 195, 64QAM 132, 8PSK 1, APSK 0
 7 NSR  mul(s2, r)               noise-to-signal ratio, 0
+8 RAT  Q, 12 (-C42)^3 / C63^2   BPSK 6, QPSK and 8PSK 0.750, 16APSK 0.893,
+                                32APSK 1.099, 16QAM 0.872, 64QAM 0.881
 ====== ======================== ==================================================
 
 The APSK values are for the ring ratios of the default radii (2.85, and 2.84
@@ -183,6 +207,13 @@ with 5.27). Each feature is converted to Q4.12 as sat(m << (e + 12), 16), a
 right shift when e + 12 < 0. Squared magnitudes keep the unit free of a square
 root, and the thresholds are set in the same squared units. Feature 7 is
 labelled C84 in the register map and is the noise-to-signal ratio here.
+
+The ratio Q does not depend on the normalizer. Interference that the floor
+does not hold, such as the residual intersymbol interference of the blind
+equalizer during acquisition, adds a nearly Gaussian term that scales C42 by
+rho^2 and C63 by rho^3 for the same rho < 1, so every normalized feature moves
+towards zero while Q stays where the class puts it. rec(0) is taken as zero,
+and so is Q when C63 is zero.
 
 Decision tree
 -------------
@@ -192,58 +223,53 @@ walk starts at node 0. A node whose feature is at or above its threshold goes
 to its TRUE target, otherwise to its FALSE target. A target with bit 5 set is
 a leaf whose bits 3:0 give the class (15 for reject). The walk is limited to
 32 nodes, after which the result is a reject. A leaf with a class code other
-than BPSK to 64QAM (1 to 7) is a reject as well. Feature codes 8 to 15 compare
+than BPSK to 64QAM (1 to 7) is a reject as well. Feature codes 9 to 15 compare
 the value 0. The node format is the register
 format of the TREE_NODE registers. Each step reads one node through
 ``cum_reg_node_addr`` and ``reg_cum_node`` and takes two cycles, so a walk
 takes at most 64 cycles.
 
-The default tree below gives the figures that follow. It is written by
-software (the register reset value rejects every carrier).
+The default tree below is written by software (the register reset value
+rejects every carrier). Normalized features of a carrier that the equalizer
+has not yet fully cleaned move only towards zero, so the tree splits the PSK,
+APSK and QAM families on Q and on C40 and keeps C42 for the one split that
+needs the absolute scale, 16QAM against 64QAM.
 
 ==== ======= ========= ================= =================
 Node Feature Threshold FALSE (below)     TRUE (at or above)
 ==== ======= ========= ================= =================
 0    NSR     4.0       node 1            reject
 1    C20     0.5       node 2            BPSK
-2    C40     0.70      node 3            QPSK
-3    C40     0.18      node 5            node 4
-4    C42     -0.65     16QAM             node 7
-5    C42     -0.88     8PSK              node 6
-6    C42     -0.675    16APSK            node 8
-7    C42     -0.45     64QAM             reject
-8    C42     -0.40     32APSK            reject
+2    RAT     0.81      node 3            node 4
+3    C40     0.30      8PSK              QPSK
+4    C40     0.15      node 5            node 6
+5    RAT     0.98      16APSK            node 7
+6    C42     -0.65     16QAM             node 8
+7    RAT     1.6       32APSK            reject
+8    C42     -0.40     64QAM             reject
 ==== ======= ========= ================= =================
 
-Figures of the floating-point prototype (``make -C dv/model/py cum``, 100
-bursts of 4,096 symbols per class, Es/N0 at the symbol input, floor known to
-within 0.25 dB rms, residual offset up to 1e-5 of the rate for PSK and QAM
-and 3e-3 for APSK). These are prototype figures at symbol level, not
-hardware results, and they do not include equalizer misadjustment:
+The thresholds were set from acquisition blocks of the bit-true tkd_tim and
+tkd_car models (``cum_classify``): 4,096 symbols after SCH_SETTLE symbols,
+residual offset within 1e-5 of the rate, the constellation turning over the
+block, CMA still adapting and the phase loop off, Es/N0 15 dB, lane levels
+from 0.1 to 0.35 rms (equalizer output 0.4 to 1.1 rms). Over 100 blocks per
+class the smallest distance of a class from a threshold on its path is about
+0.06 in Q and C40 and about 0.01 in C42 at node 6. 16QAM and 64QAM differ by
+0.06 in C42 and cannot be told apart by a quantity free of the normalizer,
+so this split is the weakest of the tree. At lane levels below about 0.1 the
+acquisition blocks of tkd_car carry interference of about -12 dB, and 16QAM
+and 64QAM overlap there. The PSK and APSK splits hold down to about 0.05.
 
-========= ==== ==== ==== ====== ====== ===== =====
-Sent      BPSK QPSK 8PSK 16APSK 32APSK 16QAM 64QAM
-========= ==== ==== ==== ====== ====== ===== =====
-15 dB     100  100  100  100    100    100   100
-11 dB     100  100  100  100    100    99    98
-8 dB      100  100  100  100    100    98    91
-========= ==== ==== ==== ====== ====== ===== =====
-
-The table gives the number classified correctly. At 11 dB the errors are
-one 16QAM burst taken for 64QAM and two 64QAM bursts taken for 16QAM. At
-8 dB they are two 16QAM bursts taken for 64QAM and nine 64QAM bursts taken
-for 16QAM. No burst was rejected, and 100 bursts of pure noise were all
-rejected.
-
-A smaller run passes each acquisition block through the integer rendering of
-tkd_tim and tkd_car (``make -C dv/model/py chain``, 10 blocks of 4,096
-symbols per class and Es/N0, 1,500 symbols of CMA before the block, roll-off
-0.2 to 0.35, rates inside the decimation rule). The noise is the true lane
-noise density times W times the noise gain of the held taps, as above but
-without the tkd_psd floor. Every block of every class was classified
-correctly at 15 dB and at 11 dB. The chain noise came out at 0.80 to 0.89 of
-the data-aided error of the block at 15 dB and 0.90 to 0.97 at 11 dB, the
-rest being residual interference of the blind equalizer.
+The floating-point prototype (``make -C dv/model/py cum``, ideal symbols at
+the CMA scale, floor known to within 0.25 dB rms, residual offset up to 1e-5
+of the rate for PSK and QAM and 3e-3 for APSK, 100 bursts of 4,096 symbols
+per class) classifies every burst of every class right at 15 dB with this
+tree. At 11 dB one 16QAM burst is taken for 64QAM and two 64QAM bursts for
+16QAM, and at 8 dB two 16QAM bursts are taken for 64QAM and nine 64QAM
+bursts for 16QAM. The other classes are right at every level, and 100 bursts
+of pure noise are all rejected. These are prototype figures, not hardware
+results.
 
 Result
 ------
@@ -279,15 +305,17 @@ and returns its result at most 480 cycles later, inside the cumulant budget of
 stages) and one aligner and adder (three stages), and issues one operation
 per cycle when its operands are ready.
 
-The evaluation order above is a fixed program of 103 operations in a
+The evaluation order above is a fixed program of 111 operations in a
 generated ROM (``rtl/cum/tkd_cum_program.v``). Values are held in a register
-file of 56 flip-flop words of 24 bits, and the constants 2, 3, 9, 12, 15, 30
+file of 57 flip-flop words of 24 bits, and the constants 2, 3, 9, 12, 15, 30
 and 35 are wired. An operation is issued in order when none of its operands
 and its destination has a result pending, and its operands are registered at
 issue, so a dependent operation can follow a product after three cycles and a
 sum after four. The moments and the noise terms nl, W and G enter through the
 normalization of the adder. The reciprocal of c21s is requested as soon as
 c21s is known, and the higher cumulants are formed while it is computed.
+The reciprocal of C63^2 for Q is requested after the first one has been
+taken, so one request at most is in flight.
 After the program the features are converted in one cycle, the gain is
 looked up in the next, and the walk follows. The two tables X(i) and RS(i)
 and the program are written by ``scripts/gen_cum_tables.py``, which checks the
@@ -352,7 +380,7 @@ Storage
 -------
 
 The sums take 8 x 13 x 33 bits and the block states with their latched
-settings 8 x 116 bits. Both are flip-flops, because each is below the 4,096
+settings and peak registers 8 x 157 bits. Both are flip-flops, because each is below the 4,096
 bits from which the RAM wrappers map to macros.
 
 Reset
@@ -367,8 +395,10 @@ Open numbers
 Synthesis of the unit (``make synth TOP=tkd_cum``, slow corner, before
 placement, ideal clock) meets 2.222 ns with a worst slack of +369 ps, on the
 tree step from ``reg_cum_node`` with the input delay of the constraints. It
-gives 108,999 cells and 12,903 um2. No layout has been run.
+gives 108,999 cells and 12,903 um2. That run predates the block shift and
+the ratio feature, and it has not been repeated. No layout has been run.
 
-The confusion matrices come from the symbol-level run. The chain run is too
-small for a 95% figure, and the noise path from the tkd_psd floor (K0, B, LD,
-the floor quantization) has not been run in any prototype.
+The noise path from the tkd_psd floor (K0, B, LD, the floor quantization)
+has not been run in any prototype. The acquisition blocks of the tests come
+from the tkd_tim and tkd_car models fed by an ideal lane, without tkd_ddc
+and without a tkd_cyc estimate of the offset.

@@ -83,6 +83,7 @@ module tkd_cum (
   wire [TKD_LANES-1:0] blk_short;
   wire [TKD_LANES*TKD_EPOCH_W-1:0] blk_epoch;
   wire [TKD_LANES*CUM_NCODE_W-1:0] blk_ncode;
+  wire [TKD_LANES*CUM_SHIFT_W-1:0] blk_shift;
   wire [TKD_LANES*CUM_FLOOR_W-1:0] blk_floor;
   wire [TKD_LANES*CUM_FCODE_W-1:0] blk_fcode;
   wire [TKD_LANES*CUM_GAIN_W-1:0] blk_gain;
@@ -117,6 +118,7 @@ module tkd_cum (
       .blk_short(blk_short),
       .blk_epoch(blk_epoch),
       .blk_ncode(blk_ncode),
+      .blk_shift(blk_shift),
       .blk_floor(blk_floor),
       .blk_fcode(blk_fcode),
       .blk_gain(blk_gain),
@@ -193,6 +195,7 @@ module tkd_cum (
       .blk_short(blk_short),
       .blk_epoch(blk_epoch),
       .blk_ncode(blk_ncode),
+      .blk_shift(blk_shift),
       .blk_floor(blk_floor),
       .blk_fcode(blk_fcode),
       .blk_gain(blk_gain),

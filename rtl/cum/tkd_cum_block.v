@@ -24,6 +24,7 @@ module tkd_cum_block (
     blk_short,
     blk_epoch,
     blk_ncode,
+    blk_shift,
     blk_floor,
     blk_fcode,
     blk_gain,
@@ -70,6 +71,7 @@ module tkd_cum_block (
   output reg [TKD_LANES-1:0] blk_short;
   output reg [TKD_LANES*TKD_EPOCH_W-1:0] blk_epoch;
   output reg [TKD_LANES*CUM_NCODE_W-1:0] blk_ncode;
+  output reg [TKD_LANES*CUM_SHIFT_W-1:0] blk_shift;
   output reg [TKD_LANES*CUM_FLOOR_W-1:0] blk_floor;
   output reg [TKD_LANES*CUM_FCODE_W-1:0] blk_fcode;
   output reg [TKD_LANES*CUM_GAIN_W-1:0] blk_gain;
@@ -201,6 +203,77 @@ module tkd_cum_block (
     end
   end
 
+  // symbol peak of the lane and the shift it gives a block
+  reg [CUM_PEAK_W-1:0] peak_recent[0:TKD_LANES-1];
+  reg [CUM_PEAK_W-1:0] peak_older[0:TKD_LANES-1];
+  reg [CUM_PEAK_COUNT_W-1:0] peak_count[0:TKD_LANES-1];
+  reg [CUM_PEAK_W-1:0] ctx_peak;
+  reg [CUM_PEAK_W-1:0] ctx_magnitude;
+  reg ctx_peak_take;
+  reg ctx_peak_wrap;
+  reg [CUM_SHIFT_W-1:0] ctx_block_shift;
+  reg [CUM_SHIFT_W-1:0] ctx_shift;
+
+  function [CUM_PEAK_W-1:0] magnitude;
+    input [TKD_SY_DATA_W-1:0] value;
+    begin
+      magnitude = value[TKD_SY_DATA_W-1] ? ~value[CUM_PEAK_W-1:0] : value[CUM_PEAK_W-1:0];
+    end
+  endfunction
+
+  function [CUM_SHIFT_W-1:0] peak_shift;
+    input [CUM_PEAK_W-1:0] peak;
+    begin
+      casez (peak)
+        15'b1??????????????, 15'b01?????????????: peak_shift = 3'd0;
+        15'b001????????????: peak_shift = 3'd1;
+        15'b0001???????????: peak_shift = 3'd2;
+        15'b00001??????????: peak_shift = 3'd3;
+        15'b000001?????????: peak_shift = 3'd4;
+        15'b0000001????????: peak_shift = 3'd5;
+        15'b00000001???????: peak_shift = 3'd6;
+        15'b000000000000000: peak_shift = 3'd0;
+        default: peak_shift = CUM_SHIFT_MAX[CUM_SHIFT_W-1:0];
+      endcase
+    end
+  endfunction
+
+  always @(*) begin
+    ctx_peak = peak_recent[in_lane] | peak_older[in_lane];
+    ctx_magnitude = magnitude(in_re) | magnitude(in_im);
+    ctx_peak_take = ctx_take && !in_flags[TKD_PF_MARK];
+    ctx_peak_wrap = peak_count[in_lane] == {CUM_PEAK_COUNT_W{1'b1}};
+    ctx_block_shift = peak_shift(ctx_peak);
+    ctx_shift = ctx_block ? ctx_block_shift : blk_shift[in_lane*CUM_SHIFT_W+:CUM_SHIFT_W];
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (lane = 0; lane < TKD_LANES; lane = lane + 1) begin
+        peak_recent[lane] <= {CUM_PEAK_W{1'b0}};
+        peak_older[lane]  <= {CUM_PEAK_W{1'b0}};
+        peak_count[lane]  <= {CUM_PEAK_COUNT_W{1'b0}};
+      end
+    end else begin
+      for (lane = 0; lane < TKD_LANES; lane = lane + 1) begin
+        if (lane_restart[lane]) begin
+          peak_recent[lane] <= {CUM_PEAK_W{1'b0}};
+          peak_older[lane]  <= {CUM_PEAK_W{1'b0}};
+          peak_count[lane]  <= {CUM_PEAK_COUNT_W{1'b0}};
+        end
+      end
+      if (ctx_peak_take) begin
+        peak_count[in_lane] <= peak_count[in_lane] + {{CUM_PEAK_COUNT_W - 1{1'b0}}, 1'b1};
+        if (ctx_peak_wrap) begin
+          peak_recent[in_lane] <= {CUM_PEAK_W{1'b0}};
+          peak_older[in_lane]  <= peak_recent[in_lane] | ctx_magnitude;
+        end else begin
+          peak_recent[in_lane] <= peak_recent[in_lane] | ctx_magnitude;
+        end
+      end
+    end
+  end
+
   // counts and settings latched at the block start
   always @(posedge clk) begin
     if (ctx_take && ctx_open) begin
@@ -209,6 +282,7 @@ module tkd_cum_block (
     if (ctx_block) begin
       blk_epoch[in_lane*TKD_EPOCH_W+:TKD_EPOCH_W] <= in_epoch;
       blk_ncode[in_lane*CUM_NCODE_W+:CUM_NCODE_W] <= ctx_ncode;
+      blk_shift[in_lane*CUM_SHIFT_W+:CUM_SHIFT_W] <= ctx_block_shift;
       blk_floor[in_lane*CUM_FLOOR_W+:CUM_FLOOR_W] <= in_floor;
       blk_fcode[in_lane*CUM_FCODE_W+:CUM_FCODE_W] <= in_fcode;
       blk_gain[in_lane*CUM_GAIN_W+:CUM_GAIN_W] <= in_gain;
@@ -237,23 +311,52 @@ module tkd_cum_block (
     end
   end
 
-  // to the power pipeline
+  // to the power pipeline, scaled by the block shift one cycle later
+  reg pre_valid;
+  reg [TKD_SY_DATA_W-1:0] pre_re;
+  reg [TKD_SY_DATA_W-1:0] pre_im;
+  reg [SIDE_W-1:0] pre_side;
+  reg [CUM_SHIFT_W-1:0] pre_shift;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      pre_valid <= 1'b0;
       sym_valid <= 1'b0;
     end else begin
-      sym_valid <= ctx_add || ctx_close;
+      pre_valid <= ctx_add || ctx_close;
+      sym_valid <= pre_valid;
     end
   end
 
   always @(posedge clk) begin
-    sym_re <= in_re;
-    sym_im <= in_im;
-    sym_side[SIDE_LANE+:TKD_LANE_W] <= in_lane;
-    sym_side[SIDE_EPOCH+:TKD_EPOCH_W] <= in_epoch;
-    sym_side[SIDE_ADD] <= ctx_add;
-    sym_side[SIDE_FIRST] <= ctx_count == {CUM_COUNT_W{1'b0}};
-    sym_side[SIDE_CLOSE] <= ctx_close;
+    pre_re <= in_re;
+    pre_im <= in_im;
+    pre_shift <= ctx_shift;
+    pre_side[SIDE_LANE+:TKD_LANE_W] <= in_lane;
+    pre_side[SIDE_EPOCH+:TKD_EPOCH_W] <= in_epoch;
+    pre_side[SIDE_ADD] <= ctx_add;
+    pre_side[SIDE_FIRST] <= ctx_count == {CUM_COUNT_W{1'b0}};
+    pre_side[SIDE_CLOSE] <= ctx_close;
   end
 
+  function [TKD_SY_DATA_W-1:0] scaled;
+    input [TKD_SY_DATA_W-1:0] value;
+    input [CUM_SHIFT_W-1:0] shift;
+    reg [TKD_SY_DATA_W+CUM_SHIFT_MAX-1:0] wide;
+    begin
+      wide = {{CUM_SHIFT_MAX{value[TKD_SY_DATA_W-1]}}, value} << shift;
+      if (wide[TKD_SY_DATA_W+CUM_SHIFT_MAX-1:TKD_SY_DATA_W-1] == {CUM_SHIFT_MAX + 1{1'b0}}
+          || wide[TKD_SY_DATA_W+CUM_SHIFT_MAX-1:TKD_SY_DATA_W-1] == {CUM_SHIFT_MAX + 1{1'b1}}) begin
+        scaled = wide[TKD_SY_DATA_W-1:0];
+      end else begin
+        scaled = {value[TKD_SY_DATA_W-1], {TKD_SY_DATA_W - 1{!value[TKD_SY_DATA_W-1]}}};
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    sym_re   <= scaled(pre_re, pre_shift);
+    sym_im   <= scaled(pre_im, pre_shift);
+    sym_side <= pre_side;
+  end
 endmodule

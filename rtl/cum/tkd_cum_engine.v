@@ -19,6 +19,7 @@ module tkd_cum_engine (
     blk_short,
     blk_epoch,
     blk_ncode,
+    blk_shift,
     blk_floor,
     blk_fcode,
     blk_gain,
@@ -54,7 +55,7 @@ module tkd_cum_engine (
   // fixed registers and constants
   localparam [R-1:0] REG_C21S = 6'd47;
   localparam [R-1:0] REG_FEATURE = 6'd48;
-  localparam [R-1:0] REG_CONST = 6'd56;
+  localparam [R-1:0] REG_CONST = 6'd57;
   localparam NOISE_DELAY = 3'd6;
 
   input wire clk;
@@ -77,6 +78,7 @@ module tkd_cum_engine (
   input wire [TKD_LANES-1:0] blk_short;
   input wire [TKD_LANES*TKD_EPOCH_W-1:0] blk_epoch;
   input wire [TKD_LANES*CUM_NCODE_W-1:0] blk_ncode;
+  input wire [TKD_LANES*CUM_SHIFT_W-1:0] blk_shift;
   input wire [TKD_LANES*CUM_FLOOR_W-1:0] blk_floor;
   input wire [TKD_LANES*CUM_FCODE_W-1:0] blk_fcode;
   input wire [TKD_LANES*CUM_GAIN_W-1:0] blk_gain;
@@ -123,6 +125,7 @@ module tkd_cum_engine (
   );
 
   wire [CUM_NCODE_W-1:0] job_ncode = blk_ncode[job_lane*CUM_NCODE_W+:CUM_NCODE_W];
+  wire [CUM_SHIFT_W-1:0] job_shift = blk_shift[job_lane*CUM_SHIFT_W+:CUM_SHIFT_W];
   wire [TKD_EQG_MANT_W-1:0] job_eqg_mant = blk_eqg_mant[job_lane*TKD_EQG_MANT_W+:TKD_EQG_MANT_W];
   wire [TKD_EQG_EXP_W-1:0] job_eqg_exp = blk_eqg_exp[job_lane*TKD_EQG_EXP_W+:TKD_EQG_EXP_W];
 
@@ -148,14 +151,13 @@ module tkd_cum_engine (
     input [R-1:0] addr;
     begin
       case (addr)
-        6'd56: read_reg = {8'd0, 16'd2};
-        6'd57: read_reg = {8'd0, 16'd3};
-        6'd58: read_reg = {8'd0, 16'd9};
-        6'd59: read_reg = {8'd0, 16'd12};
-        6'd60: read_reg = {8'd0, 16'd15};
-        6'd61: read_reg = {8'd0, 16'd30};
-        6'd62: read_reg = {8'd0, 16'd35};
-        6'd63: read_reg = {V{1'b0}};
+        6'd57: read_reg = {8'd0, 16'd2};
+        6'd58: read_reg = {8'd0, 16'd3};
+        6'd59: read_reg = {8'd0, 16'd9};
+        6'd60: read_reg = {8'd0, 16'd12};
+        6'd61: read_reg = {8'd0, 16'd15};
+        6'd62: read_reg = {8'd0, 16'd30};
+        6'd63: read_reg = {8'd0, 16'd35};
         default: read_reg = regs[addr];
       endcase
     end
@@ -235,13 +237,27 @@ module tkd_cum_engine (
   reg [CUM_PROD_W-1:0] raw_value;
   reg [CUM_XEXP_W-1:0] raw_exp;
   reg [CUM_XEXP_W-1:0] moment_shift;
+  reg [CUM_XEXP_W-1:0] block_scale;
 
+  // a moment of order k carries the block shift k times
   always @(*) begin
     case (ir_a[3:0])
-      CUM_T_P2_RE, CUM_T_P2_IM, CUM_T_Q: moment_shift = 10'd23;
-      CUM_T_P6_RE, CUM_T_P6_IM, CUM_T_Q3: moment_shift = 10'd19;
-      CUM_T_P8_RE, CUM_T_P8_IM: moment_shift = 10'd17;
-      default: moment_shift = 10'd21;
+      CUM_T_P2_RE, CUM_T_P2_IM, CUM_T_Q: begin
+        moment_shift = 10'd23;
+        block_scale  = {6'd0, job_shift, 1'b0};
+      end
+      CUM_T_P6_RE, CUM_T_P6_IM, CUM_T_Q3: begin
+        moment_shift = 10'd19;
+        block_scale  = {5'd0, job_shift, 2'b00} + {6'd0, job_shift, 1'b0};
+      end
+      CUM_T_P8_RE, CUM_T_P8_IM: begin
+        moment_shift = 10'd17;
+        block_scale  = {4'd0, job_shift, 3'b000};
+      end
+      default: begin
+        moment_shift = 10'd21;
+        block_scale  = {5'd0, job_shift, 2'b00};
+      end
     endcase
     if (ir_op == CUM_OP_RR) begin
       raw_value = {16'd0, recip_mant_q};
@@ -258,7 +274,7 @@ module tkd_cum_engine (
       raw_exp = {4'd0, job_eqg_exp} - 10'sd40;
     end else begin
       raw_value = {sum_hi + {{CUM_HALF_W - 1{1'b0}}, sum_carry}, sum_lo};
-      raw_exp = -moment_shift - {8'd0, job_ncode};
+      raw_exp = -moment_shift - {8'd0, job_ncode} - block_scale;
     end
   end
 
@@ -502,7 +518,8 @@ module tkd_cum_engine (
 
   wire [TKD_NODE_THR_W-1:0] node_threshold = node[TKD_NODE_THR_LSB+:TKD_NODE_THR_W];
   wire [TKD_NODE_FEAT_W-1:0] node_feature = node[TKD_NODE_FEAT_LSB+:TKD_NODE_FEAT_W];
-  wire [TKD_FEAT_W-1:0] walk_value = node_feature[3] ? {TKD_FEAT_W{1'b0}} : feature[node_feature[2:0]];
+  wire [TKD_FEAT_W-1:0] walk_value = node_feature < TKD_FEAT_COUNT[TKD_NODE_FEAT_W-1:0] ? feature[node_feature]
+      : {TKD_FEAT_W{1'b0}};
   wire walk_true = $signed(walk_value) >= $signed(node_threshold);
   wire [TKD_NODE_CHILD_W-1:0] walk_target = walk_true ? node[TKD_NODE_HI_LSB+:TKD_NODE_CHILD_W]
       : node[TKD_NODE_LO_LSB+:TKD_NODE_CHILD_W];

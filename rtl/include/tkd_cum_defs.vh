@@ -6,6 +6,12 @@ localparam CUM_RATE_W = 32;
 localparam CUM_NCODE_W = 2;
 localparam CUM_COUNT_W = 14;
 
+// block shift from the symbol peak of the last 256 to 511 symbols
+localparam CUM_SHIFT_W = 3;
+localparam CUM_SHIFT_MAX = 7;
+localparam CUM_PEAK_W = 15;
+localparam CUM_PEAK_COUNT_W = 8;
+
 // symbol powers and sums
 localparam CUM_TERMS = 13;
 localparam CUM_TERM_W = 16;

@@ -152,7 +152,8 @@ localparam TKD_FEAT_C60 = 4'd4;
 localparam TKD_FEAT_C63 = 4'd5;
 localparam TKD_FEAT_C80 = 4'd6;
 localparam TKD_FEAT_NSR = 4'd7;
-localparam TKD_FEAT_COUNT = 8;
+localparam TKD_FEAT_RATIO = 4'd8;
+localparam TKD_FEAT_COUNT = 9;
 
 // cyclic job word, tkd_sch to tkd_cyc
 localparam TKD_CYJ_LANE_LSB = 0;

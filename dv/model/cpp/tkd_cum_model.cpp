@@ -136,11 +136,18 @@ int to_q412(const TkdBfp& value) {
     return int(sat(word, 16));
 }
 
-TkdBfp moment(int64_t sum, int frac, unsigned ncode) { return tkd_bfp_norm(sum, -frac - 10 - int64_t(ncode)); }
-
-TkdBfpComplex cmoment(int64_t re, int64_t im, int frac, unsigned ncode) {
-    return {moment(re, frac, ncode), moment(im, frac, ncode)};
+// a moment of order k carries the block shift k times
+TkdBfp moment(int64_t sum, int frac, unsigned ncode, int order, unsigned shift) {
+    return tkd_bfp_norm(sum, -frac - 10 - int64_t(ncode) - int64_t(order) * shift);
 }
+
+TkdBfpComplex cmoment(int64_t re, int64_t im, int frac, unsigned ncode, int order, unsigned shift) {
+    return {moment(re, frac, ncode, order, shift), moment(im, frac, ncode, order, shift)};
+}
+
+int64_t scaled(int16_t value, unsigned shift) { return sat(int64_t(value) * (int64_t(1) << shift), 16); }
+
+unsigned magnitude(int16_t value) { return unsigned(value < 0 ? ~value : value) & 0x7FFFu; }
 
 TkdBfpComplex scale(const TkdBfpComplex& c, const TkdBfp& r) { return {tkd_bfp_mul(c.re, r), tkd_bfp_mul(c.im, r)}; }
 
@@ -194,13 +201,13 @@ std::array<uint32_t, kNodes> default_tree() {
     tree.fill(0xBEF00000u);
     tree[0] = node_word(kNsr, q(4.0), 1, leaf_target(kReject));
     tree[1] = node_word(kC20, q(0.5), 2, leaf_target(kBpsk));
-    tree[2] = node_word(kC40, q(0.70), 3, leaf_target(kQpsk));
-    tree[3] = node_word(kC40, q(0.18), 5, 4);
-    tree[4] = node_word(kC42, q(-0.65), leaf_target(k16qam), 7);
-    tree[5] = node_word(kC42, q(-0.88), leaf_target(k8psk), 6);
-    tree[6] = node_word(kC42, q(-0.675), leaf_target(k16apsk), 8);
-    tree[7] = node_word(kC42, q(-0.45), leaf_target(k64qam), leaf_target(kReject));
-    tree[8] = node_word(kC42, q(-0.40), leaf_target(k32apsk), leaf_target(kReject));
+    tree[2] = node_word(kRatio, q(0.81), 3, 4);
+    tree[3] = node_word(kC40, q(0.30), leaf_target(k8psk), leaf_target(kQpsk));
+    tree[4] = node_word(kC40, q(0.15), 5, 6);
+    tree[5] = node_word(kRatio, q(0.98), leaf_target(k16apsk), 7);
+    tree[6] = node_word(kC42, q(-0.65), leaf_target(k16qam), 8);
+    tree[7] = node_word(kRatio, q(1.6), leaf_target(k32apsk), leaf_target(kReject));
+    tree[8] = node_word(kC42, q(-0.40), leaf_target(k64qam), leaf_target(kReject));
     return tree;
 }
 
@@ -258,14 +265,15 @@ Result evaluate(const Sums& sums, unsigned ncode, bool is_short, const LaneSetti
     }
 
     // moments
-    const TkdBfpComplex m20 = cmoment(sums.p2_re, sums.p2_im, 13, ncode);
-    const TkdBfp m21 = moment(sums.q, 13, ncode);
-    const TkdBfpComplex m40 = cmoment(sums.p4_re, sums.p4_im, 11, ncode);
-    const TkdBfpComplex m41 = cmoment(sums.m41_re, sums.m41_im, 11, ncode);
-    const TkdBfp m42 = moment(sums.q2, 11, ncode);
-    const TkdBfpComplex m60 = cmoment(sums.p6_re, sums.p6_im, 9, ncode);
-    const TkdBfp m63 = moment(sums.q3, 9, ncode);
-    const TkdBfpComplex m80 = cmoment(sums.p8_re, sums.p8_im, 7, ncode);
+    const unsigned shift = sums.shift;
+    const TkdBfpComplex m20 = cmoment(sums.p2_re, sums.p2_im, 13, ncode, 2, shift);
+    const TkdBfp m21 = moment(sums.q, 13, ncode, 2, shift);
+    const TkdBfpComplex m40 = cmoment(sums.p4_re, sums.p4_im, 11, ncode, 4, shift);
+    const TkdBfpComplex m41 = cmoment(sums.m41_re, sums.m41_im, 11, ncode, 4, shift);
+    const TkdBfp m42 = moment(sums.q2, 11, ncode, 4, shift);
+    const TkdBfpComplex m60 = cmoment(sums.p6_re, sums.p6_im, 9, ncode, 6, shift);
+    const TkdBfp m63 = moment(sums.q3, 9, ncode, 6, shift);
+    const TkdBfpComplex m80 = cmoment(sums.p8_re, sums.p8_im, 7, ncode, 8, shift);
 
     // noise and normalizer
     result.s2 = noise_at_input(lane);
@@ -286,13 +294,19 @@ Result evaluate(const Sums& sums, unsigned ncode, bool is_short, const LaneSetti
     const TkdBfpComplex a = tkd_bfp_cmul(m20, m20);
     const TkdBfpComplex c40 = csub(m40, kmul(a, 3));
     const TkdBfpComplex c41 = csub(m41, kmul(scale(m20, m21), 3));
-    const TkdBfp c42 =
-        tkd_bfp_sub(tkd_bfp_sub(m42, tkd_bfp_abs2(m20)), tkd_bfp_kmul(tkd_bfp_mul(m21, m21), 2));
+    const TkdBfp d42 = tkd_bfp_sub(m42, tkd_bfp_abs2(m20));
+    const TkdBfp v42 = tkd_bfp_kmul(tkd_bfp_mul(m21, m21), 2);
+    const TkdBfp c42 = tkd_bfp_sub(d42, v42);
     const TkdBfpComplex c60 =
         cadd(csub(m60, kmul(tkd_bfp_cmul(m20, m40), 15)), kmul(tkd_bfp_cmul(a, m20), 30));
     const TkdBfp c63 = tkd_bfp_add(tkd_bfp_sub(m63, tkd_bfp_kmul(tkd_bfp_mul(m21, m42), 9)),
                                    tkd_bfp_kmul(tkd_bfp_mul(tkd_bfp_mul(m21, m21), m21), 12));
     const TkdBfpComplex c80 = csub(m80, kmul(tkd_bfp_cmul(m40, m40), 35));
+
+    // 12 (-C42)^3 / C63^2, free of the normalizer
+    const TkdBfp n42 = tkd_bfp_sub(v42, d42);
+    const TkdBfp n12 = tkd_bfp_kmul(tkd_bfp_mul(tkd_bfp_mul(n42, n42), n42), 12);
+    const TkdBfp ratio = tkd_bfp_mul(n12, tkd_bfp_rec(tkd_bfp_mul(c63, c63)));
 
     // features
     const TkdBfp nsr = tkd_bfp_mul(result.s2, r);
@@ -304,6 +318,7 @@ Result evaluate(const Sums& sums, unsigned ncode, bool is_short, const LaneSetti
     result.features[kC63] = to_q412(tkd_bfp_mul(c63, r3));
     result.features[kC80] = to_q412(tkd_bfp_mul(tkd_bfp_abs2(c80), r8));
     result.features[kNsr] = to_q412(nsr);
+    result.features[kRatio] = to_q412(ratio);
 
     // decision
     // a leaf code outside the classes is a reject
@@ -343,9 +358,18 @@ bool same_result(const Result& expected, const Result& seen) {
            expected.status == seen.status && expected.epoch == seen.epoch && expected.lane == seen.lane;
 }
 
+unsigned block_shift(unsigned peak) {
+    if (peak == 0) return 0;
+    const int top = tkd_bitlen(peak) - 1;
+    return unsigned(std::min<int>(kMaxShift, std::max(0, 13 - top)));
+}
+
 void LaneAccumulator::restart() {
     open_ = false;
     current_ = Block();
+    peak_recent_ = 0;
+    peak_older_ = 0;
+    peak_count_ = 0;
 }
 
 bool LaneAccumulator::token(const Symbol& symbol, unsigned ncode_in_force) {
@@ -353,13 +377,25 @@ bool LaneAccumulator::token(const Symbol& symbol, unsigned ncode_in_force) {
     if (symbol.flags & kFlagBlock) {
         current_ = Block();
         current_.ncode = ncode_in_force & 3;
+        current_.sums.shift = block_shift(peak_recent_ | peak_older_);
         open_ = true;
     }
     if (open_ && !mark) {
         const unsigned length = 1024u << current_.ncode;
         if (current_.count < length) {
-            accumulate(current_.sums, symbol.re, symbol.im);
+            const unsigned shift = current_.sums.shift;
+            accumulate(current_.sums, int16_t(scaled(symbol.re, shift)), int16_t(scaled(symbol.im, shift)));
             ++current_.count;
+        }
+    }
+
+    // peak of the last 256 to 511 symbols
+    if (!mark) {
+        peak_recent_ |= magnitude(symbol.re) | magnitude(symbol.im);
+        if (++peak_count_ == kPeakWindow) {
+            peak_older_ = peak_recent_;
+            peak_recent_ = 0;
+            peak_count_ = 0;
         }
     }
     if (open_ && (symbol.flags & kFlagBoundary)) {

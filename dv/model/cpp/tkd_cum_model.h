@@ -38,7 +38,7 @@ namespace tkd_cum {
 
 constexpr int kLanes = 8;
 constexpr int kNodes = 32;
-constexpr int kFeatures = 8;
+constexpr int kFeatures = 9;
 constexpr int kMaxWalk = 32;
 
 enum Class : unsigned {
@@ -55,7 +55,7 @@ enum Class : unsigned {
 
 enum Status : unsigned { kOk = 0, kStatusReject = 1, kShort = 2, kAbort = 3 };
 
-enum Feature : unsigned { kC20 = 0, kC40, kC41, kC42, kC60, kC63, kC80, kNsr };
+enum Feature : unsigned { kC20 = 0, kC40, kC41, kC42, kC60, kC63, kC80, kNsr, kRatio };
 
 // symbol token flags
 constexpr unsigned kFlagAcq = 1u << 0;
@@ -71,8 +71,9 @@ struct Symbol {
     unsigned flags = 0;
 };
 
-// the thirteen block sums
+// the thirteen block sums of the scaled symbols y 2^shift
 struct Sums {
+    unsigned shift = 0;
     int64_t p2_re = 0, p2_im = 0, q = 0;
     int64_t p4_re = 0, p4_im = 0, m41_re = 0, m41_im = 0, q2 = 0;
     int64_t p6_re = 0, p6_im = 0, q3 = 0;
@@ -132,6 +133,12 @@ Result evaluate(const Sums& sums, unsigned ncode, bool is_short, const LaneSetti
 unsigned walk(const std::array<uint32_t, kNodes>& tree, const std::array<int, kFeatures>& features, unsigned& leaf);
 unsigned gain_word(const TkdBfp& c21s);
 
+constexpr unsigned kPeakWindow = 256;
+constexpr unsigned kMaxShift = 7;
+
+// block shift from the peak magnitude of the symbols before the block
+unsigned block_shift(unsigned peak);
+
 // symbol stream side of the unit, one lane
 class LaneAccumulator {
   public:
@@ -141,6 +148,9 @@ class LaneAccumulator {
     const Block& closed() const { return closed_; }
 
   private:
+    unsigned peak_recent_ = 0;
+    unsigned peak_older_ = 0;
+    unsigned peak_count_ = 0;
     bool open_ = false;
     Block current_;
     Block closed_;

@@ -4,6 +4,7 @@
 #include <cstdio>
 #include <vector>
 
+#include "tkd_cum_model.h"
 #include "top_tests.h"
 
 namespace tkd {
@@ -39,28 +40,19 @@ inline unsigned epoch_of(uint32_t status) { return field(status, 24, 4); }
 
 inline double rate_word(double symbol_rate, unsigned dcode) { return symbol_rate / (kFs / (4 << dcode)) * 4294967296.0; }
 
-// default decision tree, thresholds in Q4.12
+// decision tree node, thresholds in Q4.12
 inline uint32_t tree_node(unsigned feature, double threshold, unsigned below, unsigned at_or_above) {
     return (uint32_t(std::lround(threshold * 4096)) & 0xFFFF) | (feature << 16) | (below << 20) | (at_or_above << 26);
 }
 
 inline unsigned leaf(unsigned cls) { return 0x20 | cls; }
 
-// bank 0 is busy after reset, so the tree goes into bank 1 and SELECT moves to it
+// bank 0 is busy after reset, so the default tree of the model goes into bank 1 and SELECT moves to it.
+// Nodes left at their reset value are not written.
 inline void program_default_tree(TopBench& bench) {
-    const uint32_t nodes[] = {
-        tree_node(7, 4.0, 1, leaf(kRejectClass)),
-        tree_node(0, 0.5, 2, leaf(kBpsk)),
-        tree_node(1, 0.70, 3, leaf(kQpsk)),
-        tree_node(1, 0.18, 5, 4),
-        tree_node(3, -0.65, leaf(k16qam), 7),
-        tree_node(3, -0.88, leaf(k8psk), 6),
-        tree_node(3, -0.675, leaf(k16apsk), 8),
-        tree_node(3, -0.45, leaf(k64qam), leaf(kRejectClass)),
-        tree_node(3, -0.40, leaf(k32apsk), leaf(kRejectClass)),
-    };
-    for (unsigned node = 0; node < sizeof(nodes) / sizeof(nodes[0]); ++node) {
-        bench.program(uint16_t(0x280 + 4 * node), nodes[node]);
+    const auto nodes = tkd_cum::default_tree();
+    for (unsigned node = 0; node < nodes.size(); ++node) {
+        if (nodes[node] != 0xBEF00000u) bench.program(uint16_t(0x280 + 4 * node), nodes[node]);
     }
     bench.program(0x0C0, 0x1);
 }
