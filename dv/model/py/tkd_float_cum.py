@@ -26,7 +26,7 @@ import numpy as np
 import tkd_proto_common as pc
 from tkd_proto_common import rnd, sat
 
-FEATS = ["C20", "C40", "C41", "C42", "C60", "C63", "C80", "NSR"]
+FEATS = ["C20", "C40", "C41", "C42", "C60", "C63", "C80", "NSR", "RAT"]
 REJECT = 15
 CLS_CODE = {"BPSK": 1, "QPSK": 2, "8PSK": 3, "16APSK": 4, "32APSK": 5, "16QAM": 6, "64QAM": 7}
 CODE_CLS = {v: k for k, v in CLS_CODE.items()}
@@ -48,13 +48,13 @@ def node(feat, thr, lo, hi):
 DEFAULT_TREE = [
     node("NSR", 4.0, 1, leaf("reject")),
     node("C20", 0.5, 2, leaf("BPSK")),
-    node("C40", 0.70, 3, leaf("QPSK")),
-    node("C40", 0.18, 5, 4),
-    node("C42", -0.65, leaf("16QAM"), 7),
-    node("C42", -0.88, leaf("8PSK"), 6),
-    node("C42", -0.675, leaf("16APSK"), 8),
-    node("C42", -0.45, leaf("64QAM"), leaf("reject")),
-    node("C42", -0.40, leaf("32APSK"), leaf("reject")),
+    node("RAT", 0.81, 3, 4),
+    node("C40", 0.30, leaf("8PSK"), leaf("QPSK")),
+    node("C40", 0.15, 5, 6),
+    node("RAT", 0.98, leaf("16APSK"), 7),
+    node("C42", -0.65, leaf("16QAM"), 8),
+    node("RAT", 1.6, leaf("32APSK"), leaf("reject")),
+    node("C42", -0.40, leaf("64QAM"), leaf("reject")),
 ]
 
 
@@ -65,7 +65,8 @@ def walk(tree, feat):
         thr = word & 0xFFFF
         thr = thr - 0x10000 if thr & 0x8000 else thr
         f = (word >> 16) & 0xF
-        child = (word >> 20) & 0x3F if feat[f] < thr else (word >> 26) & 0x3F
+        value = feat[f] if f < len(feat) else 0
+        child = (word >> 20) & 0x3F if value < thr else (word >> 26) & 0x3F
         if child & 0x20:
             return child & 0xF, idx
         idx = child & 0x1F
@@ -106,8 +107,9 @@ def features(y, noise):
     if c21s <= 0:
         return None, c21s, m21
     r = 1.0 / c21s
+    ratio = 12 * (-c42) ** 3 / c63 ** 2 if c63 != 0 else 0.0
     f = [abs(m20) ** 2 * r ** 2, abs(c40) ** 2 * r ** 4, abs(c41) ** 2 * r ** 4, c42 * r ** 2,
-         abs(c60) ** 2 * r ** 6, c63 * r ** 3, abs(c80) ** 2 * r ** 8, noise * r]
+         abs(c60) ** 2 * r ** 6, c63 * r ** 3, abs(c80) ** 2 * r ** 8, noise * r, ratio]
     q = [int(np.clip(np.round(v * 4096), -32768, 32767)) for v in f]
     return q, c21s, m21
 
