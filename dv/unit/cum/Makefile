@@ -5,32 +5,37 @@ BUILD ?= $(TKD_ROOT)/build/unit/cum
 MODEL := $(TKD_ROOT)/dv/model/cpp
 COMMON_TB := $(TKD_ROOT)/dv/unit/common
 TESTS := cum_bitexact cum_moments_exact cum_noise_path cum_features_exact cum_tree_banks cum_short_block \
-	cum_abort cum_stale_epoch cum_stale_block_token cum_lane_isolation cum_classify cum_noise_step_reclass
+	cum_abort cum_stale_epoch cum_stale_block_token cum_lane_isolation cum_block_shift cum_classify cum_classify_low_level cum_noise_step_reclass
 SOURCES := tb_cum.cpp
+# acquisition blocks come from the bit-true tkd_tim and tkd_car models
+ACQ_MODELS := $(addprefix $(MODEL)/,tkd_tim_model.cpp tkd_car_model.cpp tkd_sch_model.cpp)
 CHECKERS := $(wildcard $(TKD_CHECKERS)/tkd_cum_chk.sv) $(CURDIR)/tb_cum_top.sv
 
 $(BUILD)/Vtb_cum_top: $(wildcard $(TKD_RTL)/cum/*.v $(TKD_RTL)/common/*.v $(TKD_RTL)/include/*.vh) \
 		$(TKD_RTL)/tkd_cum.f $(CHECKERS) $(wildcard *.h) $(SOURCES) \
-		$(MODEL)/tkd_cum_model.cpp $(MODEL)/tkd_cum_model.h
+		$(MODEL)/tkd_cum_model.cpp $(MODEL)/tkd_cum_model.h $(ACQ_MODELS) $(TKD_ROOT)/dv/unit/tim/tb_channel.h
 	@mkdir -p $(BUILD)
 	@rm -f $@
 	@$(call tkd_verilate,$(BUILD),tb_cum_top,-Wno-fatal -F $(TKD_RTL)/tkd_cum.f $(CHECKERS) \
 		-CFLAGS -std=c++17 -CFLAGS -I$(MODEL) -CFLAGS -I$(COMMON_TB) -CFLAGS -I$(CURDIR) \
-		$(addprefix $(CURDIR)/,$(SOURCES)) $(MODEL)/tkd_cum_model.cpp) \
+		-CFLAGS -I$(TKD_ROOT)/dv/unit/tim \
+		$(addprefix $(CURDIR)/,$(SOURCES)) $(MODEL)/tkd_cum_model.cpp $(ACQ_MODELS)) \
 		> $(BUILD)/build.log 2>&1 || (tail -30 $(BUILD)/build.log; exit 1)
 
 .PHONY: run build
 build: $(BUILD)/Vtb_cum_top
 
-# every test runs in its own process, so one crash fails only that test
+# every test runs in its own process, so one crash fails only that test. cum_classify generates its
+# acquisition blocks through the tkd_tim and tkd_car models and gets a longer limit
 run:
 	@mkdir -p $(BUILD)
 	@if $(MAKE) --no-print-directory build; then \
 		status=0; \
 		for test in $(TESTS); do \
-			timeout 300 $(BUILD)/Vtb_cum_top $(TKD_RUN_ARGS) +test=$$test > $(BUILD)/$$test.log 2>&1; code=$$?; \
+			case $$test in cum_classify|cum_classify_low_level) limit=900;; *) limit=300;; esac; \
+			timeout $$limit $(BUILD)/Vtb_cum_top $(TKD_RUN_ARGS) +test=$$test > $(BUILD)/$$test.log 2>&1; code=$$?; \
 			grep -E '^(PASS|FAIL) ' $(BUILD)/$$test.log | grep -q " $$test$$" || { echo "FAIL $$test"; code=1; }; \
-			case $$test in cum_classify|cum_noise_step_reclass) grep -v -E '^(PASS|FAIL) |^    ' $(BUILD)/$$test.log;; esac; \
+			case $$test in cum_block_shift|cum_classify|cum_classify_low_level|cum_noise_step_reclass) grep -v -E '^(PASS|FAIL) |^    ' $(BUILD)/$$test.log;; esac; \
 			grep -E '^(PASS|FAIL) ' $(BUILD)/$$test.log; \
 			if [ $$code -ne 0 ]; then status=1; grep -v -E '^(PASS|FAIL) ' $(BUILD)/$$test.log | head -20; fi; \
 		done; \

@@ -5,9 +5,11 @@
 #include <memory>
 #include <random>
 #include <string>
+#include <thread>
 
 #include "Vtb_cum_top.h"
 #include "tb_common.h"
+#include "tb_cum_acq.h"
 #include "tb_cum_symbols.h"
 #include "tkd_cum_model.h"
 
@@ -22,6 +24,7 @@ constexpr int kLanes = tkd_cum::kLanes;
 constexpr long kJobLimit = 480;
 constexpr long kJobWatchdog = 4000;
 constexpr long kBlockWatchdog = 200;
+constexpr unsigned kProbeLast = 2 * tkd_cum::kFeatures - 1;
 
 // symbol token fields
 constexpr int kSyQ = 16;
@@ -250,7 +253,11 @@ class Bench {
     int finish(long min_checks) { return result_->finish(min_checks); }
 
   private:
+    // the ports are repacked only when a lane setting changed, because the packing dominates the tick
     void apply_settings() {
+        if (applied_valid_ && std::memcmp(&applied_, &lanes_, sizeof(lanes_)) == 0) return;
+        applied_ = lanes_;
+        applied_valid_ = true;
         for (int l = 0; l < kLanes; ++l) {
             const LaneSettings& s = lanes_[l];
             set_field(top_->lane_epoch, l * 4, 4, s.epoch);
@@ -296,6 +303,8 @@ class Bench {
     std::mt19937_64 rng_;
     long cycle_ = 0;
     std::array<LaneSettings, kLanes> lanes_{};
+    std::array<LaneSettings, kLanes> applied_{};
+    bool applied_valid_ = false;
     std::array<LaneSettings, kLanes> block_settings_{};
     std::array<std::pair<unsigned, unsigned>, kLanes> eqg_{};
     std::array<bool, kLanes> closed_valid_{};
@@ -409,7 +418,7 @@ int test_features_exact(const std::string& name, uint64_t seed, int argc, char**
         send_all(bench, block_tokens(burst, lane, bench.lane(lane).epoch, 1024, false, false), 0.0);
         bench.check_done(cls.c_str());
 
-        // every feature must hit its own threshold exactly, so the walk ends at node 15
+        // every feature must hit its own threshold exactly, so the walk ends at the last probe node
         const Result want = bench.expected(lane, bench.lane(lane).epoch, 0);
         if (!want.c21s_positive) {
             std::printf("  %s: c21s not positive in the model, block skipped\n", cls.c_str());
@@ -419,9 +428,9 @@ int test_features_exact(const std::string& name, uint64_t seed, int argc, char**
         bench.write_tree(bank, probe_tree(want.features, cum_class_code(cls)));
         const Outcome outcome = bench.run_job(lane, bench.lane(lane).epoch, bank);
         bench.compare(outcome, lane, bench.lane(lane).epoch, bank, cls);
-        bench.result().check(outcome.valid && outcome.result.leaf == 15 && outcome.result.cls == cum_class_code(cls),
+        bench.result().check(outcome.valid && outcome.result.leaf == kProbeLast && outcome.result.cls == cum_class_code(cls),
                              "probe walk did not reach its last node");
-        if (outcome.valid && outcome.result.leaf != 15)
+        if (outcome.valid && outcome.result.leaf != kProbeLast)
             std::printf("  %s: probe walk left at node %u, feature %u differs from the model\n", cls.c_str(),
                         outcome.result.leaf, outcome.result.leaf / 2);
         std::printf("  %s features:", cls.c_str());
@@ -452,7 +461,7 @@ int test_moments_exact(const std::string& name, uint64_t seed, int argc, char** 
         bench.write_tree(bank, probe_tree(want.features, cum_class_code(cls)));
         const Outcome outcome = bench.run_job(lane, settings.epoch, bank);
         bench.compare(outcome, lane, settings.epoch, bank, cls);
-        if (outcome.valid && outcome.result.leaf != 15)
+        if (outcome.valid && outcome.result.leaf != kProbeLast)
             std::printf("  %s: probe walk left at node %u, feature %u differs from the model\n", cls.c_str(),
                         outcome.result.leaf, outcome.result.leaf / 2);
         std::printf("  %s c21s (%d, %d) s2 (%d, %d) features:", cls.c_str(), want.c21s.m, want.c21s.e, want.s2.m,
@@ -567,7 +576,7 @@ int test_tree_banks(const std::string& name, uint64_t seed, int argc, char** arg
                                  : pick == 1 ? tkd_cum::leaf_target(tkd_cum::kReject) : unsigned(rng() % 32);
             };
             const int threshold = int(rng() % 2 ? int(rng() % 65536) - 32768 : int(rng() % 8192) - 4096);
-            random_tree[n] = tkd_cum::node_word(unsigned(rng() % 8), threshold, target(), target());
+            random_tree[n] = tkd_cum::node_word(unsigned(rng() % 16), threshold, target(), target());
         }
         const unsigned bank = unsigned(round & 1);
         bench.write_tree(bank, random_tree);
@@ -790,18 +799,117 @@ unsigned classify_block(Bench& bench, const CumBurst& burst, unsigned lane, cons
     return outcome.valid ? outcome.result.cls : 0;
 }
 
+const char* const kFeatureNames[] = {"C20", "C40", "C41", "C42", "C60", "C63", "C80", "NSR", "RATIO"};
+
+// the nodes from the root to the leaf of a class, with the side the class must take at each
+bool class_path(const Tree& tree, unsigned node, unsigned cls, std::vector<std::pair<unsigned, bool>>& path,
+                int depth = 0) {
+    if (depth > tkd_cum::kMaxWalk) return false;
+    const uint32_t word = tree[node];
+    for (bool side : {false, true}) {
+        const unsigned target = side ? (word >> 26) & 0x3Fu : (word >> 20) & 0x3Fu;
+        path.push_back({node, side});
+        if ((target & 0x20u) ? (target & 0xFu) == cls : class_path(tree, target & 0x1Fu, cls, path, depth + 1))
+            return true;
+        path.pop_back();
+    }
+    return false;
+}
+
+// worst and mean distance of a class from every threshold on its path, in feature units
+void print_margins(const Tree& tree, const std::string& cls, const std::vector<std::array<int, tkd_cum::kFeatures>>& seen) {
+    std::vector<std::pair<unsigned, bool>> path;
+    if (!class_path(tree, 0, cum_class_code(cls), path)) {
+        std::printf("  %-7s no path to its leaf\n", cls.c_str());
+        return;
+    }
+    for (const auto& [node, side] : path) {
+        const uint32_t word = tree[node];
+        const unsigned feature = (word >> 16) & 0xFu;
+        const int threshold = int16_t(word & 0xFFFFu);
+        double worst = 1e9, sum = 0.0, square = 0.0;
+        int wrong = 0;
+        for (const auto& features : seen) {
+            const int value = feature < unsigned(tkd_cum::kFeatures) ? features[feature] : 0;
+            const double margin = (side ? value - threshold : threshold - value) / 4096.0;
+            worst = std::min(worst, margin);
+            sum += margin;
+            square += margin * margin;
+            wrong += side ? value < threshold : value >= threshold;
+        }
+        const double mean = sum / double(seen.size());
+        const double spread = std::sqrt(std::max(0.0, square / double(seen.size()) - mean * mean));
+        std::printf("  %-7s node %2u %-5s %s %7.3f  worst %+7.3f  mean %+7.3f  sd %6.3f  wrong side %d\n", cls.c_str(),
+                    node, feature < unsigned(tkd_cum::kFeatures) ? kFeatureNames[feature] : "zero", side ? ">=" : "< ",
+                    threshold / 4096.0, worst, mean, spread, wrong);
+    }
+}
+
+// acquisition blocks are generated by worker threads ahead of the bench, each from its own seed
+std::vector<CumAcqBlock> acq_blocks(unsigned cls, double esn0, int count, uint64_t seed, bool noise_only = false,
+                                    double level_low = 0.1, double level_high = 0.35) {
+    std::vector<CumAcqBlock> blocks(static_cast<std::size_t>(count));
+    const auto tree = tkd_cum::default_tree();
+    const unsigned workers = 3;
+    std::vector<std::thread> threads;
+    for (unsigned w = 0; w < workers; ++w) {
+        threads.emplace_back([&, w]() {
+            for (int b = int(w); b < count; b += int(workers)) {
+                std::mt19937_64 rng(seed * 1000003u + uint64_t(b));
+                blocks[std::size_t(b)] = cum_acq_block(rng, cls, esn0, 1e-5, tree, level_low, level_high, noise_only);
+            }
+        });
+    }
+    for (auto& thread : threads) thread.join();
+    return blocks;
+}
+
+// a block of tkd_car tokens with its history on a lane whose epoch is kept, so the lane's peak carries over
+unsigned classify_acq(Bench& bench, const CumAcqBlock& block, unsigned lane, const std::string& what,
+                      std::array<int, tkd_cum::kFeatures>& features) {
+    const unsigned epoch = bench.lane(lane).epoch;
+    bench.lane(lane) = block.settings;
+    bench.lane(lane).epoch = epoch;
+    bench.send_eqg(lane, epoch);
+    std::vector<Symbol> tokens = block.tokens;
+    for (Symbol& token : tokens) {
+        token.lane = lane;
+        token.epoch = epoch;
+    }
+    send_all(bench, tokens, 0.0);
+    bench.check_done(what.c_str());
+    const Outcome outcome = bench.run_job(lane, epoch, 0);
+    bench.compare(outcome, lane, epoch, 0, what);
+    features = bench.expected(lane, epoch, 0).features;
+    return outcome.valid ? outcome.result.cls : 0;
+}
+
+void print_header(const char* what, double esn0, int bursts) {
+    std::printf("  %s, Es/N0 %.0f dB, %d bursts per class, rows sent, columns decided\n  %-7s", what, esn0, bursts, "sent");
+    for (const auto& cls : cum_classes()) std::printf("%8s", cls.c_str());
+    std::printf("%8s%8s\n", "reject", "other");
+}
+
+void print_row(const std::string& cls, const std::array<int, 9>& row) {
+    std::printf("  %-7s", cls.c_str());
+    for (int v : row) std::printf("%8d", v);
+    std::printf("\n");
+}
+
+int column(unsigned decided) { return decided >= 1 && decided <= 7 ? int(decided) - 1 : decided == tkd_cum::kReject ? 7 : 8; }
+
+// ideal symbols with a small residual offset, then acquisition blocks of the tkd_tim and tkd_car models
 int test_classify(const std::string& name, uint64_t seed, int argc, char** argv, int bursts) {
     Bench bench(name, seed, argc, argv);
     bench.reset(8);
-    bench.write_tree(0, tkd_cum::default_tree());
+    const Tree tree = tkd_cum::default_tree();
+    bench.write_tree(0, tree);
     std::mt19937_64 rng(20261220);
     std::uniform_real_distribution<double> unit(0.0, 1.0);
     bool ok = true;
     unsigned lane = 0;
     for (double esn0 : {8.0, 11.0, 15.0}) {
-        std::printf("  Es/N0 %.0f dB, %d bursts per class, rows sent, columns decided\n  %-7s", esn0, bursts, "sent");
-        for (const auto& cls : cum_classes()) std::printf("%8s", cls.c_str());
-        std::printf("%8s%8s\n", "reject", "other");
+        print_header("equalized symbols", esn0, bursts);
         for (const auto& cls : cum_classes()) {
             std::array<int, 9> row{};
             for (int b = 0; b < bursts; ++b) {
@@ -810,12 +918,9 @@ int test_classify(const std::string& name, uint64_t seed, int argc, char** argv,
                 const unsigned epoch = bench.lane(lane).epoch;
                 bench.lane(lane) = cum_settings(rng, burst.noise, 0.5 + 3.5 * unit(rng));
                 bench.lane(lane).epoch = epoch;
-                const unsigned decided = classify_block(bench, burst, lane, cls);
-                ++row[decided >= 1 && decided <= 7 ? decided - 1 : decided == tkd_cum::kReject ? 7 : 8];
+                ++row[column(classify_block(bench, burst, lane, cls))];
             }
-            std::printf("  %-7s", cls.c_str());
-            for (int v : row) std::printf("%8d", v);
-            std::printf("\n");
+            print_row(cls, row);
             const int right = row[cum_class_code(cls) - 1];
             if (esn0 == 15.0 && right < 0.95 * bursts) {
                 std::printf("  %s: %d of %d correct at 15 dB, target 95%%\n", cls.c_str(), right, bursts);
@@ -836,9 +941,144 @@ int test_classify(const std::string& name, uint64_t seed, int argc, char** argv,
         if (decided != tkd_cum::kReject) ++taken;
     }
     std::printf("  pure noise decided as a class: %d of %d\n", taken, bursts);
+
+    // acquisition blocks, residual offset within 1e-5 of the rate, margins at 15 dB
+    bool acq_ok = true;
+    uint64_t acq_seed = 1;
+    for (double esn0 : {8.0, 11.0, 15.0}) {
+        print_header("acquisition blocks", esn0, bursts);
+        std::vector<std::vector<std::array<int, tkd_cum::kFeatures>>> seen(cum_classes().size());
+        for (const auto& cls : cum_classes()) {
+            std::array<int, 9> row{};
+            for (const CumAcqBlock& block : acq_blocks(cum_class_code(cls), esn0, bursts, acq_seed++)) {
+                lane = (lane + 1) % kLanes;
+                std::array<int, tkd_cum::kFeatures> features{};
+                ++row[column(block.tokens.empty() ? 0 : classify_acq(bench, block, lane, cls, features))];
+                seen[cum_class_code(cls) - 1].push_back(features);
+                bench.result().check(!block.tokens.empty(), "acquisition block not closed");
+            }
+            print_row(cls, row);
+            const int right = row[cum_class_code(cls) - 1];
+            if (esn0 == 15.0 && right < 0.95 * bursts) {
+                std::printf("  %s: %d of %d acquisition blocks correct at 15 dB, target 95%%\n", cls.c_str(), right,
+                            bursts);
+                acq_ok = false;
+            }
+        }
+        if (esn0 != 15.0) continue;
+        std::printf("  margins at 15 dB, feature units, positive on the side of the class\n");
+        for (const auto& cls : cum_classes()) print_margins(tree, cls, seen[cum_class_code(cls) - 1]);
+    }
+
+    int acq_taken = 0;
+    for (const CumAcqBlock& block : acq_blocks(tkd_cum::kQpsk, 15.0, bursts, acq_seed++, true)) {
+        lane = (lane + 1) % kLanes;
+        std::array<int, tkd_cum::kFeatures> features{};
+        const unsigned decided = block.tokens.empty() ? 0 : classify_acq(bench, block, lane, "noise", features);
+        if (decided != tkd_cum::kReject) ++acq_taken;
+    }
+    std::printf("  pure noise through tkd_tim and tkd_car decided as a class: %d of %d\n", acq_taken, bursts);
+
     bench.result().check(ok, "a class below 95% at 15 dB");
     bench.result().check(taken == 0, "pure noise decided as a class");
-    return bench.finish(long(bursts) * 7 * 3 * 3);
+    bench.result().check(acq_ok, "a class below 95% of its acquisition blocks at 15 dB");
+    bench.result().check(acq_taken == 0, "pure noise through tkd_tim and tkd_car decided as a class");
+    return bench.finish(long(bursts) * 7 * 3 * 3 * 2);
+}
+
+// acquisition blocks at lane levels of 0.05 to 0.1 rms, where the blind equalizer leaves interference of
+// about -12 dB that the floor does not hold. The PSK and APSK classes must keep 95%. 16QAM and 64QAM need the
+// absolute scale, which that interference takes away, so their rows are printed and not checked.
+int test_classify_low_level(const std::string& name, uint64_t seed, int argc, char** argv, int bursts) {
+    Bench bench(name, seed, argc, argv);
+    bench.reset(8);
+    const Tree tree = tkd_cum::default_tree();
+    bench.write_tree(0, tree);
+    bool ok = true;
+    unsigned lane = 0;
+    uint64_t acq_seed = 101;
+    print_header("acquisition blocks at lane levels 0.05 to 0.1", 15.0, bursts);
+    std::vector<std::vector<std::array<int, tkd_cum::kFeatures>>> seen(cum_classes().size());
+    for (const auto& cls : cum_classes()) {
+        std::array<int, 9> row{};
+        for (const CumAcqBlock& block : acq_blocks(cum_class_code(cls), 15.0, bursts, acq_seed++, false, 0.05, 0.1)) {
+            lane = (lane + 1) % kLanes;
+            std::array<int, tkd_cum::kFeatures> features{};
+            ++row[column(block.tokens.empty() ? 0 : classify_acq(bench, block, lane, cls, features))];
+            seen[cum_class_code(cls) - 1].push_back(features);
+            bench.result().check(!block.tokens.empty(), "acquisition block not closed");
+        }
+        print_row(cls, row);
+        const int right = row[cum_class_code(cls) - 1];
+        if (cls.find("QAM") == std::string::npos && right < 0.95 * bursts) {
+            std::printf("  %s: %d of %d acquisition blocks correct at 15 dB, target 95%%\n", cls.c_str(), right, bursts);
+            ok = false;
+        }
+    }
+    std::printf("  margins at 15 dB, feature units, positive on the side of the class\n");
+    for (const auto& cls : cum_classes()) print_margins(tree, cls, seen[cum_class_code(cls) - 1]);
+    bench.result().check(ok, "a PSK or APSK class below 95% of its acquisition blocks at low level");
+    return bench.finish(long(bursts) * 7 * 3);
+}
+
+// one burst at levels 2^-k below the equalizer scale, each after 600 symbols of the same level, which set the
+// block shift. The features must not depend on the level while the shift covers it.
+int test_block_shift(const std::string& name, uint64_t seed, int argc, char** argv) {
+    Bench bench(name, seed, argc, argv);
+    bench.reset(8);
+    bench.write_tree(0, tkd_cum::default_tree());
+    std::mt19937_64 rng(seed * 29 + 3);
+    const unsigned watched[] = {tkd_cum::kC42, tkd_cum::kC63, tkd_cum::kC40};
+    const double tolerance[] = {0.01, 0.05, 0.01};
+    unsigned epoch = 0;
+    int blocks = 0;
+    for (const std::string cls : {"16APSK", "32APSK", "64QAM", "8PSK"}) {
+        const CumBurst burst = cum_burst(rng, cls, 25.0, 1624);
+        std::array<int, tkd_cum::kFeatures> reference{};
+        for (int k = 0; k <= 8; ++k) {
+            const double scale = std::ldexp(k == 8 ? 0.7 : 1.0, -std::min(k, 7));
+            CumBurst scaled = burst;
+            for (std::size_t n = 0; n < burst.re.size(); ++n) {
+                scaled.re[n] = int16_t(std::lround(burst.re[n] * scale));
+                scaled.im[n] = int16_t(std::lround(burst.im[n] * scale));
+            }
+            scaled.noise = burst.noise * scale * scale;
+            const unsigned lane = unsigned(rng() % kLanes);
+            epoch = (epoch + 1) & 15;
+            bench.set_epoch(lane, epoch);
+
+            // the equalizer gain follows the level, so the floor word stays inside its range
+            bench.lane(lane) = cum_settings(rng, scaled.noise, 2.0 * scale * scale);
+            bench.lane(lane).ncode = 0;
+            bench.lane(lane).epoch = epoch;
+            bench.send_eqg(lane, epoch);
+            std::vector<Symbol> tokens;
+            for (std::size_t n = 0; n < 600; ++n) tokens.push_back({scaled.re[n], scaled.im[n], epoch, lane, tkd_cum::kFlagAcq});
+            CumBurst block = scaled;
+            block.re.erase(block.re.begin(), block.re.begin() + 600);
+            block.im.erase(block.im.begin(), block.im.begin() + 600);
+            for (const Symbol& token : block_tokens(block, lane, epoch, 1024, false, false)) tokens.push_back(token);
+            send_all(bench, tokens, 0.1);
+            const std::string what = cls + " at 2^-" + std::to_string(k);
+            bench.check_done(what.c_str());
+            bench.compare(bench.run_job(lane, epoch, 0), lane, epoch, 0, what);
+            const Result want = bench.expected(lane, epoch, 0);
+            ++blocks;
+            if (k == 0) reference = want.features;
+            std::printf("  %-6s scale %.5f:", cls.c_str(), scale);
+            for (int f = 0; f < 3; ++f) {
+                const double seen = want.features[watched[f]] / 4096.0;
+                const double error = seen - reference[watched[f]] / 4096.0;
+                std::printf("  %s %+.4f (%+.4f)", kFeatureNames[watched[f]], seen, error);
+                char message[96];
+                std::snprintf(message, sizeof(message), "%s: %s moved by %.4f at scale %.5f", cls.c_str(),
+                              kFeatureNames[watched[f]], error, scale);
+                bench.result().check(std::fabs(error) <= tolerance[f], message);
+            }
+            std::printf("\n");
+        }
+    }
+    return bench.finish(long(blocks) * 6);
 }
 
 // the floor stays latched from the 6 dB state, tkd_car reports the noise gain of its new taps
@@ -896,6 +1136,10 @@ int main(int argc, char** argv) {
     tests["cum_moments_exact"] = [&]() { return test_moments_exact("cum_moments_exact", seed, argc, argv); };
     tests["cum_noise_path"] = [&]() { return test_noise_path("cum_noise_path", seed, argc, argv); };
     tests["cum_classify"] = [&]() { return test_classify("cum_classify", seed, argc, argv, 100); };
+    tests["cum_classify_low_level"] = [&]() {
+        return test_classify_low_level("cum_classify_low_level", seed, argc, argv, 100);
+    };
+    tests["cum_block_shift"] = [&]() { return test_block_shift("cum_block_shift", seed, argc, argv); };
     tests["cum_noise_step_reclass"] = [&]() { return test_noise_step("cum_noise_step_reclass", seed, argc, argv, 20); };
     tests["cum_tree_banks"] = [&]() { return test_tree_banks("cum_tree_banks", seed, argc, argv); };
     tests["cum_short_block"] = [&]() { return test_short_block("cum_short_block", seed, argc, argv); };
