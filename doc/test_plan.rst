@@ -768,7 +768,13 @@ output of tkd_car would give them (CMA scale, AWGN, residual offset up to
 1e-5 of the rate, 3e-3 for APSK). The floor word is fitted to the true noise
 with a random error of 0.25 dB rms, through the noise path of the tkd_cum
 page. The model latches the lane settings at the BLOCK token and takes the
-last equalizer gain of the lane's epoch, as the unit does.
+last equalizer gain of the lane's epoch, as the unit does. Acquisition
+blocks (``tb_cum_acq.h``) are the symbol tokens of the bit-true tkd_tim and
+tkd_car models fed by an RRC-shaped lane at 2.4 to 4.6 samples per symbol,
+roll-off 0.2 to 0.35, timing drift within 20 ppm and a residual offset within
+1e-5 of the rate, with SCH_SETTLE 3072 and NCODE 2. The floor word comes from
+the true lane noise, and the unit gets the block, the 600 tokens before it
+and the last equalizer gain that tkd_car sent.
 
 .. list-table::
    :header-rows: 1
@@ -832,10 +838,29 @@ last equalizer gain of the lane's epoch, as the unit does.
        closing together, both banks
      - 
      - exists
+   * - ``cum_block_shift``
+     - one burst per class at 25 dB scaled by 2^-k (k = 0 to 7, and 0.7 x
+       2^-7) after 600 symbols of the same level: result equal to the model,
+       and C42, C40 within 0.01 and C63 within 0.05 of the unscaled burst
+     - 
+     - exists
    * - ``cum_classify``
      - at least 95% of 100 bursts per class of 4,096 symbols at Es/N0 15 dB
        with the default tree, confusion matrices printed at 8, 11 and 15 dB,
-       100 bursts of pure noise all rejected
+       100 bursts of pure noise all rejected, first for equalized symbols
+       and then for acquisition blocks of the tkd_tim and tkd_car models
+       (lane level 0.1 to 0.35 rms, residual offset within 1e-5 of the
+       rate, 600 symbols before the block), whose distances from every
+       threshold on the path of their class are printed at 15 dB
+     - 
+     - exists
+   * - ``cum_classify_low_level``
+     - 100 acquisition blocks per class at 15 dB at lane levels of 0.05 to
+       0.1 rms (equalizer output 0.2 to 0.4 rms), at least 95% for BPSK,
+       QPSK, 8PSK, 16APSK and 32APSK, margins printed. The 16QAM and 64QAM
+       rows are printed and not checked, because their split needs the
+       absolute scale, which the interference left by the blind equalizer at
+       these levels takes away
      - 
      - exists
    * - ``cum_noise_step_reclass``
@@ -845,26 +870,40 @@ last equalizer gain of the lane's epoch, as the unit does.
      - D8
      - exists
 
-Cover points: every feature selector, every leaf class, walk limit reached.
+Cover points: every feature selector, every leaf class, walk limit reached,
+block shifts 0 to 7.
 
 Figures of ``make -C dv/unit/cum run`` (seed 1, RTL, every result equal to
-the model), default tree, 100 bursts of 4,096 symbols per class, rows sent,
-columns decided. No burst was rejected.
+the model), default tree, 100 bursts of 4,096 symbols per class, number
+decided right. No burst was rejected, and every error is 16QAM taken for
+64QAM or the reverse.
 
-========= ==== ==== ==== ====== ====== ===== =====
-Sent      BPSK QPSK 8PSK 16APSK 32APSK 16QAM 64QAM
-========= ==== ==== ==== ====== ====== ===== =====
-15 dB     100  100  100  100    100    100   100
-11 dB     100  100  100  100    100    100   98
-8 dB      100  100  100  100    100    94    96
-========= ==== ==== ==== ====== ====== ===== =====
+================================== ===== ===== ===== ====== ====== ===== =====
+Symbols, Es/N0                     BPSK  QPSK  8PSK  16APSK 32APSK 16QAM 64QAM
+================================== ===== ===== ===== ====== ====== ===== =====
+equalized, 15 dB                   100   100   100   100    100    100   100
+equalized, 11 dB                   100   100   100   100    100    100   98
+equalized, 8 dB                    100   100   100   100    100    94    96
+acquisition, 15 dB                 100   100   100   100    100    100   100
+acquisition, 11 dB                 100   100   100   100    100    100   98
+acquisition, 8 dB                  100   100   100   100    100    94    90
+acquisition, 15 dB, level 0.05-0.1 100   99    99    97     99     61    100
+================================== ===== ===== ===== ====== ====== ===== =====
 
-The errors are two 64QAM bursts taken for 16QAM at 11 dB, and six 16QAM
-bursts taken for 64QAM and four 64QAM bursts taken for 16QAM at 8 dB. All
-100 bursts of pure noise were rejected. In ``cum_noise_step_reclass`` all 20
-QPSK blocks at 6 dB and all 20 32APSK blocks at 16 dB after the step were
-classified right. With the equalizer gain of the 6 dB state the model
-classifies none of the 32APSK blocks right.
+At the low level one QPSK block is taken for 16QAM, one 8PSK block for
+16APSK, three 16APSK blocks for 32APSK and one 32APSK block is rejected by
+node 7. All 100 bursts of pure noise were rejected in both symbol sets.
+Smallest distances from a threshold at 15 dB and lane levels 0.1 to 0.35, in
+feature units: BPSK 0.478 (C20), QPSK and 8PSK 0.056 (Q), 16APSK 0.055 (Q at
+node 2) and 0.060 (Q at node 5), 32APSK 0.070 (Q at node 5), 16QAM 0.001 and
+64QAM 0.011 (C42 at node 6). In ``cum_block_shift`` the features of every
+class moved by at most 0.0007 in C42, 0.0012 in C40 and 0.038 in C63 between
+the unscaled burst and levels down to 0.7 x 2^-7, where the unit without the
+block shift moved them by up to 7.3. In ``cum_noise_step_reclass`` all 20 QPSK
+blocks at 6 dB and all 20 32APSK blocks at 16 dB after the step were
+classified right. With the equalizer gain of the 6 dB state the model also
+classifies all 20 32APSK blocks right, because the APSK split uses Q, which
+does not depend on the noise correction.
 
 tkd_llr
 -------

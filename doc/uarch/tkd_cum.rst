@@ -250,16 +250,18 @@ Node Feature Threshold FALSE (below)     TRUE (at or above)
 ==== ======= ========= ================= =================
 
 The thresholds were set from acquisition blocks of the bit-true tkd_tim and
-tkd_car models (``cum_classify``): 4,096 symbols after SCH_SETTLE symbols,
-residual offset within 1e-5 of the rate, the constellation turning over the
-block, CMA still adapting and the phase loop off, Es/N0 15 dB, lane levels
-from 0.1 to 0.35 rms (equalizer output 0.4 to 1.1 rms). Over 100 blocks per
-class the smallest distance of a class from a threshold on its path is about
-0.06 in Q and C40 and about 0.01 in C42 at node 6. 16QAM and 64QAM differ by
-0.06 in C42 and cannot be told apart by a quantity free of the normalizer,
-so this split is the weakest of the tree. At lane levels below about 0.1 the
-acquisition blocks of tkd_car carry interference of about -12 dB, and 16QAM
-and 64QAM overlap there. The PSK and APSK splits hold down to about 0.05.
+tkd_car models: 4,096 symbols after SCH_SETTLE symbols, residual offset within
+1e-5 of the rate, the constellation turning over the block, CMA still
+adapting and the phase loop off, Es/N0 15 dB. At lane levels of 0.1 to 0.35
+rms (equalizer output 0.4 to 1.1 rms) the smallest distance of a class from a
+threshold on its path, over 100 blocks per class, is 0.055 in Q and 0.14 in
+C40, but only 0.001 (16QAM) and 0.011 (64QAM) in C42 at node 6. 16QAM and
+64QAM differ by 0.06 in C42 and by no quantity free of the normalizer, so
+this split is the weakest of the tree. At lane levels of 0.05 to 0.1 rms the
+acquisition blocks of tkd_car carry interference of about -12 dB that the
+floor does not hold. The PSK and APSK classes still reach 97% or more there,
+while about 40% of the 16QAM blocks are taken for 64QAM. The test figures
+are on the test plan page.
 
 The floating-point prototype (``make -C dv/model/py cum``, ideal symbols at
 the CMA scale, floor known to within 0.25 dB rms, residual offset up to 1e-5
