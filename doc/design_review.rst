@@ -328,3 +328,32 @@ specified. They were worked through the same way as the review findings.
      - The claim compares the distance between the tuned centre and the
        entry centre with half the entry's width, rounded down.
      - ``sch_claim_near``, ``top_corner_retune_record`` (exist)
+   * - 28
+     - At unity GAIN a carrier of a few bins reaches the lane about 20 dB
+       below a wide one of the same density. 8PSK at D = 128 and 256 came to
+       tkd_cum with an equalizer output of about 0.024 RMS, so p4 underflowed
+       its Q5.11 format, the tap gain saturated and C42 read about -2.0 at
+       26 dB, and pass 1 of tkd_cyc rounded the squared magnitude away.
+     - High
+     - An auto lane shifts GAIN by whole octaves from the band power of the
+       claimed detection, which puts the carrier within 3 dB of an RMS of
+       0.25 at every decimation. A fixed lane keeps GAIN.
+     - ``sch_auto_gain``, ``top_narrow_classes``, ``top_narrow_rates``
+       (exist)
+   * - 29
+     - The confirm level of the rate confirmation was the constant 288,
+       chosen 54 above the reset rate threshold. Software that raised
+       CYC_THRESHOLD.RATE to 290 made every rate that passes it certain, so
+       the confirmation never ran, and a lower threshold let through lines
+       that needed it.
+     - Medium
+     - The confirm level is CYC_THRESHOLD.RATE + 54 of the cyclic job.
+     - ``sch_confirm_threshold``, ``sch_rate_confirm`` (exist)
+   * - 30
+     - A fixed lane committed before PSD_FLOOR.VALID latched floor 0, so its
+       first decisions had no noise correction and its records reported an
+       SNR of 96.38 dB.
+     - Medium
+     - A fixed lane waits in TUNE until PSD_FLOOR.VALID is 1 and then tunes
+       with the published floor.
+     - ``sch_fixed_floor_late`` (exists)

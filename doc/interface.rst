@@ -599,7 +599,8 @@ Global registers
      - RW
      - 0x00EA
      - line quality below which the rate is unknown, Q.6 log2 (0x00EA is
-       about 11 dB), latched at each cyclic job start
+       about 11 dB), latched at each cyclic job start. RATE + 54 is the
+       confirm level of the job's result (Acquisition outcome)
    * -
      -
      - HINT
@@ -890,7 +891,8 @@ relative to the lane's page.
      - 15:0
      - RW
      - 0x0100
-     - lane gain, unsigned with 8 fraction bits (0x0100 is unity)
+     - lane gain, unsigned with 8 fraction bits (0x0100 is unity). In auto
+       mode the level relative to the design level (Lane gain)
    * - 0x01C
      - LLR_SCALE
      - VALUE
@@ -1230,7 +1232,8 @@ Codes
      - not enabled, or out of a lane reset
    * - 1
      - TUNE
-     - enabled in auto mode, waiting for an unclaimed detection
+     - enabled in auto mode and waiting for an unclaimed detection, or
+       enabled in fixed mode and waiting for PSD_FLOOR.VALID
    * - 2
      - CAPTURE
      - writing the C samples of the capture, or waiting for the confirming
@@ -1383,8 +1386,10 @@ Acquisition outcome
 ~~~~~~~~~~~~~~~~~~~
 
 An acquisition attempt uses the rate of its first capture at once when the
-line quality of the cyclic result reaches the confirm level of the tkd_sch
-page (section Rate confirmation). A weaker first rate is used only when a
+line quality of the cyclic result reaches the confirm level, which is
+CYC_THRESHOLD.RATE + 54 with the RATE value that the cyclic job latched (288
+at the reset value, see the tkd_sch page, section Rate confirmation). A
+weaker first rate is used only when a
 confirming capture gives it again within a relative 4.9e-4, so such an
 attempt analyses two captures. A first rate below the
 confirm level never reaches RATE, OFFSET, HINT or a record. Software sees
@@ -1408,14 +1413,44 @@ lane in BACKOFF with CNT_RETRY rising and ANALYSIS BANDWIDTH can tune two
 lanes in fixed mode, one to each carrier. The record flag MERGED has another
 meaning (records joined in the record store).
 
-A lane in fixed mode tunes at once, also before PSD_FLOOR.VALID is 1. The
-floor sets the noise level of its class decisions and its SNR. A lane tuned
-before the first published table takes the floor of that table once, when
-PSD_FLOOR.VALID becomes 1, and keeps it to the end of the tuning. Decisions
-of blocks that start earlier use floor 0 after reset, so their noise
-correction and SNR (about 96 dB) are not meaningful. Software that needs
-them from the first decision enables tkd_psd and waits for PSD_FLOOR.VALID
-before the commit.
+The floor of the published table sets the noise level of a lane's class
+decisions and its SNR, and the lane latches it when it tunes. A lane in
+fixed mode whose commit is taken while PSD_FLOOR.VALID is 0 therefore waits
+in TUNE and tunes in the first cycle in which PSD_FLOOR.VALID is 1. Commits
+taken while it waits replace the bank as in TUNE of an auto lane. A fixed
+lane needs tkd_psd for this reason, and with PSD_CTRL.ENABLE at 0 since
+reset it never leaves TUNE. PSD_FLOOR.VALID stays 1 once set, so later
+tunings do not wait.
+
+Lane gain
+~~~~~~~~~
+
+At a fixed gain the level of a carrier in the lane follows its power at the
+ADC, so at equal spectral density a carrier of a few bins reaches the lane
+about 20 dB below one of a few hundred bins, and the cyclic and cumulant
+units lose it in their rounding. The
+design level of the lane is an RMS of 0.25 of full scale. A lane in auto
+mode is brought to it from the DET_POWER value P of the entry it claims.
+tkd_ddc then uses the gain
+
+.. code-block:: none
+
+   k = floor((1893 - P) / 128)
+   G = min(0xFFFF, GAIN << k)     for k >= 0
+   G = GAIN >> -k                 for k < 0
+
+GAIN is the level relative to the design level, so its reset value 0x0100
+puts the carrier band at the design level within half an octave (3 dB).
+The constant 1893 is 1829 + 64, where 1829 is the band power (Q6.6 log2 per
+frame, tkd_psd page) of a carrier that reaches RMS 0.25 at unity gain, and
+64 rounds k to the nearest octave. A lane in fixed mode uses GAIN as it is.
+G is set at every tuning and held to the end of the tuning.
+
+The active bank at 0x058 reads the GAIN value that software committed in
+both modes, not G. Records carry no gain, and none of their fields depends
+on it. The SNR and the class are ratios, and the noise correction of
+tkd_cum uses G. Software can form G from the entry that the lane claims
+(DET_FLAGS.LANE) and its DET_POWER in the table of the tuning.
 
 Interrupt
 ~~~~~~~~~

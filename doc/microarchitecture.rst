@@ -175,7 +175,7 @@ qualifier without backpressure, "level" a value held until it changes, and
      - 1
      - pulse, tkd_cap may start the second pass
    * - tkd_reg
-     - tkd_cyc
+     - tkd_cyc, tkd_sch
      - ``reg_cyc_rate_th``, ``reg_cyc_hint_th``
      - CYC_THRESHOLD fields, Q.6 log2
      - level
@@ -324,8 +324,9 @@ Lane life cycle
 A lane starts when a commit of its bank with ENABLE is taken. In auto mode it
 claims the strongest unclaimed detection, in fixed mode it uses the centre
 and bandwidth of its bank. Tuning sets the NCO word, the decimation D and the
-gain, restarts the lane's sample sequence at zero and advances its epoch, and
-the lane latches its floor and band power from tkd_psd. The first C lane
+gain (in auto mode from the band power of the claimed detection), restarts
+the lane's sample sequence at zero and advances its epoch, and the lane
+latches its floor from tkd_psd. A fixed lane waits for the first floor. The first C lane
 samples are the capture. When the cyclic unit finds the rate with a line
 quality at the confirm level, or finds the same rate again on a confirming
 capture R lane samples later, the lane asks for calendar slots, and once admitted the demodulator reads its ring

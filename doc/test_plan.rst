@@ -553,6 +553,12 @@ Expected indices, slot classes and record fields come from
        while QUAL 287 and a negative QUAL take the confirming capture
      - 
      - exists
+   * - ``sch_confirm_threshold``
+     - with CYC_THRESHOLD.RATE at 250 a first rate at QUAL 304 is taken with
+       one cyclic job, while 303 and 288 take the confirming capture, and
+       after a change to 200 a lane at QUAL 254 needs one job
+     - 
+     - exists
    * - ``sch_confirm_level``
      - run by ``make -C dv/unit/sch level``, not by ``run``. The confirm rule
        on the bit-true tkd_cyc model for levels 234 to 320 on the selection
@@ -564,9 +570,18 @@ Expected indices, slot classes and record fields come from
      - 
      - exists
    * - ``sch_fixed_floor_late``
-     - a fixed lane committed before ``psd_floor_valid`` tunes at once, takes
-       the first valid floor once and holds it to RUN, and a retune with a
-       valid floor latches it and ignores later floors
+     - a fixed lane committed before ``psd_floor_valid`` stays in TUNE with
+       no tuning, RING or capture, takes a retune while it waits, tunes with
+       the bank of the retune in the first cycle with a valid floor, latches
+       that floor and holds it to RUN, and a retune latches the floor of its
+       own tuning and ignores later floors
+     - 
+     - exists
+   * - ``sch_auto_gain``
+     - six auto lanes claim entries of band power 2,700 to 100 with GAIN
+       0x0100 to 0x1234: ``sch_ddc_gain`` and ``sch_cum_gain`` equal the
+       rule of the tkd_sch page, Lane gain, across both rounding edges of
+       k, right and left shifts and saturation, and a fixed lane keeps GAIN
      - 
      - exists
    * - ``sch_merged_carriers``
@@ -1449,6 +1464,14 @@ Top level
        scenario's rate or zero, records and LLRs equal to the block model
      - 
      - exists, fails
+   * - ``top_narrow_classes``
+     - an 8PSK carrier of 0.5 Msym/s and a 16QAM carrier of 0.45 Msym/s at
+       Es/N0 of about 26 dB, both claimed at D = 256 with C = 8,192, until
+       each lane has written a data burst: every data burst has the class
+       of its carrier and a RATE within 2.5e-4, records and LLRs equal to
+       the block model with the auto lane gain
+     - 
+     - exists
    * - ``top_lane_reset_in_flight``
      - lane reset with a buffer write held in flight while another lane
        streams: the open buffer completed with ERROR, nothing of the lane

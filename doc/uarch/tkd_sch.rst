@@ -28,9 +28,11 @@ The state codes are those of STATUS.STATE on the interface page.
      - To
    * - OFF
      - a commit with ENABLE is taken
-     - TUNE (auto) or CAPTURE after tuning (fixed)
+     - TUNE (auto, or fixed while ``psd_floor_valid`` is low) or CAPTURE
+       after tuning (fixed)
    * - TUNE
-     - a published table has an unclaimed entry
+     - a published table has an unclaimed entry (auto), or
+       ``psd_floor_valid`` is high (fixed)
      - CAPTURE after tuning
    * - CAPTURE
      - tkd_cap reports sample c + C - 1 written
@@ -82,18 +84,45 @@ increasing lane order, each seeing the claims before it.
 
 The decimation code is the largest dcode from 0 to 6 with W <= 512 >> dcode,
 and 0 when W exceeds 512 bins. This is the largest D = 4 << dcode with
-fs/D at least twice the occupied bandwidth. At the commit tkd_sch latches the
-floor and the entry's band power from tkd_psd (in fixed mode the band power
-is zero), and T0 = ``ddc_sch_adc_count`` of the following cycle. A lane
-tuned while ``psd_floor_valid`` is low (a fixed-mode commit before the first
-published table) takes ``psd_floor`` and PSD_CTRL.FCODE again in the first
-cycle in which ``psd_floor_valid`` is high, once per tuning, and holds them
-to the end of the tuning. A decision of a block that starts before then
-uses the floor of the tuning cycle, 0 after reset, and its noise and SNR
-are not meaningful. Fixed mode does not need tkd_psd, so a lane whose
-tkd_psd never publishes keeps floor 0. The lane
-sample sequence restarts at zero, so the capture of a new tuning starts at
-c = 0.
+fs/D at least twice the occupied bandwidth. At the commit tkd_sch latches
+``psd_floor`` and PSD_CTRL.FCODE, which hold to the end of the tuning, and
+T0 = ``ddc_sch_adc_count`` of the following cycle. An auto lane tunes only
+from a published table, so its floor is always valid. A fixed lane whose
+bank is taken while ``psd_floor_valid`` is low stays in TUNE until it is
+high, so that no decision runs on the floor 0 of reset (which gave an SNR
+of 96.38 dB). It takes pending commits there as an auto lane does in TUNE,
+and a retune to auto mode or a disable leaves the wait. The lane sample
+sequence restarts at zero, so the capture of a new tuning starts at c = 0.
+
+Lane gain
+---------
+
+The lane gain G sent to tkd_ddc and to tkd_cum (``sch_ddc_gain``,
+``sch_cum_gain``) is GAIN in fixed mode. In auto mode it brings the
+claimed carrier to the design level of the lane, an RMS of 0.25 of full
+scale (lane power 2^26 LSB squared), at which tkd_tim, tkd_car and tkd_llr
+set their gains and which the block exponent of tkd_cyc assumes. The band
+sum of tkd_psd is 384 s2 for a carrier of complex variance s2 at the ADC
+(4,096 bins of 0.09375 s2, tkd_psd page), and the fixed gain of tkd_ddc is 8
+at every dcode, so the lane power at gain G is 64 s2 (G / 256)^2. With
+P = DET_POWER of the claimed entry (Q6.6 log2 of the band sum) the gain
+that gives the design level is 2^(22.29 - P / 128) x 256, which is unity at
+P = 1829. tkd_sch rounds the exponent to whole octaves and applies it to
+GAIN as a shift:
+
+.. code-block:: none
+
+   k = (1893 - P) >>> 7                 signed, -18 to 14 for P of 0 to 4095
+   G = GAIN >> -k                       k < 0
+   G = min(0xFFFF, GAIN << k)           k >= 0
+
+The lane then sits within 3 dB of GAIN / 256 times the design level. The
+band power includes the noise inside the entry. The lane also carries the
+noise of its passband outside the entry, at most as much again as inside
+it, so at Es/N0 6 dB the lane lies up to about 0.8 dB above the band level.
+The claim latches P with the centre and width (``claim_power``), and k is
+registered at the claim, so the shift is the only logic in the tuning
+cycle. G holds to the end of the tuning.
 
 Capture and analysis jobs
 -------------------------
@@ -173,8 +202,13 @@ A single cyclic result can carry a wrong rate from a spurious line at
 roll-off 0.05 (tkd_cyc page), and such lines have a low line quality. The
 first result with status OK of an acquisition attempt is therefore used at
 once only when its line quality Q (the QUAL field of the result, signed)
-reaches the confirm level of 288 (4.5 in Q.6 log2, about 13.5 dB,
-``SCH_CONFIRM_QUAL``). The lane then takes its rate word, offset, roll-off
+reaches the confirm level. The level is CYC_THRESHOLD.RATE + 54
+(``SCH_CONFIRM_STEP``, 0.84 octave or about 2.5 dB), with the RATE value
+that tkd_cyc latched for the job. tkd_sch latches it in the cycle of the
+cyclic job handshake, in which tkd_cyc latches RATE, so a change of the
+register takes effect from the next job, as the rate threshold does. At the
+reset threshold of 234 the level is 288 (4.5 in Q.6 log2, about 13.5 dB).
+The lane then takes its rate word, offset, roll-off
 bank and hint and goes on as the section Rate, bank and slot allocation
 says, with no added time.
 
@@ -232,7 +266,9 @@ outside.
 On the selection pairs the wrong rates that pass the rate threshold have a
 line quality of at most 257 (11 of 3,000 roll-off 0.05 pairs), and 272 is
 the lowest level at which none is taken. The level is set 16 steps (0.75 dB)
-higher, at 288:
+higher, at 288, which is the reset threshold plus 54. The step, not the
+level, is kept when the threshold changes, because the spurious lines that
+pass a threshold lie just above it:
 
 .. list-table::
    :header-rows: 1
@@ -618,6 +654,11 @@ Per-lane buses are packed with lane 0 in the least significant field.
      - in
      - field
      - SCH_* registers and TREE_CTRL.SELECT
+   * - ``reg_sch_cfg_rate_threshold``
+     - in
+     - 16
+     - CYC_THRESHOLD.RATE, latched at the cyclic job handshake for the
+       confirm level
    * - ``reg_psd_fcode``
      - in
      - 3
@@ -659,8 +700,8 @@ Per-lane buses are packed with lane 0 in the least significant field.
    * - ``psd_det_*``, ``psd_floor*``
      - in
      - as tkd_psd
-     - published detection table, floor, and ``psd_floor_valid``, which
-       tells a lane tuned before the first table to take the first floor
+     - published detection table, floor, and ``psd_floor_valid``, for which
+       a fixed lane waits before it tunes
    * - ``sch_ddc_*``
      - out
      - as tkd_ddc
@@ -739,7 +780,7 @@ Per-lane buses are packed with lane 0 in the least significant field.
        ``sch_cum_ncode``
      - out
      - TKD_LANES x (16, TKD_DCODE_W, 32, 2)
-     - lane gain, decimation, rate word and NCODE in force
+     - lane gain G, decimation, rate word and NCODE in force
    * - ``cum_sch_block_done``
      - in
      - TKD_LANES
@@ -916,7 +957,8 @@ rebuilt from the commands and the lane pulses of tkd_cap.
        first rate
    * - ``a_rate_certain``
      - a rate is taken without a confirming capture, and the cyclic result
-       two cycles before is not the lane's or its QUAL is below 288
+       two cycles before is not the lane's or its QUAL is below the confirm
+       level of its job
 
 Decisions of the built design
 -----------------------------
@@ -1011,8 +1053,8 @@ Decisions of the built design
      - ``ddc_sch_adc_count`` in the cycle after the ``sch_ddc_commit``
        pulse.
    * - Status
-     - STATUS.EPOCH shows the current view. ``sch_cum_gain`` is GAIN in
-       force.
+     - STATUS.EPOCH shows the current view. ``sch_cum_gain`` is the lane
+       gain G in force (section Lane gain).
    * - Rate agreement
      - The bounds r1 - (r1 >> 11) and r1 + (r1 >> 11) are registered at the
        first result, and r2 is compared with them in the cycle after its
@@ -1031,12 +1073,6 @@ Decisions of the built design
        every retry (an interrupt when enabled). The lane keeps its claim
        and retries with the growing backoff until software retunes it. The
        record flag MERGED is unrelated, it marks records joined by tkd_dma.
-
-Not built
----------
-
-* The band power of the claimed entry is not latched, because no output
-  carries it.
 
 Reset
 -----
