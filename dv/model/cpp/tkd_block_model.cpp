@@ -92,6 +92,7 @@ LaneModel::LaneModel(unsigned lane, const GlobalSettings& settings) : lane_(lane
 void LaneModel::tune(const LaneBank& bank, const Tuning& tuning, uint64_t t0) {
     bank_ = bank;
     tuning_ = tuning;
+    tuning_.gain = tkd_sch::lane_gain(bank.gain, bank.automatic, tuning.band_power);
     t0_ = t0;
     next_beat_ = t0;
     next_seq_ = 0;
@@ -105,7 +106,7 @@ void LaneModel::tune(const LaneBank& bank, const Tuning& tuning, uint64_t t0) {
     ddc.enable = true;
     ddc.word = tuning.word;
     ddc.dcode = tuning.dcode;
-    ddc.gain = bank.gain;
+    ddc.gain = tuning_.gain;
     ddc.epoch = epoch_;
     ddc_.commit(ddc);
     start_capture(0);
@@ -135,7 +136,7 @@ void LaneModel::commit(const LaneBank& bank) {
     demod_bank.llr_gain = bank_.llr_scale & 0xFF;
     demod_bank.r16 = {int32_t(bank_.apsk16 & 0xFFFF), int32_t(bank_.apsk16 >> 16)};
     demod_bank.r32 = {int32_t(bank_.apsk32_a & 0xFFFF), int32_t(bank_.apsk32_a >> 16), int32_t(bank_.apsk32_b & 0xFFFF)};
-    demod_bank.gain = bank_.gain & 0xFFFF;
+    demod_bank.gain = tuning_.gain;
     demod_->commit(demod_bank);
 }
 
@@ -192,7 +193,8 @@ void LaneModel::analyse() {
     attempt.analysis = tkd_cyc::analyse(capture_, job);
     const bool found = attempt.analysis.status == tkd_cyc::kOk;
     const bool first = !confirming_;
-    const bool certain = tkd_sch::rate_certain(attempt.analysis.quality);
+    const bool certain = tkd_sch::rate_certain(attempt.analysis.quality,
+                                               tkd_sch::confirm_level(uint32_t(settings_.cyc_rate_threshold)));
     attempt.rate_known = found && (first ? certain : tkd_sch::rate_agrees(first_rate_, attempt.analysis.rate));
 
     // a first rate below the confirm level only schedules the confirming capture, without a failure or a record,
@@ -238,7 +240,7 @@ void LaneModel::start_demod(const Attempt& attempt) {
     config.llr_gain = bank_.llr_scale & 0xFF;
     config.r16 = {int32_t(bank_.apsk16 & 0xFFFF), int32_t(bank_.apsk16 >> 16)};
     config.r32 = {int32_t(bank_.apsk32_a & 0xFFFF), int32_t(bank_.apsk32_a >> 16), int32_t(bank_.apsk32_b & 0xFFFF)};
-    config.gain = bank_.gain & 0xFFFF;
+    config.gain = tuning_.gain;
 
     config.cma_shift = settings_.car_step & 0x1F;
     config.lms_shift = (settings_.car_step >> 8) & 0x1F;

@@ -150,6 +150,9 @@ struct Tuning {
     unsigned dcode = 0;
     unsigned floor = 0;
     uint32_t band_power = 0;
+
+    // lane gain in force, set by LaneModel::tune from the bank and the band power
+    uint32_t gain = 0x100;
 };
 
 // claims of the lanes in auto mode, served in increasing lane order

@@ -69,7 +69,7 @@ uint32_t reject_index(uint32_t block_end, uint32_t cum_budget, unsigned dcode) {
     return block_end + ceil_div(512ull + 8ull * cum_budget, decimation(dcode));
 }
 
-bool rate_certain(int quality) { return quality >= kConfirmQuality; }
+bool rate_certain(int quality, int level) { return quality >= level; }
 
 bool rate_agrees(uint32_t first, uint32_t second) {
     const uint64_t margin = first >> kConfirmShift;
@@ -78,11 +78,27 @@ bool rate_agrees(uint32_t first, uint32_t second) {
 
 uint32_t confirm_capture(uint32_t c, uint32_t anchor, uint32_t spacing) { return std::max(c + spacing, anchor); }
 
-unsigned analysis_code(unsigned status, bool late, bool first, int quality, uint32_t first_rate, uint32_t rate) {
+unsigned analysis_code(unsigned status, bool late, bool first, int quality, uint32_t first_rate, uint32_t rate,
+                       int level) {
     if (status != 0) return status;
     if (late) return kAnAbort;
-    if (first) return rate_certain(quality) ? kAnConfirmed : kAnCandidate;
+    if (first) return rate_certain(quality, level) ? kAnConfirmed : kAnCandidate;
     return rate_agrees(first_rate, rate) ? kAnConfirmed : kAnMismatch;
+}
+
+// nearest whole octave of (kAutoLevel - P) / 128, half octaves rounded up
+int auto_shift(uint32_t band_power) {
+    const int p = int(band_power & 0xFFF);
+    const int numerator = kAutoLevel + 64 - p;
+    return numerator >= 0 ? numerator / 128 : -((-numerator + 127) / 128);
+}
+
+uint32_t lane_gain(uint32_t gain, bool automatic, uint32_t band_power) {
+    gain &= 0xFFFF;
+    if (!automatic) return gain;
+    const int shift = auto_shift(band_power);
+    const uint64_t scaled = shift >= 0 ? (uint64_t(gain) << shift) : (uint64_t(gain) >> -shift);
+    return uint32_t(std::min<uint64_t>(scaled, 0xFFFF));
 }
 
 Recip reciprocal(uint32_t x, unsigned in_width) {

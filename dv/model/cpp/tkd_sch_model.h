@@ -45,7 +45,9 @@ uint32_t reject_index(uint32_t block_end, uint32_t cum_budget, unsigned dcode);
 
 // rate confirmation, a first rate below the confirm level is used only when a second capture repeats it
 constexpr unsigned kConfirmShift = 11;
-constexpr int kConfirmQuality = 288;
+constexpr int kConfirmStep = 54;
+constexpr int kConfirmQuality = 234 + kConfirmStep;
+inline int confirm_level(uint32_t rate_threshold) { return int(rate_threshold & 0xFFFF) + kConfirmStep; }
 enum Analysis : unsigned {
     kAnNone = 0,
     kAnLowQuality = 1,
@@ -56,13 +58,20 @@ enum Analysis : unsigned {
     kAnMismatch = 6,
     kAnAbort = 7
 };
-bool rate_certain(int quality);
+bool rate_certain(int quality, int level = kConfirmQuality);
 bool rate_agrees(uint32_t first, uint32_t second);
 uint32_t confirm_capture(uint32_t c, uint32_t anchor, uint32_t spacing);
 
 // STATUS.ANALYSIS after a result, first says whether it is the first result of the attempt and quality is the
 // line quality of that result
-unsigned analysis_code(unsigned status, bool late, bool first, int quality, uint32_t first_rate, uint32_t rate);
+unsigned analysis_code(unsigned status, bool late, bool first, int quality, uint32_t first_rate, uint32_t rate,
+                       int level = kConfirmQuality);
+
+// lane gain at tuning. An auto lane shifts GAIN by the octaves that bring its claimed band power to the design
+// level, a fixed lane uses GAIN as it is.
+constexpr int kAutoLevel = 1829;
+int auto_shift(uint32_t band_power);
+uint32_t lane_gain(uint32_t gain, bool automatic, uint32_t band_power);
 
 // reciprocal of the rate word in U1.15
 struct Recip {
