@@ -687,6 +687,7 @@ module tkd_top (
       .reg_sch_cfg_max_burst(reg_sch_cfg_max_burst),
       .reg_sch_cfg_settle(reg_sch_cfg_settle),
       .reg_sch_cfg_tree_select(reg_sch_cfg_tree_select),
+      .reg_sch_cfg_rate_threshold(reg_cyc_rate_th),
       .reg_psd_fcode(reg_psd_fcode),
       .sch_reg_take(sch_reg_take),
       .sch_reg_status(sch_reg_status),

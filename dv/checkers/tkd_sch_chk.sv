@@ -361,11 +361,14 @@ module tkd_sch_rate_chk (
     input logic [31:0] confirm_low,
     input logic [32:0] confirm_high,
     input logic        result_valid,
-    input logic [15:0] result_quality
+    input logic [15:0] result_quality,
+    input logic [16:0] confirm_level
 );
 
   localparam logic [2:0] AN_CONFIRMED = 3'd5;
-  localparam logic signed [15:0] CONFIRM_LEVEL = 16'sd288;
+
+  logic signed [17:0] quality_wide;
+  assign quality_wide = {{2{result_quality[15]}}, result_quality};
 
   logic window_open;
   assign window_open = confirm_low == 32'd0 && confirm_high == {1'b0, 32'hFFFF_FFFF};
@@ -380,7 +383,7 @@ module tkd_sch_rate_chk (
   a_rate_certain :
   assert property (@(posedge clk) disable iff (!rst_n)
     rate != $past(rate) && rate != 32'd0 && window_open
-      |-> $past(result_valid, 2) && $signed($past(result_quality, 2)) >= CONFIRM_LEVEL)
+      |-> $past(result_valid, 2) && $past(quality_wide, 2) >= $signed({1'b0, $past(confirm_level, 2)}))
   else $error("tkd_sch: rate %08x taken at once without a result at the confirm level", rate);
 
 endmodule
@@ -394,5 +397,6 @@ bind tkd_sch_lane_ctl tkd_sch_rate_chk u_tkd_sch_rate_chk (
     .confirm_low(confirm_low),
     .confirm_high(confirm_high),
     .result_valid(cyc_mine),
-    .result_quality(cyc_result[79:64])
+    .result_quality(cyc_result[79:64]),
+    .confirm_level(cyc_confirm_level)
 );

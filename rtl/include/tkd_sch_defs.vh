@@ -62,10 +62,17 @@ localparam SCH_OFFSET_W = 32;
 localparam SCH_RECIP_IN_W = 24;
 localparam SCH_RECIP_TAG_W = TKD_LANE_W;
 
-// rate confirmation below the confirm level (line quality in Q.6 log2, 13.5 dB), the second rate must lie
-// within r1 >> 11 of the first
+// rate confirmation below the confirm level, CYC_THRESHOLD.RATE plus 54 (0.84 octave, 288 at the reset
+// threshold), the second rate must lie within r1 >> 11 of the first
 localparam SCH_CONFIRM_SHIFT = 11;
-localparam [15:0] SCH_CONFIRM_QUAL = 16'd288;
+localparam SCH_RATE_TH_W = 16;
+localparam SCH_CONFIRM_W = SCH_RATE_TH_W + 1;
+localparam [SCH_CONFIRM_W-1:0] SCH_CONFIRM_STEP = 17'd54;
+
+// auto lane gain, GAIN shifted by the nearest octave of (SCH_AUTO_LEVEL - DET_POWER) / 128. A band power of
+// SCH_AUTO_LEVEL (Q6.6) puts the lane at RMS 0.25 of full scale with unity gain.
+localparam SCH_AUTO_SHIFT_W = 6;
+localparam [SCH_DET_POWER_W:0] SCH_AUTO_LEVEL = 13'd1829;
 
 // STATUS.ANALYSIS codes, 1 to 3 and 7 are the tkd_cyc status codes
 localparam SCH_ANALYSIS_W = 3;

@@ -26,6 +26,7 @@ module tkd_sch (
     reg_sch_cfg_max_burst,
     reg_sch_cfg_settle,
     reg_sch_cfg_tree_select,
+    reg_sch_cfg_rate_threshold,
     reg_psd_fcode,
     sch_reg_take,
     sch_reg_status,
@@ -171,6 +172,7 @@ module tkd_sch (
   input wire [SCH_MAX_BURST_W-1:0] reg_sch_cfg_max_burst;
   input wire [SCH_SETTLE_W-1:0] reg_sch_cfg_settle;
   input wire reg_sch_cfg_tree_select;
+  input wire [SCH_RATE_TH_W-1:0] reg_sch_cfg_rate_threshold;
   input wire [SCH_FCODE_W-1:0] reg_psd_fcode;
   output wire [L-1:0] sch_reg_take;
   output reg [L*SCH_DATA_W-1:0] sch_reg_status;
@@ -351,6 +353,8 @@ module tkd_sch (
   wire [L*TKD_CUJ_W-1:0] lane_cum_job;
   wire [SCH_DET_CENTRE_W-1:0] claim_centre;
   wire [SCH_DET_WIDTH_W-1:0] claim_width;
+  wire [SCH_DET_POWER_W-1:0] claim_power;
+  reg [SCH_CONFIRM_W-1:0] cyc_confirm_level;
 
   // requests of tkd_llr and record tokens, by lane and demodulator epoch
   wire [TKD_LANE_W-1:0] llr_req_lane;
@@ -416,6 +420,7 @@ module tkd_sch (
           .claim_grant(lane_claim_grant[l]),
           .claim_centre(claim_centre),
           .claim_width(claim_width),
+          .claim_power(claim_power),
           .claimed(lane_claimed[l]),
           .claimed_centre(lane_claimed_centre[l*SCH_DET_CENTRE_W+:SCH_DET_CENTRE_W]),
           .ddc_commit(sch_ddc_commit[l]),
@@ -447,6 +452,7 @@ module tkd_sch (
           .cyc_cancel(lane_cyc_cancel[l]),
           .cyc_result_valid(cyc_sch_valid),
           .cyc_result(cyc_sch_result),
+          .cyc_confirm_level(cyc_confirm_level),
           .cum_block_done(cum_sch_block_done[l]),
           .cum_req(lane_cum_req[l]),
           .cum_grant(lane_cum_grant[l]),
@@ -629,6 +635,15 @@ module tkd_sch (
 
   assign sch_cyc_abort = cyc_job_abort;
 
+  // confirm level of the running job, from the rate threshold that tkd_cyc takes at the same handshake
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cyc_confirm_level <= {SCH_CONFIRM_W{1'b0}};
+    end else if (sch_cyc_job_valid && cyc_sch_job_ready) begin
+      cyc_confirm_level <= {1'b0, reg_sch_cfg_rate_threshold} + SCH_CONFIRM_STEP;
+    end
+  end
+
   tkd_sch_job #(
       .COST(SCH_CUM_COST),
       .BASE_W(SCH_CUM_QUANTUM_W),
@@ -770,6 +785,7 @@ module tkd_sch (
       .lane_claim_grant(lane_claim_grant),
       .claim_centre(claim_centre),
       .claim_width(claim_width),
+      .claim_power(claim_power),
       .sch_reg_claim(sch_reg_claim)
   );
 

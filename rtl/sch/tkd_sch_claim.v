@@ -12,6 +12,7 @@ module tkd_sch_claim (
     lane_claim_grant,
     claim_centre,
     claim_width,
+    claim_power,
     sch_reg_claim
 );
 
@@ -34,6 +35,7 @@ module tkd_sch_claim (
   output reg [L-1:0] lane_claim_grant;
   output reg [SCH_DET_CENTRE_W-1:0] claim_centre;
   output reg [SCH_DET_WIDTH_W-1:0] claim_width;
+  output reg [SCH_DET_POWER_W-1:0] claim_power;
   output reg [D*SCH_CLAIM_W-1:0] sch_reg_claim;
 
   // an entry is claimed while an auto lane is tuned within half its width of its centre
@@ -142,6 +144,7 @@ module tkd_sch_claim (
       lane_claim_grant <= {L{1'b0}};
       claim_centre <= {SCH_DET_CENTRE_W{1'b0}};
       claim_width <= {SCH_DET_WIDTH_W{1'b0}};
+      claim_power <= {SCH_DET_POWER_W{1'b0}};
     end else begin
       sch_reg_claim <= claim_next;
       lane_claim_grant <= {L{1'b0}};
@@ -165,6 +168,7 @@ module tkd_sch_claim (
             lane_claim_grant[claim_lane] <= 1'b1;
             claim_centre <= psd_det_center[best_index*SCH_DET_CENTRE_W+:SCH_DET_CENTRE_W];
             claim_width <= psd_det_width[best_index*SCH_DET_WIDTH_W+:SCH_DET_WIDTH_W];
+            claim_power <= best_power;
           end
           claim_hold <= 3'd4;
           claim_step <= 2'd3;

@@ -33,6 +33,7 @@ module tkd_sch_lane (
     claim_grant,
     claim_centre,
     claim_width,
+    claim_power,
     claimed,
     claimed_centre,
     ddc_commit,
@@ -64,6 +65,7 @@ module tkd_sch_lane (
     cyc_cancel,
     cyc_result_valid,
     cyc_result,
+    cyc_confirm_level,
     cum_block_done,
     cum_req,
     cum_grant,
@@ -172,6 +174,7 @@ module tkd_sch_lane (
   input wire claim_grant;
   input wire [SCH_DET_CENTRE_W-1:0] claim_centre;
   input wire [SCH_DET_WIDTH_W-1:0] claim_width;
+  input wire [SCH_DET_POWER_W-1:0] claim_power;
   output wire claimed;
   output wire [SCH_DET_CENTRE_W-1:0] claimed_centre;
   output wire ddc_commit;
@@ -203,6 +206,7 @@ module tkd_sch_lane (
   output wire cyc_cancel;
   input wire cyc_result_valid;
   input wire [TKD_CYR_W-1:0] cyc_result;
+  input wire [SCH_CONFIRM_W-1:0] cyc_confirm_level;
   input wire cum_block_done;
   output wire cum_req;
   input wire cum_grant;
@@ -344,6 +348,7 @@ module tkd_sch_lane (
       .claim_grant(claim_grant),
       .claim_centre(claim_centre),
       .claim_width(claim_width),
+      .claim_power(claim_power),
       .claimed(claimed),
       .claimed_centre(claimed_centre),
       .ddc_commit(ddc_commit),
@@ -378,6 +383,7 @@ module tkd_sch_lane (
       .cyc_cancel(cyc_cancel),
       .cyc_result_valid(cyc_result_valid),
       .cyc_result(cyc_result),
+      .cyc_confirm_level(cyc_confirm_level),
       .job_busy(job_busy),
       .recip_req(recip_req),
       .recip_ack(recip_ack),

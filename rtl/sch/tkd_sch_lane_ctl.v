@@ -32,6 +32,7 @@ module tkd_sch_lane_ctl (
     claim_grant,
     claim_centre,
     claim_width,
+    claim_power,
     claimed,
     claimed_centre,
     ddc_commit,
@@ -66,6 +67,7 @@ module tkd_sch_lane_ctl (
     cyc_cancel,
     cyc_result_valid,
     cyc_result,
+    cyc_confirm_level,
     job_busy,
     recip_req,
     recip_ack,
@@ -204,6 +206,7 @@ module tkd_sch_lane_ctl (
   input wire claim_grant;
   input wire [SCH_DET_CENTRE_W-1:0] claim_centre;
   input wire [SCH_DET_WIDTH_W-1:0] claim_width;
+  input wire [SCH_DET_POWER_W-1:0] claim_power;
   output wire claimed;
   output reg [SCH_DET_CENTRE_W-1:0] claimed_centre;
   output reg ddc_commit;
@@ -238,6 +241,7 @@ module tkd_sch_lane_ctl (
   output reg cyc_cancel;
   input wire cyc_result_valid;
   input wire [TKD_CYR_W-1:0] cyc_result;
+  input wire [SCH_CONFIRM_W-1:0] cyc_confirm_level;
   input wire job_busy;
   output reg recip_req;
   input wire recip_ack;
@@ -312,6 +316,7 @@ module tkd_sch_lane_ctl (
   reg [SCH_BASE_W-1:0] act_base;
   reg [SCH_QUOTA_W-1:0] act_quota;
   reg [TKD_CLEN_W-1:0] act_clen;
+  reg [SCH_GAIN_W-1:0] act_gain;
 
   // ring known to tkd_cap
   reg ring_valid;
@@ -330,7 +335,25 @@ module tkd_sch_lane_ctl (
   reg tuned_fresh;
   reg time_zero_due;
   reg [SCH_CENTRE_W-1:0] tune_centre;
-  reg floor_due;
+
+  // auto lane gain, GAIN shifted by the nearest octave from the claimed band power
+  localparam GAIN_WIDE_W = SCH_GAIN_W + 15;
+  reg [SCH_AUTO_SHIFT_W-1:0] auto_shift;
+  wire [SCH_DET_POWER_W+1:0] auto_octaves;
+  wire auto_down;
+  wire [SCH_AUTO_SHIFT_W-1:0] auto_magnitude;
+  wire [GAIN_WIDE_W-1:0] gain_up;
+  wire [SCH_GAIN_W-1:0] gain_down;
+  wire [SCH_GAIN_W-1:0] tune_gain;
+
+  assign auto_octaves = {1'b0, SCH_AUTO_LEVEL} + 14'd64 - {2'b00, claim_power};
+  assign auto_down = auto_shift[SCH_AUTO_SHIFT_W-1];
+  assign auto_magnitude = auto_down ? -auto_shift : auto_shift;
+  assign gain_up = {{(GAIN_WIDE_W - SCH_GAIN_W) {1'b0}}, act_gain} << auto_magnitude;
+  assign gain_down = act_gain >> auto_magnitude;
+  assign tune_gain = !act_auto ? act_gain
+                   : auto_down ? gain_down
+                   : (|gain_up[GAIN_WIDE_W-1:SCH_GAIN_W]) ? {SCH_GAIN_W{1'b1}} : gain_up[SCH_GAIN_W-1:0];
 
   // rate candidate of the first capture and the result of the confirming one
   reg [SCH_RATE_W-1:0] confirm_low;
@@ -348,7 +371,7 @@ module tkd_sch_lane_ctl (
   assign cyc_rate = cyc_result[TKD_CYR_RATE_LSB+:TKD_CYR_RATE_W];
   assign cyc_rate_margin = cyc_rate >> SCH_CONFIRM_SHIFT;
   assign cyc_quality = cyc_result[TKD_CYR_QUAL_LSB+:TKD_CYR_QUAL_W];
-  assign cyc_certain = !cyc_quality[TKD_CYR_QUAL_W-1] && (cyc_quality >= SCH_CONFIRM_QUAL);
+  assign cyc_certain = !cyc_quality[TKD_CYR_QUAL_W-1] && ({1'b0, cyc_quality} >= cyc_confirm_level);
   assign rate_agrees = (second_rate >= confirm_low) && ({1'b0, second_rate} <= confirm_high);
 
   // lane pulses of the epoch shown by tkd_cap
@@ -427,7 +450,7 @@ module tkd_sch_lane_ctl (
       bandwidth <= pend_bandwidth;
       weight <= pend_weight;
       ncode <= pend_ncode;
-      gain <= pend_gain;
+      act_gain <= pend_gain;
     end
   endtask
 
@@ -515,6 +538,8 @@ module tkd_sch_lane_ctl (
       act_base <= {SCH_BASE_W{1'b0}};
       act_quota <= {SCH_QUOTA_W{1'b0}};
       act_clen <= {TKD_CLEN_W{1'b0}};
+      act_gain <= {SCH_GAIN_W{1'b0}};
+      auto_shift <= {SCH_AUTO_SHIFT_W{1'b0}};
       ring_valid <= 1'b0;
       ring_sent <= 1'b0;
       ring_base <= {SCH_BASE_W{1'b0}};
@@ -529,7 +554,6 @@ module tkd_sch_lane_ctl (
       time_zero <= {TKD_TS_W{1'b0}};
       time_zero_due <= 1'b0;
       tune_centre <= {SCH_CENTRE_W{1'b0}};
-      floor_due <= 1'b0;
       confirm_low <= {SCH_RATE_W{1'b0}};
       confirm_high <= {SCH_RATE_W + 1{1'b0}};
       second_rate <= {SCH_RATE_W{1'b0}};
@@ -568,13 +592,6 @@ module tkd_sch_lane_ctl (
         ring_refusals <= {SCH_RING_TRIES_W{1'b0}};
       end
 
-      // a lane tuned before the first published table takes the first floor once
-      if (floor_due && psd_floor_valid) begin
-        floor_level <= psd_floor;
-        fcode <= psd_fcode;
-        floor_due <= 1'b0;
-      end
-
       // a commit pending at a boundary lock is taken
       if (pulse_boundary && bnd_out && pending_seen) begin
         take_bank;
@@ -595,7 +612,6 @@ module tkd_sch_lane_ctl (
         ddc_enable <= 1'b0;
         idx_fails <= {SCH_FAIL_W{1'b0}};
         idx_confirm <= 1'b0;
-        floor_due <= 1'b0;
         ring_valid <= 1'b0;
         cmd_req <= 1'b1;
         cmd_op <= TKD_CAP_OP_RESET;
@@ -628,35 +644,49 @@ module tkd_sch_lane_ctl (
               claimed_centre <= claim_centre;
               tune_centre <= {claim_centre, 20'd0};
               bandwidth <= claim_width;
+              auto_shift <= auto_octaves[SCH_AUTO_SHIFT_W+6:7];
               step <= ST_TUNING;
             end
           end
 
           ST_TUNING: begin
-            // new epoch and lane sequence in tkd_ddc
-            state <= SCH_CAPTURE;
-            epoch_cur <= epoch_cur + 1'b1;
-            epoch_dem <= epoch_cur + 1'b1;
-            ddc_epoch <= epoch_cur + 1'b1;
-            ddc_commit <= 1'b1;
-            ddc_enable <= 1'b1;
-            ddc_nco <= tune_centre;
-            ddc_dcode <= tune_dcode;
-            ddc_gain <= gain;
-            dcode <= tune_dcode;
-            rate <= {SCH_RATE_W{1'b0}};
-            offset <= {SCH_OFFSET_W{1'b0}};
-            hint <= {TKD_HINT_W{1'b0}};
-            analysis <= SCH_AN_NONE;
-            floor_level <= psd_floor;
-            fcode <= psd_fcode;
-            floor_due <= !psd_floor_valid;
-            idx_start <= {S{1'b0}};
-            idx_fails <= {SCH_FAIL_W{1'b0}};
-            idx_confirm <= 1'b0;
-            tuned_fresh <= 1'b1;
-            step <= ST_RING;
-            cmd_step <= CS_IDLE;
+            if (!act_auto && !psd_floor_valid) begin
+              // a fixed lane waits for the first floor, so that no decision runs on floor 0
+              state <= SCH_TUNE;
+              if (pending_seen) begin
+                take_bank;
+                if (reg_retune) begin
+                  after_stop <= pend_enable ? AFTER_TUNE : AFTER_OFF;
+                  step <= pend_enable ? (pend_auto ? ST_TUNE : ST_TUNING) : ST_OFF_RESET;
+                  tune_centre <= pend_centre;
+                end
+              end
+            end else begin
+              // new epoch and lane sequence in tkd_ddc
+              state <= SCH_CAPTURE;
+              epoch_cur <= epoch_cur + 1'b1;
+              epoch_dem <= epoch_cur + 1'b1;
+              ddc_epoch <= epoch_cur + 1'b1;
+              ddc_commit <= 1'b1;
+              ddc_enable <= 1'b1;
+              ddc_nco <= tune_centre;
+              ddc_dcode <= tune_dcode;
+              ddc_gain <= tune_gain;
+              gain <= tune_gain;
+              dcode <= tune_dcode;
+              rate <= {SCH_RATE_W{1'b0}};
+              offset <= {SCH_OFFSET_W{1'b0}};
+              hint <= {TKD_HINT_W{1'b0}};
+              analysis <= SCH_AN_NONE;
+              floor_level <= psd_floor;
+              fcode <= psd_fcode;
+              idx_start <= {S{1'b0}};
+              idx_fails <= {SCH_FAIL_W{1'b0}};
+              idx_confirm <= 1'b0;
+              tuned_fresh <= 1'b1;
+              step <= ST_RING;
+              cmd_step <= CS_IDLE;
+            end
           end
 
           ST_RING: begin
@@ -1002,6 +1032,8 @@ module tkd_sch_lane_ctl (
     end
   end
 
-  wire ctl_unused = ^{ring_sent, alloc_granted, cyc_result[TKD_CYR_SRC_LSB]};
+  // the octave count needs only bits 12:7 for band powers of 0 to 4095
+  wire ctl_unused = ^{ring_sent, alloc_granted, cyc_result[TKD_CYR_SRC_LSB], auto_octaves[SCH_DET_POWER_W+1],
+                      auto_octaves[6:0]};
 
 endmodule
