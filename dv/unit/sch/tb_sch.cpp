@@ -1698,6 +1698,8 @@ int main(int argc, char** argv) {
     tests["sch_rate_certain"] = [&]() { return test_rate_certain(seed, argc, argv); };
     tests["sch_confirm_level"] = [&]() { return test_confirm_level(seed, argc, argv); };
     tests["sch_fixed_floor_late"] = [&]() { return test_floor_late(seed, argc, argv); };
+    tests["sch_confirm_threshold"] = [&]() { return test_confirm_threshold(seed, argc, argv); };
+    tests["sch_auto_gain"] = [&]() { return test_auto_gain(seed, argc, argv); };
     tests["sch_merged_carriers"] = [&]() { return test_merged_carriers(seed, argc, argv); };
     tests["sch_claim_near"] = [&]() { return test_claim_near(seed, argc, argv); };
     tests["sch_retry_period_bits"] = [&]() { return test_retry_period_bits(seed, argc, argv); };

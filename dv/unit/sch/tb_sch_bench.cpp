@@ -124,6 +124,7 @@ void Bench::drive_inputs() {
     t.reg_sch_cfg_max_burst = config.max_burst;
     t.reg_sch_cfg_settle = config.settle;
     t.reg_sch_cfg_tree_select = config.tree_select;
+    t.reg_sch_cfg_rate_threshold = config.rate_threshold;
     t.reg_psd_fcode = config.fcode;
 
     // published table
@@ -658,6 +659,8 @@ uint32_t Bench::reg_rate(int lane) const { return uint32_t(field_of(top_->sch_re
 uint32_t Bench::reg_offset(int lane) const { return uint32_t(field_of(top_->sch_reg_offset, 32 * lane, 32)); }
 unsigned Bench::hint(int lane) const { return unsigned(field_of(top_->sch_reg_status, 32 * lane + 12, 2)); }
 uint32_t Bench::cum_floor(int lane) const { return uint32_t(field_of(top_->sch_cum_floor, 12 * lane, 12)); }
+uint32_t Bench::cum_gain(int lane) const { return uint32_t(field_of(top_->sch_cum_gain, 16 * lane, 16)); }
+uint32_t Bench::ddc_gain(int lane) const { return uint32_t(field_of(top_->sch_ddc_gain, 16 * lane, 16)); }
 uint32_t Bench::tim_recip(int lane) const { return uint32_t(field_of(top_->sch_tim_recip, 16 * lane, 16)); }
 uint32_t Bench::llr_noise(int lane) const { return uint32_t(field_of(top_->sch_llr_noise, 22 * lane, 22)); }
 uint32_t Bench::ddc_nco(int lane) const { return uint32_t(field_of(top_->sch_ddc_nco_word, 32 * lane, 32)); }

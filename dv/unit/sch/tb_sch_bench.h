@@ -35,6 +35,7 @@ struct Config {
     uint32_t settle = 256;
     uint32_t tree_select = 0;
     uint32_t fcode = 0;
+    uint32_t rate_threshold = 234;
 };
 
 struct Bank {
@@ -243,6 +244,8 @@ public:
     uint32_t reg_offset(int lane) const;
     unsigned hint(int lane) const;
     uint32_t cum_floor(int lane) const;
+    uint32_t cum_gain(int lane) const;
+    uint32_t ddc_gain(int lane) const;
     uint32_t tim_recip(int lane) const;
     uint32_t llr_noise(int lane) const;
     uint32_t ddc_nco(int lane) const;

@@ -561,7 +561,7 @@ int test_rate_certain(uint64_t seed, int argc, char** argv) {
     return finish(b, 16);
 }
 
-// a fixed lane tuned before the first published table takes the first floor once
+// a fixed lane committed before the first published table waits in TUNE and tunes with the first valid floor
 int test_floor_late(uint64_t seed, int argc, char** argv) {
     Bench b("sch_fixed_floor_late", seed, argc, argv);
     TbResult& r = b.result();
@@ -571,31 +571,131 @@ int test_floor_late(uint64_t seed, int argc, char** argv) {
     const int lane = 1;
     const Bank bank = lane_bank(lane, 300);
     b.commit(lane, bank);
-    b.wait_for([&] { return b.ddc_commits[lane] == 1; }, 100, "tuning without a valid floor");
+    b.run(3000);
+    r.check(b.ddc_commits[lane] == 0, "no tuning without a valid floor");
+    r.check(b.state(lane) == kTune, "STATE TUNE while the floor is not valid");
+    r.check(find_command(b, unsigned(lane), kOpRing) == nullptr, "no RING before the tuning");
+    r.check(b.cyc_jobs.empty(), "no capture before the tuning");
+
+    // a retune while waiting is taken at once and the lane keeps waiting
+    Bank moved = bank;
+    moved.centre += 0x100000;
+    b.commit(lane, moved);
     b.run(2000);
-    r.check(b.state(lane) != kTune && b.state(lane) != kOff, "a fixed lane does not wait for the floor");
-    r.check(b.cum_floor(lane) == 0x155, "floor of the tuning cycle latched while not yet valid");
+    r.check(b.take_count[lane] == 2, "retune taken while waiting");
+    r.check(b.ddc_commits[lane] == 0 && b.state(lane) == kTune, "still waiting after the retune");
 
     b.floor = 0x1A5;
     b.floor_valid = true;
-    b.run(3);
-    r.check(b.cum_floor(lane) == 0x1A5, "first valid floor taken");
+    b.wait_for([&] { return b.ddc_commits[lane] == 1; }, 100, "tuning at the first valid floor");
+    b.run(2);
+    r.check(b.ddc_nco(lane) == moved.centre, "NCO word of the retuned bank");
+    r.check(b.cum_floor(lane) == 0x1A5, "first valid floor latched at the tuning");
     b.floor = 0x0C0;
     b.wait_for([&] { return b.state(lane) == kRun; }, 300000, "lane in RUN");
     r.check(b.cum_floor(lane) == 0x1A5, "later floors not taken within the tuning");
     r.check(b.ddc_commits[lane] == 1, "one tuning");
 
     // a tuning with a valid floor latches it and holds it
-    Bank moved = bank;
-    moved.centre += 0x100000;
-    b.commit(lane, moved);
+    Bank again = moved;
+    again.centre += 0x100000;
+    b.commit(lane, again);
     b.wait_for([&] { return b.ddc_commits[lane] == 2; }, 400000, "retune");
     b.run(2);
     r.check(b.cum_floor(lane) == 0x0C0, "floor of the retune");
     b.floor = 0x0D0;
     b.run(2000);
     r.check(b.cum_floor(lane) == 0x0C0, "floor held after a tuning with a valid floor");
-    return finish(b, 8);
+    return finish(b, 14);
+}
+
+// the confirm level follows CYC_THRESHOLD.RATE of the job, here 250 and then 200
+int test_confirm_threshold(uint64_t seed, int argc, char** argv) {
+    Bench b("sch_confirm_threshold", seed, argc, argv);
+    TbResult& r = b.result();
+    b.config.rate_threshold = 250;
+    b.reset();
+    const int level = model::confirm_level(250);
+    const int qualities[3] = {level, level - 1, model::kConfirmQuality};
+    const int lanes[3] = {0, 3, 5};
+    const uint32_t rate = 0x44000000u;
+    b.cyc_answer = [&](const CycJob& job) {
+        CycAnswer answer;
+        answer.rate = rate + job.lane;
+        for (int k = 0; k < 3; ++k)
+            if (job.lane == unsigned(lanes[k])) answer.quality = qualities[k];
+        return answer;
+    };
+    for (int lane : lanes) b.commit(lane, lane_bank(lane, 300));
+    b.wait_for([&] {
+        return b.state(lanes[0]) == kRun && b.state(lanes[1]) == kRun && b.state(lanes[2]) == kRun;
+    }, 600000, "three lanes in RUN");
+    for (int k = 0; k < 3; ++k) {
+        unsigned jobs = 0;
+        for (const CycJob& job : b.cyc_jobs) jobs += job.lane == unsigned(lanes[k]);
+        const bool certain = model::rate_certain(qualities[k], level);
+        std::printf("  threshold 250, lane %d, quality %d: %u cyclic jobs\n", lanes[k], qualities[k], jobs);
+        r.check(jobs == (certain ? 1u : 2u), certain ? "one capture at RATE + 54" : "confirming capture below RATE + 54");
+        r.check(b.reg_rate(lanes[k]) == rate + unsigned(lanes[k]), "RATE taken");
+    }
+
+    // a lower threshold makes a weaker first rate certain
+    b.config.rate_threshold = 200;
+    const int lane = 6;
+    const int low_level = model::confirm_level(200);
+    b.cyc_answer = [&](const CycJob& job) {
+        CycAnswer answer;
+        answer.rate = rate + job.lane;
+        answer.quality = low_level;
+        return answer;
+    };
+    const size_t jobs_before = b.cyc_jobs.size();
+    b.commit(lane, lane_bank(lane, 60));
+    b.wait_for([&] { return b.state(lane) == kRun; }, 600000, "lane 6 in RUN");
+    std::printf("  threshold 200, lane %d, quality %d: %zu cyclic jobs\n", lane, low_level,
+                b.cyc_jobs.size() - jobs_before);
+    r.check(b.cyc_jobs.size() - jobs_before == 1, "one capture at the lower level");
+    r.check(b.analysis(lane) == model::kAnConfirmed, "STATUS.ANALYSIS CONFIRMED");
+    return finish(b, 9);
+}
+
+// an auto lane shifts GAIN by whole octaves from the claimed band power, a fixed lane keeps GAIN
+int test_auto_gain(uint64_t seed, int argc, char** argv) {
+    Bench b("sch_auto_gain", seed, argc, argv);
+    TbResult& r = b.result();
+
+    // powers in decreasing order, so lane l claims entry l: saturation, right shifts, the rounding edges, no shift
+    const uint32_t powers[6] = {2700, 1894, 1893, 1766, 1765, 100};
+    const uint32_t gains[6] = {0x0100, 0x0100, 0x0300, 0x1234, 0x0100, 0x0100};
+    b.table.clear();
+    for (int e = 0; e < 6; ++e) b.table.push_back({uint32_t(200 + 300 * e), 40, powers[e]});
+    b.table_count = 6;
+    b.reset();
+    for (int lane = 0; lane < 6; ++lane) {
+        Bank bank = lane_bank(lane, 0);
+        bank.automatic = true;
+        bank.gain = gains[lane];
+        b.commit(lane, bank);
+        b.wait_for([&] { return b.ddc_commits[lane] == 1; }, 20000, "auto tuning");
+        b.run(2);
+        const uint32_t want = model::lane_gain(gains[lane], true, powers[lane]);
+        std::printf("  lane %d: DET_POWER %u, GAIN 0x%04x, shift %d, gain 0x%04x (ddc 0x%04x, cum 0x%04x)\n", lane,
+                    powers[lane], gains[lane], model::auto_shift(powers[lane]), want, b.ddc_gain(lane),
+                    b.cum_gain(lane));
+        r.check(b.ddc_nco(lane) == (b.table[lane].centre << 20), "lane claims the expected entry");
+        r.check(b.ddc_gain(lane) == want, "tkd_ddc gain of the auto lane");
+        r.check(b.cum_gain(lane) == want, "gain in force for tkd_cum");
+    }
+
+    // a fixed lane uses GAIN as it is
+    const int lane = 7;
+    Bank bank = lane_bank(lane, 300);
+    bank.gain = 0x0321;
+    b.commit(lane, bank);
+    b.wait_for([&] { return b.ddc_commits[lane] == 1; }, 20000, "fixed tuning");
+    b.run(2);
+    r.check(b.ddc_gain(lane) == 0x0321 && b.cum_gain(lane) == 0x0321, "fixed lane gain is GAIN");
+    return finish(b, 19);
 }
 
 // a detection of two adjacent carriers: unknown rates, backoff, and what software sees
