@@ -1428,10 +1428,9 @@ Lane gain
 At a fixed gain the level of a carrier in the lane follows its power at the
 ADC, so at equal spectral density a carrier of a few bins reaches the lane
 about 20 dB below one of a few hundred bins, and the cyclic and cumulant
-units lose it in their rounding. The
-design level of the lane is an RMS of 0.25 of full scale. A lane in auto
-mode is brought to it from the DET_POWER value P of the entry it claims.
-tkd_ddc then uses the gain
+units lose it in their rounding. The design level of the lane is an RMS of
+0.25 of full scale. A lane in auto mode is brought to it from the DET_POWER
+value P of the entry it claims. tkd_ddc then uses the gain
 
 .. code-block:: none
 

@@ -105,17 +105,12 @@ set their gains and which the block exponent of tkd_cyc assumes. The band
 sum of tkd_psd is 384 s2 for a carrier of complex variance s2 at the ADC
 (4,096 bins of 0.09375 s2, tkd_psd page), and the fixed gain of tkd_ddc is 8
 at every dcode, so the lane power at gain G is 64 s2 (G / 256)^2. With
-P = DET_POWER of the claimed entry (Q6.6 log2 of the band sum) the gain
-that gives the design level is 2^(22.29 - P / 128) x 256, which is unity at
-P = 1829. tkd_sch rounds the exponent to whole octaves and applies it to
-GAIN as a shift:
-
-.. code-block:: none
-
-   k = (1893 - P) >>> 7                 signed, -18 to 14 for P of 0 to 4095
-   G = GAIN >> -k                       k < 0
-   G = min(0xFFFF, GAIN << k)           k >= 0
-
+P = DET_POWER of the claimed entry (Q6.6 log2 of the band sum) the register
+value of the gain that gives the design level is 2^(22.29 - P / 128), which
+is 0x0100 at P = 1829. tkd_sch rounds the exponent to whole octaves and
+applies it to GAIN as a shift, by the rule of the interface page (Lane
+gain). k is the arithmetic shift of the 14-bit difference 1893 - P by seven
+bits, -18 to 14 for P of 0 to 4095, and the left shift saturates at 0xFFFF.
 The lane then sits within 3 dB of GAIN / 256 times the design level. The
 band power includes the noise inside the entry. The lane also carries the
 noise of its passband outside the entry, at most as much again as inside
@@ -313,8 +308,8 @@ pass a threshold lie just above it:
    * - held out, roll-off 0.05, 15 dB (``run``, ``sch_rate_confirm``)
      - 300
      - 0
-     - 3
-     - 297
+     - 0
+     - 300
      - 1
    * - held out, roll-off 0.2 to 0.35, 6 dB (``run``, ``sch_rate_confirm``)
      - 300
