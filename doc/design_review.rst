@@ -338,10 +338,10 @@ specified. They were worked through the same way as the review findings.
      - An auto lane shifts GAIN by whole octaves from the band power of the
        claimed detection, which puts the carrier within 3 dB of an RMS of
        0.25 at every decimation. A fixed lane keeps GAIN. The 8PSK carrier
-       of roll-off 0.1 at D = 256 in ``top_eight_auto`` now gets an unknown
-       rate at every capture, because tkd_cyc found its rate only through
-       the rounding of pass 1 at the low level (block model, Q 580 at unity
-       gain, 133 to 230 at 2 to 64 times unity).
+       of roll-off 0.1 at D = 256 in ``top_eight_auto`` now gets
+       LOW_QUALITY at every capture. At unity gain its rate line came from
+       the rounding of pass 1 in tkd_cyc, and at the design level the line
+       of roll-off 0.1 stays below CYC_THRESHOLD.RATE.
      - ``sch_auto_gain``, ``top_narrow_classes`` (exist),
        ``top_narrow_rates`` (exists, fails at its claim check)
    * - 29
