@@ -384,7 +384,24 @@ longest duration as given on the unit page, 12,400 cycles for a cyclic
 analysis and 480 for a cumulant decision. The deficit of a lane with nothing
 queued is cleared. A lane has at most one item queued per unit, so a job is
 one item. With the base quantum at least one item's cost, a requesting lane
-starts its job within seven jobs of other lanes.
+starts its job within seven jobs of other lanes. Its item is then taken by
+the unit within
+
+.. code-block:: none
+
+   tkd_cyc:  7 x SCH_CYC_BUDGET + SCH_ANCHOR.SPACING cycles
+   tkd_cum:  7 x SCH_CUM_BUDGET + 512 cycles
+
+of being queued, counted from the later of the queue cycle and the last
+cycle in which the base quantum was below the item's cost. The cycles above
+seven budgets cover the scheduler's turns and the handshake and abort of each
+job. For tkd_cyc they are the spacing that the anchor distance A already
+holds for these overheads. For tkd_cum they are the 512 cycles of the
+decision pause of the quota rule that are not a job, so a decision still
+comes within 512 + 8 x SCH_CUM_BUDGET cycles of its block. The lane wait
+checker asserts both bounds in every top-level test. A base quantum below the
+cost (0 starves a unit) gives no bound, because no deficit ever covers an
+item.
 
 A job that reaches its cycle budget (SCH_CYC_BUDGET, SCH_CUM_BUDGET) is
 aborted and counts as a failed attempt. Every result carries the lane epoch

@@ -198,6 +198,8 @@ endmodule
 module tkd_lane_wait_chk (
     input logic         clk,
     input logic         rst_n,
+    input logic [ 23:0] reg_sch_cfg_cyc_quantum,
+    input logic [ 15:0] reg_sch_cfg_cum_quantum,
     input logic [ 23:0] reg_sch_cfg_cyc_budget,
     input logic [ 11:0] reg_sch_cfg_cum_budget,
     input logic [ 15:0] reg_sch_cfg_anchor_spacing,
@@ -229,6 +231,8 @@ module tkd_lane_wait_chk (
   localparam logic [2:0] OP_END = 3'd5;
   localparam logic [2:0] OP_RESET = 3'd6;
   localparam int CUM_GUARD = 512;
+  localparam int CYC_COST = 12400;
+  localparam int CUM_COST = 480;
 
   // cyclic budget and spacing as latched at the capture start
   logic [23:0] cyc_budget[8];
@@ -277,6 +281,8 @@ module tkd_lane_wait_chk (
           cyc_waiting[lane] <= 1'b1;
           cyc_wait[lane] <= 32'd0;
         end
+        // the bound holds only while the base quantum covers an item, and counts from the last cycle it did not
+        if (int'(reg_sch_cfg_cyc_quantum) < CYC_COST) cyc_wait[lane] <= 32'd0;
         // a block that closes while the lane drains after an overflow or an AXI error queues nothing
         if (cap_sch_overflow[lane] || dma_sch_error[lane]) draining[lane] <= 1'b1;
         if (reg_sch_lane_reset[lane] || sch_tim_epoch[lane*4+:4] != epoch_q[lane*4+:4]) draining[lane] <= 1'b0;
@@ -284,6 +290,7 @@ module tkd_lane_wait_chk (
           cum_waiting[lane] <= 1'b1;
           cum_wait[lane] <= 32'd0;
         end
+        if (int'(reg_sch_cfg_cum_quantum) < CUM_COST) cum_wait[lane] <= 32'd0;
       end
     end
   end
@@ -467,6 +474,8 @@ bind tkd_top tkd_lane_flow_chk u_tkd_lane_flow_chk (
 bind tkd_top tkd_lane_wait_chk u_tkd_lane_wait_chk (
     .clk                       (clk),
     .rst_n                     (rst_n_sync),
+    .reg_sch_cfg_cyc_quantum   (reg_sch_cfg_cyc_quantum),
+    .reg_sch_cfg_cum_quantum   (reg_sch_cfg_cum_quantum),
     .reg_sch_cfg_cyc_budget    (reg_sch_cfg_cyc_budget),
     .reg_sch_cfg_cum_budget    (reg_sch_cfg_cum_budget),
     .reg_sch_cfg_anchor_spacing(reg_sch_cfg_anchor_spacing),
