@@ -380,11 +380,15 @@
 #define TKD_LREG_EVENT_DROP_W            1u
 #define TKD_LREG_EVENT_RECLASS_LSB       9u
 #define TKD_LREG_EVENT_RECLASS_W         1u
+#define TKD_LREG_EVENT_EXPIRED_LSB       10u
+#define TKD_LREG_EVENT_EXPIRED_W         1u
+#define TKD_LREG_EVENT_ADMISSION_LSB     11u
+#define TKD_LREG_EVENT_ADMISSION_W       1u
 
 #define TKD_LREG_EVENT_ENABLE            0x0098u
 #define TKD_LREG_EVENT_ENABLE_RST        0x00000000u
 #define TKD_LREG_EVENT_ENABLE_MASK_LSB   0u
-#define TKD_LREG_EVENT_ENABLE_MASK_W     10u
+#define TKD_LREG_EVENT_ENABLE_MASK_W     12u
 
 /* lane counters, saturating */
 #define TKD_LREG_CNT_OVERFLOW            0x00A0u
@@ -411,6 +415,11 @@
 #define TKD_LREG_CNT_ERROR_RST           0x00000000u
 #define TKD_LREG_CNT_ERROR_VALUE_LSB     0u
 #define TKD_LREG_CNT_ERROR_VALUE_W       32u
+
+#define TKD_LREG_CNT_EXPIRE              0x00B4u
+#define TKD_LREG_CNT_EXPIRE_RST          0x00000000u
+#define TKD_LREG_CNT_EXPIRE_VALUE_LSB    0u
+#define TKD_LREG_CNT_EXPIRE_VALUE_W      32u
 
 /* descriptor ring */
 #define TKD_LREG_RING_BASE_LO            0x00C0u

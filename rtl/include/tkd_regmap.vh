@@ -375,11 +375,15 @@ localparam TKD_LREG_EVENT_DROP_LSB = 8;
 localparam TKD_LREG_EVENT_DROP_W = 1;
 localparam TKD_LREG_EVENT_RECLASS_LSB = 9;
 localparam TKD_LREG_EVENT_RECLASS_W = 1;
+localparam TKD_LREG_EVENT_EXPIRED_LSB = 10;
+localparam TKD_LREG_EVENT_EXPIRED_W = 1;
+localparam TKD_LREG_EVENT_ADMISSION_LSB = 11;
+localparam TKD_LREG_EVENT_ADMISSION_W = 1;
 
 localparam TKD_LREG_EVENT_ENABLE = 16'h0098;
 localparam [31:0] TKD_LREG_EVENT_ENABLE_RST = 32'h0000_0000;
 localparam TKD_LREG_EVENT_ENABLE_MASK_LSB = 0;
-localparam TKD_LREG_EVENT_ENABLE_MASK_W = 10;
+localparam TKD_LREG_EVENT_ENABLE_MASK_W = 12;
 
 // lane counters, saturating
 localparam TKD_LREG_CNT_OVERFLOW = 16'h00A0;
@@ -406,6 +410,11 @@ localparam TKD_LREG_CNT_ERROR = 16'h00B0;
 localparam [31:0] TKD_LREG_CNT_ERROR_RST = 32'h0000_0000;
 localparam TKD_LREG_CNT_ERROR_VALUE_LSB = 0;
 localparam TKD_LREG_CNT_ERROR_VALUE_W = 32;
+
+localparam TKD_LREG_CNT_EXPIRE = 16'h00B4;
+localparam [31:0] TKD_LREG_CNT_EXPIRE_RST = 32'h0000_0000;
+localparam TKD_LREG_CNT_EXPIRE_VALUE_LSB = 0;
+localparam TKD_LREG_CNT_EXPIRE_VALUE_W = 32;
 
 // descriptor ring
 localparam TKD_LREG_RING_BASE_LO = 16'h00C0;

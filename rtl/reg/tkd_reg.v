@@ -117,7 +117,7 @@ module tkd_reg (
   localparam PAGE_LSB = TKD_REG_PAGE_LSB;
   localparam PAGE_W = TKD_REG_PAGE_W;
   localparam RING_UNITS = TKD_CAP_WORDS * TKD_CAP_WORD_SMP / TKD_RING_UNIT;
-  localparam SCH_EVENT_W = 6;
+  localparam SCH_EVENT_W = 7;
   localparam CLAIM_W = 1 + TKD_REG_DET_FLAGS_LANE_W;
   localparam NODE_ADDR_W = 6;
   localparam DMA_INDEX_W = TKD_LREG_RING_TAIL_INDEX_W;

@@ -58,13 +58,14 @@ module tkd_reg_lane (
   localparam DMA_INDEX_W = TKD_LREG_RING_TAIL_INDEX_W;
 
   // sch_reg_event bits
-  localparam SCH_EVENT_W = 6;
+  localparam SCH_EVENT_W = 7;
   localparam SCH_EVENT_LOCK = 0;
   localparam SCH_EVENT_RESTART = 1;
   localparam SCH_EVENT_CLASS = 2;
   localparam SCH_EVENT_RECLASS = 3;
   localparam SCH_EVENT_RETRY = 4;
   localparam SCH_EVENT_REFUSAL = 5;
+  localparam SCH_EVENT_EXPIRE = 6;
 
   // bank layout, eleven words as in the shadow page
   localparam BANK_WORDS = 11;
@@ -112,6 +113,7 @@ module tkd_reg_lane (
   localparam [WORD_W-1:0] W_CNT_RETRY = TKD_LREG_CNT_RETRY[WORD_W+1:2];
   localparam [WORD_W-1:0] W_CNT_REFUSE = TKD_LREG_CNT_REFUSE[WORD_W+1:2];
   localparam [WORD_W-1:0] W_CNT_ERROR = TKD_LREG_CNT_ERROR[WORD_W+1:2];
+  localparam [WORD_W-1:0] W_CNT_EXPIRE = TKD_LREG_CNT_EXPIRE[WORD_W+1:2];
   localparam [WORD_W-1:0] W_RING_BASE_LO = TKD_LREG_RING_BASE_LO[WORD_W+1:2];
   localparam [WORD_W-1:0] W_RING_BASE_HI = TKD_LREG_RING_BASE_HI[WORD_W+1:2];
   localparam [WORD_W-1:0] W_RING_CTRL = TKD_LREG_RING_CTRL[WORD_W+1:2];
@@ -439,6 +441,8 @@ module tkd_reg_lane (
     reg_event_set[TKD_LREG_EVENT_RECORD_LSB] = dma_reg_record;
     reg_event_set[TKD_LREG_EVENT_DROP_LSB] = dma_reg_drop;
     reg_event_set[TKD_LREG_EVENT_RECLASS_LSB] = sch_reg_event[SCH_EVENT_RECLASS];
+    reg_event_set[TKD_LREG_EVENT_EXPIRED_LSB] = sch_reg_event[SCH_EVENT_EXPIRE];
+    reg_event_set[TKD_LREG_EVENT_ADMISSION_LSB] = sch_reg_event[SCH_EVENT_REFUSAL];
   end
 
   wire [EVENT_W-1:0] reg_event_clear = (lane_wr_apply && (lane_wr_word == W_EVENT)) ?
@@ -468,6 +472,7 @@ module tkd_reg_lane (
   wire [DATA_W-1:0] reg_cnt_retry;
   wire [DATA_W-1:0] reg_cnt_refuse;
   wire [DATA_W-1:0] reg_cnt_error;
+  wire [DATA_W-1:0] reg_cnt_expire;
 
   tkd_reg_counter #(
       .WIDTH(DATA_W)
@@ -517,6 +522,16 @@ module tkd_reg_lane (
       .clear    (sch_reg_reset_done),
       .increment(dma_reg_error),
       .value    (reg_cnt_error)
+  );
+
+  tkd_reg_counter #(
+      .WIDTH(DATA_W)
+  ) u_cnt_expire (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (sch_reg_reset_done),
+      .increment(sch_reg_event[SCH_EVENT_EXPIRE]),
+      .value    (reg_cnt_expire)
   );
 
   // descriptor ring registers
@@ -613,6 +628,7 @@ module tkd_reg_lane (
       W_CNT_RETRY: reg_rd_value = reg_cnt_retry;
       W_CNT_REFUSE: reg_rd_value = reg_cnt_refuse;
       W_CNT_ERROR: reg_rd_value = reg_cnt_error;
+      W_CNT_EXPIRE: reg_rd_value = reg_cnt_expire;
       W_RING_BASE_LO: reg_rd_value[DMA_ADDR_LSB+:BASE_LO_W] = reg_ring_base_lo;
       W_RING_BASE_HI: reg_rd_value[TKD_LREG_RING_BASE_HI_ADDR_LSB+:BASE_HI_W] = reg_ring_base_hi;
       W_RING_CTRL: begin

@@ -142,6 +142,7 @@ bool lane_offset_mapped(uint16_t offset) {
         case TKD_LREG_CNT_RETRY:
         case TKD_LREG_CNT_REFUSE:
         case TKD_LREG_CNT_ERROR:
+        case TKD_LREG_CNT_EXPIRE:
         case TKD_LREG_RING_BASE_LO:
         case TKD_LREG_RING_BASE_HI:
         case TKD_LREG_RING_CTRL:
@@ -365,6 +366,8 @@ uint32_t RegModel::read_lane(int lane, uint16_t offset, const RegHwInputs& hw, b
             return state.counter[kCntRefuse];
         case TKD_LREG_CNT_ERROR:
             return state.counter[kCntError];
+        case TKD_LREG_CNT_EXPIRE:
+            return state.counter[kCntExpire];
         case TKD_LREG_RING_BASE_LO:
             return state.ring_base_lo;
         case TKD_LREG_RING_BASE_HI:
@@ -576,6 +579,8 @@ void RegModel::step(const RegHwInputs& hw, const RegAccess& write, const RegAcce
         if (sch & (1u << kSchEventRestart)) set |= 1u << TKD_LREG_EVENT_RESTART_LSB;
         if (sch & (1u << kSchEventClass)) set |= 1u << TKD_LREG_EVENT_CLASS_LSB;
         if (sch & (1u << kSchEventReclass)) set |= 1u << TKD_LREG_EVENT_RECLASS_LSB;
+        if (sch & (1u << kSchEventExpire)) set |= 1u << TKD_LREG_EVENT_EXPIRED_LSB;
+        if (sch & (1u << kSchEventRefuse)) set |= 1u << TKD_LREG_EVENT_ADMISSION_LSB;
         if (hw.overflow[lane]) set |= 1u << TKD_LREG_EVENT_OVERFLOW_LSB;
         if (hw.error[lane]) set |= 1u << TKD_LREG_EVENT_ERROR_LSB;
         if (hw.desc[lane]) set |= 1u << TKD_LREG_EVENT_DESC_LSB;
@@ -587,6 +592,7 @@ void RegModel::step(const RegHwInputs& hw, const RegAccess& write, const RegAcce
         if (sch & (1u << kSchEventRetry)) after.counter[kCntRetry] = saturating_add(state.counter[kCntRetry]);
         if (sch & (1u << kSchEventRefuse)) after.counter[kCntRefuse] = saturating_add(state.counter[kCntRefuse]);
         if (hw.error[lane]) after.counter[kCntError] = saturating_add(state.counter[kCntError]);
+        if (sch & (1u << kSchEventExpire)) after.counter[kCntExpire] = saturating_add(state.counter[kCntExpire]);
 
         // leaving a lane soft reset. A reset written in the same cycle starts again at once.
         if (hw.reset_done[lane] && state.in_reset) {

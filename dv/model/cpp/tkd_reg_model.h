@@ -10,7 +10,7 @@ constexpr int kRegDetections = 16;
 constexpr int kRegTreeBanks = 2;
 constexpr int kRegTreeNodes = 32;
 constexpr int kRegBankWords = 11;
-constexpr int kRegCounters = 5;
+constexpr int kRegCounters = 6;
 constexpr int kRegRingUnits = 32;
 
 constexpr int kRespOkay = 0;
@@ -23,9 +23,10 @@ constexpr int kSchEventClass = 2;
 constexpr int kSchEventReclass = 3;
 constexpr int kSchEventRetry = 4;
 constexpr int kSchEventRefuse = 5;
+constexpr int kSchEventExpire = 6;
 
 // counter order, CNT_OVERFLOW first as in the map
-enum RegCounter { kCntOverflow = 0, kCntDrop, kCntRetry, kCntRefuse, kCntError };
+enum RegCounter { kCntOverflow = 0, kCntDrop, kCntRetry, kCntRefuse, kCntError, kCntExpire };
 
 struct RegHwInputs {
     std::array<bool, kRegLanes> take{};

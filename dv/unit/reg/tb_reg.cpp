@@ -354,6 +354,8 @@ void test_w1c_race(RegBench& tb) {
         {TKD_LREG_EVENT_DESC_LSB, [](RegHwInputs& h, int l) { h.desc[l] = true; }},
         {TKD_LREG_EVENT_RECORD_LSB, [](RegHwInputs& h, int l) { h.record[l] = true; }},
         {TKD_LREG_EVENT_DROP_LSB, [](RegHwInputs& h, int l) { h.drop[l] = true; }},
+        {TKD_LREG_EVENT_EXPIRED_LSB, [](RegHwInputs& h, int l) { h.sch_event[l] |= 1u << kSchEventExpire; }},
+        {TKD_LREG_EVENT_ADMISSION_LSB, [](RegHwInputs& h, int l) { h.sch_event[l] |= 1u << kSchEventRefuse; }},
     };
 
     for (int lane = 0; lane < kRegLanes; ++lane) {
@@ -388,6 +390,7 @@ void test_w1c_race(RegBench& tb) {
             {TKD_LREG_CNT_RETRY, [](RegHwInputs& h, int l) { h.sch_event[l] |= 1u << kSchEventRetry; }},
             {TKD_LREG_CNT_REFUSE, [](RegHwInputs& h, int l) { h.sch_event[l] |= 1u << kSchEventRefuse; }},
             {TKD_LREG_CNT_ERROR, [](RegHwInputs& h, int l) { h.error[l] = true; }},
+            {TKD_LREG_CNT_EXPIRE, [](RegHwInputs& h, int l) { h.sch_event[l] |= 1u << kSchEventExpire; }},
         };
         for (const Counter& counter : counters) {
             const uint16_t addr = lane_addr(lane, counter.offset);
@@ -403,7 +406,7 @@ void test_w1c_race(RegBench& tb) {
                         before);
             check_value(tb, "counter after the increment", tb.read(addr), before + 1);
         }
-        tb.write(event, 0x3FF);
+        tb.write(event, 0xFFF);
     }
 
     // INT_STATUS.PSD, clear meets a new publish
@@ -757,7 +760,7 @@ void test_irq(RegBench& tb) {
     }
     check_value(tb, "irq three cycles after a lane event", rise - pulse, 3);
     check_value(tb, "INT_STATUS lane summary", tb.read(TKD_REG_INT_STATUS) & 0xFF, 1u << 3);
-    tb.write(lane_addr(3, TKD_LREG_EVENT), 0x3FF);
+    tb.write(lane_addr(3, TKD_LREG_EVENT), 0xFFF);
     tb.ticks(3);
     check_value(tb, "irq low after the clear", tb.top->irq, 0);
     check_value(tb, "summary low after the clear", tb.read(TKD_REG_INT_STATUS), 0);
@@ -785,7 +788,7 @@ void test_irq(RegBench& tb) {
     tb.write(lane_addr(5, TKD_LREG_EVENT_ENABLE), 1u << TKD_LREG_EVENT_OVERFLOW_LSB);
     tb.ticks(3);
     check_value(tb, "enabling a set event raises irq", tb.top->irq, 1);
-    tb.write(lane_addr(5, TKD_LREG_EVENT), 0x3FF);
+    tb.write(lane_addr(5, TKD_LREG_EVENT), 0xFFF);
 
     // random events, enables and clears
     tb.knobs.event = 0.004;
@@ -932,7 +935,7 @@ void test_lane_reset(RegBench& tb) {
         check_value(tb, "commit in the first cycle after the reset", outcome(tb, lane), 0);
         check_value(tb, "commit pending after the reset", bits(tb.top->reg_sch_pending, lane, 1), 1);
         take(tb, lane);
-        tb.write(lane_addr(lane, TKD_LREG_EVENT), 0x3FF);
+        tb.write(lane_addr(lane, TKD_LREG_EVENT), 0xFFF);
     }
 
     // random lane resets under traffic

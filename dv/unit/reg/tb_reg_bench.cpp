@@ -188,7 +188,7 @@ void RegBench::plan_hw() {
         hw.reset_done[lane] = reset_high_[lane] >= 2 && chance(knobs.reset_done);
 
         {
-            for (int bit = 0; bit < 6; ++bit)
+            for (int bit = 0; bit < 7; ++bit)
                 if (chance(knobs.event)) hw.sch_event[lane] |= uint8_t(1u << bit);
             hw.overflow[lane] = chance(knobs.event);
             hw.desc[lane] = chance(knobs.event);
@@ -203,6 +203,8 @@ void RegBench::plan_hw() {
                 if (clear & (1u << TKD_LREG_EVENT_RESTART_LSB)) hw.sch_event[lane] |= 1u << kSchEventRestart;
                 if (clear & (1u << TKD_LREG_EVENT_CLASS_LSB)) hw.sch_event[lane] |= 1u << kSchEventClass;
                 if (clear & (1u << TKD_LREG_EVENT_RECLASS_LSB)) hw.sch_event[lane] |= 1u << kSchEventReclass;
+                if (clear & (1u << TKD_LREG_EVENT_EXPIRED_LSB)) hw.sch_event[lane] |= 1u << kSchEventExpire;
+                if (clear & (1u << TKD_LREG_EVENT_ADMISSION_LSB)) hw.sch_event[lane] |= 1u << kSchEventRefuse;
                 if (clear & (1u << TKD_LREG_EVENT_OVERFLOW_LSB)) hw.overflow[lane] = true;
                 if (clear & (1u << TKD_LREG_EVENT_ERROR_LSB)) hw.error[lane] = true;
                 if (clear & (1u << TKD_LREG_EVENT_DESC_LSB)) hw.desc[lane] = true;
@@ -300,7 +302,7 @@ void RegBench::drive_ports() {
         put(top->sch_reg_rate, 32 * lane, 32, hw.rate[lane]);
         put(top->sch_reg_offset, 32 * lane, 32, hw.offset[lane]);
         put(top->sch_reg_snr, kSnrW * lane, kSnrW, hw.snr[lane]);
-        put(top->sch_reg_event, 6 * lane, 6, hw.sch_event[lane]);
+        put(top->sch_reg_event, 7 * lane, 7, hw.sch_event[lane]);
         put(top->cap_reg_overflow, lane, 1, hw.overflow[lane]);
         put(top->cap_reg_release, lane, 1, hw.release[lane]);
         put(top->dma_reg_head, kIndexW * lane, kIndexW, hw.head[lane]);
