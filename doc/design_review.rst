@@ -328,3 +328,59 @@ specified. They were worked through the same way as the review findings.
      - The claim compares the distance between the tuned centre and the
        entry centre with half the entry's width, rounded down.
      - ``sch_claim_near``, ``top_corner_retune_record`` (exist)
+   * - 28
+     - A retune written while a lane is in RECLASS with a maximum burst
+       boundary pending is taken at the lock of that boundary, but the old
+       epoch streams on to the reclassification block end, 3,876 lane
+       samples later. In ACQUIRE the stream ran to the acquisition block end,
+       and in RUN with SCH_MAX_BURST.LENGTH 2 a commit boundary was pending
+       up to 2,048 samples ahead, so the end came that much late.
+     - High
+     - The end boundary goes after the writer's sample of the cycle the
+       retune is seen, in ACQUIRE, RUN and RECLASS. Block ends and maximum
+       burst boundaries are sent 64 lane samples ahead of the writer instead
+       of 2,048 or at once, so a pending boundary delays the end by at most
+       that much.
+     - ``sch_retune_run``, ``sch_retune_reclass``, ``sch_retune_acquire``,
+       ``sch_retune_decide``, ``top_corner_carrier_during_retune`` (exist)
+   * - 29
+     - The lane wait assertion ``a_cum_wait`` stops the overflow corner
+       test. The test sets SCH_CUM_QUANTUM to 0 on purpose to starve the
+       cumulant unit, and the checker asserted the wait bound whatever the
+       quantum, with allowances of SPACING and 512 cycles that no page gave.
+     - Low
+     - The microarchitecture page states both wait bounds, their allowance
+       and its reason, and that they hold only while the base quantum covers
+       an item. The checker counts the wait from the last cycle with a
+       smaller quantum. tkd_sch was not at fault.
+     - ``top_corner_overflow_record`` (exists)
+   * - 30
+     - A cancel of a lane's cyclic item that falls in the cycle of its DRR
+       grant was lost, so the job of a lane that a retune or an overflow had
+       just stopped was started later and streamed that lane's ring, possibly
+       a new capture, to tkd_cyc.
+     - Medium
+     - The grant takes the cancel of its own cycle, and the job is handed
+       over and aborted without a stream. Two assertions check that a stream
+       never starts with the lane's RESTART or RESET or for a stale epoch.
+     - ``sch_cancel_grant`` (exists)
+   * - 31
+     - An overflow after tkd_cap has read a commit boundary that tkd_tim has
+       not popped gives two records with ERROR set, although the first burst
+       ended normally at its boundary.
+     - Low
+     - tkd_sch holds the record of the first burst until a second lock or
+       the drain shows whether the boundary was the end.
+     - ``sch_overflow_read_boundary``, ``sch_overflow_count`` (exist)
+   * - 32
+     - An expired DRAIN or RING wait showed only as a failed attempt, and
+       after a DRAIN expiry tkd_dma kept the fields of the burst whose token
+       was lost at the head of its join FIFO, where the first token of the
+       next epoch would meet them as a design error. An admission refusal
+       set no EVENT bit.
+     - Medium
+     - EVENT.EXPIRED and CNT_EXPIRE count expired waits and EVENT.ADMISSION
+       follows CNT_REFUSE. A DRAIN that expires with a token owed sends a
+       close token to tkd_llr first, so the held fields are joined.
+     - ``sch_drain_expire``, ``sch_halt_expire``, ``sch_ring_expire``,
+       ``reg_w1c_race`` (exist)

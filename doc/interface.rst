@@ -1119,10 +1119,24 @@ relative to the lane's page.
      - W1C
      - 0
      - the quality monitor requested reclassification
+   * -
+     -
+     - EXPIRED
+     - 10
+     - W1C
+     - 0
+     - a wait of the lane on another unit expired (CNT_EXPIRE)
+   * -
+     -
+     - ADMISSION
+     - 11
+     - W1C
+     - 0
+     - the calendar refused the lane's admission request (CNT_REFUSE)
    * - 0x098
      - EVENT_ENABLE
      - MASK
-     - 9:0
+     - 11:0
      - RW
      - 0
      - bit i enables EVENT bit i into INT_STATUS.LANE
@@ -1161,6 +1175,13 @@ relative to the lane's page.
      - RO
      - 0
      - AXI error responses
+   * - 0x0B4
+     - CNT_EXPIRE
+     - VALUE
+     - 31:0
+     - RO
+     - 0
+     - attempts ended by an expired wait
    * - 0x0C0
      - RING_BASE_LO
      - ADDR
@@ -1214,6 +1235,16 @@ relative to the lane's page.
 Counters count up by one per event, saturate at 0xFFFFFFFF and are cleared
 only by reset (global or lane). An event bit is set in the cycle in which its
 counter, if it has one, is incremented.
+
+A lane that is refused admission waits in ADMIT and asks again after the next
+change of the calendar, and each refusal sets EVENT.ADMISSION and counts in
+CNT_REFUSE. Two waits of a lane on other units are bounded (tkd_sch page,
+Bounded waits): the drain at the end of a stream, 2^22 cycles, and a capture
+ring that tkd_cap refuses, 1,024 refusals. When either expires, the attempt
+fails, EVENT.EXPIRED is set and CNT_EXPIRE counts it, as does CNT_RETRY. A
+drain that expires with a record still owed closes the burst in the
+demodulator first, so the closing record is written with the symbols that had
+arrived and no record fields of the old epoch are left waiting.
 
 Codes
 ~~~~~
@@ -1367,11 +1398,27 @@ earlier pending bank is taken is compared with that bank to decide whether
 it retunes.
 
 The pending bank is taken at the lane's next boundary (tkd_sch page). A
-retuning commit of a lane with a demodulated stream places its own boundary
-after the next lane sample to be written, so it does not wait for the maximum
-burst length. A lane that is off, tuning, capturing, analysing, waiting for
-admission or in backoff has no demodulated stream, and takes the commit in
-the cycle after it is accepted. When the commit is taken, the active bank
+retuning commit of a lane with a demodulated stream (ACQUIRE, DECIDE, RUN or
+RECLASS) ends the stream after lane sample w, the next lane sample to be
+written when tkd_sch sees the commit one cycle after it is accepted. It is
+taken at the lock of that end, and the closing record has FIRST_SEQ +
+SAMPLE_COUNT = w + 1. The commit therefore never waits for the maximum burst
+length or for a block end. The stream ends elsewhere in three cases:
+
+* A lane in DECIDE is paused at its block end. It takes the commit one cycle
+  after seeing it, and its stream ends at that block end.
+* A boundary that tkd_sch has already placed lies at most 64 lane samples
+  ahead of the writer. A block end at or after w + 1 ends the stream there.
+  After a commit boundary at or after w + 1 the stream ends after the next
+  lane sample to be written when that boundary is locked.
+* When the demodulator has already read sample w from the ring, the stream
+  ends after the next lane sample to be written when tkd_sch places the end
+  again.
+
+An AXI error of the lane ends the stream in the same way. A lane that is off,
+tuning, capturing, analysing, waiting for admission or in backoff has no
+demodulated stream, and takes the commit in the cycle after it is accepted.
+When the commit is taken, the active bank
 changes and CTRL.COMMIT reads 0. A change of ENABLE, AUTO, CENTRE,
 BANDWIDTH, GAIN, BASE or QUOTA retunes the lane, which restarts at
 acquisition with a new epoch (with ENABLE 0 it stops). Every other change
@@ -1672,6 +1719,13 @@ as the group word above.
 
 Bits 363 and 375 are zero.
 
+A burst cut by a ring overflow has ERROR set and ends at the last sample
+delivered to the demodulator. When the ring overflows after tkd_cap has read
+a commit boundary whose flagged sample the demodulator has not yet taken, the
+burst up to that boundary is complete and its record has ERROR clear. The
+samples from the boundary to the overflow end form the next burst, whose
+record has ERROR set.
+
 A failure before admission is recorded with ACQUISITION and ERROR set,
 SAMPLE_COUNT, SYMBOL_COUNT, RATE, OFFSET and CLASS zero, and FIRST_SEQ the
 start of the last capture of the attempt. No rate has been taken at that
@@ -1743,6 +1797,13 @@ Requests that meet
      - the read returns the value before the increment
    * - Register read sampled in the cycle in which a write to it is applied
      - the read returns the value before the write
+   * - Ring overflow after tkd_cap has read a commit boundary and before the
+       demodulator has taken its flagged sample
+     - two records, the burst up to the boundary with ERROR clear and the
+       burst from it to the overflow end with ERROR set (Records)
+   * - Retuning commit while a boundary of the lane is pending in tkd_cap
+     - the stream ends at a pending block end, or after the next lane sample
+       to be written when a pending commit boundary is locked (Commits)
    * - Commit request applied in the cycle in which a boundary is locked
        (tkd_sch page)
      - a commit that was already pending is taken at this boundary. The new

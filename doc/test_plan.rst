@@ -459,8 +459,9 @@ Expected indices, slot classes and record fields come from
      - exists
    * - ``sch_max_burst``
      - commit boundaries every SCH_MAX_BURST.LENGTH x 1,024 samples in RUN,
-       sent no earlier than b - 2,048, and their records. Blocks are not
-       overlapped in this test
+       sent no earlier than b - 64, and their records. Blocks are not
+       overlapped in this test. The acquisition checks of ``sch_lifecycle``
+       also check that a block end is sent no earlier than e - 64
      - D16
      - exists
    * - ``sch_reclass``
@@ -518,13 +519,49 @@ Expected indices, slot classes and record fields come from
      - exists
    * - ``sch_drain_expire``, ``sch_halt_expire``
      - a lane in DRAIN, or paused for its block end, whose record token never
-       comes gives a failed attempt, RESET to tkd_cap, a new epoch and a
-       RESTART at the drain bound
+       comes gives a close token to tkd_llr before the RESET to tkd_cap, a
+       failed attempt with the expiry event, a new epoch and a RESTART at the
+       drain bound
      - 
      - exists
    * - ``sch_ring_expire``
-     - a RING refused at the bound count gives a failed attempt and a new
-       epoch, and a new bank is taken in BACKOFF
+     - a RING refused at the bound count gives a failed attempt with the
+       expiry event and no close token, a new epoch, and a new bank is taken
+       in BACKOFF
+     - 
+     - exists
+   * - ``sch_retune_run``
+     - RUN with SCH_MAX_BURST.LENGTH 2: a retune with no boundary pending
+       ends the stream after the writer's sample (END at w + 1 or w + 2), the
+       commit is taken at the lock of the end and the closing record ends
+       there without ERROR. A retune with a commit boundary pending ends the
+       stream after the writer's sample at that boundary's lock, and the
+       boundary's burst is recorded first
+     - 
+     - exists
+   * - ``sch_retune_reclass``, ``sch_retune_acquire``
+     - a retune in RECLASS before the block end, and in ACQUIRE after DEMOD,
+       ends the stream at w + 1, the block end is never sent, and the closing
+       record (ACQUISITION set in ACQUIRE) ends there without ERROR
+     - 
+     - exists
+   * - ``sch_retune_decide``
+     - a retune in DECIDE, with the cumulant unit starved, is taken within
+       four cycles, no end boundary is sent, tkd_cap is reset after the
+       token, and the closing record ends at the block end
+     - 
+     - exists
+   * - ``sch_cancel_grant``
+     - sixteen retunes in ANALYSE, 0 to 15 cycles after the capture is
+       written, so that one cancel falls in the cycle of the DRR grant. No
+       capture stream starts for the epoch of a cancelled item
+     - 
+     - exists
+   * - ``sch_overflow_read_boundary``
+     - an overflow after the stand-in tkd_cap has read a commit boundary
+       that it pops 20,000 cycles later: the burst up to the boundary has
+       ERROR clear, the burst from it to the overflow end has ERROR set, and
+       the burst numbers follow each other
      - 
      - exists
    * - ``sch_rate_confirm``
@@ -1009,7 +1046,8 @@ tkd_reg
      - exists
    * - ``reg_axi_ordering``, ``reg_w1c_race``
      - channel ordering, read and write in one cycle, W1C against a hardware
-       set
+       set for every EVENT bit with a source (EXPIRED and ADMISSION included),
+       and every counter, CNT_EXPIRE included
      - 
      - exists
    * - ``reg_commit_boundary``, ``reg_commit_refuse``

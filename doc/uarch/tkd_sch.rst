@@ -402,9 +402,17 @@ pending block start per lane, and tkd_sch sends the next BND only after
 block end, commit at the maximum burst length, and end for a retune, a ring
 change or an AXI error. After the grant tkd_sch waits until the anchor has
 been written, so that tkd_cap has the lane in run, and then sends the
-acquisition block start (BLOCK), its end (BND, pause) and DEMOD, in this
-order. The reader is not enabled before DEMOD, so both are accepted. A
-refusal of either is a failure with x the next sample to be written.
+acquisition block start (BLOCK) and DEMOD. The reader is not enabled before
+DEMOD, so BLOCK is accepted, and a refusal is a failure with x the next
+sample to be written.
+
+Every block end and maximum burst boundary b is sent when
+``cap_sch_wr_seq`` reaches b - 64 (``SCH_BURST_LEAD``), or at once when the
+writer is already past that point. tkd_cap accepts it, because its reader
+never passes the writer. A refused block end ends the burst like an AXI
+error. A boundary of the lane is thus never pending more than 64 lane
+samples ahead of the writer, and a retune does not wait for a block end or a
+maximum burst boundary placed far ahead.
 
 With ``recip`` the 1/W value in U1.15 (so that 4 x recip / 2^15 is the number
 of lane samples per symbol), the acquisition block starts at
@@ -442,13 +450,16 @@ Other boundaries are:
 * max burst: in RUN the next boundary is b = the previous boundary plus
   SCH_MAX_BURST.LENGTH x 1,024. LENGTH is latched at the previous boundary,
   so a new value takes effect at the next boundary of any kind. None is
-  placed inside an open block (the block end serves instead). tkd_sch sends
-  it when ``cap_sch_wr_seq`` reaches b - 2,048, so tkd_cap always accepts it,
-  because the reader never passes the writer;
-* retune: a commit that retunes a lane with a demodulated stream gets an end
-  boundary at b = ``cap_sch_wr_seq`` + 1, after the next sample to be
-  written. If a boundary is pending, tkd_sch waits until it has popped, and
-  a refused boundary is sent again at the new ``cap_sch_wr_seq`` + 1;
+  placed inside an open block (the block end serves instead);
+* retune: a commit that retunes a lane in ACQUIRE, RUN or RECLASS gets an end
+  boundary at b = w + 1, where w is ``cap_sch_wr_seq`` in the first cycle in
+  which the commit is seen. It is sent as soon as no boundary of the lane is
+  pending and no command of the lane is open. If a boundary pending at or
+  after w + 1 locks first, or tkd_cap refuses w + 1, the end is sent at the
+  ``cap_sch_wr_seq`` + 1 of the send. A lane in RUN that still waits to
+  RESUME after a decision sends RESUME first, and its end still lies at
+  w + 1, because the writer has passed the block end. A lane in DECIDE is
+  paused and stops there (Decisions of the built design);
 * overflow: tkd_cap places the boundary after the last intact sample;
 * AXI error: as a retune, followed by a failure restart.
 
@@ -530,10 +541,18 @@ write:
 
 Here a is the anchor, from which tkd_cap fills its words of eight samples.
 The record is sent at the lock of that end in DRAIN, so the fields still come
-before the token. A commit boundary that tkd_cap has already read when the
-ring overflows is locked first, and the samples from it to ``wr_top`` form a
-second burst. Both records then have ERROR set, because tkd_sch cannot tell
-at the first lock whether a second one follows.
+before the token.
+
+A commit boundary b that tkd_sch still holds unlocked at the overflow, with
+b at or before ``wr_top``, is either the end that tkd_cap kept or a boundary
+that tkd_cap had already read, in which case the end is ``wr_top``. tkd_sch
+cannot tell the two apart at the lock of b, so it holds the record of the
+burst that ends at b. A second lock shows that b had been read. The held
+record then goes out with ERROR clear, and the record of the samples from b
+to ``wr_top`` follows with ERROR set. When the lane drains without a second
+lock, b was the end, and the held record goes out with ERROR set. The held
+fields reach tkd_dma after their token, which its join allows for one token
+of a lane.
 
 Bounded waits
 -------------
@@ -558,17 +577,22 @@ Two waits depend on other units and are bounded by constants of
        feeds a cyclic job, which lasts up to SCH_CYC_BUDGET cycles (16,384
        by default)
 
-When the DRAIN bound expires, tkd_sch sends tkd_cap a RESET with the current
-epoch, both epoch views become equal, the slots are released and the lane
-reports a failed attempt (``sch_reg_event`` bit 4, counted in CNT_RETRY). It
-then goes on as at the end of a drain, so a retune tunes, a disable turns
-the lane off and a failure restarts from BACKOFF with the failure count
-raised. Note that tkd_dma still holds the fields of the burst whose token
-was lost, and the expiry does not clear them.
+When the DRAIN bound expires with a record token still owed, tkd_sch first
+sends tkd_llr a close token for the lane (``sch_llr_close_valid``), in a
+cycle without the close token of a lane reset. tkd_llr closes the burst it
+holds and sends its record token, which tkd_dma joins with the fields it
+holds, so no fields of the old epoch are left in the join FIFO. tkd_sch waits
+for that token for up to 512 cycles (``SCH_CLOSE_WAIT_W``). It then sends
+tkd_cap a RESET with the current epoch, both epoch views become equal, the
+slots are released and the lane reports a failed attempt and an expiry
+(``sch_reg_event`` bits 4 and 6, CNT_RETRY and CNT_EXPIRE). It goes on as at
+the end of a drain, so a retune tunes, a disable turns the lane off and a
+failure restarts from BACKOFF with the failure count raised. When more than
+one token is owed, only the burst that tkd_llr holds is closed.
 
 When the RING bound expires, the attempt fails without a record. Both views
-advance, the failure count is raised, bit 4 of ``sch_reg_event`` pulses and
-the lane waits in BACKOFF with x = c, where it takes a pending bank. Right
+advance, the failure count is raised, bits 4 and 6 of ``sch_reg_event`` pulse
+and the lane waits in BACKOFF with x = c, where it takes a pending bank. Right
 after a tuning ``cap_sch_wr_seq`` still counts the old lane sequence, so
 BACKOFF then sends RING again as soon as c' is formed instead of checking for
 a late restart. A longer refusal, from a ring that overlaps another lane's
@@ -641,9 +665,10 @@ Per-lane buses are packed with lane 0 in the least significant field.
      - SNR of the last record token of the lane
    * - ``sch_reg_event``
      - out
-     - TKD_LANES x 6
+     - TKD_LANES x 7
      - pulses, bit 0 LOCK, 1 RESTART, 2 CLASS, 3 RECLASS, 4 failed attempt
-       (CNT_RETRY), 5 admission refusal (CNT_REFUSE)
+       (CNT_RETRY), 5 admission refusal (CNT_REFUSE, EVENT.ADMISSION), 6
+       expired wait (CNT_EXPIRE, EVENT.EXPIRED)
    * - ``sch_reg_claim``
      - out
      - TKD_DET_MAX x 4
@@ -766,7 +791,7 @@ Per-lane buses are packed with lane 0 in the least significant field.
    * - ``sch_llr_close_valid``, ``sch_llr_close_lane``
      - out
      - 1, TKD_LANE_W
-     - close token of a lane reset
+     - close token of a lane reset or of an expired drain
    * - ``llr_sch_req_valid``, ``llr_sch_req``
      - in
      - 1, TKD_RQ_W
@@ -900,8 +925,12 @@ rebuilt from the commands and the lane pulses of tkd_cap.
    * - ``a_ana_start``, ``a_ana_abort``
      - the capture stream starts outside the cyclic handshake, or its abort
        differs from ``sch_cyc_abort``
+   * - ``a_ana_restart``, ``a_ana_epoch``
+     - the capture stream of a lane starts in the cycle of its RESTART or
+       RESET, or for a job whose epoch is not the lane's epoch in tkd_cap
    * - ``a_close``
-     - a close token comes outside the first cycle of a lane reset
+     - a close token comes outside the first cycle of a lane reset, and not
+       for a lane whose drain expired
    * - ``a_slots_max``, ``a_slots_total``
      - more than 56 slots are reserved, or the map and the total differ
    * - ``a_slots_disjoint``, ``a_slots_map``
@@ -949,12 +978,27 @@ Decisions of the built design
        reports it drained with the overflow.
    * - Retune before DEMOD
      - In CAPTURE, ANALYSE and ADMIT the retuning commit is taken at once and
-       the lane is stopped with END. Between the cyclic result and DEMOD only
-       commits that do not retune are taken, and a retune waits for the lock
-       of the acquisition block end.
-   * - Retune in ACQUIRE or RECLASS
-     - The commit is taken at the lock of the block end, and the lane stops
-       as in the first row.
+       the lane is stopped with END. Between the cyclic result and ADMIT, and
+       between the grant and DEMOD, only commits that do not retune are
+       taken. A retune then waits a few cycles and is handled as in ADMIT or
+       ACQUIRE.
+   * - Retune in ACQUIRE, RUN or RECLASS
+     - The end boundary of the section Blocks, boundaries and commits is
+       sent, the commit is taken at its lock, and the lane drains. A retune
+       in ACQUIRE gives the acquisition record ACQUISITION set and ERROR
+       clear. A retune in RECLASS abandons the open block, which tkd_cum drops
+       at the epoch change.
+   * - Retune in DECIDE
+     - The lane is paused at the block end. The commit is taken one cycle
+       after it is seen, the record of the burst that ends at the block end
+       is sent with ERROR clear, and the lane stops as in the first row.
+   * - Item cancelled at its grant
+     - A cancel of a lane's cyclic or cumulant item in the cycle of its DRR
+       grant dooms the job like a cancel after the grant, so the job is
+       handed over and aborted and ``sch_cap_ana_start`` stays low for it.
+       Every way out of ANALYSE cancels the item, and RESTART and RESET come
+       later, so no capture stream starts for a ring that a RESTART has
+       replaced (``a_ana_restart``, ``a_ana_epoch``).
    * - Failure index x
      - For an overflow x is ``cap_sch_wr_seq`` in the cycle of the overflow
        pulse. For a late result and an AXI error it is ``cap_sch_wr_seq`` in
@@ -1007,6 +1051,8 @@ Decisions of the built design
    * - Events
      - RESTART pulses at every RESTART except the first capture after a
        tuning and a confirming capture. LOCK pulses at the first class of every acquisition.
+       The expiry bit pulses with the failed attempt at the end of an
+       expired DRAIN or RING wait.
    * - T0
      - ``ddc_sch_adc_count`` in the cycle after the ``sch_ddc_commit``
        pulse.
