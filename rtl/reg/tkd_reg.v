@@ -287,7 +287,7 @@ module tkd_reg (
             (({8'h00, offset} >= TKD_LREG_CTRL) &&
              ({8'h00, offset} <= TKD_LREG_EVENT_ENABLE)) ||
             (({8'h00, offset} >= TKD_LREG_CNT_OVERFLOW) &&
-             ({8'h00, offset} <= TKD_LREG_CNT_ERROR)) ||
+             ({8'h00, offset} <= TKD_LREG_CNT_EXPIRE)) ||
             (({8'h00, offset} >= TKD_LREG_RING_BASE_LO) &&
              ({8'h00, offset} <= TKD_LREG_RING_DOORBELL))) begin
           address_mapped = 1'b1;
