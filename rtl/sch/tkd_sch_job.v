@@ -101,8 +101,9 @@ module tkd_sch_job (
       job_abort <= 1'b0;
       drr_done <= 1'b0;
       if (drr_grant) begin
+        // the request behind a grant can be cancelled in the grant cycle
         job_pending <= 1'b1;
-        job_doomed <= 1'b0;
+        job_doomed <= lane_cancel[drr_lane];
         job_lane <= drr_lane;
         job_held <= lane_job[drr_lane*JOB_W+:JOB_W];
       end else if (job_handshake) begin
