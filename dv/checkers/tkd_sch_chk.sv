@@ -25,7 +25,10 @@ module tkd_sch_chk (
     input logic [  7:0] sch_cum_job,
     input logic         sch_cum_abort,
     input logic         cum_sch_valid,
-    input logic         sch_llr_close_valid
+    input logic         sch_llr_close_valid,
+    input logic [  2:0] sch_llr_close_lane,
+    input logic [  2:0] sch_cap_ana_lane,
+    input logic [  7:0] lane_close_expire
 );
 
   localparam logic [2:0] OP_RESTART = 3'd0;
@@ -182,6 +185,18 @@ module tkd_sch_chk (
     sch_cap_ana_start |-> (sch_cyc_job_valid && cyc_sch_job_ready))
   else $error("tkd_sch: capture stream started without the cyclic handshake");
 
+  // a job that lost its capture to a restart is cancelled and never starts the stream
+  a_ana_restart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (sch_cap_ana_start && sch_cap_cmd_valid && (sch_cap_cmd_op == OP_RESTART || sch_cap_cmd_op == OP_RESET))
+    |-> (sch_cap_cmd_lane != sch_cap_ana_lane))
+  else $error("tkd_sch: capture stream of lane %0d started with its RESTART or RESET", sch_cap_ana_lane);
+
+  a_ana_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sch_cap_ana_start |-> (sch_cyc_job[6:3] == cap_sch_epoch_flat[sch_cap_ana_lane*4+:4]))
+  else $error("tkd_sch: capture stream of lane %0d started for a job of another epoch", sch_cap_ana_lane);
+
   a_ana_abort :
   assert property (@(posedge clk) disable iff (!rst_n) sch_cap_ana_abort == sch_cyc_abort)
   else $error("tkd_sch: capture stream abort differs from the cyclic abort");
@@ -199,13 +214,14 @@ module tkd_sch_chk (
   assert property (@(posedge clk) disable iff (!rst_n) sch_cum_job_valid |-> !cum_running)
   else $error("tkd_sch: cumulant job offered while one runs");
 
-  // close token only in the first cycle of a lane reset, a reset level held across the end starts anew
+  // close token in the first cycle of a lane reset, a reset level held across the end starts anew, or for a
+  // lane whose drain expired
+  wire [7:0] close_lane_bit = 8'd1 << sch_llr_close_lane;
+
   a_close :
   assert property (@(posedge clk) disable iff (!rst_n)
-    sch_llr_close_valid |-> |(reg_sch_lane_reset & (~reset_seen | reset_ended)))
-  else $error("tkd_sch: close token without a lane reset starting");
-
-  wire chk_unused = ^{cap_sch_epoch_flat};
+    sch_llr_close_valid |-> |((reg_sch_lane_reset & (~reset_seen | reset_ended)) | (lane_close_expire & close_lane_bit)))
+  else $error("tkd_sch: close token without a lane reset starting or a drain expiring");
 
 endmodule
 
@@ -302,7 +318,10 @@ bind tkd_sch tkd_sch_chk u_tkd_sch_chk (
     .sch_cum_job(sch_cum_job),
     .sch_cum_abort(sch_cum_abort),
     .cum_sch_valid(cum_sch_valid),
-    .sch_llr_close_valid(sch_llr_close_valid)
+    .sch_llr_close_valid(sch_llr_close_valid),
+    .sch_llr_close_lane(sch_llr_close_lane),
+    .sch_cap_ana_lane(sch_cap_ana_lane),
+    .lane_close_expire(lane_close_expire)
 );
 
 bind tkd_sch_alloc tkd_sch_alloc_chk u_tkd_sch_alloc_chk (

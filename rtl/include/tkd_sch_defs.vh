@@ -38,7 +38,7 @@ localparam SCH_SPAN_MARGIN = 8;
 localparam SCH_FCODE_W = 3;
 localparam SCH_DATA_W = 32;
 localparam SCH_SNR_W = 16;
-localparam SCH_EVENT_W = 6;
+localparam SCH_EVENT_W = 7;
 localparam SCH_CLAIM_W = 4;
 localparam SCH_TREE_BANKS = 2;
 
@@ -83,6 +83,7 @@ localparam SCH_EV_CLASS = 2;
 localparam SCH_EV_RECLASS = 3;
 localparam SCH_EV_RETRY = 4;
 localparam SCH_EV_REFUSE = 5;
+localparam SCH_EV_EXPIRE = 6;
 
 // item costs in engine cycles
 localparam SCH_COST_W = 16;
@@ -97,7 +98,7 @@ localparam SCH_FAIL_W = 5;
 localparam SCH_RW_W = 17;
 
 // boundary lead in lane samples
-localparam [31:0] SCH_BURST_LEAD = 32'd2048;
+localparam [31:0] SCH_BURST_LEAD = 32'd64;
 localparam [31:0] SCH_RECLASS_GUARD = 32'd512;
 localparam [31:0] SCH_RESTART_LEAD = 32'd64;
 
@@ -114,6 +115,8 @@ localparam [2:0] SCH_NEXT_FAIL_END = 3'd4;
 // bounded waits, DRAIN and HALT in cycles, RING in refusals
 localparam SCH_DRAIN_LIMIT_W = 22;
 localparam SCH_RING_TRIES_W = 10;
+// wait for the record token after the close of an expired DRAIN, 2^(W-1) cycles
+localparam SCH_CLOSE_WAIT_W = 10;
 
 // calendar
 localparam SCH_SLOTS_W = 7;

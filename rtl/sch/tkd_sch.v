@@ -279,6 +279,8 @@ module tkd_sch (
 
   // lane views
   wire [L-1:0] lane_close;
+  wire [L-1:0] lane_close_expire;
+  wire [L-1:0] lane_close_grant;
   wire [L*SCH_EVENT_W-1:0] lane_events;
   wire [L-1:0] lane_claim_want;
   wire [L-1:0] lane_claim_grant;
@@ -411,6 +413,8 @@ module tkd_sch (
           .take(sch_reg_take[l]),
           .reset_done(sch_reg_reset_done[l]),
           .close_request(lane_close[l]),
+          .close_expire(lane_close_expire[l]),
+          .close_grant(lane_close_grant[l]),
           .events(lane_events[l*SCH_EVENT_W+:SCH_EVENT_W]),
           .claim_want(lane_claim_want[l]),
           .claim_grant(lane_claim_grant[l]),
@@ -514,7 +518,8 @@ module tkd_sch (
       );
 
       assign sch_reg_event[l*SCH_EVENT_W+:SCH_EVENT_W] = lane_events[l*SCH_EVENT_W+:SCH_EVENT_W]
-                                                         | {lane_alloc_refuse[l], {(SCH_EVENT_W - 1) {1'b0}}};
+                                                         | ({{(SCH_EVENT_W - 1) {1'b0}}, lane_alloc_refuse[l]}
+                                                            << SCH_EV_REFUSE);
     end
   endgenerate
 
@@ -560,15 +565,16 @@ module tkd_sch (
     end
   end
 
-  // close token of a lane reset
+  // close token of a lane reset, or of an expired drain in a cycle without one, lowest lane first
   integer u;
 
-  assign sch_llr_close_valid = |lane_close;
+  assign lane_close_grant = (|lane_close) ? {L{1'b0}} : (lane_close_expire & (~lane_close_expire + 1'b1));
+  assign sch_llr_close_valid = (|lane_close) || (|lane_close_expire);
 
   always @(*) begin
     sch_llr_close_lane = {TKD_LANE_W{1'b0}};
     for (u = L - 1; u >= 0; u = u - 1) begin
-      if (lane_close[u]) sch_llr_close_lane = u[TKD_LANE_W-1:0];
+      if (lane_close[u] || lane_close_grant[u]) sch_llr_close_lane = u[TKD_LANE_W-1:0];
     end
   end
 

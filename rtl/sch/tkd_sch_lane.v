@@ -28,6 +28,8 @@ module tkd_sch_lane (
     take,
     reset_done,
     close_request,
+    close_expire,
+    close_grant,
     events,
     claim_want,
     claim_grant,
@@ -167,6 +169,8 @@ module tkd_sch_lane (
   output wire take;
   output wire reset_done;
   output wire close_request;
+  output wire close_expire;
+  input wire close_grant;
   output wire [SCH_EVENT_W-1:0] events;
   output wire claim_want;
   input wire claim_grant;
@@ -553,7 +557,9 @@ module tkd_sch_lane (
       .reclass_guard(reclass_guard),
       .ovf_top(ovf_top),
       .ovf_bnd_valid(ovf_bnd_valid),
-      .ovf_bnd_index(ovf_bnd_index)
+      .ovf_bnd_index(ovf_bnd_index),
+      .close_req(close_expire),
+      .close_grant(close_grant)
   );
 
   // lane arithmetic and index placement

@@ -692,6 +692,7 @@ module tkd_sch_lane_ctl (
                       idx_fail_seq <= idx_start;
                       idx_confirm <= 1'b0;
                       events[SCH_EV_RETRY] <= 1'b1;
+                      events[SCH_EV_EXPIRE] <= 1'b1;
                       step <= ST_BACKOFF;
                     end else begin
                       ring_refusals <= ring_refusals + 1'b1;

@@ -84,7 +84,9 @@ module tkd_sch_lane_run (
     reclass_guard,
     ovf_top,
     ovf_bnd_valid,
-    ovf_bnd_index
+    ovf_bnd_index,
+    close_req,
+    close_grant
 );
 
   `include "tkd_defs.vh"
@@ -99,7 +101,6 @@ module tkd_sch_lane_run (
   localparam [3:0] RS_IDLE = 4'd0;
   localparam [3:0] RS_ANCHOR = 4'd1;
   localparam [3:0] RS_ACQ_BLOCK = 4'd2;
-  localparam [3:0] RS_ACQ_BND = 4'd3;
   localparam [3:0] RS_ACQ_DEMOD = 4'd4;
   localparam [3:0] RS_ACQUIRE = 4'd5;
   localparam [3:0] RS_DECIDE = 4'd6;
@@ -205,6 +206,8 @@ module tkd_sch_lane_run (
   output reg [S-1:0] ovf_top;
   output reg ovf_bnd_valid;
   output reg [S-1:0] ovf_bnd_index;
+  output reg close_req;
+  input wire close_grant;
 
   reg [3:0] step;
   reg [1:0] cmd_step;
@@ -213,6 +216,9 @@ module tkd_sch_lane_run (
   reg drained;
   reg retune_due;
   reg error_due;
+  reg stop_seen;
+  reg stop_late;
+  reg [S-1:0] stop_index;
   reg [TKD_CAP_KIND_W-1:0] bnd_out_kind;
   reg [S-1:0] bnd_out_index;
   reg [2:0] owed;
@@ -231,7 +237,14 @@ module tkd_sch_lane_run (
   reg ovf_check;
   reg ovf_recorded;
   reg ovf_acq;
+  reg ovf_held;
+  reg ovf_second;
+  reg [S-1:0] ovf_held_first;
+  reg [S-1:0] ovf_held_count;
+  reg ovf_held_acq;
   reg [SCH_DRAIN_LIMIT_W-1:0] drain_count;
+  reg close_token;
+  reg [SCH_CLOSE_WAIT_W-1:0] close_count;
 
   // decision results of this lane and demodulator epoch
   wire cum_mine;
@@ -244,11 +257,22 @@ module tkd_sch_lane_run (
   // events that the attempt control acts on in the same cycle
   wire retune_now = pending_seen && reg_retune;
   wire stop_due = retune_due || error_due || retune_now;
+
+  // the end boundary of a stop goes after the sample the writer was at when the stop was seen, unless a
+  // boundary at or beyond it locked first or tkd_cap refused it, then after the writer's sample at the send
+  wire [S-1:0] stop_ahead = stop_index - bnd_out_index;
+  wire stop_passed = stop_ahead[S-1] || (stop_ahead == {S{1'b0}});
+  wire [S-1:0] end_index = (stop_late || !stop_seen) ? cap_wr_seq + 1'b1 : stop_index;
+
+  // block end boundaries go out when the writer is near, so that no boundary of the lane is pending far
+  // ahead of the writer when a stop comes
+  wire [S-1:0] to_block_end = block_end - cap_wr_seq;
+  wire block_end_due = to_block_end[S-1] || (to_block_end <= SCH_BURST_LEAD);
   wire drain_expired = &drain_count;
   wire in_case = !reset_start;
 
   wire anchor_fail = in_case && (step == RS_ANCHOR) && pulse_overflow;
-  wire acq_refused = in_case && ((step == RS_ACQ_BLOCK) || (step == RS_ACQ_BND)) && (cmd_step == CS_WAIT)
+  wire acq_refused = in_case && (step == RS_ACQ_BLOCK) && (cmd_step == CS_WAIT)
                      && ans_valid && !ans_accept;
   wire acq_overflow = in_case && (step == RS_ACQUIRE) && pulse_overflow;
   wire reclass_overflow = in_case && (step == RS_RECLASS) && pulse_overflow;
@@ -259,7 +283,8 @@ module tkd_sch_lane_run (
   wire decide_fail = decide_result && (cum_status != TKD_CMS_OK);
   wire run_paused_overflow = in_case && (step == RS_RUN) && pulse_overflow && resume_due;
   wire run_overflow = in_case && (step == RS_RUN) && pulse_overflow && !resume_due;
-  wire run_end_lock = in_case && (step == RS_RUN) && !pulse_overflow && pulse_boundary && bnd_out
+  wire run_end_lock = in_case && ((step == RS_RUN) || (step == RS_RECLASS) || (step == RS_ACQUIRE))
+                      && !pulse_overflow && pulse_boundary && bnd_out
                       && (bnd_out_kind == TKD_CAP_KIND_END);
   wire drain_exit = in_case && (step == RS_DRAIN) && !(ovf_open && (pulse_boundary || drained)) && !drain_expired
                     && drained && !ovf_open && (owed == 3'd0) && !llr_record_seen;
@@ -267,7 +292,8 @@ module tkd_sch_lane_run (
   wire expire_reset = in_case && (step == RS_EXPIRE) && (cmd_step != CS_IDLE) && cmd_ack;
   wire halt_send = in_case && (step == RS_HALT) && (cmd_step == CS_IDLE) && !drain_expired && (owed == 3'd0)
                    && !llr_record_seen;
-  wire expire_send = in_case && (step == RS_EXPIRE) && (cmd_step == CS_IDLE);
+  wire expire_ready = !close_req && (close_token || close_count[SCH_CLOSE_WAIT_W-1]);
+  wire expire_send = in_case && (step == RS_EXPIRE) && (cmd_step == CS_IDLE) && expire_ready;
 
   assign active = step != RS_IDLE;
   assign done = anchor_fail || acq_refused || drain_exit || expire_reset;
@@ -298,7 +324,7 @@ module tkd_sch_lane_run (
   always @(*) begin
     case (step)
       RS_ANCHOR: code = SCH_ADMIT;
-      RS_ACQ_BLOCK, RS_ACQ_BND, RS_ACQ_DEMOD, RS_ACQUIRE: code = SCH_ACQUIRE;
+      RS_ACQ_BLOCK, RS_ACQ_DEMOD, RS_ACQUIRE: code = SCH_ACQUIRE;
       RS_DECIDE: code = SCH_DECIDE;
       RS_RUN: code = SCH_RUN;
       RS_RECLASS: code = SCH_RECLASS;
@@ -349,12 +375,46 @@ module tkd_sch_lane_run (
     end
   endtask
 
+  // end boundary of a stop
+  task send_end;
+    begin
+      bnd_out_kind <= TKD_CAP_KIND_END;
+      bnd_out_index <= end_index;
+      bnd_after <= end_index + 1'b1;
+      send_cmd(TKD_CAP_OP_BND, end_index, TKD_CAP_KIND_END);
+    end
+  endtask
+
+  // pause at the block end
+  task send_block_end;
+    begin
+      bnd_out_kind <= TKD_CAP_KIND_PAUSE;
+      bnd_out_index <= block_end;
+      bnd_after <= block_end + 1'b1;
+      send_cmd(TKD_CAP_OP_BND, block_end, TKD_CAP_KIND_PAUSE);
+    end
+  endtask
+
+  // an expired wait closes the burst in tkd_llr when a record token is owed, so that tkd_dma can join the
+  // fields it holds, and waits a while for that token before tkd_cap is reset
+  task expire_start;
+    begin
+      close_req <= owed != 3'd0;
+      close_token <= owed == 3'd0;
+      close_count <= {SCH_CLOSE_WAIT_W{1'b0}};
+      step <= RS_EXPIRE;
+      cmd_step <= CS_IDLE;
+    end
+  endtask
+
   // end of the demodulated stream, the attempt control moves the current epoch on
   task start_drain;
     input [1:0] next;
     begin
       reclass_wait <= 1'b0;
       resume_due <= 1'b0;
+      stop_seen <= 1'b0;
+      stop_late <= 1'b0;
       after_stop <= next;
       cum_req <= 1'b0;
       cum_cancel <= 1'b1;
@@ -373,6 +433,8 @@ module tkd_sch_lane_run (
       ovf_open <= 1'b1;
       ovf_check <= 1'b1;
       ovf_recorded <= 1'b0;
+      ovf_held <= 1'b0;
+      ovf_second <= 1'b0;
       ovf_acq <= acq;
       ovf_bnd_valid <= bnd_out;
       ovf_bnd_index <= bnd_out_index;
@@ -416,6 +478,9 @@ module tkd_sch_lane_run (
       drained <= 1'b0;
       retune_due <= 1'b0;
       error_due <= 1'b0;
+      stop_seen <= 1'b0;
+      stop_late <= 1'b0;
+      stop_index <= {S{1'b0}};
       bnd_out <= 1'b0;
       bnd_out_kind <= TKD_CAP_KIND_COMMIT;
       bnd_out_index <= {S{1'b0}};
@@ -439,10 +504,18 @@ module tkd_sch_lane_run (
       ovf_check <= 1'b0;
       ovf_recorded <= 1'b0;
       ovf_acq <= 1'b0;
+      ovf_held <= 1'b0;
+      ovf_second <= 1'b0;
+      ovf_held_first <= {S{1'b0}};
+      ovf_held_count <= {S{1'b0}};
+      ovf_held_acq <= 1'b0;
       ovf_bnd_valid <= 1'b0;
       ovf_bnd_index <= {S{1'b0}};
       ovf_top <= {S{1'b0}};
       drain_count <= {SCH_DRAIN_LIMIT_W{1'b0}};
+      close_req <= 1'b0;
+      close_token <= 1'b0;
+      close_count <= {SCH_CLOSE_WAIT_W{1'b0}};
     end else begin
       events <= {SCH_EVENT_W{1'b0}};
       cum_cancel <= 1'b0;
@@ -453,6 +526,9 @@ module tkd_sch_lane_run (
       end
       if (rec_req && rec_ack) begin
         rec_req <= 1'b0;
+      end
+      if (close_grant) begin
+        close_req <= 1'b0;
       end
       if (cum_grant) begin
         cum_req <= 1'b0;
@@ -487,6 +563,13 @@ module tkd_sch_lane_run (
       if (pulse_boundary && bnd_out) begin
         bnd_out <= 1'b0;
         if (retune_now) retune_due <= 1'b1;
+        if (stop_seen && stop_passed) stop_late <= 1'b1;
+      end
+
+      // stop point of a retune or an AXI error
+      if (stop_due && !stop_seen && demod_on) begin
+        stop_seen <= 1'b1;
+        stop_index <= cap_wr_seq + 1'b1;
       end
 
       // settings cleared by the attempt control
@@ -520,6 +603,9 @@ module tkd_sch_lane_run (
         demod_on <= 1'b0;
         retune_due <= 1'b0;
         error_due <= 1'b0;
+        stop_seen <= 1'b0;
+        stop_late <= 1'b0;
+        close_req <= 1'b0;
         ovf_open <= 1'b0;
       end else begin
         case (step)
@@ -527,6 +613,8 @@ module tkd_sch_lane_run (
             if (go) begin
               drained <= 1'b0;
               demod_on <= 1'b0;
+              stop_seen <= 1'b0;
+              stop_late <= 1'b0;
               owed <= 3'd0;
               acq_burst <= 1'b1;
               first_lock <= 1'b1;
@@ -556,28 +644,6 @@ module tkd_sch_lane_run (
                 if (ans_valid) begin
                   cmd_step <= CS_IDLE;
                   if (ans_accept) begin
-                    step <= RS_ACQ_BND;
-                  end else begin
-                    tree_held <= 1'b0;
-                    step <= RS_IDLE;
-                  end
-                end
-              end
-            endcase
-          end
-
-          RS_ACQ_BND: begin
-            case (cmd_step)
-              CS_IDLE: send_cmd(TKD_CAP_OP_BND, block_end, TKD_CAP_KIND_PAUSE);
-              CS_SEND: if (cmd_ack) cmd_step <= CS_WAIT;
-              default: begin
-                if (ans_valid) begin
-                  cmd_step <= CS_IDLE;
-                  if (ans_accept) begin
-                    bnd_out <= 1'b1;
-                    bnd_out_kind <= TKD_CAP_KIND_PAUSE;
-                    bnd_out_index <= block_end;
-                    bnd_after <= block_end + 1'b1;
                     step <= RS_ACQ_DEMOD;
                   end else begin
                     tree_held <= 1'b0;
@@ -603,10 +669,32 @@ module tkd_sch_lane_run (
           end
 
           RS_ACQUIRE: begin
+            if ((cmd_step == CS_SEND) && cmd_ack) begin
+              cmd_step <= CS_WAIT;
+            end
+            if ((cmd_step == CS_WAIT) && ans_valid) begin
+              // a refused block end ends the burst like an AXI error
+              cmd_step <= CS_IDLE;
+              if (ans_accept) bnd_out <= 1'b1;
+              else if (bnd_out_kind == TKD_CAP_KIND_PAUSE) error_due <= 1'b1;
+              else stop_late <= 1'b1;
+            end
             if (pulse_overflow) begin
               start_overflow(acq_burst);
+            end else if (run_end_lock) begin
+              build_record(burst_first, bnd_out_index - burst_first, 1'b1, acq_burst, 1'b0, error_due);
+              retune_due <= 1'b0;
+              error_due <= 1'b0;
+              start_drain(error_due ? AFTER_FAIL :
+                          (retune_now ? (pend_enable ? AFTER_TUNE : AFTER_OFF) : (act_enable ? AFTER_TUNE : AFTER_OFF)));
             end else if (pulse_boundary && bnd_out) begin
               step <= RS_DECIDE;
+            end else if ((cmd_step == CS_IDLE) && !cmd_req && !bnd_out) begin
+              if (stop_due) begin
+                send_end;
+              end else if (block_end_due) begin
+                send_block_end;
+              end
             end
           end
 
@@ -618,21 +706,26 @@ module tkd_sch_lane_run (
               cmd_step <= CS_IDLE;
               if (!block_placed) begin
                 block_placed <= ans_accept;
+                if (!ans_accept) begin
+                  tree_held <= 1'b0;
+                  step <= RS_RUN;
+                end
               end else if (ans_accept) begin
                 bnd_out <= 1'b1;
-                bnd_out_kind <= TKD_CAP_KIND_PAUSE;
-                bnd_out_index <= block_end;
-                bnd_after <= block_end + 1'b1;
-              end else begin
+              end else if (bnd_out_kind == TKD_CAP_KIND_PAUSE) begin
                 error_due <= 1'b1;
-              end
-              if (!ans_accept) begin
-                tree_held <= 1'b0;
-                step <= RS_RUN;
+              end else begin
+                stop_late <= 1'b1;
               end
             end
             if (pulse_overflow) begin
               start_overflow(1'b0);
+            end else if (run_end_lock) begin
+              build_record(burst_first, bnd_out_index - burst_first, 1'b1, 1'b0, 1'b0, error_due);
+              retune_due <= 1'b0;
+              error_due <= 1'b0;
+              start_drain(error_due ? AFTER_FAIL :
+                          (retune_now ? (pend_enable ? AFTER_TUNE : AFTER_OFF) : (act_enable ? AFTER_TUNE : AFTER_OFF)));
             end else if (pulse_boundary && bnd_out) begin
               if (bnd_out_kind == TKD_CAP_KIND_PAUSE) begin
                 step <= RS_DECIDE;
@@ -642,7 +735,11 @@ module tkd_sch_lane_run (
               end
             end else if ((cmd_step == CS_IDLE) && !cmd_req && block_placed && !bnd_out) begin
               // the block end follows a boundary that was still pending
-              send_cmd(TKD_CAP_OP_BND, block_end, TKD_CAP_KIND_PAUSE);
+              if (stop_due) begin
+                send_end;
+              end else if (block_end_due) begin
+                send_block_end;
+              end
             end
           end
 
@@ -695,6 +792,7 @@ module tkd_sch_lane_run (
             if ((cmd_step == CS_WAIT) && ans_valid) begin
               cmd_step <= CS_IDLE;
               if (ans_accept) bnd_out <= 1'b1;
+              else if (bnd_out_kind == TKD_CAP_KIND_END) stop_late <= 1'b1;
             end
             if (run_paused_overflow) begin
               // a lane still paused at the block end has no token for this burst
@@ -720,10 +818,7 @@ module tkd_sch_lane_run (
                 send_cmd(TKD_CAP_OP_RESUME, block_end, TKD_CAP_KIND_COMMIT);
               end
             end else if (!bnd_out && stop_due) begin
-              bnd_out_kind <= TKD_CAP_KIND_END;
-              bnd_out_index <= cap_wr_seq + 1'b1;
-              bnd_after <= cap_wr_seq + 1'b1 + 1'b1;
-              send_cmd(TKD_CAP_OP_BND, cap_wr_seq + 1'b1, TKD_CAP_KIND_END);
+              send_end;
             end else if (reclass_wait && idx_ready && !stop_due && !(bnd_out && (bnd_out_kind == TKD_CAP_KIND_END))) begin
               // reclassification block after the guard and after a pending boundary
               block_start <= reclass_start;
@@ -748,21 +843,42 @@ module tkd_sch_lane_run (
               ovf_check <= 1'b0;
               if (ovf_beyond[S-1]) ovf_bnd_valid <= 1'b0;
             end
-            if (ovf_open && pulse_boundary) begin
-              // a pending commit boundary already read is locked first, wr_top follows
-              build_record(burst_first, ovf_end - burst_first, 1'b1, ovf_acq, 1'b0, 1'b1);
+            if (ovf_open && pulse_boundary && ovf_held) begin
+              // a second lock, so the first was a commit boundary that tkd_cap had read, and its burst ended
+              // normally; the burst from it to wr_top follows
+              build_record(ovf_held_first, ovf_held_count, 1'b1, ovf_held_acq, 1'b0, 1'b0);
+              ovf_held <= 1'b0;
+              ovf_second <= 1'b1;
+            end else if (ovf_open && pulse_boundary && ovf_bnd_valid) begin
+              // the pending boundary is the end unless a second lock follows, decided at the drain
+              ovf_held <= 1'b1;
+              ovf_held_first <= burst_first;
+              ovf_held_count <= ovf_end - burst_first;
+              ovf_held_acq <= ovf_acq;
               burst_first <= ovf_end;
               ovf_acq <= 1'b0;
               ovf_recorded <= 1'b1;
               ovf_bnd_valid <= 1'b0;
-              if (!ovf_bnd_valid) ovf_open <= 1'b0;
+            end else if (ovf_open && pulse_boundary) begin
+              build_record(burst_first, ovf_end - burst_first, 1'b1, ovf_acq, 1'b0, 1'b1);
+              burst_first <= ovf_end;
+              ovf_acq <= 1'b0;
+              ovf_recorded <= 1'b1;
+              ovf_open <= 1'b0;
+            end else if (ovf_open && ovf_second) begin
+              if (!rec_req) begin
+                build_record(burst_first, ovf_top - burst_first, 1'b1, ovf_acq, 1'b0, 1'b1);
+                ovf_second <= 1'b0;
+                ovf_open <= 1'b0;
+              end
             end else if (ovf_open && drained) begin
-              if (!ovf_recorded) build_record(burst_first, {S{1'b0}}, 1'b0, ovf_acq, 1'b0, 1'b1);
+              if (ovf_held) build_record(ovf_held_first, ovf_held_count, 1'b1, ovf_held_acq, 1'b0, 1'b1);
+              else if (!ovf_recorded) build_record(burst_first, {S{1'b0}}, 1'b0, ovf_acq, 1'b0, 1'b1);
+              ovf_held <= 1'b0;
               ovf_open <= 1'b0;
             end else if (drain_expired) begin
               ovf_open <= 1'b0;
-              step <= RS_EXPIRE;
-              cmd_step <= CS_IDLE;
+              expire_start;
             end else if (drain_exit) begin
               burst <= {TKD_BURST_W{1'b0}};
               demod_on <= 1'b0;
@@ -776,7 +892,7 @@ module tkd_sch_lane_run (
             case (cmd_step)
               CS_IDLE: begin
                 if (drain_expired) begin
-                  step <= RS_EXPIRE;
+                  expire_start;
                 end else if (halt_send) begin
                   drained <= 1'b0;
                   send_cmd(TKD_CAP_OP_RESET, capture_start, TKD_CAP_KIND_END);
@@ -794,8 +910,10 @@ module tkd_sch_lane_run (
 
           RS_EXPIRE: begin
             // no token or drain in time, tkd_cap is reset and the lane goes on as after the drain
+            if (llr_record_seen) close_token <= 1'b1;
+            if (!close_req && !close_count[SCH_CLOSE_WAIT_W-1]) close_count <= close_count + 1'b1;
             case (cmd_step)
-              CS_IDLE: send_cmd(TKD_CAP_OP_RESET, capture_start, TKD_CAP_KIND_END);
+              CS_IDLE: if (expire_ready) send_cmd(TKD_CAP_OP_RESET, capture_start, TKD_CAP_KIND_END);
               default: begin
                 if (cmd_ack) begin
                   cmd_step <= CS_IDLE;
@@ -804,6 +922,7 @@ module tkd_sch_lane_run (
                   demod_on <= 1'b0;
                   drained <= 1'b0;
                   events[SCH_EV_RETRY] <= 1'b1;
+                  events[SCH_EV_EXPIRE] <= 1'b1;
                   step <= RS_IDLE;
                 end
               end

@@ -35,6 +35,9 @@ inline uint32_t decimation(unsigned dcode) { return 4u << dcode; }
 unsigned slots_needed(unsigned dcode);
 inline uint32_t capture_length(unsigned clen) { return 2048u << clen; }
 
+// a maximum burst or block end boundary b is sent when the writer reaches b - kBurstLead
+constexpr uint32_t kBurstLead = 64;
+
 // sample index arithmetic
 uint32_t retry_weight(unsigned weight);
 uint32_t anchor_distance(unsigned clen, unsigned dcode, uint32_t cyc_budget, uint32_t spacing);

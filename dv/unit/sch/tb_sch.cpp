@@ -5,6 +5,7 @@
 #include <map>
 
 #include "tb_sch_bench.h"
+#include "tb_sch_lane.h"
 #include "tb_sch_rate.h"
 
 using namespace tb_sch;
@@ -88,7 +89,8 @@ void check_acquisition(Bench& b, int lane, const Bank& bank, const CycAnswer& cy
     const CapCommand* demod = find_command(b, lane, kOpDemod, command_from);
     r.check(block && bnd && demod, "BLOCK, BND and DEMOD sent");
     if (block && bnd && demod) {
-        r.check(block->cycle < bnd->cycle && bnd->cycle < demod->cycle, "BLOCK, BND, DEMOD in order");
+        r.check(block->cycle < demod->cycle && demod->cycle < bnd->cycle, "BLOCK, DEMOD, BND in order");
+        r.check(bnd->wr_at + model::kBurstLead >= bnd->index, "block end sent no earlier than e - 64");
         r.check(block->index == start, "acquisition block start s = a + (SETTLE x recip) >> 13");
         if (block->index != start) std::printf("  block start %u expected %u\n", block->index, start);
         r.check(bnd->index == end, "block end e = s + (N x recip) >> 13");
@@ -831,7 +833,7 @@ int test_max_burst(uint64_t seed, int argc, char** argv) {
     for (size_t i = 1; i < bnds.size(); ++i) {
         r.check(bnds[i]->kind == kKindCommit && bnds[i]->index == previous + 2048, "commit boundary b + LENGTH x 1024");
         if (bnds[i]->index != previous + 2048) std::printf("  boundary %zu at %u expected %u\n", i, bnds[i]->index, previous + 2048);
-        r.check(bnds[i]->wr_at + 2048 >= bnds[i]->index, "boundary sent no earlier than b - 2048");
+        r.check(bnds[i]->wr_at + model::kBurstLead >= bnds[i]->index, "boundary sent no earlier than b - 64");
         previous = bnds[i]->index;
     }
     std::vector<model::Record> seen;
@@ -1489,15 +1491,28 @@ int test_drain_expire(uint64_t seed, int argc, char** argv) {
     b.run(limit - 200);
     r.check(b.state(3) == kDrain && b.llr_epoch(3) == old_epoch, "lane waits in DRAIN up to the bound");
     r.check(b.retry_events.size() == retries, "no event before the bound");
+    const size_t expiries = b.expire_events.size();
+    const size_t closes = b.closes.size();
     b.wait_for([&] { return b.retry_events.size() > retries; }, 1000, "failed attempt event at the bound");
     if (b.retry_events.size() > retries) {
+        // the close token of the owed record goes out at the bound, its token comes back before the reset
         const uint64_t at = b.retry_events[retries].first;
         r.check(b.retry_events[retries].second == 3, "event of lane 3");
-        r.check(at >= entered + limit - 1 && at <= entered + limit + 16, "event 2^22 cycles after DRAIN");
+        r.check(at >= entered + limit - 1 && at <= entered + limit + 64, "event 2^22 cycles after DRAIN");
         std::printf("  event %llu cycles after DRAIN\n", (unsigned long long)(at - entered));
+        r.check(b.expire_events.size() == expiries + 1 && b.expire_events.back().first == at &&
+                    b.expire_events.back().second == 3,
+                "expiry event with the failed attempt");
     }
+    r.check(b.closes.size() == closes + 1 && b.closes.back().second == 3 &&
+                b.closes.back().first + 8 >= entered + limit,
+            "close token of the lane at the bound");
+    if (!b.closes.empty())
+        std::printf("  %zu close tokens, the last for lane %u %llu cycles after DRAIN\n", b.closes.size() - closes,
+                    b.closes.back().second, (unsigned long long)(b.closes.back().first - entered));
     const CapCommand* reset = find_command(b, 3, kOpReset, mark);
     r.check(reset != nullptr, "tkd_cap lane reset at the bound");
+    r.check(reset && !b.closes.empty() && reset->cycle > b.closes.back().first, "close token before the lane reset");
     const unsigned new_epoch = b.llr_epoch(3);
     r.check(new_epoch != old_epoch, "demodulator epoch moves on");
     r.check(reset && reset->epoch == new_epoch, "RESET carries the new epoch");
@@ -1507,7 +1522,7 @@ int test_drain_expire(uint64_t seed, int argc, char** argv) {
     r.check(restart && restart->epoch == new_epoch, "retry in the new epoch");
     b.wait_for([&] { return b.state(3) == kRun; }, 300000, "lane 3 back in RUN");
     r.check(b.calendar_total() == model::slots_needed(0), "slots held once after the retry");
-    return finish(b, 12);
+    return finish(b, 15);
 }
 
 // a paused lane whose block end token never comes leaves the wait for RESET at the bound
@@ -1539,8 +1554,10 @@ int test_halt_expire(uint64_t seed, int argc, char** argv) {
     b.wait_for([&] { return b.retry_events.size() > retries; }, 1000, "failed attempt event at the bound");
     if (b.retry_events.size() > retries) {
         const uint64_t at = b.retry_events[retries].first;
-        r.check(at >= entered + limit - 2 && at <= entered + limit + 16, "event 2^22 cycles after the wait began");
+        r.check(at >= entered + limit - 2 && at <= entered + limit + 64, "event 2^22 cycles after the wait began");
         std::printf("  event %llu cycles after the wait began\n", (unsigned long long)(at - entered));
+        r.check(!b.expire_events.empty() && b.expire_events.back().first == at && b.expire_events.back().second == 6,
+                "expiry event with the failed attempt");
     }
     const CapCommand* reset = find_command(b, 6, kOpReset, mark);
     const unsigned new_epoch = b.llr_epoch(6);
@@ -1550,7 +1567,7 @@ int test_halt_expire(uint64_t seed, int argc, char** argv) {
     b.wait_for([&] { return find_command(b, 6, kOpRestart, mark) != nullptr; }, 300000, "RESTART after the bound");
     const CapCommand* restart = find_command(b, 6, kOpRestart, mark);
     r.check(restart && restart->epoch == new_epoch, "retry in the new epoch");
-    return finish(b, 9);
+    return finish(b, 10);
 }
 
 // a ring that tkd_cap keeps refusing ends the attempt after 1,024 refusals
@@ -1570,6 +1587,10 @@ int test_ring_expire(uint64_t seed, int argc, char** argv) {
     r.check(refused == model::kRingTries, "1,024 refusals before the event");
     if (refused != model::kRingTries) std::printf("  %zu refusals before the event\n", refused);
     r.check(b.status_epoch(2) != b.ddc_epoch(2), "new epoch after the event");
+    r.check(!b.expire_events.empty() && b.expire_events.front().first == event_at &&
+                b.expire_events.front().second == 2,
+            "expiry event with the failed attempt");
+    r.check(b.closes.empty(), "no close token for a refused ring");
     const size_t mark = b.commands.size();
     b.wait_for([&] { return find_command(b, 2, kOpRing, mark) != nullptr; }, 20000, "RING sent again");
     r.check(find_command(b, 2, kOpRestart) == nullptr, "no capture without a ring");
@@ -1582,7 +1603,7 @@ int test_ring_expire(uint64_t seed, int argc, char** argv) {
     const CapCommand* restart = find_command(b, 2, kOpRestart);
     r.check(restart && restart->epoch == b.ddc_epoch(2) && restart->tune_epoch == b.ddc_epoch(2),
             "capture in the epoch of the retune");
-    return finish(b, 8);
+    return finish(b, 10);
 }
 
 // model arithmetic against hand-worked values
@@ -1701,6 +1722,12 @@ int main(int argc, char** argv) {
     tests["sch_merged_carriers"] = [&]() { return test_merged_carriers(seed, argc, argv); };
     tests["sch_claim_near"] = [&]() { return test_claim_near(seed, argc, argv); };
     tests["sch_retry_period_bits"] = [&]() { return test_retry_period_bits(seed, argc, argv); };
+    tests["sch_retune_run"] = [&]() { return test_retune_run(seed, argc, argv); };
+    tests["sch_retune_reclass"] = [&]() { return test_retune_reclass(seed, argc, argv); };
+    tests["sch_retune_decide"] = [&]() { return test_retune_decide(seed, argc, argv); };
+    tests["sch_retune_acquire"] = [&]() { return test_retune_acquire(seed, argc, argv); };
+    tests["sch_cancel_grant"] = [&]() { return test_cancel_grant(seed, argc, argv); };
+    tests["sch_overflow_read_boundary"] = [&]() { return test_overflow_read_boundary(seed, argc, argv); };
 
     auto found = tests.find(test);
     if (found == tests.end()) {

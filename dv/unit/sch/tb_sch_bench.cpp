@@ -79,6 +79,7 @@ void Bench::reset_standins() {
     cum_results.clear();
     cum_block_done.clear();
     llr_records.clear();
+    delayed_boundaries.clear();
     llr_requests.clear();
     recip_pipe.clear();
     calendar.fill(-1);
@@ -427,8 +428,9 @@ void Bench::cap_reader() {
     if (c.blk_pending && seq == c.blk) c.blk_pending = false;
     if (c.bnd_pending && seq + 1 == c.bnd) {
         c.bnd_pending = false;
-        next_boundary[lane] = true;
-        if (!drop_tokens[lane]) llr_records.push_back({cycle_ + 20, unsigned(lane), c.epoch, 0});
+        if (pop_delay[lane]) delayed_boundaries.push_back({cycle_ + pop_delay[lane], unsigned(lane), c.epoch, 0});
+        else next_boundary[lane] = true;
+        if (!drop_tokens[lane]) llr_records.push_back({cycle_ + 20 + pop_delay[lane], unsigned(lane), c.epoch, 0});
         if (c.bnd_kind == kKindPause) {
             c.paused = true;
             cum_block_done.push_back({cycle_ + 10, unsigned(lane), c.epoch, 0});
@@ -436,7 +438,7 @@ void Bench::cap_reader() {
             end_read[lane] = seq + 1;
             c.read_stopped = true;
             c.phase = kPhaseStop;
-            c.drain_countdown = 3;
+            c.drain_countdown = 3 + int(pop_delay[lane]);
         }
     }
 }
@@ -448,6 +450,11 @@ void Bench::observe() {
     next_overflow.fill(false);
     next_drained.fill(false);
     next_cmd_done = next_cmd_accept = false;
+    while (!delayed_boundaries.empty() && delayed_boundaries.front().due <= cycle_) {
+        const Delayed d = delayed_boundaries.front();
+        delayed_boundaries.pop_front();
+        if (cap[d.lane].epoch == d.epoch) next_boundary[d.lane] = true;
+    }
 
     if (hold_reset_) {
         reset_standins();
@@ -488,6 +495,7 @@ void Bench::observe() {
     // cyclic unit
     if (ana_busy && cycle_ >= ana_until) ana_busy = false;
     if (t.sch_cap_ana_start) {
+        ana_starts.emplace_back(cycle_, unsigned(t.sch_cap_ana_lane), unsigned(field_of(t.sch_cyc_job, 3, 4)));
         ana_busy = true;
         ana_lane = t.sch_cap_ana_lane;
         ana_until = cycle_ + tkd_sch::capture_length(cap[ana_lane].clen);
@@ -578,9 +586,10 @@ void Bench::observe() {
     }
     if (t.sch_tim_cal_we) calendar[t.sch_tim_cal_slot] = t.sch_tim_cal_valid ? int(t.sch_tim_cal_lane) : -1;
     for (int l = 0; l < kLanes; ++l) {
-        if (field_of(t.sch_reg_event, 6 * l + 5, 1)) ++refusals[l];
-        if (field_of(t.sch_reg_event, 6 * l + 4, 1)) retry_events.emplace_back(cycle_, unsigned(l));
-        if (field_of(t.sch_reg_event, 6 * l + 1, 1)) restart_events.emplace_back(cycle_, unsigned(l));
+        if (field_of(t.sch_reg_event, kEventWidth * l + 5, 1)) ++refusals[l];
+        if (field_of(t.sch_reg_event, kEventWidth * l + 4, 1)) retry_events.emplace_back(cycle_, unsigned(l));
+        if (field_of(t.sch_reg_event, kEventWidth * l + 1, 1)) restart_events.emplace_back(cycle_, unsigned(l));
+        if (field_of(t.sch_reg_event, kEventWidth * l + 6, 1)) expire_events.emplace_back(cycle_, unsigned(l));
         if (field_of(t.sch_reg_take, l, 1)) {
             if (pending_valid[l]) active[l] = pending[l];
             pending_valid[l] = false;

@@ -19,6 +19,8 @@ using tkd_sch::kLanes;
 enum State { kOff = 0, kTune, kCapture, kAnalyse, kAdmit, kAcquire, kDecide, kRun, kReclass, kBackoff, kDrain, kReset };
 enum CapOp { kOpRestart = 0, kOpDemod, kOpBnd, kOpBlock, kOpResume, kOpEnd, kOpReset, kOpRing };
 enum CapKind { kKindCommit = 0, kKindPause, kKindEnd };
+// sch_reg_event bits per lane, bit 6 an expired DRAIN or RING wait
+constexpr int kEventWidth = 7;
 enum CapPhase { kPhaseIdle, kPhaseCapture, kPhaseSkip, kPhaseRun, kPhaseStop, kPhaseReset };
 
 struct Config {
@@ -209,9 +211,14 @@ public:
     std::vector<OverflowEnd> overflow_ends;
     std::array<bool, kLanes> stall_reader{};
     std::array<bool, kLanes> drop_tokens{};
+    // cycles from the read of a flagged sample to its pop, as samples wait in the prefetch FIFO
+    std::array<uint32_t, kLanes> pop_delay{};
+    // capture stream starts: cycle, lane and epoch of the job
+    std::vector<std::tuple<uint64_t, unsigned, unsigned>> ana_starts;
     std::array<uint32_t, kLanes> end_read{};
     std::vector<std::pair<uint64_t, unsigned>> retry_events;
     std::vector<std::pair<uint64_t, unsigned>> restart_events;
+    std::vector<std::pair<uint64_t, unsigned>> expire_events;
     std::vector<uint64_t> cyc_aborts;
     std::vector<std::pair<uint64_t, unsigned>> locks;
     std::vector<uint64_t> cum_aborts;
@@ -291,6 +298,7 @@ private:
     std::deque<Delayed> cum_block_done;
     std::deque<std::pair<uint64_t, uint64_t>> cum_results;
     std::deque<Delayed> llr_records;
+    std::deque<Delayed> delayed_boundaries;
     std::deque<std::pair<uint64_t, uint64_t>> llr_requests;
     std::deque<std::tuple<uint64_t, unsigned, uint32_t>> recip_pipe;
 };

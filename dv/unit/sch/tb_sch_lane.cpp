@@ -1,0 +1,342 @@
+#include "tb_sch_lane.h"
+
+#include <cstdio>
+#include <vector>
+
+#include "tb_sch_bench.h"
+
+namespace tb_sch {
+
+namespace {
+
+namespace model = tkd_sch;
+
+Bank lane_bank(int lane, uint32_t bandwidth) {
+    Bank bank;
+    bank.enable = true;
+    bank.centre = 0x01000000u * unsigned(lane + 1) + 0x5678;
+    bank.bandwidth = bandwidth;
+    bank.base = unsigned(4 * lane);
+    bank.quota = 4;
+    return bank;
+}
+
+int finish(Bench& b, long min_checks) {
+    if (b.protocol_errors) b.result().fail("%llu capture protocol errors", (unsigned long long)b.protocol_errors);
+    return b.result().finish(min_checks);
+}
+
+const CapCommand* find_after(const Bench& b, unsigned lane, unsigned op, size_t from, int kind = -1) {
+    for (size_t i = from; i < b.commands.size(); ++i) {
+        const CapCommand& c = b.commands[i];
+        if (c.lane == lane && c.op == op && (kind < 0 || int(c.kind) == kind)) return &c;
+    }
+    return nullptr;
+}
+
+std::vector<model::Record> records_of(const Bench& b, unsigned lane, unsigned epoch) {
+    std::vector<model::Record> list;
+    for (const auto& record : b.records)
+        if (record.second.lane == lane && record.second.epoch == epoch) list.push_back(record.second);
+    return list;
+}
+
+void print_record(const char* label, const model::Record& r) {
+    std::printf("  %s: first %u samples %u burst %u token %d acq %d rej %d err %d\n", label, r.first_seq, r.samples,
+                r.burst, r.token, r.acquisition, r.reject, r.error);
+}
+
+// a retune seen with the writer at w ends the stream with an end boundary at w + 1; the commit is seen one
+// cycle after it is written, so at D = 4 the writer may have moved on by one sample
+bool at_stop_point(uint32_t index, uint32_t written) { return index == written + 1 || index == written + 2; }
+
+// retune, END at w + 1, commit taken at its lock, closing record without ERROR
+struct RetuneSeen {
+    const CapCommand* end = nullptr;
+    uint64_t take = 0;
+    bool retuned = false;
+};
+
+RetuneSeen retune(Bench& b, int lane, Bank& bank, size_t mark) {
+    RetuneSeen seen;
+    const unsigned takes = b.take_count[lane];
+    const unsigned commits = b.ddc_commits[lane];
+    bank.centre += 0x100000;
+    b.commit(lane, bank);
+    b.wait_for([&] {
+        if (!seen.take && b.take_count[lane] > takes) seen.take = b.cycle();
+        return b.ddc_commits[lane] > commits;
+    }, 60000, "retune applied to tkd_ddc");
+    seen.retuned = b.ddc_commits[lane] > commits;
+    seen.end = find_after(b, unsigned(lane), kOpBnd, mark, kKindEnd);
+    return seen;
+}
+
+void check_closing(TbResult& r, const Bench& b, int lane, unsigned epoch, uint32_t end, bool acquisition,
+                   const char* what) {
+    const std::vector<model::Record> seen = records_of(b, unsigned(lane), epoch);
+    r.check(!seen.empty(), what);
+    if (seen.empty()) return;
+    const model::Record& last = seen.back();
+    const bool ok = last.first_seq + last.samples == end && last.token && !last.error && !last.reject &&
+                    last.acquisition == acquisition;
+    r.check(ok, what);
+    if (!ok) {
+        print_record("closing record", last);
+        std::printf("  expected end %u, acquisition %d\n", end, acquisition);
+    }
+}
+
+}  // namespace
+
+// RUN with SCH_MAX_BURST.LENGTH 2: a retune ends the stream after the next sample to be written, first with no
+// boundary pending, then with a commit boundary pending that the writer is about to reach
+int test_retune_run(uint64_t seed, int argc, char** argv) {
+    Bench b("sch_retune_run", seed, argc, argv);
+    TbResult& r = b.result();
+    b.reset();
+    b.config.max_burst = 2;
+    Bank bank = lane_bank(5, 300);
+    b.commit(5, bank);
+    b.wait_for([&] { return b.state(5) == kRun; }, 200000, "lane 5 in RUN");
+    const size_t run_mark = b.commands.size();
+    b.wait_for([&] {
+        int locked = 0;
+        for (size_t i = run_mark; i < b.commands.size(); ++i)
+            locked += b.commands[i].lane == 5 && b.commands[i].op == kOpBnd && b.commands[i].accepted;
+        return locked >= 2 && b.boundary_next(5);
+    }, 400000, "lock of the second commit boundary");
+    b.run(500);
+
+    // no boundary is due for another 1,900 lane samples
+    unsigned epoch = b.llr_epoch(5);
+    size_t mark = b.commands.size();
+    uint32_t written = b.cap[5].wr;
+    RetuneSeen seen = retune(b, 5, bank, mark);
+    r.check(seen.end && seen.end->accepted && at_stop_point(seen.end->index, written),
+            "end boundary after the next sample to be written");
+    if (seen.end) std::printf("  retune with the writer at %u: END at %u\n", written, seen.end->index);
+    else std::printf("  retune with the writer at %u: no END boundary\n", written);
+    r.check(seen.end && seen.take >= seen.end->cycle, "commit taken at the lock of the end boundary");
+    if (seen.end) check_closing(r, b, 5, epoch, seen.end->index, false, "closing record ends at the boundary");
+
+    // a commit boundary is pending ahead of the writer, END follows its lock
+    b.wait_for([&] { return b.state(5) == kRun; }, 400000, "lane 5 in RUN again");
+    b.wait_for([&] { return b.cap[5].bnd_pending && b.cap[5].bnd_kind == kKindCommit; }, 400000,
+               "commit boundary pending");
+    const uint32_t boundary = b.cap[5].bnd;
+    epoch = b.llr_epoch(5);
+    mark = b.commands.size();
+    written = b.cap[5].wr;
+    seen = retune(b, 5, bank, mark);
+    r.check(boundary <= written + 1 + model::kBurstLead, "commit boundary sent within the lead of the writer");
+    uint64_t lock = 0;
+    for (const auto& entry : b.locks)
+        if (entry.second == 5 && seen.end && entry.first <= seen.end->cycle) lock = entry.first;
+    r.check(seen.end && seen.end->accepted && seen.end->index > boundary &&
+                (seen.end->index == seen.end->wr_at + 1 || seen.end->index == seen.end->wr_at) &&
+                seen.end->cycle <= lock + 8,
+            "end boundary after the next sample to be written at the lock of the pending boundary");
+    if (seen.end)
+        std::printf("  retune with the writer at %u and a boundary pending at %u: lock at cycle %llu, END at %u "
+                    "sent at cycle %llu with the writer at %u\n", written, boundary, (unsigned long long)lock,
+                    seen.end->index, (unsigned long long)seen.end->cycle, seen.end->wr_at);
+    const std::vector<model::Record> records = records_of(b, 5, epoch);
+    r.check(records.size() >= 2 && records[records.size() - 2].first_seq + records[records.size() - 2].samples ==
+                                       boundary,
+            "burst of the pending boundary recorded before the closing burst");
+    if (seen.end) check_closing(r, b, 5, epoch, seen.end->index, false, "closing record after the pending boundary");
+    b.wait_for([&] { return b.state(5) == kRun; }, 400000, "lane 5 in RUN after the second retune");
+    return finish(b, 10);
+}
+
+// RECLASS: the retune ends the stream before the reclassification block end, whose boundary is not yet sent
+int test_retune_reclass(uint64_t seed, int argc, char** argv) {
+    Bench b("sch_retune_reclass", seed, argc, argv);
+    TbResult& r = b.result();
+    b.reset();
+    Bank bank = lane_bank(2, 300);
+    b.commit(2, bank);
+    b.wait_for([&] { return b.state(2) == kRun; }, 200000, "lane 2 in RUN");
+    b.run(2000);
+    const unsigned epoch = b.llr_epoch(2);
+    const size_t mark = b.commands.size();
+    const uint32_t q = b.cap[2].rd;
+    b.request_reclass(2, epoch, q);
+    b.wait_for([&] { return b.state(2) == kReclass; }, 100, "RECLASS");
+    b.wait_for([&] {
+        const CapCommand* block = find_after(b, 2, kOpBlock, mark);
+        return block && block->cycle + 4 < b.cycle();
+    }, 1000, "reclassification block start answered");
+    const uint32_t recip = model::recip_of_rate(CycAnswer{}.rate);
+    const uint32_t block_end = model::block_end(model::reclass_start(q, 0), bank.ncode, recip);
+    const uint32_t written = b.cap[2].wr;
+    r.check(written + 1 + model::kBurstLead < block_end, "retune well before the block end");
+    const RetuneSeen seen = retune(b, 2, bank, mark);
+    r.check(seen.end && seen.end->accepted && at_stop_point(seen.end->index, written),
+            "end boundary after the next sample to be written");
+    std::printf("  retune with the writer at %u, block end %u: END at %u\n", written, block_end,
+                seen.end ? seen.end->index : 0u);
+    r.check(find_after(b, 2, kOpBnd, mark, kKindPause) == nullptr, "block end never sent");
+    r.check(seen.end && seen.take >= seen.end->cycle, "commit taken at the lock of the end boundary");
+    if (seen.end) check_closing(r, b, 2, epoch, seen.end->index, false, "closing record ends at the boundary");
+    b.wait_for([&] { return b.state(2) == kRun; }, 400000, "lane 2 in RUN after the retune");
+    return finish(b, 7);
+}
+
+// DECIDE: the lane is paused at the block end, so the retune is taken at once and the stream ends there
+int test_retune_decide(uint64_t seed, int argc, char** argv) {
+    Bench b("sch_retune_decide", seed, argc, argv);
+    TbResult& r = b.result();
+    b.reset();
+    Bank bank = lane_bank(4, 300);
+    b.commit(4, bank);
+    b.wait_for([&] { return b.state(4) == kRun; }, 200000, "lane 4 in RUN");
+    b.run(2000);
+
+    // a base quantum of zero never covers a cumulant item, so the decision waits
+    b.config.cum_quantum = 0;
+    const unsigned epoch = b.llr_epoch(4);
+    const size_t mark = b.commands.size();
+    b.request_reclass(4, epoch, b.cap[4].rd);
+    b.wait_for([&] { return b.state(4) == kDecide; }, 100000, "DECIDE");
+    b.run(200);
+    const CapCommand* pause = find_after(b, 4, kOpBnd, mark, kKindPause);
+    const unsigned takes = b.take_count[4];
+    const uint64_t written_at = b.cycle();
+    RetuneSeen seen = retune(b, 4, bank, mark);
+    r.check(seen.take && seen.take <= written_at + 4, "commit taken at once while paused");
+    r.check(seen.end == nullptr, "no end boundary for a paused lane");
+    r.check(find_after(b, 4, kOpReset, mark) != nullptr, "tkd_cap lane reset after the token");
+    r.check(b.take_count[4] == takes + 1, "one take");
+    if (pause) check_closing(r, b, 4, epoch, pause->index, false, "closing record ends at the block end");
+    b.config.cum_quantum = 512;
+    b.wait_for([&] { return b.state(4) == kRun; }, 400000, "lane 4 in RUN after the retune");
+    return finish(b, 6);
+}
+
+// ACQUIRE: the acquisition block end is sent only near the writer, so a retune cuts the acquisition burst
+int test_retune_acquire(uint64_t seed, int argc, char** argv) {
+    Bench b("sch_retune_acquire", seed, argc, argv);
+    TbResult& r = b.result();
+    b.reset();
+    b.config.settle = 3072;
+    Bank bank = lane_bank(6, 300);
+    const size_t start = b.commands.size();
+    b.commit(6, bank);
+    b.wait_for([&] { return find_after(b, 6, kOpDemod, start) != nullptr; }, 200000, "DEMOD of lane 6");
+    b.run(100);
+    const CapCommand* demod = find_after(b, 6, kOpDemod, start);
+    const CapCommand* restart = nullptr;
+    for (size_t i = start; i < b.commands.size(); ++i)
+        if (b.commands[i].lane == 6 && b.commands[i].op == kOpRestart && b.commands[i].cycle < demod->cycle)
+            restart = &b.commands[i];
+    r.check(b.state(6) == kAcquire && restart != nullptr, "lane 6 in ACQUIRE after its capture");
+    if (!restart) return finish(b, 5);
+    const uint32_t recip = model::recip_of_rate(CycAnswer{}.rate);
+    const uint32_t block_end =
+        model::block_end(model::acquisition_start(restart->anchor, b.config.settle, recip), bank.ncode, recip);
+    const unsigned epoch = b.llr_epoch(6);
+    const size_t mark = b.commands.size();
+    const uint32_t written = b.cap[6].wr;
+    r.check(written + 1 + model::kBurstLead < block_end, "retune well before the acquisition block end");
+    const RetuneSeen seen = retune(b, 6, bank, mark);
+    r.check(seen.end && seen.end->accepted && at_stop_point(seen.end->index, written),
+            "end boundary after the next sample to be written");
+    std::printf("  retune with the writer at %u, acquisition block end %u: END at %u\n", written, block_end,
+                seen.end ? seen.end->index : 0u);
+    r.check(find_after(b, 6, kOpBnd, start, kKindPause) == nullptr, "acquisition block end never sent");
+    if (seen.end) check_closing(r, b, 6, epoch, seen.end->index, true, "acquisition record ends at the boundary");
+    const std::vector<model::Record> seen_records = records_of(b, 6, epoch);
+    r.check(!seen_records.empty() && seen_records.back().first_seq == restart->index,
+            "acquisition record starts at the capture start");
+    return finish(b, 8);
+}
+
+// a retune in ANALYSE that cancels the lane's cyclic item in the cycle of its grant: the job is handed over and
+// aborted, and never starts the capture stream
+int test_cancel_grant(uint64_t seed, int argc, char** argv) {
+    Bench b("sch_cancel_grant", seed, argc, argv);
+    TbResult& r = b.result();
+    b.reset();
+    Bank bank = lane_bank(1, 300);
+    b.commit(1, bank);
+    unsigned stale = 0;
+    unsigned rounds = 0;
+    for (unsigned delay = 0; delay < 16; ++delay) {
+        const size_t done = b.capture_done_at[1].size();
+        b.wait_for([&] { return b.capture_done_at[1].size() > done; }, 200000, "capture written");
+        if (b.capture_done_at[1].size() <= done) break;
+        const unsigned epoch = b.cap[1].epoch;
+        b.run(delay);
+        const unsigned takes = b.take_count[1];
+        bank.centre += 0x100000;
+        b.commit(1, bank);
+        b.wait_for([&] { return b.take_count[1] > takes; }, 100, "retune taken in ANALYSE");
+        const uint64_t taken = b.cycle();
+        const unsigned commits = b.ddc_commits[1];
+        b.wait_for([&] { return b.ddc_commits[1] > commits; }, 20000, "retune applied");
+        for (const auto& start : b.ana_starts) {
+            if (std::get<0>(start) + 1 >= taken && std::get<1>(start) == 1 && std::get<2>(start) == epoch) {
+                ++stale;
+                std::printf("  delay %u: capture stream of epoch %u started at cycle %llu, retune taken at %llu\n",
+                            delay, epoch, (unsigned long long)std::get<0>(start), (unsigned long long)taken);
+            }
+        }
+        ++rounds;
+    }
+    r.check(rounds == 16, "sixteen retunes after the capture");
+    r.check(stale == 0, "no capture stream for a cancelled item");
+    std::printf("  %u rounds, %zu cyclic jobs, %zu stream starts, %zu aborts\n", rounds, b.cyc_jobs.size(),
+                b.ana_starts.size(), b.cyc_aborts.size());
+    return finish(b, 2);
+}
+
+// an overflow after tkd_cap has read a commit boundary that tkd_tim has not popped: the burst up to the
+// boundary closes without ERROR, and the samples from it to wr_top form the cut burst with ERROR
+int test_overflow_read_boundary(uint64_t seed, int argc, char** argv) {
+    Bench b("sch_overflow_read_boundary", seed, argc, argv);
+    TbResult& r = b.result();
+    b.reset();
+    b.allow_overflow = true;
+    b.config.max_burst = 1;
+    b.config.handover = 4000;
+    Bank bank = lane_bank(0, 300);
+    bank.quota = 2;
+    b.commit(0, bank);
+    b.wait_for([&] { return b.state(0) == kRun; }, 300000, "lane 0 in RUN");
+    b.run(3000);
+
+    // the flagged sample waits in the stand-in FIFO past the overflow
+    b.pop_delay[0] = 20000;
+    b.wait_for([&] { return b.cap[0].bnd_pending && b.cap[0].bnd_kind == kKindCommit; }, 100000,
+               "commit boundary pending");
+    const uint32_t boundary = b.cap[0].bnd;
+    b.wait_for([&] { return !b.cap[0].bnd_pending; }, 100000, "commit boundary read");
+    b.stall_reader[0] = true;
+    const unsigned epoch = b.llr_epoch(0);
+    const size_t mark = b.commands.size();
+    b.wait_for([&] { return !b.overflow_ends.empty(); }, 100000, "overflow");
+    b.stall_reader[0] = false;
+    b.wait_for([&] { return find_after(b, 0, kOpRestart, mark) != nullptr; }, 200000, "RESTART after the drain");
+    if (b.overflow_ends.empty()) return finish(b, 6);
+    const OverflowEnd& end = b.overflow_ends.front();
+    r.check(!end.pending && end.end > boundary, "overflow end beyond the boundary already read");
+    std::printf("  boundary %u read before the overflow, the burst ends at %u\n", boundary, end.end);
+
+    const std::vector<model::Record> seen = records_of(b, 0, epoch);
+    r.check(seen.size() >= 2, "records of the boundary and of the cut burst");
+    if (seen.size() < 2) return finish(b, 6);
+    const model::Record& first = seen[seen.size() - 2];
+    const model::Record& cut = seen.back();
+    const bool first_ok = first.first_seq + first.samples == boundary && first.token && !first.error;
+    const bool cut_ok = cut.first_seq == boundary && cut.first_seq + cut.samples == end.end && cut.token && cut.error;
+    r.check(first_ok, "burst up to the commit boundary closes without ERROR");
+    r.check(cut_ok, "burst from the boundary to wr_top has ERROR");
+    if (!first_ok) print_record("boundary burst", first);
+    if (!cut_ok) print_record("cut burst", cut);
+    r.check(cut.burst == first.burst + 1, "consecutive burst numbers");
+    return finish(b, 6);
+}
+
+}  // namespace tb_sch
