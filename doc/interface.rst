@@ -1241,7 +1241,8 @@ change of the calendar, and each refusal sets EVENT.ADMISSION and counts in
 CNT_REFUSE. Two waits of a lane on other units are bounded (tkd_sch page,
 Bounded waits): the drain at the end of a stream, 2^22 cycles, and a capture
 ring that tkd_cap refuses, 1,024 refusals. When either expires, the attempt
-fails, EVENT.EXPIRED is set and CNT_EXPIRE counts it, as does CNT_RETRY. A
+fails, EVENT.EXPIRED is set and CNT_EXPIRE counts it, as does CNT_RETRY. An
+expired RING wait writes no record, because the attempt made no capture. A
 drain that expires with a record still owed closes the burst in the
 demodulator first, so the closing record is written with the symbols that had
 arrived and no record fields of the old epoch are left waiting.
