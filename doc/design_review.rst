@@ -384,3 +384,13 @@ specified. They were worked through the same way as the review findings.
        close token to tkd_llr first, so the held fields are joined.
      - ``sch_drain_expire``, ``sch_halt_expire``, ``sch_ring_expire``,
        ``reg_w1c_race`` (exist)
+   * - 33
+     - A retune written while a lane drains after an overflow was taken at
+       the lock of the overflow end, and the drain then went on to BACKOFF as
+       after a failure. The new bank was active, but the lane retried on its
+       old tuning and was tuned only when the retune flag, still set from the
+       drained attempt, stopped the next acquisition at its decision.
+     - High
+     - A retuning commit is not taken at a lock in DRAIN, and BACKOFF takes
+       it after the drain. The stop flags are cleared when an attempt starts.
+     - ``sch_overflow_retune`` (exists)

@@ -1416,7 +1416,9 @@ length or for a block end. The stream ends elsewhere in three cases:
   ends after the next lane sample to be written when tkd_sch places the end
   again.
 
-An AXI error of the lane ends the stream in the same way. A lane that is off,
+An AXI error of the lane ends the stream in the same way. A retuning commit
+that arrives while the lane drains after an overflow or an AXI error is taken
+when the drain ends, and the lane is tuned again. A lane that is off,
 tuning, capturing, analysing, waiting for admission or in backoff has no
 demodulated stream, and takes the commit in the cycle after it is accepted.
 When the commit is taken, the active bank

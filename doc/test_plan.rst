@@ -557,6 +557,12 @@ Expected indices, slot classes and record fields come from
        capture stream starts for the epoch of a cancelled item
      - 
      - exists
+   * - ``sch_overflow_retune``
+     - a retune written in DRAIN after an overflow, before the end is locked,
+       is not taken at that lock, and after the drain it is taken and tunes
+       the lane (new NCO word, capture from lane sample 0)
+     - 
+     - exists
    * - ``sch_overflow_read_boundary``
      - an overflow after the stand-in tkd_cap has read a commit boundary
        that it pops 20,000 cycles later: the burst up to the boundary has

@@ -100,9 +100,12 @@ before the update of that cycle.
    * - REFUSED
      - 
      - commit check in tkd_reg
-   * - 
+   * - ADMISSION
      - CNT_REFUSE
-     - ``sch_reg_event`` (admission refusal)
+     - ``sch_reg_event`` bit 5 (admission refusal)
+   * - EXPIRED
+     - CNT_EXPIRE
+     - ``sch_reg_event`` bit 6 (expired DRAIN or RING wait)
    * - OVERFLOW
      - CNT_OVERFLOW
      - ``cap_reg_overflow``

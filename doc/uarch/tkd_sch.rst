@@ -988,6 +988,11 @@ Decisions of the built design
        in ACQUIRE gives the acquisition record ACQUISITION set and ERROR
        clear. A retune in RECLASS abandons the open block, which tkd_cum drops
        at the epoch change.
+   * - Retune in DRAIN
+     - A retuning commit is not taken at the lock of an overflow end in
+       DRAIN. It stays pending until the drain ends, and BACKOFF takes it and
+       tunes the lane. The stop flags of the ended attempt are cleared when
+       the next attempt starts.
    * - Retune in DECIDE
      - The lane is paused at the block end. The commit is taken one cycle
        after it is seen, the record of the burst that ends at the block end

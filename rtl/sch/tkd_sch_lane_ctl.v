@@ -575,8 +575,9 @@ module tkd_sch_lane_ctl (
         floor_due <= 1'b0;
       end
 
-      // a commit pending at a boundary lock is taken
-      if (pulse_boundary && bnd_out && pending_seen) begin
+      // a commit pending at a boundary lock is taken, except a retune while the lane drains, which BACKOFF
+      // takes after the drain so that the lane is tuned again
+      if (pulse_boundary && bnd_out && pending_seen && !(reg_retune && (run_code == SCH_DRAIN))) begin
         take_bank;
       end
 

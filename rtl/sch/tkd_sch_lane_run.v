@@ -613,6 +613,8 @@ module tkd_sch_lane_run (
             if (go) begin
               drained <= 1'b0;
               demod_on <= 1'b0;
+              retune_due <= 1'b0;
+              error_due <= 1'b0;
               stop_seen <= 1'b0;
               stop_late <= 1'b0;
               owed <= 3'd0;

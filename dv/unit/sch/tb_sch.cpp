@@ -1728,6 +1728,7 @@ int main(int argc, char** argv) {
     tests["sch_retune_acquire"] = [&]() { return test_retune_acquire(seed, argc, argv); };
     tests["sch_cancel_grant"] = [&]() { return test_cancel_grant(seed, argc, argv); };
     tests["sch_overflow_read_boundary"] = [&]() { return test_overflow_read_boundary(seed, argc, argv); };
+    tests["sch_overflow_retune"] = [&]() { return test_overflow_retune(seed, argc, argv); };
 
     auto found = tests.find(test);
     if (found == tests.end()) {

@@ -339,4 +339,49 @@ int test_overflow_read_boundary(uint64_t seed, int argc, char** argv) {
     return finish(b, 6);
 }
 
+// a retune written while the lane drains after an overflow, with the end boundary still to be locked: the
+// commit is not taken at that lock but after the drain, and the lane is tuned again
+int test_overflow_retune(uint64_t seed, int argc, char** argv) {
+    Bench b("sch_overflow_retune", seed, argc, argv);
+    TbResult& r = b.result();
+    b.reset();
+    b.allow_overflow = true;
+    b.config.max_burst = 1;
+    b.config.handover = 4000;
+    Bank bank = lane_bank(0, 300);
+    bank.quota = 2;
+    b.commit(0, bank);
+    b.wait_for([&] { return b.state(0) == kRun; }, 300000, "lane 0 in RUN");
+    b.run(3000);
+    b.wait_for([&] { return b.cap[0].bnd_pending && b.cap[0].bnd_kind == kKindCommit; }, 100000,
+               "commit boundary pending");
+    b.stall_reader[0] = true;
+    const size_t mark = b.commands.size();
+    b.wait_for([&] { return !b.overflow_ends.empty() && b.state(0) == kDrain; }, 100000, "overflow and DRAIN");
+    const unsigned commits = b.ddc_commits[0];
+    const size_t locks = b.locks.size();
+    const unsigned takes = b.take_count[0];
+    bank.centre += 0x100000;
+    b.commit(0, bank);
+    b.run(100);
+    r.check(b.take_count[0] == takes, "retune not taken while the end is still to be locked");
+    b.stall_reader[0] = false;
+    b.wait_for([&] { return b.ddc_commits[0] > commits; }, 200000, "retune applied after the drain");
+    bool locked_in_drain = false;
+    for (size_t i = locks; i < b.locks.size(); ++i) locked_in_drain |= b.locks[i].second == 0;
+    r.check(locked_in_drain, "end of the overflow burst locked in DRAIN");
+    r.check(b.take_count[0] == takes + 1 && b.ddc_commits[0] > commits && b.ddc_nco(0) == bank.centre,
+            "retune taken after the drain and applied to tkd_ddc");
+    std::printf("  takes %u, ddc commits %u, NCO 0x%08x expected 0x%08x\n", b.take_count[0] - takes,
+                b.ddc_commits[0] - commits, b.ddc_nco(0), bank.centre);
+    b.wait_for([&] { return b.state(0) == kRun; }, 400000, "lane 0 in RUN after the retune");
+
+    // the first capture after the overflow is the one of the new tuning
+    const CapCommand* restart = find_after(b, 0, kOpRestart, mark);
+    r.check(restart && restart->index == 0 && restart->tune_epoch == b.ddc_epoch(0),
+            "first capture after the overflow starts the new tuning at lane sample 0");
+    if (restart) std::printf("  first RESTART after the overflow at lane sample %u\n", restart->index);
+    return finish(b, 5);
+}
+
 }  // namespace tb_sch
