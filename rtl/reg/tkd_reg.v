@@ -117,7 +117,7 @@ module tkd_reg (
   localparam PAGE_LSB = TKD_REG_PAGE_LSB;
   localparam PAGE_W = TKD_REG_PAGE_W;
   localparam RING_UNITS = TKD_CAP_WORDS * TKD_CAP_WORD_SMP / TKD_RING_UNIT;
-  localparam SCH_EVENT_W = 6;
+  localparam SCH_EVENT_W = 7;
   localparam CLAIM_W = 1 + TKD_REG_DET_FLAGS_LANE_W;
   localparam NODE_ADDR_W = 6;
   localparam DMA_INDEX_W = TKD_LREG_RING_TAIL_INDEX_W;
@@ -287,7 +287,7 @@ module tkd_reg (
             (({8'h00, offset} >= TKD_LREG_CTRL) &&
              ({8'h00, offset} <= TKD_LREG_EVENT_ENABLE)) ||
             (({8'h00, offset} >= TKD_LREG_CNT_OVERFLOW) &&
-             ({8'h00, offset} <= TKD_LREG_CNT_ERROR)) ||
+             ({8'h00, offset} <= TKD_LREG_CNT_EXPIRE)) ||
             (({8'h00, offset} >= TKD_LREG_RING_BASE_LO) &&
              ({8'h00, offset} <= TKD_LREG_RING_DOORBELL))) begin
           address_mapped = 1'b1;

@@ -592,8 +592,9 @@ module tkd_sch_lane_ctl (
         ring_refusals <= {SCH_RING_TRIES_W{1'b0}};
       end
 
-      // a commit pending at a boundary lock is taken
-      if (pulse_boundary && bnd_out && pending_seen) begin
+      // a commit pending at a boundary lock is taken, except a retune while the lane drains, which BACKOFF
+      // takes after the drain so that the lane is tuned again
+      if (pulse_boundary && bnd_out && pending_seen && !(reg_retune && (run_code == SCH_DRAIN))) begin
         take_bank;
       end
 
@@ -722,6 +723,7 @@ module tkd_sch_lane_ctl (
                       idx_fail_seq <= idx_start;
                       idx_confirm <= 1'b0;
                       events[SCH_EV_RETRY] <= 1'b1;
+                      events[SCH_EV_EXPIRE] <= 1'b1;
                       step <= ST_BACKOFF;
                     end else begin
                       ring_refusals <= ring_refusals + 1'b1;
