@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cinttypes>
 #include <cmath>
 #include <cstdio>
@@ -17,6 +18,7 @@ namespace {
 constexpr uint16_t kGain = 0x018;
 constexpr uint16_t kCntOverflow = 0x0A0;
 constexpr uint16_t kCumQuantum = 0x084;
+constexpr uint16_t kCumBudget = 0x08C;
 constexpr uint32_t kEventOverflow = 1u << 4;
 
 unsigned last_data_epoch(const ComparedLane& lane) {
@@ -102,7 +104,7 @@ CommitWindow commit_and_wait(TrafficRun& run, int lane, long limit, TableLog* ta
 // the closing record of an epoch ended by a retune: last of its epoch, before every record of a later epoch,
 // ending between the write and the take
 const Record* closing_record(TopBench& bench, const ComparedLane& lane, unsigned epoch, uint64_t t0,
-                             const CommitWindow& window) {
+                             const CommitWindow& window, bool in_window = true) {
     const Record* closing = nullptr;
     size_t index = 0;
     for (size_t k = 0; k < lane.collector->bursts.size(); ++k) {
@@ -140,6 +142,7 @@ const Record* closing_record(TopBench& bench, const ComparedLane& lane, unsigned
     std::printf("  lane %d closing burst: SAMPLE_COUNT %u delivers lane samples %u to %u, the commit window spans lane "
                 "samples %" PRId64 " to %" PRId64 "\n", lane.lane, closing->sample_count, closing->first_seq,
                 boundary - 1, written, taken);
+    if (!in_window) return closing;
     bench.result.count_check();
     if (end_beat + 1024 < window.written || end_beat > window.taken + 1024) {
         bench.result.fail("lane %d: end boundary at beat %" PRIu64 " outside the commit window", lane.lane, end_beat);
@@ -761,10 +764,212 @@ int test_reset_every_lane(TopBench& bench) {
     return 0;
 }
 
+// a retuning commit ends the stream after the next lane sample to be written (Interface, Commits), so the end
+// boundary's beat lies within the front-end latency before the write and a few lane samples after it
+void check_end_at_write(TopBench& bench, const ComparedLane& lane, const Record& closing, uint64_t t0,
+                        const CommitWindow& window) {
+    const uint64_t decimation = 4u << closing.dcode;
+    const uint64_t end_beat = t0 + decimation * (closing.first_seq + closing.sample_count);
+    const int64_t after = int64_t(end_beat) - int64_t(window.written);
+    std::printf("  lane %d old stream ends %" PRId64 " beats (%.1f lane samples) after the retune was written, commit "
+                "taken %" PRIu64 " beats after it\n", lane.lane, after, double(after) / double(decimation),
+                window.taken - window.written);
+    bench.result.count_check();
+    if (after < -2048 || after > 1024) {
+        bench.result.fail("lane %d: old stream ends %" PRId64 " beats after the retune was written, not at the next "
+                          "lane sample to be written", lane.lane, after);
+    }
+}
+
+// the lane's state, polled with its ring served, until it reads the given state or the limit passes
+bool poll_state(TrafficRun& run, ComparedLane& lane, int state, long limit) {
+    const long start = run.bench.cycle;
+    while (run.bench.alive() && run.bench.cycle - start < limit) {
+        serve_compared(run.bench, run.all);
+        if (lane.trace.last() == state) return true;
+    }
+    run.bench.result.fail("lane %d: state %d not seen within %ld cycles", lane.lane, state, limit);
+    return false;
+}
+
+// after a retune of an auto lane: the model ends the old stream where the closing record ends, the lane claims
+// from the table in force at its new T0, and every record of both epochs is compared
+void compare_retuned(TrafficRun& run, ComparedLane& lane, const tkd_block::LaneBank& bank, unsigned old_epoch,
+                     const Record& closing, const CommitWindow& window, const TableLog& tables) {
+    TopBench& bench = run.bench;
+    const uint64_t t0 = run.events[size_t(lane.lane)].beat;
+    const uint32_t boundary = closing.first_seq + closing.sample_count;
+    const uint32_t decimation = 4u << lane.tuning.dcode;
+    run.events.push_back({ModelEvent::kEnd, lane.lane, t0 + uint64_t(decimation) * (boundary - 64), boundary, bank,
+                          lane.tuning, 0});
+    const unsigned new_epoch = last_data_epoch(lane);
+    const uint64_t new_t0 = epoch_t0(bench, lane, new_epoch, window.written);
+    const unsigned publish = tables.in_force(new_t0);
+    bench.result.count_check();
+    if (!publish) {
+        bench.result.fail("lane %d: a table was published between the polls around T0 %" PRIu64, lane.lane, new_t0);
+        return;
+    }
+    const tkd_block::Tuning retuned = run.block->claim(unsigned(lane.lane), publish);
+    run.events.push_back({ModelEvent::kTune, lane.lane, 0, 0, bank, retuned, window.written});
+    lane.tuning = retuned;
+    run.tuned(lane.lane, new_epoch);
+    std::printf("  lane %d epoch %u after epoch %u, new T0 %" PRIu64 " with table %u in force\n", lane.lane, new_epoch,
+                old_epoch, new_t0, publish);
+    run.compare(bench.adc.beats_since_reset);
+    check_sequence(bench, lane);
+}
+
+// ends of the reclassification blocks that the model places for the lane's first tuning up to lane sample end
+std::vector<uint32_t> model_block_ends(TrafficRun& run, ComparedLane& lane, uint32_t end) {
+    tkd_block::BlockModel block(tkd_block::AdcSource{&run.scenario.stream.i, &run.scenario.stream.q, 0}, run.settings);
+    tkd_block::LaneModel& model = block.lane(unsigned(lane.lane));
+    const uint64_t t0 = run.events[size_t(lane.lane)].beat;
+    model.tune(lane.bank, lane.tuning, t0);
+    block.run_lane(unsigned(lane.lane), t0 + uint64_t(4u << lane.tuning.dcode) * (end + 8192));
+    std::vector<uint32_t> ends;
+    for (const tkd_block::Attempt& attempt : model.attempts()) {
+        for (const tkd_demod::ReclassRequest& request : attempt.requests) {
+            if (request.placed) ends.push_back(request.block_end);
+        }
+    }
+    return ends;
+}
+
+// a retune written in RUN with a maximum burst of 2,048 lane samples, so that a commit boundary is nearly always
+// pending: the old stream still ends after the next lane sample to be written and does not wait for the pending
+// boundary (Interface, Commits)
+int test_retune_run_pending(TopBench& bench) {
+    TrafficRun run(bench, "top_corner_retune_run_pending");
+    if (!run.start("top_mod_traffic", 1, 2)) return 1;
+    if (!run.stream_records({3}, 2500000)) return 0;
+    ComparedLane& lane = run.lane(0);
+    const unsigned old_epoch = last_data_epoch(lane);
+    run.tuned(0, old_epoch);
+    const uint64_t t0 = run.events[0].beat;
+    if (!poll_state(run, lane, kRun, 400000)) return 0;
+
+    // the write lands in the first half of a burst, so that the next commit boundary is far ahead
+    const uint64_t decimation = 4u << lane.tuning.dcode;
+    uint32_t burst_end = 0;
+    for (const BurstCollector::Seen& seen : lane.collector->bursts) {
+        if (seen.record.epoch == old_epoch) burst_end = seen.record.first_seq + seen.record.sample_count;
+    }
+    const uint64_t from = t0 + decimation * (burst_end + 2048 + 256);
+    while (bench.alive() && bench.adc.beats_since_reset < from) serve_compared(bench, run.all);
+
+    tkd_block::LaneBank bank = lane.bank;
+    bank.gain = 0x00C0;
+    bench.program(lane_addr(0, kGain), bank.gain);
+    TableLog tables;
+    const CommitWindow window = commit_and_wait(run, 0, 400000, &tables);
+    std::printf("  retune written at beat %" PRIu64 " (lane sample %" PRIu64 "), taken by beat %" PRIu64 "\n",
+                window.written, (window.written - t0) / decimation, window.taken);
+    if (!wait_for_new_epoch(run, lane, old_epoch, 2, 2500000, &tables)) return 0;
+
+    const Record* closing = closing_record(bench, lane, old_epoch, t0, window);
+    if (!closing) return 0;
+    check_end_at_write(bench, lane, *closing, t0, window);
+    compare_retuned(run, lane, bank, old_epoch, *closing, window, tables);
+    return 0;
+}
+
+// a retune written while the lane is paused in DECIDE at the end of a reclassification block, the decision held
+// back by a cumulant base quantum of zero: the old stream ends at the block end, and the commit is taken
+// without the decision (tkd_sch, Decisions of the built design, Stopping a paused lane)
+int test_retune_decide(TopBench& bench) {
+    TrafficRun run(bench, "top_corner_retune_decide");
+    if (!run.start("top_mod_steps_up", 1, 0)) return 1;
+    ComparedLane& lane = run.lane(0);
+    if (!poll_state(run, lane, kRun, 1500000)) return 0;
+    const unsigned old_epoch = epoch_of(lane.trace.status);
+    bench.result.count_check();
+    if (run.scenario.truth.steps.empty() || bench.adc.beats_since_reset > run.scenario.truth.steps[0].sample) {
+        bench.result.fail("RUN after the first modulation step");
+        return 0;
+    }
+    while (bench.alive() && bench.adc.beats_since_reset < run.scenario.truth.steps[0].sample) {
+        serve_compared(bench, run.all);
+    }
+
+    // the longest cumulant budget keeps the wait bound of the lane checker above the time to the retune; the
+    // budget only moves the retry after a reject, and this lane is not rejected
+    bench.program(kCumBudget, 0xFFF);
+    bench.program(kCumQuantum, 0);
+    if (!poll_state(run, lane, kReclass, 1500000)) return 0;
+    if (!poll_state(run, lane, kDecide, 400000)) return 0;
+    run.tuned(0, old_epoch);
+    const uint64_t t0 = run.events[0].beat;
+    tkd_block::LaneBank bank = lane.bank;
+    bank.gain = 0x00C0;
+    bench.program(lane_addr(0, kGain), bank.gain);
+    TableLog tables;
+    const CommitWindow window = commit_and_wait(run, 0, 200000, &tables);
+    const uint32_t status = bench.read(lane_addr(0, kStatus));
+    std::printf("  retune written in DECIDE at beat %" PRIu64 ", taken by beat %" PRIu64 ", STATUS 0x%08x\n",
+                window.written, window.taken, status);
+    bench.program(kCumQuantum, 512);
+    if (!window.taken) return 0;
+    if (!wait_for_new_epoch(run, lane, old_epoch, 2, 2500000, &tables)) return 0;
+
+    const Record* closing = closing_record(bench, lane, old_epoch, t0, window, false);
+    if (!closing) return 0;
+    const uint32_t end = closing->first_seq + closing->sample_count;
+    const std::vector<uint32_t> ends = model_block_ends(run, lane, end);
+    std::printf("  model block ends:");
+    for (uint32_t e : ends) std::printf(" %u", e);
+    std::printf("; closing record ends at %u, CLASS %s RECLASS %d ERROR %d\n", end,
+                tkd_block::class_name(closing->cls), closing->reclass, closing->error);
+    bench.result.count_check();
+    if (std::find(ends.begin(), ends.end(), end) == ends.end()) {
+        bench.result.fail("closing record ends at lane sample %u, at no block end of the model", end);
+    }
+    bench.result.count_check();
+    if (closing->cls != kQpsk) bench.result.fail("closing record CLASS %u, the class in force was QPSK", closing->cls);
+    compare_retuned(run, lane, bank, old_epoch, *closing, window, tables);
+    return 0;
+}
+
+// a retune written while a reclassification block accumulates, without a maximum burst, so that only the block
+// end is pending: the old stream ends after the next lane sample to be written (Interface, Commits), not at the
+// block end
+int test_retune_reclass(TopBench& bench) {
+    TrafficRun run(bench, "top_corner_retune_reclass");
+    if (!run.start("top_mod_steps_up", 1, 0)) return 1;
+    ComparedLane& lane = run.lane(0);
+    if (!poll_state(run, lane, kRun, 1500000)) return 0;
+    const unsigned old_epoch = epoch_of(lane.trace.status);
+    if (!poll_state(run, lane, kReclass, 1500000)) return 0;
+    run.tuned(0, old_epoch);
+    const uint64_t t0 = run.events[0].beat;
+    tkd_block::LaneBank bank = lane.bank;
+    bank.gain = 0x00C0;
+    bench.program(lane_addr(0, kGain), bank.gain);
+    TableLog tables;
+    const CommitWindow window = commit_and_wait(run, 0, 400000, &tables);
+    std::printf("  retune written in RECLASS at beat %" PRIu64 ", taken by beat %" PRIu64 "\n", window.written,
+                window.taken);
+    if (!wait_for_new_epoch(run, lane, old_epoch, 2, 2500000, &tables)) return 0;
+
+    const Record* closing = closing_record(bench, lane, old_epoch, t0, window);
+    if (!closing) return 0;
+    const uint32_t end = closing->first_seq + closing->sample_count;
+    const std::vector<uint32_t> ends = model_block_ends(run, lane, end);
+    std::printf("  model block ends:");
+    for (uint32_t e : ends) std::printf(" %u", e);
+    std::printf("; closing record ends at %u, RECLASS %d\n", end, closing->reclass);
+    check_end_at_write(bench, lane, *closing, t0, window);
+    compare_retuned(run, lane, bank, old_epoch, *closing, window, tables);
+    return 0;
+}
+
 const TopTestAdd kRetuneRecord("top_corner_retune_record", test_retune_record, 5000000, 60);
 const TopTestAdd kLaneResetTraffic("top_corner_lane_reset_traffic", test_lane_reset_traffic, 5000000, 60);
 const TopTestAdd kCarrierDuringRetune("top_corner_carrier_during_retune", test_carrier_during_retune, 5000000, 40);
 const TopTestAdd kOverflowRecord("top_corner_overflow_record", test_overflow_record, 5000000, 20);
 const TopTestAdd kResetEveryLane("top_corner_reset_every_lane", test_reset_every_lane, 8000000, 400);
+const TopTestAdd kRetuneRunPending("top_corner_retune_run_pending", test_retune_run_pending, 5000000, 40);
+const TopTestAdd kRetuneDecide("top_corner_retune_decide", test_retune_decide, 5000000, 40);
+const TopTestAdd kRetuneReclass("top_corner_retune_reclass", test_retune_reclass, 5000000, 40);
 
 }  // namespace
