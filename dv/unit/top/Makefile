@@ -31,7 +31,7 @@ $(BUILD)/cases/%.bin: $(CASES)/%.json $(CHANNEL)
 	@mkdir -p $(BUILD)/cases
 	@$(PYTHON) $(CHANNEL) $< $@ --truth-text $(BUILD)/cases/$*.txt
 
-.PHONY: run build cases
+.PHONY: run build cases share-long
 build: $(BUILD)/Vtkd_top
 cases: $(foreach scenario,$(SCENARIOS),$(BUILD)/cases/$(scenario).bin)
 
@@ -52,3 +52,8 @@ run:
 		done; \
 		exit $$status; \
 	else echo "FAIL top_build"; exit 1; fi
+
+# saturated analysis shares over 64 jobs of the lowest-weight lanes, about 9 million cycles, outside CI
+share-long: build $(BUILD)/cases/top_share_weights.bin
+	@$(BUILD)/Vtkd_top $(TKD_RUN_ARGS) +test=top_share_saturated +share_jobs=64 > $(BUILD)/share_long.log 2>&1; \
+	status=$$?; cat $(BUILD)/share_long.log; exit $$status

@@ -52,6 +52,7 @@ constexpr int kShareJobs = 64;
 struct ShareVariant {
     bool changed = false;
     uint32_t period = kSharePeriod;
+    const FixedLane* lanes = kShareLanes;
 };
 
 struct ShareRun {
@@ -67,11 +68,11 @@ void setup_shares(TopBench& bench, const Scenario& scenario, ShareRun& run, cons
     run.lanes.resize(8);
     for (int lane = 0; lane < 8; ++lane) {
         LaneRun& lr = run.lanes[lane];
-        lr.setup = fixed_setup(kShareLanes[lane], 7, 1024);
+        lr.setup = fixed_setup(variant.lanes[lane], 7, 1024);
         lr.ring = &enable_ring(bench, lane, lr.setup.descriptors, lr.setup.log2_size, 127, lr.setup.buffers,
                                lr.setup.buffer_len);
         // the changed run gives lane 6 weight 1 instead of 4 and leaves lane 5 off, with the same writes
-        const unsigned weight = (variant.changed && lane == 6) ? 1 : kShareLanes[lane].weight;
+        const unsigned weight = (variant.changed && lane == 6) ? 1 : variant.lanes[lane].weight;
         write_fixed(bench, lr.setup, weight, !(variant.changed && lane == 5));
     }
     for (int lane = 0; lane < 8; ++lane) bench.program(lane_addr(lane, kCtrl), 0x1);
@@ -459,6 +460,179 @@ int test_share_busy(TopBench& bench) {
     return 0;
 }
 
+// analysis shares with the cyclic engine saturated
+
+// eight lanes on noise at D = 4, 8 and 16, clear of the three carriers of top_share_weights, weights as above
+const FixedLane kSaturatedLanes[8] = {
+    {0, false, -60e6, 200, 3}, {1, false, -100e6, 100, 1}, {2, false, 20e6, 137, 2},  {3, false, -200e6, 100, 2},
+    {4, false, 100e6, 200, 1}, {5, false, -20e6, 300, 1},  {6, false, -20e6, 300, 4}, {7, false, 200e6, 120, 2},
+};
+
+// a retry spacing far below the anchor distance, so that every lane captures again at its anchor, the earliest
+// point the retry rule allows. The anchor lies eight job budgets after the capture, so each lane still asks at
+// most once per eight budgets, and the test reports how close to saturation that brings the engine.
+constexpr uint32_t kSaturatedPeriod = 4096;
+constexpr long kSaturatedJobs = 16;
+
+int test_share_saturated(TopBench& bench) {
+    TrafficLog traffic;
+    watch(bench, traffic);
+    Scenario scenario = load_scenario(bench, "top_share_weights");
+    if (!scenario.loaded) return 1;
+
+    // +share_jobs=N sets the jobs of the lowest-weight lanes (make share-long runs 64)
+    long target = kSaturatedJobs;
+    const char* arg = bench.context->commandArgsPlusMatch("share_jobs=");
+    if (arg && *arg) target = std::atol(arg + std::strlen("+share_jobs="));
+    ShareVariant variant;
+    variant.period = kSaturatedPeriod;
+    variant.lanes = kSaturatedLanes;
+    // each lane asks once per max(R, A) lane samples
+    double load = 0;
+    unsigned lightest = 15;
+    for (const FixedLane& spec : kSaturatedLanes) {
+        const unsigned dcode = dcode_for(spec.bandwidth);
+        const uint32_t spacing = std::max(retry_spacing(variant.period, spec.weight, dcode),
+                                          anchor_distance(0, dcode, kCycBudget, kSpacing));
+        load += double(kJobCycles) / (double(spacing) * (4u << dcode));
+        lightest = std::min(lightest, spec.weight);
+    }
+    std::printf("  SCH_RETRY.PERIOD %u cycles, offered engine load %.2f at one capture per anchor distance, %ld jobs "
+                "of every weight-%u lane\n", variant.period, load, target, lightest);
+    ShareRun run;
+    setup_shares(bench, scenario, run, variant);
+    const long start = bench.cycle;
+
+    // one capture per anchor distance, at most about 140,000 cycles at D = 16
+    const long limit = 140000 * target + 400000;
+    std::array<long, 8> ended{};
+    auto fewest = [&] {
+        ended.fill(0);
+        for (const TrafficEvent& e : traffic.of(kCycEnd)) ++ended[e.lane];
+        long least = 1L << 40;
+        for (int lane = 0; lane < 8; ++lane) {
+            if (kSaturatedLanes[lane].weight == lightest) least = std::min(least, ended[lane]);
+        }
+        return least;
+    };
+    long reported = start;
+    while (bench.alive() && fewest() < target && bench.cycle - start < limit) {
+        refill_all(bench, run.lanes);
+        bench.ticks(16384);
+        if (bench.cycle - reported >= 1000000) {
+            reported = bench.cycle;
+            std::printf("  cycle %ld: jobs ended per lane", bench.cycle);
+            for (long jobs : ended) std::printf(" %ld", jobs);
+            std::printf("\n");
+        }
+    }
+    const long reached = fewest();
+    std::printf("  the weight-%u lanes ended at least %ld cyclic jobs by cycle %ld (%ld cycles after the commits)\n",
+                lightest, reached, bench.cycle, bench.cycle - start);
+    bench.result.count_check();
+    if (reached < target) bench.result.fail("lowest-weight lanes ended %ld of %ld cyclic jobs", reached, target);
+
+    // jobs from the handshake to the result, each with the capture that queued it
+    const std::vector<TrafficEvent> starts = traffic.of(kCycStart);
+    const std::vector<TrafficEvent> ends = traffic.of(kCycEnd);
+    const std::vector<TrafficEvent> captured = traffic.of(kCaptureDone);
+    std::vector<JobSpan> jobs;
+    for (std::size_t k = 0; k < starts.size() && k < ends.size(); ++k) {
+        bench.result.count_check();
+        if (starts[k].lane != ends[k].lane) {
+            bench.result.fail("job %zu: started for lane %d, ended for lane %d", k, starts[k].lane, ends[k].lane);
+        }
+        long requested = -1;
+        for (const TrafficEvent& c : captured) {
+            if (c.lane == starts[k].lane && c.cycle <= starts[k].cycle) requested = c.cycle;
+        }
+        jobs.push_back({starts[k].lane, starts[k].cycle, ends[k].cycle, requested});
+    }
+
+    // the window ends with the job in which the last lowest-weight lane reached the target
+    long window_end = 0;
+    std::array<long, 8> count{};
+    for (const JobSpan& job : jobs) {
+        if (++count[job.lane] == target && kSaturatedLanes[job.lane].weight == lightest) {
+            window_end = std::max(window_end, job.end);
+        }
+    }
+    if (!window_end && !jobs.empty()) window_end = jobs.back().end;
+    std::array<long, 8> cycles{};
+    std::array<long, 8> in_window{};
+    long total = 0;
+    for (const JobSpan& job : jobs) {
+        if (job.start >= window_end) continue;
+        const long length = std::min(job.end, window_end) - job.start;
+        cycles[job.lane] += length;
+        in_window[job.lane] += 1;
+        total += length;
+    }
+
+    // saturation: the engine busy and every lane with a capture waiting at nearly every job start
+    long full = 0;
+    long judged = 0;
+    for (const JobSpan& job : jobs) {
+        if (job.start >= window_end) continue;
+        int waiting = 0;
+        for (const JobSpan& other : jobs) waiting += other.requested >= 0 && other.requested <= job.start && job.start <= other.start;
+        ++judged;
+        full += waiting >= 8;
+    }
+    const long span = window_end - start;
+    const double busy = span > 0 ? double(total) / double(span) : 0.0;
+    std::printf("  window of %ld cycles, engine busy %.1f%% of it, all eight lanes waiting at %ld of %ld job starts\n",
+                span, 100 * busy, full, judged);
+    bench.result.check(busy >= 0.95, "cyclic engine busy at least 95% of the window");
+    bench.result.count_check();
+    if (full * 10 < judged * 9) bench.result.fail("all eight lanes waiting at only %ld of %ld job starts", full, judged);
+
+    std::printf("  lane weight  D  expected  jobs    cycles  measured   error\n");
+    double worst_error = 0;
+    for (int lane = 0; lane < 8; ++lane) {
+        const double expected = kSaturatedLanes[lane].weight / 16.0;
+        const double measured = total ? double(cycles[lane]) / double(total) : 0;
+        const double error = measured - expected;
+        worst_error = std::max(worst_error, std::fabs(error));
+        std::printf("  %4d %6u %3u %8.2f%% %5ld %9ld %8.2f%% %+6.2f%%\n", lane, kSaturatedLanes[lane].weight,
+                    4u << dcode_for(kSaturatedLanes[lane].bandwidth), 100 * expected, in_window[lane], cycles[lane],
+                    100 * measured, 100 * error);
+        bench.result.count_check();
+        if (std::fabs(error) > 0.03) {
+            bench.result.fail("lane %d: share %.2f%% against %.2f%%, beyond 3%%", lane, 100 * measured, 100 * expected);
+        }
+    }
+    std::printf("  worst share error %.2f%% (limit 3%%)\n", 100 * worst_error);
+
+    long worst_wait = 0;
+    int worst_lane = -1;
+    for (const JobSpan& job : jobs) {
+        if (job.requested < 0 || job.start >= window_end) continue;
+        if (job.start - job.requested > worst_wait) {
+            worst_wait = job.start - job.requested;
+            worst_lane = job.lane;
+        }
+    }
+    const long wait_bound = 7L * kCycBudget;
+    std::printf("  worst wait for a cyclic job %ld cycles (lane %d), bound seven budgets %ld cycles\n", worst_wait,
+                worst_lane, wait_bound);
+    bench.result.count_check();
+    if (worst_wait > wait_bound) bench.result.fail("lane %d waited %ld cycles for its job", worst_lane, worst_wait);
+
+    std::vector<RingHost*> rings;
+    std::array<int, 8> dcodes{};
+    for (int lane = 0; lane < 8; ++lane) {
+        dcodes[lane] = int(dcode_for(kSaturatedLanes[lane].bandwidth));
+        rings.push_back(run.lanes[lane].ring);
+    }
+    check_calendar(bench, traffic, dcodes);
+    InvariantOptions options;
+    options.one_tuning.fill(true);
+    for (int lane = 0; lane < 8; ++lane) options.capture_ring[lane] = committed_ring(lane);
+    check_invariants(bench, traffic, rings, options);
+    return 0;
+}
+
 // admission and replay
 
 // P is a 25 Msym/s carrier at D = 4, Q a 12 Msym/s carrier at D = 8, both QPSK
@@ -724,6 +898,7 @@ int test_admission_repack(TopBench& bench) {
 
 const TopTestAdd kShareWeights("top_share_weights", test_share_weights, 2600000, 200);
 const TopTestAdd kShareBusy("top_share_busy", test_share_busy, 9600000, 200);
+const TopTestAdd kShareSaturated("top_share_saturated", test_share_saturated, 60000000, 40);
 const TopTestAdd kAdmission("top_admission", test_admission, 3000000, 100);
 const TopTestAdd kAdmissionRepack("top_admission_repack", test_admission_repack, 2500000, 100);
 
