@@ -53,7 +53,7 @@ run:
 		exit $$status; \
 	else echo "FAIL top_build"; exit 1; fi
 
-# saturated analysis shares over 64 jobs of the lowest-weight lanes, about 9 million cycles, outside CI
+# top_share_saturated over 64 jobs of the weight-1 lanes, about 9 million cycles, outside CI
 share-long: build $(BUILD)/cases/top_share_weights.bin
 	@$(BUILD)/Vtkd_top $(TKD_RUN_ARGS) +test=top_share_saturated +share_jobs=64 > $(BUILD)/share_long.log 2>&1; \
 	status=$$?; cat $(BUILD)/share_long.log; exit $$status
