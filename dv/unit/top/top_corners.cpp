@@ -456,12 +456,8 @@ int test_overflow_record(TopBench& bench) {
         return 0;
     }
 
-    // a base quantum of zero never covers the cost of a cumulant item (tkd_common, tkd_drr). The start bound
-    // of tkd_drr needs a base of at least the item cost, so the longest cumulant budget lifts the wait bound of
-    // the lane checker above the time the ring takes to fill. The budget moves only the retry after a reject,
-    // and no reject is compared here.
+    // a base quantum of zero never covers the cost of a cumulant item (tkd_common, tkd_drr)
     while (bench.alive() && bench.adc.beats_since_reset < run.scenario.truth.steps[0].sample) serve_compared(bench, run.all);
-    bench.program(kCumBudget, 0xFFF);
     bench.program(kCumQuantum, 0);
     bench.program(lane_addr(0, kEvent), 0x3FF);
     const long starved = bench.cycle;
@@ -474,7 +470,6 @@ int test_overflow_record(TopBench& bench) {
     std::printf("  EVENT 0x%03x CNT_OVERFLOW %u at beat %" PRIu64 "\n", event, overflows, overflow_beat);
     bench.result.check((event & kEventOverflow) && overflows >= 1, "ring overflow while the decision waits");
     bench.program(kCumQuantum, 512);
-    bench.program(kCumBudget, 512);
     if (!wait_for_new_epoch(run, lane, epoch, 1, 2500000)) return 0;
     run.tuned(0, epoch);
 
