@@ -699,6 +699,12 @@ meets the threshold with that gain.
        residual within +-0.015, estimate within 6e-4 cycles per symbol
      - D13
      - exists
+   * - ``car_apsk_start_phase``
+     - 16APSK and 32APSK at 20 dB, residual 1e-5 cycles per symbol over
+       4,096-symbol blocks, the rotation of the last 2,000 run symbols
+       against the sent ones within 5 degrees of a quarter turn
+     - 
+     - exists
    * - ``car_frequency_10db``, ``car_frequency_20db``
      - frequency of the block for BPSK, QPSK, 8PSK, 16QAM and 64QAM over
        1,024-symbol blocks, residual within the tkd_cyc line error, omega
@@ -1166,7 +1172,7 @@ these are model figures.
      - no reclassification request for any class at 20 dB with the carrier
        phase at the anchor at 0, 15, 30 and 45 degrees
      - 
-     - exists, fails (see below)
+     - exists
    * - ``demod_commit_end``
      - a commit taken at the next boundary doubles the mean LLR magnitude of
        the following bursts, an end boundary closes the lane with ERROR at b
@@ -1177,9 +1183,10 @@ Three tests fail on the specification as it stands. In
 ``demod_acq_block_length`` 2 of 28 blocks hold 4,095 symbols. The block end
 e = s + ((N x recip) >> 13) lies up to 0.4 symbol periods short of N symbols,
 because recip and the shift both truncate, so tkd_cum marks the block SHORT
-and the attempt is rejected. ``demod_steady_no_reclass`` fails for 16APSK at
-3.1 samples per symbol, where ERROR requests come 512 to 11,347 symbols after
-a commit. ``demod_ber_20db`` fails for the same 16APSK lanes at SEED=7 with
+and the attempt is rejected. ``demod_steady_no_reclass`` failed for 16APSK at
+3.1 samples per symbol, where ERROR requests came 512 to 11,347 symbols after
+a commit from lanes locked one outer point away, until the APSK start phase
+of the tkd_car page was added. ``demod_ber_20db`` fails for the same 16APSK lanes at SEED=7 with
 a bit error rate of 5.5e-2. Before the x^n peaks of tkd_cyc were
 interpolated, ``demod_classify_residual`` ran at 1.3e-4, 6e-5 and 3e-5 of the
 symbol rate, and BPSK and QPSK were decided 8PSK and 16QAM and 64QAM 32APSK.

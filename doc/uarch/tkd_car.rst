@@ -12,7 +12,8 @@ hold, and at the block start the unit computes the noise gain of the held taps
 for tkd_cum. Over every block it also measures the phase and the residual
 carrier offset of the constellation, which start the phase loop at the
 decision. For the APSK classes the offset comes from a separate estimate,
-because the cyclic unit gives no usable offset for them.
+because the cyclic unit gives no usable offset for them, and the phase from
+the fourth power of the inner ring.
 
 Arithmetic follows the conventions of the tkd_tim page. The symbol token is
 defined in ``rtl/include/tkd_pipe_defs.vh`` (fields ``TKD_SY_*``). One
@@ -58,8 +59,9 @@ symbol is formed, the lane also:
   with the class, as f(n) = sat(rnd(f(n) gain, 14), 16) and F(n) = f(n) 2^16;
 * adds the phase and the frequency of the block to the held loop for BPSK,
   QPSK, 8PSK, 16QAM and 64QAM and loads phi and the phi history with the
-  sum, clears phi and loads omega with the APSK offset estimate for an APSK
-  class, or clears both for any other class code (all below);
+  sum, adds the phase of the inner ring to the held loop and loads omega
+  with the APSK offset estimate for an APSK class, or clears both for any
+  other class code (all below);
 * enters RUN for a class of BPSK to 64QAM, or ACQ for any other class code.
 
 Any other boundary (maximum burst length, a software commit) changes nothing
@@ -313,7 +315,8 @@ Class                    phi0                                     omega
 BPSK                     phic + (u2 << 15)                        sat(omegac + (h2 << 10))
 QPSK, 16QAM, 64QAM       phic + (((u4 - 2^15) mod 2^16) << 14)    sat(omegac + (h4 << 9))
 8PSK                     phic + (u8 << 13)                        sat(omegac + (h8 << 8))
-16APSK, 32APSK           0                                        w12 or w16
+16APSK                   phic + (((u16 - 2^15) mod 2^16) << 14)   w12
+32APSK                   phic + (((u32 - 2^15) mod 2^16) << 14)   w16
 any other                0                                        0
 ======================== ======================================== ========================
 
@@ -378,9 +381,10 @@ accumulated, because the class is not known until the block ends.
        omega = w
 
 The accumulators are 28 bits per
-part, 20 of them per lane, held in a tkd_ram_1r1w with one 1,420-bit word
+part, 20 of them per lane, held in a tkd_ram_1r1w with one 1,632-bit word
 per lane together with the half sums A and B of the block (12 parts of 25
-bits), because they would take the lane context past 4,096 bits. The
+bits) and the inner ring sums R and C of both classes (8 parts of 27 and
+26 bits), because they would take the lane context past 4,096 bits. The
 lagged angles and gates (288 bits per lane) stay in flip-flops. The
 CORDIC takes the vector to the right half plane (adding half a turn when I
 is negative), then runs 14 iterations i = 0 .. 13, rotating by
@@ -409,9 +413,9 @@ The following rules complete the description above.
 * w is kept exact, d is the 16-bit two's complement value of (v - p) mod
   2^16, and the loaded omega is sat(w, 32).
 
-w12, w16, u2, u4, u8, h2, h4 and h8 are formed after the boundary token that
+w12, w16, u2, u4, u8, h2, h4, h8, u16 and u32 are formed after the boundary token that
 ends the block, by one sequential engine that serves the lanes lowest first
-in 60 cycles each. It takes the angles of 19 vectors through one CORDIC and
+in 62 cycles each. It takes the angles of 21 vectors through one CORDIC and
 forms the three products h (n + 31) in the cycles of the lag chain. The
 decision token therefore must not reach tkd_car earlier than 512 cycles
 after the boundary token of its lane when it commits a class from BPSK to
@@ -445,6 +449,55 @@ tkd_llr to ask for a new decision. The residual of +-0.015 covers the 95th
 percentile of the centroid error that the tkd_cyc prototype gives with white
 noise at the lane (up to 1.8e-2 of the rate at 6 dB, below 1.3e-2 from
 10 dB).
+
+APSK start phase
+----------------
+
+The rings of 16APSK and 32APSK together are symmetric only under a quarter
+turn, but the decision-directed loop is held by the outer rings, whose
+points lie 30 and 22.5 degrees apart. Started from an arbitrary phase it
+can settle one or more outer points away from its place, where the inner
+ring, with a quarter or an eighth of the symbols at a small radius, cannot
+pull it back. The 12th or 16th power of the outer rings has the same
+ambiguity. The start phase is therefore taken from the fourth power of the
+inner ring, which gives the phase modulo 90 degrees, in the same units as
+for QPSK: the inner points lie at 45 + 90 m degrees, so the mean of their
+fourth power is negative and real.
+
+Every block symbol (as defined for the APSK offset estimate) adds p4(k),
+the fourth power of y'(k) formed for the phase of the block, to the sums of
+the ring whose gate it lies below:
+
+::
+
+   T4    = rnd(P rnd((r1 + r2)^2, 16), 14)                32APSK inner gate,
+                                                          r1, r2 of reg_car_r32
+   16APSK ring: q(k) < T12,  32APSK ring: q(k) < T4
+   c     = j >> 10                                        window of block symbol j
+   at a symbol with j a multiple of 1,024 and j > 0:
+       R = C + p4,  C = p4
+   at any other symbol:
+       R = R + p4,  C = C + p4
+   (p4 is taken as zero for a symbol above the ring's gate)
+
+C is the sum over the current window and R over the current and the
+previous window, both restarted at the first symbol of a block. R is kept
+modulo 2^27 and C modulo 2^26 per part, both signed. j is the saturating
+block count of the phase of the block, so a block longer than 16,383
+symbols keeps adding to its last window. After the boundary that ends the
+block, u16 and u32 are the CORDIC angles of R of each ring, normalized as
+the other sums, and the decision adds the phase of the table above to the
+held loop. T4 is latched with T12 and T16.
+
+R holds between 1,024 and 2,048 symbols at the end of a block that long,
+and its angle is used as the phase at symbol k0 + 15 without being carried
+forward, so a residual offset r of the held loop (cycles per symbol) turns
+the start phase by up to 1,040 r cycles. With r up to 1e-5, as a front
+rotator set from a tkd_cyc line leaves it or a loop held from RUN, that is
+below 4 degrees against the 15 degrees (16APSK) and 11.25 degrees (32APSK)
+that the loop tolerates. The APSK offset estimate is not used to carry the
+phase, because its error (up to 4e-4 cycles per symbol at the 95th
+percentile of the prototype table above) would turn it by far more.
 
 Pipeline
 --------
@@ -497,10 +550,10 @@ t + 30      rounding, errors written to the queue entry k mod 16
 
 The APSK estimate takes y(k) at t + 13 into a 15-stage CORDIC and the
 power q(k) beside it, and the powers p2, p4 and p8 are formed in six stages
-from y'(k) at t + 18, added to the block sums at t + 31 and to the half sums in the
-accumulator word at t + 33. At t + 29 the window power is updated and P latched,
+from y'(k) at t + 18, added to the block sums at t + 31 and to the half sums
+and the inner ring sums in the accumulator word at t + 33. At t + 29 the window power is updated and P latched,
 at t + 30 the gate products are formed, and at t + 31 the thresholds, the
-gates, the lag history (16 angles and gate pairs per lane, in flip-flops)
+gates (T12, T16 and T4), the window change of R and C, the lag history (16 angles and gate pairs per lane, in flip-flops)
 and the ten angle differences are formed and the lane's accumulator word is
 read. The unit vectors follow at t + 32 and the accumulation and write-back
 at t + 33. The direct and the mirrored index of a quarter-wave lookup lie
@@ -562,10 +615,10 @@ correction queue                832     16 entries of err, e, generation, valid
 phase loop                      101     phi, omega, omegam, settle count
 settings                        129     class, shifts, gains, bank, radii
 control                         26      epoch, mode, flags, counts, generation
-block estimates                 745     APSK lag history, thresholds, window
+block estimates                 799     APSK lag history, thresholds, window
                                         power, block count, power sums S2 to
                                         S8, results and flags
-total                           3,977
+total                           4,031
 =============================== ======= ==========================================
 
 The generation counts the entries into HOLD. An update is applied only when
@@ -637,20 +690,22 @@ the phase loop and far beyond the range of the frequency of the block, which
 then aliases. Lag differences of the M-th power over short lags, as in the
 APSK estimate, would cover them, and are not specified yet.
 
-An APSK decision clears phi, and the decision-directed loop can then lock
-with the 12-point ring one point (30 degrees) away from its place. The
-outer ring holds the loop there, and the inner ring, which is 90 degree
-symmetric and carries a quarter of the symbols at a sixth of the phase
-detector gain, cannot pull it out. In that state the inner ring points lie
-about 30 degrees from their places, which adds an error power of about
-(2 r1 sin 15 degrees)^2 / 4 = 0.01 per symbol, so the monitor error of a
-lane at 20 dB is about twice the decision noise and close to the ERROR
-threshold. The requests of ``demod_steady_no_reclass`` come from lanes in
-this state. A start phase from the 12th power has the same 30 degree
-ambiguity. The fourth power of the
-inner ring alone (symbols below the ring gate) gives the phase modulo 90
-degrees and would remove it, and it is not specified yet. 32APSK has not
-been examined for the same effect.
+The APSK start phase needs a block that turns by well under a quarter of a
+cycle of the fourth power over the last 2,048 symbols, that is a residual
+offset below about 3e-5 cycles per symbol. An APSK acquisition block is
+held at theta = 0 with the front rotator set from the spectral centroid of
+tkd_cyc, whose error (about 1e-2 of the rate) averages the inner ring sum
+out, so the first decision of such a lane starts from an arbitrary phase,
+as it did before the start phase was added. A 16APSK lane locked one outer
+point away raises ERROR requests, and the next block, held at the mean
+frequency of the loop, gives the right start phase. A 32APSK lane locked
+one outer point (22.5 degrees) away keeps its middle and inner points
+inside their decision regions and raises no request. Without the start
+phase, ``demod_steady_no_reclass`` (model, seed 1) locked every 32APSK lane
+22.5 or 45 degrees away, with wrong labels on the outer ring, and none of
+them raised a request. With the front rotator of a top-level acquisition
+such a lane can therefore stay in a wrong lock, and no test covers that
+case yet.
 
 The block itself is not derotated. With the residual offset that tkd_cyc
 leaves without interpolated peaks (6e-5 of the rate for QPSK and the QAMs,

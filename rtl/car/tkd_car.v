@@ -395,6 +395,7 @@ module tkd_car (
   wire [CAR_PHASE_W-1:0] c3_apsk_omega;
   wire [CAR_PHASE_W-1:0] c3_start_phi;
   wire c3_carry;
+  wire c3_add_rate;
   wire [CAR_PHASE_W-1:0] c4_theta;
 
   tkd_car_phase u_phase (
@@ -410,6 +411,7 @@ module tkd_car (
       .step_first(c3_side[SD_FIRST]),
       .step_decide(c3_side[SD_DECIDE]),
       .step_carry(c3_carry),
+      .step_add_rate(c3_add_rate),
       .step_symbol(c3_side[SD_SYMBOL]),
       .step_on(c3_side[SD_PHASE]),
       .step_hold(c3_side[SD_MODE+:CAR_MODE_W] == CAR_MODE_HOLD),
@@ -641,6 +643,7 @@ module tkd_car (
   wire [TKD_LANES*CAR_PHASE_W-1:0] apsk_omega16;
   wire [TKD_LANES*CAR_POWERS*CAR_ANGLE_W-1:0] apsk_theta;
   wire [TKD_LANES*CAR_POWERS*CAR_ANGLE_W-1:0] apsk_delta;
+  wire [TKD_LANES*CAR_RINGS*CAR_ANGLE_W-1:0] apsk_inner;
 
   tkd_car_apsk u_apsk (
       .clk(clk),
@@ -656,12 +659,13 @@ module tkd_car (
       .in_first(c29_side[SD_FIRST]),
       .in_end(c29_side[SD_BOUNDARY] && c29_side[SD_MODE+:CAR_MODE_W] == CAR_MODE_HOLD),
       .in_r16(c1_r16),
-      .in_r32_outer(c1_r32[CAR_RADIUS_W+:2*CAR_RADIUS_W]),
+      .in_r32(c1_r32),
       .est_ready(apsk_ready),
       .est_omega12(apsk_omega12),
       .est_omega16(apsk_omega16),
       .est_theta(apsk_theta),
-      .est_delta(apsk_delta)
+      .est_delta(apsk_delta),
+      .est_inner(apsk_inner)
   );
 
   wire car_unused = ^{c18_valid, apsk_ready};
@@ -681,17 +685,22 @@ module tkd_car (
                        ? {{7{c3_delta4[CAR_ANGLE_W-1]}}, c3_delta4, 9'd0}
                        : {CAR_PHASE_W{1'b0}};
 
-  // classes whose decision adds the block estimate to the held loop
-  assign c3_carry = (c3_cls == TKD_CLS_BPSK) || (c3_cls == TKD_CLS_QPSK) || (c3_cls == TKD_CLS_8PSK)
-                  || (c3_cls == TKD_CLS_16QAM) || (c3_cls == TKD_CLS_64QAM);
+  // classes whose decision adds the phase of the block to the held loop, and those that also add its frequency
+  assign c3_add_rate = (c3_cls == TKD_CLS_BPSK) || (c3_cls == TKD_CLS_QPSK) || (c3_cls == TKD_CLS_8PSK)
+                     || (c3_cls == TKD_CLS_16QAM) || (c3_cls == TKD_CLS_64QAM);
+  assign c3_carry = c3_add_rate || (c3_cls == TKD_CLS_16APSK) || (c3_cls == TKD_CLS_32APSK);
 
-  // phase of the decision, the angle of y'^M over the block divided by M
+  // phase of the decision, the angle of y'^M over the block divided by M, and for APSK that of
+  // the inner ring's fourth power
   wire [CAR_POWERS*CAR_ANGLE_W-1:0] c3_theta_lane = apsk_theta[CAR_POWERS*CAR_ANGLE_W*c3_lane+:CAR_POWERS*CAR_ANGLE_W];
+  wire [ CAR_RINGS*CAR_ANGLE_W-1:0] c3_inner_lane = apsk_inner[CAR_RINGS*CAR_ANGLE_W*c3_lane+:CAR_RINGS*CAR_ANGLE_W];
 
   assign c3_start_phi = (c3_cls == TKD_CLS_BPSK) ? {1'b0, c3_theta_lane[0+:CAR_ANGLE_W], 15'd0}
                       : (c3_cls == TKD_CLS_8PSK) ? {3'b000, c3_theta_lane[2*CAR_ANGLE_W+:CAR_ANGLE_W], 13'd0}
                       : (c3_cls == TKD_CLS_QPSK || c3_cls == TKD_CLS_16QAM || c3_cls == TKD_CLS_64QAM)
                       ? {2'b00, c3_theta_lane[CAR_ANGLE_W+:CAR_ANGLE_W], 14'd0}
+                      : (c3_cls == TKD_CLS_16APSK) ? {2'b00, c3_inner_lane[0+:CAR_ANGLE_W], 14'd0}
+                      : (c3_cls == TKD_CLS_32APSK) ? {2'b00, c3_inner_lane[CAR_ANGLE_W+:CAR_ANGLE_W], 14'd0}
                       : {CAR_PHASE_W{1'b0}};
 
 endmodule

@@ -12,12 +12,13 @@ module tkd_car_apsk (
     in_first,
     in_end,
     in_r16,
-    in_r32_outer,
+    in_r32,
     est_ready,
     est_omega12,
     est_omega16,
     est_theta,
-    est_delta
+    est_delta,
+    est_inner
 );
 
   `include "tkd_defs.vh"
@@ -38,12 +39,13 @@ module tkd_car_apsk (
   input wire in_first;
   input wire in_end;
   input wire [2*CAR_RADIUS_W-1:0] in_r16;
-  input wire [2*CAR_RADIUS_W-1:0] in_r32_outer;
+  input wire [3*CAR_RADIUS_W-1:0] in_r32;
   output wire [TKD_LANES-1:0] est_ready;
   output wire [TKD_LANES*CAR_PHASE_W-1:0] est_omega12;
   output wire [TKD_LANES*CAR_PHASE_W-1:0] est_omega16;
   output wire [TKD_LANES*CAR_POWERS*CAR_ANGLE_W-1:0] est_theta;
   output wire [TKD_LANES*CAR_POWERS*CAR_ANGLE_W-1:0] est_delta;
+  output wire [TKD_LANES*CAR_RINGS*CAR_ANGLE_W-1:0] est_inner;
 
   integer i;
   integer m;
@@ -133,29 +135,37 @@ module tkd_car_apsk (
     end
   end
 
-  // gate radii rnd((r1 + r2)^2, 16) of 16APSK and rnd((r2 + r3)^2, 16) of 32APSK, from c1
-  reg [2*CAR_RING_SQ_W-1:0] ring_pipe[4:29];
+  // gate radii rnd((r1 + r2)^2, 16) of 16APSK, rnd((r2 + r3)^2, 16) and rnd((r1 + r2)^2, 16)
+  // of 32APSK, from c1
+  reg [3*CAR_RING_SQ_W-1:0] ring_pipe[4:29];
   reg [CAR_RADIUS_W:0] ring_sum12_s2;
   reg [CAR_RADIUS_W:0] ring_sum16_s2;
+  reg [CAR_RADIUS_W:0] ring_sum4_s2;
   reg [2*CAR_RADIUS_W+1:0] ring_square12_s3;
   reg [2*CAR_RADIUS_W+1:0] ring_square16_s3;
+  reg [2*CAR_RADIUS_W+1:0] ring_square4_s3;
   reg [2*CAR_RADIUS_W+2:0] ring_round12;
   reg [2*CAR_RADIUS_W+2:0] ring_round16;
+  reg [2*CAR_RADIUS_W+2:0] ring_round4;
 
   always @(*) begin
     ring_round12 = {1'b0, ring_square12_s3} + (1 << 15);
     ring_round16 = {1'b0, ring_square16_s3} + (1 << 15);
+    ring_round4 = {1'b0, ring_square4_s3} + (1 << 15);
   end
 
   wire ring_unused = ^{ring_round12[2*CAR_RADIUS_W+2], ring_round12[15:0], ring_round16[2*CAR_RADIUS_W+2],
-                       ring_round16[15:0]};
+                       ring_round16[15:0], ring_round4[2*CAR_RADIUS_W+2], ring_round4[15:0]};
 
   always @(posedge clk) begin
     ring_sum12_s2 <= {1'b0, in_r16[0+:CAR_RADIUS_W]} + {1'b0, in_r16[CAR_RADIUS_W+:CAR_RADIUS_W]};
-    ring_sum16_s2 <= {1'b0, in_r32_outer[0+:CAR_RADIUS_W]} + {1'b0, in_r32_outer[CAR_RADIUS_W+:CAR_RADIUS_W]};
+    ring_sum16_s2 <= {1'b0, in_r32[CAR_RADIUS_W+:CAR_RADIUS_W]} + {1'b0, in_r32[2*CAR_RADIUS_W+:CAR_RADIUS_W]};
+    ring_sum4_s2 <= {1'b0, in_r32[0+:CAR_RADIUS_W]} + {1'b0, in_r32[CAR_RADIUS_W+:CAR_RADIUS_W]};
     ring_square12_s3 <= ring_sum12_s2 * ring_sum12_s2;
     ring_square16_s3 <= ring_sum16_s2 * ring_sum16_s2;
-    ring_pipe[4] <= {ring_round16[2*CAR_RADIUS_W+1:16], ring_round12[2*CAR_RADIUS_W+1:16]};
+    ring_square4_s3 <= ring_sum4_s2 * ring_sum4_s2;
+    ring_pipe[4] <= {ring_round4[2*CAR_RADIUS_W+1:16], ring_round16[2*CAR_RADIUS_W+1:16],
+                     ring_round12[2*CAR_RADIUS_W+1:16]};
     for (i = 5; i <= 29; i = i + 1) begin
       ring_pipe[i] <= ring_pipe[i-1];
     end
@@ -195,6 +205,7 @@ module tkd_car_apsk (
   reg [CAR_Q_W-1:0] h2_power;
   reg [CAR_RING_SQ_W-1:0] h2_ring12;
   reg [CAR_RING_SQ_W-1:0] h2_ring16;
+  reg [CAR_RING_SQ_W-1:0] h2_ring4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -215,6 +226,7 @@ module tkd_car_apsk (
     h2_power <= h1_power;
     h2_ring12 <= ring_pipe[29][0+:CAR_RING_SQ_W];
     h2_ring16 <= ring_pipe[29][CAR_RING_SQ_W+:CAR_RING_SQ_W];
+    h2_ring4 <= ring_pipe[29][2*CAR_RING_SQ_W+:CAR_RING_SQ_W];
   end
 
   // h2: gate products P rnd((ra + rb)^2, 16)
@@ -228,6 +240,7 @@ module tkd_car_apsk (
   reg [CAR_Q_W-1:0] h3_q;
   reg [CAR_Q_W+CAR_RING_SQ_W-1:0] h3_gate12;
   reg [CAR_Q_W+CAR_RING_SQ_W-1:0] h3_gate16;
+  reg [CAR_Q_W+CAR_RING_SQ_W-1:0] h3_gate4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -247,23 +260,28 @@ module tkd_car_apsk (
     h3_q <= h2_q;
     h3_gate12 <= h2_power * h2_ring12;
     h3_gate16 <= h2_power * h2_ring16;
+    h3_gate4 <= h2_power * h2_ring4;
   end
 
   // h3: thresholds, gates, lag history and lagged angle differences
   reg [CAR_GATE_W-1:0] gate_thr12[0:TKD_LANES-1];
   reg [CAR_GATE_W-1:0] gate_thr16[0:TKD_LANES-1];
+  reg [CAR_GATE_W-1:0] gate_thr4[0:TKD_LANES-1];
   reg [CAR_BLOCK_COUNT_W-1:0] block_count[0:TKD_LANES-1];
   reg [CAR_LAG_HIST*HIST_ENTRY_W-1:0] lag_hist[0:TKD_LANES-1];
   reg [TKD_LANES-1:0] acc_used;
 
   reg [CAR_GATE_W-1:0] h3_thr12;
   reg [CAR_GATE_W-1:0] h3_thr16;
+  reg [CAR_GATE_W-1:0] h3_thr4;
   reg [CAR_BLOCK_COUNT_W-1:0] h3_count;
   reg [1:0] h3_half;
   reg [CAR_LAG_HIST*HIST_ENTRY_W-1:0] h3_hist;
   reg h3_accumulate;
   reg h3_g12;
   reg h3_g16;
+  reg [CAR_RINGS-1:0] h3_inner;
+  reg h3_roll;
   reg [CAR_ACCS-1:0] h3_pair;
   reg [CAR_ACCS*CAR_ANGLE_W-1:0] h3_phase;
   reg [CAR_ANGLE_W-1:0] lag_angle;
@@ -272,12 +290,15 @@ module tkd_car_apsk (
   reg lag_g16;
   reg [CAR_Q_W+CAR_RING_SQ_W:0] thr_sum12;
   reg [CAR_Q_W+CAR_RING_SQ_W:0] thr_sum16;
+  reg [CAR_Q_W+CAR_RING_SQ_W:0] thr_sum4;
 
   always @(*) begin
     thr_sum12 = {1'b0, h3_gate12} + (1 << 13);
     thr_sum16 = {1'b0, h3_gate16} + (1 << 13);
+    thr_sum4 = {1'b0, h3_gate4} + (1 << 13);
     h3_thr12 = h3_enter ? thr_sum12[CAR_Q_W+CAR_RING_SQ_W-1:14] : gate_thr12[h3_lane];
     h3_thr16 = h3_enter ? thr_sum16[CAR_Q_W+CAR_RING_SQ_W-1:14] : gate_thr16[h3_lane];
+    h3_thr4 = h3_enter ? thr_sum4[CAR_Q_W+CAR_RING_SQ_W-1:14] : gate_thr4[h3_lane];
     h3_count = h3_enter ? {CAR_BLOCK_COUNT_W{1'b0}} : block_count[h3_lane];
     h3_half[0] = h3_count < CAR_HALF_LEN;
     h3_half[1] = h3_count >= CAR_HALF_LEN && h3_count < 2 * CAR_HALF_LEN;
@@ -285,6 +306,9 @@ module tkd_car_apsk (
     h3_accumulate = h3_valid && h3_symbol && h3_hold;
     h3_g12 = {4'd0, h3_q} >= h3_thr12;
     h3_g16 = {4'd0, h3_q} >= h3_thr16;
+    h3_inner = {{4'd0, h3_q} < h3_thr4, !h3_g12};
+    h3_roll = h3_count[CAR_INNER_WINDOW_BITS-1:0] == {CAR_INNER_WINDOW_BITS{1'b0}}
+            && h3_count[CAR_BLOCK_COUNT_W-1:CAR_INNER_WINDOW_BITS] != {CAR_BLOCK_COUNT_W - CAR_INNER_WINDOW_BITS{1'b0}};
     h3_pair = {CAR_ACCS{1'b0}};
     h3_phase = {CAR_ACCS * CAR_ANGLE_W{1'b0}};
     lag_angle = {CAR_ANGLE_W{1'b0}};
@@ -304,7 +328,7 @@ module tkd_car_apsk (
   end
 
   wire apsk_thr_unused = ^{thr_sum12[CAR_Q_W+CAR_RING_SQ_W], thr_sum12[13:0], thr_sum16[CAR_Q_W+CAR_RING_SQ_W],
-                           thr_sum16[13:0]};
+                           thr_sum16[13:0], thr_sum4[CAR_Q_W+CAR_RING_SQ_W], thr_sum4[13:0]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -323,6 +347,7 @@ module tkd_car_apsk (
     if (h3_valid) begin
       gate_thr12[h3_lane] <= h3_thr12;
       gate_thr16[h3_lane] <= h3_thr16;
+      gate_thr4[h3_lane] <= h3_thr4;
       block_count[h3_lane] <= h3_count;
       if (h3_accumulate) begin
         lag_hist[h3_lane] <= {h3_hist[0+:(CAR_LAG_HIST-1)*HIST_ENTRY_W], h3_g16, h3_g12, sym_angle[31]};
@@ -375,6 +400,8 @@ module tkd_car_apsk (
       .in_pair(h3_pair),
       .in_phase(h3_phase),
       .in_half(h3_half),
+      .in_inner(h3_inner),
+      .in_roll(h3_roll),
       .in_terms(h3_pow_terms),
       .end_valid(acc_end_valid),
       .end_lane(acc_end_lane),
@@ -403,7 +430,8 @@ module tkd_car_apsk (
       .est_omega12(est_omega12),
       .est_omega16(est_omega16),
       .est_theta(est_theta),
-      .est_delta(est_delta)
+      .est_delta(est_delta),
+      .est_inner(est_inner)
   );
 
 endmodule

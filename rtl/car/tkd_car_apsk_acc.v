@@ -9,6 +9,8 @@ module tkd_car_apsk_acc (
     in_pair,
     in_phase,
     in_half,
+    in_inner,
+    in_roll,
     in_terms,
     end_valid,
     end_lane,
@@ -31,6 +33,8 @@ module tkd_car_apsk_acc (
   input wire [CAR_ACCS-1:0] in_pair;
   input wire [CAR_ACCS*CAR_ANGLE_W-1:0] in_phase;
   input wire [1:0] in_half;
+  input wire [CAR_RINGS-1:0] in_inner;
+  input wire in_roll;
   input wire [CAR_POWERS*TKD_CPX_W-1:0] in_terms;
   output wire end_valid;
   output wire [TKD_LANE_W-1:0] end_lane;
@@ -38,6 +42,8 @@ module tkd_car_apsk_acc (
   input wire [TKD_LANE_W-1:0] dump_lane;
   output wire dump_grant;
   output wire [CAR_APSK_WORD_W-1:0] dump_word;
+
+  localparam CAR_INNER_BASE = CAR_ACC_WORD_W + CAR_HALF_WORD_W;
 
   integer m;
 
@@ -52,6 +58,8 @@ module tkd_car_apsk_acc (
   reg [CAR_ACCS-1:0] h4_upper;
   reg [CAR_ACCS*2-1:0] h4_quadrant;
   reg [1:0] h4_half;
+  reg [CAR_RINGS-1:0] h4_inner;
+  reg h4_roll;
   reg [CAR_POWERS*TKD_CPX_W-1:0] h4_terms;
   integer q;
 
@@ -70,6 +78,8 @@ module tkd_car_apsk_acc (
     h4_end <= in_end;
     h4_pair <= in_pair;
     h4_half <= in_half;
+    h4_inner <= in_inner;
+    h4_roll <= in_roll;
     h4_terms <= in_terms;
     for (q = 0; q < CAR_ACCS; q = q + 1) begin
       h4_upper[q] <= in_phase[CAR_ANGLE_W*q+13];
@@ -153,6 +163,8 @@ module tkd_car_apsk_acc (
   reg h5_start;
   reg h5_end;
   reg [1:0] h5_half;
+  reg [CAR_RINGS-1:0] h5_inner;
+  reg h5_roll;
   reg [CAR_POWERS*TKD_CPX_W-1:0] h5_terms;
 
   always @(posedge clk or negedge rst_n) begin
@@ -169,6 +181,8 @@ module tkd_car_apsk_acc (
     h5_start <= h4_start;
     h5_end <= h4_end;
     h5_half <= h4_half;
+    h5_inner <= h4_inner;
+    h5_roll <= h4_roll;
     h5_terms <= h4_terms;
   end
 
@@ -187,6 +201,11 @@ module tkd_car_apsk_acc (
   reg [CAR_APSK_WORD_W-1:0] bypass_word_d1;
   reg [CAR_APSK_WORD_W-1:0] bypass_word_d2;
   reg [TKD_SMP_W-1:0] half_term[0:2*CAR_POWERS-1];
+  reg [CAR_INNER_RECENT_W-1:0] inner_term[0:1];
+  reg [CAR_INNER_RECENT_W-1:0] inner_base[0:1];
+  reg [CAR_INNER_RECENT_W-1:0] inner_window[0:1];
+  integer o;
+  integer c;
   wire acc_write = h5_valid && h5_accumulate;
 
   always @(*) begin
@@ -210,6 +229,27 @@ module tkd_car_apsk_acc (
             acc_base[CAR_ACC_WORD_W+CAR_HALF_SUM_W*(2*CAR_POWERS*q+m)+:CAR_HALF_SUM_W]
             + (h5_half[q] ? {{CAR_HALF_SUM_W - TKD_SMP_W{half_term[m][TKD_SMP_W-1]}}, half_term[m]}
                           : {CAR_HALF_SUM_W{1'b0}});
+      end
+    end
+
+    // inner rings: at a new window the two-window sum restarts from the sum of the window before
+    for (o = 0; o < CAR_RINGS; o = o + 1) begin
+      for (c = 0; c < 2; c = c + 1) begin
+        inner_term[c] = h5_inner[o]
+            ? {{CAR_INNER_RECENT_W - TKD_SMP_W{h5_terms[TKD_CPX_W+TKD_SMP_W*c+TKD_SMP_W-1]}},
+               h5_terms[TKD_CPX_W+TKD_SMP_W*c+:TKD_SMP_W]}
+            : {CAR_INNER_RECENT_W{1'b0}};
+        inner_window[c] = {acc_base[CAR_INNER_BASE+CAR_INNER_ENTRY_W*o+2*CAR_INNER_RECENT_W+CAR_INNER_WINDOW_W*c
+                                    +CAR_INNER_WINDOW_W-1],
+                           acc_base[CAR_INNER_BASE+CAR_INNER_ENTRY_W*o+2*CAR_INNER_RECENT_W+CAR_INNER_WINDOW_W*c+:
+                                    CAR_INNER_WINDOW_W]};
+        inner_base[c] = h5_roll ? inner_window[c]
+                      : acc_base[CAR_INNER_BASE+CAR_INNER_ENTRY_W*o+CAR_INNER_RECENT_W*c+:CAR_INNER_RECENT_W];
+        acc_next[CAR_INNER_BASE+CAR_INNER_ENTRY_W*o+CAR_INNER_RECENT_W*c+:CAR_INNER_RECENT_W] =
+            inner_base[c] + inner_term[c];
+        acc_next[CAR_INNER_BASE+CAR_INNER_ENTRY_W*o+2*CAR_INNER_RECENT_W+CAR_INNER_WINDOW_W*c+:CAR_INNER_WINDOW_W] =
+            (h5_roll ? {CAR_INNER_WINDOW_W{1'b0}} : inner_window[c][CAR_INNER_WINDOW_W-1:0])
+            + inner_term[c][CAR_INNER_WINDOW_W-1:0];
       end
     end
   end

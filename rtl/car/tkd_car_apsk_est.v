@@ -16,7 +16,8 @@ module tkd_car_apsk_est (
     est_omega12,
     est_omega16,
     est_theta,
-    est_delta
+    est_delta,
+    est_inner
 );
 
   `include "tkd_defs.vh"
@@ -31,6 +32,8 @@ module tkd_car_apsk_est (
   localparam ST_STORE = 3'd6;
   localparam CHAIN_W = 36;
   localparam CHAIN_LAST = 2'd3;
+  localparam INNER_BASE = CAR_ACC_WORD_W + CAR_HALF_WORD_W;
+  localparam INNER_ISSUE = CAR_ACCS + 3 * CAR_POWERS;
 
   input wire clk;
   input wire rst_n;
@@ -50,6 +53,7 @@ module tkd_car_apsk_est (
   output wire [TKD_LANES*CAR_PHASE_W-1:0] est_omega16;
   output wire [TKD_LANES*CAR_POWERS*CAR_ANGLE_W-1:0] est_theta;
   output wire [TKD_LANES*CAR_POWERS*CAR_ANGLE_W-1:0] est_delta;
+  output wire [TKD_LANES*CAR_RINGS*CAR_ANGLE_W-1:0] est_inner;
 
   integer i;
 
@@ -66,6 +70,7 @@ module tkd_car_apsk_est (
   reg [CAR_BLOCK_COUNT_W-1:0] est_count;
   reg [CAR_POWERS*CAR_ANGLE_W-1:0] est_out_phase[0:TKD_LANES-1];
   reg [CAR_POWERS*CAR_ANGLE_W-1:0] est_out_delta[0:TKD_LANES-1];
+  reg [CAR_RINGS*CAR_ANGLE_W-1:0] est_out_inner[0:TKD_LANES-1];
   reg [4:0] est_collect;
   reg [2:0] est_step;
   reg [1:0] est_phase;
@@ -89,8 +94,8 @@ module tkd_car_apsk_est (
   end
 
 
-  // normalized vector est_issue: ten APSK accumulators, the three block sums, then the
-  // three first-half and the three second-half sums of the powers
+  // normalized vector est_issue: ten APSK accumulators, the three block sums, the three
+  // first-half and the three second-half sums of the powers, then the two inner ring sums
   reg signed [CAR_POW_W-1:0] norm_re;
   reg signed [CAR_POW_W-1:0] norm_im;
   reg [4:0] norm_shift;
@@ -99,10 +104,12 @@ module tkd_car_apsk_est (
   reg [TKD_CPX_W-1:0] norm_vector;
   reg [4:0] norm_power;
   reg [4:0] norm_half;
+  reg [4:0] norm_ring;
 
   always @(*) begin
     norm_power = est_issue - CAR_ACCS[4:0];
     norm_half = est_issue - CAR_ACCS[4:0] - CAR_POWERS[4:0];
+    norm_ring = est_issue - INNER_ISSUE[4:0];
     if (est_issue < CAR_ACCS) begin
       norm_re = {{CAR_POW_W - CAR_ACC_W{est_word[2*CAR_ACC_W*est_issue+CAR_ACC_W-1]}},
                  est_word[2*CAR_ACC_W*est_issue+:CAR_ACC_W]};
@@ -111,6 +118,11 @@ module tkd_car_apsk_est (
     end else if (est_issue < CAR_ACCS + CAR_POWERS) begin
       norm_re = est_pow[2*CAR_POW_W*norm_power+:CAR_POW_W];
       norm_im = est_pow[2*CAR_POW_W*norm_power+CAR_POW_W+:CAR_POW_W];
+    end else if (est_issue >= INNER_ISSUE) begin
+      norm_re = {{CAR_POW_W - CAR_INNER_RECENT_W{est_word[INNER_BASE+CAR_INNER_ENTRY_W*norm_ring+CAR_INNER_RECENT_W-1]}},
+                 est_word[INNER_BASE+CAR_INNER_ENTRY_W*norm_ring+:CAR_INNER_RECENT_W]};
+      norm_im = {{CAR_POW_W - CAR_INNER_RECENT_W{est_word[INNER_BASE+CAR_INNER_ENTRY_W*norm_ring+2*CAR_INNER_RECENT_W-1]}},
+                 est_word[INNER_BASE+CAR_INNER_ENTRY_W*norm_ring+CAR_INNER_RECENT_W+:CAR_INNER_RECENT_W]};
     end else begin
       norm_re = {{CAR_POW_W - CAR_HALF_SUM_W{est_word[CAR_ACC_WORD_W+2*CAR_HALF_SUM_W*norm_half+CAR_HALF_SUM_W-1]}},
                  est_word[CAR_ACC_WORD_W+2*CAR_HALF_SUM_W*norm_half+:CAR_HALF_SUM_W]};
@@ -325,6 +337,7 @@ module tkd_car_apsk_est (
                                   est_ext[CAR_ANGLE_W+:CAR_ANGLE_W] - CAR_HALF_TURN,
                                   est_ext[0+:CAR_ANGLE_W]};
       est_out_delta[est_lane] <= est_delta_v;
+      est_out_inner[est_lane] <= {est_v[INNER_ISSUE+1] - CAR_HALF_TURN, est_v[INNER_ISSUE] - CAR_HALF_TURN};
     end
   end
 
@@ -338,6 +351,7 @@ module tkd_car_apsk_est (
       assign est_omega16[CAR_PHASE_W*l+:CAR_PHASE_W] = est_out16[l];
       assign est_theta[CAR_POWERS*CAR_ANGLE_W*l+:CAR_POWERS*CAR_ANGLE_W] = est_out_phase[l];
       assign est_delta[CAR_POWERS*CAR_ANGLE_W*l+:CAR_POWERS*CAR_ANGLE_W] = est_out_delta[l];
+      assign est_inner[CAR_RINGS*CAR_ANGLE_W*l+:CAR_RINGS*CAR_ANGLE_W] = est_out_inner[l];
     end
   endgenerate
 

@@ -11,6 +11,7 @@ module tkd_car_phase (
     step_first,
     step_decide,
     step_carry,
+    step_add_rate,
     step_symbol,
     step_on,
     step_hold,
@@ -34,6 +35,7 @@ module tkd_car_phase (
   input wire step_first;
   input wire step_decide;
   input wire step_carry;
+  input wire step_add_rate;
   input wire step_symbol;
   input wire step_on;
   input wire step_hold;
@@ -123,7 +125,7 @@ module tkd_car_phase (
       c3_settle = {CAR_SETTLE_W{1'b0}};
     end else if (step_decide) begin
       c3_phi = step_carry ? c3_phi_sum : step_phi;
-      c3_omega = step_carry ? c3_omega_sat : step_omega;
+      c3_omega = step_add_rate ? c3_omega_sat : step_omega;
       c3_mean = c3_omega;
       c3_settle = CAR_DELAY[CAR_SETTLE_W-1:0];
     end

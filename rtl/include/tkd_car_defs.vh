@@ -65,9 +65,17 @@ localparam CAR_POW_W = 32;
 localparam CAR_HALF_SUM_W = 25;
 localparam CAR_HALF_LEN = 512;
 localparam CAR_HALF_WORD_W = 2 * CAR_POWERS * 2 * CAR_HALF_SUM_W;
-localparam CAR_APSK_WORD_W = CAR_ACC_WORD_W + CAR_HALF_WORD_W;
 localparam CAR_BLOCK_COUNT_W = 14;
-localparam CAR_VECTORS = CAR_ACCS + 3 * CAR_POWERS;
+
+// fourth power of the 16APSK and 32APSK inner rings over the last two 1,024-symbol windows
+localparam CAR_RINGS = 2;
+localparam CAR_INNER_WINDOW_W = 26;
+localparam CAR_INNER_RECENT_W = 27;
+localparam CAR_INNER_WINDOW_BITS = 10;
+localparam CAR_INNER_ENTRY_W = 2 * CAR_INNER_RECENT_W + 2 * CAR_INNER_WINDOW_W;
+localparam CAR_INNER_WORD_W = CAR_RINGS * CAR_INNER_ENTRY_W;
+localparam CAR_APSK_WORD_W = CAR_ACC_WORD_W + CAR_HALF_WORD_W + CAR_INNER_WORD_W;
+localparam CAR_VECTORS = CAR_ACCS + 3 * CAR_POWERS + CAR_RINGS;
 localparam CAR_HALF_TURN = 16'h8000;
 
 // round(2^16 atan(2^-i) / (2 pi)), i = 0 .. 13

@@ -211,12 +211,18 @@ uint32_t Model::theta_for(Lane& lane, uint64_t k) {
 void Model::apsk_accumulate(Lane& lane, int32_t y_re, int32_t y_im, int64_t q, int32_t d_re, int32_t d_im) {
     int64_t p_re = d_re;
     int64_t p_im = d_im;
+    int64_t fourth_re = 0;
+    int64_t fourth_im = 0;
     const uint32_t index = lane.block_count;
     for (int power = 0; power < 3; ++power) {
         const int64_t next_re = sat(rnd(p_re * p_re - p_im * p_im, 15), 16);
         const int64_t next_im = sat(rnd(2 * p_re * p_im, 15), 16);
         p_re = next_re;
         p_im = next_im;
+        if (power == 1) {
+            fourth_re = p_re;
+            fourth_im = p_im;
+        }
         lane.power_re[power] = wrap(lane.power_re[power] + p_re, 32);
         lane.power_im[power] = wrap(lane.power_im[power] + p_im, 32);
         if (index < 2 * kHalf) {
@@ -226,6 +232,20 @@ void Model::apsk_accumulate(Lane& lane, int32_t y_re, int32_t y_im, int64_t q, i
         }
     }
     if (lane.block_count < kBlockCountMax) ++lane.block_count;
+
+    // inner rings below their gates, the recent sum restarting from the window sum at every new window
+    const bool roll = index >= kInnerWindow && index % kInnerWindow == 0;
+    const std::array<bool, 2> inner = {q < lane.gate12, q < lane.gate_inner32};
+    for (int o = 0; o < 2; ++o) {
+        const int64_t term_re = inner[o] ? fourth_re : 0;
+        const int64_t term_im = inner[o] ? fourth_im : 0;
+        const int64_t base_re = roll ? lane.inner_window_re[o] : lane.inner_recent_re[o];
+        const int64_t base_im = roll ? lane.inner_window_im[o] : lane.inner_recent_im[o];
+        lane.inner_recent_re[o] = wrap(base_re + term_re, 27);
+        lane.inner_recent_im[o] = wrap(base_im + term_im, 27);
+        lane.inner_window_re[o] = wrap((roll ? 0 : lane.inner_window_re[o]) + term_re, 26);
+        lane.inner_window_im[o] = wrap((roll ? 0 : lane.inner_window_im[o]) + term_im, 26);
+    }
 
     const int32_t angle = cordic_angle(y_re, y_im);
     const std::array<bool, 2> gate = {q >= lane.gate12, q >= lane.gate16};
@@ -311,6 +331,13 @@ uint32_t Model::block_phase(const Lane& lane, unsigned cls) const {
     return v << 13;
 }
 
+// angle of the inner ring's fourth power over the last one or two windows, less the half turn of -r1^4
+uint32_t Model::inner_phase(const Lane& lane, unsigned cls) const {
+    const int o = cls == k16apsk ? 0 : 1;
+    const uint32_t v = uint32_t(sum_angle(lane.inner_recent_re[o], lane.inner_recent_im[o]));
+    return ((v - 32768u) & 0xFFFFu) << 14;
+}
+
 int64_t Model::block_omega(const Lane& lane, unsigned cls) const {
     const int power = power_of(cls);
     if (power < 0) return 0;
@@ -353,6 +380,8 @@ void Model::block_start(Lane& lane, unsigned lane_index, const LaneSettings& por
     const int64_t outer32 = int64_t(lane.r32[1]) + lane.r32[2];
     lane.gate12 = rnd(power * rnd(inner16 * inner16, 16), 14);
     lane.gate16 = rnd(power * rnd(outer32 * outer32, 16), 14);
+    const int64_t inner32 = int64_t(lane.r32[0]) + lane.r32[1];
+    lane.gate_inner32 = rnd(power * rnd(inner32 * inner32, 16), 14);
     lane.angles.clear();
     for (auto& order : lane.acc_re) order.fill(0);
     for (auto& order : lane.acc_im) order.fill(0);
@@ -361,6 +390,10 @@ void Model::block_start(Lane& lane, unsigned lane_index, const LaneSettings& por
     lane.block_count = 0;
     for (auto& half : lane.half_re) half.fill(0);
     for (auto& half : lane.half_im) half.fill(0);
+    lane.inner_window_re.fill(0);
+    lane.inner_window_im.fill(0);
+    lane.inner_recent_re.fill(0);
+    lane.inner_recent_im.fill(0);
 }
 
 void Model::decide(Lane& lane, unsigned lane_index, unsigned gain) {
@@ -383,7 +416,7 @@ void Model::decide(Lane& lane, unsigned lane_index, unsigned gain) {
     lane.loop_index = lane.symbols;
     lane.loop_base = lane.symbols;
     if (lane.cls == k16apsk || lane.cls == k32apsk) {
-        lane.phi_start = 0;
+        lane.phi_start = held_phi + inner_phase(lane, lane.cls);
         lane.omega = sat(apsk_estimate(lane, lane.cls), 32);
     } else if (power_of(lane.cls) >= 0) {
         lane.phi_start = held_phi + block_phase(lane, lane.cls);

@@ -17,6 +17,7 @@ constexpr int kMeanShift = 11;
 constexpr int kWindow = 256;
 constexpr uint32_t kHalf = 512;
 constexpr uint32_t kBlockCountMax = (1u << 14) - 1;
+constexpr uint32_t kInnerWindow = 1024;
 
 enum Class : unsigned {
     kNone = 0,
@@ -131,6 +132,7 @@ struct Lane {
     int64_t last_window = 0;
     int64_t gate12 = 0;
     int64_t gate16 = 0;
+    int64_t gate_inner32 = 0;
     std::deque<std::pair<int32_t, std::array<bool, 2>>> angles;
     std::array<std::array<int64_t, 5>, 2> acc_re{};
     std::array<std::array<int64_t, 5>, 2> acc_im{};
@@ -143,6 +145,13 @@ struct Lane {
     uint32_t block_count = 0;
     std::array<std::array<int64_t, 3>, 2> half_re{};
     std::array<std::array<int64_t, 3>, 2> half_im{};
+
+    // fourth power of the inner ring of 16APSK and 32APSK over the current 1,024-symbol
+    // window of the block, and over that window and the one before it
+    std::array<int64_t, 2> inner_window_re{};
+    std::array<int64_t, 2> inner_window_im{};
+    std::array<int64_t, 2> inner_recent_re{};
+    std::array<int64_t, 2> inner_recent_im{};
 };
 
 // constellation points of a class in Q2.14, indexed by label
@@ -184,6 +193,7 @@ class Model {
     void apsk_accumulate(Lane& lane, int32_t y_re, int32_t y_im, int64_t q, int32_t d_re, int32_t d_im);
     int64_t apsk_estimate(const Lane& lane, unsigned cls) const;
     uint32_t block_phase(const Lane& lane, unsigned cls) const;
+    uint32_t inner_phase(const Lane& lane, unsigned cls) const;
     int64_t block_omega(const Lane& lane, unsigned cls) const;
     std::array<Lane, kLanes> lanes_;
 };

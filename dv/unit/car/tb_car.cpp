@@ -127,6 +127,45 @@ int test_apsk_estimate(Bench& bench) {
     return 0;
 }
 
+// apsk lanes with a front rotator set from a line, so the block barely turns: the decision-directed
+// loop must settle at a multiple of the 90 degree symmetry and not one outer point away
+int test_apsk_start_phase(Bench& bench) {
+    std::array<LaneStream, kLanes> streams;
+    for (int lane = 0; lane < kLanes; ++lane) {
+        const unsigned cls = lane < 4 ? tkd_car::k16apsk : tkd_car::k32apsk;
+        LaneSpec spec = lock_spec(cls, lane % 4);
+        spec.residual = (lane % 2 ? -1e-5 : 1e-5);
+        spec.channel.offset = 0.003 + 0.0071 * double(bench.rng() % 1000) / 1000.0;
+        streams[lane] = make_lane_stream(bench.rng, spec, unsigned(lane));
+        bench.settings[lane].bank = spec.bank;
+        bench.add(unsigned(lane), streams[lane], cls);
+    }
+    bench.run(kWatchdog);
+    bench.compare("apsk start phase");
+    for (int lane = 0; lane < kLanes; ++lane) {
+        long first = -1;
+        const auto values = run_symbols(bench.rtl[lane], &first);
+        bench.result().check(first >= 0 && values.size() > std::size_t(first) + 3500, "run symbols after the decision");
+        if (first < 0 || values.size() <= std::size_t(first) + 3500) continue;
+
+        // rotation of the symbols against the sent ones over the last 2,000, folded into the quarter turn
+        const std::vector<std::complex<double>> tail(values.end() - 2000, values.end());
+        int lag = 0;
+        mer_db(tail, streams[lane].sent, int(values.size()) + 200, &lag);
+        std::complex<double> sum = 0.0;
+        for (std::size_t i = 0; i < tail.size(); ++i) {
+            const long k = long(i) + lag;
+            if (k >= 0 && k < long(streams[lane].sent.size())) sum += std::conj(streams[lane].sent[std::size_t(k)]) * tail[i];
+        }
+        const double degrees = std::arg(sum) * 180.0 / M_PI;
+        const double folded = degrees - 90.0 * std::floor((degrees + 45.0) / 90.0);
+        std::printf("  lane %d %s: rotation %.1f degrees, %.1f from the nearest quarter turn\n", lane,
+                    lane < 4 ? "16apsk" : "32apsk", degrees, folded);
+        bench.result().check(std::fabs(folded) < 5.0, "lock within 5 degrees of a quarter turn");
+    }
+    return 0;
+}
+
 // frequency of the block for the classes with a line, residual within the line error of tkd_cyc, against
 // the bounds of the tkd_car page (Phase and frequency of the block)
 int run_frequency(Bench& bench, double esn0_db, double bound) {
@@ -616,6 +655,7 @@ int main(int argc, char** argv) {
         {"car_lock_16qam", test_lock_16qam, 20000},
         {"car_lock_64qam", test_lock_64qam, 20000},
         {"car_apsk_offset", test_apsk_estimate, 20000},
+        {"car_apsk_start_phase", test_apsk_start_phase, 20000},
         {"car_frequency_10db", test_frequency_10db, 20000},
         {"car_frequency_20db", test_frequency_20db, 20000},
         {"car_cma_to_dd", test_cma_to_dd, 20000},
