@@ -419,9 +419,12 @@ in 62 cycles each. It takes the angles of 21 vectors through one CORDIC and
 forms the three products h (n + 31) in the cycles of the lag chain. The
 decision token therefore must not reach tkd_car earlier than 512 cycles
 after the boundary token of its lane when it commits a class from BPSK to
-64QAM. The pause for the cumulant job is expected to cover
-this, and the bound checker reports estimates that are not ready at their
-decision.
+64QAM. With the jobs of all eight lanes queued together the last estimate
+is ready about 532 cycles after its boundary token (8 x 62 cycles and the
+36-cycle path to the engine), which the 512 cycles do not cover. The pause
+for the cumulant job is expected to cover both, and the bound checker
+reports estimates that are not ready one cycle before the loop step of
+their decision, where the start values are selected.
 
 Error of the estimate in cycles per symbol, from the symbol-level prototype
 (``make -C dv/model/py apsk``, 200 blocks per row, residual offset uniform
@@ -524,7 +527,7 @@ Cycle       Step
 t           epoch check, settings of the lane sampled
 t + 1       context step: flags, mode, latches, history shift, queue read
 t + 2       update products err(k - 16) conj(z), loop filter products,
-            early loop sums of the lane
+            early loop sums of the lane, start values of a decision
 t + 3       update sums, phase loop step or decision (phi, omega, omegam,
             theta)
 t + 4       update rounding rnd(p, s + 1), tap gain products at a decision

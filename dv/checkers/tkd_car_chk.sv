@@ -27,6 +27,7 @@ module tkd_car_chk (
     input logic [ 5:0] eqg_exp,
     input logic        apsk_decide,
     input logic [ 2:0] apsk_lane,
+    input logic [ 2:0] phase_lane,
     input logic [ 7:0] apsk_ready,
     input logic        phase_step,
     input logic [31:0] phase_base,
@@ -189,17 +190,17 @@ module tkd_car_chk (
   a_phase_base :
   assert property (@(posedge clk) disable iff (!rst_n)
       phase_step |-> phase_base == phase_phi + {{4{phase_rate[31]}}, phase_rate[31:4]} + {31'd0, phase_rate[3]})
-  else $error("tkd_car: phase step of lane %0d used a stale phi + omega", apsk_lane);
+  else $error("tkd_car: phase step of lane %0d used a stale phi + omega", phase_lane);
 
   a_phase_drift :
   assert property (@(posedge clk) disable iff (!rst_n)
       phase_step |-> phase_drift == {phase_omega[31], phase_omega} - {phase_mean[31], phase_mean})
-  else $error("tkd_car: phase step of lane %0d used a stale omega - omegam", apsk_lane);
+  else $error("tkd_car: phase step of lane %0d used a stale omega - omegam", phase_lane);
 
   a_phase_carry :
   assert property (@(posedge clk) disable iff (!rst_n)
       phase_decide |-> phase_carry == {phase_phi[31:4] + phase_mean[31:4] + {27'd0, phase_mean[3]}, phase_phi[3:0]})
-  else $error("tkd_car: decision of lane %0d used a stale held phase", apsk_lane);
+  else $error("tkd_car: decision of lane %0d used a stale held phase", phase_lane);
 
 endmodule
 
@@ -230,9 +231,10 @@ bind tkd_car tkd_car_chk u_tkd_car_chk (
     .noise_lane(u_noise.noise_lane),
     .eqg_valid(car_cum_eqg_valid),
     .eqg_exp(car_cum_eqg_exp),
-    .apsk_decide(pipe_valid[3] && pipe_side[3][SD_DECIDE]
-                 && c3_cls >= TKD_CLS_BPSK && c3_cls <= TKD_CLS_64QAM),
-    .apsk_lane(c3_lane),
+    .apsk_decide(pipe_valid[2] && pipe_side[2][SD_DECIDE]
+                 && c2_cls >= TKD_CLS_BPSK && c2_cls <= TKD_CLS_64QAM),
+    .apsk_lane(c2_lane),
+    .phase_lane(c3_lane),
     .apsk_ready(apsk_ready),
     .phase_step(pipe_valid[3] && pipe_side[3][SD_SYMBOL] && pipe_side[3][SD_PHASE]
                 && !pipe_side[3][SD_FIRST] && !pipe_side[3][SD_DECIDE] && u_phase.ph_settle[c3_lane] == 5'd0),

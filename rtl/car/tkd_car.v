@@ -392,10 +392,10 @@ module tkd_car (
   // c2 and c3: phase loop, theta(k) = phi(k - 15)
   wire [SIDE_W-1:0] c3_side = pipe_side[3];
   wire [TKD_LANE_W-1:0] c3_lane = c3_side[SD_LANE+:TKD_LANE_W];
-  wire [CAR_PHASE_W-1:0] c3_apsk_omega;
-  wire [CAR_PHASE_W-1:0] c3_start_phi;
-  wire c3_carry;
-  wire c3_add_rate;
+  reg [CAR_PHASE_W-1:0] c3_apsk_omega;
+  reg [CAR_PHASE_W-1:0] c3_start_phi;
+  reg c3_carry;
+  reg c3_add_rate;
   wire [CAR_PHASE_W-1:0] c4_theta;
 
   tkd_car_phase u_phase (
@@ -670,37 +670,38 @@ module tkd_car (
 
   wire car_unused = ^{c18_valid, apsk_ready};
 
-  // omega of the decision from the estimate of the committed class
-  wire [TKD_CLS_W-1:0] c3_cls = c3_side[SD_CLS+:TKD_CLS_W];
-  wire [CAR_POWERS*CAR_ANGLE_W-1:0] c3_delta_lane = apsk_delta[CAR_POWERS*CAR_ANGLE_W*c3_lane+:CAR_POWERS*CAR_ANGLE_W];
-  wire [CAR_ANGLE_W-1:0] c3_delta2 = c3_delta_lane[0+:CAR_ANGLE_W];
-  wire [CAR_ANGLE_W-1:0] c3_delta4 = c3_delta_lane[CAR_ANGLE_W+:CAR_ANGLE_W];
-  wire [CAR_ANGLE_W-1:0] c3_delta8 = c3_delta_lane[2*CAR_ANGLE_W+:CAR_ANGLE_W];
+  // start values of a decision, selected a stage ahead of the loop step
+  wire [TKD_LANE_W-1:0] c2_lane = pipe_side[2][SD_LANE+:TKD_LANE_W];
+  wire [TKD_CLS_W-1:0] c2_cls = pipe_side[2][SD_CLS+:TKD_CLS_W];
+  wire [CAR_POWERS*CAR_ANGLE_W-1:0] c2_delta_lane = apsk_delta[CAR_POWERS*CAR_ANGLE_W*c2_lane+:CAR_POWERS*CAR_ANGLE_W];
+  wire [CAR_ANGLE_W-1:0] c2_delta2 = c2_delta_lane[0+:CAR_ANGLE_W];
+  wire [CAR_ANGLE_W-1:0] c2_delta4 = c2_delta_lane[CAR_ANGLE_W+:CAR_ANGLE_W];
+  wire [CAR_ANGLE_W-1:0] c2_delta8 = c2_delta_lane[2*CAR_ANGLE_W+:CAR_ANGLE_W];
+  wire [CAR_POWERS*CAR_ANGLE_W-1:0] c2_theta_lane = apsk_theta[CAR_POWERS*CAR_ANGLE_W*c2_lane+:CAR_POWERS*CAR_ANGLE_W];
+  wire [CAR_RINGS*CAR_ANGLE_W-1:0] c2_inner_lane = apsk_inner[CAR_RINGS*CAR_ANGLE_W*c2_lane+:CAR_RINGS*CAR_ANGLE_W];
+  wire c2_square = (c2_cls == TKD_CLS_QPSK) || (c2_cls == TKD_CLS_16QAM) || (c2_cls == TKD_CLS_64QAM);
 
-  assign c3_apsk_omega = (c3_cls == TKD_CLS_16APSK) ? apsk_omega12[CAR_PHASE_W*c3_lane+:CAR_PHASE_W]
-                       : (c3_cls == TKD_CLS_32APSK) ? apsk_omega16[CAR_PHASE_W*c3_lane+:CAR_PHASE_W]
-                       : (c3_cls == TKD_CLS_BPSK) ? {{6{c3_delta2[CAR_ANGLE_W-1]}}, c3_delta2, 10'd0}
-                       : (c3_cls == TKD_CLS_8PSK) ? {{8{c3_delta8[CAR_ANGLE_W-1]}}, c3_delta8, 8'd0}
-                       : (c3_cls == TKD_CLS_QPSK || c3_cls == TKD_CLS_16QAM || c3_cls == TKD_CLS_64QAM)
-                       ? {{7{c3_delta4[CAR_ANGLE_W-1]}}, c3_delta4, 9'd0}
-                       : {CAR_PHASE_W{1'b0}};
+  always @(posedge clk) begin
+    // omega from the estimate of the committed class
+    c3_apsk_omega <= (c2_cls == TKD_CLS_16APSK) ? apsk_omega12[CAR_PHASE_W*c2_lane+:CAR_PHASE_W]
+                   : (c2_cls == TKD_CLS_32APSK) ? apsk_omega16[CAR_PHASE_W*c2_lane+:CAR_PHASE_W]
+                   : (c2_cls == TKD_CLS_BPSK) ? {{6{c2_delta2[CAR_ANGLE_W-1]}}, c2_delta2, 10'd0}
+                   : (c2_cls == TKD_CLS_8PSK) ? {{8{c2_delta8[CAR_ANGLE_W-1]}}, c2_delta8, 8'd0}
+                   : c2_square ? {{7{c2_delta4[CAR_ANGLE_W-1]}}, c2_delta4, 9'd0}
+                   : {CAR_PHASE_W{1'b0}};
 
-  // classes whose decision adds the phase of the block to the held loop, and those that also add its frequency
-  assign c3_add_rate = (c3_cls == TKD_CLS_BPSK) || (c3_cls == TKD_CLS_QPSK) || (c3_cls == TKD_CLS_8PSK)
-                     || (c3_cls == TKD_CLS_16QAM) || (c3_cls == TKD_CLS_64QAM);
-  assign c3_carry = c3_add_rate || (c3_cls == TKD_CLS_16APSK) || (c3_cls == TKD_CLS_32APSK);
+    // phase of y'^M over the block divided by M, for APSK that of the inner ring's fourth power
+    c3_start_phi <= (c2_cls == TKD_CLS_BPSK) ? {1'b0, c2_theta_lane[0+:CAR_ANGLE_W], 15'd0}
+                  : (c2_cls == TKD_CLS_8PSK) ? {3'b000, c2_theta_lane[2*CAR_ANGLE_W+:CAR_ANGLE_W], 13'd0}
+                  : c2_square ? {2'b00, c2_theta_lane[CAR_ANGLE_W+:CAR_ANGLE_W], 14'd0}
+                  : (c2_cls == TKD_CLS_16APSK) ? {2'b00, c2_inner_lane[0+:CAR_ANGLE_W], 14'd0}
+                  : (c2_cls == TKD_CLS_32APSK) ? {2'b00, c2_inner_lane[CAR_ANGLE_W+:CAR_ANGLE_W], 14'd0}
+                  : {CAR_PHASE_W{1'b0}};
 
-  // phase of the decision, the angle of y'^M over the block divided by M, and for APSK that of
-  // the inner ring's fourth power
-  wire [CAR_POWERS*CAR_ANGLE_W-1:0] c3_theta_lane = apsk_theta[CAR_POWERS*CAR_ANGLE_W*c3_lane+:CAR_POWERS*CAR_ANGLE_W];
-  wire [ CAR_RINGS*CAR_ANGLE_W-1:0] c3_inner_lane = apsk_inner[CAR_RINGS*CAR_ANGLE_W*c3_lane+:CAR_RINGS*CAR_ANGLE_W];
-
-  assign c3_start_phi = (c3_cls == TKD_CLS_BPSK) ? {1'b0, c3_theta_lane[0+:CAR_ANGLE_W], 15'd0}
-                      : (c3_cls == TKD_CLS_8PSK) ? {3'b000, c3_theta_lane[2*CAR_ANGLE_W+:CAR_ANGLE_W], 13'd0}
-                      : (c3_cls == TKD_CLS_QPSK || c3_cls == TKD_CLS_16QAM || c3_cls == TKD_CLS_64QAM)
-                      ? {2'b00, c3_theta_lane[CAR_ANGLE_W+:CAR_ANGLE_W], 14'd0}
-                      : (c3_cls == TKD_CLS_16APSK) ? {2'b00, c3_inner_lane[0+:CAR_ANGLE_W], 14'd0}
-                      : (c3_cls == TKD_CLS_32APSK) ? {2'b00, c3_inner_lane[CAR_ANGLE_W+:CAR_ANGLE_W], 14'd0}
-                      : {CAR_PHASE_W{1'b0}};
+    // classes whose decision adds the phase of the block to the held loop, and those that also add its frequency
+    c3_add_rate <= (c2_cls == TKD_CLS_BPSK) || (c2_cls == TKD_CLS_8PSK) || c2_square;
+    c3_carry <= (c2_cls == TKD_CLS_BPSK) || (c2_cls == TKD_CLS_8PSK) || c2_square || (c2_cls == TKD_CLS_16APSK)
+              || (c2_cls == TKD_CLS_32APSK);
+  end
 
 endmodule

@@ -166,6 +166,45 @@ int test_apsk_start_phase(Bench& bench) {
     return 0;
 }
 
+// a reclassification block that starts on the first sample after a maximum burst boundary, cut eight lane
+// samples later by the end boundary of a retune, as a retuning commit places it
+int test_block_cut(Bench& bench) {
+    const unsigned classes[4] = {tkd_car::k64qam, tkd_car::k16qam, tkd_car::kQpsk, tkd_car::k8psk};
+    for (int lane = 0; lane < 4; ++lane) {
+        LaneSpec spec = lock_spec(classes[lane], lane);
+        spec.extra_blocks = 1;
+        spec.extra_spacing = 1500 + 37 * lane;
+        spec.channel.symbols = spec.block_at + 2 * spec.block_symbols + spec.extra_spacing + 200;
+        LaneStream stream = make_lane_stream(bench.rng, spec, unsigned(lane));
+
+        // boundary on the token before the second block token, end boundary on the token of its eighth sample
+        std::size_t block = 0;
+        int seen = 0;
+        for (std::size_t i = 0; i < stream.tokens.size() && seen < 2; ++i) {
+            if (stream.tokens[i].flags & tkd_tim::kFlagBlock) {
+                block = i;
+                ++seen;
+            }
+        }
+        bench.result().check(seen == 2 && block > 0, "second block token found");
+        if (seen != 2 || block == 0) continue;
+        stream.tokens[block - 1].flags |= tkd_tim::kFlagBoundary;
+        const uint32_t last_seq = stream.tokens[block].seq + 7;
+        std::size_t end = block;
+        while (end + 1 < stream.tokens.size() && stream.tokens[end + 1].seq <= last_seq) ++end;
+        stream.tokens[end].flags |= tkd_tim::kFlagBoundary;
+        stream.tokens.resize(end + 1);
+        while (!stream.decisions.empty() && stream.decisions.back() >= end) stream.decisions.pop_back();
+        bench.settings[lane].bank = spec.bank;
+        bench.add(unsigned(lane), stream, classes[lane]);
+    }
+    bench.valid_percent = 80;
+    bench.burst_percent = 60;
+    bench.run(kWatchdog);
+    bench.compare("block cut");
+    return 0;
+}
+
 // frequency of the block for the classes with a line, residual within the line error of tkd_cyc, against
 // the bounds of the tkd_car page (Phase and frequency of the block)
 int run_frequency(Bench& bench, double esn0_db, double bound) {
@@ -656,6 +695,7 @@ int main(int argc, char** argv) {
         {"car_lock_64qam", test_lock_64qam, 20000},
         {"car_apsk_offset", test_apsk_estimate, 20000},
         {"car_apsk_start_phase", test_apsk_start_phase, 20000},
+        {"car_block_cut", test_block_cut, 2000},
         {"car_frequency_10db", test_frequency_10db, 20000},
         {"car_frequency_20db", test_frequency_20db, 20000},
         {"car_cma_to_dd", test_cma_to_dd, 20000},
