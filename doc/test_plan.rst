@@ -705,6 +705,13 @@ meets the threshold with that gain.
        against the sent ones within 5 degrees of a quarter turn
      - 
      - exists
+   * - ``car_block_cut``
+     - 64QAM, 16QAM, QPSK and 8PSK lanes in RUN whose second block starts on
+       the token after a boundary and is cut by a boundary eight lane samples
+       later, many tokens of one lane in consecutive cycles, every symbol
+       token against the model
+     - 
+     - exists
    * - ``car_frequency_10db``, ``car_frequency_20db``
      - frequency of the block for BPSK, QPSK, 8PSK, 16QAM and 64QAM over
        1,024-symbol blocks, residual within the tkd_cyc line error, omega
@@ -1176,6 +1183,15 @@ these are model figures.
    * - ``demod_commit_end``
      - a commit taken at the next boundary doubles the mean LLR magnitude of
        the following bursts, an end boundary closes the lane with ERROR at b
+     - 
+     - exists
+   * - ``demod_end_before_block``
+     - an end boundary that becomes known after a reclassification request
+       and before its block starts leaves no block: the request is not
+       placed, no BLOCK flag follows it, and the lane stops at the boundary.
+       A retune places its own boundary (Interface, Commits) and a block
+       starts after every pending boundary (tkd_sch page), so no block is
+       ever cut by a retune
      - 
      - exists
 

@@ -328,6 +328,16 @@ void LaneDemod::end_at(uint32_t boundary, bool error) {
     stop_boundary_ = boundary;
     stop_error_ = error;
     if (max_pending_ && !not_after(max_boundary_, boundary)) max_pending_ = false;
+
+    // No reclassification block is cut by an end boundary. tkd_sch places none while the retune or error is
+    // pending, because its block would start after the end, and one placed before waits for its block end.
+    // A block that has not started when the end is known therefore belongs to a request the design never placed.
+    if (state_ == kReclass && block_pending_ && !not_after(block_end_, boundary)) {
+        block_pending_ = false;
+        end_pending_ = false;
+        state_ = kRun;
+        if (!requests_.empty() && requests_.back().placed) requests_.back().placed = false;
+    }
     if (end_pending_ && !not_after(block_end_, boundary)) end_pending_ = false;
     if (block_pending_ && !not_after(block_start_ + 1, boundary)) block_pending_ = false;
 }

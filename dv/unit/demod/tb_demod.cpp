@@ -875,6 +875,56 @@ int test_reclass_down(uint64_t seed) {
 }
 
 // a commit taken at the next boundary doubles the LLR gain, and an end boundary closes the lane with ERROR
+// an end boundary known before a reclassification block starts drops the block, as tkd_sch never places one
+// while a retune is pending, and the lane ends at the boundary without a BLOCK flag
+int test_end_before_block(uint64_t seed) {
+    Result r("demod_end_before_block");
+    std::mt19937_64 rng(seed);
+    RunSpec spec;
+    spec.cls = kChannel8psk;
+    spec.sps = 3.1;
+    spec.bank = 4;
+    spec.esn0_db = 20.0;
+    spec.symbols = 40000;
+    spec.switch_at = 20000;
+    spec.switch_cls = kChannelQpsk;
+    spec.max_burst = 16;
+    spec.attempts = 1;
+
+    Run run;
+    make_run(rng, spec, run);
+    tkd_demod::LaneDemod demod;
+    demod.keep_symbols = true;
+    demod.start(run.config);
+    uint32_t end_boundary = 0;
+    uint32_t request_seq = 0;
+    for (std::size_t n = run.config.anchor; n < run.channel.re.size(); ++n) {
+        demod.push(run.channel.re[n], run.channel.im[n], uint32_t(n));
+        if (end_boundary == 0 && !demod.requests().empty() && demod.requests().back().placed) {
+            const auto& request = demod.requests().back();
+            request_seq = request.seq;
+            end_boundary = request.block_start + 8;
+            std::printf("  request at %u placed for block %u to %u, end boundary at %u\n", request.seq,
+                        request.block_start, request.block_end, end_boundary);
+            demod.end_at(end_boundary, false);
+        }
+    }
+    if (!r.check(end_boundary != 0, "no request placed before the end")) return r.finish(6);
+
+    r.check(!demod.requests().back().placed, "request still marked placed after the end boundary");
+    r.check(demod.decisions().size() == 1, "%zu decisions, the acquisition block only", demod.decisions().size());
+    long flagged = 0;
+    for (const auto& symbol : demod.symbols)
+        if ((symbol.flags & tkd_car::kFlagBlock) && int32_t(symbol.seq - request_seq) > 0) ++flagged;
+    r.check(flagged == 0, "%ld BLOCK tokens after the request", flagged);
+    r.check(demod.state() == tkd_demod::LaneDemod::kStopped && demod.next_seq() == end_boundary,
+            "lane not stopped at the end boundary");
+    const auto bursts = demod.take_bursts();
+    r.check(!bursts.empty() && bursts.back().first_seq + bursts.back().sample_count == end_boundary,
+            "last burst does not end at the boundary");
+    return r.finish(6);
+}
+
 int test_commit_end(uint64_t seed) {
     Result r("demod_commit_end");
     std::mt19937_64 rng(seed);
@@ -976,6 +1026,7 @@ int main(int argc, char** argv) {
         {"demod_reclass_step", [&] { return test_reclass(seed); }},
         {"demod_reclass_down", [&] { return test_reclass_down(seed); }},
         {"demod_steady_no_reclass", [&] { return test_steady(seed); }},
+        {"demod_end_before_block", [&] { return test_end_before_block(seed); }},
         {"demod_commit_end", [&] { return test_commit_end(seed); }},
     };
     if (name.empty()) {
