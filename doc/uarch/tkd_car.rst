@@ -476,7 +476,6 @@ the ring whose gate it lies below:
    T4    = rnd(P rnd((r1 + r2)^2, 16), 14)                32APSK inner gate,
                                                           r1, r2 of reg_car_r32
    16APSK ring: q(k) < T12,  32APSK ring: q(k) < T4
-   c     = j >> 10                                        window of block symbol j
    at a symbol with j a multiple of 1,024 and j > 0:
        R = C + p4,  C = p4
    at any other symbol:
@@ -489,16 +488,16 @@ modulo 2^27 and C modulo 2^26 per part, both signed. j is the saturating
 block count of the phase of the block, so a block longer than 16,383
 symbols keeps adding to its last window. After the boundary that ends the
 block, u16 and u32 are the CORDIC angles of R of each ring, normalized as
-the other sums, and the decision adds the phase of the table above to the
-held loop. T4 is latched with T12 and T16.
+the other sums, and the decision loads phi0 from them as the table of the
+phase of the block gives. T4 is latched with T12 and T16.
 
 R holds between 1,024 and 2,048 symbols at the end of a block that long,
 and its angle is used as the phase at symbol k0 + 15 without being carried
 forward, so a residual offset r of the held loop (cycles per symbol) turns
 the start phase by up to 1,040 r cycles. With r up to 1e-5, as a front
 rotator set from a tkd_cyc line leaves it or a loop held from RUN, that is
-below 4 degrees against the 15 degrees (16APSK) and 11.25 degrees (32APSK)
-that the loop tolerates. The APSK offset estimate is not used to carry the
+below 4 degrees, against half the outer point spacing of 15 degrees
+(16APSK) and 11.25 degrees (32APSK). The APSK offset estimate is not used to carry the
 phase, because its error (up to 4e-4 cycles per symbol at the 95th
 percentile of the prototype table above) would turn it by far more.
 
