@@ -592,7 +592,7 @@ Module                 Contents
 ``tkd_car_error``      LMS error and phase detector
 ``tkd_car_noise``      noise gain engine
 ``tkd_car_apsk``       APSK power, window power, gates, lag history, power sums
-``tkd_car_apsk_acc``   unit vectors, half sums and the accumulator RAM
+``tkd_car_apsk_acc``   unit vectors, half and inner ring sums, accumulator RAM
 ``tkd_car_apsk_est``   estimate engine for w12, w16, u and h
 ``tkd_car_cordic``     CORDIC angle, used by the APSK front and the engine
 ====================== ========================================================
