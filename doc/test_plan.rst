@@ -700,9 +700,10 @@ meets the threshold with that gain.
      - D13
      - exists
    * - ``car_apsk_start_phase``
-     - 16APSK and 32APSK at 20 dB, residual 1e-5 cycles per symbol over
-       4,096-symbol blocks, the rotation of the last 2,000 run symbols
-       against the sent ones within 5 degrees of a quarter turn
+     - 16APSK and 32APSK at 20 dB, carrier phases spread over a quarter
+       turn, residual 1e-5 cycles per symbol over 4,096-symbol blocks, the
+       rotation of the last 2,000 run symbols against the sent ones within
+       5 degrees of a quarter turn
      - 
      - exists
    * - ``car_block_cut``

@@ -127,8 +127,9 @@ int test_apsk_estimate(Bench& bench) {
     return 0;
 }
 
-// apsk lanes with a front rotator set from a line, so the block barely turns: the decision-directed
-// loop must settle at a multiple of the 90 degree symmetry and not one outer point away
+// apsk lanes at carrier phases spread over a quarter turn, with a front rotator set from a line so the block
+// barely turns: the decision-directed loop must settle at a multiple of the 90 degree symmetry and not one
+// outer point away
 int test_apsk_start_phase(Bench& bench) {
     std::array<LaneStream, kLanes> streams;
     for (int lane = 0; lane < kLanes; ++lane) {
@@ -136,6 +137,7 @@ int test_apsk_start_phase(Bench& bench) {
         LaneSpec spec = lock_spec(cls, lane % 4);
         spec.residual = (lane % 2 ? -1e-5 : 1e-5);
         spec.channel.offset = 0.003 + 0.0071 * double(bench.rng() % 1000) / 1000.0;
+        spec.phase = 11.25 * double(lane) + double(bench.rng() % 1000) / 100.0;
         streams[lane] = make_lane_stream(bench.rng, spec, unsigned(lane));
         bench.settings[lane].bank = spec.bank;
         bench.add(unsigned(lane), streams[lane], cls);

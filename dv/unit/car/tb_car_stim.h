@@ -1,5 +1,6 @@
 #pragma once
 
+#include <algorithm>
 #include <cmath>
 #include <cstdint>
 #include <random>
@@ -21,6 +22,8 @@ struct LaneSpec {
     int extra_blocks = 0;
     int extra_spacing = 3000;
     int commit_every = 0;
+    // carrier phase added to the channel, degrees
+    double phase = 0.0;
 };
 
 struct LaneStream {
@@ -54,6 +57,16 @@ inline LaneStream make_lane_stream(std::mt19937_64& rng, const LaneSpec& spec, u
     const double removed = channel.offset - spec.residual / sps;
     ChannelOut out = make_channel(rng, channel);
     stream.sent = out.symbols;
+    if (spec.phase != 0.0) {
+        const double c = std::cos(spec.phase * M_PI / 180.0);
+        const double s = std::sin(spec.phase * M_PI / 180.0);
+        for (std::size_t n = 0; n < out.re.size(); ++n) {
+            const double re = out.re[n];
+            const double im = out.im[n];
+            out.re[n] = int16_t(std::max(-32768.0, std::min(32767.0, std::round(re * c - im * s))));
+            out.im[n] = int16_t(std::max(-32768.0, std::min(32767.0, std::round(re * s + im * c))));
+        }
+    }
 
     tkd_tim::LaneSettings settings;
     settings.rate = uint32_t(std::llround(4.0 / sps * double(1u << 30)));
