@@ -328,3 +328,15 @@ specified. They were worked through the same way as the review findings.
      - The claim compares the distance between the tuned centre and the
        entry centre with half the entry's width, rounded down.
      - ``sch_claim_near``, ``top_corner_retune_record`` (exist)
+   * - 28
+     - The centroid of tkd_cyc came from the raw capture, which at D = 4
+       also holds the neighbouring carriers in the outer half of the lane
+       band. The BPSK carrier at 25.4 Msym/s of ``top_eight_auto`` got a
+       centroid 0.08 of the lane rate off, its x^2 window missed the x^2
+       line, and the result carried a QPSK hint with an offset of about
+       6.2 MHz, after which the lane committed 32APSK.
+     - High
+     - The centroid sums each prefiltered sample against the raw sample
+       before it. The prefilter removes the outer half, and white noise
+       still adds nothing to the sum.
+     - ``cyc_bpsk_hint`` (exists)

@@ -304,6 +304,15 @@ bandwidth known to 3% rms). The second pass starts three cycles after
        class counts as outside
      - 
      - exists
+   * - ``cyc_bpsk_hint``
+     - 12 captures at C = 2,048, 4,096 and 8,192 of the BPSK carrier of
+       ``top_eight_auto`` (25.4 Msym/s, roll-off 0.21, within half a tkd_psd
+       bin of its lane centre) with its neighbours at -160, -60 and -30 MHz,
+       through the tkd_ddc model at D = 4 and unity GAIN: hint PSK2, status
+       OK with the rate within 2.5e-4, and the offset within 1.62e-5 of the
+       rate (twice the prototype's BPSK figure at 6 dB)
+     - D28
+     - exists
 
 Cover points: every result status, every hint, every roll-off bank.
 

@@ -116,14 +116,27 @@ is chosen from P so that the scaled samples have a mean power near 2^-4:
 Each squaring rounds with a shift of 13, a gain of four, so a constant
 envelope at RMS 0.25 stays at 0.25 through every power. Peaks above about
 1.4 times the RMS saturate in c8. Saturation acts on each part separately
-and keeps the line, at the cost of some distortion of the background. The
-generator also forms the lag-one sum of the raw capture for the centroid:
+and keeps the line, at the cost of some distortion of the background.
+
+Centroid
+--------
+
+The centroid comes from the lag-one sum of each filtered sample against the
+raw sample before it, formed over pass 1:
 
 ::
 
-   R1 = sum over n = 1 .. C-1 of x(n) conj(x(n-1))    exact, 46 bits per part
+   R1 = sum over n = 1 .. C-1 of v(n) conj(x(n-1))    exact, 46 bits per part
 
-The raw capture is used because white noise adds nothing to R1.
+Its expected value is the spectrum of the capture weighted by the prefilter
+response and by exp(j 2 pi f). White noise adds nothing to it, because the
+tap h(12) that joins x(n-1) to v(n) is zero, and the coloured noise of the
+lane adds little, because the lane filter shapes the noise only where the
+prefilter stops. A centroid taken from the raw capture alone would also
+weigh whatever lies in the outer half of the lane band. At D = 4 that can
+be a neighbouring carrier of similar power, which moved the centroid of a
+BPSK carrier at 0.23 of the lane rate by 0.08 of the lane rate and put its
+x^2 line outside its window.
 
 FFT cores
 ---------
@@ -157,7 +170,8 @@ The x^n spectra also carry lines at n f0 plus and minus the symbol rate, and
 a window centred at zero and wide enough for the tuning error of a lane at
 large D can let those win. Centring on the centroid and keeping the half-width to a third of the
 occupied bandwidth (less than half the rate) keeps them out. The centroid
-is complete at the end of the first read, before the first bin of pass 1.
+is complete when the last pair of pass 1 leaves the prefilter, before the
+first bin of pass 1.
 For each spectrum the search keeps the largest P(k) in its window (the lowest
 signed index on ties), the sum S of P over the window and the window size
 n_w. Bins stream in bit-reversed order, which the search does not need.
@@ -270,8 +284,8 @@ k_n is the signed peak bin of x^n defined under Search windows and f_n its
 fraction under Line interpolation, so the offset is ((k_n << 19) + f_n) / n
 rounded toward minus infinity, taken modulo 2^32. a is the CORDIC angle of
 tkd_car applied to R1, as a signed 16-bit fraction of a turn. For a spectrum
-symmetric about its centre, the angle of R1 is exactly 2 pi times the centre
-frequency. The angle is computed as follows, with t(i) = round(2^16
+symmetric about its centre and inside the prefilter passband, the angle of
+R1 is exactly 2 pi times the centre frequency. The angle is computed as follows, with t(i) = round(2^16
 atan(2^-i) / (2 pi)) = 8192, 4836, 2555, 1297, 651, 326, 163, 81, 41, 20,
 10, 5, 3, 1:
 
@@ -496,8 +510,9 @@ sum and rounding). x^4 is delayed to leave
 with x^8, so both cores take their input in the same cycles. The bin power
 takes five stages (magnitudes, 12 x 12 partial products, two sums and a
 carry), the search eight. The centroid angle is ready about 25 cycles after
-the last capture pair of pass 1, while the cores still wait for their first
-bin. The rate interpolation, the background sum, the x^2 interpolation and
+the last pair of pass 1 leaves the prefilter, while the cores still wait for
+their first bin, which follows that pair by 4,138 - 4,096 = 42 pairs of
+core input plus the generator, the core and the bin power stages. The rate interpolation, the background sum, the x^2 interpolation and
 the line qualities run sequentially during the flush. After the last bin
 remain the x^4 and x^8 qualities, the reads of the x^4 and x^8 neighbours
 (eight cycles each, the x^8 reads 14 cycles after its peak), the two

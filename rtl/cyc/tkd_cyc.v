@@ -121,7 +121,6 @@ module tkd_cyc (
   wire [CYC_TAG_W-1:0] feed_tag;
   wire feed_pad;
   wire feed_mark;
-  wire feed_lag_last;
   wire [PAIR_W-1:0] feed_data;
 
   tkd_cyc_input u_input (
@@ -142,12 +141,34 @@ module tkd_cyc (
       .feed_tag     (feed_tag),
       .feed_pad     (feed_pad),
       .feed_mark    (feed_mark),
-      .feed_lag_last(feed_lag_last),
       .feed_data    (feed_data),
       .recv_match   (recv_match),
       .fifo_pop     (fifo_pop),
       .fifo_full    (fifo_full),
       .head_wait    (head_wait)
+  );
+
+  // prefilter
+  wire filt_valid;
+  wire [CYC_TAG_W-1:0] filt_tag;
+  wire filt_mark;
+  wire [PAIR_W-1:0] filt_data;
+  wire [PAIR_W-1:0] filt_raw;
+
+  tkd_cyc_prefilter u_prefilter (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .clear    (job_clear),
+      .in_valid (feed_valid),
+      .in_tag   (feed_tag),
+      .in_pad   (feed_pad),
+      .in_mark  (feed_mark),
+      .in_data  (feed_data),
+      .out_valid(filt_valid),
+      .out_tag  (filt_tag),
+      .out_mark (filt_mark),
+      .out_data (filt_data),
+      .out_raw  (filt_raw)
   );
 
   // lag-one sum and centroid angle
@@ -161,9 +182,10 @@ module tkd_cyc (
       .clk      (clk),
       .rst_n    (rst_n),
       .clear    (job_clear),
-      .in_valid (feed_valid && feed_tag == CYC_TAG_PASS1 && !feed_pad),
-      .in_last  (feed_lag_last),
-      .in_data  (feed_data),
+      .in_valid (filt_valid && filt_tag == CYC_TAG_PASS1),
+      .in_last  (filt_mark),
+      .in_data  (filt_data),
+      .in_raw   (filt_raw),
       .out_valid(lag_valid),
       .out_re   (lag_re),
       .out_im   (lag_im)
@@ -201,27 +223,7 @@ module tkd_cyc (
       .line_start2 (line_start[2])
   );
 
-  // prefilter and power generator
-  wire filt_valid;
-  wire [CYC_TAG_W-1:0] filt_tag;
-  wire filt_mark;
-  wire [PAIR_W-1:0] filt_data;
-
-  tkd_cyc_prefilter u_prefilter (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .clear    (job_clear),
-      .in_valid (feed_valid),
-      .in_tag   (feed_tag),
-      .in_pad   (feed_pad),
-      .in_mark  (feed_mark),
-      .in_data  (feed_data),
-      .out_valid(filt_valid),
-      .out_tag  (filt_tag),
-      .out_mark (filt_mark),
-      .out_data (filt_data)
-  );
-
+  // power generator
   wire [CYC_K_W-1:0] gen_k;
   wire gen_k_valid;
   wire gen_valid;

@@ -16,7 +16,6 @@ module tkd_cyc_input (
     feed_tag,
     feed_pad,
     feed_mark,
-    feed_lag_last,
     feed_data,
     recv_match,
     fifo_pop,
@@ -48,7 +47,6 @@ module tkd_cyc_input (
   output reg [CYC_TAG_W-1:0] feed_tag;
   output reg feed_pad;
   output reg feed_mark;
-  output reg feed_lag_last;
   output reg [PAIR_W-1:0] feed_data;
   output wire recv_match;
   output wire fifo_pop;
@@ -153,11 +151,10 @@ module tkd_cyc_input (
   end
 
   always @(posedge clk) begin
-    feed_tag      <= head_pass;
-    feed_pad      <= !head_in_capture;
-    feed_mark     <= head_pass == CYC_TAG_PASS1 && head_pos == CYC_PAIRS - 1;
-    feed_lag_last <= head_pos == head_half - 1'b1;
-    feed_data     <= head_in_capture ? fifo_head[PAIR_W-1:0] : {PAIR_W{1'b0}};
+    feed_tag  <= head_pass;
+    feed_pad  <= !head_in_capture;
+    feed_mark <= head_pass == CYC_TAG_PASS1 && head_pos == CYC_PAIRS - 1;
+    feed_data <= head_in_capture ? fifo_head[PAIR_W-1:0] : {PAIR_W{1'b0}};
   end
 
   wire input_unused = ^fifo_count;

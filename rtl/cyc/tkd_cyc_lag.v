@@ -5,6 +5,7 @@ module tkd_cyc_lag (
     in_valid,
     in_last,
     in_data,
+    in_raw,
     out_valid,
     out_re,
     out_im
@@ -30,33 +31,23 @@ module tkd_cyc_lag (
   input wire in_valid;
   input wire in_last;
   input wire [2*TKD_CPX_W-1:0] in_data;
+  input wire [2*TKD_CPX_W-1:0] in_raw;
   output reg out_valid;
   output wire [CYC_R1_W-1:0] out_re;
   output wire [CYC_R1_W-1:0] out_im;
 
   integer part;
 
-  // x(2m-1), zero before the first pair
-  reg [TKD_CPX_W-1:0] lag_prev;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lag_prev <= {TKD_CPX_W{1'b0}};
-    end else if (clear) begin
-      lag_prev <= {TKD_CPX_W{1'b0}};
-    end else if (in_valid) begin
-      lag_prev <= in_data[TKD_CPX_W+:TKD_CPX_W];
-    end
-  end
-
-  wire signed [CYC_SMP_W-1:0] prev_re = lag_prev[0+:CYC_SMP_W];
-  wire signed [CYC_SMP_W-1:0] prev_im = lag_prev[CYC_SMP_W+:CYC_SMP_W];
   wire signed [CYC_SMP_W-1:0] even_re = in_data[0+:CYC_SMP_W];
   wire signed [CYC_SMP_W-1:0] even_im = in_data[CYC_SMP_W+:CYC_SMP_W];
   wire signed [CYC_SMP_W-1:0] odd_re = in_data[TKD_CPX_W+:CYC_SMP_W];
   wire signed [CYC_SMP_W-1:0] odd_im = in_data[TKD_CPX_W+CYC_SMP_W+:CYC_SMP_W];
+  wire signed [CYC_SMP_W-1:0] prev_re = in_raw[0+:CYC_SMP_W];
+  wire signed [CYC_SMP_W-1:0] prev_im = in_raw[CYC_SMP_W+:CYC_SMP_W];
+  wire signed [CYC_SMP_W-1:0] raw_re = in_raw[TKD_CPX_W+:CYC_SMP_W];
+  wire signed [CYC_SMP_W-1:0] raw_im = in_raw[TKD_CPX_W+CYC_SMP_W+:CYC_SMP_W];
 
-  // x(n) conj(x(n-1)) for n = 2m and 2m + 1
+  // v(n) conj(x(n-1)) for n = 2m and 2m + 1
   reg signed [PROD_W-1:0] lag_prod_s1[0:7];
   reg [2:0] lag_valid;
   reg [3:0] lag_last;
@@ -66,10 +57,10 @@ module tkd_cyc_lag (
     lag_prod_s1[1] <= even_im * prev_im;
     lag_prod_s1[2] <= even_im * prev_re;
     lag_prod_s1[3] <= even_re * prev_im;
-    lag_prod_s1[4] <= odd_re * even_re;
-    lag_prod_s1[5] <= odd_im * even_im;
-    lag_prod_s1[6] <= odd_im * even_re;
-    lag_prod_s1[7] <= odd_re * even_im;
+    lag_prod_s1[4] <= odd_re * raw_re;
+    lag_prod_s1[5] <= odd_im * raw_im;
+    lag_prod_s1[6] <= odd_im * raw_re;
+    lag_prod_s1[7] <= odd_re * raw_im;
   end
 
   // products stay split at bit 16 until the accumulator, as a signed upper

@@ -10,7 +10,8 @@ module tkd_cyc_prefilter (
     out_valid,
     out_tag,
     out_mark,
-    out_data
+    out_data,
+    out_raw
 );
 
   `include "tkd_defs.vh"
@@ -35,6 +36,7 @@ module tkd_cyc_prefilter (
   output wire [CYC_TAG_W-1:0] out_tag;
   output wire out_mark;
   output wire [2*TKD_CPX_W-1:0] out_data;
+  output wire [2*TKD_CPX_W-1:0] out_raw;
 
   integer slot;
   integer tap;
@@ -130,6 +132,18 @@ module tkd_cyc_prefilter (
           ? line_data[flat/2][HALF*TKD_CPX_W+CYC_SMP_W+:CYC_SMP_W] : {CYC_SMP_W{1'b0}};
     end
   endgenerate
+
+  // raw x(2m - 1) and x(2m) beside the output pair for the centroid
+  reg [2*TKD_CPX_W-1:0] raw_pipe[0:STAGES-1];
+
+  always @(posedge clk) begin
+    raw_pipe[0] <= {flat_im[13], flat_re[13], flat_im[14], flat_re[14]};
+    for (slot = 1; slot < STAGES; slot = slot + 1) begin
+      raw_pipe[slot] <= raw_pipe[slot-1];
+    end
+  end
+
+  assign out_raw = raw_pipe[STAGES-1];
 
   function signed [15:0] tap_value;
     input integer index;

@@ -165,11 +165,11 @@ Result analyse(const std::vector<Sample>& capture, const Job& job) {
     const std::vector<TkdComplex> spec_8 = fft.transform(eighth);
     result.fft_saturations = fft.saturations();
 
-    // centroid
+    // centroid from the filtered sample against the raw one before it
     int64_t r1_re = 0;
     int64_t r1_im = 0;
     for (int n = 1; n < length; ++n) {
-        const int64_t ar = capture[n].re, ai = capture[n].im, br = capture[n - 1].re, bi = capture[n - 1].im;
+        const int64_t ar = filtered[n].re, ai = filtered[n].im, br = capture[n - 1].re, bi = capture[n - 1].im;
         r1_re += ar * br + ai * bi;
         r1_im += ai * br - ar * bi;
     }

@@ -14,6 +14,7 @@
 #include "Vtb_cyc_top.h"
 #include "tb_common.h"
 #include "tb_cyc_channel.h"
+#include "tb_cyc_lane.h"
 #include "tb_cyc_narrow.h"
 #include "tkd_cyc_model.h"
 
@@ -769,6 +770,70 @@ int test_narrow_accuracy(const std::string& name, uint64_t seed, int argc, char*
     return bench.finish(1);
 }
 
+// the bpsk carrier of the eight-lane scenario at D = 4, with the carriers beside it in the outer half of its lane.
+// the x^2 line must set the hint and the offset, and the rate must come from the |x|^2 line
+int test_bpsk_hint(const std::string& name, uint64_t seed, int argc, char** argv, int trials) {
+    constexpr double kFs = 450e6;
+    constexpr double kRateBound = 2.5e-4;
+    // offset error in units of Rs, twice the prototype figure of bpsk x^2 at 6 dB
+    constexpr double kOffsetBound = 1.62e-5;
+    Bench bench(name, seed, argc, argv);
+    bench.reset(8);
+    std::mt19937_64 rng(seed * 23 + 3);
+    std::uniform_real_distribution<double> unit(0.0, 1.0);
+    int hinted = 0, rate_within = 0, offset_within = 0, differ = 0, jobs = 0;
+    double worst_rate = 0.0, worst_offset = 0.0;
+    for (int t = 0; t < trials; ++t) {
+        const unsigned clen = unsigned(t % 3);
+        const unsigned length = 2048u << clen;
+        // centre anywhere within half a tkd_psd bin of the scenario's
+        const double jitter = (unit(rng) - 0.5) / 4096.0;
+        const SceneCarrier bpsk = {"BPSK", 25.4e6 / kFs, 0.21, -105e6 / kFs + jitter, -12.0};
+        const std::vector<SceneCarrier> carriers = {
+            bpsk,
+            {"16QAM", 31e6 / kFs, 0.29, -160e6 / kFs, -13.0},
+            {"BPSK", 13.6e6 / kFs, 0.275, -60e6 / kFs, -14.0},
+            {"16QAM", 8e6 / kFs, 0.25, -30e6 / kFs, -17.0},
+        };
+        AdcScene scene(rng, carriers, -40.0, 4L * (length + kSceneSettle + 64));
+        const int bin = int(std::lround(bpsk.centre * 4096.0));
+
+        Case c;
+        c.label = "bpsk beside carriers " + std::to_string(t);
+        c.capture.samples = scene_capture(scene, bin, 0, length);
+        c.capture.rate = 4.0 * bpsk.rate;
+        c.capture.offset = 4.0 * (bpsk.centre - double(bin) / 4096.0);
+        c.job.clen = clen;
+        c.job.dcode = 0;
+        c.job.bandwidth = unsigned(std::lround(bpsk.rate * (1.0 + bpsk.rolloff) * 4096.0)) - 3 + unsigned(rng() % 7);
+        c.job.lane = unsigned(rng() & 7);
+        c.job.epoch = unsigned(rng() & 15);
+        const Outcome outcome = bench.run_job(c.capture.samples, c.job);
+        if (!compare(bench, c, outcome)) ++differ;
+        ++jobs;
+        if (!outcome.valid) continue;
+        const tkd_cyc::Result& r = outcome.result;
+        const double rate_error = std::fabs(r.rate / 4294967296.0 - c.capture.rate) / c.capture.rate;
+        const double offset_error = std::fabs(double(int32_t(r.offset)) / 4294967296.0 - c.capture.offset) / c.capture.rate;
+        const bool rate_ok = r.status == tkd_cyc::kOk && rate_error <= kRateBound;
+        const bool offset_ok = offset_error <= kOffsetBound;
+        hinted += r.hint == tkd_cyc::kPsk2;
+        rate_within += rate_ok;
+        offset_within += offset_ok;
+        worst_rate = std::max(worst_rate, rate_error);
+        worst_offset = std::max(worst_offset, offset_error);
+        std::printf("  C %5u: status %u hint %u rate error %.2e offset error %.2e of Rs (angle %d)\n", length, r.status,
+                    r.hint, rate_error, offset_error, tkd_cyc::analyse(c.capture.samples, c.job).angle);
+        bench.result().check(r.hint == tkd_cyc::kPsk2, "bpsk carrier without the PSK2 hint");
+        bench.result().check(rate_ok, "bpsk rate not OK within 2.5e-4");
+        bench.result().check(offset_ok, "bpsk offset error above the bound");
+    }
+    std::printf("  captures bpsk beside carriers, D 4: hint PSK2 %d, rate within 2.5e-4 %d (largest %.2e), offset within "
+                "%.2e of Rs %d (largest %.2e), of %d, differing from the model %d\n",
+                hinted, rate_within, worst_rate, kOffsetBound, offset_within, worst_offset, jobs, differ);
+    return bench.finish(long(trials) * 4);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -792,6 +857,7 @@ int main(int argc, char** argv) {
     tests["cyc_job_clear"] = [&]() { return test_job_clear("cyc_job_clear", seed, argc, argv); };
     tests["cyc_narrow_rate"] = [&]() { return test_narrow_rate("cyc_narrow_rate", seed, argc, argv, 2); };
     tests["cyc_narrow_accuracy"] = [&]() { return test_narrow_accuracy("cyc_narrow_accuracy", seed, argc, argv, 2); };
+    tests["cyc_bpsk_hint"] = [&]() { return test_bpsk_hint("cyc_bpsk_hint", seed, argc, argv, 12); };
     tests["cyc_offset_interp"] = [&]() { return test_offset_interp("cyc_offset_interp", seed, argc, argv, 60); };
 
     auto found = tests.find(test);
