@@ -315,9 +315,12 @@ specified. They were worked through the same way as the review findings.
      - tkd_psd takes one bin off the width for each of five height steps
        of the run's largest bin above the off level, and tkd_cyc widens its
        window to (B - 4)/1.5 to (B + 4)/0.95. Every narrow rate now lies in
-       the window. The wrong rates that remain at unity lane GAIN come from
-       pass 1 of tkd_cyc rounding the squared magnitude of a low lane level
-       away, which is not fixed.
+       the window. Pass 1 of tkd_cyc rounded the squared magnitude of a low
+       lane level away at unity GAIN, so it now scales the filtered samples
+       by a block exponent taken from the first 32 of them, and the result
+       no longer depends on the lane level. Carriers at roll-off 0.1 are
+       still reported OK with a wrong rate now and then, with line
+       qualities just above the rate threshold, as at roll-off 0.05.
      - ``cyc_narrow_rate``, ``cyc_narrow_accuracy`` (exist, fail)
    * - 27
      - DET_FLAGS marked an entry claimed only when a lane was tuned exactly

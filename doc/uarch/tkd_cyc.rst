@@ -11,7 +11,7 @@ second those of x^4 and x^8. The rate line of ``|x|^2`` near Rs and the lines of
 near n times the offset are searched while the bins stream out, in windows
 taken from the occupied bandwidth. The rate peak and the x^n peaks are
 interpolated from their complex neighbours through the shared reciprocal.
-One analysis takes at most 12,500 cycles.
+One analysis takes at most 12,520 cycles.
 
 Arithmetic follows the conventions of the tkd_tim page and the block
 floating-point operations of the tkd_cum page. The FFT arithmetic is defined
@@ -40,9 +40,10 @@ The job is taken in a cycle with ``sch_cyc_job_valid`` and
 in the same cycle (``sch_cap_ana_start``), and tkd_cap reads the capture twice.
 Each pass presents 4,096 sample pairs to the prefilter: the C capture samples
 x(0) to x(C-1) in order, two per cycle, then zeros generated inside the unit.
-After the second pass the unit generates 4,144 zero pairs, of which the first
-six complete the prefilter window of the last pairs of pass 2 and the other
-4,138 push the last frame out of the cores.
+After the second pass the unit generates 4,162 zero pairs, of which the first
+six complete the prefilter window of the last pairs of pass 2, the next 18
+push them through the level line of the power generator and the other 4,138
+push the last frame out of the cores.
 
 Capture stream
 --------------
@@ -94,20 +95,37 @@ power ahead of the squaring.
 Power generator
 ---------------
 
-Pass 1 feeds core A with the squared magnitude and core B with the square:
+Pass 1 scales the filtered samples by a block exponent k1 taken from their
+first 32 samples, and feeds core A with the squared magnitude and core B
+with the square:
 
 ::
 
-   a(n)   = sat(rnd(v_re^2 + v_im^2, 15), 16),  imaginary part 0
-   b(n)   = (sat(rnd(v_re^2 - v_im^2, 15), 16), sat(rnd(2 v_re v_im, 15), 16))
+   m      = max over n = 0 .. 31 of nb(v_re(n)) and nb(v_im(n))
+   k1     = clamp(13 - m, 0, 7)
+   u(n)   = sat(v(n) << k1, 16)                       per part
+   a(n)   = sat(rnd(u_re^2 + u_im^2, 15), 16),  imaginary part 0
+   b(n)   = (sat(rnd(u_re^2 - u_im^2, 15), 16), sat(rnd(2 u_re u_im, 15), 16))
 
-and sums P = a(0) + ... + a(C-1) exactly. Before pass 2 the block exponent k
-is chosen from P so that the scaled samples have a mean power near 2^-4:
+with nb as on the tkd_cum page. The largest part of the first samples then
+lies between 2^12 and 2^13, which leaves about 20 dB between the mean of
+a(n) and its saturation for a carrier of steady level, and puts the mean of
+a(n) some hundreds of LSBs above the rounding whatever the lane level
+(GAIN in particular). Without k1 a lane at unity GAIN and D = 128 (about 61
+LSB rms) gave a(n) of mostly 0 and 1, so the ``|x|^2`` spectrum was that of
+the rounding and narrow carriers were reported with wrong rates. A level
+that grows by more than about 12 dB after the first 32 samples saturates
+a(n), and the line is then weaker. To find k1 before the first power, every
+pair passes a level line of 18 pairs at the input of the generator.
+
+The generator sums P = a(0) + ... + a(C-1) exactly. Before pass 2 the block
+exponent k is chosen from P and k1 so that the scaled samples have a mean
+power near 2^-4:
 
 ::
 
    L      = bitlen(P) - log2(C)
-   k      = clamp((13 - L) >> 1, 0, 7)
+   k      = clamp(((13 - L) >> 1) + k1, 0, 7)
    w(n)   = sat(v(n) << k, 16)                        per part
    c2(n)  = w(n)^2, each part sat(rnd( , 13), 16)
    c4(n)  = c2(n)^2, each part sat(rnd( , 13), 16)     core A in pass 2
@@ -462,70 +480,72 @@ bins of fs/4096 (roll-off 0.1, 0.2 and 0.35, two of each) are measured by
 the tkd_psd model from two periods of ADC samples at 4 and 16 frames. At 16
 frames every carrier whose entry is 16 bins or less then passes the tkd_ddc
 model, tuned to the entry at D = 256 (up to 8 bins) or 128, and a capture
-of C = 8,192 lane samples is analysed with B from the entry. The RTL gave
-these figures, every result equal to the bit-true model:
+of C = 8,192 lane samples is analysed with B from the entry, at unity
+GAIN. The RTL gave these figures, every result equal to the bit-true model
+(``cyc_narrow_rate`` at seed 1, ``cyc_narrow_accuracy`` the same sweep at
+seed 2):
 
-====== ======== ============ ======= ========= =========== ============
-Es/N0  analyses within       wrong   BANDWIDTH LOW_QUALITY width error
-====== ======== ============ ======= ========= =========== ============
-6 dB   46       0.000        17      28        1           -4 to +2
-15 dB  52       0.692        10      0         6           -2 to +1
-====== ======== ============ ======= ========= =========== ============
+========= ====== ======== ============ ======= =========== ============
+Test      Es/N0  analyses within       wrong   LOW_QUALITY width error
+========= ====== ======== ============ ======= =========== ============
+rate      6 dB   46       0.565        0       20          -4 to +2
+rate      15 dB  52       0.731        1       13          -2 to +1
+accuracy  6 dB   48       0.542        1       21
+accuracy  15 dB  54       0.796        0       11
+========= ====== ======== ============ ======= =========== ============
 
 "wrong" counts OK results more than 2.5e-3 off, and the width error is
 that of the entry against Rs (1 + alpha) in bins. Every rate lay inside its
-window, so the width is no longer the cause. The wrong rates are low by 22%
-to 97%. At 6 dB they come from D = 128, at 15 dB from the narrowest
-carriers at D = 256. A model run with the same lane chain (two carriers per
-width of 3 to 16 bins and roll-off, other seeds) gave these counts of wrong
-rates, with line qualities of 238 to 444 for the wrong ones:
+window. Over both tests, roll-off 0.35 was within 2.5e-4 in 66 of 67
+analyses and roll-off 0.2 in 57 of 67, without a wrong rate. Roll-off 0.1
+was within in 10 of 66 and gave the two wrong rates (line qualities 234 and
+242, rates low by 55% and 89%). The misses at roll-off 0.2 and 6 dB are
+LOW_QUALITY results of carriers of 4 to 8 bins at D = 256. Their captures
+span 800 to 1,700 symbols, and their line does not rise above the noise of
+a window that the margin M opens to the whole spectrum.
 
-============================= ========== ========== ==========
-Design                        6 dB       15 dB      30 dB
-============================= ========== ========== ==========
-without M and the width steps 19 of 50   16 of 50   1 of 47
-with both                     21 of 50   4 of 54    0 of 54
-============================= ========== ========== ==========
-
-The lines come from the level of the lane. With unity GAIN the lane noise
-of these runs is about 61 LSB rms at D = 128 and 43 at D = 256, and pass 1
-rounds ``|x|^2`` by 15 bits without the block exponent of pass 2, so most
-of its samples are 0 or 1 and the spectrum of ``|x|^2`` is that of the
-rounding. The same model run with GAIN 0x1000 (16 times) gave no wrong rate
-in 25 analyses at 6 dB and 27 at 15 dB. A shift for pass 1 chosen before
-the first read (for example from the band power of the entry and the lane
-gain) would remove this, and is not in the design yet. The same carriers synthesised directly at the lane rate gave no
-wrong rate, so the test runs through the tkd_ddc model. The target of 95%
-within 2.5e-4 at 6 dB is missed by a wide margin (``cyc_narrow_accuracy``).
+Before the block exponent k1, pass 1 rounded ``|x|^2`` of these lanes (43
+to 61 LSB rms) to mostly 0 and 1, and the same sweeps gave 27 and 29 wrong
+rates and none within 2.5e-4 at 6 dB. Both tests also run the bit-true
+model on every capture scaled by 16, as a lane at GAIN 0x1000 would be, and
+print its counts. The same carriers
+synthesised directly at the lane rate behave differently, so the test runs
+through the tkd_ddc model. The target of 95% within 2.5e-4 at 6 dB is
+missed (``cyc_narrow_accuracy``).
 
 Cycles
 ------
 
 The prefilter takes six stages per pair (pre-add, multiply, three adder
-levels, rounding) after a lookahead of six pairs. Pass 1 of the generator
+levels, rounding) after a lookahead of six pairs. In the generator every
+pair first passes the level line, which advances with each pair taken. The
+OR of the magnitude bits of the first 16 pairs of pass 1 is registered as
+the pairs arrive, k1 a cycle later, and the shift by k1 is the last slot of
+the line, so the first pair is scaled when the 18th arrives. Pass 1 then
 takes three stages. k is known seven cycles after the last pair of pass 1
-has entered the generator, so pass 2 passes an eight-cycle delay before the
+has left the level line, so pass 2 passes an eight-cycle delay before the
 shift and then takes ten stages (the shift and three squarings of multiply,
 sum and rounding). x^4 is delayed to leave
 with x^8, so both cores take their input in the same cycles. The bin power
 takes five stages (magnitudes, 12 x 12 partial products, two sums and a
 carry), the search eight. The centroid angle is ready about 25 cycles after
 the last pair of pass 1 leaves the prefilter, while the cores still wait for
-their first bin, which follows that pair by 4,138 - 4,096 = 42 pairs of
-core input plus the generator, the core and the bin power stages. The rate interpolation, the background sum, the x^2 interpolation and
-the line qualities run sequentially during the flush. After the last bin
+their first bin, which follows that pair by the 18 pairs of the level line
+and 4,138 - 4,096 = 42 pairs of core input, plus the stages of the
+generator, the core and the bin power. The rate interpolation, the
+background sum, the x^2 interpolation and the line qualities run sequentially during the flush. After the last bin
 remain the x^4 and x^8 qualities, the reads of the x^4 and x^8 neighbours
 (eight cycles each, the x^8 reads 14 cycles after its peak), the two
 fractions (about 40 cycles each, of which 12 wait for the reciprocal) and
 the result.
 
-The prefilter input sees 12,336 pairs (two passes of 4,096 and the flush of
-4,144). With a capture pair in every cycle from the first cycle of the job,
+The prefilter input sees 12,354 pairs (two passes of 4,096 and the flush of
+4,162). With a capture pair in every cycle from the first cycle of the job,
 the pipeline and the final steps add less than 164 cycles, also when the
-shared reciprocal serves its other ports first, so a job ends at most 12,500
+shared reciprocal serves its other ports first, so a job ends at most 12,520
 cycles after its start, below the required 13,000 and the default budget of
 16,384. Every cycle in which the unit waits for a capture pair delays the
-result by one cycle. The bound checker asserts the 12,500 cycles plus the
+result by one cycle. The bound checker asserts the 12,520 cycles plus the
 waiting cycles.
 
 Every stage holds at most one product of 16 x 16 bits or less (the
@@ -643,10 +663,12 @@ reported unknown), the RTL being equal to the bit-true model, where the
 prototype run had none at 11 dB. The threshold has not been changed, because
 a higher one costs accuracy at 6 dB.
 
-Narrow carriers at D = 128 and 256 that come through the tkd_ddc model with
-unity GAIN are still reported with wrong rates at 6 and 15 dB, because pass
-1 rounds ``|x|^2`` of a low lane level away (see Rate accuracy). The rule
-that a rate may be unknown but never wrong is not met for them.
+Narrow carriers at roll-off 0.1 are now and then reported OK with a wrong
+rate, with line qualities just above the rate threshold (see Rate
+accuracy), so the rule that a rate may be unknown but never wrong is not
+met for them, as for roll-off 0.05. Narrow carriers at D = 256 and 6 dB
+miss the 95% target because their captures hold too few symbols for the
+window that the margin opens.
 
 The two line stores map to 32 regfile macros of 128 x 64 each by the tiling
 rule of ``tkd_ram_1r1w``, about 29,800 um2 with their halos. The unit has

@@ -32,7 +32,7 @@ module tkd_cyc_chk (
   localparam int LANE_LSB = 93;
   localparam logic [2:0] STATUS_OK = 3'd0;
   localparam logic [2:0] STATUS_ABORT = 3'd7;
-  localparam int CYCLE_LIMIT = 12500;
+  localparam int CYCLE_LIMIT = 12520;
   localparam int CAP_LATENCY = 3;
 
   logic [2:0] status;

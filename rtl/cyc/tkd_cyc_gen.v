@@ -21,6 +21,8 @@ module tkd_cyc_gen (
   localparam PROD_W = 2 * CYC_SMP_W;
   localparam WIDE_W = PROD_W + 1;
   localparam P1_STAGES = 3;
+  localparam LEVEL_W = CYC_SMP_W - 1;
+  localparam LEVEL_COUNT_W = 5;
   localparam SQUARE_STAGES = 3;
   localparam BITLEN_W = 5;
 
@@ -71,13 +73,121 @@ module tkd_cyc_gen (
     end
   endfunction
 
+  // widest part of the first pairs of pass 1
+  reg [LEVEL_COUNT_W-1:0] level_count;
+  reg [LEVEL_W-1:0] level_bits;
+  reg [CYC_K_W-1:0] first_k;
+
+  wire level_take = in_valid && in_tag == CYC_TAG_PASS1 && level_count != CYC_LEVEL_PAIRS;
+  wire [LEVEL_W-1:0] level_pair = magnitude_bits(in_data[0+:CYC_SMP_W])
+      | magnitude_bits(in_data[CYC_SMP_W+:CYC_SMP_W]) | magnitude_bits(in_data[TKD_CPX_W+:CYC_SMP_W])
+      | magnitude_bits(in_data[TKD_CPX_W+CYC_SMP_W+:CYC_SMP_W]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      level_count <= {LEVEL_COUNT_W{1'b0}};
+      level_bits  <= {LEVEL_W{1'b0}};
+      first_k     <= {CYC_K_W{1'b0}};
+    end else if (clear) begin
+      level_count <= {LEVEL_COUNT_W{1'b0}};
+      level_bits  <= {LEVEL_W{1'b0}};
+      first_k     <= {CYC_K_W{1'b0}};
+    end else begin
+      if (level_take) begin
+        level_count <= level_count + 1'b1;
+        level_bits  <= level_bits | level_pair;
+      end
+      first_k <= first_exponent(level_bits);
+    end
+  end
+
+  // bits of the magnitude, so that their length is the least n with -2^n <= x < 2^n
+  function [LEVEL_W-1:0] magnitude_bits;
+    input [CYC_SMP_W-1:0] value;
+    begin
+      magnitude_bits = value[LEVEL_W-1:0] ^ {LEVEL_W{value[CYC_SMP_W-1]}};
+    end
+  endfunction
+
+  // k1 = clamp(13 - bitlen, 0, 7)
+  function [CYC_K_W-1:0] first_exponent;
+    input [LEVEL_W-1:0] bits;
+    integer bit_index;
+    reg [3:0] length;
+    reg [3:0] room;
+    begin
+      length = 4'd0;
+      for (bit_index = 0; bit_index < LEVEL_W; bit_index = bit_index + 1) begin
+        if (bits[bit_index]) begin
+          length = bit_index[3:0] + 1'b1;
+        end
+      end
+      room = 4'd13 - length;
+      if (length >= 4'd13) begin
+        first_exponent = {CYC_K_W{1'b0}};
+      end else if (room > 4'd7) begin
+        first_exponent = 3'd7;
+      end else begin
+        first_exponent = room[CYC_K_W-1:0];
+      end
+    end
+  endfunction
+
+  // pairs wait in the level line until the exponent of pass 1 is known. The
+  // last slot holds each pair twice, scaled for pass 1 and raw for pass 2.
+  reg [2*TKD_CPX_W-1:0] lead_data[0:CYC_LEVEL_LEAD-2];
+  reg [CYC_TAG_W-1:0] lead_tag[0:CYC_LEVEL_LEAD-1];
+  reg lead_mark[0:CYC_LEVEL_LEAD-1];
+  reg [2*TKD_CPX_W-1:0] line_data;
+  reg [2*TKD_CPX_W-1:0] line_scaled;
+
+  always @(posedge clk) begin
+    if (in_valid) begin
+      lead_data[0] <= in_data;
+      for (stage = 1; stage < CYC_LEVEL_LEAD - 1; stage = stage + 1) begin
+        lead_data[stage] <= lead_data[stage-1];
+      end
+      line_data <= lead_data[CYC_LEVEL_LEAD-2];
+      for (stage = 0; stage < 4; stage = stage + 1) begin
+        line_scaled[stage*CYC_SMP_W+:CYC_SMP_W] <= shift_sat(
+            lead_data[CYC_LEVEL_LEAD-2][stage*CYC_SMP_W+:CYC_SMP_W], first_k
+        );
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (stage = 0; stage < CYC_LEVEL_LEAD; stage = stage + 1) begin
+        lead_tag[stage]  <= CYC_TAG_NONE;
+        lead_mark[stage] <= 1'b0;
+      end
+    end else if (clear) begin
+      for (stage = 0; stage < CYC_LEVEL_LEAD; stage = stage + 1) begin
+        lead_tag[stage]  <= CYC_TAG_NONE;
+        lead_mark[stage] <= 1'b0;
+      end
+    end else if (in_valid) begin
+      lead_tag[0]  <= in_tag;
+      lead_mark[0] <= in_mark;
+      for (stage = 1; stage < CYC_LEVEL_LEAD; stage = stage + 1) begin
+        lead_tag[stage]  <= lead_tag[stage-1];
+        lead_mark[stage] <= lead_mark[stage-1];
+      end
+    end
+  end
+
+  wire [CYC_TAG_W-1:0] line_tag = lead_tag[CYC_LEVEL_LEAD-1];
+  wire line_valid = in_valid && line_tag != CYC_TAG_NONE;
+  wire line_mark = lead_mark[CYC_LEVEL_LEAD-1];
+
   // pass 1 control
   reg [P1_STAGES-1:0] p1_valid;
   reg [P1_STAGES-1:0] p1_first;
   reg [P1_STAGES-1:0] p1_mark;
   reg p1_started;
 
-  wire p1_in = in_valid && in_tag == CYC_TAG_PASS1;
+  wire p1_in = line_valid && line_tag == CYC_TAG_PASS1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -93,7 +203,7 @@ module tkd_cyc_gen (
     end else begin
       p1_valid   <= {p1_valid[P1_STAGES-2:0], p1_in};
       p1_first   <= {p1_first[P1_STAGES-2:0], p1_in && !p1_started};
-      p1_mark    <= {p1_mark[P1_STAGES-2:0], p1_in && in_mark};
+      p1_mark    <= {p1_mark[P1_STAGES-2:0], p1_in && line_mark};
       p1_started <= p1_started || p1_in;
     end
   end
@@ -105,8 +215,8 @@ module tkd_cyc_gen (
 
   generate
     for (smp = 0; smp < 2; smp = smp + 1) begin : g_pass1
-      wire signed [CYC_SMP_W-1:0] v_re = in_data[smp*TKD_CPX_W+:CYC_SMP_W];
-      wire signed [CYC_SMP_W-1:0] v_im = in_data[smp*TKD_CPX_W+CYC_SMP_W+:CYC_SMP_W];
+      wire signed [CYC_SMP_W-1:0] v_re = line_scaled[smp*TKD_CPX_W+:CYC_SMP_W];
+      wire signed [CYC_SMP_W-1:0] v_im = line_scaled[smp*TKD_CPX_W+CYC_SMP_W+:CYC_SMP_W];
       reg signed [PROD_W-1:0] rr_s1;
       reg signed [PROD_W-1:0] ii_s1;
       reg signed [PROD_W-1:0] ri_s1;
@@ -174,7 +284,7 @@ module tkd_cyc_gen (
       end
       if (pw_mark_s6) begin
         gen_k_valid <= 1'b1;
-        gen_k       <= exponent_of(pw_bitlen_s6, clen);
+        gen_k       <= exponent_of(pw_bitlen_s6, clen, first_k);
       end
     end
   end
@@ -197,15 +307,16 @@ module tkd_cyc_gen (
     end
   endfunction
 
-  // k = clamp((13 - L) >> 1, 0, 7) with L = bitlen - log2(C)
+  // k = clamp(((13 - L) >> 1) + k1, 0, 7) with L = bitlen - log2(C)
   function [CYC_K_W-1:0] exponent_of;
     input [BITLEN_W-1:0] bitlen;
     input [TKD_CLEN_W-1:0] code;
+    input [CYC_K_W-1:0] first;
     reg signed [7:0] twice;
     reg signed [7:0] half;
     begin
       twice = 8'sd24 + $signed({6'd0, code}) - $signed({3'd0, bitlen});
-      half  = twice >>> 1;
+      half  = (twice >>> 1) + $signed({5'd0, first});
       if (half < 0) begin
         exponent_of = {CYC_K_W{1'b0}};
       end else if (half > 7) begin
@@ -217,7 +328,7 @@ module tkd_cyc_gen (
   endfunction
 
   // pass 2 waits for k in a fixed delay
-  wire p2_in = in_valid && (in_tag == CYC_TAG_PASS2 || in_tag == CYC_TAG_FLUSH);
+  wire p2_in = line_valid && (line_tag == CYC_TAG_PASS2 || line_tag == CYC_TAG_FLUSH);
   localparam P2_STAGES = CYC_KDELAY + 1 + 3 * SQUARE_STAGES;
 
   reg [P2_STAGES-1:0] p2_valid;
@@ -234,7 +345,7 @@ module tkd_cyc_gen (
   end
 
   always @(posedge clk) begin
-    p2_delay[0] <= in_data;
+    p2_delay[0] <= line_data;
     for (stage = 1; stage < CYC_KDELAY; stage = stage + 1) begin
       p2_delay[stage] <= p2_delay[stage-1];
     end

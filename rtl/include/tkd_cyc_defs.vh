@@ -5,7 +5,9 @@ localparam CYC_BIN_W = 13;
 localparam CYC_HALF_W = 12;
 localparam CYC_FILTER_LEAD = 6;
 localparam CYC_CORE_LAT = 4138;
-localparam CYC_FLUSH_PAIRS = CYC_FILTER_LEAD + CYC_CORE_LAT;
+localparam CYC_LEVEL_PAIRS = 16;
+localparam CYC_LEVEL_LEAD = CYC_LEVEL_PAIRS + 2;
+localparam CYC_FLUSH_PAIRS = CYC_FILTER_LEAD + CYC_LEVEL_LEAD + CYC_CORE_LAT;
 localparam CYC_NEXT_LEAD = 4;
 localparam CYC_FIFO_LOG2 = 3;
 

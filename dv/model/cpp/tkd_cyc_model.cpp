@@ -13,6 +13,9 @@ int64_t sat16(int64_t value) { return std::min<int64_t>(32767, std::max<int64_t>
 
 bool fits16(int64_t value) { return value >= -32768 && value <= 32767; }
 
+// least n with -2^n <= value < 2^n
+int signed_bits(int64_t value) { return tkd_bitlen(uint64_t(value < 0 ? ~value : value)); }
+
 uint64_t power(const TkdComplex& bin) { return uint64_t(bin.re * bin.re + bin.im * bin.im); }
 
 TkdComplex square(const TkdComplex& value) {
@@ -137,19 +140,27 @@ Result analyse(const std::vector<Sample>& capture, const Job& job) {
         filtered[n] = {sat16(rnd(re, 15)), sat16(rnd(im, 15))};
     }
 
+    // pass 1 exponent from the widest part of the first samples
+    int widest = 0;
+    for (int n = 0; n < kLevelSamples; ++n) {
+        widest = std::max(widest, signed_bits(filtered[n].re));
+        widest = std::max(widest, signed_bits(filtered[n].im));
+    }
+    result.first_shift = std::min(7, std::max(0, 13 - widest));
+
     // pass 1 powers
     std::vector<TkdComplex> magnitude(kPoints), squared(kPoints);
     uint64_t total = 0;
     for (int n = 0; n < length; ++n) {
-        const TkdComplex& v = filtered[n];
+        const TkdComplex v = {sat16(filtered[n].re << result.first_shift), sat16(filtered[n].im << result.first_shift)};
         magnitude[n] = {sat16(rnd(v.re * v.re + v.im * v.im, 15)), 0};
         squared[n] = {sat16(rnd(v.re * v.re - v.im * v.im, 15)), sat16(rnd(2 * v.re * v.im, 15))};
         total += uint64_t(magnitude[n].re);
     }
 
-    // pass 2 powers
+    // pass 2 powers, the level of pass 1 taken back by its exponent
     const int level = tkd_bitlen(total) - tkd_bitlen(uint64_t(length)) + 1;
-    result.block_shift = std::min(7, std::max(0, (13 - level) >> 1));
+    result.block_shift = std::min(7, std::max(0, ((13 - level) >> 1) + result.first_shift));
     std::vector<TkdComplex> fourth(kPoints), eighth(kPoints);
     for (int n = 0; n < length; ++n) {
         const TkdComplex w = {sat16(filtered[n].re << result.block_shift), sat16(filtered[n].im << result.block_shift)};

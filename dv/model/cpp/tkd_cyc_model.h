@@ -12,6 +12,8 @@ namespace tkd_cyc {
 constexpr int kPoints = 8192;
 constexpr int kHalf = 4096;
 constexpr int kTaps = 23;
+// samples of pass 1 that set its exponent
+constexpr int kLevelSamples = 32;
 
 enum Status : unsigned { kOk = 0, kLowQuality = 1, kBandwidth = 2, kLowSps = 3, kAbort = 7 };
 enum Hint : unsigned { kNone = 0, kPsk2 = 1, kPsk4 = 2, kPsk8 = 3 };
@@ -65,6 +67,7 @@ struct Result {
     int peak_bin = 0;
     int fraction = 0;
     int angle = 0;
+    int first_shift = 0;
     int block_shift = 0;
     std::array<Line, 3> lines{};
     long fft_saturations = 0;

@@ -173,11 +173,16 @@ def powers(x, clen):
 
     vr = sat16(rnd(np.convolve(xr, HB)[11:11 + clen], 15))
     vi = sat16(rnd(np.convolve(xi, HB)[11:11 + clen], 15))
-    a = sat16(rnd(vr * vr + vi * vi, 15))
-    b = sat16(rnd(vr * vr - vi * vi, 15)) + 1j * sat16(rnd(2 * vr * vi, 15))
+    head = np.concatenate((vr[:32], vi[:32])).astype(np.int64)
+    widest = max(int(v if v >= 0 else ~v).bit_length() for v in head)
+    k1 = min(max(13 - widest, 0), 7)
+    ur = sat16(vr << k1)
+    ui = sat16(vi << k1)
+    a = sat16(rnd(ur * ur + ui * ui, 15))
+    b = sat16(rnd(ur * ur - ui * ui, 15)) + 1j * sat16(rnd(2 * ur * ui, 15))
     big = int(np.sum(a))
     lg = big.bit_length() - int(np.log2(clen))
-    k = min(max((13 - lg) >> 1, 0), 7)
+    k = min(max(((13 - lg) >> 1) + k1, 0), 7)
     wr = sat16(vr << k)
     wi = sat16(vi << k)
 
@@ -196,11 +201,13 @@ def powers(x, clen):
 
 
 def centroid_angle(x, clen):
-    """Lag-one angle of the raw capture as a signed 16-bit fraction of a turn."""
+    """Angle of the lag-one sum of each prefiltered sample against the raw
+    sample before it, as a signed 16-bit fraction of a turn."""
     xr = np.clip(np.round(x[:clen].real * 32768), -32768, 32767)
     xi = np.clip(np.round(x[:clen].imag * 32768), -32768, 32767)
     xx = xr + 1j * xi
-    r1 = np.sum(xx[1:] * np.conj(xx[:-1]))
+    vv = np.convolve(xx, HB)[11:11 + clen] / 32768.0
+    r1 = np.sum(vv[1:] * np.conj(xx[:-1]))
     a = int(np.round(np.angle(r1) / (2 * np.pi) * 65536))
     return max(-32768, min(32767, a))
 

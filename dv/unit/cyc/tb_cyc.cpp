@@ -647,6 +647,13 @@ struct NarrowRow {
     double error_sum = 0.0;
     int error_low = 1 << 20;
     int error_high = -(1 << 20);
+    // analyses, within 2.5e-4 and wrong per roll-off 0.1, 0.2 and 0.35
+    int rolloff_jobs[3] = {};
+    int rolloff_within[3] = {};
+    int rolloff_wrong[3] = {};
+    // the bit-true model on the same captures 16 times louder
+    int loud_within = 0;
+    int loud_wrong = 0;
 };
 
 std::map<std::pair<unsigned, int>, NarrowRow> narrow_sweep(Bench& bench, uint64_t seed, int trials, int* outside) {
@@ -701,14 +708,31 @@ std::map<std::pair<unsigned, int>, NarrowRow> narrow_sweep(Bench& bench, uint64_
                         const Outcome outcome = bench.run_job(c.capture.samples, c.job);
                         if (!compare(bench, c, outcome)) ++row.differ;
                         ++row.jobs;
+                        const int rolloff = alpha < 0.15 ? 0 : alpha < 0.3 ? 1 : 2;
+                        ++row.rolloff_jobs[rolloff];
+                        std::vector<tkd_cyc::Sample> loud = c.capture.samples;
+                        for (auto& sample : loud) {
+                            sample = {int16_t(std::clamp(sample.re * 16, -32768, 32767)),
+                                      int16_t(std::clamp(sample.im * 16, -32768, 32767))};
+                        }
+                        const tkd_cyc::Result louder = tkd_cyc::analyse(loud, c.job);
+                        if (louder.status == tkd_cyc::kOk) {
+                            const double loud_error = std::fabs(louder.rate / 4294967296.0 - c.capture.rate) / c.capture.rate;
+                            row.loud_within += loud_error <= 2.5e-4;
+                            row.loud_wrong += loud_error > 2.5e-3;
+                        }
                         if (!outcome.valid) continue;
                         ++row.status[outcome.result.status & 7];
                         if (outcome.result.status != tkd_cyc::kOk) continue;
                         const double seen = outcome.result.rate / 4294967296.0;
                         const double relative = std::fabs(seen - c.capture.rate) / c.capture.rate;
-                        if (relative <= 2.5e-4) ++row.within;
+                        if (relative <= 2.5e-4) {
+                            ++row.within;
+                            ++row.rolloff_within[rolloff];
+                        }
                         if (relative > 2.5e-3) {
                             ++row.wrong;
+                            ++row.rolloff_wrong[rolloff];
                             std::printf(" [rate %.4f of %.4f, D %u]", seen, c.capture.rate, 4u << dcode);
                         }
                     }
@@ -733,6 +757,16 @@ void print_narrow(const std::map<std::pair<unsigned, int>, NarrowRow>& rows) {
                     row.status[tkd_cyc::kOk], row.within, row.jobs ? double(row.within) / row.jobs : 0.0, row.wrong,
                     row.status[tkd_cyc::kLowQuality], row.status[tkd_cyc::kBandwidth], row.status[tkd_cyc::kLowSps],
                     row.differ);
+        if (row.jobs == 0) continue;
+        const char* names[3] = {"0.1", "0.2", "0.35"};
+        std::printf("    model on the captures 16 times louder: within 2.5e-4 %d, wrong %d\n", row.loud_within,
+                    row.loud_wrong);
+        std::printf("   ");
+        for (int r = 0; r < 3; ++r) {
+            std::printf(" roll-off %s: within %d of %d, wrong %d;", names[r], row.rolloff_within[r], row.rolloff_jobs[r],
+                        row.rolloff_wrong[r]);
+        }
+        std::printf("\n");
     }
 }
 
