@@ -331,8 +331,8 @@ C      Es/N0  within 2.5e-4  95th pct   unknown target
 At roll-off 0.05 (15 dB, C = 8,192) 296 of 300 captures are unknown, 3 are
 within 2.5e-4 and 1 is reported OK with a relative error above 2.5e-3, so
 ``cyc_unknown_rate`` fails. All 50 captures of two merged carriers are
-reported unknown. An analysis takes 12,473 cycles at C = 8,192
-and 12,474 at 4,096 and 2,048 without gaps (``cyc_cycles_per_analysis``).
+reported unknown. An analysis takes 12,493 cycles at C = 8,192
+and 12,494 at 4,096 and 2,048 without gaps (``cyc_cycles_per_analysis``).
 The offset error of ``cyc_offset_interp`` is 2.6e-6 (BPSK), 4.8e-6 (QPSK)
 and 5.7e-6 (8PSK) at 15 dB and 6.7e-6 (QPSK) at 10 dB, 95th percentile in
 units of the rate, every capture with the hint of its class and both

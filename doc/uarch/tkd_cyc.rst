@@ -562,9 +562,10 @@ bins of the pairs go in turn to two running peaks, so the bins of one running
 peak are at least two cycles apart, and the compare against it is also
 registered and joined in the next stage. Three cycles after the last bin of
 a frame the better of the two running peaks is chosen the same way.
-Leading-sign counts of the 64-bit interpolation sums and leading-one counts
-of the log2 inputs are taken per 16-bit part in one stage and joined in the
-next. The products of the interpolation
+The 64-bit interpolation sums are folded by their sign in one stage, their
+leading ones are counted per 16-bit part in the next and the counts are
+joined in a third. Leading-one counts of the log2 inputs are taken per
+16-bit part in one stage and joined in the next. The products of the interpolation
 multiplier fit 32 bits and are counted in one stage. The offset words of
 the three lines are formed in a register stage of their own (one 32-bit
 add), ahead of the hint choice.

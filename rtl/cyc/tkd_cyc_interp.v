@@ -114,12 +114,17 @@ module tkd_cyc_interp (
     end
   endfunction
 
-  function [SIGN_PARTS*SIGN_LEN_W-1:0] sign_parts;
+  function [MAC_W-1:0] sign_fold;
     input [MAC_W-1:0] value;
-    reg [MAC_W-1:0] folded;
+    begin
+      sign_fold = value ^ {MAC_W{value[MAC_W-1]}};
+    end
+  endfunction
+
+  function [SIGN_PARTS*SIGN_LEN_W-1:0] sign_parts;
+    input [MAC_W-1:0] folded;
     integer part;
     begin
-      folded = value ^ {MAC_W{value[MAC_W-1]}};
       sign_parts = {(SIGN_PARTS * SIGN_LEN_W) {1'b0}};
       for (part = 0; part < SIGN_PARTS; part = part + 1) begin
         sign_parts[part*SIGN_LEN_W+:SIGN_LEN_W] = part_length(folded[part*SIGN_PART_W+:SIGN_PART_W]);
@@ -354,6 +359,8 @@ module tkd_cyc_interp (
   // norm results and the multiplier
   reg [MAC_W-1:0] num_value;
   reg [MAC_W-1:0] den_value;
+  reg [MAC_W-1:0] num_folded;
+  reg [MAC_W-1:0] den_folded;
   reg [SIGN_PARTS*SIGN_LEN_W-1:0] num_parts;
   reg [SIGN_PARTS*SIGN_LEN_W-1:0] den_parts;
   reg [LEN_W-1:0] num_len;
@@ -464,7 +471,7 @@ module tkd_cyc_interp (
         end
         ST_NORM: begin
           step <= step + 1'b1;
-          if (step == 4'd2) begin
+          if (step == 4'd3) begin
             interp_state <= ST_RECIP;
             step         <= 4'd0;
           end
@@ -560,9 +567,12 @@ module tkd_cyc_interp (
         if (step == 4'd0) begin
           num_value <= {mac_hi[0], mac_lo[0][MAC_W/2-1:0]};
           den_value <= {mac_hi[1], mac_lo[1][MAC_W/2-1:0]};
-          num_parts <= sign_parts({mac_hi[0], mac_lo[0][MAC_W/2-1:0]});
-          den_parts <= sign_parts({mac_hi[1], mac_lo[1][MAC_W/2-1:0]});
+          num_folded <= sign_fold({mac_hi[0], mac_lo[0][MAC_W/2-1:0]});
+          den_folded <= sign_fold({mac_hi[1], mac_lo[1][MAC_W/2-1:0]});
         end else if (step == 4'd1) begin
+          num_parts <= sign_parts(num_folded);
+          den_parts <= sign_parts(den_folded);
+        end else if (step == 4'd2) begin
           num_len <= sign_join(num_parts);
           den_len <= sign_join(den_parts);
         end else begin
