@@ -268,7 +268,8 @@ bandwidth known to 3% rms). The second pass starts three cycles after
      - QPSK carriers 2 to 16 bins wide at D = 128 and 256 through the tkd_ddc
        model at unity GAIN and tkd_psd's width, Es/N0 6 and 15 dB: every
        rate inside the tkd_cyc window, none reported OK with a wrong rate,
-       and 95% within 2.5e-4 at 6 dB
+       and 95% within 2.5e-4 at 6 dB. Counts per roll-off, and of the
+       bit-true model on the captures scaled by 16, are printed
      - 
      - exist, fail
    * - ``cyc_merged_carriers``

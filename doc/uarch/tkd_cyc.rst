@@ -501,17 +501,18 @@ analyses and roll-off 0.2 in 57 of 67, without a wrong rate. Roll-off 0.1
 was within in 10 of 66 and gave the two wrong rates (line qualities 234 and
 242, rates low by 55% and 89%). The misses at roll-off 0.2 and 6 dB are
 LOW_QUALITY results of carriers of 4 to 8 bins at D = 256. Their captures
-span 800 to 1,700 symbols, and their line does not rise above the noise of
+span 850 to 3,400 symbols, and their line does not rise above the noise of
 a window that the margin M opens to the whole spectrum.
 
 Before the block exponent k1, pass 1 rounded ``|x|^2`` of these lanes (43
 to 61 LSB rms) to mostly 0 and 1, and the same sweeps gave 27 and 29 wrong
 rates and none within 2.5e-4 at 6 dB. Both tests also run the bit-true
 model on every capture scaled by 16, as a lane at GAIN 0x1000 would be, and
-print its counts. The same carriers
-synthesised directly at the lane rate behave differently, so the test runs
-through the tkd_ddc model. The target of 95% within 2.5e-4 at 6 dB is
-missed (``cyc_narrow_accuracy``).
+its counts within 2.5e-4 and wrong were those of the table in all four
+rows. Before the block exponent, the same carriers synthesised directly at
+the lane rate gave no wrong rate, which is why the test runs through the
+tkd_ddc model. The target of 95% within 2.5e-4 at 6 dB is missed
+(``cyc_narrow_accuracy``).
 
 Cycles
 ------
@@ -654,7 +655,8 @@ first pair.
 Open numbers
 ------------
 
-The centroid bias from the coloured lane noise has not been run. The quality
+The centroid bias from the coloured lane noise has not been measured. The
+argument under Centroid says it is small. The quality
 statistic does not fully separate weak 6 dB lines from the spurious peaks at
 roll-off 0.05. In the prototype the rate target at 6 dB is missed by 1%,
 while the bit-true test (see Rate accuracy) meets it. In ``cyc_unknown_rate``
@@ -667,9 +669,9 @@ a higher one costs accuracy at 6 dB.
 Narrow carriers at roll-off 0.1 are now and then reported OK with a wrong
 rate, with line qualities just above the rate threshold (see Rate
 accuracy), so the rule that a rate may be unknown but never wrong is not
-met for them, as for roll-off 0.05. Narrow carriers at D = 256 and 6 dB
-miss the 95% target because their captures hold too few symbols for the
-window that the margin opens.
+met for them, as for roll-off 0.05. Narrow carriers of roll-off 0.2 at
+D = 256 and 6 dB are often reported LOW_QUALITY, so the 95% target is
+missed for narrow carriers.
 
 The two line stores map to 32 regfile macros of 128 x 64 each by the tiling
 rule of ``tkd_ram_1r1w``, about 29,800 um2 with their halos. The unit has
