@@ -414,9 +414,13 @@ for each of BPSK, QPSK and 8PSK at 15 dB and QPSK at 10 dB. It requires the
 model. It gave 2.6e-6, 4.8e-6, 5.7e-6 and 6.7e-6, with both neighbours held
 in every capture.
 
-The centroid error is 3.5e-3 to 1.8e-2 of the rate (95th percentile, 6 to
-15 dB) with white noise at the lane. The lane filter of tkd_ddc colours the
-noise and adds a bias toward zero offset that the prototype does not model.
+The centroid error is 5.8e-3 to 2.8e-2 of the rate (95th percentile, 6 to
+15 dB, all six classes) with white noise at the lane. The raw factor of R1
+keeps the noise of the outer half of the band, so this is up to about 1.5
+times the figure of a centroid from the raw capture alone (3.5e-3 to
+1.8e-2), still well inside the x^8 window (a 24th of the occupied
+bandwidth). The offsets in the table above are the same with either
+centroid.
 
 Rate accuracy
 -------------
@@ -672,6 +676,15 @@ accuracy), so the rule that a rate may be unknown but never wrong is not
 met for them, as for roll-off 0.05. Narrow carriers of roll-off 0.2 at
 D = 256 and 6 dB are often reported LOW_QUALITY, so the 95% target is
 missed for narrow carriers.
+
+The ``|x|^2`` line of a carrier at roll-off 0.1 is weak. The 8PSK carrier
+of ``top_eight_auto`` at 0.62 Msym/s and roll-off 0.1 (D = 256, C = 2,048)
+is reported LOW_QUALITY in every capture of a block model run (line
+quality 167 to 213). Before k1, pass 1 reduced ``|x|^2`` of this lane at
+unity GAIN to values of 0 to 2, a threshold on the envelope, which gave
+its line at quality 482. The same lane at GAIN 0x400 or 0x1000 gave
+LOW_QUALITY also before k1. A detector with a stronger line at small
+roll-off is not in the design.
 
 The two line stores map to 32 regfile macros of 128 x 64 each by the tiling
 rule of ``tkd_ram_1r1w``, about 29,800 um2 with their halos. The unit has
