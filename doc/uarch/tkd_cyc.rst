@@ -680,7 +680,7 @@ missed for narrow carriers.
 The ``|x|^2`` line of a carrier at roll-off 0.1 is weak. The 8PSK carrier
 of ``top_eight_auto`` at 0.62 Msym/s and roll-off 0.1 (D = 256, C = 2,048)
 is reported LOW_QUALITY in every capture of a block model run (line
-quality 167 to 213). Before k1, pass 1 reduced ``|x|^2`` of this lane at
+quality 139 to 209). Before k1, pass 1 reduced ``|x|^2`` of this lane at
 unity GAIN to values of 0 to 2, a threshold on the envelope, which gave
 its line at quality 482. The same lane at GAIN 0x400 or 0x1000 gave
 LOW_QUALITY also before k1. A detector with a stronger line at small
