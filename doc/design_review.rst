@@ -315,9 +315,12 @@ specified. They were worked through the same way as the review findings.
      - tkd_psd takes one bin off the width for each of five height steps
        of the run's largest bin above the off level, and tkd_cyc widens its
        window to (B - 4)/1.5 to (B + 4)/0.95. Every narrow rate now lies in
-       the window. The wrong rates that remain at unity lane GAIN come from
-       pass 1 of tkd_cyc rounding the squared magnitude of a low lane level
-       away, which is not fixed.
+       the window. Pass 1 of tkd_cyc rounded the squared magnitude of a low
+       lane level away at unity GAIN, so it now scales the filtered samples
+       by a block exponent taken from the first 32 of them, and the result
+       no longer depends on the lane level. Carriers at roll-off 0.1 are
+       still reported OK with a wrong rate now and then, with line
+       qualities just above the rate threshold, as at roll-off 0.05.
      - ``cyc_narrow_rate``, ``cyc_narrow_accuracy`` (exist, fail)
    * - 27
      - DET_FLAGS marked an entry claimed only when a lane was tuned exactly
@@ -427,3 +430,15 @@ specified. They were worked through the same way as the review findings.
      - A retuning commit is not taken at a lock in DRAIN, and BACKOFF takes
        it after the drain. The stop flags are cleared when an attempt starts.
      - ``sch_overflow_retune`` (exists)
+   * - 37
+     - The centroid of tkd_cyc came from the raw capture, which at D = 4
+       also holds the neighbouring carriers in the outer half of the lane
+       band. The BPSK carrier at 25.4 Msym/s of ``top_eight_auto`` got a
+       centroid 0.08 of the lane rate off, its x^2 window missed the x^2
+       line, and the result carried a QPSK hint with an offset of about
+       6.2 MHz, after which the lane committed 32APSK.
+     - High
+     - The centroid sums each prefiltered sample against the raw sample
+       before it. The prefilter removes the outer half, and white noise
+       still adds nothing to the sum.
+     - ``cyc_bpsk_hint`` (exists)

@@ -268,7 +268,8 @@ bandwidth known to 3% rms). The second pass starts three cycles after
      - QPSK carriers 2 to 16 bins wide at D = 128 and 256 through the tkd_ddc
        model at unity GAIN and tkd_psd's width, Es/N0 6 and 15 dB: every
        rate inside the tkd_cyc window, none reported OK with a wrong rate,
-       and 95% within 2.5e-4 at 6 dB
+       and 95% within 2.5e-4 at 6 dB. Counts per roll-off, and of the
+       bit-true model on the captures scaled by 16, are printed
      - 
      - exist, fail
    * - ``cyc_merged_carriers``
@@ -304,6 +305,15 @@ bandwidth known to 3% rms). The second pass starts three cycles after
        class counts as outside
      - 
      - exists
+   * - ``cyc_bpsk_hint``
+     - 12 captures at C = 2,048, 4,096 and 8,192 of the BPSK carrier of
+       ``top_eight_auto`` (25.4 Msym/s, roll-off 0.21, within half a tkd_psd
+       bin of its lane centre) with its neighbours at -160, -60 and -30 MHz,
+       through the tkd_ddc model at D = 4 and unity GAIN: hint PSK2, status
+       OK with the rate within 2.5e-4, and the offset within 1.62e-5 of the
+       rate (twice the prototype's BPSK figure at 6 dB)
+     - D28
+     - exists
 
 Cover points: every result status, every hint, every roll-off bank.
 
@@ -322,8 +332,8 @@ C      Es/N0  within 2.5e-4  95th pct   unknown target
 At roll-off 0.05 (15 dB, C = 8,192) 296 of 300 captures are unknown, 3 are
 within 2.5e-4 and 1 is reported OK with a relative error above 2.5e-3, so
 ``cyc_unknown_rate`` fails. All 50 captures of two merged carriers are
-reported unknown. An analysis takes 12,473 cycles at C = 8,192
-and 12,474 at 4,096 and 2,048 without gaps (``cyc_cycles_per_analysis``).
+reported unknown. An analysis takes 12,493 cycles at C = 8,192
+and 12,494 at 4,096 and 2,048 without gaps (``cyc_cycles_per_analysis``).
 The offset error of ``cyc_offset_interp`` is 2.6e-6 (BPSK), 4.8e-6 (QPSK)
 and 5.7e-6 (8PSK) at 15 dB and 6.7e-6 (QPSK) at 10 dB, 95th percentile in
 units of the rate, every capture with the hint of its class and both
