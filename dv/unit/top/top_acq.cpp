@@ -93,8 +93,10 @@ int acquisition_corner(TopBench& bench, const char* scenario, double rate_tolera
     bench.result.check(acq.retries == 0, "acquired at the first attempt");
 
     // two demodulated bursts
-    const long start = bench.cycle;
-    while (bench.alive() && acq.run && run.ring->records_checked < 2 && bench.cycle - start < 200000) service(bench, {&run});
+    if (acq.run) {
+        serve_until(bench, [&] { service(bench, {&run}); }, [&] { return run.ring->records_checked >= 2; },
+                    [] { return size_t(0); }, 200000);
+    }
     bench.result.check(run.ring->records_checked >= 2, "two demodulated records with their data");
     // Interface, Records, and tkd_sch, Records
     const RecordTally tally = tally_records(bench, *run.ring, acq, kQpsk);
@@ -129,15 +131,15 @@ int steady_carrier(TopBench& bench, const char* scenario) {
 
     const std::size_t states_at_run = run.trace.states.size();
     uint64_t symbols = 0;
-    const long start = bench.cycle;
-    while (bench.alive() && symbols < kSteadySymbols && bench.cycle - start < 700000) {
-        service(bench, {&run});
-        if (epoch_of(run.trace.status) != epoch_of(acq.status)) break;
+    auto held = [&] {
+        if (epoch_of(run.trace.status) != epoch_of(acq.status)) return true;
         symbols = 0;
         for (const Record& r : run.ring->record_log) {
             if (r.epoch == epoch_of(acq.status) && !r.acquisition) symbols += r.symbol_count;
         }
-    }
+        return symbols >= kSteadySymbols;
+    };
+    serve_until(bench, [&] { service(bench, {&run}); }, held, [] { return size_t(0); }, 700000);
     std::printf("  %llu symbols in closed bursts %ld cycles after the decision\n", (unsigned long long)symbols,
                 bench.cycle - acq.run_cycle);
 

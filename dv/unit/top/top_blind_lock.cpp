@@ -1,14 +1,8 @@
-#include <algorithm>
-#include <chrono>
-#include <cinttypes>
 #include <cstdio>
-#include <map>
 #include <string>
-#include <vector>
 
 #include "tkd_block_model.h"
-#include "tkd_cum_model.h"
-#include "top_lock.h"
+#include "top_model.h"
 #include "top_tests.h"
 
 using namespace tkd;
@@ -26,9 +20,6 @@ struct LockCase {
 // max burst of 1,024 lane samples, so that the data bursts close within a short run
 constexpr uint32_t kMaxBurst = 1;
 constexpr int kLane = 0;
-constexpr uint64_t kRingBase = 0x80F0000000ull;
-constexpr uint64_t kBufferBase = 0x8100000000ull;
-constexpr uint32_t kBufferLength = 1024;
 
 // the modulation is the last part of the scenario name
 std::string scenario_modulation(const LockCase& test) {
@@ -37,143 +28,13 @@ std::string scenario_modulation(const LockCase& test) {
 }
 
 int run_blind_lock(TopBench& bench, const LockCase& test) {
-    const auto started = std::chrono::steady_clock::now();
-    Scenario scenario = load_scenario(bench, test.scenario);
-    if (!scenario.loaded) return 1;
-    bench.reset();
-    bench.adc.stream = &scenario.stream;
-    bench.adc.valid_probability = 0.95;
-    bench.adc.running = true;
-    bench.memory.knobs = {0.7, 0.7, 0.7, 0.8, 8, 8};
+    const tkd_block::GlobalSettings settings = compared_settings(kMaxBurst);
+    LockRun run(bench, test.scenario);
+    if (!run.start(test.scenario, kLane, settings, test.clen, test.quota)) return 1;
+    run.stream([&] { return run.lane.collector->data_bursts() >= test.bursts; }, 3000000);
+    if (!run.run_model()) return 1;
 
-    tkd_block::GlobalSettings settings;
-    settings.psd = {0x1A9, 0x080, 0x0AA, 8};
-    settings.psd_fcode = 3;
-    settings.max_burst = kMaxBurst;
-    settings.retry_period = 0;
-    settings.backoff_base = 4096;
-    settings.tree[1] = tkd_cum::default_tree();
-    settings.tree_select = 1;
-
-    // spectrum first, so that frame 0 is the first enabled frame
-    start_psd(bench);
-    bench.result.count_check();
-    if (bench.adc.beats_since_reset >= 4096) {
-        bench.result.fail("PSD_CTRL written at beat %" PRIu64 ", after the first frame", bench.adc.beats_since_reset);
-    }
-    for (int node = 0; node < tkd_block::kTreeNodes; ++node) {
-        bench.program(uint16_t(0x280 + 4 * node), settings.tree[1][node]);
-    }
-    bench.program(0x0C0, settings.tree_select);
-    bench.program(0x0A0, settings.max_burst);
-
-    // a reject retries a few hundred lane samples after its reject index instead of a whole retry period later
-    bench.program(0x098, settings.retry_period);
-    bench.program(0x090, settings.backoff_base | (settings.backoff_cap << 24));
-
-    tkd_block::LaneBank bank;
-    bank.enable = true;
-    bank.automatic = true;
-    bank.clen = test.clen;
-    RingHost& ring = enable_ring(bench, kLane, kRingBase, 6, 63, kBufferBase, kBufferLength);
-    BurstCollector collector(bench, kLane, kRingBase, 6);
-
-    // wait for a published table and check it against the model
-    bench.program(0x024, 0x100);
-    if (!bench.wait_until([&] { return bench.irq_level; }, 400000, "irq after a published table")) return 1;
-    bench.program(0x024, 0);
-    bench.program(0x020, 0x100);
-    uint32_t det_status = 0;
-    uint32_t floor = 0;
-    std::vector<Entry> entries;
-    if (!read_table(bench, det_status, floor, entries)) return 1;
-    const unsigned publish = field(det_status, 16, 16);
-
-    tkd_block::AdcSource adc{&scenario.stream.i, &scenario.stream.q, 0};
-    tkd_block::BlockModel block(adc, settings);
-    const TkdPsdTable& table = block.table(publish);
-    compare_table(bench, test.scenario, table, det_status, floor, entries);
-    const tkd_block::Tuning tuning = block.claim(kLane, publish);
-    bench.result.count_check();
-    if (tuning.entry < 0) {
-        bench.result.fail("%s: model finds no entry to claim in table %u", test.scenario, publish);
-        return 1;
-    }
-    std::printf("  table %u: lane %d claims entry %d, centre 0x%03x width %u dcode %u\n", publish, kLane,
-                tuning.entry, table.entries[tuning.entry].center, tuning.width, tuning.dcode);
-
-    // commit the lane in auto mode
-    bench.program(lane_addr(kLane, 0x00C), test.quota << 8);
-    bench.program(lane_addr(kLane, 0x000), 0x3 | (test.clen << 4));
-    const uint64_t commit_beats = bench.adc.beats_since_reset;
-    bench.program(lane_addr(kLane, 0x080), 0x1);
-
-    uint64_t capture_beats = 0;
-    int last_state = -1;
-    long last_progress = bench.cycle;
-    size_t last_count = 0;
-    while (bench.alive() && collector.data_bursts() < test.bursts) {
-        const unsigned added = ring.give(bench.memory, 8, kBufferBase, kBufferLength);
-        if (added) bench.program(lane_addr(kLane, 0x0D4), added);
-        const uint32_t status = bench.read(lane_addr(kLane, 0x084));
-        const int state = state_of(status);
-        if (state != last_state) {
-            std::printf("  cycle %ld beat %" PRIu64 ": STATE %d status 0x%08x\n", bench.cycle,
-                        bench.adc.beats_since_reset, state, status);
-            if (state == 2 && capture_beats == 0) {
-                capture_beats = bench.adc.beats_since_reset;
-                const uint32_t now = bench.read(0x050);
-                bench.result.count_check();
-                if (field(now, 16, 16) != publish) {
-                    bench.result.fail("%s: table %u published during the claim, model used %u", test.scenario,
-                                      field(now, 16, 16), publish);
-                }
-            }
-            last_state = state;
-        }
-        if (collector.bursts.size() != last_count) {
-            last_count = collector.bursts.size();
-            last_progress = bench.cycle;
-        }
-        if (bench.cycle - last_progress > 3000000) {
-            bench.result.fail("%s: no record for 3,000,000 cycles", test.scenario);
-            break;
-        }
-    }
-    const uint32_t rate_register = bench.read(lane_addr(kLane, 0x088));
-    const uint32_t offset_register = bench.read(lane_addr(kLane, 0x08C));
-    const uint64_t end_beat = bench.adc.beats_since_reset;
-    const double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - started).count();
-    std::printf("  %zu records, %u with data, %ld cycles, %" PRIu64 " beats, %.0f s, %.0f cycles/s\n",
-                collector.bursts.size(), collector.data_bursts(), bench.cycle, end_beat, seconds,
-                bench.cycle / seconds);
-    bench.result.count_check();
-    if (collector.bursts.empty()) {
-        bench.result.fail("%s: no record written", test.scenario);
-        return 1;
-    }
-
-    // T0 is the ADC index of the lane's first beat, a latency the pages leave to the design, so it is taken from
-    // the first record and checked to lie between the commit write and the first CAPTURE seen
-    const Record& first = collector.bursts[0].record;
-    const uint64_t t0 = first.timestamp - uint64_t(4u << first.dcode) * first.first_seq;
-    std::printf("  T0 %" PRIu64 ", commit written at beat %" PRIu64 ", CAPTURE seen at beat %" PRIu64 "\n", t0,
-                commit_beats, capture_beats);
-    bench.result.count_check();
-    if (t0 < commit_beats || capture_beats == 0 || t0 > capture_beats) {
-        bench.result.fail("%s: T0 %" PRIu64 " outside beats %" PRIu64 " to %" PRIu64, test.scenario, t0, commit_beats,
-                          capture_beats);
-    }
-
-    bench.result.count_check();
-    if (bench.adc.position % scenario.stream.size() != end_beat % scenario.stream.size()) {
-        bench.result.fail("%s: stream position %zu is not beat %" PRIu64 " of the stream", test.scenario,
-                          bench.adc.position, end_beat);
-    }
-
-    tkd_block::LaneModel& model = block.lane(kLane);
-    model.tune(bank, tuning, t0);
-    block.run(end_beat);
+    tkd_block::LaneModel& model = run.model();
     for (const tkd_block::Attempt& attempt : model.attempts()) {
         std::printf("  model attempt epoch %u: capture %u anchor %u status %u rate 0x%08x offset 0x%08x bank %u "
                     "block %u to %u\n", attempt.epoch, attempt.capture_start, attempt.anchor, attempt.analysis.status,
@@ -200,44 +61,12 @@ int run_blind_lock(TopBench& bench, const LockCase& test) {
             }
         }
     }
-
-    // RATE and OFFSET of the admitted attempt
-    const tkd_block::Attempt* admitted = nullptr;
-    for (const tkd_block::Attempt& attempt : model.attempts()) {
-        if (attempt.rate_known) admitted = &attempt;
-    }
-    bench.result.count_check();
-    if (!admitted) {
-        bench.result.fail("%s: the model admits no attempt", test.scenario);
-    } else if (rate_register != admitted->analysis.rate || offset_register != admitted->analysis.offset) {
-        bench.result.fail("%s: RATE 0x%08x OFFSET 0x%08x, model 0x%08x 0x%08x", test.scenario, rate_register,
-                          offset_register, admitted->analysis.rate, admitted->analysis.offset);
-    }
-
-    // records in order, every field, and the LLR bytes of every burst
-    const std::vector<tkd_block::Burst>& want = model.bursts();
-    bench.result.count_check();
-    if (want.size() < collector.bursts.size()) {
-        bench.result.fail("%s: %zu records written, the model closes only %zu by beat %" PRIu64, test.scenario,
-                          collector.bursts.size(), want.size(), end_beat);
-    }
-    size_t next = 0;
-    unsigned mismatched = 0;
-    for (size_t k = 0; k < collector.bursts.size() && next < want.size(); ++k) {
-        const BurstCollector::Seen& seen = collector.bursts[k];
-        const size_t covered = std::max<size_t>(1, seen.record.burst_count);
-        const tkd_block::Burst expected = merged(want, next, std::min(covered, want.size() - next));
-        next += covered;
-        mismatched += compare_burst(bench, test.scenario, k, expected, seen);
-        if (mismatched > 4) break;
-    }
+    run.check_registers();
+    run.compare_records();
 
     // the class the lane locks to is the modulation of the scenario
     const unsigned cls = class_code(scenario_modulation(test));
-    unsigned locked = 0;
-    for (const BurstCollector::Seen& seen : collector.bursts) {
-        if (!seen.record.acquisition && seen.record.cls == cls) ++locked;
-    }
+    const unsigned locked = run.locked(cls, false);
     bench.result.count_check();
     if (locked < test.bursts) {
         bench.result.fail("%s: %u data bursts of class %s, %u wanted", test.scenario, locked,

@@ -14,6 +14,7 @@
 #include "tkd_block_model.h"
 #include "tkd_cum_model.h"
 #include "top_lanes.h"
+#include "top_model.h"
 #include "top_tests.h"
 
 using namespace tkd;
@@ -71,24 +72,6 @@ tkd_block::GlobalSettings eight_settings(unsigned off_threshold) {
     settings.tree[1] = tkd_cum::default_tree();
     settings.tree_select = 1;
     return settings;
-}
-
-// the spectrum goes first, so that frame 0 is the first enabled frame as the model assumes
-void program_globals(TopBench& bench, const tkd_block::GlobalSettings& settings) {
-    bench.program(0x044, settings.psd.on | (settings.psd.off << 16));
-    bench.program(0x048, settings.psd.dip | (settings.psd.min_width << 16));
-    bench.program(0x040, 0x1 | (settings.psd_fcode << 4));
-    bench.result.count_check();
-    if (bench.adc.beats_since_reset >= 4096) {
-        bench.result.fail("PSD_CTRL written at beat %" PRIu64 ", after the first frame", bench.adc.beats_since_reset);
-    }
-    for (int node = 0; node < tkd_block::kTreeNodes; ++node) {
-        bench.program(uint16_t(0x280 + 4 * node), settings.tree[1][node]);
-    }
-    bench.program(0x0C0, settings.tree_select);
-    bench.program(0x0A0, settings.max_burst);
-    bench.program(0x098, settings.retry_period);
-    bench.program(0x090, settings.backoff_base | (settings.backoff_cap << 24));
 }
 
 // completions with their buffer bytes, records with the groups of their bursts
@@ -168,25 +151,13 @@ class LaneOutput {
     std::map<unsigned, bool> data_error_;
 };
 
-// one stay in ANALYSE as the polls saw it, in ADC beats before and after each STATUS read
-struct AnalysePolls {
-    uint64_t first_after = 0;
-    uint64_t last_before = 0;
-    uint64_t leave_after = 0;
-};
-
 struct LaneState {
     LanePlan plan;
-    std::vector<AnalysePolls> analyses;
-    AnalysePolls analysing;
-    bool in_analyse = false;
     RingHost* ring = nullptr;
     std::unique_ptr<LaneOutput> output;
     StateTrace trace;
     bool feeding = true;
     uint64_t commit_beat = 0;
-    uint64_t started_beat = 0;
-    long run_cycle = -1;
     uint32_t floor = 0;
 };
 
@@ -221,29 +192,12 @@ void attach_outputs(TopBench& bench, const std::function<void(const AxiWrite&)>&
 // one refill and STATUS poll per lane
 void service_lanes(TopBench& bench, std::vector<LaneState>& lanes) {
     for (LaneState& state : lanes) {
-        if (state.feeding) {
-            const unsigned added = state.ring->give(bench.memory, 8, buffer_address(state.plan.lane), kBufferLength);
-            if (added) bench.program(lane_addr(state.plan.lane, kDoorbell), added);
-        }
-        const uint64_t before = bench.adc.beats_since_reset;
-        state.trace.note(bench, state.plan.lane, bench.read(lane_addr(state.plan.lane, kStatus)));
-        const uint64_t after = bench.adc.beats_since_reset;
-        const int now = state.trace.last();
-        if (now == kAnalyse) {
-            if (!state.in_analyse) state.analysing.first_after = after;
-            state.in_analyse = true;
-            state.analysing.last_before = before;
-        } else if (state.in_analyse) {
-            state.in_analyse = false;
-            state.analysing.leave_after = after;
-            state.analyses.push_back(state.analysing);
-        }
-        if (state.started_beat == 0 && now != kOff && now != kTune) state.started_beat = bench.adc.beats_since_reset;
-        if (state.run_cycle < 0 && now == kRun) state.run_cycle = bench.cycle;
+        serve_lane(bench, state.plan.lane, *state.ring, buffer_address(state.plan.lane), kBufferLength, state.trace,
+                   state.feeding);
     }
 }
 
-struct FieldCheck {
+struct RecordCheck {
     TopBench& bench;
     const char* what;
     int lane;
@@ -293,7 +247,7 @@ ModelMatch compare_with_model(TopBench& bench, const char* what, int lane, const
         }
         const tkd_block::Burst want = tkd_block::store_entry(bursts, next, covered, seen.written);
         const tkd_block::BurstRecord& w = want.record;
-        FieldCheck check{bench, what, lane, k};
+        RecordCheck check{bench, what, lane, k};
         check.same("TIMESTAMP", w.timestamp, r.timestamp);
         check.same("FIRST_SEQ", w.first_seq, r.first_seq);
         check.same("SAMPLE_COUNT", w.sample_count, r.sample_count);
@@ -358,9 +312,9 @@ bool lane_t0(TopBench& bench, const char* what, const LaneState& state, uint64_t
     const Record& first = state.output->records[0].record;
     t0 = first.timestamp - uint64_t(4u << first.dcode) * first.first_seq;
     bench.result.count_check();
-    if (t0 < earliest || state.started_beat == 0 || t0 > state.started_beat) {
+    if (t0 < earliest || state.trace.started_beat == 0 || t0 > state.trace.started_beat) {
         bench.result.fail("%s lane %d: T0 %" PRIu64 " outside beats %" PRIu64 " to %" PRIu64, what, state.plan.lane,
-                          t0, earliest, state.started_beat);
+                          t0, earliest, state.trace.started_beat);
         return false;
     }
     return true;
@@ -370,13 +324,13 @@ bool lane_t0(TopBench& bench, const char* what, const LaneState& state, uint64_t
 int64_t check_analyses(TopBench& bench, const char* what, const LaneState& state, const tkd_block::LaneModel& model) {
     const std::vector<tkd_block::Attempt>& attempts = model.attempts();
     bench.result.count_check();
-    if (state.analyses.size() > attempts.size()) {
+    if (state.trace.analyses.size() > attempts.size()) {
         bench.result.fail("%s lane %d: %zu analyses seen, the model has %zu", what, state.plan.lane,
-                          state.analyses.size(), attempts.size());
+                          state.trace.analyses.size(), attempts.size());
     }
     int64_t margin = INT64_MAX;
-    for (size_t k = 0; k < state.analyses.size() && k < attempts.size(); ++k) {
-        const AnalysePolls& seen = state.analyses[k];
+    for (size_t k = 0; k < state.trace.analyses.size() && k < attempts.size(); ++k) {
+        const AnalysePolls& seen = state.trace.analyses[k];
         const uint64_t capture_end = model.timestamp(attempts[k].capture_start +
                                                      tkd_sch::capture_length(state.plan.clen) - 1);
         const uint64_t anchor = model.timestamp(attempts[k].anchor);
@@ -511,7 +465,7 @@ int test_eight_auto(TopBench& bench) {
 
     // edges at 4 octaves above the floor, so that the narrowest carrier measures 8 bins or less and gets D = 256
     const tkd_block::GlobalSettings settings = eight_settings(0x100);
-    program_globals(bench, settings);
+    program_settings(bench, settings);
     check_quota_refusals(bench, 0);
 
     // eight 4K rings fill the 32K pool, each at the smallest quota the rule allows for a 2K capture
@@ -539,8 +493,6 @@ int test_eight_auto(TopBench& bench) {
         return 1;
     }
 
-    long last_progress = bench.cycle;
-    size_t last_records = 0;
     bool claims_checked = false;
     tkd_block::AdcSource adc{&scenario.stream.i, &scenario.stream.q, 0};
     tkd_block::BlockModel block(adc, settings);
@@ -551,33 +503,31 @@ int test_eight_auto(TopBench& bench) {
         lanes[lane].plan.expected_class = carrier_class(scenario.truth, kAutoClasses, tunings[lane].word);
     }
 
-    while (bench.alive()) {
+    auto round = [&] {
         service_lanes(bench, lanes);
-        size_t records = 0;
-        bool done = true;
         bool tuned = true;
-        for (LaneState& state : lanes) {
-            records += state.output->records.size();
-            done &= state.output->data_bursts() >= 1;
-            tuned &= state.started_beat != 0;
-        }
+        for (LaneState& state : lanes) tuned &= state.trace.started_beat != 0;
         if (tuned && !claims_checked) {
             claims_checked = true;
             check_table(bench, what, block, tuned_words(lanes, tunings));
         }
-        if (done) break;
-        if (bench.adc.beats_since_reset >= kAutoBeats) {
-            bench.result.fail("%s: not every lane has a data burst by beat %" PRIu64, what, kAutoBeats);
-            break;
-        }
-        if (records != last_records) {
-            last_records = records;
-            last_progress = bench.cycle;
-        }
-        if (bench.cycle - last_progress > 1500000) {
-            bench.result.fail("%s: no record for 1,500,000 cycles", what);
-            break;
-        }
+    };
+    auto done = [&] {
+        bool all = true;
+        for (LaneState& state : lanes) all &= state.output->data_bursts() >= 1;
+        return all;
+    };
+    auto records = [&] {
+        size_t count = 0;
+        for (LaneState& state : lanes) count += state.output->records.size();
+        return count;
+    };
+    const RunEnd end = serve_until(bench, round, done, records, 1500000, kAutoBeats);
+    bench.result.count_check();
+    if (end == RunEnd::kBeats) {
+        bench.result.fail("%s: not every lane has a data burst by beat %" PRIu64, what, kAutoBeats);
+    } else if (end == RunEnd::kIdle) {
+        bench.result.fail("%s: no record for 1,500,000 cycles", what);
     }
     const uint64_t end_beat = bench.adc.beats_since_reset;
     const double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - started).count();
@@ -629,10 +579,10 @@ int test_eight_auto(TopBench& bench) {
                     "records, %u data, %zu LLR bytes equal to the model, %u retries, anchor distance %u samples "
                     "against a ring of %u, RATE off by %.1e, SNR %.1f dB, %zu analyses ended %" PRId64 " beats or "
                     "more before their anchor\n",
-                    lane, tunings[lane].entry, tunings[lane].width, 4u << dcode, t0, state.run_cycle,
+                    lane, tunings[lane].entry, tunings[lane].width, 4u << dcode, t0, state.trace.run_cycle,
                     tkd_block::class_name(cls), tkd_block::class_name(state.plan.expected_class), match.records,
                     state.output->data_bursts(), match.llr_bytes, retries, anchor, 1024 * state.plan.quota, rate_error,
-                    snr / 256.0, state.analyses.size(), margin);
+                    snr / 256.0, state.trace.analyses.size(), margin);
         bench.result.count_check();
         if (std::fabs(rate_error) > kRateTolerance) {
             bench.result.fail("%s lane %d: RATE 0x%08x, carrier 0x%08x", what, lane, rate, uint32_t(want_rate));
@@ -727,7 +677,7 @@ void run_isolation(TopBench& bench, const Scenario& scenario, const tkd_block::G
     bench.adc.valid_probability = 1.0;
     bench.adc.running = true;
     bench.memory.knobs = {0.7, 0.7, 0.7, 0.8, 8, 8};
-    program_globals(bench, settings);
+    program_settings(bench, settings);
 
     for (const LanePlan& plan : isolation_plans(eight)) {
         run.lanes.emplace_back();
@@ -745,20 +695,19 @@ void run_isolation(TopBench& bench, const Scenario& scenario, const tkd_block::G
     LaneState* stalled = run.find(kStallLane);
     enum { kFeeding, kDraining, kStalled, kResumed } phase = kFeeding;
     unsigned resumed_records = 0;
-    long last_progress = bench.cycle;
-    size_t last_records = 0;
-    while (bench.alive()) {
+    bool stop = false;
+    bool done = false;
+    auto round = [&] {
         service_lanes(bench, run.lanes);
-        size_t records = 0;
-        bool done = true;
+        done = true;
         for (LaneState& state : run.lanes) {
-            records += state.output->records.size();
             if (state.plan.lane != kNoiseLane && state.plan.lane != kStallLane) done &= state.output->data_bursts() >= 4;
         }
         done &= bench.adc.beats_since_reset >= min_end;
         if (!done && bench.adc.beats_since_reset >= scenario.stream.size()) {
             bench.result.fail("%s: lanes still short of data bursts at the end of the stream", what);
-            break;
+            stop = true;
+            return;
         }
 
         // stall once the lane streams
@@ -791,16 +740,15 @@ void run_isolation(TopBench& bench, const Scenario& scenario, const tkd_block::G
             }
             done &= phase == kResumed && stalled->output->records.size() >= resumed_records + 8;
         }
-        if (done) break;
-        if (records != last_records) {
-            last_records = records;
-            last_progress = bench.cycle;
-        }
-        if (bench.cycle - last_progress > 1000000) {
-            bench.result.fail("%s: no record for 1,000,000 cycles", what);
-            break;
-        }
-    }
+    };
+    auto records = [&] {
+        size_t count = 0;
+        for (LaneState& state : run.lanes) count += state.output->records.size();
+        return count;
+    };
+    const RunEnd end = serve_until(bench, round, [&] { return stop || done; }, records, 1000000);
+    bench.result.count_check();
+    if (end == RunEnd::kIdle) bench.result.fail("%s: no record for 1,000,000 cycles", what);
     run.end_beat = bench.adc.beats_since_reset;
     run.cycles = bench.cycle;
     bench.result.count_check();
@@ -850,7 +798,7 @@ void isolation_model(TopBench& bench, const char* what, const Scenario& scenario
                     what, lane, model.decimation(), t0, match.records, match.bursts, state.output->data_bursts(),
                     match.llr_bytes, tkd_block::class_name(data_class(*state.output)),
                     state.plan.automatic ? tkd_block::class_name(state.plan.expected_class) : "noise",
-                    state.analyses.size(), margin);
+                    state.trace.analyses.size(), margin);
         bench.result.count_check();
         if (match.mismatched) bench.result.fail("%s lane %d: %u records differ from the model", what, lane, match.mismatched);
 

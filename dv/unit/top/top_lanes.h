@@ -1,7 +1,11 @@
 #pragma once
 
+#include <cinttypes>
+#include <climits>
 #include <cmath>
+#include <cstdint>
 #include <cstdio>
+#include <functional>
 #include <vector>
 
 #include "top_tests.h"
@@ -106,19 +110,47 @@ inline void refill(TopBench& bench, RingHost& ring, const LaneSetup& setup) {
     if (added) bench.program(lane_addr(setup.lane, kDoorbell), added);
 }
 
+// one stay in ANALYSE as the polls saw it, in ADC beats before and after each STATUS read
+struct AnalysePolls {
+    uint64_t first_after = 0;
+    uint64_t last_before = 0;
+    uint64_t leave_after = 0;
+};
+
 // states seen by polling STATUS, each with the cycle of its first sample
 struct StateTrace {
     std::vector<std::pair<int, long>> states;
     uint32_t status = 0;
+    std::vector<AnalysePolls> analyses;
+    AnalysePolls analysing;
+    bool in_analyse = false;
+    uint64_t started_beat = 0;
+    uint64_t capture_beat = 0;
+    long run_cycle = -1;
 
-    void note(TopBench& bench, int lane, uint32_t value) {
+    void note(TopBench& bench, int lane, uint32_t value, uint64_t before) {
         status = value;
         const int state = state_of(value);
+        const uint64_t after = bench.adc.beats_since_reset;
         if (states.empty() || states.back().first != state) {
             states.push_back({state, bench.cycle});
-            std::printf("  cycle %ld: lane %d STATE %d status 0x%08x\n", bench.cycle, lane, state, value);
+            std::printf("  cycle %ld beat %" PRIu64 ": lane %d STATE %d status 0x%08x\n", bench.cycle, after, lane,
+                        state, value);
         }
+        if (state == kAnalyse) {
+            if (!in_analyse) analysing.first_after = after;
+            in_analyse = true;
+            analysing.last_before = before;
+        } else if (in_analyse) {
+            in_analyse = false;
+            analysing.leave_after = after;
+            analyses.push_back(analysing);
+        }
+        if (started_beat == 0 && state != kOff && state != kTune) started_beat = after;
+        if (capture_beat == 0 && state == kCapture) capture_beat = after;
+        if (run_cycle < 0 && state == kRun) run_cycle = bench.cycle;
     }
+    void note(TopBench& bench, int lane, uint32_t value) { note(bench, lane, value, bench.adc.beats_since_reset); }
     bool seen(int state) const {
         for (auto& entry : states) {
             if (entry.first == state) return true;
@@ -127,6 +159,39 @@ struct StateTrace {
     }
     int last() const { return states.empty() ? -1 : states.back().first; }
 };
+
+// one service round of a lane: new descriptors with their doorbell, then a STATUS poll
+inline void serve_lane(TopBench& bench, int lane, RingHost& ring, uint64_t buffers, uint32_t buffer_length,
+                       StateTrace& trace, bool feeding = true) {
+    if (feeding) {
+        const unsigned added = ring.give(bench.memory, 8, buffers, buffer_length);
+        if (added) bench.program(lane_addr(lane, kDoorbell), added);
+    }
+    const uint64_t before = bench.adc.beats_since_reset;
+    trace.note(bench, lane, bench.read(lane_addr(lane, kStatus)), before);
+}
+
+// How a run of service rounds ended. Rounds go on until done() holds, the ADC reaches beat_limit beats after
+// reset, or progress() stays unchanged for idle_limit cycles (0 for no idle limit).
+enum class RunEnd { kDone, kBeats, kIdle, kStopped };
+
+inline RunEnd serve_until(TopBench& bench, const std::function<void()>& round, const std::function<bool()>& done,
+                          const std::function<size_t()>& progress, long idle_limit, uint64_t beat_limit = UINT64_MAX) {
+    size_t last = progress();
+    long last_cycle = bench.cycle;
+    while (bench.alive()) {
+        round();
+        if (done()) return RunEnd::kDone;
+        if (bench.adc.beats_since_reset >= beat_limit) return RunEnd::kBeats;
+        const size_t now = progress();
+        if (now != last) {
+            last = now;
+            last_cycle = bench.cycle;
+        }
+        if (idle_limit > 0 && bench.cycle - last_cycle > idle_limit) return RunEnd::kIdle;
+    }
+    return RunEnd::kStopped;
+}
 
 // claimed entry against the scenario, DCODE by the rule of tkd_sch, Tuning
 inline int check_claim(TopBench& bench, const Truth& truth, int lane, unsigned& width) {
@@ -184,8 +249,7 @@ struct LaneRun {
 
 inline void service(TopBench& bench, const std::vector<LaneRun*>& lanes) {
     for (LaneRun* run : lanes) {
-        refill(bench, *run->ring, run->setup);
-        run->trace.note(bench, run->setup.lane, bench.read(lane_addr(run->setup.lane, kStatus)));
+        serve_lane(bench, run->setup.lane, *run->ring, run->setup.buffers, run->setup.buffer_len, run->trace);
     }
 }
 
@@ -196,23 +260,24 @@ inline Acquisition acquire(TopBench& bench, const std::vector<LaneRun*>& lanes, 
     const int lane = target.setup.lane;
     const long start = bench.cycle;
     bool claim_checked = !target.setup.automatic;
-    while (bench.alive() && bench.cycle - start < limit) {
-        service(bench, lanes);
+    auto in_run = [&] {
         const int state = target.trace.last();
         if (state == kCapture && !claim_checked) {
             claim_checked = true;
             const int entry = check_claim(bench, truth, lane, result.claimed_width);
             if (entry >= 0) result.claimed_centre = int(field(bench.read(uint16_t(0x400 + 0x10 * entry)), 0, 12) << 20) >> 20;
         }
-        if (state == kRun) {
-            result.run = true;
-            result.run_cycle = bench.cycle;
-            result.status = target.trace.status;
-            result.rate = bench.read(lane_addr(lane, kRate));
-            result.offset = bench.read(lane_addr(lane, kOffset));
-            break;
-        }
-    }
+        if (state != kRun) return false;
+        result.run = true;
+        result.run_cycle = bench.cycle;
+        result.status = target.trace.status;
+        result.rate = bench.read(lane_addr(lane, kRate));
+        result.offset = bench.read(lane_addr(lane, kOffset));
+        return true;
+    };
+
+    // no progress measure, so the limit counts from the start
+    serve_until(bench, [&] { service(bench, lanes); }, in_run, [] { return size_t(0); }, limit);
     result.retries = bench.read(lane_addr(lane, kCntRetry));
     bench.result.count_check();
     if (!result.run) bench.result.fail("lane %d not in RUN %ld cycles after its commit", lane, bench.cycle - start);

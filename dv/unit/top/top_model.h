@@ -1,8 +1,10 @@
 #pragma once
 
 #include <algorithm>
+#include <chrono>
 #include <cinttypes>
 #include <cstdio>
+#include <functional>
 #include <map>
 #include <memory>
 #include <string>
@@ -22,6 +24,8 @@ inline tkd_block::GlobalSettings compared_settings(uint32_t max_burst) {
     settings.psd = {0x1A9, 0x080, 0x0AA, 8};
     settings.psd_fcode = 3;
     settings.max_burst = max_burst;
+
+    // a reject retries a few hundred lane samples after its reject index instead of a whole retry period later
     settings.retry_period = 0;
     settings.backoff_base = 4096;
     settings.tree[1] = tkd_cum::default_tree();
@@ -29,9 +33,13 @@ inline tkd_block::GlobalSettings compared_settings(uint32_t max_burst) {
     return settings;
 }
 
-// spectrum first, so that frame 0 is the first enabled frame
+// Spectrum first, so that frame 0 is the first enabled frame as the model assumes. Settings left at the
+// model's defaults, which are the reset values, are not written.
 inline void program_settings(TopBench& bench, const tkd_block::GlobalSettings& settings) {
-    start_psd(bench);
+    const tkd_block::GlobalSettings defaults;
+    bench.program(0x044, settings.psd.on | (settings.psd.off << 16));
+    bench.program(0x048, settings.psd.dip | (settings.psd.min_width << 16));
+    bench.program(0x040, 0x1 | (settings.psd_fcode << 4));
     bench.result.count_check();
     if (bench.adc.beats_since_reset >= 4096) {
         bench.result.fail("PSD_CTRL written at beat %" PRIu64 ", after the first frame", bench.adc.beats_since_reset);
@@ -43,6 +51,21 @@ inline void program_settings(TopBench& bench, const tkd_block::GlobalSettings& s
     bench.program(0x0A0, settings.max_burst);
     bench.program(0x098, settings.retry_period);
     bench.program(0x090, settings.backoff_base | (settings.backoff_cap << 24));
+
+    // optional settings
+    if (settings.cyc_budget != defaults.cyc_budget) bench.program(0x088, settings.cyc_budget);
+    if (settings.cum_budget != defaults.cum_budget) bench.program(0x08C, settings.cum_budget);
+    if (settings.anchor_spacing != defaults.anchor_spacing) bench.program(0x094, settings.anchor_spacing);
+    if (settings.settle != defaults.settle) bench.program(0x0A4, settings.settle);
+    if (settings.cyc_rate_threshold != defaults.cyc_rate_threshold ||
+        settings.cyc_hint_threshold != defaults.cyc_hint_threshold) {
+        bench.program(0x0A8, (uint32_t(settings.cyc_rate_threshold) & 0xFFFF) |
+                                 (uint32_t(settings.cyc_hint_threshold) << 16));
+    }
+    if (settings.car_loop != defaults.car_loop) bench.program(0x0B0, settings.car_loop);
+    if (settings.car_step != defaults.car_step) bench.program(0x0B4, settings.car_step);
+    if (settings.llr_monitor != defaults.llr_monitor) bench.program(0x0B8, settings.llr_monitor);
+    if (settings.llr_kappa != defaults.llr_kappa) bench.program(0x0BC, settings.llr_kappa);
 }
 
 // the next published table, read consistently and checked against the model, returns its PUBLISH count
@@ -76,8 +99,9 @@ struct ComparedLane {
 
 constexpr uint32_t kComparedBufferLength = 1024;
 
-// auto lane with its capture ring at 4 l and a descriptor ring of 63 buffers
-inline void start_compared_lane(TopBench& bench, ComparedLane& lane, unsigned clen = 0) {
+// auto lane with a descriptor ring of 63 buffers and its capture ring at capture_base (4 l by default)
+inline void start_compared_lane(TopBench& bench, ComparedLane& lane, unsigned clen = 0, unsigned quota = 4,
+                                int capture_base = -1, bool events = true) {
     lane.ring_base = 0x80F0000000ull + 0x100000ull * unsigned(lane.lane);
     lane.buffers = 0x8100000000ull + 0x10000000ull * unsigned(lane.lane);
     lane.ring = &enable_ring(bench, lane.lane, lane.ring_base, 6, 63, lane.buffers, kComparedBufferLength);
@@ -85,19 +109,32 @@ inline void start_compared_lane(TopBench& bench, ComparedLane& lane, unsigned cl
     lane.bank.enable = true;
     lane.bank.automatic = true;
     lane.bank.clen = clen;
-    bench.program(lane_addr(lane.lane, kEventEnable), 0x3FF);
-    bench.program(lane_addr(lane.lane, kRing), (4u * unsigned(lane.lane)) | (4u << 8));
+    const unsigned base = capture_base >= 0 ? unsigned(capture_base) : 4u * unsigned(lane.lane);
+    if (events) bench.program(lane_addr(lane.lane, kEventEnable), 0x3FF);
+    bench.program(lane_addr(lane.lane, kRing), base | (quota << 8));
     bench.program(lane_addr(lane.lane, kMode), 0x3 | (clen << 4));
     lane.commit_beat = bench.adc.beats_since_reset;
     bench.program(lane_addr(lane.lane, kCtrl), 0x1);
 }
 
-inline void serve_compared(TopBench& bench, std::vector<ComparedLane*>& lanes) {
+inline void serve_compared(TopBench& bench, const std::vector<ComparedLane*>& lanes) {
     for (ComparedLane* lane : lanes) {
-        const unsigned added = lane->ring->give(bench.memory, 8, lane->buffers, kComparedBufferLength);
-        if (added) bench.program(lane_addr(lane->lane, kDoorbell), added);
-        lane->trace.note(bench, lane->lane, bench.read(lane_addr(lane->lane, kStatus)));
+        serve_lane(bench, lane->lane, *lane->ring, lane->buffers, kComparedBufferLength, lane->trace);
     }
+}
+
+// serves the lanes until done() holds; fails after idle_limit cycles without a new record (0 for no limit)
+inline RunEnd run_compared(TopBench& bench, const std::vector<ComparedLane*>& lanes, const char* what,
+                           const std::function<bool()>& done, long idle_limit, uint64_t beat_limit = UINT64_MAX) {
+    auto records = [&lanes] {
+        size_t count = 0;
+        for (const ComparedLane* lane : lanes) count += lane->collector->bursts.size();
+        return count;
+    };
+    const RunEnd end = serve_until(bench, [&] { serve_compared(bench, lanes); }, done, records, idle_limit, beat_limit);
+    bench.result.count_check();
+    if (end == RunEnd::kIdle) bench.result.fail("%s: no record for %ld cycles", what, idle_limit);
+    return end;
 }
 
 // T0 of an epoch from its first record, checked against the commit that tuned it
@@ -334,6 +371,165 @@ struct TrafficRun {
             for (unsigned epoch : epochs) mismatched += compare_lane(bench, name, *added, 0, by_epoch[epoch], epoch);
         }
         return mismatched;
+    }
+};
+
+// one auto lane claimed from the first table after reset, its records and LLRs compared with the block model
+struct LockRun {
+    TopBench& bench;
+    const char* name;
+    Scenario scenario;
+    tkd_block::GlobalSettings settings;
+    std::unique_ptr<tkd_block::BlockModel> block;
+    ComparedLane lane;
+    std::vector<ComparedLane*> all;
+    unsigned publish = 0;
+    uint64_t end_beat = 0;
+    uint32_t rate = 0;
+    uint32_t offset = 0;
+    uint64_t t0 = 0;
+    std::chrono::steady_clock::time_point started = std::chrono::steady_clock::now();
+
+    LockRun(TopBench& bench, const char* name) : bench(bench), name(name) {}
+
+    bool start(const char* scenario_name, int index, const tkd_block::GlobalSettings& global, unsigned clen = 0,
+               unsigned quota = 4) {
+        scenario = load_scenario(bench, scenario_name);
+        if (!scenario.loaded) return false;
+        bench.reset();
+        bench.adc.stream = &scenario.stream;
+        bench.adc.valid_probability = 0.95;
+        bench.adc.running = true;
+        bench.memory.knobs = {0.7, 0.7, 0.7, 0.8, 8, 8};
+        settings = global;
+        program_settings(bench, settings);
+        tkd_block::AdcSource adc{&scenario.stream.i, &scenario.stream.q, 0};
+        block.reset(new tkd_block::BlockModel(adc, settings));
+        publish = next_table(bench, *block, name);
+        if (!publish) return false;
+
+        lane.lane = index;
+        lane.tuning = block->claim(unsigned(index), publish);
+        bench.result.count_check();
+        if (lane.tuning.entry < 0) {
+            bench.result.fail("%s: model finds no entry to claim in table %u", name, publish);
+            return false;
+        }
+        const TkdPsdTable& table = block->table(publish);
+        std::printf("  table %u: lane %d claims entry %d, centre 0x%03x width %u dcode %u\n", publish, index,
+                    lane.tuning.entry, table.entries[lane.tuning.entry].center, lane.tuning.width, lane.tuning.dcode);
+        start_compared_lane(bench, lane, clen, quota, 0, false);
+        all = {&lane};
+        return true;
+    }
+
+    // until done() holds, the table in force checked at the first CAPTURE
+    bool stream(const std::function<bool()>& done, long idle_limit) {
+        bool table_checked = false;
+        auto finished = [&] {
+            if (!table_checked && lane.trace.capture_beat) {
+                table_checked = true;
+                const uint32_t now = bench.read(0x050);
+                bench.result.count_check();
+                if (field(now, 16, 16) != publish) {
+                    bench.result.fail("%s: table %u published during the claim, model used %u", name,
+                                      field(now, 16, 16), publish);
+                }
+            }
+            return done();
+        };
+        const RunEnd end = run_compared(bench, all, name, finished, idle_limit);
+        rate = bench.read(lane_addr(lane.lane, kRate));
+        offset = bench.read(lane_addr(lane.lane, kOffset));
+        end_beat = bench.adc.beats_since_reset;
+        const double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - started).count();
+        std::printf("  %zu records, %u with data, %ld cycles, %" PRIu64 " beats, %.0f s, %.0f cycles/s\n",
+                    lane.collector->bursts.size(), lane.collector->data_bursts(), bench.cycle, end_beat, seconds,
+                    bench.cycle / seconds);
+        return end == RunEnd::kDone;
+    }
+
+    // T0 from the first record, then the model run to the end beat; false when there is nothing to compare
+    bool run_model() {
+        const std::vector<BurstCollector::Seen>& bursts = lane.collector->bursts;
+        bench.result.count_check();
+        if (bursts.empty()) {
+            bench.result.fail("%s: no record written", name);
+            return false;
+        }
+
+        // T0 is the ADC index of the lane's first beat, a latency the pages leave to the design, so it is taken
+        // from the first record and checked to lie between the commit write and the first CAPTURE seen
+        const Record& first = bursts[0].record;
+        t0 = first.timestamp - uint64_t(4u << first.dcode) * first.first_seq;
+        const uint64_t capture = lane.trace.capture_beat;
+        std::printf("  T0 %" PRIu64 ", commit written at beat %" PRIu64 ", CAPTURE seen at beat %" PRIu64 "\n", t0,
+                    lane.commit_beat, capture);
+        bench.result.count_check();
+        if (t0 < lane.commit_beat || capture == 0 || t0 > capture) {
+            bench.result.fail("%s: T0 %" PRIu64 " outside beats %" PRIu64 " to %" PRIu64, name, t0, lane.commit_beat,
+                              capture);
+        }
+        bench.result.count_check();
+        if (bench.adc.position % scenario.stream.size() != end_beat % scenario.stream.size()) {
+            bench.result.fail("%s: stream position %zu is not beat %" PRIu64 " of the stream", name,
+                              bench.adc.position, end_beat);
+        }
+        model().tune(lane.bank, lane.tuning, t0);
+        block->run(end_beat);
+        return true;
+    }
+
+    tkd_block::LaneModel& model() { return block->lane(unsigned(lane.lane)); }
+
+    // RATE and OFFSET of the last admitted attempt
+    const tkd_block::Attempt* check_registers() {
+        const tkd_block::Attempt* admitted = nullptr;
+        for (const tkd_block::Attempt& attempt : model().attempts()) {
+            if (attempt.rate_known) admitted = &attempt;
+        }
+        bench.result.count_check();
+        if (!admitted) {
+            bench.result.fail("%s: the model admits no attempt", name);
+        } else if (rate != admitted->analysis.rate || offset != admitted->analysis.offset) {
+            bench.result.fail("%s: RATE 0x%08x OFFSET 0x%08x, model 0x%08x 0x%08x", name, rate, offset,
+                              admitted->analysis.rate, admitted->analysis.offset);
+        }
+        return admitted;
+    }
+
+    // records in order, every field, and the LLR bytes of every burst; returns the records that differ
+    unsigned compare_records(size_t* llrs = nullptr) {
+        const std::vector<tkd_block::Burst>& want = model().bursts();
+        const std::vector<BurstCollector::Seen>& seen = lane.collector->bursts;
+        bench.result.count_check();
+        if (want.size() < seen.size()) {
+            bench.result.fail("%s: %zu records written, the model closes only %zu by beat %" PRIu64, name, seen.size(),
+                              want.size(), end_beat);
+        }
+        size_t next = 0;
+        unsigned mismatched = 0;
+        size_t compared = 0;
+        for (size_t k = 0; k < seen.size() && next < want.size(); ++k) {
+            const size_t covered = std::max<size_t>(1, seen[k].record.burst_count);
+            const tkd_block::Burst expected = merged(want, next, std::min(covered, want.size() - next));
+            next += covered;
+            mismatched += compare_burst(bench, name, k, expected, seen[k]);
+            compared += seen[k].llr_bytes.size() / 48 * 64;
+            if (mismatched > 4) break;
+        }
+        if (llrs) *llrs = compared;
+        return mismatched;
+    }
+
+    // data records of the class, without RECLASS if asked
+    unsigned locked(unsigned cls, bool without_reclass) const {
+        unsigned count = 0;
+        for (const BurstCollector::Seen& seen : lane.collector->bursts) {
+            const Record& r = seen.record;
+            count += !r.acquisition && r.cls == cls && !(without_reclass && r.reclass);
+        }
+        return count;
     }
 };
 

@@ -14,8 +14,6 @@ using namespace tkd;
 
 namespace {
 
-constexpr uint16_t kSettle = 0x0A4;
-
 // the rate accuracy target of tkd_cyc holds at C = 8,192, so both lanes capture with CLEN 2
 constexpr unsigned kClen = 2;
 constexpr unsigned kQuota = 10;
@@ -33,39 +31,6 @@ tkd_block::GlobalSettings narrow_settings() {
     // and does not depend on it.
     settings.settle = 512;
     return settings;
-}
-
-void program_narrow(TopBench& bench, const tkd_block::GlobalSettings& settings) {
-    bench.program(0x044, settings.psd.on | (settings.psd.off << 16));
-    bench.program(0x048, settings.psd.dip | (settings.psd.min_width << 16));
-    bench.program(0x040, 0x1 | (settings.psd_fcode << 4));
-    bench.result.count_check();
-    if (bench.adc.beats_since_reset >= 4096) {
-        bench.result.fail("PSD_CTRL written at beat %" PRIu64 ", after the first frame", bench.adc.beats_since_reset);
-    }
-    for (int node = 0; node < tkd_block::kTreeNodes; ++node) {
-        bench.program(uint16_t(0x280 + 4 * node), settings.tree[1][node]);
-    }
-    bench.program(0x0C0, settings.tree_select);
-    bench.program(0x0A0, settings.max_burst);
-    bench.program(0x098, settings.retry_period);
-    bench.program(0x090, settings.backoff_base | (settings.backoff_cap << 24));
-    bench.program(kSettle, settings.settle);
-}
-
-void start_narrow_lane(TopBench& bench, ComparedLane& lane) {
-    lane.ring_base = 0x80F0000000ull + 0x100000ull * unsigned(lane.lane);
-    lane.buffers = 0x8100000000ull + 0x10000000ull * unsigned(lane.lane);
-    lane.ring = &enable_ring(bench, lane.lane, lane.ring_base, 6, 63, lane.buffers, kComparedBufferLength);
-    lane.collector.reset(new BurstCollector(bench, unsigned(lane.lane), lane.ring_base, 6));
-    lane.bank.enable = true;
-    lane.bank.automatic = true;
-    lane.bank.clen = kClen;
-    bench.program(lane_addr(lane.lane, kEventEnable), 0x3FF);
-    bench.program(lane_addr(lane.lane, kRing), (kQuota * unsigned(lane.lane)) | (kQuota << 8));
-    bench.program(lane_addr(lane.lane, kMode), 0x3 | (kClen << 4));
-    lane.commit_beat = bench.adc.beats_since_reset;
-    bench.program(lane_addr(lane.lane, kCtrl), 0x1);
 }
 
 const Carrier* nearest_carrier(const Truth& truth, uint32_t word, size_t& index) {
@@ -116,7 +81,7 @@ int test_narrow_rates(TopBench& bench) {
     bench.adc.running = true;
     bench.memory.knobs = {0.7, 0.7, 0.7, 0.8, 8, 8};
     const tkd_block::GlobalSettings settings = narrow_settings();
-    program_narrow(bench, settings);
+    program_settings(bench, settings);
 
     std::vector<std::unique_ptr<ComparedLane>> lanes;
     std::vector<ComparedLane*> all;
@@ -125,7 +90,7 @@ int test_narrow_rates(TopBench& bench) {
         lanes.back()->lane = index;
         all.push_back(lanes.back().get());
     }
-    for (ComparedLane* lane : all) start_narrow_lane(bench, *lane);
+    for (ComparedLane* lane : all) start_compared_lane(bench, *lane, kClen, kQuota, int(kQuota) * lane->lane);
     bench.result.count_check();
     if (field(bench.read(0x050), 16, 16) != 0) {
         bench.result.fail("a table was published before the last commit");
@@ -155,8 +120,7 @@ int test_narrow_rates(TopBench& bench) {
     }
     std::vector<uint32_t> last_judged(2, 0);
     std::vector<unsigned> last_epoch(2, 16);
-    while (bench.alive() && bench.adc.beats_since_reset < kNarrowBeats) {
-        serve_compared(bench, all);
+    auto judged = [&] {
         bool done = true;
         for (ComparedLane* lane : all) {
             done &= lane->collector->data_bursts() >= 1;
@@ -170,8 +134,9 @@ int test_narrow_rates(TopBench& bench) {
             std::printf("  lane %d epoch %u: RATE 0x%08x in state %d\n", lane->lane, epoch, rate, state);
             judge_rate(bench, "register", lane->lane, rate, want_rate[lane->lane], register_tally[lane->lane]);
         }
-        if (done) break;
-    }
+        return done;
+    };
+    run_compared(bench, all, name, judged, 0, kNarrowBeats);
     const uint64_t end_beat = bench.adc.beats_since_reset;
     std::printf("  run ended at beat %" PRIu64 "\n", end_beat);
 
