@@ -37,11 +37,14 @@ cases: $(foreach scenario,$(SCENARIOS),$(BUILD)/cases/$(scenario).bin)
 
 # each test in its own process, up to JOBS at once, results printed in list order.
 # a scenario that fails to generate fails its test inside the binary.
+# TESTS limits the run to the tests named, for example TESTS=top_eight_auto SEED=2
+TESTS ?=
+
 run:
 	@mkdir -p $(BUILD)
 	@($(MAKE) --no-print-directory -k -j $(JOBS) cases > $(BUILD)/cases.log 2>&1 || true) & cases=$$!; \
 	$(MAKE) --no-print-directory build; built=$$?; wait $$cases; \
-	if [ $$built = 0 ] && tests="$$($(BUILD)/Vtkd_top +list)" && [ -n "$$tests" ]; then \
+	if [ $$built = 0 ] && tests="$(if $(strip $(TESTS)),$(TESTS),$$($(BUILD)/Vtkd_top +list))" && [ -n "$$tests" ]; then \
 		echo $$tests | tr ' ' '\n' | xargs -P $(JOBS) -I{} sh -c \
 			'timeout 1800 $(BUILD)/Vtkd_top $(TKD_RUN_ARGS) +test={} > $(BUILD)/{}.log 2>&1; echo $$? > $(BUILD)/{}.code'; \
 		status=0; \

@@ -529,6 +529,8 @@ int test_eight_auto(TopBench& bench) {
     } else if (end == RunEnd::kIdle) {
         bench.result.fail("%s: no record for 1,500,000 cycles", what);
     }
+    std::vector<uint32_t> final_status;
+    for (int lane = 0; lane < kLanes; ++lane) final_status.push_back(bench.read(lane_addr(lane, kStatus)));
     const uint64_t end_beat = bench.adc.beats_since_reset;
     const double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - started).count();
     std::printf("  %ld cycles, %" PRIu64 " beats, %.0f s, %.0f cycles/s\n", bench.cycle, end_beat, seconds,
@@ -603,6 +605,17 @@ int test_eight_auto(TopBench& bench) {
             }
         }
         wrong_class += cls != state.plan.expected_class;
+
+        // the lane ends in RUN with its carrier's class
+        const uint32_t status = final_status[lane];
+        std::printf("  lane %d at the end: STATE %d class %s, carrier %s, records and LLRs %s the model\n", lane,
+                    state_of(status), tkd_block::class_name(class_of(status)),
+                    tkd_block::class_name(state.plan.expected_class), match.mismatched ? "differ from" : "equal to");
+        bench.result.count_check();
+        if (state_of(status) != kRun || class_of(status) != state.plan.expected_class) {
+            bench.result.fail("%s lane %d: STATUS 0x%08x at the end, RUN with class %s expected", what, lane, status,
+                              tkd_block::class_name(state.plan.expected_class));
+        }
     }
 
     bench.result.count_check();
