@@ -1,5 +1,6 @@
 #include <cmath>
 #include <cstdio>
+#include <vector>
 
 #include "tkd_block_model.h"
 #include "top_model.h"
@@ -87,5 +88,128 @@ const TopTestAdd kMer0(kCases[0].test, mer_case<0>, kWatchdog, kMinChecks);
 const TopTestAdd kMer1(kCases[1].test, mer_case<1>, kWatchdog, kMinChecks);
 const TopTestAdd kMer2(kCases[2].test, mer_case<2>, kWatchdog, kMinChecks);
 const TopTestAdd kMer3(kCases[3].test, mer_case<3>, kWatchdog, kMinChecks);
+
+constexpr uint64_t kSteadySymbols = 20000;
+
+// APSK carriers at Es/N0 20 dB, each held for 20,000 symbols after its decision with the reset monitor
+// threshold. The tree forces the class, so that only the back end is judged.
+int run_apsk_steady(TopBench& bench, const char* scenario, unsigned cls, int count) {
+    tkd_block::GlobalSettings settings = compared_settings(8);
+    settings.psd.on = 0x100;
+    settings.tree[1] = tkd_block::GlobalSettings().tree[1];
+    settings.tree[1][0] = tree_node(7, 0.0, leaf(cls), leaf(cls));
+
+    TrafficRun run(bench, scenario);
+    if (!run.start(scenario, count, settings)) return 1;
+    std::vector<unsigned> epochs(size_t(count), 16);
+    auto symbols = [&](int index) {
+        uint64_t total = 0;
+        for (const BurstCollector::Seen& seen : run.lane(index).collector->bursts) {
+            const Record& r = seen.record;
+            if (!r.acquisition && r.epoch == epochs[size_t(index)]) total += r.symbol_count;
+        }
+        return total;
+    };
+    run_compared(bench, run.all, scenario, [&] {
+        bool done = true;
+        for (int index = 0; index < count; ++index) {
+            const ComparedLane& lane = run.lane(index);
+            unsigned& epoch = epochs[size_t(index)];
+            if (epoch == 16 && lane.trace.last() == kRun) epoch = epoch_of(lane.trace.status);
+            done &= epoch != 16 && (epoch_of(lane.trace.status) != epoch || symbols(index) >= kSteadySymbols);
+        }
+        return done;
+    }, 2000000);
+    const uint64_t end_beat = bench.adc.beats_since_reset;
+    std::vector<uint32_t> status;
+    std::vector<uint32_t> event;
+    for (int index = 0; index < count; ++index) {
+        status.push_back(bench.read(lane_addr(index, kStatus)));
+        event.push_back(bench.read(lane_addr(index, kEvent)));
+        const std::vector<BurstCollector::Seen>& bursts = run.lane(index).collector->bursts;
+        bench.result.count_check();
+        if (bursts.empty()) {
+            bench.result.fail("%s lane %d: no record", scenario, index);
+            return 1;
+        }
+        run.tuned(index, bursts.front().record.epoch);
+    }
+    const unsigned mismatched = run.compare(end_beat);
+
+    // decisions and quality requests of the model
+    for (int index = 0; index < count; ++index) {
+        unsigned requests = 0;
+        for (const tkd_block::Attempt& attempt : run.block->lane(unsigned(index)).attempts()) {
+            for (const tkd_demod::Decision& decision : attempt.decisions) {
+                std::printf("  lane %d model decision at %u: %s\n", index, decision.block_end,
+                            tkd_block::class_name(decision.result.cls));
+            }
+            requests += unsigned(attempt.requests.size());
+        }
+        std::printf("  lane %d: model with %u reclassification requests, %llu symbols after the decision, STATUS "
+                    "0x%08x EVENT 0x%03x at the end\n", index, requests, (unsigned long long)symbols(index),
+                    status[size_t(index)], event[size_t(index)]);
+    }
+    bench.result.count_check();
+    if (mismatched) bench.result.fail("%s: %u records differ from the block model", scenario, mismatched);
+
+    // every lane held in RUN with the class and no request
+    for (int index = 0; index < count; ++index) {
+        const ComparedLane& lane = run.lane(index);
+        const unsigned epoch = epochs[size_t(index)];
+        bench.result.count_check();
+        if (epoch == 16 || symbols(index) < kSteadySymbols) {
+            bench.result.fail("%s lane %d: %llu symbols in RUN after the decision, %llu wanted", scenario, index,
+                              (unsigned long long)symbols(index), (unsigned long long)kSteadySymbols);
+        }
+        bool in_run = false;
+        for (const auto& entry : lane.trace.states) {
+            in_run |= entry.first == kRun;
+            bench.result.count_check();
+            if (in_run && entry.first != kRun) {
+                bench.result.fail("%s lane %d: left RUN for state %d at cycle %ld", scenario, index, entry.first,
+                                  entry.second);
+            }
+        }
+        const uint32_t now = status[size_t(index)];
+        bench.result.count_check();
+        if (state_of(now) != kRun || class_of(now) != cls || epoch_of(now) != epoch) {
+            bench.result.fail("%s lane %d: STATUS 0x%08x at the end, RUN with class %s in epoch %u expected", scenario,
+                              index, now, tkd_block::class_name(cls), epoch);
+        }
+        bench.result.count_check();
+        if (event[size_t(index)] & (kEventReclass | kEventRestart)) {
+            bench.result.fail("%s lane %d: EVENT 0x%03x has RECLASS or RESTART", scenario, index,
+                              event[size_t(index)]);
+        }
+        unsigned flagged = 0;
+        for (const BurstCollector::Seen& seen : lane.collector->bursts) {
+            const Record& r = seen.record;
+            if (r.acquisition) continue;
+            flagged += r.reclass;
+            bench.result.count_check();
+            if (r.cls != cls || r.reject || r.error) {
+                bench.result.fail("%s lane %d: record burst %u CLASS %u REJECT %d ERROR %d", scenario, index, r.burst,
+                                  r.cls, r.reject, r.error);
+            }
+        }
+        bench.result.count_check();
+        if (flagged) bench.result.fail("%s lane %d: %u data records with RECLASS", scenario, index, flagged);
+    }
+    return 0;
+}
+
+// four 16APSK carriers at 3.1 to 4.2 samples per symbol, since the phase the loop locks to differs from carrier
+// to carrier
+int test_apsk_steady_16apsk(TopBench& bench) {
+    return run_apsk_steady(bench, "top_apsk_steady_16apsk", k16apsk, 4);
+}
+
+int test_apsk_steady_32apsk(TopBench& bench) {
+    return run_apsk_steady(bench, "top_apsk_steady_32apsk", k32apsk, 1);
+}
+
+const TopTestAdd kApskSteady16("top_apsk_steady_16apsk", test_apsk_steady_16apsk, 3000000, 40);
+const TopTestAdd kApskSteady32("top_apsk_steady_32apsk", test_apsk_steady_32apsk, 3000000, 40);
 
 }  // namespace

@@ -249,6 +249,10 @@ struct TrafficRun {
     ComparedLane& lane(int index) { return *lanes.at(size_t(index)); }
 
     bool start(const char* scenario_name, int count, uint32_t max_burst) {
+        return start(scenario_name, count, compared_settings(max_burst));
+    }
+
+    bool start(const char* scenario_name, int count, const tkd_block::GlobalSettings& global) {
         scenario = load_scenario(bench, scenario_name);
         if (!scenario.loaded) return false;
         bench.reset();
@@ -257,7 +261,7 @@ struct TrafficRun {
         bench.adc.valid_probability = 0.95;
         bench.adc.running = true;
         bench.memory.knobs = {0.7, 0.7, 0.7, 0.8, 8, 8};
-        settings = compared_settings(max_burst);
+        settings = global;
         program_settings(bench, settings);
         tkd_block::AdcSource adc{&scenario.stream.i, &scenario.stream.q, 0};
         block.reset(new tkd_block::BlockModel(adc, settings));
