@@ -1,3 +1,6 @@
+#include <algorithm>
+#include <cinttypes>
+#include <cmath>
 #include <cstdio>
 #include <string>
 
@@ -105,5 +108,71 @@ const TopTestAdd kLock6(kCases[6].test, lock_case<6>, kWatchdog, kMinChecks);
 const TopTestAdd kLock7(kCases[7].test, lock_case<7>, kWatchdog, kMinChecks);
 const TopTestAdd kLock8(kCases[8].test, lock_case<8>, kWatchdog, kMinChecks);
 const TopTestAdd kLock9(kCases[9].test, lock_case<9>, kWatchdog, kMinChecks);
+
+// A fixed lane committed before PSD_FLOOR.VALID takes the floor of the first table when VALID rises
+// (Interface, Acquisition outcome). Every block of the scenario starts after that, so every decision and SNR
+// uses the floor of table 1.
+int test_fixed_before_floor(TopBench& bench) {
+    const char* name = "top_fixed_before_floor";
+    const tkd_block::GlobalSettings settings = compared_settings(kMaxBurst);
+    LockRun run(bench, name);
+    Scenario probe = load_scenario(bench, name);
+    if (!probe.loaded) return 1;
+    const Carrier carrier = probe.truth.carriers.at(0);
+    const uint32_t centre = uint32_t(int64_t(std::llround(carrier.offset_hz / kFs * 4294967296.0)));
+    const unsigned bandwidth = unsigned(std::lround(carrier.symbol_rate * (1 + carrier.rolloff) / kBinHz));
+    uint32_t floor = 0;
+    if (!run.start_fixed(name, kLane, settings, centre, bandwidth, floor)) return 1;
+    std::printf("  fixed lane at centre 0x%08x, %u bins, PSD_FLOOR 0x%08x at the commit (beat %" PRIu64 ")\n", centre,
+                bandwidth, floor, run.lane.commit_beat);
+    bench.result.count_check();
+    if (field(floor, 16, 1)) {
+        bench.result.fail("%s: PSD_FLOOR.VALID already set at the commit", name);
+        return 1;
+    }
+    run.stream([&] { return run.lane.collector->data_bursts() >= 3; }, 3000000);
+
+    // the lane takes table 1's floor and keeps it
+    const unsigned first_floor = run.block->table(1).floor;
+    const uint64_t valid_beat = run.block->period_end(1);
+    run.lane.tuning = tkd_block::tune_fixed(run.lane.bank, first_floor);
+    if (!run.run_model()) return 1;
+    uint64_t first_block = UINT64_MAX;
+    for (const tkd_block::Attempt& attempt : run.model().attempts()) {
+        if (attempt.rate_known) first_block = std::min(first_block, run.model().timestamp(attempt.block_start));
+    }
+    std::printf("  table 1 floor 0x%03x at beat %" PRIu64 ", first block starts at beat %" PRIu64 "\n", first_floor,
+                valid_beat, first_block);
+    bench.result.count_check();
+    if (first_block == UINT64_MAX || first_block < valid_beat + 16384) {
+        bench.result.fail("%s: first block at beat %" PRIu64 " is not well after the first table at %" PRIu64, name,
+                          first_block, valid_beat);
+    }
+    run.check_registers();
+    size_t llrs = 0;
+    const unsigned mismatched = run.compare_records(&llrs);
+    for (const BurstCollector::Seen& seen : run.lane.collector->bursts) {
+        const Record& r = seen.record;
+        std::printf("  record burst %u: ACQUISITION %d class %s, SNR %.2f dB\n", r.burst, r.acquisition,
+                    tkd_block::class_name(r.cls), r.snr / 256.0);
+    }
+    std::printf("  %zu records and %zu LLRs compared with the block model, %u records differ\n",
+                run.lane.collector->bursts.size(), llrs, mismatched);
+
+    // a floor of zero shows as an SNR near 96 dB
+    for (const BurstCollector::Seen& seen : run.lane.collector->bursts) {
+        bench.result.count_check();
+        if (!seen.record.acquisition && seen.record.snr / 256.0 > 90.0) {
+            bench.result.fail("%s: burst %u SNR %.2f dB, the floor of zero in force", name, seen.record.burst,
+                              seen.record.snr / 256.0);
+        }
+    }
+    const unsigned locked = run.locked(kQpsk, false);
+    bench.result.count_check();
+    if (locked < 3) bench.result.fail("%s: %u data bursts of class QPSK, 3 wanted", name, locked);
+    return 0;
+}
+
+const TopTestAdd kFixedBeforeFloor("top_fixed_before_floor", test_fixed_before_floor, 3000000, 40);
 
 }  // namespace

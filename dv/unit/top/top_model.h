@@ -427,11 +427,46 @@ struct LockRun {
         return true;
     }
 
+    // fixed lane committed at once, PSD_FLOOR as read before the commit returned in floor
+    bool start_fixed(const char* scenario_name, int index, const tkd_block::GlobalSettings& global, uint32_t centre,
+                     unsigned bandwidth, uint32_t& floor) {
+        scenario = load_scenario(bench, scenario_name);
+        if (!scenario.loaded) return false;
+        bench.reset();
+        bench.adc.stream = &scenario.stream;
+        bench.adc.valid_probability = 0.95;
+        bench.adc.running = true;
+        bench.memory.knobs = {0.7, 0.7, 0.7, 0.8, 8, 8};
+        settings = global;
+        program_settings(bench, settings);
+        tkd_block::AdcSource adc{&scenario.stream.i, &scenario.stream.q, 0};
+        block.reset(new tkd_block::BlockModel(adc, settings));
+
+        lane.lane = index;
+        lane.ring_base = 0x80F0000000ull + 0x100000ull * unsigned(index);
+        lane.buffers = 0x8100000000ull + 0x10000000ull * unsigned(index);
+        lane.ring = &enable_ring(bench, index, lane.ring_base, 6, 63, lane.buffers, kComparedBufferLength);
+        lane.collector.reset(new BurstCollector(bench, unsigned(index), lane.ring_base, 6));
+        lane.bank.enable = true;
+        lane.bank.automatic = false;
+        lane.bank.centre = centre;
+        lane.bank.bandwidth = bandwidth;
+        bench.program(lane_addr(index, kCentre), centre);
+        bench.program(lane_addr(index, kBandwidth), bandwidth);
+        bench.program(lane_addr(index, kRing), 4u << 8);
+        bench.program(lane_addr(index, kMode), 0x1);
+        floor = bench.read(0x04C);
+        lane.commit_beat = bench.adc.beats_since_reset;
+        bench.program(lane_addr(index, kCtrl), 0x1);
+        all = {&lane};
+        return true;
+    }
+
     // until done() holds, the table in force checked at the first CAPTURE
     bool stream(const std::function<bool()>& done, long idle_limit) {
         bool table_checked = false;
         auto finished = [&] {
-            if (!table_checked && lane.trace.capture_beat) {
+            if (!table_checked && lane.trace.capture_beat && lane.bank.automatic) {
                 table_checked = true;
                 const uint32_t now = bench.read(0x050);
                 bench.result.count_check();
