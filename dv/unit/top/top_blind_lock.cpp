@@ -3,6 +3,7 @@
 #include <cmath>
 #include <cstdio>
 #include <string>
+#include <vector>
 
 #include "tkd_block_model.h"
 #include "top_model.h"
@@ -158,6 +159,25 @@ int test_fixed_before_floor(TopBench& bench) {
     }
     std::printf("  %zu records and %zu LLRs compared with the block model, %u records differ\n",
                 run.lane.collector->bursts.size(), llrs, mismatched);
+
+    // the model with floor 0 must give other records, or the test could not tell the two apart
+    tkd_block::AdcSource adc{&run.scenario.stream.i, &run.scenario.stream.q, 0};
+    tkd_block::BlockModel zero_block(adc, settings);
+    tkd_block::LaneModel& zero = zero_block.lane(unsigned(kLane));
+    zero.tune(run.lane.bank, tkd_block::tune_fixed(run.lane.bank, 0), run.t0);
+    zero_block.run(run.end_beat);
+    const std::vector<tkd_block::Burst>& floored = run.model().bursts();
+    unsigned apart = 0;
+    for (size_t k = 0; k < floored.size() && k < zero.bursts().size(); ++k) {
+        const tkd_block::Burst& a = floored[k];
+        const tkd_block::Burst& b = zero.bursts()[k];
+        if (a.record.acquisition) continue;
+        std::printf("  model burst %u: SNR %.2f dB with the floor of table 1, %.2f dB with floor 0\n", a.record.burst,
+                    a.record.snr / 256.0, b.record.snr / 256.0);
+        apart += a.record.snr != b.record.snr || a.record.cls != b.record.cls || a.llr_bytes != b.llr_bytes;
+    }
+    bench.result.count_check();
+    if (!apart) bench.result.fail("%s: the model gives the same data bursts with floor 0", name);
 
     // a floor of zero shows as an SNR near 96 dB
     for (const BurstCollector::Seen& seen : run.lane.collector->bursts) {
