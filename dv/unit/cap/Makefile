@@ -15,7 +15,7 @@ MACRO_TESTS := cap_macro_ring_order cap_macro_overflow_demod cap_macro_random_0
 SOURCES := tb_cap.cpp tb_cap_bench.cpp
 # drive cyc_cap_next once the unit has the port
 NEXT_FLAG := $(if $(shell grep -l -w cyc_cap_next $(TKD_RTL)/cap/tkd_cap.v 2>/dev/null),-CFLAGS -DTB_CAP_NEXT)
-CHECKERS := $(wildcard $(foreach module,tkd_cap tkd_ram_sp tkd_fifo,$(TKD_CHECKERS)/$(module)_chk.sv)) \
+CHECKERS := $(wildcard $(foreach module,tkd_cap tkd_cap_cover tkd_ram_sp tkd_ram_cover tkd_fifo tkd_fifo_cover,$(TKD_CHECKERS)/$(module)_chk.sv)) \
 	$(CURDIR)/tb_cap_chk.sv
 DEPS := $(wildcard $(TKD_RTL)/cap/*.v $(TKD_RTL)/common/*.v $(TKD_RTL)/include/*.vh) \
 	$(CAP_F) $(CHECKERS) $(wildcard *.h) $(SOURCES) $(MODEL)/tkd_cap_model.cpp $(MODEL)/tkd_cap_model.h

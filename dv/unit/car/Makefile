@@ -9,7 +9,7 @@ TESTS := car_lock_bpsk car_lock_qpsk car_lock_8psk car_lock_16apsk car_lock_32ap
 	car_commit_boundary car_settings_scrambled car_flag_corners car_random
 SOURCES := tb_car.cpp tb_car_bench.cpp
 TIM_TB := $(TKD_ROOT)/dv/unit/tim
-CHECKERS := $(wildcard $(TKD_CHECKERS)/tkd_car_chk.sv)
+CHECKERS := $(wildcard $(TKD_CHECKERS)/tkd_car_chk.sv $(TKD_CHECKERS)/tkd_car_cover_chk.sv)
 
 $(BUILD)/Vtkd_car: $(wildcard $(TKD_RTL)/car/*.v $(TKD_RTL)/common/*.v $(TKD_RTL)/include/*.vh) \
 		$(TKD_RTL)/tkd_car.f $(CHECKERS) $(wildcard *.h) $(SOURCES) \

@@ -8,11 +8,11 @@ MACRO_FLAGS := +define+TKD_ASAP7_MACROS -F $(TKD_MACROS_F)
 # name:top module:testbench:parameters:ram build:extra sources under dv
 TESTS := \
 	ram_sp_array:tb_ram_top:ram:ONE_R_ONE_W=0:array:unit/common/tb_ram_top.sv,checkers/tkd_ram_sp_chk.sv \
-	ram_sp_macro:tb_ram_top:ram:ONE_R_ONE_W=0:macro:unit/common/tb_ram_top.sv,checkers/tkd_ram_sp_chk.sv \
+	ram_sp_macro:tb_ram_top:ram:ONE_R_ONE_W=0:macro:unit/common/tb_ram_top.sv,checkers/tkd_ram_sp_chk.sv,checkers/tkd_ram_cover_chk.sv \
 	ram_1r1w_array:tb_ram_top:ram:ONE_R_ONE_W=1:array:unit/common/tb_ram_top.sv,checkers/tkd_ram_1r1w_chk.sv \
-	ram_1r1w_macro:tb_ram_top:ram:ONE_R_ONE_W=1:macro:unit/common/tb_ram_top.sv,checkers/tkd_ram_1r1w_chk.sv \
-	fifo_4x16:tkd_fifo:fifo:WIDTH=16,DEPTH_LOG2=2:array:checkers/tkd_fifo_chk.sv,checkers/tkd_fifo_order_chk.sv \
-	fifo_32x70:tkd_fifo:fifo:WIDTH=70,DEPTH_LOG2=5:array:checkers/tkd_fifo_chk.sv,checkers/tkd_fifo_order_chk.sv \
+	ram_1r1w_macro:tb_ram_top:ram:ONE_R_ONE_W=1:macro:unit/common/tb_ram_top.sv,checkers/tkd_ram_1r1w_chk.sv,checkers/tkd_ram_cover_chk.sv \
+	fifo_4x16:tkd_fifo:fifo:WIDTH=16,DEPTH_LOG2=2:array:checkers/tkd_fifo_chk.sv,checkers/tkd_fifo_order_chk.sv,checkers/tkd_fifo_cover_chk.sv \
+	fifo_32x70:tkd_fifo:fifo:WIDTH=70,DEPTH_LOG2=5:array:checkers/tkd_fifo_chk.sv,checkers/tkd_fifo_order_chk.sv,checkers/tkd_fifo_cover_chk.sv \
 	rst_sync:tkd_rst_sync:rst_sync::array: \
 	recip_24:tkd_recip:recip:IN_W=24,TAG_W=8:array: \
 	recip_12:tkd_recip:recip:IN_W=12,TAG_W=3:array: \

@@ -7,7 +7,7 @@ COMMON_TB := $(TKD_ROOT)/dv/unit/common
 TESTS := cum_bitexact cum_moments_exact cum_noise_path cum_features_exact cum_tree_banks cum_short_block \
 	cum_abort cum_stale_epoch cum_stale_block_token cum_lane_isolation cum_classify cum_noise_step_reclass
 SOURCES := tb_cum.cpp
-CHECKERS := $(wildcard $(TKD_CHECKERS)/tkd_cum_chk.sv) $(CURDIR)/tb_cum_top.sv
+CHECKERS := $(wildcard $(TKD_CHECKERS)/tkd_cum_chk.sv $(TKD_CHECKERS)/tkd_cum_cover_chk.sv) $(CURDIR)/tb_cum_top.sv
 
 $(BUILD)/Vtb_cum_top: $(wildcard $(TKD_RTL)/cum/*.v $(TKD_RTL)/common/*.v $(TKD_RTL)/include/*.vh) \
 		$(TKD_RTL)/tkd_cum.f $(CHECKERS) $(wildcard *.h) $(SOURCES) \

@@ -9,7 +9,7 @@ TESTS := cyc_bitexact cyc_gaps cyc_cycles_per_analysis cyc_abort cyc_job_clear c
 MODEL_SOURCES := $(MODEL)/tkd_cyc_model.cpp $(MODEL)/tkd_cum_model.cpp $(MODEL)/tkd_fft_model.cpp $(MODEL)/tkd_psd_model.cpp \
 	$(MODEL)/tkd_ddc_model.cpp
 SOURCES := tb_cyc.cpp
-CHECKERS := $(wildcard $(TKD_CHECKERS)/tkd_cyc_chk.sv) $(CURDIR)/tb_cyc_top.sv
+CHECKERS := $(wildcard $(TKD_CHECKERS)/tkd_cyc_chk.sv $(TKD_CHECKERS)/tkd_cyc_cover_chk.sv) $(CURDIR)/tb_cyc_top.sv
 
 $(BUILD)/Vtb_cyc_top: $(wildcard $(TKD_RTL)/cyc/*.v $(TKD_RTL)/common/*.v $(TKD_RTL)/include/*.vh) \
 		$(TKD_RTL)/tkd_cyc.f $(CHECKERS) $(wildcard *.h) $(SOURCES) $(MODEL_SOURCES) \

@@ -9,12 +9,12 @@ TESTS := dma_multi_lane dma_ring_wrap dma_records dma_token_back_to_back dma_joi
 SOURCES := tb_dma.cpp tb_dma_bench.cpp
 
 $(BUILD)/Vtkd_dma: $(wildcard $(TKD_RTL)/dma/*.v $(TKD_RTL)/tkd_dma.f $(TKD_RTL)/include/*.vh \
-		$(TKD_CHECKERS)/tkd_dma_chk.sv) $(wildcard *.sv *.h) $(SOURCES) \
+		$(TKD_CHECKERS)/tkd_dma_chk.sv $(TKD_CHECKERS)/tkd_dma_cover_chk.sv) $(wildcard *.sv *.h) $(SOURCES) \
 		$(MODEL)/tkd_dma_model.cpp $(MODEL)/tkd_dma_model.h
 	@mkdir -p $(BUILD)
 	@rm -f $@
 	@$(call tkd_verilate,$(BUILD),tkd_dma,-Wno-fatal -F $(TKD_RTL)/tkd_dma.f \
-		$(wildcard $(TKD_CHECKERS)/tkd_dma_chk.sv) $(wildcard $(CURDIR)/*.sv) \
+		$(wildcard $(TKD_CHECKERS)/tkd_dma_chk.sv $(TKD_CHECKERS)/tkd_dma_cover_chk.sv) $(wildcard $(CURDIR)/*.sv) \
 		-CFLAGS -std=c++17 -CFLAGS -I$(MODEL) -CFLAGS -I$(COMMON_TB) -CFLAGS -I$(CURDIR) \
 		$(addprefix $(CURDIR)/,$(SOURCES)) $(MODEL)/tkd_dma_model.cpp) \
 		> $(BUILD)/build.log 2>&1 || (tail -30 $(BUILD)/build.log; exit 1)

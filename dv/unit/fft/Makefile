@@ -26,7 +26,7 @@ $(BUILD)/$(call field,$(1),1)/Vdut: $(wildcard $(TKD_RTL)/common/*.v $(TKD_RTL)/
 	@rm -f $$@
 	@$(call tkd_verilate,$(BUILD)/$(call field,$(1),1),$(call field,$(1),2),\
 		--prefix Vdut -o Vdut -F $(TKD_RTL)/common.f -F $(TKD_RTL)/fft.f \
-		$(wildcard $(TKD_CHECKERS)/tkd_fft_frame_chk.sv $(TKD_CHECKERS)/tkd_fft_sdf_chk.sv $(TKD_CHECKERS)/tkd_ram_1r1w_chk.sv) \
+		$(wildcard $(TKD_CHECKERS)/tkd_fft_frame_chk.sv $(TKD_CHECKERS)/tkd_fft_sdf_chk.sv $(TKD_CHECKERS)/tkd_ram_1r1w_chk.sv $(TKD_CHECKERS)/tkd_fft_cover_chk.sv) \
 		$(if $(filter 1,$(call field,$(1),7)),$(wildcard $(TKD_CHECKERS)/tkd_fft_sdf2_chk.sv)) \
 		-GLOG2N=$(call field,$(1),3) -GIN_W=$(call field,$(1),4) -GOUT_W=$(call field,$(1),5) \
 		-GTW_W=16 -GSHIFT_MASK=$(call field,$(1),6) \

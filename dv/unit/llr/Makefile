@@ -10,7 +10,7 @@ TESTS := llr_class_bpsk llr_class_qpsk llr_class_8psk llr_class_16apsk llr_class
 	llr_monitor_qpsk_8psk_high_snr \
 	llr_block llr_latch_points llr_thresholds llr_global_reset llr_random_0 llr_random_1 llr_random_2
 SOURCES := tb_llr.cpp tb_llr_bench.cpp
-CHECKERS := $(wildcard $(TKD_CHECKERS)/tkd_llr_chk.sv) $(CURDIR)/tkd_llr_tb_chk.sv
+CHECKERS := $(wildcard $(TKD_CHECKERS)/tkd_llr_chk.sv $(TKD_CHECKERS)/tkd_llr_cover_chk.sv) $(CURDIR)/tkd_llr_tb_chk.sv
 
 $(BUILD)/Vtkd_llr: $(wildcard $(TKD_RTL)/llr/*.v $(TKD_RTL)/common/*.v $(TKD_RTL)/include/*.vh) \
 		$(TKD_RTL)/tkd_llr.f $(CHECKERS) $(wildcard *.h) $(SOURCES) \

@@ -16,7 +16,7 @@ $(BUILD)/Vtkd_psd: $(wildcard $(TKD_RTL)/psd/*.v $(TKD_RTL)/common/*.v $(TKD_RTL
 	@mkdir -p $(BUILD)
 	@rm -f $@
 	@$(call tkd_verilate,$(BUILD),tkd_psd,-F $(TKD_RTL)/tkd_psd.f \
-		$(wildcard $(foreach module,tkd_psd tkd_fft_frame tkd_fft_sdf tkd_ram_1r1w,$(TKD_CHECKERS)/$(module)_chk.sv)) $(wildcard $(CURDIR)/*.sv) \
+		$(wildcard $(foreach module,tkd_psd tkd_psd_cover tkd_fft_frame tkd_fft_sdf tkd_fft_cover tkd_ram_1r1w,$(TKD_CHECKERS)/$(module)_chk.sv)) $(wildcard $(CURDIR)/*.sv) \
 		-CFLAGS -I$(MODEL) -CFLAGS -I$(COMMON_TB) -CFLAGS -I$(TKD_ROOT)/sw \
 		$(CURDIR)/tb_psd.cpp $(MODEL)/tkd_psd_model.cpp $(MODEL)/tkd_fft_model.cpp) > $(BUILD)/build.log 2>&1 \
 		|| (tail -30 $(BUILD)/build.log; exit 1)

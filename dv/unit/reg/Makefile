@@ -8,12 +8,12 @@ TESTS := reg_reset_values reg_rw_fields reg_axi_ordering reg_w1c_race reg_commit
 	reg_commit_refuse reg_ring_race reg_irq reg_global_reset reg_lane_reset reg_inputs reg_random
 SOURCES := tb_reg.cpp tb_reg_bench.cpp $(MODEL)/tkd_reg_model.cpp
 
-$(BUILD)/Vtkd_reg: $(wildcard $(TKD_RTL)/reg/*.v $(TKD_RTL)/include/*.vh) $(TKD_CHECKERS)/tkd_reg_chk.sv \
+$(BUILD)/Vtkd_reg: $(wildcard $(TKD_RTL)/reg/*.v $(TKD_RTL)/include/*.vh) $(TKD_CHECKERS)/tkd_reg_chk.sv $(TKD_CHECKERS)/tkd_reg_cover_chk.sv \
 		tb_reg_chk.sv tb_reg_bench.h $(SOURCES) $(MODEL)/tkd_reg_model.h $(TKD_ROOT)/sw/tkd_regs.h
 	@mkdir -p $(BUILD)
 	@rm -f $@
 	@$(call tkd_verilate,$(BUILD),tkd_reg,-F $(TKD_RTL)/tkd_reg.f \
-		$(TKD_CHECKERS)/tkd_reg_chk.sv $(CURDIR)/tb_reg_chk.sv \
+		$(TKD_CHECKERS)/tkd_reg_chk.sv $(TKD_CHECKERS)/tkd_reg_cover_chk.sv $(CURDIR)/tb_reg_chk.sv \
 		-CFLAGS -std=c++17 -CFLAGS -I$(MODEL) -CFLAGS -I$(COMMON_TB) -CFLAGS -I$(TKD_ROOT)/sw \
 		-CFLAGS -I$(CURDIR) $(addprefix $(CURDIR)/,tb_reg.cpp tb_reg_bench.cpp) $(MODEL)/tkd_reg_model.cpp) \
 		> $(BUILD)/build.log 2>&1 || (tail -30 $(BUILD)/build.log; exit 1)

@@ -15,7 +15,7 @@ SOURCES := tb_sch.cpp tb_sch_bench.cpp tb_sch_rate.cpp
 CYC_TB := $(TKD_ROOT)/dv/unit/cyc
 MODEL_SOURCES := $(MODEL)/tkd_sch_model.cpp $(MODEL)/tkd_cyc_model.cpp $(MODEL)/tkd_cum_model.cpp \
 	$(MODEL)/tkd_fft_model.cpp
-CHECKERS := $(TKD_CHECKERS)/tkd_sch_chk.sv
+CHECKERS := $(TKD_CHECKERS)/tkd_sch_chk.sv $(TKD_CHECKERS)/tkd_sch_cover_chk.sv
 
 $(BUILD)/Vtkd_sch: $(wildcard $(TKD_RTL)/sch/*.v $(TKD_RTL)/common/*.v $(TKD_RTL)/include/*.vh) \
 		$(TKD_RTL)/tkd_sch.f $(CHECKERS) $(wildcard *.h) $(SOURCES) $(MODEL_SOURCES) \

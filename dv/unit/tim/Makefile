@@ -8,7 +8,7 @@ TESTS := tim_rates tim_steps tim_banks tim_farrow_instant tim_mu_clamp tim_gardn
 	tim_calendar_writes tim_epoch tim_epoch_back_to_back tim_boundary tim_settings_scrambled tim_reset_mid_traffic \
 	tim_reset_first_cycle tim_random tim_random_2
 SOURCES := tb_tim.cpp tb_tim_bench.cpp
-CHECKERS := $(wildcard $(TKD_CHECKERS)/tkd_tim_chk.sv)
+CHECKERS := $(wildcard $(TKD_CHECKERS)/tkd_tim_chk.sv $(TKD_CHECKERS)/tkd_tim_cover_chk.sv)
 
 $(BUILD)/Vtkd_tim: $(wildcard $(TKD_RTL)/tim/*.v $(TKD_RTL)/common/*.v $(TKD_RTL)/include/*.vh) \
 		$(TKD_RTL)/tkd_tim.f $(CHECKERS) $(wildcard *.h) $(SOURCES) \
