@@ -56,7 +56,10 @@ Common modules
      - exists
 
 Cover points: every RAM size of the macro table, FIFO full and empty in one
-cycle with push and pop, every SHIFT_MASK stage halving.
+cycle with push and pop, every SHIFT_MASK stage halving. Their cover properties
+are ``c_ram_macro_write`` and ``c_ram_macro_read`` under a block named after the
+macro, ``c_fifo_full_push_pop``, ``c_fifo_empty_push_pop`` and
+``c_fft_stage_halving``.
 
 tkd_psd
 -------
@@ -97,7 +100,9 @@ tkd_psd
      - exists
 
 Cover points: dip split, run at the spectrum edge, run below the minimum
-width, every fcode.
+width, every fcode. Their cover properties are ``c_psd_dip_split``,
+``c_psd_edge_run``, ``c_psd_narrow_run`` and ``c_psd_fcode_0`` to
+``c_psd_fcode_7``.
 
 tkd_ddc
 -------
@@ -122,7 +127,8 @@ tkd_ddc
      - planned
 
 Cover points: commit with a gap in ``adc_tvalid``, lane reset under traffic,
-gain saturation.
+gain saturation. Their cover properties are ``c_ddc_commit_gap``,
+``c_ddc_lane_reset_traffic`` and ``c_ddc_gain_saturation``.
 
 tkd_cap
 -------
@@ -211,7 +217,8 @@ tkd_cap
 
 Cover points: a write, a demod read and an analysis read wanted in one cycle,
 prefetch FIFO full, capture read of a lane while its ring wraps. They are not
-measured yet.
+measured yet. Their cover properties are ``c_cap_three_wanted``,
+``c_cap_prefetch_full`` and ``c_cap_wrap_while_held``.
 
 tkd_cyc
 -------
@@ -305,7 +312,9 @@ bandwidth known to 3% rms). The second pass starts three cycles after
      - 
      - exists
 
-Cover points: every result status, every hint, every roll-off bank.
+Cover points: every result status, every hint, every roll-off bank. Their
+cover properties are ``c_cyc_status_*``, ``c_cyc_hint_*`` and ``c_cyc_bank``
+per bank.
 
 Figures of ``make -C dv/unit/cyc run`` (seed 1, RTL, every result equal to
 the model). A capture reported as unknown counts as outside.
@@ -579,7 +588,9 @@ Expected indices, slot classes and record fields come from
 
 Cover points: every state and every transition of the state table, refusal
 followed by admission, repack with a lane in replay, a reclassification
-request during a pending commit.
+request during a pending commit. Their cover properties are
+``c_sch_state_<state>``, ``c_sch_<from>_<to>``, ``c_sch_refused_admitted``,
+``c_sch_repack_replay`` and ``c_sch_reclass_pending``.
 
 tkd_tim
 -------
@@ -661,7 +672,9 @@ exact instants.
      - exists
 
 Cover points: every roll-off bank, k = 0, 1 and 2 instants per sample, a
-calendar write in the cycle its slot is used.
+calendar write in the cycle its slot is used. Their cover properties are
+``c_tim_bank`` per bank, ``c_tim_instants_0`` to ``c_tim_instants_2`` and
+``c_tim_cal_write_in_use``.
 
 tkd_car
 -------
@@ -753,7 +766,9 @@ meets the threshold with that gain.
      - exists
 
 Cover points: ACQ, RUN and HOLD, boundary with NONE and REJECT, accumulator
-shift in the APSK estimate.
+shift in the APSK estimate. Their cover properties are ``c_car_mode_acq``,
+``c_car_mode_run``, ``c_car_mode_hold``, ``c_car_boundary_none``,
+``c_car_boundary_reject`` and ``c_car_apsk_shift``.
 
 tkd_cum
 -------
@@ -846,6 +861,9 @@ last equalizer gain of the lane's epoch, as the unit does.
      - exists
 
 Cover points: every feature selector, every leaf class, walk limit reached.
+Their cover properties are ``c_cum_feature`` per feature,
+``c_cum_feature_zero``, ``c_cum_leaf`` per class, ``c_cum_leaf_reject`` and
+``c_cum_walk_limit``.
 
 Figures of ``make -C dv/unit/cum run`` (seed 1, RTL, every result equal to
 the model), default tree, 100 bursts of 4,096 symbols per class, rows sent,
@@ -928,7 +946,9 @@ tkd_llr
      - exists
 
 Cover points: every class, a symbol straddling two groups, a burst shorter
-than one window, both request reasons.
+than one window, both request reasons. Their cover properties are
+``c_llr_class`` per class, ``c_llr_straddle``, ``c_llr_short_burst``,
+``c_llr_request_error`` and ``c_llr_request_points``.
 
 tkd_dma
 -------
@@ -990,7 +1010,9 @@ tkd_dma
      - planned
 
 Cover points: eight bursts outstanding, a completion waiting for a response,
-a record without data, a record descriptor shorter than 48 bytes.
+a record without data, a record descriptor shorter than 48 bytes. Their cover
+properties are ``c_dma_outstanding_full``, ``c_dma_completion_wait``,
+``c_dma_record_no_data`` and ``c_dma_record_desc_short``.
 
 tkd_reg
 -------
@@ -1042,7 +1064,8 @@ tkd_reg
      - planned
 
 Cover points: every register page, every EVENT bit, a commit replacing a
-pending commit.
+pending commit. Their cover properties are ``c_reg_page`` per page,
+``c_reg_event_<bit>`` and ``c_reg_commit_replace``.
 
 Register map
 ------------
