@@ -59,7 +59,7 @@ Cover points: every RAM size of the macro table, FIFO full and empty in one
 cycle with push and pop, every SHIFT_MASK stage halving. Their cover properties
 are ``c_ram_macro_write`` and ``c_ram_macro_read`` under a block named after the
 macro, ``c_fifo_full_push_pop``, ``c_fifo_empty_push_pop`` and
-``c_fft_stage_halving``.
+``c_fft_halving_stage_<stage>``.
 
 tkd_psd
 -------
@@ -313,8 +313,8 @@ bandwidth known to 3% rms). The second pass starts three cycles after
      - exists
 
 Cover points: every result status, every hint, every roll-off bank. Their
-cover properties are ``c_cyc_status_*``, ``c_cyc_hint_*`` and ``c_cyc_bank``
-per bank.
+cover properties are ``c_cyc_status_<status>``, ``c_cyc_hint_<hint>`` and
+``c_cyc_bank_0`` to ``c_cyc_bank_6``.
 
 Figures of ``make -C dv/unit/cyc run`` (seed 1, RTL, every result equal to
 the model). A capture reported as unknown counts as outside.
@@ -673,7 +673,7 @@ exact instants.
 
 Cover points: every roll-off bank, k = 0, 1 and 2 instants per sample, a
 calendar write in the cycle its slot is used. Their cover properties are
-``c_tim_bank`` per bank, ``c_tim_instants_0`` to ``c_tim_instants_2`` and
+``c_tim_bank_0`` to ``c_tim_bank_6``, ``c_tim_instants_0`` to ``c_tim_instants_2`` and
 ``c_tim_cal_write_in_use``.
 
 tkd_car
@@ -861,9 +861,9 @@ last equalizer gain of the lane's epoch, as the unit does.
      - exists
 
 Cover points: every feature selector, every leaf class, walk limit reached.
-Their cover properties are ``c_cum_feature`` per feature,
-``c_cum_feature_zero``, ``c_cum_leaf`` per class, ``c_cum_leaf_reject`` and
-``c_cum_walk_limit``.
+Their cover properties are ``c_cum_feature_0`` to ``c_cum_feature_7``,
+``c_cum_feature_zero``, ``c_cum_leaf_1`` to ``c_cum_leaf_7``,
+``c_cum_leaf_reject`` and ``c_cum_walk_limit``.
 
 Figures of ``make -C dv/unit/cum run`` (seed 1, RTL, every result equal to
 the model), default tree, 100 bursts of 4,096 symbols per class, rows sent,
@@ -947,7 +947,7 @@ tkd_llr
 
 Cover points: every class, a symbol straddling two groups, a burst shorter
 than one window, both request reasons. Their cover properties are
-``c_llr_class`` per class, ``c_llr_straddle``, ``c_llr_short_burst``,
+``c_llr_class_1`` to ``c_llr_class_7``, ``c_llr_straddle``, ``c_llr_short_burst``,
 ``c_llr_request_error`` and ``c_llr_request_points``.
 
 tkd_dma
@@ -1064,7 +1064,7 @@ tkd_reg
      - planned
 
 Cover points: every register page, every EVENT bit, a commit replacing a
-pending commit. Their cover properties are ``c_reg_page`` per page,
+pending commit. Their cover properties are ``c_reg_page_0`` to ``c_reg_page_8``,
 ``c_reg_event_<bit>`` and ``c_reg_commit_replace``.
 
 Register map

@@ -84,9 +84,20 @@ def parse_user_points(merged):
         fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if "\x02" in item)
         if not fields.get("page", "").startswith("v_user"):
             continue
-        name = f"{fields.get('h', fields.get('o', '?'))}:{fields.get('o', '?')}"
+        name = point_name(fields)
         points[name] = points.get(name, 0) + int(match.group(2))
     return points
+
+
+def point_name(fields):
+    """A point of a bound checker is named by the checker and its path inside it, so that the same point in
+    the unit bench, in the top bench and in every lane instance counts as one."""
+    hierarchy = fields.get("h", "?").replace("__BRA__", "[").replace("__KET__", "]").replace("__DOT__", ".")
+    checker = fields.get("page", "")[len("v_user/"):]
+    marker = f".u_{checker}."
+    if checker and marker in hierarchy:
+        return f"{checker}.{hierarchy.rsplit(marker, 1)[1]}"
+    return f"{hierarchy}:{fields.get('o', '?')}"
 
 
 def percent(hit, found):

@@ -8,29 +8,44 @@ module tkd_cum_cover_chk (
     input logic [3:0] leaf_class
 );
 
-  localparam int FEATURES = 8;
   localparam int CLASSES = 7;
 
   // feature selector of a visited node, bit 3 selects the constant zero
-  genvar f;
-  generate
-    for (f = 0; f < FEATURES; f = f + 1) begin : g_feature
-      c_cum_feature :
-      cover property (@(posedge clk) disable iff (!rst_n) walk_step && feature == f);
-    end
-  endgenerate
+  c_cum_feature_0 :
+  cover property (@(posedge clk) disable iff (!rst_n) walk_step && feature == 4'd0);
+  c_cum_feature_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) walk_step && feature == 4'd1);
+  c_cum_feature_2 :
+  cover property (@(posedge clk) disable iff (!rst_n) walk_step && feature == 4'd2);
+  c_cum_feature_3 :
+  cover property (@(posedge clk) disable iff (!rst_n) walk_step && feature == 4'd3);
+  c_cum_feature_4 :
+  cover property (@(posedge clk) disable iff (!rst_n) walk_step && feature == 4'd4);
+  c_cum_feature_5 :
+  cover property (@(posedge clk) disable iff (!rst_n) walk_step && feature == 4'd5);
+  c_cum_feature_6 :
+  cover property (@(posedge clk) disable iff (!rst_n) walk_step && feature == 4'd6);
+  c_cum_feature_7 :
+  cover property (@(posedge clk) disable iff (!rst_n) walk_step && feature == 4'd7);
 
   c_cum_feature_zero :
   cover property (@(posedge clk) disable iff (!rst_n) walk_step && feature[3]);
 
   // class of the leaf reached, a leaf outside the classes rejects
-  genvar c;
-  generate
-    for (c = 1; c <= CLASSES; c = c + 1) begin : g_leaf
-      c_cum_leaf :
-      cover property (@(posedge clk) disable iff (!rst_n) walk_step && leaf && leaf_class == c);
-    end
-  endgenerate
+  c_cum_leaf_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) walk_step && leaf && leaf_class == 4'd1);
+  c_cum_leaf_2 :
+  cover property (@(posedge clk) disable iff (!rst_n) walk_step && leaf && leaf_class == 4'd2);
+  c_cum_leaf_3 :
+  cover property (@(posedge clk) disable iff (!rst_n) walk_step && leaf && leaf_class == 4'd3);
+  c_cum_leaf_4 :
+  cover property (@(posedge clk) disable iff (!rst_n) walk_step && leaf && leaf_class == 4'd4);
+  c_cum_leaf_5 :
+  cover property (@(posedge clk) disable iff (!rst_n) walk_step && leaf && leaf_class == 4'd5);
+  c_cum_leaf_6 :
+  cover property (@(posedge clk) disable iff (!rst_n) walk_step && leaf && leaf_class == 4'd6);
+  c_cum_leaf_7 :
+  cover property (@(posedge clk) disable iff (!rst_n) walk_step && leaf && leaf_class == 4'd7);
 
   c_cum_leaf_reject :
   cover property (@(posedge clk) disable iff (!rst_n)

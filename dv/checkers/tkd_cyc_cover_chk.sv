@@ -47,14 +47,20 @@ module tkd_cyc_cover_chk #(
       cyc_sch_valid && status == TKD_CYS_OK && hint == TKD_HINT_PSK8);
 
   // roll-off bank of a result with a rate
-  genvar b;
-  generate
-    for (b = 0; b < TKD_BANK_COUNT; b = b + 1) begin : g_bank
-      c_cyc_bank :
-      cover property (@(posedge clk) disable iff (!rst_n)
-          cyc_sch_valid && status == TKD_CYS_OK && bank == b);
-    end
-  endgenerate
+  c_cyc_bank_0 :
+  cover property (@(posedge clk) disable iff (!rst_n) cyc_sch_valid && status == TKD_CYS_OK && bank == 3'd0);
+  c_cyc_bank_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) cyc_sch_valid && status == TKD_CYS_OK && bank == 3'd1);
+  c_cyc_bank_2 :
+  cover property (@(posedge clk) disable iff (!rst_n) cyc_sch_valid && status == TKD_CYS_OK && bank == 3'd2);
+  c_cyc_bank_3 :
+  cover property (@(posedge clk) disable iff (!rst_n) cyc_sch_valid && status == TKD_CYS_OK && bank == 3'd3);
+  c_cyc_bank_4 :
+  cover property (@(posedge clk) disable iff (!rst_n) cyc_sch_valid && status == TKD_CYS_OK && bank == 3'd4);
+  c_cyc_bank_5 :
+  cover property (@(posedge clk) disable iff (!rst_n) cyc_sch_valid && status == TKD_CYS_OK && bank == 3'd5);
+  c_cyc_bank_6 :
+  cover property (@(posedge clk) disable iff (!rst_n) cyc_sch_valid && status == TKD_CYS_OK && bank == 3'd6);
 
 endmodule
 

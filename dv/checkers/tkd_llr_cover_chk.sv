@@ -23,8 +23,8 @@ module tkd_llr_cover_chk #(
   localparam int REASON_LSB = 36 + LANE_W;
   localparam logic [1:0] REASON_ERROR = 2'd1;
   localparam logic [1:0] REASON_POINTS = 2'd2;
-  localparam int CLASSES = 7;
 
+  logic       demodulated;
   logic [3:0] symbol_cls;
   logic [1:0] reason;
 
@@ -32,14 +32,22 @@ module tkd_llr_cover_chk #(
   assign reason = llr_sch_req[REASON_LSB+:2];
 
   // class of a demodulated symbol
-  genvar c;
-  generate
-    for (c = 1; c <= CLASSES; c = c + 1) begin : g_class
-      c_llr_class :
-      cover property (@(posedge clk) disable iff (!rst_n)
-          car_sym_valid && !car_sym_token[SYMBOL_FLAG_LSB+FLAG_ACQ] && symbol_cls == c);
-    end
-  endgenerate
+  assign demodulated = car_sym_valid && !car_sym_token[SYMBOL_FLAG_LSB+FLAG_ACQ];
+
+  c_llr_class_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) demodulated && symbol_cls == 4'd1);
+  c_llr_class_2 :
+  cover property (@(posedge clk) disable iff (!rst_n) demodulated && symbol_cls == 4'd2);
+  c_llr_class_3 :
+  cover property (@(posedge clk) disable iff (!rst_n) demodulated && symbol_cls == 4'd3);
+  c_llr_class_4 :
+  cover property (@(posedge clk) disable iff (!rst_n) demodulated && symbol_cls == 4'd4);
+  c_llr_class_5 :
+  cover property (@(posedge clk) disable iff (!rst_n) demodulated && symbol_cls == 4'd5);
+  c_llr_class_6 :
+  cover property (@(posedge clk) disable iff (!rst_n) demodulated && symbol_cls == 4'd6);
+  c_llr_class_7 :
+  cover property (@(posedge clk) disable iff (!rst_n) demodulated && symbol_cls == 4'd7);
 
   c_llr_short_burst :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -17,7 +17,6 @@ module tkd_reg_cover_chk #(
     input logic [  LANES-1:0] dma_reg_drop
 );
 
-  localparam int PAGES = 9;
   localparam int PAGE_LSB = 12;
   localparam int EVENT_W = 6;
   localparam int EVENT_LOCK = 0;
@@ -29,6 +28,7 @@ module tkd_reg_cover_chk #(
   logic [LANES-1:0] restart;
   logic [LANES-1:0] class_event;
   logic [LANES-1:0] reclass;
+  logic [     15:0] page_access;
 
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
@@ -40,15 +40,30 @@ module tkd_reg_cover_chk #(
   end
 
   // an accepted access on each mapped page
-  genvar p;
-  generate
-    for (p = 0; p < PAGES; p = p + 1) begin : g_page
-      c_reg_page :
-      cover property (@(posedge clk) disable iff (!rst_n)
-          (s_axil_awvalid && s_axil_awready && s_axil_awaddr[PAGE_LSB+:4] == p) ||
-          (s_axil_arvalid && s_axil_arready && s_axil_araddr[PAGE_LSB+:4] == p));
-    end
-  endgenerate
+  always_comb begin
+    page_access = '0;
+    if (s_axil_awvalid && s_axil_awready) page_access[s_axil_awaddr[PAGE_LSB+:4]] = 1'b1;
+    if (s_axil_arvalid && s_axil_arready) page_access[s_axil_araddr[PAGE_LSB+:4]] = 1'b1;
+  end
+
+  c_reg_page_0 :
+  cover property (@(posedge clk) disable iff (!rst_n) page_access[0]);
+  c_reg_page_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) page_access[1]);
+  c_reg_page_2 :
+  cover property (@(posedge clk) disable iff (!rst_n) page_access[2]);
+  c_reg_page_3 :
+  cover property (@(posedge clk) disable iff (!rst_n) page_access[3]);
+  c_reg_page_4 :
+  cover property (@(posedge clk) disable iff (!rst_n) page_access[4]);
+  c_reg_page_5 :
+  cover property (@(posedge clk) disable iff (!rst_n) page_access[5]);
+  c_reg_page_6 :
+  cover property (@(posedge clk) disable iff (!rst_n) page_access[6]);
+  c_reg_page_7 :
+  cover property (@(posedge clk) disable iff (!rst_n) page_access[7]);
+  c_reg_page_8 :
+  cover property (@(posedge clk) disable iff (!rst_n) page_access[8]);
 
   // EVENT bits set by the units, REFUSED is set inside the lane
   c_reg_event_lock :

@@ -10,8 +10,6 @@ module tkd_tim_cover_chk (
     input logic [2:0] filter_bank
 );
 
-  localparam int BANKS = 7;
-
   // symbol instants of one input sample
   c_tim_instants_0 :
   cover property (@(posedge clk) disable iff (!rst_n) instant_valid && instants == 2'd0);
@@ -25,13 +23,20 @@ module tkd_tim_cover_chk (
   cover property (@(posedge clk) disable iff (!rst_n) sch_tim_cal_we && sch_tim_cal_slot == cal_slot_next);
 
   // matched filter bank
-  genvar b;
-  generate
-    for (b = 0; b < BANKS; b = b + 1) begin : g_bank
-      c_tim_bank :
-      cover property (@(posedge clk) disable iff (!rst_n) filter_valid && filter_bank == b);
-    end
-  endgenerate
+  c_tim_bank_0 :
+  cover property (@(posedge clk) disable iff (!rst_n) filter_valid && filter_bank == 3'd0);
+  c_tim_bank_1 :
+  cover property (@(posedge clk) disable iff (!rst_n) filter_valid && filter_bank == 3'd1);
+  c_tim_bank_2 :
+  cover property (@(posedge clk) disable iff (!rst_n) filter_valid && filter_bank == 3'd2);
+  c_tim_bank_3 :
+  cover property (@(posedge clk) disable iff (!rst_n) filter_valid && filter_bank == 3'd3);
+  c_tim_bank_4 :
+  cover property (@(posedge clk) disable iff (!rst_n) filter_valid && filter_bank == 3'd4);
+  c_tim_bank_5 :
+  cover property (@(posedge clk) disable iff (!rst_n) filter_valid && filter_bank == 3'd5);
+  c_tim_bank_6 :
+  cover property (@(posedge clk) disable iff (!rst_n) filter_valid && filter_bank == 3'd6);
 
 endmodule
 
