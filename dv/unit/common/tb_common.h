@@ -73,8 +73,14 @@ class TbResult {
         if (assert_errors) std::printf("  %s: %d assertion failures\n", name_.c_str(), assert_errors);
         std::printf("%s %s\n", ok ? "PASS" : "FAIL", name_.c_str());
         std::fflush(stdout);
-        write_coverage();
+        if (!coverage_saved_) write_coverage();
         return ok ? 0 : 1;
+    }
+
+    // the counters live in the model, so a bench that deletes its model before finish() saves them first
+    void save_coverage() {
+        write_coverage();
+        coverage_saved_ = true;
     }
 
   private:
@@ -93,6 +99,7 @@ class TbResult {
     long errors_ = 0;
     long checks_ = 0;
     long max_printed_ = 10;
+    bool coverage_saved_ = false;
     int assert_errors_before_;
 };
 

@@ -104,6 +104,7 @@ void run_records(TestContext& test, VerilatedContext* context, uint64_t seed, in
     bench.drain(300000);
     bench.check_final();
     test.result.check(bench.record_completions(1) == 19, "nineteen records on lane 1");
+    if (context == test.context) test.result.save_coverage();
 }
 
 int test_records(TestContext& test) {

@@ -1131,6 +1131,7 @@ int main(int argc, char** argv) {
         {
             RegBench bench(context.get(), result, seed * 1000 + uint64_t(&test - kTests));
             test.body(bench);
+            result.save_coverage();
         }
         failures += result.finish(test.min_checks);
     }

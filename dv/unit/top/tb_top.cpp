@@ -540,6 +540,7 @@ int main(int argc, char** argv) {
             test.body(bench);
             const double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
             std::printf("  %ld cycles in %.1f s, %.0f cycles per second\n", bench.cycle, seconds, bench.cycle / seconds);
+            result.save_coverage();
         }
         failures += result.finish(test.min_checks);
     }
