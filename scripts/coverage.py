@@ -93,7 +93,8 @@ def point_name(fields):
     """A point of a bound checker is named by the checker and its path inside it, so that the same point in
     the unit bench, in the top bench and in every lane instance counts as one."""
     hierarchy = fields.get("h", "?").replace("__BRA__", "[").replace("__KET__", "]").replace("__DOT__", ".")
-    checker = fields.get("page", "")[len("v_user/"):]
+    # a parameterized checker has its parameters appended to the module name
+    checker = fields.get("page", "")[len("v_user/"):].split("__", 1)[0]
     marker = f".u_{checker}."
     if checker and marker in hierarchy:
         return f"{checker}.{hierarchy.rsplit(marker, 1)[1]}"

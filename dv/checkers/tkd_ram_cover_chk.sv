@@ -1,4 +1,5 @@
 module tkd_ram_cover_chk #(
+    parameter int REGFILE = 0,
     parameter int MACRO_W = 1,
     parameter int MACRO_DEPTH = 1
 ) (
@@ -9,7 +10,24 @@ module tkd_ram_cover_chk #(
 
   // the generate label names the macro of the table that the wrapper tiles with
   generate
-    if (MACRO_DEPTH == 256 && MACRO_W == 256) begin : g_256x256
+    if (REGFILE != 0 && MACRO_DEPTH == 128 && MACRO_W == 64) begin : g_rf_128x64
+      c_ram_macro_write :
+      cover property (@(posedge clk) write);
+      c_ram_macro_read :
+      cover property (@(posedge clk) read);
+    end else if (REGFILE != 0) begin : g_rf
+      if (MACRO_DEPTH == 64 && MACRO_W == 64) begin : g_64x64
+        c_ram_macro_write :
+        cover property (@(posedge clk) write);
+        c_ram_macro_read :
+        cover property (@(posedge clk) read);
+      end else if (MACRO_DEPTH == 32 && MACRO_W == 46) begin : g_32x46
+        c_ram_macro_write :
+        cover property (@(posedge clk) write);
+        c_ram_macro_read :
+        cover property (@(posedge clk) read);
+      end
+    end else if (MACRO_DEPTH == 256 && MACRO_W == 256) begin : g_256x256
       c_ram_macro_write :
       cover property (@(posedge clk) write);
       c_ram_macro_read :
@@ -49,16 +67,6 @@ module tkd_ram_cover_chk #(
       cover property (@(posedge clk) write);
       c_ram_macro_read :
       cover property (@(posedge clk) read);
-    end else if (MACRO_DEPTH == 64 && MACRO_W == 64) begin : g_64x64
-      c_ram_macro_write :
-      cover property (@(posedge clk) write);
-      c_ram_macro_read :
-      cover property (@(posedge clk) read);
-    end else if (MACRO_DEPTH == 32 && MACRO_W == 46) begin : g_32x46
-      c_ram_macro_write :
-      cover property (@(posedge clk) write);
-      c_ram_macro_read :
-      cover property (@(posedge clk) read);
     end
   endgenerate
 
@@ -74,6 +82,7 @@ bind tkd_ram_sp_macro tkd_ram_cover_chk #(
 );
 
 bind tkd_ram_1r1w_macro tkd_ram_cover_chk #(
+    .REGFILE(1),
     .MACRO_W(MACRO_W),
     .MACRO_DEPTH(MACRO_DEPTH)
 ) u_tkd_ram_cover_chk (
