@@ -9,7 +9,7 @@ TESTS := cum_bitexact cum_moments_exact cum_noise_path cum_features_exact cum_tr
 SOURCES := tb_cum.cpp
 # acquisition blocks come from the bit-true tkd_tim and tkd_car models
 ACQ_MODELS := $(addprefix $(MODEL)/,tkd_tim_model.cpp tkd_car_model.cpp tkd_sch_model.cpp)
-CHECKERS := $(wildcard $(TKD_CHECKERS)/tkd_cum_chk.sv) $(CURDIR)/tb_cum_top.sv
+CHECKERS := $(wildcard $(TKD_CHECKERS)/tkd_cum_chk.sv $(TKD_CHECKERS)/tkd_cum_cover_chk.sv) $(CURDIR)/tb_cum_top.sv
 
 $(BUILD)/Vtb_cum_top: $(wildcard $(TKD_RTL)/cum/*.v $(TKD_RTL)/common/*.v $(TKD_RTL)/include/*.vh) \
 		$(TKD_RTL)/tkd_cum.f $(CHECKERS) $(wildcard *.h) $(SOURCES) \
