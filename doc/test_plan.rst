@@ -1712,15 +1712,18 @@ Formal
      - every lane sample passes from tkd_ddc through replay to output exactly
        once and in order
      - 
-     - planned
+     - write side only: ``tkd_cap_order`` to depth 20, no tracked sample
+       read back within it
    * - ``formal_ownership``
      - no lane touches another lane's ring or slots
      - D12
-     - planned
+     - capture half proved (``tkd_cap_lane_own``, ``tkd_cap_ring``), slot
+       half through a repack not proved
    * - ``formal_grant_bound``
      - every request is granted within its bound
      - D17
-     - planned
+     - proved for ``tkd_drr``, ``tkd_recip_share``, ``tkd_dma_read`` and
+       ``tkd_dma_write``; the pages give no bound for slot admission
 
 Formal proofs
 ~~~~~~~~~~~~~
@@ -1734,7 +1737,7 @@ module ``dv/formal/<name>_formal.sv`` that instantiates the design at a small
 size, starts from reset, constrains the inputs where its page sets a protocol
 and holds the immediate assertions. Every property is also a concurrent
 assertion in a bound checker, so the unit tests check it in simulation.
-The target is not part of ``ci``.
+``make ci`` runs the target beside the tests.
 
 .. list-table::
    :header-rows: 1
@@ -1778,6 +1781,39 @@ The target is not part of ``ci``.
        every analysis read inside the active or held ring of the lane it reads
      - small build, whole tkd_cap with 8-sample units
      - abc bmc3, depth 30
+     - PASS
+   * - ``tkd_cap_lane_own``
+     - every write and demod read of one capture lane lies inside its active
+       ring, past any number of wraps, with the ring table beside it
+     - small build, one lane
+     - k-induction, unbounded
+     - PASS
+   * - ``tkd_cap_order``
+     - a tracked sample is written at most once and never both written and
+       dropped; when read, it is read once, in its own epoch, with its value
+       and in order
+     - small build, whole tkd_cap
+     - bmc, depth 20
+     - PASS (no read of the tracked sample within the depth)
+   * - ``tkd_recip_share``
+     - a requesting port waits for at most ``PORTS - 1`` acknowledgements of
+       other ports, one acknowledgement a cycle and only to a requester, none
+       in reset or the cycle after, the result leaves 11 cycles after its
+       acknowledgement with its port and tag
+     - 3 ports
+     - abc pdr, unbounded
+     - PASS
+   * - ``tkd_dma_read``
+     - descriptor fetch in round robin, at most ``LANES - 1`` reads of other
+       lanes before a waiting lane's read
+     - 4 lanes
+     - abc pdr, unbounded
+     - PASS
+   * - ``tkd_dma_write``
+     - while a lane waits, at most WEIGHT.DMA bursts of each other lane are
+       granted (weights held fixed, the moment of each grant left free)
+     - 4 lanes
+     - abc pdr, unbounded
      - PASS
 
 The concurrent counterparts are ``a_order_kept`` and ``a_order_head`` of
@@ -1825,6 +1861,22 @@ The proofs leave out the following:
   lanes never share a unit is left to ``tkd_cap_ring``. The sample order through replay
   (``formal_sample_order``) and the slot half of ``formal_ownership`` are not
   proved and stay planned.
+* Under the quota rule a ring that a RESTART uses needs C plus two units,
+  so in the small build the smallest ring that holds a capture has 32
+  samples, and a 16-sample ring holds none. ``tkd_cap_lane_own`` assumes the
+  command rules of tkd_sch, the quota rule of tkd_reg and an SRAM arbiter
+  that grants only a requesting lane, which ``tkd_cap_own`` checks to depth
+  30 only. A fault that moves the wrap one word past the ring end is found
+  by a bounded run of its harness at step 36, which the four-step induction
+  does not reach, so that fault is not a row of the mutant table.
+* ``tkd_cap_order`` reaches no read of the tracked sample within depth 20,
+  so its read-side checks are not exercised in ``make formal``. The order
+  of samples through replay is checked in simulation only, by
+  ``a_demod_sequence``, ``a_demod_sample`` and ``a_demod_epoch_opened``, and
+  so are tkd_ddc before the ring and tkd_tim after it.
+* The DMA proofs run at four lanes with fixed weights. The pages give no
+  bound for slot admission across lanes or through a repack, so none is
+  proved.
 * The FIFO and arbiter are proved at one small size each. ``tkd_fifo`` is
   also used with ``DEPTH_LOG2`` 4 and wider words, which the proof does not
   cover.
