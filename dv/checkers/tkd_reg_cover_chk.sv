@@ -9,7 +9,7 @@ module tkd_reg_cover_chk #(
     input logic               s_axil_arvalid,
     input logic               s_axil_arready,
     input logic [       15:0] s_axil_araddr,
-    input logic [LANES*6-1:0] sch_reg_event,
+    input logic [LANES*7-1:0] sch_reg_event,
     input logic [  LANES-1:0] cap_reg_overflow,
     input logic [  LANES-1:0] dma_reg_error,
     input logic [  LANES-1:0] dma_reg_desc,
@@ -18,7 +18,7 @@ module tkd_reg_cover_chk #(
 );
 
   localparam int PAGE_LSB = 12;
-  localparam int EVENT_W = 6;
+  localparam int EVENT_W = 7;
   localparam int EVENT_LOCK = 0;
   localparam int EVENT_RESTART = 1;
   localparam int EVENT_CLASS = 2;

@@ -4,7 +4,7 @@ module tkd_sch_cover_chk #(
     input logic                clk,
     input logic                rst_n,
     input logic [LANES*32-1:0] sch_reg_status,
-    input logic [ LANES*6-1:0] sch_reg_event,
+    input logic [ LANES*7-1:0] sch_reg_event,
     input logic [   LANES-1:0] reg_sch_pending,
     input logic [   LANES-1:0] sch_tim_replay,
     input logic                llr_sch_req_valid,
@@ -13,7 +13,7 @@ module tkd_sch_cover_chk #(
 );
 
   localparam int WORD_W = 32;
-  localparam int EVENT_W = 6;
+  localparam int EVENT_W = 7;
   localparam int EVENT_REFUSE = 5;
   localparam int STATES = 12;
 

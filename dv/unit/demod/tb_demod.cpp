@@ -754,14 +754,15 @@ int test_reclass(uint64_t seed) {
         r.check(placed->seq > switch_seq && placed->seq < switch_seq + 513 * spec.sps, "request at %u, change at %.0f",
                 placed->seq, switch_seq);
 
-        // s = max(q + 512, b + 1) with b the next maximum burst boundary after the commit, pending once b - 2048 <= q
+        // s = max(q + 512, b + 1) with b the next maximum burst boundary after the commit, pending once b - 64 <= q
+        // (the boundary lead of the tkd_sch page)
         const auto& decisions = seen_change->decisions;
         if (r.check(!decisions.empty(), "no decision before the request")) {
             const uint32_t length = spec.max_burst * 1024u;
             uint32_t next = decisions.front().block_end;
             while (next <= placed->seq) next += length;
             uint32_t start = placed->seq + 512;
-            if (next - 2048 <= placed->seq) start = std::max(start, next + 1);
+            if (next - 64 <= placed->seq) start = std::max(start, next + 1);
             r.check(placed->block_start == start, "block start %u for request %u, %u expected", placed->block_start,
                     placed->seq, start);
         }

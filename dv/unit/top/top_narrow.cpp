@@ -228,7 +228,7 @@ int test_narrow_classes(TopBench& bench) {
     bench.adc.running = true;
     bench.memory.knobs = {0.7, 0.7, 0.7, 0.8, 8, 8};
     const tkd_block::GlobalSettings settings = narrow_settings();
-    program_narrow(bench, settings);
+    program_settings(bench, settings);
 
     std::vector<std::unique_ptr<ComparedLane>> lanes;
     std::vector<ComparedLane*> all;
@@ -237,7 +237,7 @@ int test_narrow_classes(TopBench& bench) {
         lanes.back()->lane = index;
         all.push_back(lanes.back().get());
     }
-    for (ComparedLane* lane : all) start_narrow_lane(bench, *lane);
+    for (ComparedLane* lane : all) start_compared_lane(bench, *lane, kClen, kQuota, int(kQuota) * lane->lane);
     bench.result.count_check();
     if (field(bench.read(0x050), 16, 16) != 0) {
         bench.result.fail("a table was published before the last commit");
