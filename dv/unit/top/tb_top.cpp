@@ -25,7 +25,7 @@ int test_reg_access(TopBench& bench) {
 
     // unmapped offsets and pages answer SLVERR, reads return zero
     std::vector<uint16_t> unmapped = {0x00C, 0x018, 0x028, 0x054, 0x07C, 0x0AC, 0x0C4, 0x100, 0x1FC, 0x300, 0x500, 0xFFC};
-    for (uint16_t offset : {0x02C, 0x03C, 0x06C, 0x07C, 0x09C, 0x0B4, 0x0BC, 0x0D8, 0x100, 0xFFC}) {
+    for (uint16_t offset : {0x02C, 0x03C, 0x06C, 0x07C, 0x09C, 0x0B8, 0x0BC, 0x0D8, 0x100, 0xFFC}) {
         unmapped.push_back(lane_addr(int(bench.rng() % kLanes), uint16_t(offset)));
     }
     for (int page = 9; page < 16; ++page) unmapped.push_back(uint16_t(page << 12 | (bench.rng() % 0x400) * 4));
