@@ -1465,12 +1465,14 @@ meaning (records joined in the record store).
 
 The floor of the published table sets the noise level of a lane's class
 decisions and its SNR, and the lane latches it when it tunes. A lane in
-fixed mode whose commit is taken while PSD_FLOOR.VALID is 0 therefore waits
-in TUNE and tunes in the first cycle in which PSD_FLOOR.VALID is 1. Commits
-taken while it waits replace the bank as in TUNE of an auto lane. A fixed
-lane needs tkd_psd for this reason, and with PSD_CTRL.ENABLE at 0 since
-reset it never leaves TUNE. PSD_FLOOR.VALID stays 1 once set, so later
-tunings do not wait.
+fixed mode whose commit is taken while PSD_FLOOR.VALID is 0 and
+PSD_CTRL.ENABLE is 1 therefore waits in TUNE and tunes in the first cycle in
+which PSD_FLOOR.VALID is 1 or PSD_CTRL.ENABLE is 0. Commits taken while it
+waits replace the bank as in TUNE of an auto lane. With PSD_CTRL.ENABLE at 0
+the lane tunes at once with the floor in PSD_FLOOR (0 before the first
+table), so its decisions have no noise correction and its SNR is reported
+against that floor. PSD_FLOOR.VALID stays 1 once set, so later tunings do
+not wait.
 
 Lane gain
 ~~~~~~~~~

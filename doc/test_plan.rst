@@ -1570,6 +1570,38 @@ Top level
        records from lane sample 0 and equal to the block model
      - 
      - exists
+   * - ``top_corner_retune_run_pending``, ``top_corner_retune_reclass``,
+       ``top_corner_retune_decide``
+     - a retune (GAIN changed) written in RUN with SCH_MAX_BURST.LENGTH 2 and
+       a commit boundary pending, in RECLASS after a QPSK to 8PSK step, and
+       in DECIDE with the decision held back by SCH_CUM_QUANTUM 0: the old
+       stream ends at the next lane sample to be written (in DECIDE at the
+       block end already placed), and records and LLRs of both epochs equal
+       the block model
+     - D31
+     - exist
+   * - ``top_apsk_steady_16apsk``, ``top_apsk_steady_32apsk``
+     - four 16APSK carriers and one 32APSK carrier at Es/N0 20 dB, 3.1 to 4.2
+       samples per symbol, class forced by the tree: every lane in RUN for
+       20,000 symbols after its decision with no reclassification request,
+       records and LLRs equal to the block model
+     - 
+     - exist, ``top_apsk_steady_16apsk`` fails (one request on one lane)
+   * - ``top_fixed_before_floor``
+     - a fixed lane committed before PSD_FLOOR.VALID: it waits for the first
+       floor and reports the SNR of the carrier, records and LLRs equal to the
+       block model with that floor (the model with floor 0 gives other data
+       bursts, so the test tells the two apart)
+     - D30
+     - exists
+   * - ``top_share_saturated``
+     - eight noise lanes with SCH_RETRY.PERIOD 4,096, weights 3, 1, 2, 2, 1,
+       1, 4, 2, at the highest load the anchor rule allows: shares within 3%
+       of the weights over 16 jobs of each weight-1 lane, every job started
+       within seven job budgets. ``make -C dv/unit/top share-long`` runs the
+       same over 64 jobs, outside CI
+     - D6
+     - exists, fails (load 0.80, shares follow the anchor spacing)
    * - ``top_detect_reset_values``
      - two carriers with only PSD_CTRL.ENABLE written: PSD_THRESHOLD and
        PSD_SHAPE at reset, the table equal to the tkd_psd model, one entry per

@@ -91,7 +91,9 @@ from a published table, so its floor is always valid. A fixed lane whose
 bank is taken while ``psd_floor_valid`` is low stays in TUNE until it is
 high, so that no decision runs on the floor 0 of reset (which gave an SNR
 of 96.38 dB). It takes pending commits there as an auto lane does in TUNE,
-and a retune to auto mode or a disable leaves the wait. The lane sample
+and a retune to auto mode or a disable leaves the wait. tkd_top drives
+``psd_floor_valid`` high while PSD_CTRL.ENABLE is 0, so that a fixed lane
+without tkd_psd tunes at once on the floor in force. The lane sample
 sequence restarts at zero, so the capture of a new tuning starts at c = 0.
 
 Lane gain
