@@ -362,7 +362,8 @@ specified. They were worked through the same way as the review findings.
        SNR of 96.38 dB.
      - Medium
      - A fixed lane waits in TUNE until PSD_FLOOR.VALID is 1 and then tunes
-       with the published floor.
+       with the published floor. With PSD_CTRL.ENABLE at 0 it tunes at once,
+       so that a lane without tkd_psd never stays in TUNE.
      - ``sch_fixed_floor_late`` (exists)
    * - 31
      - A retune written while a lane is in RECLASS with a maximum burst

@@ -333,8 +333,12 @@ clocks and no wire load, so they say little about the routed design.
   GAIN), so software works it out from DET_POWER of the claimed entry. A
   fixed lane at unity GAIN on a narrow carrier still reaches tkd_car at a
   low level, where the acquisition blocks are noise-like (8PSK at 0.024 rms
-  gives C42 -0.47 and Q 1.07 in the model). With PSD_CTRL.ENABLE off, a fixed
-  lane now never leaves TUNE, because it waits for the first floor.
+  gives C42 -0.47 and Q 1.07 in the model). A fixed lane committed with
+  PSD_CTRL.ENABLE at 0 tunes at once on the floor in force (0 before the
+  first table), so its decisions have no noise correction and its SNR is
+  reported against that floor. The top-level tests of fixed lanes without
+  tkd_psd show the unchanged behaviour; the wait itself is shown by
+  `sch_fixed_floor_late` and `top_fixed_before_floor`.
 - The MER of use case 4 is measured on the bit-true model (`mer_*`). The
   top level is shown equal to the model on four points (`top_mer_*`) and
   does not measure MER itself. The floating-point chain loads omega from the
