@@ -299,6 +299,12 @@ def locate(row, root):
     if len(places) == 1:
         relative, index = places[0]
         return relative, index, f"moved from {row['file']}:{row['line']} to {relative}:{index}"
+    # where the text now stands on several lines, the one nearest the row's line in its own file is taken,
+    # and a tie between two of them is an error
+    same = sorted((abs(index - number), index) for relative, index in places if relative == row["file"])
+    if len(same) == 1 or (len(same) > 1 and same[0][0] < same[1][0]):
+        index = same[0][1]
+        return row["file"], index, f"moved from {row['file']}:{row['line']} to line {index}, the nearest of {len(places)}"
     if places:
         return None, None, f"old text stands on {len(places)} lines of the unit"
     return None, None, "line gone"

@@ -29,13 +29,14 @@ opt_clean
 gold-nomatch *sch_llr_close_lane*
 gate-nomatch *sch_llr_close_lane*
 
-# one partition per net instead of per bit, and the valid's driver inside the partition of the qualified lane,
-# because a cut at the valid would leave it free of the close requests it is made from
+# one partition per net instead of per bit, and the drivers of the valid and of the expiry grant inside the
+# partition of the qualified lane, because a cut at either would leave it free of the close requests it is made from
 [collect *]
 join *
 
 [partition *]
 amend *sch_llr_close_valid
+amend *lane_close_grant
 
 [strategy sat]
 use sat

@@ -26,6 +26,7 @@ module m032_wrap (
     reg_sch_cfg_max_burst,
     reg_sch_cfg_settle,
     reg_sch_cfg_tree_select,
+    reg_sch_cfg_rate_threshold,
     reg_psd_fcode,
     sch_reg_take,
     sch_reg_status,
@@ -171,6 +172,7 @@ module m032_wrap (
   input wire [SCH_MAX_BURST_W-1:0] reg_sch_cfg_max_burst;
   input wire [SCH_SETTLE_W-1:0] reg_sch_cfg_settle;
   input wire reg_sch_cfg_tree_select;
+  input wire [SCH_RATE_TH_W-1:0] reg_sch_cfg_rate_threshold;
   input wire [SCH_FCODE_W-1:0] reg_psd_fcode;
   output wire [L-1:0] sch_reg_take;
   output wire [L*SCH_DATA_W-1:0] sch_reg_status;

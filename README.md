@@ -30,8 +30,9 @@ bank rewrite under traffic. The retune, overflow and reset corner tests
 pass, with a retune ending the old stream at the next sample to be written
 in every lane state. The MER of use case 4 is measured on the bit-true
 model, which the top level equals on four points. Use case 2 is not met:
-STATUS_EIGHT_AUTO, and the analysis shares cannot be measured with the
-engine saturated. Narrow carriers at D = 256 and roll-off 0.1 are reported
+in the eight-lane auto test seven lanes commit their carrier's class and
+the 8PSK lane of roll-off 0.1 at D = 256 finds no rate, and the analysis
+shares cannot be measured with the engine saturated. Narrow carriers at D = 256 and roll-off 0.1 are reported
 unknown or, rarely, with a wrong rate. `make coverage` exists but has not
 been run over the whole suite, the proofs do not yet cover the sample order
 through replay, and no unit has been placed. These are listed under Known issues.
@@ -188,7 +189,7 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | One 874-bin carrier at 37 dB, dip 8 dB, 4 and 16 frames per period | one entry in every table | one at 4 frames and one at 16 | `make test` (`top_detect_wide_4`, `top_detect_wide_16`, `psd_wide_4`, `psd_wide_16`) |
 | Roll-off 0.05, three carriers at 15, 20 and 25 dB, 9 captures through `tkd_top` | no wrong rate in RATE or a record | all 9 unknown, RATE 0 in the register and every record | `make test` (`top_detect_rolloff005`) |
 | Narrow carriers through `tkd_top`: 0.7 Msym/s at D = 128 and 0.38 Msym/s at D = 256, C = 8,192, SCH_SETTLE 512 | RATE within 2.5e-4 or unknown, never wrong | not reached: the claim measures the 0.7 Msym/s carrier 7 bins wide and tunes it at D = 256, so the test stops at its setup check (missed) | `make test` (`top_narrow_rates`) |
-| 8PSK (0.5 Msym/s) and 16QAM (0.45 Msym/s) at D = 256, about 26.5 dB, auto lanes | class right, RATE within 2.5e-4, records and LLRs equal to the block model | NARROW_CLASSES_RESULT | `make test` (`top_narrow_classes`) |
+| 8PSK (0.5 Msym/s) and 16QAM (0.45 Msym/s) at D = 256, about 26.5 dB, auto lanes | class right, RATE within 2.5e-4, records and LLRs equal to the block model | 8PSK and 16QAM committed, lane gain 0x4000 on both, RATE errors 3.3e-6 and 4.0e-7, SNR 26.35 dB, records and LLRs equal to the block model | `make test` (`top_narrow_classes`) |
 | 16APSK (four carriers) and 32APSK at Es/N0 20 dB, 3.1 to 4.2 samples per symbol, 20,000 symbols after the decision | no reclassification request, records and LLRs equal to the block model | 32APSK 20,827 symbols with no request; 16APSK: lane 2 raises one request after its first decision and then holds, the other three hold, records equal (missed) | `make test` (`top_apsk_steady_*`) |
 | Fixed lane committed before PSD_FLOOR.VALID | waits for the first floor, SNR of the carrier | takes the first table's floor (0x3b4), SNR 15.01 dB on a 15 dB carrier, records equal to the block model | `make test` (`top_fixed_before_floor`) |
 | 50 Msym/s QPSK, roll-off 0.35, Es/N0 28 dB, auto mode | DCODE by the dcode rule, RATE within 2.5e-4, QPSK in RUN | width 602 bins, DCODE 0, RATE off by 5.0e-7, QPSK in RUN, the first data burst carries RECLASS | `make test` (`top_acq_50msym`) |
@@ -225,16 +226,17 @@ clocks and no wire load, so they say little about the routed design.
 
 ## Known issues
 
-- Use case 2 is not met for classification. In `top_eight_auto` every lane
-  that streams equals the block model on every record and LLR, but
-  EIGHT_AUTO_RESULT. The BPSK lane at 25.4 Msym/s now gets its PSK2 hint and
-  offset (the tkd_cyc centroid is taken from the prefiltered capture,
+- Use case 2 is not met. In `top_eight_auto` every record and LLR of every
+  lane equals the block model, and seven lanes commit their carrier's class
+  (seed 1): the BPSK lane at 25.4 Msym/s now gets its PSK2 hint and offset
+  (the tkd_cyc centroid is taken from the prefiltered capture,
   `cyc_bpsk_hint`), and the 16APSK lane is decided with the new feature Q of
   tkd_cum. The 8PSK carrier of roll-off 0.1 at D = 256 and C = 2,048 gets
-  LOW_QUALITY at every capture once its lane works at the design level (by
-  the auto lane gain or the block exponent of pass 1), because its cyclic
-  line stays below CYC_THRESHOLD.RATE. At unity gain it had a rate only
-  because pass 1 rounded |x|^2 to a few levels.
+  LOW_QUALITY at every capture and never streams, because at the design
+  level of the lane (reached by the auto lane gain, and in tkd_cyc by the
+  block exponent of pass 1) its cyclic line stays below CYC_THRESHOLD.RATE.
+  At unity gain it had a rate only because pass 1 rounded |x|^2 to a few
+  levels. Seeds 2 and 3 were run only before this round's changes.
 - The 16QAM and 64QAM split of the default tree still rests on C42 (margin
   0.001 and 0.011 at 15 dB over the acquisition blocks of `cum_classify`),
   because the two classes differ by only 0.06 in C42 and no feature free of
