@@ -118,7 +118,7 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
-| `.ci/run` on a clean clone with an empty HOME, eight cores shared with a whole-block synthesis | | 33 min 38 s: 378 tests passed, 0 failed, the ten known failures listed; 35 mutant rows in 297 s with 4 jobs; lint, elab and five proofs clean | `.ci/run` |
+| `.ci/run` on a clean clone with an empty HOME, eight cores shared with a unit synthesis and other runs | | f57642e: 55 min; lint, elab and ten proofs clean; 397 tests passed and 8 failed, 42 mutant rows with 36 killed, 1 proved equivalent, 1 waived, 1 survivor and 3 errors. The commits after it fix each of those (the lane register table of the top bench, a fixed lane waiting for the floor only while tkd_psd runs, the mutant line rule and the m032 wrapper); the failed tests and rows were rerun alone and pass or are listed, and `.ci/run` was not repeated on the last commit | `.ci/run` |
 | Reciprocal, every 24-bit input | exact floor(2^E/x) | all 16,777,216 inputs | `make test` (`recip_24`) |
 | DRR share over 64 jobs, every lane backlogged, fixed item cost | within 3% of weight | 0.00% | `make test` (`drr_8_share_fixed_cost`) |
 | DRR jobs of other lanes before a requesting lane starts | at most 7 | 7 | `make test` (`drr_8_share_fixed_cost`) |
@@ -201,25 +201,25 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | Block model back end, bit errors of the LLR signs at 20 dB from 3,000 symbols after the commit | ideal slicer at 19 dB plus 3 errors | none for BPSK, QPSK, 8PSK and 16APSK, 16QAM 9.7e-6, 32APSK 1.6e-3, 64QAM 8.8e-3 (seed 1) | `make test` (`demod_ber_20db`) |
 | Block model back end, steps from 32APSK to 8PSK, QPSK to BPSK and 8PSK to QPSK at 20 dB | request within 512 symbols, new class decided, no further request | met at seeds 1, 2, 3 and 7 | `make test` (`demod_reclass_down`) |
 | Block model back end, 8PSK to QPSK step at 20 dB | request within 512 symbols, QPSK decided | requests after 175 and 216 symbols, QPSK | `make test` (`demod_reclass_step`) |
-| Planted faults in CI, 35 rows of every unit (m017 left the table when its line was removed) | every row killed, proved or waived (at most two) | 31 killed, 2 proved equivalent by eqy (m023, m032), 2 waived (m025, m027), in 297 s with 4 jobs | `make ci` (`mutants-ci`) |
+| Planted faults in CI, 42 rows of every unit (m017 left the table when its line was removed; m037 to m043 show the new proofs and assertions fire) | every row killed, proved or waived (at most two) | rerun of the rows that failed in `.ci/run`: m033 and m034 killed at their moved lines, m032 proved equivalent by eqy, m027 waived; all other rows killed there, m023 proved equivalent, m025 waived | `make ci` (`mutants-ci`) |
 | SymbiYosys proofs at small sizes | proved; a bounded proof reaches two wraps of every ring pointer and one repack | unbounded: FIFO order, DRR start bound, shared reciprocal (PORTS - 1 other acknowledgements), DMA descriptor fetch (LANES - 1 other reads), DMA write arbitration (WEIGHT.DMA bursts of each other lane), capture ring table, capture-lane ring ownership past every wrap (k-induction); bounded: slot allocator depth 10 (no repack reached), tkd_cap analysis reads depth 30, tracked-sample write side depth 20 (no read of it reached); sample order through replay and slots through a repack not proved (missed) | `make formal` |
 | `make formal` run time | about 10 minutes | 6 min 16 s, ten proofs in series, on a machine at load 40 | `make formal` |
 | Line and branch coverage per unit, whole suite | 90% of lines and of branches per unit | not measured over the whole suite; the coverage builds of the reg, dma, ddc and common areas alone gave reg 98.1% and dma 98.9% of lines (missed as a figure) | `make coverage` (not run in full); `TKD_COVERAGE=1` builds of single areas |
 | Cover points of the test plan | every point hit or listed with its reason | 94 of 169 hit over the reg, dma, ddc and common unit tests and `top_one_lane_smoke` and `top_reset_first_access` only (missed) | `TKD_COVERAGE=1` builds of those areas, `scripts/coverage.py` |
 | Top-level simulation speed with coverage builds | | 3,799 against 8,675 cycles per second (2.3 times slower) on `top_one_lane_smoke` | `make -C dv/unit/top build TKD_COVERAGE=1` |
 | `tkd_top` at two lanes and a 256-sample pool (TKD_BUILD_LANES, TKD_BUILD_POOL) | lint and elaboration clean | 0 failures in Verilator, slang and Yosys | `make lint`, `make elab` (item `build rtl/tkd_top.f small`) |
-| tkd_psd synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 138,390 cells (95 regfile macros), worst slack +425 ps (before the 16-bin moving average of the dip decisions) | `make synth TOP=tkd_psd` |
-| tkd_ddc synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 446,952 cells, 60,912 um2, worst slack +512 ps (one folded quarter-wave table per lane) | `make synth TOP=tkd_ddc` |
+| tkd_psd synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 140,714 cells (95 regfile macros), 45,529 um2, worst slack +691 ps on an FFT twiddle product half; run on the tree at c08eb53 | `make synth TOP=tkd_psd` |
+| tkd_ddc synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 446,952 cells, 60,912 um2, worst slack +512 ps (one folded quarter-wave table per lane); the same figures again on the tree at c08eb53 | `make synth TOP=tkd_ddc` |
 | tkd_llr synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 260,493 cells (27 regfile macros), 39,291 um2, worst slack +398 ps on the lane scale select and its 16 x 17 product | `make synth TOP=tkd_llr` |
 | tkd_dma synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 143,832 cells (17 regfile macros), 23,298 um2, worst slack +263 ps from the lane reset through the write grant into the completion sequence count | `make synth TOP=tkd_dma` |
 | tkd_reg synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 64,201 cells, worst slack +943 ps | `make synth TOP=tkd_reg` |
 | tkd_cum synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 108,999 cells, worst slack +369 ps | `make synth TOP=tkd_cum` |
-| tkd_tim synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 331,356 cells, 44,415 um2, worst slack +472 ps on the mu product (run before the correction queue became a flat vector) | `make synth TOP=tkd_tim` |
+| tkd_tim synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 328,537 cells, 44,448 um2, worst slack +394 ps from the Farrow mu product into the Horner stage (below the 20% rule); run on the tree at c08eb53, with the correction queue as a flat vector | `make synth TOP=tkd_tim` |
 | tkd_car synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 669,296 cells (19 regfile macros), 90,695 um2, worst slack +152 ps from the lane pipeline into the phase mean of `u_phase`; run on the tree at c08eb53, before the APSK start phase | `make synth TOP=tkd_car` |
 | tkd_cap synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 93,046 cells (16 SRAM macros), worst slack +493 ps | `make synth TOP=tkd_cap` |
 | tkd_sch synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 16,069 um2, worst slack +145 ps (before the bounded waits, the block margin, the overflow end, the lane split and the single retune stop) | `make synth TOP=tkd_sch` |
 | tkd_cyc synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 562,534 cells (220 regfile macros, 60,500 of the 136,459 um2), worst slack +529 ps on a 16 x 16 FFT product half; run on the tree at c08eb53, before the centroid change, the block exponent of pass 1 and the sign-count stage (2 h 03 min on a loaded machine) | `make synth TOP=tkd_cyc` |
-| Whole-block synthesis of `tkd_top`, bottom-up | no negative slack at 2.222 ns | not finished. The flat and hierarchical runs of earlier rounds did not finish on this machine, so `make synth TOP=tkd_top` now synthesizes the eleven units alone and then the top glue with them as black boxes. Of the units, tkd_cyc and tkd_car finished on the tree at c08eb53 (rows above); the others were still running when this was written, and the glue and the whole-block timing have not run | `make synth TOP=tkd_top` |
+| Whole-block synthesis of `tkd_top`, bottom-up | no negative slack at 2.222 ns | not finished. The flat and hierarchical runs of earlier rounds did not finish on this machine, so `make synth TOP=tkd_top` now synthesizes the eleven units alone and then the top glue with them as black boxes. Of the units, tkd_cyc, tkd_car, tkd_ddc, tkd_tim and tkd_psd finished on the tree at c08eb53 (rows above, 2 h 03 min, 2 h 39 min, 57 min, 45 min and 14 min two at a time on a loaded machine); tkd_llr, tkd_dma, tkd_cap, tkd_cum, tkd_reg and tkd_sch had not run when this was written, and the glue and the whole-block timing have not run | `make synth TOP=tkd_top` |
 
 No layout has been run. The synthesis figures time data pins only, with ideal
 clocks and no wire load, so they say little about the routed design.
@@ -450,14 +450,16 @@ clocks and no wire load, so they say little about the routed design.
   mux of 30 bits, a 15-bit priority encoder and a 10-bit add in its token
   path. tkd_tim's correction queue became a flat vector after its last
   synthesis and has not been synthesized since.
-- Below 20% slack before placement: tkd_dma +263 ps from the lane reset
+- Below 20% slack before placement: tkd_car +152 ps into the phase mean,
+  tkd_tim +394 ps from the Farrow mu product, tkd_dma +263 ps from the lane reset
   through the write grant into the 32-bit completion sequence count, tkd_llr
   +398 ps on the scale select and product and +438 ps on the 16 x 16
   coordinate products (`make synth TOP=tkd_dma`, `make synth TOP=tkd_llr`).
-- The unit synthesis rows of tkd_car and tkd_cyc are of the tree at
-  c08eb53, before this round's changes to them; tkd_psd, tkd_sch, tkd_cum
-  and tkd_tim were not synthesized again, so their rows predate the changes
-  named in them. The five largest contributors of each unit are not listed.
+- The unit synthesis rows of tkd_car, tkd_cyc, tkd_ddc, tkd_tim and tkd_psd
+  are of the tree at c08eb53, before this round's changes to tkd_car,
+  tkd_cyc, tkd_cum and tkd_sch; tkd_sch and tkd_cum were not synthesized
+  again, so their rows predate the changes named in them. tkd_tim's worst
+  path (+394 ps) is below the 20% rule. The five largest contributors of each unit are not listed.
   tkd_cyc uses 220 regfile macros (60,500 of its 136,459 um2), by the tiling
   rule of the RAM wrapper. No unit has been placed.
 - The ddc and psd mutant rows run every test of their bench, because those
