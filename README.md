@@ -462,6 +462,13 @@ clocks and no wire load, so they say little about the routed design.
   path (+394 ps) is below the 20% rule. The five largest contributors of each unit are not listed.
   tkd_cyc uses 220 regfile macros (60,500 of its 136,459 um2), by the tiling
   rule of the RAM wrapper. No unit has been placed.
+- Code written twice this round and left so for lack of time to rerun its
+  tests: `dv/formal/tkd_cap_order_formal.sv` repeats about 120 lines of the
+  `tkd_cap_own` harness, the two tests of `top_narrow.cpp` repeat their lane
+  setup, `top_shares.cpp` repeats its share table code between the busy and
+  saturated tests, and the new sch lane bench repeats checks of
+  `tb_sch.cpp`. The cover checkers write one property per value, because
+  Verilator merges cover points that share a source line.
 - The ddc and psd mutant rows run every test of their bench, because those
   benches take no `+test`.
 - A planted-fault probe of the common, FFT, tkd_ddc and tkd_psd tests caught
