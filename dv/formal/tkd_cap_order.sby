@@ -22,3 +22,4 @@ setundef -anyseq
 ../../rtl/include/tkd_defs.vh
 ../../rtl/include/tkd_cap_defs.vh
 tkd_cap_order_formal.sv
+tkd_cap_formal_dut.svh

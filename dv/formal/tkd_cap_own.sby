@@ -17,3 +17,4 @@ prep -top tkd_cap_own_formal
 ../../rtl/include/tkd_defs.vh
 ../../rtl/include/tkd_cap_defs.vh
 tkd_cap_own_formal.sv
+tkd_cap_formal_dut.svh
