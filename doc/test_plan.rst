@@ -948,7 +948,10 @@ and the last equalizer gain that tkd_car sent.
        and then for acquisition blocks of the tkd_tim and tkd_car models
        (lane level 0.1 to 0.35 rms, residual offset within 1e-5 of the
        rate, 600 symbols before the block), whose distances from every
-       threshold on the path of their class are printed at 15 dB
+       threshold on the path of their class are printed at 15 dB. At 15 dB
+       every class meets the split rule of the tkd_cum page at every node on
+       its path, over its bursts and blocks together, and the split margins
+       are printed at 8, 11 and 15 dB
      - 
      - exists
    * - ``cum_classify_low_level``
@@ -983,20 +986,29 @@ Symbols, Es/N0                     BPSK  QPSK  8PSK  16APSK 32APSK 16QAM 64QAM
 ================================== ===== ===== ===== ====== ====== ===== =====
 equalized, 15 dB                   100   100   100   100    100    100   100
 equalized, 11 dB                   100   100   100   100    100    100   98
-equalized, 8 dB                    100   100   100   100    100    94    96
+equalized, 8 dB                    100   100   100   100    100    93    97
 acquisition, 15 dB                 100   100   100   100    100    100   100
-acquisition, 11 dB                 100   100   100   100    100    100   98
-acquisition, 8 dB                  100   100   100   100    100    94    90
+acquisition, 11 dB                 100   100   100   100    100    99    98
+acquisition, 8 dB                  100   100   100   100    100    93    91
 acquisition, 15 dB, level 0.05-0.1 100   99    99    97     99     61    100
 ================================== ===== ===== ===== ====== ====== ===== =====
 
 At the low level one QPSK block is taken for 16QAM, one 8PSK block for
 16APSK, three 16APSK blocks for 32APSK and one 32APSK block is rejected by
 node 7. All 100 bursts of pure noise were rejected in both symbol sets.
-Smallest distances from a threshold at 15 dB and lane levels 0.1 to 0.35, in
-feature units: BPSK 0.478 (C20), QPSK and 8PSK 0.056 (Q), 16APSK 0.055 (Q at
-node 2) and 0.060 (Q at node 5), 32APSK 0.070 (Q at node 5), 16QAM 0.001 and
-64QAM 0.011 (C42 at node 6). In ``cum_block_shift`` the features of every
+Smallest distances from a threshold at 15 dB over the bursts and
+acquisition blocks of each class together, as a share of the gap of the node
+(split rule of the tkd_cum page, at least 0.1): BPSK 0.477 (C20 at node 1),
+QPSK 0.447 and 8PSK 0.307 (Q at node 2 and C40 at node 3), 16APSK 0.243 (Q
+at node 5), 32APSK 0.280 (Q at node 5), 64QAM 0.179 (C42 at node 6), and
+16QAM 0.004 (C42 at node 6, 0.0002 in feature units), which misses the rule,
+so ``cum_classify`` fails and is listed as a known issue. Every other node
+leaves its classes at least 0.24 of its gap. At 11 dB the 16QAM and 64QAM
+classes cross node 6 (1 and 4 carriers on the wrong side) and at 8 dB 16QAM
+also comes within 0.081 of the gap of node 2. The threshold of node 6 was
+set on a selection set with other seeds before this run, and the old
+threshold of -0.65 left 16QAM 0.001 and 64QAM 0.011 in feature units over
+the acquisition blocks alone. In ``cum_block_shift`` the features of every
 class moved by at most 0.0007 in C42, 0.0012 in C40 and 0.038 in C63 between
 the unscaled burst and levels down to 0.7 x 2^-7, where the unit without the
 block shift moved them by up to 7.3. In ``cum_noise_step_reclass`` all 20 QPSK

@@ -244,31 +244,90 @@ Node Feature Threshold FALSE (below)     TRUE (at or above)
 3    C40     0.30      8PSK              QPSK
 4    C40     0.15      node 5            node 6
 5    RAT     0.98      16APSK            node 7
-6    C42     -0.65     16QAM             node 8
+6    C42     -0.6512   16QAM             node 8
 7    RAT     1.6       32APSK            reject
 8    C42     -0.40     64QAM             reject
 ==== ======= ========= ================= =================
 
-The thresholds were set from acquisition blocks of the bit-true tkd_tim and
-tkd_car models: 4,096 symbols after SCH_SETTLE symbols, residual offset within
-1e-5 of the rate, the constellation turning over the block, CMA still
-adapting and the phase loop off, Es/N0 15 dB. At lane levels of 0.1 to 0.35
-rms (equalizer output 0.4 to 1.1 rms) the smallest distance of a class from a
-threshold on its path, over 100 blocks per class, is 0.055 in Q and 0.14 in
-C40, but only 0.001 (16QAM) and 0.011 (64QAM) in C42 at node 6. 16QAM and
-64QAM differ by 0.06 in C42 and by no quantity free of the normalizer, so
-this split is the weakest of the tree. At lane levels of 0.05 to 0.1 rms the
-acquisition blocks of tkd_car carry interference of about -12 dB that the
-floor does not hold. The PSK and APSK classes still reach 97% or more there,
-while about 40% of the 16QAM blocks are taken for 64QAM. The test figures
-are on the test plan page.
+Split rule
+~~~~~~~~~~
+
+A class must not rest on a threshold that an ordinary carrier of it reaches.
+The margin of a class at a node on its path is the smallest distance of its
+feature from the threshold, on the side the class must take, over 100
+equalized bursts and 100 acquisition blocks of the class at Es/N0 15 dB. The
+gap of a node is the distance between the nearest class means on its two
+sides. Where one side ends in a reject leaf and no class takes it, the gap is
+twice the distance of the nearest class mean from the threshold. Every margin
+must be at least 0.1 of the gap of its node.
+
+The acquisition blocks come from the bit-true tkd_tim and tkd_car models:
+4,096 symbols after SCH_SETTLE symbols, residual offset within 1e-5 of the
+rate, the constellation turning over the block, CMA still adapting and the
+phase loop off, lane levels of 0.1 to 0.35 rms (equalizer output 0.4 to 1.1
+rms). The bursts are equalized symbols at the CMA scale with the floor known
+to within 0.25 dB rms.
+
+16QAM against 64QAM
+~~~~~~~~~~~~~~~~~~~
+
+Both are square constellations, so every ratio of cumulants that is free of
+the normalizer (Q, C40 against C42, C80 against C42 squared) takes nearly the
+same value for both. They differ only in the normalized cumulants, and there
+the spread of a 4,096-symbol block is mostly the spread of its own power
+estimate, which moves C42, C63 and C40 together. The candidates were measured
+on a selection set drawn with other seeds than the test, 200 bursts and 200
+acquisition blocks per class (``make -C dv/unit/cum split SPLIT_ARGS="+burst_seed=7331
++acq_seed=5001 +count=200"``). The table gives the gap between the class means
+over the sum of the two spreads (standard deviations), bursts and blocks
+together.
+
+================= ====== ====== =====
+Feature           15 dB  11 dB  8 dB
+================= ====== ====== =====
+C42               3.19   2.38   1.49
+C63               2.76   2.18   1.50
+C40               1.39   1.13   0.77
+Q                 0.48   0.38   0.18
+C63 / C42         2.15   1.74   1.24
+C42 + C63 / 6     4.40   2.14   0.97
+C42 - C40 / 4     4.27   3.09   2.00
+================= ====== ====== =====
+
+C42 separates the classes best of the existing features at 15 dB and 11 dB
+and as well as C63 at 8 dB. C42 + C63 / 6 cancels part of the power estimate
+and gains at 15 dB, but loses at the lower levels. C42 - C40 / 4 gains at
+every level, but it takes its gain from C40, which the residual offset
+lowers. Over a block, |C40|^2 falls by 8.5% at a residual of 1e-5 of the
+rate and by 31% at 2e-5, which the tkd_cyc offset of 16QAM below 15 dB
+reaches at its 95th percentile, and the latter moves 16QAM by about 40% of
+the gap towards 64QAM. Neither combination is therefore provided as a
+feature. The split stays on C42, with its threshold at the
+point of the selection set that lies the same number of spreads from both
+class means at 15 dB. That point is -0.6512 at 15 dB, and -0.6517 and -0.6539
+at 11 and 8 dB, so the threshold does not depend on the noise level.
+
+The spread of C42 is too large for the split rule. At 15 dB the two classes
+lie 3.2 spreads from the threshold, and the selection set puts 2 of 400
+16QAM carriers above it. The split is the limit of the tree, and the figures
+of ``cum_classify`` are on the test plan page. Longer acquisition blocks
+(NCODE 3) would narrow the spread.
+
+Other splits
+~~~~~~~~~~~~
+
+The other thresholds were set from acquisition blocks of the same models. At
+lane levels of 0.05 to 0.1 rms the acquisition blocks of tkd_car carry
+interference of about -12 dB that the floor does not hold. The PSK and APSK
+classes still reach 97% or more there, while about 40% of the 16QAM blocks
+are taken for 64QAM.
 
 The floating-point prototype (``make -C dv/model/py cum``, ideal symbols at
 the CMA scale, floor known to within 0.25 dB rms, residual offset up to 1e-5
 of the rate for PSK and QAM and 3e-3 for APSK, 100 bursts of 4,096 symbols
 per class) classifies every burst of every class right at 15 dB with this
 tree. At 11 dB one 16QAM burst is taken for 64QAM and two 64QAM bursts for
-16QAM, and at 8 dB two 16QAM bursts are taken for 64QAM and nine 64QAM
+16QAM, and at 8 dB three 16QAM bursts are taken for 64QAM and eight 64QAM
 bursts for 16QAM. The other classes are right at every level, and 100 bursts
 of pure noise are all rejected. These are prototype figures, not hardware
 results.

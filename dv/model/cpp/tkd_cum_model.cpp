@@ -205,7 +205,7 @@ std::array<uint32_t, kNodes> default_tree() {
     tree[3] = node_word(kC40, q(0.30), leaf_target(k8psk), leaf_target(kQpsk));
     tree[4] = node_word(kC40, q(0.15), 5, 6);
     tree[5] = node_word(kRatio, q(0.98), leaf_target(k16apsk), 7);
-    tree[6] = node_word(kC42, q(-0.65), leaf_target(k16qam), 8);
+    tree[6] = node_word(kC42, q(-0.6512), leaf_target(k16qam), 8);
     tree[7] = node_word(kRatio, q(1.6), leaf_target(k32apsk), leaf_target(kReject));
     tree[8] = node_word(kC42, q(-0.40), leaf_target(k64qam), leaf_target(kReject));
     return tree;

@@ -52,7 +52,7 @@ DEFAULT_TREE = [
     node("C40", 0.30, leaf("8PSK"), leaf("QPSK")),
     node("C40", 0.15, 5, 6),
     node("RAT", 0.98, leaf("16APSK"), 7),
-    node("C42", -0.65, leaf("16QAM"), 8),
+    node("C42", -0.6512, leaf("16QAM"), 8),
     node("RAT", 1.6, leaf("32APSK"), leaf("reject")),
     node("C42", -0.40, leaf("64QAM"), leaf("reject")),
 ]

@@ -22,8 +22,20 @@ $(BUILD)/Vtb_cum_top: $(wildcard $(TKD_RTL)/cum/*.v $(TKD_RTL)/common/*.v $(TKD_
 		$(addprefix $(CURDIR)/,$(SOURCES)) $(MODEL)/tkd_cum_model.cpp $(ACQ_MODELS)) \
 		> $(BUILD)/build.log 2>&1 || (tail -30 $(BUILD)/build.log; exit 1)
 
-.PHONY: run build
+.PHONY: run build split
 build: $(BUILD)/Vtb_cum_top
+
+# separation of 16QAM and 64QAM on each candidate feature and every feature of every class, from the model
+# alone. The default seeds are those of cum_classify, and SPLIT_ARGS="+burst_seed=7331 +acq_seed=5001" draws
+# the selection set of the tkd_cum page.
+SPLIT_ARGS ?=
+$(BUILD)/cum_split: cum_split.cpp $(wildcard *.h) $(MODEL)/tkd_cum_model.cpp $(MODEL)/tkd_cum_model.h $(ACQ_MODELS)
+	@mkdir -p $(BUILD)
+	$(CXX) -std=c++17 -O2 -pthread -I$(MODEL) -I$(CURDIR) -I$(TKD_ROOT)/dv/unit/tim -o $@ \
+		cum_split.cpp $(MODEL)/tkd_cum_model.cpp $(ACQ_MODELS)
+
+split: $(BUILD)/cum_split
+	@$(BUILD)/cum_split +threads=2 $(SPLIT_ARGS) | tee $(BUILD)/cum_split.log
 
 # every test runs in its own process, so one crash fails only that test. cum_classify generates its
 # acquisition blocks through the tkd_tim and tkd_car models and gets a longer limit
