@@ -972,9 +972,10 @@ and the last equalizer gain that tkd_car sent.
 
 Cover points: every feature selector, every leaf class, walk limit reached,
 block shifts 0 to 7. The cover properties are ``c_cum_feature_0`` to
-``c_cum_feature_7``, ``c_cum_feature_zero``, ``c_cum_leaf_1`` to
-``c_cum_leaf_7``, ``c_cum_leaf_reject`` and ``c_cum_walk_limit``. Feature 8
-and the block shifts have no cover property yet.
+``c_cum_feature_8``, ``c_cum_feature_zero`` (codes 9 to 15),
+``c_cum_leaf_1`` to ``c_cum_leaf_7``, ``c_cum_leaf_reject``,
+``c_cum_walk_limit`` and ``c_cum_shift_0`` to ``c_cum_shift_7`` (the shift
+latched at a block start).
 
 Figures of ``make -C dv/unit/cum run`` (seed 1, RTL, every result equal to
 the model), default tree, 100 bursts of 4,096 symbols per class, number
