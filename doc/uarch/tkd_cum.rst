@@ -299,10 +299,10 @@ and as well as C63 at 8 dB. C42 + C63 / 6 cancels part of the power estimate
 and gains at 15 dB, but loses at the lower levels. C42 - C40 / 4 gains at
 every level, but it takes its gain from C40, which the residual offset
 lowers. Over a block, |C40|^2 falls by 8.5% at a residual of 1e-5 of the
-rate and by 31% at 2e-5, which the tkd_cyc offset of 16QAM below 15 dB
-reaches at its 95th percentile, and the latter moves 16QAM by about 40% of
-the gap towards 64QAM. Neither combination is therefore provided as a
-feature. The split stays on C42, with its threshold at the
+rate, by 18% at 1.5e-5 and by 31% at 2.2e-5, the 95th percentiles of the
+tkd_cyc prototype for 16QAM at 10 dB and 6 dB. That moves 16QAM by 25% and
+43% of the gap towards 64QAM. Neither combination is therefore provided as
+a feature. The split stays on C42, with its threshold at the
 point of the selection set that lies the same number of spreads from both
 class means at 15 dB. That point is -0.6512 at 15 dB, and -0.6517 and -0.6539
 at 11 and 8 dB, so the threshold does not depend on the noise level.
@@ -454,10 +454,14 @@ Open numbers
 ------------
 
 Synthesis of the unit (``make synth TOP=tkd_cum``, slow corner, before
-placement, ideal clock) meets 2.222 ns with a worst slack of +369 ps, on the
+placement, ideal clock) meets 2.222 ns with a worst slack of +303 ps, on the
 tree step from ``reg_cum_node`` with the input delay of the constraints. It
-gives 108,999 cells and 12,903 um2. That run predates the block shift and
-the ratio feature, and it has not been repeated. No layout has been run.
+gives 113,323 cells and 13,510 um2. The block shift adds the lane's peak
+select, the priority encoder and the shift select to the token path of
+``tkd_cum_block``. That path arrives at 1,067 ps at the shift registers, of
+which about 640 ps are the fanout buffers of the lane index. That is less
+than one 32-bit add at this corner, so the shift needs no pipeline stage. No
+layout has been run.
 
 The noise path from the tkd_psd floor (K0, B, LD, the floor quantization)
 has not been run in any prototype. The acquisition blocks of the tests come
