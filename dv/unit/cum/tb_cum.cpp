@@ -851,16 +851,20 @@ void print_margins(const Tree& tree, const std::string& cls, const std::vector<s
     }
 }
 
-// smallest distance of each class from every threshold on its path, over the ratio of the gap between the
+// smallest distance of each class from every threshold on its path, as a share of the gap between the
 // nearest class means on the two sides of the node. A side that ends in a reject leaf and holds no class
 // takes the mirror of the nearest class mean about the threshold.
 using FeatureSet = std::vector<std::array<int, tkd_cum::kFeatures>>;
 
 bool split_margins(const Tree& tree, const std::vector<FeatureSet>& seen, double rule, const char* what) {
-    std::vector<std::vector<std::pair<unsigned, bool>>> paths(seen.size());
-    for (unsigned c = 0; c < seen.size(); ++c) class_path(tree, 0, c + 1, paths[c]);
     std::printf("  split margins, %s, rule: smallest distance at least %.2f of the gap\n", what, rule);
     bool ok = true;
+    std::vector<std::vector<std::pair<unsigned, bool>>> paths(seen.size());
+    for (unsigned c = 0; c < seen.size(); ++c) {
+        if (class_path(tree, 0, c + 1, paths[c]) && !seen[c].empty()) continue;
+        std::printf("  %-7s no path to its leaf or no carrier\n", cum_classes()[c].c_str());
+        ok = false;
+    }
     for (unsigned node = 0; node < unsigned(tkd_cum::kNodes); ++node) {
         const uint32_t word = tree[node];
         const unsigned feature = (word >> 16) & 0xFu;
