@@ -948,10 +948,15 @@ and the last equalizer gain that tkd_car sent.
        and then for acquisition blocks of the tkd_tim and tkd_car models
        (lane level 0.1 to 0.35 rms, residual offset within 1e-5 of the
        rate, 600 symbols before the block), whose distances from every
-       threshold on the path of their class are printed at 15 dB. At 15 dB
-       every class meets the split rule of the tkd_cum page at every node on
-       its path, over its bursts and blocks together, and the split margins
-       are printed at 8, 11 and 15 dB
+       threshold on the path of their class are printed at 15 dB
+     - 
+     - exists
+   * - ``cum_split_margin``
+     - the bursts and acquisition blocks of ``cum_classify``, drawn from the
+       same seeds and compared with the model in the same way. At 15 dB every
+       class meets the split rule of the tkd_cum page at every node on its
+       path, over its bursts and blocks together, and the split margins are
+       printed at 8, 11 and 15 dB
      - 
      - exists
    * - ``cum_classify_low_level``
@@ -997,13 +1002,13 @@ acquisition, 15 dB, level 0.05-0.1 100   99    99    97     99     61    100
 At the low level one QPSK block is taken for 16QAM, one 8PSK block for
 16APSK, three 16APSK blocks for 32APSK and one 32APSK block is rejected by
 node 7. All 100 bursts of pure noise were rejected in both symbol sets.
-Smallest distances from a threshold at 15 dB over the bursts and
+Smallest distances from a threshold at 15 dB (``cum_split_margin``) over the bursts and
 acquisition blocks of each class together, as a share of the gap of the node
 (split rule of the tkd_cum page, at least 0.1): BPSK 0.477 (C20 at node 1),
 QPSK 0.447 and 8PSK 0.307 (Q at node 2 and C40 at node 3), 16APSK 0.243 (Q
 at node 5), 32APSK 0.280 (Q at node 5), 64QAM 0.179 (C42 at node 6), and
 16QAM 0.004 (C42 at node 6, 0.0002 in feature units), which misses the rule,
-so ``cum_classify`` fails and is listed as a known issue. Every other node
+so ``cum_split_margin`` fails and is listed as a known issue. Every other node
 leaves its classes at least 0.24 of its gap. At 11 dB the 16QAM and 64QAM
 classes cross node 6 (1 and 4 carriers on the wrong side) and at 8 dB 16QAM
 also comes within 0.081 of the gap of node 2. The threshold of node 6 was

@@ -310,7 +310,7 @@ at 11 and 8 dB, so the threshold does not depend on the noise level.
 The spread of C42 is too large for the split rule. At 15 dB the two classes
 lie 3.2 spreads from the threshold, and the selection set puts 2 of 400
 16QAM carriers above it. The split is the limit of the tree, and the figures
-of ``cum_classify`` are on the test plan page. Longer acquisition blocks
+of ``cum_classify`` and ``cum_split_margin`` are on the test plan page. Longer acquisition blocks
 (NCODE 3) would narrow the spread.
 
 Other splits

@@ -964,23 +964,29 @@ void print_row(const std::string& cls, const std::array<int, 9>& row) {
 
 int column(unsigned decided) { return decided >= 1 && decided <= 7 ? int(decided) - 1 : decided == tkd_cum::kReject ? 7 : 8; }
 
+// bursts, pure noise and acquisition blocks of cum_classify and cum_split_margin, drawn from the same seeds
+struct ClassifySets {
+    std::vector<std::vector<FeatureSet>> seen;
+    bool bursts_ok = true;
+    bool acq_ok = true;
+    int noise_taken = 0;
+    int acq_noise_taken = 0;
+};
+
+const double kLevels[] = {8.0, 11.0, 15.0};
+
 // ideal symbols with a small residual offset, then acquisition blocks of the tkd_tim and tkd_car models
-int test_classify(const std::string& name, uint64_t seed, int argc, char** argv, int bursts) {
-    Bench bench(name, seed, argc, argv);
-    bench.reset(8);
-    const Tree tree = tkd_cum::default_tree();
-    bench.write_tree(0, tree);
+ClassifySets classify_sets(Bench& bench, const Tree& tree, int bursts, bool print) {
+    ClassifySets sets;
+    sets.seen.assign(3, std::vector<FeatureSet>(cum_classes().size()));
     std::mt19937_64 rng(20261220);
     std::uniform_real_distribution<double> unit(0.0, 1.0);
-    bool ok = true;
     unsigned lane = 0;
-    const double levels[] = {8.0, 11.0, 15.0};
 
-    // features of every class at each level, equalized bursts and acquisition blocks together
-    std::vector<std::vector<FeatureSet>> seen(3, std::vector<FeatureSet>(cum_classes().size()));
+    // equalized bursts
     for (int level = 0; level < 3; ++level) {
-        const double esn0 = levels[level];
-        print_header("equalized symbols", esn0, bursts);
+        const double esn0 = kLevels[level];
+        if (print) print_header("equalized symbols", esn0, bursts);
         for (const auto& cls : cum_classes()) {
             std::array<int, 9> row{};
             for (int b = 0; b < bursts; ++b) {
@@ -991,19 +997,18 @@ int test_classify(const std::string& name, uint64_t seed, int argc, char** argv,
                 bench.lane(lane).epoch = epoch;
                 std::array<int, tkd_cum::kFeatures> features{};
                 ++row[column(classify_block(bench, burst, lane, cls, &features))];
-                seen[level][cum_class_code(cls) - 1].push_back(features);
+                sets.seen[level][cum_class_code(cls) - 1].push_back(features);
             }
-            print_row(cls, row);
+            if (print) print_row(cls, row);
             const int right = row[cum_class_code(cls) - 1];
             if (esn0 == 15.0 && right < 0.95 * bursts) {
                 std::printf("  %s: %d of %d correct at 15 dB, target 95%%\n", cls.c_str(), right, bursts);
-                ok = false;
+                sets.bursts_ok = false;
             }
         }
     }
 
     // pure noise
-    int taken = 0;
     for (int b = 0; b < bursts; ++b) {
         const CumBurst burst = cum_noise_burst(rng, 4096);
         lane = (lane + 1) % kLanes;
@@ -1011,16 +1016,15 @@ int test_classify(const std::string& name, uint64_t seed, int argc, char** argv,
         bench.lane(lane) = cum_settings(rng, burst.noise, 0.5 + 3.5 * unit(rng));
         bench.lane(lane).epoch = epoch;
         const unsigned decided = classify_block(bench, burst, lane, "noise");
-        if (decided != tkd_cum::kReject) ++taken;
+        if (decided != tkd_cum::kReject) ++sets.noise_taken;
     }
-    std::printf("  pure noise decided as a class: %d of %d\n", taken, bursts);
+    if (print) std::printf("  pure noise decided as a class: %d of %d\n", sets.noise_taken, bursts);
 
-    // acquisition blocks, residual offset within 1e-5 of the rate, margins at 15 dB
-    bool acq_ok = true;
+    // acquisition blocks, residual offset within 1e-5 of the rate
     uint64_t acq_seed = 1;
     for (int level = 0; level < 3; ++level) {
-        const double esn0 = levels[level];
-        print_header("acquisition blocks", esn0, bursts);
+        const double esn0 = kLevels[level];
+        if (print) print_header("acquisition blocks", esn0, bursts);
         std::vector<FeatureSet> acquired(cum_classes().size());
         for (const auto& cls : cum_classes()) {
             std::array<int, 9> row{};
@@ -1030,45 +1034,63 @@ int test_classify(const std::string& name, uint64_t seed, int argc, char** argv,
                 ++row[column(block.tokens.empty() ? 0 : classify_acq(bench, block, lane, cls, features))];
                 if (!block.tokens.empty()) {
                     acquired[cum_class_code(cls) - 1].push_back(features);
-                    seen[level][cum_class_code(cls) - 1].push_back(features);
+                    sets.seen[level][cum_class_code(cls) - 1].push_back(features);
                 }
                 bench.result().check(!block.tokens.empty(), "acquisition block not closed");
             }
-            print_row(cls, row);
+            if (print) print_row(cls, row);
             const int right = row[cum_class_code(cls) - 1];
             if (esn0 == 15.0 && right < 0.95 * bursts) {
                 std::printf("  %s: %d of %d acquisition blocks correct at 15 dB, target 95%%\n", cls.c_str(), right,
                             bursts);
-                acq_ok = false;
+                sets.acq_ok = false;
             }
         }
-        if (esn0 != 15.0) continue;
+        if (esn0 != 15.0 || !print) continue;
         std::printf("  margins of the acquisition blocks at 15 dB, feature units, positive on the side of the class\n");
         for (const auto& cls : cum_classes()) print_margins(tree, cls, acquired[cum_class_code(cls) - 1]);
     }
 
-    // the split rule holds at 15 dB, the lower levels are printed
-    bool split_ok = true;
-    for (int level = 0; level < 3; ++level) {
-        char what[64];
-        std::snprintf(what, sizeof(what), "bursts and acquisition blocks at %.0f dB", levels[level]);
-        const bool met = split_margins(tree, seen[level], kSplitRule, what);
-        if (levels[level] == 15.0) split_ok = met;
-    }
-
-    int acq_taken = 0;
+    // pure noise through tkd_tim and tkd_car
     for (const CumAcqBlock& block : acq_blocks(tkd_cum::kQpsk, 15.0, bursts, acq_seed++, true)) {
         lane = (lane + 1) % kLanes;
         std::array<int, tkd_cum::kFeatures> features{};
         const unsigned decided = block.tokens.empty() ? 0 : classify_acq(bench, block, lane, "noise", features);
-        if (decided != tkd_cum::kReject) ++acq_taken;
+        if (decided != tkd_cum::kReject) ++sets.acq_noise_taken;
     }
-    std::printf("  pure noise through tkd_tim and tkd_car decided as a class: %d of %d\n", acq_taken, bursts);
+    if (print)
+        std::printf("  pure noise through tkd_tim and tkd_car decided as a class: %d of %d\n", sets.acq_noise_taken,
+                    bursts);
+    return sets;
+}
 
-    bench.result().check(ok, "a class below 95% at 15 dB");
-    bench.result().check(taken == 0, "pure noise decided as a class");
-    bench.result().check(acq_ok, "a class below 95% of its acquisition blocks at 15 dB");
-    bench.result().check(acq_taken == 0, "pure noise through tkd_tim and tkd_car decided as a class");
+int test_classify(const std::string& name, uint64_t seed, int argc, char** argv, int bursts) {
+    Bench bench(name, seed, argc, argv);
+    bench.reset(8);
+    const Tree tree = tkd_cum::default_tree();
+    bench.write_tree(0, tree);
+    const ClassifySets sets = classify_sets(bench, tree, bursts, true);
+    bench.result().check(sets.bursts_ok, "a class below 95% at 15 dB");
+    bench.result().check(sets.noise_taken == 0, "pure noise decided as a class");
+    bench.result().check(sets.acq_ok, "a class below 95% of its acquisition blocks at 15 dB");
+    bench.result().check(sets.acq_noise_taken == 0, "pure noise through tkd_tim and tkd_car decided as a class");
+    return bench.finish(long(bursts) * 7 * 3 * 3 * 2);
+}
+
+// the sets of cum_classify, the split rule checked at 15 dB and the lower levels printed
+int test_split_margin(const std::string& name, uint64_t seed, int argc, char** argv, int bursts) {
+    Bench bench(name, seed, argc, argv);
+    bench.reset(8);
+    const Tree tree = tkd_cum::default_tree();
+    bench.write_tree(0, tree);
+    const ClassifySets sets = classify_sets(bench, tree, bursts, false);
+    bool split_ok = true;
+    for (int level = 0; level < 3; ++level) {
+        char what[64];
+        std::snprintf(what, sizeof(what), "bursts and acquisition blocks at %.0f dB", kLevels[level]);
+        const bool met = split_margins(tree, sets.seen[level], kSplitRule, what);
+        if (kLevels[level] == 15.0) split_ok = met;
+    }
     bench.result().check(split_ok, "a class nearer a threshold of its path than the split rule allows at 15 dB");
     return bench.finish(long(bursts) * 7 * 3 * 3 * 2);
 }
@@ -1223,6 +1245,7 @@ int main(int argc, char** argv) {
     tests["cum_moments_exact"] = [&]() { return test_moments_exact("cum_moments_exact", seed, argc, argv); };
     tests["cum_noise_path"] = [&]() { return test_noise_path("cum_noise_path", seed, argc, argv); };
     tests["cum_classify"] = [&]() { return test_classify("cum_classify", seed, argc, argv, 100); };
+    tests["cum_split_margin"] = [&]() { return test_split_margin("cum_split_margin", seed, argc, argv, 100); };
     tests["cum_classify_low_level"] = [&]() {
         return test_classify_low_level("cum_classify_low_level", seed, argc, argv, 100);
     };
