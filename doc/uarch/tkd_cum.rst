@@ -310,8 +310,46 @@ at 11 and 8 dB, so the threshold does not depend on the noise level.
 The spread of C42 is too large for the split rule. At 15 dB the two classes
 lie 3.2 spreads from the threshold, and the selection set puts 2 of 400
 16QAM carriers above it. The split is the limit of the tree, and the figures
-of ``cum_classify`` and ``cum_split_margin`` are on the test plan page. Longer acquisition blocks
-(NCODE 3) would narrow the spread.
+of ``cum_classify`` and ``cum_split_margin`` are on the test plan page.
+Longer acquisition blocks (NCODE 3) would narrow the spread.
+
+Block length
+~~~~~~~~~~~~
+
+The split rule and the test figures hold for blocks of 4,096 symbols
+(NCODE 2). At NCODE 0, the reset value of BLOCK.NCODE, a block holds 1,024
+symbols and the spread of C42 doubles, while its mean stays where the class
+puts it. The table gives C42 of acquisition blocks from two top-level
+scenarios through the bit-true block model, with the lane chain started
+again at 48 anchors of one stream and the rate and offset of the first
+analysis held. The lane starts at the T0 of the top-level run
+(``make -C dv/unit/cum top-acq TOP_ACQ_CASE=top_blind_lock_16qam
+TOP_ACQ_ARGS=+t0=139418``, and ``TOP_ACQ_CASE=top_blind_lock_64qam
+TOP_ACQ_ARGS=+t0=139424``). Es/N0 is about 40 dB and the lane level
+0.25 rms.
+
+==================== ===== ======== ====== =============
+Scenario             NCODE C42 mean sd     decided right
+==================== ===== ======== ====== =============
+top_blind_lock_16qam 0     -0.677   0.016  43 of 48
+top_blind_lock_16qam 2     -0.678   0.008  48 of 48
+top_blind_lock_64qam 0     -0.622   0.016  48 of 48
+top_blind_lock_64qam 2     -0.621   0.007  48 of 48
+==================== ===== ======== ====== =============
+
+The five 16QAM errors are taken for 64QAM. Neither the CMA step shift (10
+to 16), SCH_SETTLE (1,024 to 8,192) nor the noise correction moves a mean by
+more than 0.003. The acquisition decision of the top-level run of each
+scenario (C42 -0.692 for 16QAM and -0.648 for 64QAM) is one such block of
+1,024 symbols, 0.9 and 1.7 standard deviations from the mean. A lane whose
+carrier can be 16QAM or 64QAM therefore needs NCODE 2 or more.
+
+The lane level moves C42 where the equalizer output clips. At twice the
+level of the top-level run, 737 of the 98,304 symbol components of the
+64QAM blocks saturate, C42 moves to -0.646 and 19 of 48 blocks are taken
+for 16QAM. At a quarter of that level the interference that the floor does
+not hold moves C42 towards zero (-0.579), as at the low levels of the next
+section.
 
 Other splits
 ~~~~~~~~~~~~
@@ -321,6 +359,19 @@ lane levels of 0.05 to 0.1 rms the acquisition blocks of tkd_car carry
 interference of about -12 dB that the floor does not hold. The PSK and APSK
 classes still reach 97% or more there, while about 40% of the 16QAM blocks
 are taken for 64QAM.
+
+The split of QAM from APSK at node 4 needs the residual offset of a line
+hint. A QAM capture whose x^4 line stays below the hint threshold of tkd_cyc
+gets hint NONE and the centroid offset, which leaves the acquisition block
+turning, so C40 averages out and the carrier is taken for 16APSK. In
+``top_blind_lock_64qam`` with the lane started at ADC beat 131,232
+(``make -C dv/unit/cum top-acq TOP_ACQ_ARGS=+t0=131232``) the x^4 line
+quality is 255 against the hint threshold of 298, and the centroid offset
+is about 1.1e-2 of the rate away from the line offset of the top-level run.
+All 48 blocks then give C40 of 0.003 on average and 16APSK, while C42
+stays at -0.622. Of 12 lane starts 2,048 beats apart from there (the same
+target with ``+blocks=1``), 4 gave hint NONE with x^4 qualities of 255 to
+284 at C = 2,048.
 
 The floating-point prototype (``make -C dv/model/py cum``, ideal symbols at
 the CMA scale, floor known to within 0.25 dB rms, residual offset up to 1e-5

@@ -37,6 +37,27 @@ $(BUILD)/cum_split: cum_split.cpp $(wildcard *.h) $(MODEL)/tkd_cum_model.cpp $(M
 split: $(BUILD)/cum_split
 	@$(BUILD)/cum_split +threads=2 $(SPLIT_ARGS) | tee $(BUILD)/cum_split.log
 
+# acquisition blocks of a top-level scenario through the bit-true block model at 48 anchors, with one setting
+# changed at a time, from the model alone. TOP_ACQ_ARGS=+t0=<beat> starts the lane at the T0 of a top-level log,
+# and +lanes=3 +lane=2 probes lane 2 of three lanes claiming together
+TOP_ACQ_CASE ?= top_blind_lock_64qam
+TOP_ACQ_ARGS ?=
+BLOCK_MODELS := $(addprefix $(MODEL)/,tkd_block_model.cpp tkd_demod_model.cpp tkd_psd_model.cpp tkd_fft_model.cpp \
+	tkd_ddc_model.cpp tkd_cyc_model.cpp tkd_sch_model.cpp tkd_tim_model.cpp tkd_car_model.cpp tkd_cum_model.cpp \
+	tkd_llr_model.cpp)
+$(BUILD)/cum_top_acq: cum_top_acq.cpp $(BLOCK_MODELS) $(wildcard $(MODEL)/*.h)
+	@mkdir -p $(BUILD)
+	$(CXX) -std=c++17 -O2 -pthread -I$(MODEL) -o $@ cum_top_acq.cpp $(BLOCK_MODELS)
+
+$(BUILD)/cases/%.bin: $(TKD_ROOT)/dv/tests/cases/%.json $(TKD_ROOT)/dv/model/py/tkd_channel.py
+	@mkdir -p $(BUILD)/cases
+	@python3 $(TKD_ROOT)/dv/model/py/tkd_channel.py $< $@ --truth-text $(BUILD)/cases/$*.txt
+
+.PHONY: top-acq
+top-acq: $(BUILD)/cum_top_acq $(BUILD)/cases/$(TOP_ACQ_CASE).bin
+	@$(BUILD)/cum_top_acq +scenario=$(BUILD)/cases/$(TOP_ACQ_CASE).bin +threads=2 $(TOP_ACQ_ARGS) \
+		> $(BUILD)/top_acq_$(TOP_ACQ_CASE).log; status=$$?; cat $(BUILD)/top_acq_$(TOP_ACQ_CASE).log; exit $$status
+
 # every test runs in its own process, so one crash fails only that test. cum_classify and cum_split_margin
 # generate their acquisition blocks through the tkd_tim and tkd_car models and get a longer limit
 run:
