@@ -29,7 +29,7 @@ struct Options {
 
 std::string arg(int argc, char** argv, const char* key, const std::string& fallback) {
     const std::size_t length = std::strlen(key);
-    for (int i = 1; i < argc; ++i)
+    for (int i = argc - 1; i >= 1; --i)
         if (std::strncmp(argv[i], key, length) == 0) return argv[i] + length;
     return fallback;
 }
