@@ -325,8 +325,8 @@ again at 48 anchors of one stream and the rate and offset of the first
 analysis held. The lane starts at the T0 of the top-level run
 (``make -C dv/unit/cum top-acq TOP_ACQ_CASE=top_blind_lock_16qam
 TOP_ACQ_ARGS=+t0=139418``, and ``TOP_ACQ_CASE=top_blind_lock_64qam
-TOP_ACQ_ARGS=+t0=139424``). Es/N0 is about 40 dB and the lane level
-0.25 rms.
+TOP_ACQ_ARGS=+t0=139424``). Es/N0 is about 40 dB and the lane level 0.25
+to 0.28 rms.
 
 ==================== ===== ======== ====== =============
 Scenario             NCODE C42 mean sd     decided right
@@ -337,7 +337,8 @@ top_blind_lock_64qam 0     -0.622   0.016  48 of 48
 top_blind_lock_64qam 2     -0.621   0.007  48 of 48
 ==================== ===== ======== ====== =============
 
-The five 16QAM errors are taken for 64QAM. Neither the CMA step shift (10
+The five 16QAM errors are taken for 64QAM, and the lowest 64QAM block at
+NCODE 0 lies 0.0001 above the threshold. Neither the CMA step shift (10
 to 16), SCH_SETTLE (1,024 to 8,192) nor the noise correction moves a mean by
 more than 0.003. The acquisition decision of the top-level run of each
 scenario (C42 -0.692 for 16QAM and -0.648 for 64QAM) is one such block of
