@@ -244,31 +244,142 @@ Node Feature Threshold FALSE (below)     TRUE (at or above)
 3    C40     0.30      8PSK              QPSK
 4    C40     0.15      node 5            node 6
 5    RAT     0.98      16APSK            node 7
-6    C42     -0.65     16QAM             node 8
+6    C42     -0.6512   16QAM             node 8
 7    RAT     1.6       32APSK            reject
 8    C42     -0.40     64QAM             reject
 ==== ======= ========= ================= =================
 
-The thresholds were set from acquisition blocks of the bit-true tkd_tim and
-tkd_car models: 4,096 symbols after SCH_SETTLE symbols, residual offset within
-1e-5 of the rate, the constellation turning over the block, CMA still
-adapting and the phase loop off, Es/N0 15 dB. At lane levels of 0.1 to 0.35
-rms (equalizer output 0.4 to 1.1 rms) the smallest distance of a class from a
-threshold on its path, over 100 blocks per class, is 0.055 in Q and 0.14 in
-C40, but only 0.001 (16QAM) and 0.011 (64QAM) in C42 at node 6. 16QAM and
-64QAM differ by 0.06 in C42 and by no quantity free of the normalizer, so
-this split is the weakest of the tree. At lane levels of 0.05 to 0.1 rms the
-acquisition blocks of tkd_car carry interference of about -12 dB that the
-floor does not hold. The PSK and APSK classes still reach 97% or more there,
-while about 40% of the 16QAM blocks are taken for 64QAM. The test figures
-are on the test plan page.
+Split rule
+~~~~~~~~~~
+
+A class must not rest on a threshold that an ordinary carrier of it reaches.
+The margin of a class at a node on its path is the smallest distance of its
+feature from the threshold, on the side the class must take, over 100
+equalized bursts and 100 acquisition blocks of the class at Es/N0 15 dB. The
+gap of a node is the distance between the nearest class means on its two
+sides. Where one side ends in a reject leaf and no class takes it, the gap is
+twice the distance of the nearest class mean from the threshold. Every margin
+must be at least 0.1 of the gap of its node.
+
+The acquisition blocks come from the bit-true tkd_tim and tkd_car models:
+4,096 symbols after SCH_SETTLE symbols, residual offset within 1e-5 of the
+rate, the constellation turning over the block, CMA still adapting and the
+phase loop off, lane levels of 0.1 to 0.35 rms (equalizer output 0.4 to 1.1
+rms). The bursts are equalized symbols at the CMA scale with the floor known
+to within 0.25 dB rms.
+
+16QAM against 64QAM
+~~~~~~~~~~~~~~~~~~~
+
+Both are square constellations, so every ratio of cumulants that is free of
+the normalizer (Q, C40 against C42, C80 against C42 squared) takes nearly the
+same value for both. They differ only in the normalized cumulants, and there
+the spread of a 4,096-symbol block is mostly the spread of its own power
+estimate, which moves C42, C63 and C40 together. The candidates were measured
+on a selection set drawn with other seeds than the test, 200 bursts and 200
+acquisition blocks per class (``make -C dv/unit/cum split SPLIT_ARGS="+burst_seed=7331
++acq_seed=5001 +count=200"``). The table gives the gap between the class means
+over the sum of the two spreads (standard deviations), bursts and blocks
+together.
+
+================= ====== ====== =====
+Feature           15 dB  11 dB  8 dB
+================= ====== ====== =====
+C42               3.19   2.38   1.49
+C63               2.76   2.18   1.50
+C40               1.39   1.13   0.77
+Q                 0.48   0.38   0.18
+C63 / C42         2.15   1.74   1.24
+C42 + C63 / 6     4.40   2.14   0.97
+C42 - C40 / 4     4.27   3.09   2.00
+================= ====== ====== =====
+
+C42 separates the classes best of the existing features at 15 dB and 11 dB
+and as well as C63 at 8 dB. C42 + C63 / 6 cancels part of the power estimate
+and gains at 15 dB, but loses at the lower levels. C42 - C40 / 4 gains at
+every level, but it takes its gain from C40, which the residual offset
+lowers. Over a block, |C40|^2 falls by 8.5% at a residual of 1e-5 of the
+rate, by 18% at 1.5e-5 and by 31% at 2.2e-5, the 95th percentiles of the
+tkd_cyc prototype for 16QAM at 10 dB and 6 dB. That moves 16QAM by 25% and
+43% of the gap towards 64QAM. Neither combination is therefore provided as
+a feature. The split stays on C42, with its threshold at the
+point of the selection set that lies the same number of spreads from both
+class means at 15 dB. That point is -0.6512 at 15 dB, and -0.6517 and -0.6539
+at 11 and 8 dB, so the threshold does not depend on the noise level.
+
+The spread of C42 is too large for the split rule. At 15 dB the two classes
+lie 3.2 spreads from the threshold, and the selection set puts 2 of 400
+16QAM carriers above it. The split is the limit of the tree, and the figures
+of ``cum_classify`` and ``cum_split_margin`` are on the test plan page.
+Longer acquisition blocks (NCODE 3) would narrow the spread.
+
+Block length
+~~~~~~~~~~~~
+
+The split rule and the test figures hold for blocks of 4,096 symbols
+(NCODE 2). At NCODE 0, the reset value of BLOCK.NCODE, a block holds 1,024
+symbols and the spread of C42 doubles, while its mean stays where the class
+puts it. The table gives C42 of acquisition blocks from two top-level
+scenarios through the bit-true block model, with the lane chain started
+again at 48 anchors of one stream and the rate and offset of the first
+analysis held. The lane starts at the T0 of the top-level run
+(``make -C dv/unit/cum top-acq TOP_ACQ_CASE=top_blind_lock_16qam
+TOP_ACQ_ARGS=+t0=139418``, and ``TOP_ACQ_CASE=top_blind_lock_64qam
+TOP_ACQ_ARGS=+t0=139424``). Es/N0 is about 40 dB and the lane level 0.25
+to 0.28 rms.
+
+==================== ===== ======== ====== =============
+Scenario             NCODE C42 mean sd     decided right
+==================== ===== ======== ====== =============
+top_blind_lock_16qam 0     -0.677   0.016  43 of 48
+top_blind_lock_16qam 2     -0.678   0.008  48 of 48
+top_blind_lock_64qam 0     -0.622   0.016  48 of 48
+top_blind_lock_64qam 2     -0.621   0.007  48 of 48
+==================== ===== ======== ====== =============
+
+The five 16QAM errors are taken for 64QAM, and the lowest 64QAM block at
+NCODE 0 lies 0.0001 above the threshold. Neither the CMA step shift (10
+to 16), SCH_SETTLE (1,024 to 8,192) nor the noise correction moves a mean by
+more than 0.003. The acquisition decision of the top-level run of each
+scenario (C42 -0.692 for 16QAM and -0.648 for 64QAM) is one such block of
+1,024 symbols, 0.9 and 1.7 standard deviations from the mean. A lane whose
+carrier can be 16QAM or 64QAM therefore needs NCODE 2 or more.
+
+The lane level moves C42 where the equalizer output clips. At twice the
+level of the top-level run, 737 of the 98,304 symbol components of the
+64QAM blocks saturate, C42 moves to -0.646 and 19 of 48 blocks are taken
+for 16QAM. At a quarter of that level the interference that the floor does
+not hold moves C42 towards zero (-0.579), as at the low levels of the next
+section.
+
+Other splits
+~~~~~~~~~~~~
+
+The other thresholds were set from acquisition blocks of the same models. At
+lane levels of 0.05 to 0.1 rms the acquisition blocks of tkd_car carry
+interference of about -12 dB that the floor does not hold. The PSK and APSK
+classes still reach 97% or more there, while about 40% of the 16QAM blocks
+are taken for 64QAM.
+
+The split of QAM from APSK at node 4 needs the residual offset of a line
+hint. A QAM capture whose x^4 line stays below the hint threshold of tkd_cyc
+gets hint NONE and the centroid offset, which leaves the acquisition block
+turning, so C40 averages out and the carrier is taken for 16APSK. In
+``top_blind_lock_64qam`` with the lane started at ADC beat 131,232
+(``make -C dv/unit/cum top-acq TOP_ACQ_ARGS=+t0=131232``) the x^4 line
+quality is 255 against the hint threshold of 298, and the centroid offset
+is about 1.1e-2 of the rate away from the line offset of the top-level run.
+All 48 blocks then give C40 of 0.003 on average and 16APSK, while C42
+stays at -0.622. Of 12 lane starts 2,048 beats apart from there (the same
+target with ``+blocks=1``), 4 gave hint NONE with x^4 qualities of 255 to
+284 at C = 2,048.
 
 The floating-point prototype (``make -C dv/model/py cum``, ideal symbols at
 the CMA scale, floor known to within 0.25 dB rms, residual offset up to 1e-5
 of the rate for PSK and QAM and 3e-3 for APSK, 100 bursts of 4,096 symbols
 per class) classifies every burst of every class right at 15 dB with this
 tree. At 11 dB one 16QAM burst is taken for 64QAM and two 64QAM bursts for
-16QAM, and at 8 dB two 16QAM bursts are taken for 64QAM and nine 64QAM
+16QAM, and at 8 dB three 16QAM bursts are taken for 64QAM and eight 64QAM
 bursts for 16QAM. The other classes are right at every level, and 100 bursts
 of pure noise are all rejected. These are prototype figures, not hardware
 results.
@@ -395,10 +506,14 @@ Open numbers
 ------------
 
 Synthesis of the unit (``make synth TOP=tkd_cum``, slow corner, before
-placement, ideal clock) meets 2.222 ns with a worst slack of +369 ps, on the
+placement, ideal clock) meets 2.222 ns with a worst slack of +303 ps, on the
 tree step from ``reg_cum_node`` with the input delay of the constraints. It
-gives 108,999 cells and 12,903 um2. That run predates the block shift and
-the ratio feature, and it has not been repeated. No layout has been run.
+gives 113,323 cells and 13,510 um2. The block shift adds the lane's peak
+select, the priority encoder and the shift select to the token path of
+``tkd_cum_block``. That path arrives at 1,067 ps at the shift registers, of
+which about 640 ps are the fanout buffers of the lane index. That is less
+than one 32-bit add at this corner, so the shift needs no pipeline stage. No
+layout has been run.
 
 The noise path from the tkd_psd floor (K0, B, LD, the floor quantization)
 has not been run in any prototype. The acquisition blocks of the tests come
