@@ -53,7 +53,12 @@ sch/tkd_sch_job.v
 sch/tkd_sch_alloc.v
 sch/tkd_sch_place.v
 sch/tkd_sch_lane_calc.v
+sch/tkd_sch_lane_tune.v
+sch/tkd_sch_lane_confirm.v
+sch/tkd_sch_lane_ring.v
 sch/tkd_sch_lane_ctl.v
+sch/tkd_sch_lane_ovf.v
+sch/tkd_sch_lane_wait.v
 sch/tkd_sch_lane_run.v
 sch/tkd_sch_claim.v
 sch/tkd_sch_rec.v

@@ -407,14 +407,14 @@ module tkd_sch_rate_chk (
 
 endmodule
 
-bind tkd_sch_lane_ctl tkd_sch_rate_chk u_tkd_sch_rate_chk (
+bind tkd_sch_lane tkd_sch_rate_chk u_tkd_sch_rate_chk (
     .clk(clk),
     .rst_n(rst_n),
     .rate(rate),
     .offset(offset),
     .analysis(analysis),
-    .confirm_low(confirm_low),
-    .confirm_high(confirm_high),
+    .confirm_low(u_confirm.confirm_low),
+    .confirm_high(u_confirm.confirm_high),
     .result_valid(cyc_mine),
     .result_quality(cyc_result[79:64]),
     .confirm_level(cyc_confirm_level)

@@ -398,7 +398,7 @@ module tkd_sch (
           .cfg_max_burst(reg_sch_cfg_max_burst),
           .cfg_tree_select(reg_sch_cfg_tree_select),
           .psd_floor(psd_floor),
-          .psd_floor_valid(psd_floor_valid),
+          .floor_ready(psd_floor_valid),
           .psd_fcode(reg_psd_fcode),
           .ddc_adc_count(ddc_sch_adc_count),
           .reg_reset(reg_sch_lane_reset[l]),

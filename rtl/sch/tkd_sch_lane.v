@@ -9,7 +9,7 @@ module tkd_sch_lane (
     cfg_max_burst,
     cfg_tree_select,
     psd_floor,
-    psd_floor_valid,
+    floor_ready,
     psd_fcode,
     ddc_adc_count,
     reg_reset,
@@ -152,7 +152,7 @@ module tkd_sch_lane (
   input wire [SCH_MAX_BURST_W-1:0] cfg_max_burst;
   input wire cfg_tree_select;
   input wire [SCH_FLOOR_W-1:0] psd_floor;
-  input wire psd_floor_valid;
+  input wire floor_ready;
   input wire [SCH_FCODE_W-1:0] psd_fcode;
   input wire [TKD_TS_W-1:0] ddc_adc_count;
   input wire reg_reset;
@@ -301,6 +301,28 @@ module tkd_sch_lane (
   wire bnd_out;
   wire go;
   wire tune_now;
+  wire tune_claim;
+  wire tune_take;
+  wire act_auto;
+  wire [SCH_GAIN_W-1:0] act_gain;
+  wire [SCH_CENTRE_W-1:0] tune_centre;
+  wire ring_step;
+  wire ring_known;
+  wire ring_idle;
+  wire ring_exhausted;
+  wire ring_answer;
+  wire ring_drop;
+  wire [SCH_BASE_W-1:0] act_base;
+  wire [SCH_QUOTA_W-1:0] act_quota;
+  wire cyc_mine;
+  wire [TKD_CYR_STATUS_W-1:0] cyc_status;
+  wire cyc_certain;
+  wire rate_agrees;
+  wire [SCH_RATE_W-1:0] second_rate;
+  wire [SCH_OFFSET_W-1:0] second_offset;
+  wire [TKD_BANK_W-1:0] second_bank;
+  wire [TKD_HINT_W-1:0] second_hint;
+  wire result_take;
   wire fail_record;
   wire reset_end;
   wire [SCH_STATE_W-1:0] run_code;
@@ -321,15 +343,11 @@ module tkd_sch_lane (
   tkd_sch_lane_ctl u_ctl (
       .clk(clk),
       .rst_n(rst_n),
-      .lane_id(lane_id),
       .cfg_cyc_budget(cfg_cyc_budget),
       .cfg_cum_budget(cfg_cum_budget),
       .cfg_spacing(cfg_spacing),
       .cfg_settle(cfg_settle),
-      .psd_floor(psd_floor),
-      .psd_floor_valid(psd_floor_valid),
-      .psd_fcode(psd_fcode),
-      .ddc_adc_count(ddc_adc_count),
+      .floor_ready(floor_ready),
       .reg_reset(reg_reset),
       .reg_pending(reg_pending),
       .reg_retune(reg_retune),
@@ -352,14 +370,10 @@ module tkd_sch_lane (
       .claim_grant(claim_grant),
       .claim_centre(claim_centre),
       .claim_width(claim_width),
-      .claim_power(claim_power),
       .claimed(claimed),
       .claimed_centre(claimed_centre),
       .ddc_commit(ddc_commit),
       .ddc_enable(ddc_enable),
-      .ddc_nco(ddc_nco),
-      .ddc_dcode(ddc_dcode),
-      .ddc_gain(ddc_gain),
       .cmd_req(ctl_cmd_req),
       .cmd_op(ctl_cmd_op),
       .cmd_index(ctl_cmd_index),
@@ -385,9 +399,15 @@ module tkd_sch_lane (
       .cyc_req(cyc_req),
       .cyc_grant(cyc_grant),
       .cyc_cancel(cyc_cancel),
-      .cyc_result_valid(cyc_result_valid),
-      .cyc_result(cyc_result),
-      .cyc_confirm_level(cyc_confirm_level),
+      .cyc_mine(cyc_mine),
+      .cyc_status(cyc_status),
+      .cyc_certain(cyc_certain),
+      .rate_agrees(rate_agrees),
+      .second_rate(second_rate),
+      .second_offset(second_offset),
+      .second_bank(second_bank),
+      .second_hint(second_hint),
+      .result_take(result_take),
       .job_busy(job_busy),
       .recip_req(recip_req),
       .recip_ack(recip_ack),
@@ -412,19 +432,14 @@ module tkd_sch_lane (
       .anchor_written(anchor_written),
       .restart_near(restart_near),
       .restart_late(restart_late),
-      .tune_dcode(tune_dcode),
       .state(state),
       .epoch_cur(epoch_cur),
       .epoch_dem(epoch_dem),
       .ddc_epoch(ddc_epoch),
-      .dcode(dcode),
       .clen(clen),
       .weight(weight),
       .ncode(ncode),
       .bandwidth(bandwidth),
-      .gain(gain),
-      .floor_level(floor_level),
-      .fcode(fcode),
       .rate(rate),
       .offset(offset),
       .bank(bank),
@@ -435,10 +450,22 @@ module tkd_sch_lane (
       .capture_start(capture_start),
       .anchor(anchor),
       .anchor_word(anchor_word),
-      .time_zero(time_zero),
       .bnd_out(bnd_out),
       .go(go),
       .tune_now(tune_now),
+      .tune_claim(tune_claim),
+      .tune_take(tune_take),
+      .act_auto(act_auto),
+      .act_gain(act_gain),
+      .tune_centre(tune_centre),
+      .ring_step(ring_step),
+      .ring_known(ring_known),
+      .ring_idle(ring_idle),
+      .ring_exhausted(ring_exhausted),
+      .ring_answer(ring_answer),
+      .ring_drop(ring_drop),
+      .act_base(act_base),
+      .act_quota(act_quota),
       .fail_record(fail_record),
       .reset_end(reset_end),
       .run_code(run_code),
@@ -455,6 +482,69 @@ module tkd_sch_lane (
       .run_fail_set(run_fail_set),
       .run_fail_seq(run_fail_seq),
       .run_fails_clear(run_fails_clear)
+  );
+
+  // settings latched at the tuning
+  tkd_sch_lane_tune u_tune (
+      .clk(clk),
+      .rst_n(rst_n),
+      .claim_take(tune_claim),
+      .claim_power(claim_power),
+      .tune_take(tune_take),
+      .reset_end(reset_end),
+      .tune_centre(tune_centre),
+      .tune_dcode(tune_dcode),
+      .act_auto(act_auto),
+      .act_gain(act_gain),
+      .psd_floor(psd_floor),
+      .psd_fcode(psd_fcode),
+      .ddc_adc_count(ddc_adc_count),
+      .ddc_commit(ddc_commit),
+      .ddc_enable(ddc_enable),
+      .ddc_nco(ddc_nco),
+      .ddc_dcode(ddc_dcode),
+      .ddc_gain(ddc_gain),
+      .gain(gain),
+      .dcode(dcode),
+      .floor_level(floor_level),
+      .fcode(fcode),
+      .time_zero(time_zero)
+  );
+
+  // cyclic results and the rate confirmation
+  tkd_sch_lane_confirm u_confirm (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lane_id(lane_id),
+      .epoch_cur(epoch_cur),
+      .cyc_result_valid(cyc_result_valid),
+      .cyc_result(cyc_result),
+      .cyc_confirm_level(cyc_confirm_level),
+      .result_take(result_take),
+      .confirming(idx_confirm),
+      .cyc_mine(cyc_mine),
+      .cyc_status(cyc_status),
+      .cyc_certain(cyc_certain),
+      .rate_agrees(rate_agrees),
+      .second_rate(second_rate),
+      .second_offset(second_offset),
+      .second_bank(second_bank),
+      .second_hint(second_hint)
+  );
+
+  // capture ring known to tkd_cap
+  tkd_sch_lane_ring u_ring (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_ring(ring_step),
+      .ring_answer(ring_answer),
+      .ans_accept(ans_accept),
+      .ring_drop(ring_drop),
+      .act_base(act_base),
+      .act_quota(act_quota),
+      .ring_known(ring_known),
+      .ring_idle(ring_idle),
+      .ring_exhausted(ring_exhausted)
   );
 
   // acquisition block, decision, run and drain with the burst records

@@ -1,15 +1,11 @@
 module tkd_sch_lane_ctl (
     clk,
     rst_n,
-    lane_id,
     cfg_cyc_budget,
     cfg_cum_budget,
     cfg_spacing,
     cfg_settle,
-    psd_floor,
-    psd_floor_valid,
-    psd_fcode,
-    ddc_adc_count,
+    floor_ready,
     reg_reset,
     reg_pending,
     reg_retune,
@@ -32,14 +28,10 @@ module tkd_sch_lane_ctl (
     claim_grant,
     claim_centre,
     claim_width,
-    claim_power,
     claimed,
     claimed_centre,
     ddc_commit,
     ddc_enable,
-    ddc_nco,
-    ddc_dcode,
-    ddc_gain,
     cmd_req,
     cmd_op,
     cmd_index,
@@ -65,9 +57,15 @@ module tkd_sch_lane_ctl (
     cyc_req,
     cyc_grant,
     cyc_cancel,
-    cyc_result_valid,
-    cyc_result,
-    cyc_confirm_level,
+    cyc_mine,
+    cyc_status,
+    cyc_certain,
+    rate_agrees,
+    second_rate,
+    second_offset,
+    second_bank,
+    second_hint,
+    result_take,
     job_busy,
     recip_req,
     recip_ack,
@@ -92,19 +90,14 @@ module tkd_sch_lane_ctl (
     anchor_written,
     restart_near,
     restart_late,
-    tune_dcode,
     state,
     epoch_cur,
     epoch_dem,
     ddc_epoch,
-    dcode,
     clen,
     weight,
     ncode,
     bandwidth,
-    gain,
-    floor_level,
-    fcode,
     rate,
     offset,
     bank,
@@ -115,10 +108,22 @@ module tkd_sch_lane_ctl (
     capture_start,
     anchor,
     anchor_word,
-    time_zero,
     bnd_out,
     go,
     tune_now,
+    tune_claim,
+    tune_take,
+    act_auto,
+    act_gain,
+    tune_centre,
+    ring_step,
+    ring_known,
+    ring_idle,
+    ring_exhausted,
+    ring_answer,
+    ring_drop,
+    act_base,
+    act_quota,
     fail_record,
     reset_end,
     run_code,
@@ -175,15 +180,11 @@ module tkd_sch_lane_ctl (
 
   input wire clk;
   input wire rst_n;
-  input wire [TKD_LANE_W-1:0] lane_id;
   input wire [SCH_CYC_BUDGET_W-1:0] cfg_cyc_budget;
   input wire [SCH_CUM_BUDGET_W-1:0] cfg_cum_budget;
   input wire [SCH_SPACING_W-1:0] cfg_spacing;
   input wire [SCH_SETTLE_W-1:0] cfg_settle;
-  input wire [SCH_FLOOR_W-1:0] psd_floor;
-  input wire psd_floor_valid;
-  input wire [SCH_FCODE_W-1:0] psd_fcode;
-  input wire [TKD_TS_W-1:0] ddc_adc_count;
+  input wire floor_ready;
   input wire reg_reset;
   input wire reg_pending;
   input wire reg_retune;
@@ -206,14 +207,10 @@ module tkd_sch_lane_ctl (
   input wire claim_grant;
   input wire [SCH_DET_CENTRE_W-1:0] claim_centre;
   input wire [SCH_DET_WIDTH_W-1:0] claim_width;
-  input wire [SCH_DET_POWER_W-1:0] claim_power;
   output wire claimed;
   output reg [SCH_DET_CENTRE_W-1:0] claimed_centre;
   output reg ddc_commit;
   output reg ddc_enable;
-  output reg [TKD_NCO_W-1:0] ddc_nco;
-  output reg [TKD_DCODE_W-1:0] ddc_dcode;
-  output reg [SCH_DDC_GAIN_W-1:0] ddc_gain;
   output reg cmd_req;
   output reg [TKD_CAP_OP_W-1:0] cmd_op;
   output reg [S-1:0] cmd_index;
@@ -239,9 +236,15 @@ module tkd_sch_lane_ctl (
   output reg cyc_req;
   input wire cyc_grant;
   output reg cyc_cancel;
-  input wire cyc_result_valid;
-  input wire [TKD_CYR_W-1:0] cyc_result;
-  input wire [SCH_CONFIRM_W-1:0] cyc_confirm_level;
+  input wire cyc_mine;
+  input wire [TKD_CYR_STATUS_W-1:0] cyc_status;
+  input wire cyc_certain;
+  input wire rate_agrees;
+  input wire [SCH_RATE_W-1:0] second_rate;
+  input wire [SCH_OFFSET_W-1:0] second_offset;
+  input wire [TKD_BANK_W-1:0] second_bank;
+  input wire [TKD_HINT_W-1:0] second_hint;
+  output wire result_take;
   input wire job_busy;
   output reg recip_req;
   input wire recip_ack;
@@ -266,19 +269,14 @@ module tkd_sch_lane_ctl (
   input wire anchor_written;
   input wire restart_near;
   input wire restart_late;
-  input wire [TKD_DCODE_W-1:0] tune_dcode;
   output reg [SCH_STATE_W-1:0] state;
   output reg [TKD_EPOCH_W-1:0] epoch_cur;
   output reg [TKD_EPOCH_W-1:0] epoch_dem;
   output reg [TKD_EPOCH_W-1:0] ddc_epoch;
-  output reg [TKD_DCODE_W-1:0] dcode;
   output reg [TKD_CLEN_W-1:0] clen;
   output reg [SCH_WEIGHT_W-1:0] weight;
   output reg [SCH_NCODE_W-1:0] ncode;
   output reg [SCH_BW_W-1:0] bandwidth;
-  output reg [SCH_GAIN_W-1:0] gain;
-  output reg [SCH_FLOOR_W-1:0] floor_level;
-  output reg [SCH_FCODE_W-1:0] fcode;
   output reg [SCH_RATE_W-1:0] rate;
   output reg [SCH_OFFSET_W-1:0] offset;
   output reg [TKD_BANK_W-1:0] bank;
@@ -289,10 +287,22 @@ module tkd_sch_lane_ctl (
   output reg [S-1:0] capture_start;
   output reg [S-1:0] anchor;
   output reg [S-1:0] anchor_word;
-  output reg [TKD_TS_W-1:0] time_zero;
   input wire bnd_out;
   output wire go;
   output wire tune_now;
+  output wire tune_claim;
+  output wire tune_take;
+  output reg act_auto;
+  output reg [SCH_GAIN_W-1:0] act_gain;
+  output reg [SCH_CENTRE_W-1:0] tune_centre;
+  output wire ring_step;
+  input wire ring_known;
+  input wire ring_idle;
+  input wire ring_exhausted;
+  output wire ring_answer;
+  output wire ring_drop;
+  output reg [SCH_BASE_W-1:0] act_base;
+  output reg [SCH_QUOTA_W-1:0] act_quota;
   output wire fail_record;
   output wire reset_end;
   input wire [SCH_STATE_W-1:0] run_code;
@@ -311,68 +321,16 @@ module tkd_sch_lane_ctl (
   input wire run_fails_clear;
 
   // bank in force
-  reg act_auto;
   reg [SCH_CENTRE_W-1:0] act_centre;
-  reg [SCH_BASE_W-1:0] act_base;
-  reg [SCH_QUOTA_W-1:0] act_quota;
   reg [TKD_CLEN_W-1:0] act_clen;
-  reg [SCH_GAIN_W-1:0] act_gain;
-
-  // ring known to tkd_cap
-  reg ring_valid;
-  reg ring_sent;
-  reg [SCH_BASE_W-1:0] ring_base;
-  reg [SCH_QUOTA_W-1:0] ring_quota;
 
   // step and sequence state
   reg [STEP_W-1:0] step;
   reg [1:0] cmd_step;
   reg [1:0] after_stop;
-  reg [4:0] retry_wait;
-  reg [SCH_RING_TRIES_W-1:0] ring_refusals;
   reg reset_seen;
   reg drained;
   reg tuned_fresh;
-  reg time_zero_due;
-  reg [SCH_CENTRE_W-1:0] tune_centre;
-
-  // auto lane gain, GAIN shifted by the nearest octave from the claimed band power
-  localparam GAIN_WIDE_W = SCH_GAIN_W + 15;
-  reg [SCH_AUTO_SHIFT_W-1:0] auto_shift;
-  wire [SCH_DET_POWER_W+1:0] auto_octaves;
-  wire auto_down;
-  wire [SCH_AUTO_SHIFT_W-1:0] auto_magnitude;
-  wire [GAIN_WIDE_W-1:0] gain_up;
-  wire [SCH_GAIN_W-1:0] gain_down;
-  wire [SCH_GAIN_W-1:0] tune_gain;
-
-  assign auto_octaves = {1'b0, SCH_AUTO_LEVEL} + 14'd64 - {2'b00, claim_power};
-  assign auto_down = auto_shift[SCH_AUTO_SHIFT_W-1];
-  assign auto_magnitude = auto_down ? -auto_shift : auto_shift;
-  assign gain_up = {{(GAIN_WIDE_W - SCH_GAIN_W) {1'b0}}, act_gain} << auto_magnitude;
-  assign gain_down = act_gain >> auto_magnitude;
-  assign tune_gain = !act_auto ? act_gain
-                   : auto_down ? gain_down
-                   : (|gain_up[GAIN_WIDE_W-1:SCH_GAIN_W]) ? {SCH_GAIN_W{1'b1}} : gain_up[SCH_GAIN_W-1:0];
-
-  // rate candidate of the first capture and the result of the confirming one
-  reg [SCH_RATE_W-1:0] confirm_low;
-  reg [SCH_RATE_W:0] confirm_high;
-  reg [SCH_RATE_W-1:0] second_rate;
-  reg [SCH_OFFSET_W-1:0] second_offset;
-  reg [TKD_BANK_W-1:0] second_bank;
-  reg [TKD_HINT_W-1:0] second_hint;
-  wire rate_agrees;
-  wire [SCH_RATE_W-1:0] cyc_rate;
-  wire [SCH_RATE_W-1:0] cyc_rate_margin;
-  wire [TKD_CYR_QUAL_W-1:0] cyc_quality;
-  wire cyc_certain;
-
-  assign cyc_rate = cyc_result[TKD_CYR_RATE_LSB+:TKD_CYR_RATE_W];
-  assign cyc_rate_margin = cyc_rate >> SCH_CONFIRM_SHIFT;
-  assign cyc_quality = cyc_result[TKD_CYR_QUAL_LSB+:TKD_CYR_QUAL_W];
-  assign cyc_certain = !cyc_quality[TKD_CYR_QUAL_W-1] && ({1'b0, cyc_quality} >= cyc_confirm_level);
-  assign rate_agrees = (second_rate >= confirm_low) && ({1'b0, second_rate} <= confirm_high);
 
   // lane pulses of the epoch shown by tkd_cap
   wire cap_current;
@@ -383,14 +341,6 @@ module tkd_sch_lane_ctl (
   assign pulse_boundary = cap_boundary && cap_current;
   assign pulse_overflow = cap_overflow && cap_current;
   assign pulse_drained = cap_drained && cap_current;
-
-  // cyclic results of this lane and epoch
-  wire cyc_mine;
-  wire [TKD_CYR_STATUS_W-1:0] cyc_status;
-
-  assign cyc_mine = cyc_result_valid && (cyc_result[TKD_CYR_LANE_LSB+:TKD_LANE_W] == lane_id)
-                    && (cyc_result[TKD_CYR_EPOCH_LSB+:TKD_EPOCH_W] == epoch_cur);
-  assign cyc_status = cyc_result[TKD_CYR_STATUS_LSB+:TKD_CYR_STATUS_W];
 
   // the take shows in tkd_reg a cycle later, so a bank is never taken twice
   assign pending_seen = reg_pending && !take;
@@ -406,6 +356,17 @@ module tkd_sch_lane_ctl (
   assign tune_now = !reset_start && (step == ST_TUNING);
   assign fail_record = !reset_start && (step == ST_FAIL) && !idx_confirm && (drained || pulse_drained);
   assign reset_end = !reset_start && (step == ST_RESET) && (cmd_step != CS_SEND) && dma_idle && !job_busy;
+
+  // steps that the tuning, confirmation and ring registers follow
+  assign tune_claim = !reset_start && (step == ST_TUNE) && !pending_seen && claim_grant;
+  assign tune_take = tune_now && (act_auto || floor_ready);
+  assign result_take = !reset_start && (step == ST_ANALYSE) && !(pending_seen && reg_retune) && !pulse_overflow
+                       && cyc_mine && (cyc_status == TKD_CYS_OK) && !anchor_written;
+  assign ring_step = step == ST_RING;
+  assign ring_answer = !reset_start && (step == ST_RING) && !ring_known && (cmd_step != CS_IDLE)
+                       && (cmd_step != CS_SEND) && ans_valid;
+  assign ring_drop = reset_start || ((step == ST_STREAM) && run_ring_drop)
+                     || ((step == ST_OFF_RESET) && (cmd_step == CS_SEND) && cmd_ack);
 
   // command to tkd_cap
   task send_cmd;
@@ -489,9 +450,6 @@ module tkd_sch_lane_ctl (
       claimed_centre <= {SCH_DET_CENTRE_W{1'b0}};
       ddc_commit <= 1'b0;
       ddc_enable <= 1'b0;
-      ddc_nco <= {TKD_NCO_W{1'b0}};
-      ddc_dcode <= {TKD_DCODE_W{1'b0}};
-      ddc_gain <= {SCH_DDC_GAIN_W{1'b0}};
       cmd_req <= 1'b0;
       cmd_op <= TKD_CAP_OP_RESTART;
       cmd_index <= {S{1'b0}};
@@ -518,14 +476,10 @@ module tkd_sch_lane_ctl (
       epoch_cur <= {TKD_EPOCH_W{1'b0}};
       epoch_dem <= {TKD_EPOCH_W{1'b0}};
       ddc_epoch <= {TKD_EPOCH_W{1'b0}};
-      dcode <= {TKD_DCODE_W{1'b0}};
       clen <= {TKD_CLEN_W{1'b0}};
       weight <= {SCH_WEIGHT_W{1'b0}};
       ncode <= {SCH_NCODE_W{1'b0}};
       bandwidth <= {SCH_BW_W{1'b0}};
-      gain <= {SCH_GAIN_W{1'b0}};
-      floor_level <= {SCH_FLOOR_W{1'b0}};
-      fcode <= {SCH_FCODE_W{1'b0}};
       rate <= {SCH_RATE_W{1'b0}};
       offset <= {SCH_OFFSET_W{1'b0}};
       bank <= {TKD_BANK_W{1'b0}};
@@ -539,27 +493,12 @@ module tkd_sch_lane_ctl (
       act_quota <= {SCH_QUOTA_W{1'b0}};
       act_clen <= {TKD_CLEN_W{1'b0}};
       act_gain <= {SCH_GAIN_W{1'b0}};
-      auto_shift <= {SCH_AUTO_SHIFT_W{1'b0}};
-      ring_valid <= 1'b0;
-      ring_sent <= 1'b0;
-      ring_base <= {SCH_BASE_W{1'b0}};
-      ring_quota <= {SCH_QUOTA_W{1'b0}};
-      retry_wait <= 5'd0;
-      ring_refusals <= {SCH_RING_TRIES_W{1'b0}};
       drained <= 1'b0;
       tuned_fresh <= 1'b0;
       capture_start <= {S{1'b0}};
       anchor <= {S{1'b0}};
       anchor_word <= {S{1'b0}};
-      time_zero <= {TKD_TS_W{1'b0}};
-      time_zero_due <= 1'b0;
       tune_centre <= {SCH_CENTRE_W{1'b0}};
-      confirm_low <= {SCH_RATE_W{1'b0}};
-      confirm_high <= {SCH_RATE_W + 1{1'b0}};
-      second_rate <= {SCH_RATE_W{1'b0}};
-      second_offset <= {SCH_OFFSET_W{1'b0}};
-      second_bank <= {TKD_BANK_W{1'b0}};
-      second_hint <= {TKD_HINT_W{1'b0}};
     end else begin
       take <= 1'b0;
       reset_done <= 1'b0;
@@ -578,18 +517,8 @@ module tkd_sch_lane_ctl (
       if (cyc_grant) begin
         cyc_req <= 1'b0;
       end
-      time_zero_due <= ddc_commit && ddc_enable;
-      if (time_zero_due) begin
-        time_zero <= ddc_adc_count;
-      end
-      if (retry_wait != 5'd0) begin
-        retry_wait <= retry_wait - 1'b1;
-      end
       if (pulse_drained) begin
         drained <= 1'b1;
-      end
-      if (step != ST_RING) begin
-        ring_refusals <= {SCH_RING_TRIES_W{1'b0}};
       end
 
       // a commit pending at a boundary lock is taken, except a retune while the lane drains, which BACKOFF
@@ -613,7 +542,6 @@ module tkd_sch_lane_ctl (
         ddc_enable <= 1'b0;
         idx_fails <= {SCH_FAIL_W{1'b0}};
         idx_confirm <= 1'b0;
-        ring_valid <= 1'b0;
         cmd_req <= 1'b1;
         cmd_op <= TKD_CAP_OP_RESET;
         cmd_epoch <= epoch_cur + 1'b1;
@@ -645,13 +573,12 @@ module tkd_sch_lane_ctl (
               claimed_centre <= claim_centre;
               tune_centre <= {claim_centre, 20'd0};
               bandwidth <= claim_width;
-              auto_shift <= auto_octaves[SCH_AUTO_SHIFT_W+6:7];
               step <= ST_TUNING;
             end
           end
 
           ST_TUNING: begin
-            if (!act_auto && !psd_floor_valid) begin
+            if (!act_auto && !floor_ready) begin
               // a fixed lane waits for the first floor, so that no decision runs on floor 0
               state <= SCH_TUNE;
               if (pending_seen) begin
@@ -670,17 +597,10 @@ module tkd_sch_lane_ctl (
               ddc_epoch <= epoch_cur + 1'b1;
               ddc_commit <= 1'b1;
               ddc_enable <= 1'b1;
-              ddc_nco <= tune_centre;
-              ddc_dcode <= tune_dcode;
-              ddc_gain <= tune_gain;
-              gain <= tune_gain;
-              dcode <= tune_dcode;
               rate <= {SCH_RATE_W{1'b0}};
               offset <= {SCH_OFFSET_W{1'b0}};
               hint <= {TKD_HINT_W{1'b0}};
               analysis <= SCH_AN_NONE;
-              floor_level <= psd_floor;
-              fcode <= psd_fcode;
               idx_start <= {S{1'b0}};
               idx_fails <= {SCH_FAIL_W{1'b0}};
               idx_confirm <= 1'b0;
@@ -692,12 +612,12 @@ module tkd_sch_lane_ctl (
 
           ST_RING: begin
             state <= SCH_CAPTURE;
-            if (ring_valid && (ring_base == act_base) && (ring_quota == act_quota)) begin
+            if (ring_known) begin
               step <= ST_START;
             end else begin
               case (cmd_step)
                 CS_IDLE: begin
-                  if (retry_wait == 5'd0) begin
+                  if (ring_idle) begin
                     cmd_base <= act_base;
                     cmd_quota <= act_quota;
                     send_cmd(TKD_CAP_OP_RING, {S{1'b0}}, TKD_CAP_KIND_COMMIT);
@@ -710,12 +630,8 @@ module tkd_sch_lane_ctl (
                   if (ans_valid) begin
                     cmd_step <= CS_IDLE;
                     if (ans_accept) begin
-                      ring_sent <= 1'b1;
-                      ring_valid <= 1'b1;
-                      ring_base <= act_base;
-                      ring_quota <= act_quota;
                       step <= ST_START;
-                    end else if (&ring_refusals) begin
+                    end else if (ring_exhausted) begin
                       // a ring that tkd_cap keeps refusing ends the attempt, and BACKOFF takes a new bank
                       epoch_cur <= epoch_cur + 1'b1;
                       epoch_dem <= epoch_cur + 1'b1;
@@ -725,9 +641,6 @@ module tkd_sch_lane_ctl (
                       events[SCH_EV_RETRY] <= 1'b1;
                       events[SCH_EV_EXPIRE] <= 1'b1;
                       step <= ST_BACKOFF;
-                    end else begin
-                      ring_refusals <= ring_refusals + 1'b1;
-                      retry_wait <= 5'd31;
                     end
                   end
                 end
@@ -801,20 +714,9 @@ module tkd_sch_lane_ctl (
                 end else if (!idx_confirm && !cyc_certain) begin
                   // first rate, ended like a failure but kept for the confirming capture
                   analysis <= SCH_AN_CANDIDATE;
-                  confirm_low <= cyc_rate - cyc_rate_margin;
-                  confirm_high <= {1'b0, cyc_rate} + {1'b0, cyc_rate_margin};
                   fail_early(anchor, 1'b1);
                   idx_confirm <= 1'b1;
                 end else begin
-                  // a first rate at or above the confirm level opens the window fully, so it is taken at once
-                  if (!idx_confirm) begin
-                    confirm_low <= {SCH_RATE_W{1'b0}};
-                    confirm_high <= {1'b0, {SCH_RATE_W{1'b1}}};
-                  end
-                  second_rate <= cyc_rate;
-                  second_offset <= cyc_result[TKD_CYR_OFFSET_LSB+:TKD_CYR_OFFSET_W];
-                  second_bank <= cyc_result[TKD_CYR_BANK_LSB+:TKD_CYR_BANK_W];
-                  second_hint <= cyc_result[TKD_CYR_HINT_LSB+:TKD_HINT_W];
                   step <= ST_CONFIRM;
                 end
               end
@@ -877,7 +779,6 @@ module tkd_sch_lane_ctl (
             if (run_epoch_meet) epoch_dem <= epoch_cur;
             if (run_req_clear) alloc_req <= 1'b0;
             if (run_release) alloc_release <= 1'b1;
-            if (run_ring_drop) ring_valid <= 1'b0;
             if (run_cmd_epoch_set) cmd_epoch <= epoch_cur;
             if (run_fail_set) idx_fail_seq <= run_fail_seq;
             if (run_fails_clear) idx_fails <= {SCH_FAIL_W{1'b0}};
@@ -1000,7 +901,6 @@ module tkd_sch_lane_ctl (
                   cmd_step <= CS_IDLE;
                   epoch_cur <= epoch_cur + 1'b1;
                   epoch_dem <= epoch_cur + 1'b1;
-                  ring_valid <= 1'b0;
                   step <= ST_OFF;
                 end
               end
@@ -1022,7 +922,6 @@ module tkd_sch_lane_ctl (
               offset <= {SCH_OFFSET_W{1'b0}};
               hint <= {TKD_HINT_W{1'b0}};
               analysis <= SCH_AN_NONE;
-              dcode <= {TKD_DCODE_W{1'b0}};
             end
           end
 
@@ -1034,8 +933,6 @@ module tkd_sch_lane_ctl (
     end
   end
 
-  // the octave count needs only bits 12:7 for band powers of 0 to 4095
-  wire ctl_unused = ^{ring_sent, alloc_granted, cyc_result[TKD_CYR_SRC_LSB], auto_octaves[SCH_DET_POWER_W+1],
-                      auto_octaves[6:0]};
+  wire ctl_unused = alloc_granted;
 
 endmodule

@@ -203,10 +203,10 @@ module tkd_sch_lane_run (
   output reg [S-1:0] burst_trigger;
   output reg burst_open;
   output reg [S-1:0] reclass_guard;
-  output reg [S-1:0] ovf_top;
-  output reg ovf_bnd_valid;
-  output reg [S-1:0] ovf_bnd_index;
-  output reg close_req;
+  output wire [S-1:0] ovf_top;
+  output wire ovf_bnd_valid;
+  output wire [S-1:0] ovf_bnd_index;
+  output wire close_req;
   input wire close_grant;
 
   reg [3:0] step;
@@ -233,18 +233,17 @@ module tkd_sch_lane_run (
   reg reclass_wait;
   reg resume_due;
   reg [9:0] pause_count;
-  reg ovf_open;
-  reg ovf_check;
-  reg ovf_recorded;
-  reg ovf_acq;
-  reg ovf_held;
-  reg ovf_second;
-  reg [S-1:0] ovf_held_first;
-  reg [S-1:0] ovf_held_count;
-  reg ovf_held_acq;
-  reg [SCH_DRAIN_LIMIT_W-1:0] drain_count;
-  reg close_token;
-  reg [SCH_CLOSE_WAIT_W-1:0] close_count;
+  wire ovf_open;
+  wire ovf_busy;
+  wire ovf_first_move;
+  wire ovf_rec;
+  wire [S-1:0] ovf_rec_first;
+  wire [S-1:0] ovf_rec_count;
+  wire ovf_rec_token;
+  wire ovf_rec_acq;
+  wire ovf_rec_error;
+  wire drain_expired;
+  wire expire_ready;
 
   // decision results of this lane and demodulator epoch
   wire cum_mine;
@@ -268,7 +267,6 @@ module tkd_sch_lane_run (
   // ahead of the writer when a stop comes
   wire [S-1:0] to_block_end = block_end - cap_wr_seq;
   wire block_end_due = to_block_end[S-1] || (to_block_end <= SCH_BURST_LEAD);
-  wire drain_expired = &drain_count;
   wire in_case = !reset_start;
 
   wire anchor_fail = in_case && (step == RS_ANCHOR) && pulse_overflow;
@@ -292,7 +290,17 @@ module tkd_sch_lane_run (
   wire expire_reset = in_case && (step == RS_EXPIRE) && (cmd_step != CS_IDLE) && cmd_ack;
   wire halt_send = in_case && (step == RS_HALT) && (cmd_step == CS_IDLE) && !drain_expired && (owed == 3'd0)
                    && !llr_record_seen;
-  wire expire_ready = !close_req && (close_token || close_count[SCH_CLOSE_WAIT_W-1]);
+  wire drain_expire = in_case && (step == RS_DRAIN) && !ovf_busy && drain_expired;
+  wire halt_expire = in_case && (step == RS_HALT) && (cmd_step == CS_IDLE) && drain_expired;
+
+  // steps that the overflow end and the bounded waits follow
+  wire ovf_start = acq_overflow || reclass_overflow || run_overflow;
+  wire ovf_start_acq = acq_overflow && acq_burst;
+  wire in_drain = in_case && (step == RS_DRAIN);
+  wire waiting = (step == RS_DRAIN) || (step == RS_HALT);
+  wire expire_begin = drain_expire || halt_expire;
+  wire expire_step = in_case && (step == RS_EXPIRE);
+  wire owed_any = owed != 3'd0;
   wire expire_send = in_case && (step == RS_EXPIRE) && (cmd_step == CS_IDLE) && expire_ready;
 
   assign active = step != RS_IDLE;
@@ -395,13 +403,9 @@ module tkd_sch_lane_run (
     end
   endtask
 
-  // an expired wait closes the burst in tkd_llr when a record token is owed, so that tkd_dma can join the
-  // fields it holds, and waits a while for that token before tkd_cap is reset
+  // an expired wait goes on in RS_EXPIRE, with the close token of tkd_sch_lane_wait
   task expire_start;
     begin
-      close_req <= owed != 3'd0;
-      close_token <= owed == 3'd0;
-      close_count <= {SCH_CLOSE_WAIT_W{1'b0}};
       step <= RS_EXPIRE;
       cmd_step <= CS_IDLE;
     end
@@ -421,25 +425,6 @@ module tkd_sch_lane_run (
       tree_held <= 1'b0;
       step <= RS_DRAIN;
       cmd_step <= CS_IDLE;
-    end
-  endtask
-
-  // tkd_cap ends the burst at the pending boundary or at wr_top, the first
-  // sample of the overflowing word, which is the word below wr_seq of the
-  // overflowing write
-  task start_overflow;
-    input acq;
-    begin
-      ovf_open <= 1'b1;
-      ovf_check <= 1'b1;
-      ovf_recorded <= 1'b0;
-      ovf_held <= 1'b0;
-      ovf_second <= 1'b0;
-      ovf_acq <= acq;
-      ovf_bnd_valid <= bnd_out;
-      ovf_bnd_index <= bnd_out_index;
-      ovf_top <= wr_top;
-      start_drain(AFTER_FAIL);
     end
   endtask
 
@@ -500,22 +485,6 @@ module tkd_sch_lane_run (
       resume_due <= 1'b0;
       pause_count <= 10'd0;
       reclass_guard <= {S{1'b0}};
-      ovf_open <= 1'b0;
-      ovf_check <= 1'b0;
-      ovf_recorded <= 1'b0;
-      ovf_acq <= 1'b0;
-      ovf_held <= 1'b0;
-      ovf_second <= 1'b0;
-      ovf_held_first <= {S{1'b0}};
-      ovf_held_count <= {S{1'b0}};
-      ovf_held_acq <= 1'b0;
-      ovf_bnd_valid <= 1'b0;
-      ovf_bnd_index <= {S{1'b0}};
-      ovf_top <= {S{1'b0}};
-      drain_count <= {SCH_DRAIN_LIMIT_W{1'b0}};
-      close_req <= 1'b0;
-      close_token <= 1'b0;
-      close_count <= {SCH_CLOSE_WAIT_W{1'b0}};
     end else begin
       events <= {SCH_EVENT_W{1'b0}};
       cum_cancel <= 1'b0;
@@ -527,9 +496,6 @@ module tkd_sch_lane_run (
       if (rec_req && rec_ack) begin
         rec_req <= 1'b0;
       end
-      if (close_grant) begin
-        close_req <= 1'b0;
-      end
       if (cum_grant) begin
         cum_req <= 1'b0;
       end
@@ -538,11 +504,6 @@ module tkd_sch_lane_run (
       end
       if (dma_error && demod_on) begin
         error_due <= 1'b1;
-      end
-      if ((step == RS_DRAIN) || (step == RS_HALT)) begin
-        if (!drain_expired) drain_count <= drain_count + 1'b1;
-      end else begin
-        drain_count <= {SCH_DRAIN_LIMIT_W{1'b0}};
       end
 
       // record tokens of the demodulator epoch leaving tkd_llr
@@ -605,8 +566,6 @@ module tkd_sch_lane_run (
         error_due <= 1'b0;
         stop_seen <= 1'b0;
         stop_late <= 1'b0;
-        close_req <= 1'b0;
-        ovf_open <= 1'b0;
       end else begin
         case (step)
           RS_IDLE: begin
@@ -682,7 +641,7 @@ module tkd_sch_lane_run (
               else stop_late <= 1'b1;
             end
             if (pulse_overflow) begin
-              start_overflow(acq_burst);
+              start_drain(AFTER_FAIL);
             end else if (run_end_lock) begin
               build_record(burst_first, bnd_out_index - burst_first, 1'b1, acq_burst, 1'b0, error_due);
               retune_due <= 1'b0;
@@ -721,7 +680,7 @@ module tkd_sch_lane_run (
               end
             end
             if (pulse_overflow) begin
-              start_overflow(1'b0);
+              start_drain(AFTER_FAIL);
             end else if (run_end_lock) begin
               build_record(burst_first, bnd_out_index - burst_first, 1'b1, 1'b0, 1'b0, error_due);
               retune_due <= 1'b0;
@@ -801,7 +760,7 @@ module tkd_sch_lane_run (
               build_record(burst_first, {S{1'b0}}, 1'b0, 1'b0, 1'b0, 1'b1);
               start_drain(AFTER_FAIL);
             end else if (run_overflow) begin
-              start_overflow(1'b0);
+              start_drain(AFTER_FAIL);
             end else if (run_end_lock) begin
               build_record(burst_first, bnd_out_index - burst_first, 1'b1, 1'b0, 1'b0, error_due);
               retune_due <= 1'b0;
@@ -841,45 +800,15 @@ module tkd_sch_lane_run (
           end
 
           RS_DRAIN: begin
-            if (ovf_check) begin
-              ovf_check <= 1'b0;
-              if (ovf_beyond[S-1]) ovf_bnd_valid <= 1'b0;
+            if (ovf_rec) begin
+              build_record(ovf_rec_first, ovf_rec_count, ovf_rec_token, ovf_rec_acq, 1'b0, ovf_rec_error);
             end
-            if (ovf_open && pulse_boundary && ovf_held) begin
-              // a second lock, so the first was a commit boundary that tkd_cap had read, and its burst ended
-              // normally; the burst from it to wr_top follows
-              build_record(ovf_held_first, ovf_held_count, 1'b1, ovf_held_acq, 1'b0, 1'b0);
-              ovf_held <= 1'b0;
-              ovf_second <= 1'b1;
-            end else if (ovf_open && pulse_boundary && ovf_bnd_valid) begin
-              // the pending boundary is the end unless a second lock follows, decided at the drain
-              ovf_held <= 1'b1;
-              ovf_held_first <= burst_first;
-              ovf_held_count <= ovf_end - burst_first;
-              ovf_held_acq <= ovf_acq;
+            if (ovf_first_move) begin
               burst_first <= ovf_end;
-              ovf_acq <= 1'b0;
-              ovf_recorded <= 1'b1;
-              ovf_bnd_valid <= 1'b0;
-            end else if (ovf_open && pulse_boundary) begin
-              build_record(burst_first, ovf_end - burst_first, 1'b1, ovf_acq, 1'b0, 1'b1);
-              burst_first <= ovf_end;
-              ovf_acq <= 1'b0;
-              ovf_recorded <= 1'b1;
-              ovf_open <= 1'b0;
-            end else if (ovf_open && ovf_second) begin
-              if (!rec_req) begin
-                build_record(burst_first, ovf_top - burst_first, 1'b1, ovf_acq, 1'b0, 1'b1);
-                ovf_second <= 1'b0;
-                ovf_open <= 1'b0;
-              end
-            end else if (ovf_open && drained) begin
-              if (ovf_held) build_record(ovf_held_first, ovf_held_count, 1'b1, ovf_held_acq, 1'b0, 1'b1);
-              else if (!ovf_recorded) build_record(burst_first, {S{1'b0}}, 1'b0, ovf_acq, 1'b0, 1'b1);
-              ovf_held <= 1'b0;
-              ovf_open <= 1'b0;
+            end
+            if (ovf_busy) begin
+              // the overflow end is still open
             end else if (drain_expired) begin
-              ovf_open <= 1'b0;
               expire_start;
             end else if (drain_exit) begin
               burst <= {TKD_BURST_W{1'b0}};
@@ -912,8 +841,6 @@ module tkd_sch_lane_run (
 
           RS_EXPIRE: begin
             // no token or drain in time, tkd_cap is reset and the lane goes on as after the drain
-            if (llr_record_seen) close_token <= 1'b1;
-            if (!close_req && !close_count[SCH_CLOSE_WAIT_W-1]) close_count <= close_count + 1'b1;
             case (cmd_step)
               CS_IDLE: if (expire_ready) send_cmd(TKD_CAP_OP_RESET, capture_start, TKD_CAP_KIND_END);
               default: begin
@@ -938,6 +865,54 @@ module tkd_sch_lane_run (
       end
     end
   end
+
+  // overflow end and its held record
+  tkd_sch_lane_ovf u_ovf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reset_start(reset_start),
+      .ovf_start(ovf_start),
+      .ovf_start_acq(ovf_start_acq),
+      .in_drain(in_drain),
+      .drain_expired(drain_expired),
+      .bnd_out(bnd_out),
+      .bnd_out_index(bnd_out_index),
+      .wr_top(wr_top),
+      .ovf_beyond(ovf_beyond),
+      .ovf_end(ovf_end),
+      .pulse_boundary(pulse_boundary),
+      .drained(drained),
+      .rec_req(rec_req),
+      .burst_first(burst_first),
+      .ovf_open(ovf_open),
+      .ovf_busy(ovf_busy),
+      .ovf_top(ovf_top),
+      .ovf_bnd_valid(ovf_bnd_valid),
+      .ovf_bnd_index(ovf_bnd_index),
+      .ovf_first_move(ovf_first_move),
+      .ovf_rec(ovf_rec),
+      .ovf_rec_first(ovf_rec_first),
+      .ovf_rec_count(ovf_rec_count),
+      .ovf_rec_token(ovf_rec_token),
+      .ovf_rec_acq(ovf_rec_acq),
+      .ovf_rec_error(ovf_rec_error)
+  );
+
+  // bounded waits and the close token of an expired drain
+  tkd_sch_lane_wait u_wait (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reset_start(reset_start),
+      .waiting(waiting),
+      .expire_begin(expire_begin),
+      .expire_step(expire_step),
+      .owed_any(owed_any),
+      .llr_record_seen(llr_record_seen),
+      .close_grant(close_grant),
+      .drain_expired(drain_expired),
+      .close_req(close_req),
+      .expire_ready(expire_ready)
+  );
 
   wire run_unused = ^{block_start[0], cum_result[TKD_CMR_LEAF_LSB+:TKD_CMR_LEAF_W]};
 
