@@ -10,6 +10,8 @@ sch/tkd_sch_lane_ring.v
 sch/tkd_sch_lane_ctl.v
 sch/tkd_sch_lane_ovf.v
 sch/tkd_sch_lane_wait.v
+sch/tkd_sch_lane_record.v
+sch/tkd_sch_lane_stop.v
 sch/tkd_sch_lane_run.v
 sch/tkd_sch_claim.v
 sch/tkd_sch_rec.v

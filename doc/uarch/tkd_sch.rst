@@ -864,8 +864,10 @@ Per-lane buses are packed with lane 0 in the least significant field.
 Timing and structure
 --------------------
 
-The per-lane state machines (``tkd_sch_lane``) are eight instances, each
-built from three modules:
+The per-lane state machines (``tkd_sch_lane``) are eight instances. The
+two step machines, ``tkd_sch_lane_ctl`` and ``tkd_sch_lane_run``, hand the
+lane to each other at the grant and at the end of the drain, and each
+drives a few register groups that are kept in modules of their own:
 
 .. list-table::
    :header-rows: 1
@@ -875,14 +877,31 @@ built from three modules:
      - Contents
    * - ``tkd_sch_lane_ctl``
      - the steps from OFF to the grant and after the stream (TUNE, CAPTURE,
-       ANALYSE, ADMIT, BACKOFF, OFF and RESET), the rate candidate and its
-       confirmation, the bank in force, the tuning and rate settings, the
-       epochs, the failure count and the index operands
+       ANALYSE, ADMIT, BACKOFF, OFF and RESET), the bank in force, the rate
+       settings, the epochs, the failure count and the index operands
+   * - ``tkd_sch_lane_tune``
+     - the lane gain of an auto lane, the tkd_ddc tuning word, decimation
+       and gain, the floor and FCODE latched at the tuning, and T0
+   * - ``tkd_sch_lane_confirm``
+     - the cyclic results of the lane, the confirm level compare, the
+       bounds of the first rate and the result of the confirming capture
+   * - ``tkd_sch_lane_ring``
+     - the ring known to tkd_cap and the refused RING count
    * - ``tkd_sch_lane_run``
      - the steps from the grant to the end of the drain (the acquisition
        block, DECIDE, RUN, RECLASS, DRAIN and the bounded waits), the
-       boundaries sent to tkd_cap, the burst records and numbers, the
-       record tokens owed and the overflow end
+       boundaries and blocks sent to tkd_cap, the class in force and the
+       record tokens owed
+   * - ``tkd_sch_lane_stop``
+     - the stop point of a retune or an AXI error, the end index, the
+       boundary in flight and the RESUME delay after a block end
+   * - ``tkd_sch_lane_record``
+     - the record fields of every burst and the burst number
+   * - ``tkd_sch_lane_ovf``
+     - the end of a burst cut by an overflow and its held record
+   * - ``tkd_sch_lane_wait``
+     - the DRAIN bound, the close token of an expired wait and the wait for
+       its record token
    * - ``tkd_sch_lane_calc``
      - the decimation code of the bandwidth, 1/W from M and E, the readiness
        of the shared index results, the placement compares of
@@ -933,7 +952,7 @@ Bound checker
 
 ``dv/checkers/tkd_sch_chk.sv`` binds ``tkd_sch_chk`` to ``tkd_sch``,
 ``tkd_sch_alloc_chk`` to ``tkd_sch_alloc`` and ``tkd_sch_rate_chk`` to every
-``tkd_sch_lane_ctl``. Every property is a concurrent
+``tkd_sch_lane``. Every property is a concurrent
 assertion with the reset as disable condition. The phase of each lane is
 rebuilt from the commands and the lane pulses of tkd_cap.
 

@@ -187,8 +187,8 @@ module tkd_sch_lane_run (
   output reg [TKD_CAP_OP_W-1:0] cmd_op;
   output reg [S-1:0] cmd_index;
   output reg [TKD_CAP_KIND_W-1:0] cmd_kind;
-  output reg rec_req;
-  output reg [TKD_DR_W-1:0] rec_fields;
+  output wire rec_req;
+  output wire [TKD_DR_W-1:0] rec_fields;
   output reg cum_req;
   output reg cum_cancel;
   output reg [SCH_EVENT_W-1:0] events;
@@ -198,7 +198,7 @@ module tkd_sch_lane_run (
   output reg [SCH_SNR_W-1:0] snr;
   output reg tree_bank;
   output reg tree_held;
-  output reg bnd_out;
+  output wire bnd_out;
   output reg [S-1:0] bnd_after;
   output reg [S-1:0] burst_trigger;
   output reg burst_open;
@@ -214,11 +214,6 @@ module tkd_sch_lane_run (
   reg [1:0] after_stop;
   reg demod_on;
   reg drained;
-  reg retune_due;
-  reg error_due;
-  reg stop_seen;
-  reg stop_late;
-  reg [S-1:0] stop_index;
   reg [TKD_CAP_KIND_W-1:0] bnd_out_kind;
   reg [S-1:0] bnd_out_index;
   reg [2:0] owed;
@@ -228,11 +223,9 @@ module tkd_sch_lane_run (
   reg [S-1:0] block_end;
   reg [S-1:0] burst_first;
   reg [S-1:0] burst_limit;
-  reg [TKD_BURST_W-1:0] burst;
   reg block_placed;
   reg reclass_wait;
   reg resume_due;
-  reg [9:0] pause_count;
   wire ovf_open;
   wire ovf_busy;
   wire ovf_first_move;
@@ -255,13 +248,10 @@ module tkd_sch_lane_run (
 
   // events that the attempt control acts on in the same cycle
   wire retune_now = pending_seen && reg_retune;
-  wire stop_due = retune_due || error_due || retune_now;
-
-  // the end boundary of a stop goes after the sample the writer was at when the stop was seen, unless a
-  // boundary at or beyond it locked first or tkd_cap refused it, then after the writer's sample at the send
-  wire [S-1:0] stop_ahead = stop_index - bnd_out_index;
-  wire stop_passed = stop_ahead[S-1] || (stop_ahead == {S{1'b0}});
-  wire [S-1:0] end_index = (stop_late || !stop_seen) ? cap_wr_seq + 1'b1 : stop_index;
+  wire stop_due;
+  wire error_due;
+  wire [S-1:0] end_index;
+  wire pause_done;
 
   // block end boundaries go out when the writer is near, so that no boundary of the lane is pending far
   // ahead of the writer when a stop comes
@@ -303,6 +293,19 @@ module tkd_sch_lane_run (
   wire owed_any = owed != 3'd0;
   wire expire_send = in_case && (step == RS_EXPIRE) && (cmd_step == CS_IDLE) && expire_ready;
 
+  // steps that close a burst record
+  wire end_lock_acq = run_end_lock && (step == RS_ACQUIRE);
+  wire commit_lock = in_case && ((step == RS_RUN) || ((step == RS_RECLASS) && (bnd_out_kind != TKD_CAP_KIND_PAUSE)))
+                     && !pulse_overflow && !run_end_lock && pulse_boundary && bnd_out;
+  wire cum_abort = cum_status == TKD_CMS_ABORT;
+  wire burst_clear = reset_start || tune_now || fail_record || drain_exit || halt_reset || expire_reset;
+
+  // steps that the stop point and the boundary in flight follow
+  wire attempt_start = in_case && (step == RS_IDLE) && go;
+  wire stop_taken = run_end_lock || decide_stop;
+  wire bnd_answer = in_case && (cmd_step == CS_WAIT) && ans_valid
+                    && ((step == RS_ACQUIRE) || ((step == RS_RECLASS) && block_placed) || (step == RS_RUN));
+
   assign active = step != RS_IDLE;
   assign done = anchor_fail || acq_refused || drain_exit || expire_reset;
   assign take = in_case && pending_seen && ((step == RS_ANCHOR) || decide_stop);
@@ -339,35 +342,6 @@ module tkd_sch_lane_run (
       default: code = SCH_DRAIN;
     endcase
   end
-
-  // record word
-  task build_record;
-    input [S-1:0] first;
-    input [S-1:0] count;
-    input token;
-    input acq;
-    input reject;
-    input error;
-    begin
-      rec_fields <= {TKD_DR_W{1'b0}};
-      rec_fields[TKD_DR_TIME_LSB+:TKD_TS_W] <= time_zero;
-      rec_fields[TKD_DR_FIRST_SEQ_LSB+:S] <= first;
-      rec_fields[TKD_DR_SAMPLES_LSB+:S] <= count;
-      rec_fields[TKD_DR_RATE_LSB+:SCH_RATE_W] <= rate;
-      rec_fields[TKD_DR_OFFSET_LSB+:SCH_OFFSET_W] <= offset;
-      rec_fields[TKD_DR_BURST_LSB+:TKD_BURST_W] <= burst;
-      rec_fields[TKD_DR_CLS_LSB+:TKD_CLS_W] <= cls;
-      rec_fields[TKD_DR_DCODE_LSB+:TKD_DCODE_W] <= dcode;
-      rec_fields[TKD_DR_LANE_LSB+:TKD_LANE_W] <= lane_id;
-      rec_fields[TKD_DR_EPOCH_LSB+:TKD_EPOCH_W] <= epoch_dem;
-      rec_fields[TKD_DR_TOKEN] <= token;
-      rec_fields[TKD_DR_ACQ] <= acq;
-      rec_fields[TKD_DR_REJECT] <= reject;
-      rec_fields[TKD_DR_ERROR] <= error;
-      rec_req <= 1'b1;
-      burst <= burst + 1'b1;
-    end
-  endtask
 
   // command to tkd_cap
   task send_cmd;
@@ -417,8 +391,6 @@ module tkd_sch_lane_run (
     begin
       reclass_wait <= 1'b0;
       resume_due <= 1'b0;
-      stop_seen <= 1'b0;
-      stop_late <= 1'b0;
       after_stop <= next;
       cum_req <= 1'b0;
       cum_cancel <= 1'b1;
@@ -448,8 +420,6 @@ module tkd_sch_lane_run (
       cmd_op <= TKD_CAP_OP_RESTART;
       cmd_index <= {S{1'b0}};
       cmd_kind <= TKD_CAP_KIND_COMMIT;
-      rec_req <= 1'b0;
-      rec_fields <= {TKD_DR_W{1'b0}};
       cum_req <= 1'b0;
       cum_cancel <= 1'b0;
       events <= {SCH_EVENT_W{1'b0}};
@@ -461,12 +431,6 @@ module tkd_sch_lane_run (
       tree_held <= 1'b0;
       demod_on <= 1'b0;
       drained <= 1'b0;
-      retune_due <= 1'b0;
-      error_due <= 1'b0;
-      stop_seen <= 1'b0;
-      stop_late <= 1'b0;
-      stop_index <= {S{1'b0}};
-      bnd_out <= 1'b0;
       bnd_out_kind <= TKD_CAP_KIND_COMMIT;
       bnd_out_index <= {S{1'b0}};
       bnd_after <= {S{1'b0}};
@@ -479,11 +443,9 @@ module tkd_sch_lane_run (
       burst_limit <= {S{1'b0}};
       burst_open <= 1'b0;
       burst_trigger <= {S{1'b0}};
-      burst <= {TKD_BURST_W{1'b0}};
       block_placed <= 1'b0;
       reclass_wait <= 1'b0;
       resume_due <= 1'b0;
-      pause_count <= 10'd0;
       reclass_guard <= {S{1'b0}};
     end else begin
       events <= {SCH_EVENT_W{1'b0}};
@@ -493,17 +455,11 @@ module tkd_sch_lane_run (
       if (cmd_req && cmd_ack) begin
         cmd_req <= 1'b0;
       end
-      if (rec_req && rec_ack) begin
-        rec_req <= 1'b0;
-      end
       if (cum_grant) begin
         cum_req <= 1'b0;
       end
       if (pulse_drained) begin
         drained <= 1'b1;
-      end
-      if (dma_error && demod_on) begin
-        error_due <= 1'b1;
       end
 
       // record tokens of the demodulator epoch leaving tkd_llr
@@ -516,22 +472,6 @@ module tkd_sch_lane_run (
       if (pulse_boundary) begin
         owed <= owed + (llr_record_seen && (owed != 3'd0) ? 3'd0 : 3'd1);
       end
-      if (pulse_boundary && bnd_out && (bnd_out_kind == TKD_CAP_KIND_PAUSE)) begin
-        pause_count <= 10'd0;
-      end else if (!pause_count[9]) begin
-        pause_count <= pause_count + 1'b1;
-      end
-      if (pulse_boundary && bnd_out) begin
-        bnd_out <= 1'b0;
-        if (retune_now) retune_due <= 1'b1;
-        if (stop_seen && stop_passed) stop_late <= 1'b1;
-      end
-
-      // stop point of a retune or an AXI error
-      if (stop_due && !stop_seen && demod_on) begin
-        stop_seen <= 1'b1;
-        stop_index <= cap_wr_seq + 1'b1;
-      end
 
       // settings cleared by the attempt control
       if (tune_now || reset_end || drain_exit || expire_reset) begin
@@ -539,16 +479,6 @@ module tkd_sch_lane_run (
       end
       if (reset_end) begin
         snr <= {SCH_SNR_W{1'b0}};
-      end
-      if (tune_now) begin
-        burst <= {TKD_BURST_W{1'b0}};
-      end
-      if (fail_record) begin
-        // failure before admission, no token and no rate, both views move on
-        build_record(capture_start, {S{1'b0}}, 1'b0, 1'b1, 1'b0, 1'b1);
-        rec_fields[TKD_DR_RATE_LSB+:SCH_RATE_W] <= {SCH_RATE_W{1'b0}};
-        rec_fields[TKD_DR_OFFSET_LSB+:SCH_OFFSET_W] <= {SCH_OFFSET_W{1'b0}};
-        burst <= {TKD_BURST_W{1'b0}};
       end
 
       if (reset_start) begin
@@ -558,24 +488,14 @@ module tkd_sch_lane_run (
         cum_req <= 1'b0;
         cum_cancel <= 1'b1;
         tree_held <= 1'b0;
-        burst <= {TKD_BURST_W{1'b0}};
         owed <= 3'd0;
-        bnd_out <= 1'b0;
         demod_on <= 1'b0;
-        retune_due <= 1'b0;
-        error_due <= 1'b0;
-        stop_seen <= 1'b0;
-        stop_late <= 1'b0;
       end else begin
         case (step)
           RS_IDLE: begin
             if (go) begin
               drained <= 1'b0;
               demod_on <= 1'b0;
-              retune_due <= 1'b0;
-              error_due <= 1'b0;
-              stop_seen <= 1'b0;
-              stop_late <= 1'b0;
               owed <= 3'd0;
               acq_burst <= 1'b1;
               first_lock <= 1'b1;
@@ -634,18 +554,11 @@ module tkd_sch_lane_run (
               cmd_step <= CS_WAIT;
             end
             if ((cmd_step == CS_WAIT) && ans_valid) begin
-              // a refused block end ends the burst like an AXI error
               cmd_step <= CS_IDLE;
-              if (ans_accept) bnd_out <= 1'b1;
-              else if (bnd_out_kind == TKD_CAP_KIND_PAUSE) error_due <= 1'b1;
-              else stop_late <= 1'b1;
             end
             if (pulse_overflow) begin
               start_drain(AFTER_FAIL);
             end else if (run_end_lock) begin
-              build_record(burst_first, bnd_out_index - burst_first, 1'b1, acq_burst, 1'b0, error_due);
-              retune_due <= 1'b0;
-              error_due <= 1'b0;
               start_drain(error_due ? AFTER_FAIL :
                           (retune_now ? (pend_enable ? AFTER_TUNE : AFTER_OFF) : (act_enable ? AFTER_TUNE : AFTER_OFF)));
             end else if (pulse_boundary && bnd_out) begin
@@ -671,27 +584,17 @@ module tkd_sch_lane_run (
                   tree_held <= 1'b0;
                   step <= RS_RUN;
                 end
-              end else if (ans_accept) begin
-                bnd_out <= 1'b1;
-              end else if (bnd_out_kind == TKD_CAP_KIND_PAUSE) begin
-                error_due <= 1'b1;
-              end else begin
-                stop_late <= 1'b1;
               end
             end
             if (pulse_overflow) begin
               start_drain(AFTER_FAIL);
             end else if (run_end_lock) begin
-              build_record(burst_first, bnd_out_index - burst_first, 1'b1, 1'b0, 1'b0, error_due);
-              retune_due <= 1'b0;
-              error_due <= 1'b0;
               start_drain(error_due ? AFTER_FAIL :
                           (retune_now ? (pend_enable ? AFTER_TUNE : AFTER_OFF) : (act_enable ? AFTER_TUNE : AFTER_OFF)));
             end else if (pulse_boundary && bnd_out) begin
               if (bnd_out_kind == TKD_CAP_KIND_PAUSE) begin
                 step <= RS_DECIDE;
               end else begin
-                build_record(burst_first, bnd_out_index - burst_first, 1'b1, 1'b0, 1'b0, 1'b0);
                 open_burst(bnd_out_index);
               end
             end else if ((cmd_step == CS_IDLE) && !cmd_req && block_placed && !bnd_out) begin
@@ -709,18 +612,13 @@ module tkd_sch_lane_run (
               cum_req <= 1'b1;
             end
             if (decide_overflow) begin
-              build_record(burst_first, block_end - burst_first, 1'b1, acq_burst, 1'b0, 1'b1);
               start_drain(AFTER_FAIL);
             end else if (decide_stop) begin
-              build_record(burst_first, block_end - burst_first, 1'b1, acq_burst, 1'b0, error_due);
-              retune_due <= 1'b0;
-              error_due <= 1'b0;
               start_drain(error_due ? AFTER_FAIL :
                           (retune_now ? (pend_enable ? AFTER_TUNE : AFTER_OFF) : (act_enable ? AFTER_TUNE : AFTER_OFF)));
               step <= RS_HALT;
             end else if (decide_ok) begin
               tree_held <= 1'b0;
-              build_record(burst_first, block_end - burst_first, 1'b1, acq_burst, 1'b0, 1'b0);
               cls <= cum_result[TKD_CMR_CLS_LSB+:TKD_CLS_W];
               cls_gain <= cum_result[TKD_CMR_GAIN_LSB+:TKD_CMR_GAIN_W];
               noise <= {cum_result[TKD_CMR_NOISE_EXP_LSB+:TKD_CMR_NOISE_EXP_W],
@@ -735,8 +633,6 @@ module tkd_sch_lane_run (
             end else if (decide_fail) begin
               // reject, short block or abort ends the attempt at the pause
               tree_held <= 1'b0;
-              build_record(burst_first, block_end - burst_first, 1'b1, acq_burst, cum_status != TKD_CMS_ABORT,
-                           cum_status == TKD_CMS_ABORT);
               start_drain(AFTER_FAIL);
               step <= RS_HALT;
             end
@@ -752,29 +648,19 @@ module tkd_sch_lane_run (
             end
             if ((cmd_step == CS_WAIT) && ans_valid) begin
               cmd_step <= CS_IDLE;
-              if (ans_accept) bnd_out <= 1'b1;
-              else if (bnd_out_kind == TKD_CAP_KIND_END) stop_late <= 1'b1;
             end
-            if (run_paused_overflow) begin
-              // a lane still paused at the block end has no token for this burst
-              build_record(burst_first, {S{1'b0}}, 1'b0, 1'b0, 1'b0, 1'b1);
-              start_drain(AFTER_FAIL);
-            end else if (run_overflow) begin
+            if (pulse_overflow) begin
               start_drain(AFTER_FAIL);
             end else if (run_end_lock) begin
-              build_record(burst_first, bnd_out_index - burst_first, 1'b1, 1'b0, 1'b0, error_due);
-              retune_due <= 1'b0;
-              error_due <= 1'b0;
               start_drain(error_due ? AFTER_FAIL :
                           (retune_now ? (pend_enable ? AFTER_TUNE : AFTER_OFF) : (act_enable ? AFTER_TUNE : AFTER_OFF)));
             end else if (pulse_boundary && bnd_out) begin
-              build_record(burst_first, bnd_out_index - burst_first, 1'b1, 1'b0, 1'b0, 1'b0);
               open_burst(bnd_out_index);
             end else if ((cmd_step != CS_IDLE) || cmd_req) begin
               // one command of the lane at a time
             end else if (resume_due) begin
               // tkd_car needs 512 cycles after the block end before the next sample of the lane
-              if (pause_count[9]) begin
+              if (pause_done) begin
                 resume_due <= 1'b0;
                 send_cmd(TKD_CAP_OP_RESUME, block_end, TKD_CAP_KIND_COMMIT);
               end
@@ -800,9 +686,6 @@ module tkd_sch_lane_run (
           end
 
           RS_DRAIN: begin
-            if (ovf_rec) begin
-              build_record(ovf_rec_first, ovf_rec_count, ovf_rec_token, ovf_rec_acq, 1'b0, ovf_rec_error);
-            end
             if (ovf_first_move) begin
               burst_first <= ovf_end;
             end
@@ -811,7 +694,6 @@ module tkd_sch_lane_run (
             end else if (drain_expired) begin
               expire_start;
             end else if (drain_exit) begin
-              burst <= {TKD_BURST_W{1'b0}};
               demod_on <= 1'b0;
               events[SCH_EV_RETRY] <= after_stop == AFTER_FAIL;
               step <= RS_IDLE;
@@ -832,7 +714,6 @@ module tkd_sch_lane_run (
               default: begin
                 if (cmd_ack) begin
                   cmd_step <= CS_IDLE;
-                  burst <= {TKD_BURST_W{1'b0}};
                   step <= RS_DRAIN;
                 end
               end
@@ -846,7 +727,6 @@ module tkd_sch_lane_run (
               default: begin
                 if (cmd_ack) begin
                   cmd_step <= CS_IDLE;
-                  burst <= {TKD_BURST_W{1'b0}};
                   owed <= 3'd0;
                   demod_on <= 1'b0;
                   drained <= 1'b0;
@@ -865,6 +745,69 @@ module tkd_sch_lane_run (
       end
     end
   end
+
+  // stop point of a retune or an AXI error and the boundary in flight
+  tkd_sch_lane_stop u_stop (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reset_start(reset_start),
+      .attempt_start(attempt_start),
+      .drain_start(epoch_next),
+      .stop_taken(stop_taken),
+      .retune_now(retune_now),
+      .dma_error(dma_error),
+      .demod_on(demod_on),
+      .cap_wr_seq(cap_wr_seq),
+      .pulse_boundary(pulse_boundary),
+      .bnd_answer(bnd_answer),
+      .ans_accept(ans_accept),
+      .bnd_out_kind(bnd_out_kind),
+      .bnd_out_index(bnd_out_index),
+      .bnd_out(bnd_out),
+      .stop_due(stop_due),
+      .error_due(error_due),
+      .end_index(end_index),
+      .pause_done(pause_done)
+  );
+
+  // record fields of every burst
+  tkd_sch_lane_record u_record (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lane_id(lane_id),
+      .epoch_dem(epoch_dem),
+      .time_zero(time_zero),
+      .rate(rate),
+      .offset(offset),
+      .cls(cls),
+      .dcode(dcode),
+      .capture_start(capture_start),
+      .burst_first(burst_first),
+      .bnd_out_index(bnd_out_index),
+      .block_end(block_end),
+      .acq_burst(acq_burst),
+      .error_due(error_due),
+      .cum_abort(cum_abort),
+      .fail_record(fail_record),
+      .end_lock(run_end_lock),
+      .end_lock_acq(end_lock_acq),
+      .commit_lock(commit_lock),
+      .decide_overflow(decide_overflow),
+      .decide_stop(decide_stop),
+      .decide_ok(decide_ok),
+      .decide_fail(decide_fail),
+      .paused_overflow(run_paused_overflow),
+      .ovf_rec(ovf_rec),
+      .ovf_rec_first(ovf_rec_first),
+      .ovf_rec_count(ovf_rec_count),
+      .ovf_rec_token(ovf_rec_token),
+      .ovf_rec_acq(ovf_rec_acq),
+      .ovf_rec_error(ovf_rec_error),
+      .burst_clear(burst_clear),
+      .rec_ack(rec_ack),
+      .rec_req(rec_req),
+      .rec_fields(rec_fields)
+  );
 
   // overflow end and its held record
   tkd_sch_lane_ovf u_ovf (
