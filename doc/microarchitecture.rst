@@ -302,9 +302,9 @@ qualifier without backpressure, "level" a value held until it changes, and
    * - tkd_reg
      - tkd_sch
      - ``reg_sch_pending``, ``reg_sch_retune``, ``reg_sch_pend_*``,
-       ``reg_sch_cfg_*``, ``reg_psd_fcode``
-     - pending bank per lane, SCH_* fields, TREE_CTRL.SELECT and
-       PSD_CTRL.FCODE
+       ``reg_sch_cfg_*``, ``reg_psd_fcode``, ``reg_psd_enable``
+     - pending bank per lane, SCH_* fields, TREE_CTRL.SELECT,
+       PSD_CTRL.FCODE and PSD_CTRL.ENABLE
      - level
    * - tkd_sch
      - tkd_reg

@@ -639,6 +639,13 @@ Expected indices, slot classes and record fields come from
        own tuning and ignores later floors
      - 
      - exists
+   * - ``sch_fixed_floor_psd_off``
+     - with ``reg_psd_enable`` low a fixed lane committed before
+       ``psd_floor_valid`` tunes at once on the floor in force, and a second
+       lane that waits while tkd_psd runs tunes when ``reg_psd_enable`` falls
+       and latches the floor of that cycle
+     - 
+     - exists
    * - ``sch_auto_gain``
      - six auto lanes claim entries of band power 2,700 to 100 with GAIN
        0x0100 to 0x1234: ``sch_ddc_gain`` and ``sch_cum_gain`` equal the

@@ -213,7 +213,6 @@ module tkd_top (
   wire [TKD_DET_MAX*PSD_DET_POWER_W-1:0] psd_det_power;
   wire [PSD_LOG_W-1:0] psd_floor;
   wire psd_floor_valid;
-  wire sch_floor_ready;
 
   // tkd_ddc outputs
   wire [TKD_LANES-1:0] ddc_cap_valid;
@@ -660,9 +659,6 @@ module tkd_top (
       .recip_cyc_exp(recip_cyc_exp)
   );
 
-  // a fixed lane waits for the first floor only while tkd_psd runs, so that a lane without tkd_psd tunes
-  assign sch_floor_ready = psd_floor_valid || !reg_psd_enable;
-
   tkd_sch u_sch (
       .clk(clk),
       .rst_n(rst_n_sync),
@@ -693,6 +689,7 @@ module tkd_top (
       .reg_sch_cfg_tree_select(reg_sch_cfg_tree_select),
       .reg_sch_cfg_rate_threshold(reg_cyc_rate_th),
       .reg_psd_fcode(reg_psd_fcode),
+      .reg_psd_enable(reg_psd_enable),
       .sch_reg_take(sch_reg_take),
       .sch_reg_status(sch_reg_status),
       .sch_reg_rate(sch_reg_rate),
@@ -709,7 +706,7 @@ module tkd_top (
       .psd_det_width(psd_det_width),
       .psd_det_power(psd_det_power),
       .psd_floor(psd_floor),
-      .psd_floor_valid(sch_floor_ready),
+      .psd_floor_valid(psd_floor_valid),
       .sch_ddc_commit(sch_ddc_commit),
       .sch_ddc_enable(sch_ddc_enable),
       .sch_ddc_nco_word(sch_ddc_nco_word),

@@ -28,11 +28,11 @@ The state codes are those of STATUS.STATE on the interface page.
      - To
    * - OFF
      - a commit with ENABLE is taken
-     - TUNE (auto, or fixed while ``psd_floor_valid`` is low) or CAPTURE
+     - TUNE (auto, or fixed while the floor is not ready) or CAPTURE
        after tuning (fixed)
    * - TUNE
-     - a published table has an unclaimed entry (auto), or
-       ``psd_floor_valid`` is high (fixed)
+     - a published table has an unclaimed entry (auto), or the floor is
+       ready (fixed)
      - CAPTURE after tuning
    * - CAPTURE
      - tkd_cap reports sample c + C - 1 written
@@ -87,13 +87,14 @@ and 0 when W exceeds 512 bins. This is the largest D = 4 << dcode with
 fs/D at least twice the occupied bandwidth. At the commit tkd_sch latches
 ``psd_floor`` and PSD_CTRL.FCODE, which hold to the end of the tuning, and
 T0 = ``ddc_sch_adc_count`` of the following cycle. An auto lane tunes only
-from a published table, so its floor is always valid. A fixed lane whose
-bank is taken while ``psd_floor_valid`` is low stays in TUNE until it is
-high, so that no decision runs on the floor 0 of reset (which gave an SNR
-of 96.38 dB). It takes pending commits there as an auto lane does in TUNE,
-and a retune to auto mode or a disable leaves the wait. tkd_top drives
-``psd_floor_valid`` high while PSD_CTRL.ENABLE is 0, so that a fixed lane
-without tkd_psd tunes at once on the floor in force. The lane sample
+from a published table, so its floor is always valid. For a fixed lane the
+floor is ready while ``psd_floor_valid`` is high or ``reg_psd_enable``
+(PSD_CTRL.ENABLE) is low. A fixed lane whose bank is taken while the floor
+is not ready stays in TUNE until it is, so that no decision runs on the
+floor 0 of reset (which gave an SNR of 96.38 dB). It takes pending commits
+there as an auto lane does in TUNE, and a retune to auto mode or a disable
+leaves the wait. A fixed lane of a block that runs without tkd_psd
+therefore tunes at once on the floor in force. The lane sample
 sequence restarts at zero, so the capture of a new tuning starts at c = 0.
 
 Lane gain
@@ -684,6 +685,11 @@ Per-lane buses are packed with lane 0 in the least significant field.
      - in
      - 3
      - PSD_CTRL.FCODE, latched with the floor at tuning for ``sch_cum_fcode``
+   * - ``reg_psd_enable``
+     - in
+     - 1
+     - PSD_CTRL.ENABLE, while low a fixed lane does not wait for
+       ``psd_floor_valid``
    * - ``sch_reg_take``
      - out
      - TKD_LANES
@@ -723,7 +729,7 @@ Per-lane buses are packed with lane 0 in the least significant field.
      - in
      - as tkd_psd
      - published detection table, floor, and ``psd_floor_valid``, for which
-       a fixed lane waits before it tunes
+       a fixed lane waits before it tunes while ``reg_psd_enable`` is high
    * - ``sch_ddc_*``
      - out
      - as tkd_ddc

@@ -28,6 +28,7 @@ module m032_wrap (
     reg_sch_cfg_tree_select,
     reg_sch_cfg_rate_threshold,
     reg_psd_fcode,
+    reg_psd_enable,
     sch_reg_take,
     sch_reg_status,
     sch_reg_rate,
@@ -174,6 +175,7 @@ module m032_wrap (
   input wire reg_sch_cfg_tree_select;
   input wire [SCH_RATE_TH_W-1:0] reg_sch_cfg_rate_threshold;
   input wire [SCH_FCODE_W-1:0] reg_psd_fcode;
+  input wire reg_psd_enable;
   output wire [L-1:0] sch_reg_take;
   output wire [L*SCH_DATA_W-1:0] sch_reg_status;
   output wire [L*SCH_DATA_W-1:0] sch_reg_rate;

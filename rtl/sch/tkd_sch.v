@@ -28,6 +28,7 @@ module tkd_sch (
     reg_sch_cfg_tree_select,
     reg_sch_cfg_rate_threshold,
     reg_psd_fcode,
+    reg_psd_enable,
     sch_reg_take,
     sch_reg_status,
     sch_reg_rate,
@@ -174,6 +175,7 @@ module tkd_sch (
   input wire reg_sch_cfg_tree_select;
   input wire [SCH_RATE_TH_W-1:0] reg_sch_cfg_rate_threshold;
   input wire [SCH_FCODE_W-1:0] reg_psd_fcode;
+  input wire reg_psd_enable;
   output wire [L-1:0] sch_reg_take;
   output reg [L*SCH_DATA_W-1:0] sch_reg_status;
   output wire [L*SCH_DATA_W-1:0] sch_reg_rate;
@@ -369,6 +371,9 @@ module tkd_sch (
   assign llr_req_epoch = llr_sch_req[TKD_RQ_EPOCH_LSB+:E];
   assign beat_lane = llr_dma_beat[TKD_LB_LANE_LSB+:TKD_LANE_W];
   assign beat_epoch = llr_dma_beat[TKD_LB_EPOCH_LSB+:E];
+  // a fixed lane waits for the first floor only while tkd_psd runs, so that a lane without tkd_psd tunes at once
+  wire floor_ready = psd_floor_valid || !reg_psd_enable;
+
   assign beat_record = llr_dma_valid && (llr_dma_beat[TKD_LB_KIND_LSB] == TKD_LB_KIND_RECORD)
                        && (llr_dma_beat[TKD_LB_BEAT_LSB+:TKD_LB_BEAT_W] == {TKD_LB_BEAT_W{1'b0}});
 
@@ -398,7 +403,7 @@ module tkd_sch (
           .cfg_max_burst(reg_sch_cfg_max_burst),
           .cfg_tree_select(reg_sch_cfg_tree_select),
           .psd_floor(psd_floor),
-          .floor_ready(psd_floor_valid),
+          .floor_ready(floor_ready),
           .psd_fcode(reg_psd_fcode),
           .ddc_adc_count(ddc_sch_adc_count),
           .reg_reset(reg_sch_lane_reset[l]),

@@ -338,6 +338,11 @@ BlockModel::BlockModel(const AdcSource& adc, const GlobalSettings& settings) : a
     claims_.fill(-1);
 }
 
+Tuning BlockModel::tune_fixed_lane(const LaneBank& bank, bool psd_enable, bool floor_valid, unsigned floor) {
+    if (tkd_sch::floor_ready(floor_valid, psd_enable)) return tune_fixed(bank, floor);
+    return tune_fixed(bank, psd_.table(1).floor);
+}
+
 Tuning BlockModel::claim(unsigned lane, unsigned publish) {
     release(lane);
     return tune_auto(psd_.table(publish), {int(lane)}, claims_).at(0);

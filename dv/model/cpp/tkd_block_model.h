@@ -243,6 +243,10 @@ class BlockModel {
     // claim of one lane in auto mode from the table published as PUBLISH = publish
     Tuning claim(unsigned lane, unsigned publish);
 
+    // tuning of a lane in fixed mode committed with PSD_FLOOR and PSD_CTRL.ENABLE as given. Before the first
+    // table with tkd_psd enabled the lane waits in TUNE and takes the floor of table 1.
+    Tuning tune_fixed_lane(const LaneBank& bank, bool psd_enable, bool floor_valid, unsigned floor);
+
     // lanes that claim from one table in the same cycle, served in increasing lane order
     std::vector<Tuning> claim_lanes(std::vector<int> lanes, unsigned publish);
 

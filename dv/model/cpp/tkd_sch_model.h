@@ -70,6 +70,9 @@ uint32_t confirm_capture(uint32_t c, uint32_t anchor, uint32_t spacing);
 unsigned analysis_code(unsigned status, bool late, bool first, int quality, uint32_t first_rate, uint32_t rate,
                        int level = kConfirmQuality);
 
+// a lane in fixed mode tunes once tkd_psd has published a floor, or at once while tkd_psd is off
+inline bool floor_ready(bool floor_valid, bool psd_enable) { return floor_valid || !psd_enable; }
+
 // lane gain at tuning. An auto lane shifts GAIN by the octaves that bring its claimed band power to the design
 // level, a fixed lane uses GAIN as it is.
 constexpr int kAutoLevel = 1829;

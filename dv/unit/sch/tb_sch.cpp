@@ -1719,6 +1719,7 @@ int main(int argc, char** argv) {
     tests["sch_rate_certain"] = [&]() { return test_rate_certain(seed, argc, argv); };
     tests["sch_confirm_level"] = [&]() { return test_confirm_level(seed, argc, argv); };
     tests["sch_fixed_floor_late"] = [&]() { return test_floor_late(seed, argc, argv); };
+    tests["sch_fixed_floor_psd_off"] = [&]() { return test_floor_psd_off(seed, argc, argv); };
     tests["sch_confirm_threshold"] = [&]() { return test_confirm_threshold(seed, argc, argv); };
     tests["sch_auto_gain"] = [&]() { return test_auto_gain(seed, argc, argv); };
     tests["sch_merged_carriers"] = [&]() { return test_merged_carriers(seed, argc, argv); };

@@ -140,6 +140,7 @@ void Bench::drive_inputs() {
     }
     t.psd_floor = floor;
     t.psd_floor_valid = floor_valid;
+    t.reg_psd_enable = psd_enable;
     t.ddc_sch_adc_count = cycle_;
 
     // capture stand-in

@@ -185,6 +185,7 @@ public:
     unsigned table_count = 0;
     uint32_t floor = 0x180;
     bool floor_valid = true;
+    bool psd_enable = true;
 
     // analysis stand-ins
     std::function<CycAnswer(const CycJob&)> cyc_answer;

@@ -609,6 +609,41 @@ int test_floor_late(uint64_t seed, int argc, char** argv) {
     return finish(b, 14);
 }
 
+// with PSD_CTRL.ENABLE at 0 a fixed lane does not wait for PSD_FLOOR.VALID and tunes on the floor in force
+int test_floor_psd_off(uint64_t seed, int argc, char** argv) {
+    Bench b("sch_fixed_floor_psd_off", seed, argc, argv);
+    TbResult& r = b.result();
+    b.floor = 0x000;
+    b.floor_valid = false;
+    b.psd_enable = false;
+    b.reset();
+    const int lane = 2;
+    const Bank bank = lane_bank(lane, 300);
+    b.commit(lane, bank);
+    const bool ready = model::floor_ready(b.floor_valid, b.psd_enable);
+    r.check(ready, "the model tunes a fixed lane while tkd_psd is off");
+    b.run(40);
+    r.check(b.ddc_commits[lane] == (ready ? 1u : 0u), "tuning without a valid floor while tkd_psd is off");
+    b.run(2);
+    r.check(b.cum_floor(lane) == 0x000, "floor in force latched at the tuning");
+    b.wait_for([&] { return b.state(lane) == kRun; }, 300000, "lane in RUN");
+
+    // a second lane waits while tkd_psd runs and tunes when it is turned off
+    const int other = 5;
+    b.psd_enable = true;
+    b.floor = 0x0E0;
+    b.commit(other, lane_bank(other, 300));
+    b.run(3000);
+    r.check(!model::floor_ready(b.floor_valid, b.psd_enable), "the model waits while tkd_psd runs");
+    r.check(b.ddc_commits[other] == 0 && b.state(other) == kTune, "lane waits in TUNE while tkd_psd runs");
+    b.psd_enable = false;
+    b.wait_for([&] { return b.ddc_commits[other] == 1; }, 100, "tuning once tkd_psd is off");
+    b.run(2);
+    r.check(b.cum_floor(other) == 0x0E0, "floor in force when tkd_psd is turned off");
+    r.check(b.ddc_commits[lane] == 1, "the first lane keeps its tuning");
+    return finish(b, 7);
+}
+
 // the confirm level follows CYC_THRESHOLD.RATE of the job, here 250 and then 200
 int test_confirm_threshold(uint64_t seed, int argc, char** argv) {
     Bench b("sch_confirm_threshold", seed, argc, argv);

@@ -133,10 +133,10 @@ int test_fixed_before_floor(TopBench& bench) {
     }
     run.stream([&] { return run.lane.collector->data_bursts() >= 3; }, 3000000);
 
-    // the lane takes table 1's floor and keeps it
-    const unsigned first_floor = run.block->table(1).floor;
+    // program_settings enables tkd_psd, so the model lane waits for table 1's floor and keeps it
+    run.lane.tuning = run.block->tune_fixed_lane(run.lane.bank, true, field(floor, 16, 1), field(floor, 0, 12));
+    const unsigned first_floor = run.lane.tuning.floor;
     const uint64_t valid_beat = run.block->period_end(1);
-    run.lane.tuning = tkd_block::tune_fixed(run.lane.bank, first_floor);
     if (!run.run_model()) return 1;
     uint64_t first_block = UINT64_MAX;
     for (const tkd_block::Attempt& attempt : run.model().attempts()) {
