@@ -1247,7 +1247,9 @@ fails, EVENT.EXPIRED is set and CNT_EXPIRE counts it, as does CNT_RETRY. An
 expired RING wait writes no record, because the attempt made no capture. A
 drain that expires with a record still owed closes the burst in the
 demodulator first, so the closing record is written with the symbols that had
-arrived and no record fields of the old epoch are left waiting.
+arrived and no record fields of the old epoch are left waiting. The record
+of an end boundary placed right after that burst is then written with ERROR
+set and zero symbols.
 
 Codes
 ~~~~~
@@ -1419,9 +1421,12 @@ length or for a block end. The stream ends elsewhere in three cases:
   ends after the next lane sample to be written when tkd_sch places the end
   again.
 
-An AXI error of the lane ends the stream in the same way. A retuning commit
-that arrives while the lane drains after an overflow or an AXI error is taken
-when the drain ends, and the lane is tuned again. A lane that is off,
+An AXI error of the lane ends the stream in the same way. When an AXI error
+and a retuning commit end the same stream, in either order, the closing
+record has ERROR set and the lane is tuned to the new bank (or stops, for
+ENABLE 0) without a failed attempt, so CNT_RETRY does not count it. A
+retuning commit that arrives while the lane drains after an overflow or an
+AXI error is taken when the drain ends, and the lane is tuned again. A lane that is off,
 tuning, capturing, analysing, waiting for admission or in backoff has no
 demodulated stream, and takes the commit in the cycle after it is accepted.
 When the commit is taken, the active bank

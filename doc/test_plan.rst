@@ -543,6 +543,19 @@ Expected indices, slot classes and record fields come from
        drain bound
      - 
      - exists
+   * - ``sch_drain_expire_token``
+     - the record token that an expiring DRAIN waits for leaves tkd_llr in
+       the cycle of the expiry: no close token, one expiry, RESET and a new
+       epoch
+     - 
+     - exists
+   * - ``sch_drain_expire_two_owed``
+     - tokens of a commit burst and of the end burst right after it are owed
+       when the drain expires: one close token, the commit burst's record
+       with TOKEN set and the end burst's record without a token and with
+       ERROR, so that every record with TOKEN set gets a token
+     - 
+     - exists
    * - ``sch_ring_expire``
      - a RING refused at the bound count gives a failed attempt with the
        expiry event and no close token, a new epoch, and a new bank is taken
@@ -556,6 +569,12 @@ Expected indices, slot classes and record fields come from
        there without ERROR. A retune with a commit boundary pending ends the
        stream after the writer's sample at that boundary's lock, and the
        boundary's burst is recorded first
+     - 
+     - exists
+   * - ``sch_retune_axi_error``
+     - an AXI error and a retune in the same stream of a lane in RUN, in
+       both orders: the closing record has ERROR, the lane tunes to the new
+       bank after the drain and counts no failed attempt
      - 
      - exists
    * - ``sch_retune_reclass``, ``sch_retune_acquire``

@@ -552,7 +552,8 @@ token from tkd_llr will follow for the same lane, epoch and burst. Bursts
 that never reached the demodulator (a failure before admission) have no
 token, and tkd_dma writes their record with zero symbols. The fields of a
 burst are sent when its end is known, at the lock of its boundary or at the
-decision for a block end.
+decision for a block end. An end burst may wait for the token of the burst
+before it (section Bounded waits).
 
 The acquisition burst starts at the capture start c of the capture whose
 rate is taken (the confirming capture when there was one) and ends at the
@@ -611,9 +612,13 @@ Two waits depend on other units and are bounded by constants of
        feeds a cyclic job, which lasts up to SCH_CYC_BUDGET cycles (16,384
        by default)
 
-When the DRAIN bound expires with a record token still owed, tkd_sch first
-sends tkd_llr a close token for the lane (``sch_llr_close_valid``), in a
-cycle without the close token of a lane reset. tkd_llr closes the burst it
+When the DRAIN bound expires with a record token still owed after the cycle
+of the expiry, tkd_sch first sends tkd_llr a close token for the lane
+(``sch_llr_close_valid``), in a cycle without the close token of a lane
+reset. A record token that leaves tkd_llr in the cycle of the expiry is
+counted, so no close follows the last owed token. Such a close would make
+tkd_llr send the record token of an empty burst, for which tkd_dma holds no
+fields. tkd_llr closes the burst it
 holds and sends its record token, which tkd_dma joins with the fields it
 holds, so no fields of the old epoch are left in the join FIFO. tkd_sch waits
 for that token for up to 512 cycles (``SCH_CLOSE_WAIT_W``). It then sends
@@ -621,8 +626,19 @@ tkd_cap a RESET with the current epoch, both epoch views become equal, the
 slots are released and the lane reports a failed attempt and an expiry
 (``sch_reg_event`` bits 4 and 6, CNT_RETRY and CNT_EXPIRE). It goes on as at
 the end of a drain, so a retune tunes, a disable turns the lane off and a
-failure restarts from BACKOFF with the failure count raised. When more than
-one token is owed, only the burst that tkd_llr holds is closed.
+failure restarts from BACKOFF with the failure count raised.
+
+A close completes only the burst that tkd_llr holds. So that a second open
+burst does not leave fields without a token in tkd_dma, the fields of a
+burst that ends at an end boundary are held in tkd_sch while a record token
+of an earlier burst of the lane is owed, and they go out once that token has
+left tkd_llr. When the drain expires with fields held, they go out with
+TOKEN clear and ERROR set after the wait for the close's record token and
+before the RESET, and tkd_dma writes that record with zero symbols. Commit
+boundaries lie at least 1,024 lane samples apart, so in operation only an
+end boundary placed right after a commit boundary finds a token owed. The
+fields of commit bursts whose tokens stop coming while the lane is still in
+RUN are not covered, because they are sent at their locks.
 
 When the RING bound expires, the attempt fails without a record. Both views
 advance, the failure count is raised, bits 4 and 6 of ``sch_reg_event`` pulse
@@ -1061,6 +1077,12 @@ Decisions of the built design
      - The lane is paused at the block end. The commit is taken one cycle
        after it is seen, the record of the burst that ends at the block end
        is sent with ERROR clear, and the lane stops as in the first row.
+   * - Retune and AXI error together
+     - When an AXI error and a retuning commit end the same stream, in
+       either order, the closing record has ERROR set and the lane goes on
+       as for the retune. It tunes to the new bank after the drain, or turns
+       off for a disable, and no failed attempt is counted, because the
+       tuning clears the failure count in any case.
    * - Item cancelled at its grant
      - A cancel of a lane's cyclic or cumulant item in the cycle of its DRR
        grant dooms the job like a cancel after the grant, so the job is

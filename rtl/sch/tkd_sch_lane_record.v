@@ -18,6 +18,9 @@ module tkd_sch_lane_record (
     fail_record,
     end_lock,
     end_lock_acq,
+    end_hold,
+    held_send,
+    held_flush,
     commit_lock,
     decide_overflow,
     decide_stop,
@@ -33,7 +36,8 @@ module tkd_sch_lane_record (
     burst_clear,
     rec_ack,
     rec_req,
-    rec_fields
+    rec_fields,
+    end_held
 );
 
   `include "tkd_defs.vh"
@@ -62,6 +66,9 @@ module tkd_sch_lane_record (
   input wire fail_record;
   input wire end_lock;
   input wire end_lock_acq;
+  input wire end_hold;
+  input wire held_send;
+  input wire held_flush;
   input wire commit_lock;
   input wire decide_overflow;
   input wire decide_stop;
@@ -78,8 +85,15 @@ module tkd_sch_lane_record (
   input wire rec_ack;
   output reg rec_req;
   output reg [TKD_DR_W-1:0] rec_fields;
+  output reg end_held;
 
   reg [TKD_BURST_W-1:0] burst;
+
+  // fields of an end burst held for the token of an earlier burst
+  reg [S-1:0] held_first;
+  reg [S-1:0] held_count;
+  reg held_acq;
+  reg held_error;
 
   // fields of the burst that ends in this cycle
   reg build;
@@ -103,15 +117,23 @@ module tkd_sch_lane_record (
       first = capture_start;
       count = {S{1'b0}};
       token = 1'b0;
-      acq = 1'b1;
+      acq   = 1'b1;
       error = 1'b1;
     end else if (end_lock) begin
+      build = !end_hold;
       count = bnd_out_index - burst_first;
-      acq = end_lock_acq && acq_burst;
+      acq   = end_lock_acq && acq_burst;
       error = error_due;
+    end else if (held_send || held_flush) begin
+      // at an expiry the held burst has no token to come, and is written with zero symbols
+      first = held_first;
+      count = held_count;
+      token = held_send;
+      acq   = held_acq;
+      error = held_error || held_flush;
     end else if (commit_lock) begin
       count = bnd_out_index - burst_first;
-      acq = 1'b0;
+      acq   = 1'b0;
     end else if (decide_overflow) begin
       error = 1'b1;
     end else if (decide_stop) begin
@@ -121,18 +143,18 @@ module tkd_sch_lane_record (
     end else if (decide_fail) begin
       // reject, short block or abort ends the attempt at the pause
       reject = !cum_abort;
-      error = cum_abort;
+      error  = cum_abort;
     end else if (paused_overflow) begin
       // a lane still paused at the block end has no token for this burst
       count = {S{1'b0}};
       token = 1'b0;
-      acq = 1'b0;
+      acq   = 1'b0;
       error = 1'b1;
     end else if (ovf_rec) begin
       first = ovf_rec_first;
       count = ovf_rec_count;
       token = ovf_rec_token;
-      acq = ovf_rec_acq;
+      acq   = ovf_rec_acq;
       error = ovf_rec_error;
     end else begin
       build = 1'b0;
@@ -144,6 +166,11 @@ module tkd_sch_lane_record (
       rec_req <= 1'b0;
       rec_fields <= {TKD_DR_W{1'b0}};
       burst <= {TKD_BURST_W{1'b0}};
+      end_held <= 1'b0;
+      held_first <= {S{1'b0}};
+      held_count <= {S{1'b0}};
+      held_acq <= 1'b0;
+      held_error <= 1'b0;
     end else begin
       if (rec_req && rec_ack) begin
         rec_req <= 1'b0;
@@ -165,6 +192,17 @@ module tkd_sch_lane_record (
         rec_fields[TKD_DR_REJECT] <= reject;
         rec_fields[TKD_DR_ERROR] <= error;
         rec_req <= 1'b1;
+      end
+
+      if (end_lock && end_hold) begin
+        end_held   <= 1'b1;
+        held_first <= first;
+        held_count <= count;
+        held_acq   <= acq;
+        held_error <= error;
+      end
+      if (held_send || held_flush || burst_clear) begin
+        end_held <= 1'b0;
       end
 
       // burst numbers restart with every demodulator epoch

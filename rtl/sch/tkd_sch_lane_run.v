@@ -227,6 +227,7 @@ module tkd_sch_lane_run (
   reg reclass_wait;
   reg resume_due;
   wire ovf_open;
+  wire end_held;
   wire ovf_busy;
   wire ovf_first_move;
   wire ovf_rec;
@@ -250,6 +251,7 @@ module tkd_sch_lane_run (
   wire retune_now = pending_seen && reg_retune;
   wire stop_due;
   wire error_due;
+  wire retune_due;
   wire [S-1:0] end_index;
   wire pause_done;
 
@@ -258,6 +260,14 @@ module tkd_sch_lane_run (
   wire [S-1:0] to_block_end = block_end - cap_wr_seq;
   wire block_end_due = to_block_end[S-1] || (to_block_end <= SCH_BURST_LEAD);
   wire in_case = !reset_start;
+
+  // a retune and an AXI error in the same stream end it as the retune, with ERROR in its record
+  wire [1:0] stop_next = retune_now ? (pend_enable ? AFTER_TUNE : AFTER_OFF)
+                       : (retune_due || !error_due) ? (act_enable ? AFTER_TUNE : AFTER_OFF) : AFTER_FAIL;
+
+  // record tokens owed after this cycle, and before the lock of this cycle
+  wire [2:0] owed_left = (llr_record_seen && (owed != 3'd0)) ? owed - 1'b1 : owed;
+  wire [2:0] owed_next = pulse_boundary ? owed_left + 1'b1 : owed_left;
 
   wire anchor_fail = in_case && (step == RS_ANCHOR) && pulse_overflow;
   wire acq_refused = in_case && (step == RS_ACQ_BLOCK) && (cmd_step == CS_WAIT)
@@ -275,7 +285,7 @@ module tkd_sch_lane_run (
                       && !pulse_overflow && pulse_boundary && bnd_out
                       && (bnd_out_kind == TKD_CAP_KIND_END);
   wire drain_exit = in_case && (step == RS_DRAIN) && !(ovf_open && (pulse_boundary || drained)) && !drain_expired
-                    && drained && !ovf_open && (owed == 3'd0) && !llr_record_seen;
+                    && drained && !ovf_open && (owed == 3'd0) && !llr_record_seen && !end_held;
   wire halt_reset = in_case && (step == RS_HALT) && (cmd_step != CS_IDLE) && cmd_ack;
   wire expire_reset = in_case && (step == RS_EXPIRE) && (cmd_step != CS_IDLE) && cmd_ack;
   wire halt_send = in_case && (step == RS_HALT) && (cmd_step == CS_IDLE) && !drain_expired && (owed == 3'd0)
@@ -290,7 +300,7 @@ module tkd_sch_lane_run (
   wire waiting = (step == RS_DRAIN) || (step == RS_HALT);
   wire expire_begin = drain_expire || halt_expire;
   wire expire_step = in_case && (step == RS_EXPIRE);
-  wire owed_any = owed != 3'd0;
+  wire owed_any = owed_next != 3'd0;
   wire expire_send = in_case && (step == RS_EXPIRE) && (cmd_step == CS_IDLE) && expire_ready;
 
   // steps that close a burst record
@@ -299,6 +309,11 @@ module tkd_sch_lane_run (
                      && !pulse_overflow && !run_end_lock && pulse_boundary && bnd_out;
   wire cum_abort = cum_status == TKD_CMS_ABORT;
   wire burst_clear = reset_start || tune_now || fail_record || drain_exit || halt_reset || expire_reset;
+
+  // the fields of an end burst wait for the token of an earlier burst, and go without a token at an expiry
+  wire end_hold = run_end_lock && (owed_left != 3'd0);
+  wire held_send = in_drain && end_held && (owed <= 3'd1) && !rec_req;
+  wire held_flush = expire_step && (cmd_step == CS_IDLE) && end_held && expire_ready && !rec_req;
 
   // steps that the stop point and the boundary in flight follow
   wire attempt_start = in_case && (step == RS_IDLE) && go;
@@ -559,8 +574,7 @@ module tkd_sch_lane_run (
             if (pulse_overflow) begin
               start_drain(AFTER_FAIL);
             end else if (run_end_lock) begin
-              start_drain(error_due ? AFTER_FAIL :
-                          (retune_now ? (pend_enable ? AFTER_TUNE : AFTER_OFF) : (act_enable ? AFTER_TUNE : AFTER_OFF)));
+              start_drain(stop_next);
             end else if (pulse_boundary && bnd_out) begin
               step <= RS_DECIDE;
             end else if ((cmd_step == CS_IDLE) && !cmd_req && !bnd_out) begin
@@ -589,8 +603,7 @@ module tkd_sch_lane_run (
             if (pulse_overflow) begin
               start_drain(AFTER_FAIL);
             end else if (run_end_lock) begin
-              start_drain(error_due ? AFTER_FAIL :
-                          (retune_now ? (pend_enable ? AFTER_TUNE : AFTER_OFF) : (act_enable ? AFTER_TUNE : AFTER_OFF)));
+              start_drain(stop_next);
             end else if (pulse_boundary && bnd_out) begin
               if (bnd_out_kind == TKD_CAP_KIND_PAUSE) begin
                 step <= RS_DECIDE;
@@ -614,8 +627,7 @@ module tkd_sch_lane_run (
             if (decide_overflow) begin
               start_drain(AFTER_FAIL);
             end else if (decide_stop) begin
-              start_drain(error_due ? AFTER_FAIL :
-                          (retune_now ? (pend_enable ? AFTER_TUNE : AFTER_OFF) : (act_enable ? AFTER_TUNE : AFTER_OFF)));
+              start_drain(stop_next);
               step <= RS_HALT;
             end else if (decide_ok) begin
               tree_held <= 1'b0;
@@ -652,8 +664,7 @@ module tkd_sch_lane_run (
             if (pulse_overflow) begin
               start_drain(AFTER_FAIL);
             end else if (run_end_lock) begin
-              start_drain(error_due ? AFTER_FAIL :
-                          (retune_now ? (pend_enable ? AFTER_TUNE : AFTER_OFF) : (act_enable ? AFTER_TUNE : AFTER_OFF)));
+              start_drain(stop_next);
             end else if (pulse_boundary && bnd_out) begin
               open_burst(bnd_out_index);
             end else if ((cmd_step != CS_IDLE) || cmd_req) begin
@@ -723,7 +734,7 @@ module tkd_sch_lane_run (
           RS_EXPIRE: begin
             // no token or drain in time, tkd_cap is reset and the lane goes on as after the drain
             case (cmd_step)
-              CS_IDLE: if (expire_ready) send_cmd(TKD_CAP_OP_RESET, capture_start, TKD_CAP_KIND_END);
+              CS_IDLE: if (expire_ready && !end_held) send_cmd(TKD_CAP_OP_RESET, capture_start, TKD_CAP_KIND_END);
               default: begin
                 if (cmd_ack) begin
                   cmd_step <= CS_IDLE;
@@ -766,6 +777,7 @@ module tkd_sch_lane_run (
       .bnd_out(bnd_out),
       .stop_due(stop_due),
       .error_due(error_due),
+      .retune_due(retune_due),
       .end_index(end_index),
       .pause_done(pause_done)
   );
@@ -791,6 +803,9 @@ module tkd_sch_lane_run (
       .fail_record(fail_record),
       .end_lock(run_end_lock),
       .end_lock_acq(end_lock_acq),
+      .end_hold(end_hold),
+      .held_send(held_send),
+      .held_flush(held_flush),
       .commit_lock(commit_lock),
       .decide_overflow(decide_overflow),
       .decide_stop(decide_stop),
@@ -806,7 +821,8 @@ module tkd_sch_lane_run (
       .burst_clear(burst_clear),
       .rec_ack(rec_ack),
       .rec_req(rec_req),
-      .rec_fields(rec_fields)
+      .rec_fields(rec_fields),
+      .end_held(end_held)
   );
 
   // overflow end and its held record

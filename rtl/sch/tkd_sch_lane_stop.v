@@ -17,6 +17,7 @@ module tkd_sch_lane_stop (
     bnd_out,
     stop_due,
     error_due,
+    retune_due,
     end_index,
     pause_done
 );
@@ -45,16 +46,16 @@ module tkd_sch_lane_stop (
   output reg bnd_out;
   output wire stop_due;
   output reg error_due;
+  output reg retune_due;
   output wire [S-1:0] end_index;
   output wire pause_done;
 
-  reg retune_due;
   reg stop_seen;
   reg stop_late;
   reg [S-1:0] stop_index;
   reg [9:0] pause_count;
 
-  assign stop_due = retune_due || error_due || retune_now;
+  assign stop_due   = retune_due || error_due || retune_now;
   assign pause_done = pause_count[9];
 
   // the end boundary of a stop goes after the sample the writer was at when the stop was seen, unless a
@@ -91,7 +92,7 @@ module tkd_sch_lane_stop (
 
       // stop point of a retune or an AXI error
       if (stop_due && !stop_seen && demod_on) begin
-        stop_seen <= 1'b1;
+        stop_seen  <= 1'b1;
         stop_index <= cap_wr_seq + 1'b1;
       end
 
@@ -113,7 +114,7 @@ module tkd_sch_lane_stop (
       end else begin
         if (attempt_start || stop_taken) begin
           retune_due <= 1'b0;
-          error_due <= 1'b0;
+          error_due  <= 1'b0;
         end
         if (attempt_start || drain_start) begin
           stop_seen <= 1'b0;

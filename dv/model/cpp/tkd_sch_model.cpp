@@ -165,6 +165,16 @@ uint64_t SlotAllocator::class_mask(unsigned residue, unsigned modulus) {
     return mask;
 }
 
+AfterDrain after_drain(bool retune, bool enable, bool error) {
+    if (retune || !error) return enable ? AfterDrain::kTune : AfterDrain::kOff;
+    return AfterDrain::kBackoff;
+}
+
+unsigned owed_after(unsigned owed, bool lock, bool token) {
+    const unsigned left = (token && owed) ? owed - 1 : owed;
+    return lock ? left + 1 : left;
+}
+
 unsigned SlotAllocator::total() const { return unsigned(__builtin_popcountll(map_)); }
 
 uint64_t SlotAllocator::lane_mask(int lane) const {

@@ -105,6 +105,20 @@ uint32_t overflow_end(uint32_t top, bool pending, uint32_t boundary);
 constexpr uint64_t kDrainLimit = uint64_t(1) << 22;
 constexpr unsigned kRingTries = 1024;
 
+// step after the drain of a stream that a retune, an AXI error or both ended. The retune wins, so the lane tunes
+// to the new bank, or turns off for a disable, and counts no failed attempt.
+enum class AfterDrain { kTune, kOff, kBackoff };
+AfterDrain after_drain(bool retune, bool enable, bool error);
+
+// record tokens owed after a cycle with a boundary lock and a record token of the lane as given
+unsigned owed_after(unsigned owed, bool lock, bool token);
+
+// an expired drain closes the burst in tkd_llr only while a token is still owed after the cycle of the expiry
+inline bool expiry_close(unsigned owed, bool lock, bool token) { return owed_after(owed, lock, token) != 0; }
+
+// the fields of a burst that ends at an end boundary are held while a token of an earlier burst is owed
+inline bool end_fields_held(unsigned owed, bool token) { return owed_after(owed, false, token) != 0; }
+
 // slot allocator with buddy classes and repacking
 struct SlotClass {
     bool valid = false;

@@ -6,6 +6,7 @@
 
 #include "tb_sch_bench.h"
 #include "tb_sch_lane.h"
+#include "tb_sch_wait.h"
 #include "tb_sch_rate.h"
 
 using namespace tb_sch;
@@ -1726,6 +1727,9 @@ int main(int argc, char** argv) {
     tests["sch_claim_near"] = [&]() { return test_claim_near(seed, argc, argv); };
     tests["sch_retry_period_bits"] = [&]() { return test_retry_period_bits(seed, argc, argv); };
     tests["sch_retune_run"] = [&]() { return test_retune_run(seed, argc, argv); };
+    tests["sch_retune_axi_error"] = [&]() { return test_retune_axi_error(seed, argc, argv); };
+    tests["sch_drain_expire_token"] = [&]() { return test_expire_token(seed, argc, argv); };
+    tests["sch_drain_expire_two_owed"] = [&]() { return test_expire_two_owed(seed, argc, argv); };
     tests["sch_retune_reclass"] = [&]() { return test_retune_reclass(seed, argc, argv); };
     tests["sch_retune_decide"] = [&]() { return test_retune_decide(seed, argc, argv); };
     tests["sch_retune_acquire"] = [&]() { return test_retune_acquire(seed, argc, argv); };

@@ -265,6 +265,8 @@ public:
     uint64_t calendar_mask(int lane) const;
 
     void request_reclass(unsigned lane, unsigned epoch, uint32_t seq);
+    // a record token of the lane's demodulator epoch on the beat stream in the given cycle
+    void send_record_token(unsigned lane, uint64_t due) { llr_records.push_back({due, lane, llr_epoch(int(lane)), 0}); }
     bool boundary_next(int lane) const { return next_boundary[lane]; }
     unsigned cum_ncode(int lane) const;
 
