@@ -28,11 +28,11 @@ The state codes are those of STATUS.STATE on the interface page.
      - To
    * - OFF
      - a commit with ENABLE is taken
-     - TUNE (auto, or fixed while ``psd_floor_valid`` is low) or CAPTURE
+     - TUNE (auto, or fixed while the floor is not ready) or CAPTURE
        after tuning (fixed)
    * - TUNE
-     - a published table has an unclaimed entry (auto), or
-       ``psd_floor_valid`` is high (fixed)
+     - a published table has an unclaimed entry (auto), or the floor is
+       ready (fixed)
      - CAPTURE after tuning
    * - CAPTURE
      - tkd_cap reports sample c + C - 1 written
@@ -87,13 +87,14 @@ and 0 when W exceeds 512 bins. This is the largest D = 4 << dcode with
 fs/D at least twice the occupied bandwidth. At the commit tkd_sch latches
 ``psd_floor`` and PSD_CTRL.FCODE, which hold to the end of the tuning, and
 T0 = ``ddc_sch_adc_count`` of the following cycle. An auto lane tunes only
-from a published table, so its floor is always valid. A fixed lane whose
-bank is taken while ``psd_floor_valid`` is low stays in TUNE until it is
-high, so that no decision runs on the floor 0 of reset (which gave an SNR
-of 96.38 dB). It takes pending commits there as an auto lane does in TUNE,
-and a retune to auto mode or a disable leaves the wait. tkd_top drives
-``psd_floor_valid`` high while PSD_CTRL.ENABLE is 0, so that a fixed lane
-without tkd_psd tunes at once on the floor in force. The lane sample
+from a published table, so its floor is always valid. For a fixed lane the
+floor is ready while ``psd_floor_valid`` is high or ``reg_psd_enable``
+(PSD_CTRL.ENABLE) is low. A fixed lane whose bank is taken while the floor
+is not ready stays in TUNE until it is, so that no decision runs on the
+floor 0 of reset (which gave an SNR of 96.38 dB). It takes pending commits
+there as an auto lane does in TUNE, and a retune to auto mode or a disable
+leaves the wait. A fixed lane of a block that runs without tkd_psd
+therefore tunes at once on the floor in force. The lane sample
 sequence restarts at zero, so the capture of a new tuning starts at c = 0.
 
 Lane gain
@@ -551,7 +552,8 @@ token from tkd_llr will follow for the same lane, epoch and burst. Bursts
 that never reached the demodulator (a failure before admission) have no
 token, and tkd_dma writes their record with zero symbols. The fields of a
 burst are sent when its end is known, at the lock of its boundary or at the
-decision for a block end.
+decision for a block end. An end burst may wait for the token of the burst
+before it (section Bounded waits).
 
 The acquisition burst starts at the capture start c of the capture whose
 rate is taken (the confirming capture when there was one) and ends at the
@@ -610,9 +612,13 @@ Two waits depend on other units and are bounded by constants of
        feeds a cyclic job, which lasts up to SCH_CYC_BUDGET cycles (16,384
        by default)
 
-When the DRAIN bound expires with a record token still owed, tkd_sch first
-sends tkd_llr a close token for the lane (``sch_llr_close_valid``), in a
-cycle without the close token of a lane reset. tkd_llr closes the burst it
+When the DRAIN bound expires with a record token still owed after the cycle
+of the expiry, tkd_sch first sends tkd_llr a close token for the lane
+(``sch_llr_close_valid``), in a cycle without the close token of a lane
+reset. A record token that leaves tkd_llr in the cycle of the expiry is
+counted, so no close follows the last owed token. Such a close would make
+tkd_llr send the record token of an empty burst, for which tkd_dma holds no
+fields. tkd_llr closes the burst it
 holds and sends its record token, which tkd_dma joins with the fields it
 holds, so no fields of the old epoch are left in the join FIFO. tkd_sch waits
 for that token for up to 512 cycles (``SCH_CLOSE_WAIT_W``). It then sends
@@ -620,8 +626,19 @@ tkd_cap a RESET with the current epoch, both epoch views become equal, the
 slots are released and the lane reports a failed attempt and an expiry
 (``sch_reg_event`` bits 4 and 6, CNT_RETRY and CNT_EXPIRE). It goes on as at
 the end of a drain, so a retune tunes, a disable turns the lane off and a
-failure restarts from BACKOFF with the failure count raised. When more than
-one token is owed, only the burst that tkd_llr holds is closed.
+failure restarts from BACKOFF with the failure count raised.
+
+A close completes only the burst that tkd_llr holds. So that a second open
+burst does not leave fields without a token in tkd_dma, the fields of a
+burst that ends at an end boundary are held in tkd_sch while a record token
+of an earlier burst of the lane is owed, and they go out once that token has
+left tkd_llr. When the drain expires with fields held, they go out with
+TOKEN clear and ERROR set after the wait for the close's record token and
+before the RESET, and tkd_dma writes that record with zero symbols. Commit
+boundaries lie at least 1,024 lane samples apart, so in operation only an
+end boundary placed right after a commit boundary finds a token owed. The
+fields of commit bursts whose tokens stop coming while the lane is still in
+RUN are not covered, because they are sent at their locks.
 
 When the RING bound expires, the attempt fails without a record. Both views
 advance, the failure count is raised, bits 4 and 6 of ``sch_reg_event`` pulse
@@ -684,6 +701,11 @@ Per-lane buses are packed with lane 0 in the least significant field.
      - in
      - 3
      - PSD_CTRL.FCODE, latched with the floor at tuning for ``sch_cum_fcode``
+   * - ``reg_psd_enable``
+     - in
+     - 1
+     - PSD_CTRL.ENABLE, while low a fixed lane does not wait for
+       ``psd_floor_valid``
    * - ``sch_reg_take``
      - out
      - TKD_LANES
@@ -723,7 +745,7 @@ Per-lane buses are packed with lane 0 in the least significant field.
      - in
      - as tkd_psd
      - published detection table, floor, and ``psd_floor_valid``, for which
-       a fixed lane waits before it tunes
+       a fixed lane waits before it tunes while ``reg_psd_enable`` is high
    * - ``sch_ddc_*``
      - out
      - as tkd_ddc
@@ -864,8 +886,10 @@ Per-lane buses are packed with lane 0 in the least significant field.
 Timing and structure
 --------------------
 
-The per-lane state machines (``tkd_sch_lane``) are eight instances, each
-built from three modules:
+The per-lane state machines (``tkd_sch_lane``) are eight instances. The
+two step machines, ``tkd_sch_lane_ctl`` and ``tkd_sch_lane_run``, hand the
+lane to each other at the grant and at the end of the drain, and each
+drives a few register groups that are kept in modules of their own:
 
 .. list-table::
    :header-rows: 1
@@ -875,14 +899,31 @@ built from three modules:
      - Contents
    * - ``tkd_sch_lane_ctl``
      - the steps from OFF to the grant and after the stream (TUNE, CAPTURE,
-       ANALYSE, ADMIT, BACKOFF, OFF and RESET), the rate candidate and its
-       confirmation, the bank in force, the tuning and rate settings, the
-       epochs, the failure count and the index operands
+       ANALYSE, ADMIT, BACKOFF, OFF and RESET), the bank in force, the rate
+       settings, the epochs, the failure count and the index operands
+   * - ``tkd_sch_lane_tune``
+     - the lane gain of an auto lane, the tkd_ddc tuning word, decimation
+       and gain, the floor and FCODE latched at the tuning, and T0
+   * - ``tkd_sch_lane_confirm``
+     - the cyclic results of the lane, the confirm level compare, the
+       bounds of the first rate and the result of the confirming capture
+   * - ``tkd_sch_lane_ring``
+     - the ring known to tkd_cap and the refused RING count
    * - ``tkd_sch_lane_run``
      - the steps from the grant to the end of the drain (the acquisition
        block, DECIDE, RUN, RECLASS, DRAIN and the bounded waits), the
-       boundaries sent to tkd_cap, the burst records and numbers, the
-       record tokens owed and the overflow end
+       boundaries and blocks sent to tkd_cap, the class in force and the
+       record tokens owed
+   * - ``tkd_sch_lane_stop``
+     - the stop point of a retune or an AXI error, the end index, the
+       boundary in flight and the RESUME delay after a block end
+   * - ``tkd_sch_lane_record``
+     - the record fields of every burst and the burst number
+   * - ``tkd_sch_lane_ovf``
+     - the end of a burst cut by an overflow and its held record
+   * - ``tkd_sch_lane_wait``
+     - the DRAIN bound, the close token of an expired wait and the wait for
+       its record token
    * - ``tkd_sch_lane_calc``
      - the decimation code of the bandwidth, 1/W from M and E, the readiness
        of the shared index results, the placement compares of
@@ -933,7 +974,7 @@ Bound checker
 
 ``dv/checkers/tkd_sch_chk.sv`` binds ``tkd_sch_chk`` to ``tkd_sch``,
 ``tkd_sch_alloc_chk`` to ``tkd_sch_alloc`` and ``tkd_sch_rate_chk`` to every
-``tkd_sch_lane_ctl``. Every property is a concurrent
+``tkd_sch_lane``. Every property is a concurrent
 assertion with the reset as disable condition. The phase of each lane is
 rebuilt from the commands and the lane pulses of tkd_cap.
 
@@ -1036,6 +1077,12 @@ Decisions of the built design
      - The lane is paused at the block end. The commit is taken one cycle
        after it is seen, the record of the burst that ends at the block end
        is sent with ERROR clear, and the lane stops as in the first row.
+   * - Retune and AXI error together
+     - When an AXI error and a retuning commit end the same stream, in
+       either order, the closing record has ERROR set and the lane goes on
+       as for the retune. It tunes to the new bank after the drain, or turns
+       off for a disable, and no failed attempt is counted, because the
+       tuning clears the failure count in any case.
    * - Item cancelled at its grant
      - A cancel of a lane's cyclic or cumulant item in the cycle of its DRR
        grant dooms the job like a cancel after the grant, so the job is

@@ -187,8 +187,8 @@ module tkd_sch_lane_run (
   output reg [TKD_CAP_OP_W-1:0] cmd_op;
   output reg [S-1:0] cmd_index;
   output reg [TKD_CAP_KIND_W-1:0] cmd_kind;
-  output reg rec_req;
-  output reg [TKD_DR_W-1:0] rec_fields;
+  output wire rec_req;
+  output wire [TKD_DR_W-1:0] rec_fields;
   output reg cum_req;
   output reg cum_cancel;
   output reg [SCH_EVENT_W-1:0] events;
@@ -198,15 +198,15 @@ module tkd_sch_lane_run (
   output reg [SCH_SNR_W-1:0] snr;
   output reg tree_bank;
   output reg tree_held;
-  output reg bnd_out;
+  output wire bnd_out;
   output reg [S-1:0] bnd_after;
   output reg [S-1:0] burst_trigger;
   output reg burst_open;
   output reg [S-1:0] reclass_guard;
-  output reg [S-1:0] ovf_top;
-  output reg ovf_bnd_valid;
-  output reg [S-1:0] ovf_bnd_index;
-  output reg close_req;
+  output wire [S-1:0] ovf_top;
+  output wire ovf_bnd_valid;
+  output wire [S-1:0] ovf_bnd_index;
+  output wire close_req;
   input wire close_grant;
 
   reg [3:0] step;
@@ -214,11 +214,6 @@ module tkd_sch_lane_run (
   reg [1:0] after_stop;
   reg demod_on;
   reg drained;
-  reg retune_due;
-  reg error_due;
-  reg stop_seen;
-  reg stop_late;
-  reg [S-1:0] stop_index;
   reg [TKD_CAP_KIND_W-1:0] bnd_out_kind;
   reg [S-1:0] bnd_out_index;
   reg [2:0] owed;
@@ -228,23 +223,21 @@ module tkd_sch_lane_run (
   reg [S-1:0] block_end;
   reg [S-1:0] burst_first;
   reg [S-1:0] burst_limit;
-  reg [TKD_BURST_W-1:0] burst;
   reg block_placed;
   reg reclass_wait;
   reg resume_due;
-  reg [9:0] pause_count;
-  reg ovf_open;
-  reg ovf_check;
-  reg ovf_recorded;
-  reg ovf_acq;
-  reg ovf_held;
-  reg ovf_second;
-  reg [S-1:0] ovf_held_first;
-  reg [S-1:0] ovf_held_count;
-  reg ovf_held_acq;
-  reg [SCH_DRAIN_LIMIT_W-1:0] drain_count;
-  reg close_token;
-  reg [SCH_CLOSE_WAIT_W-1:0] close_count;
+  wire ovf_open;
+  wire end_held;
+  wire ovf_busy;
+  wire ovf_first_move;
+  wire ovf_rec;
+  wire [S-1:0] ovf_rec_first;
+  wire [S-1:0] ovf_rec_count;
+  wire ovf_rec_token;
+  wire ovf_rec_acq;
+  wire ovf_rec_error;
+  wire drain_expired;
+  wire expire_ready;
 
   // decision results of this lane and demodulator epoch
   wire cum_mine;
@@ -256,20 +249,25 @@ module tkd_sch_lane_run (
 
   // events that the attempt control acts on in the same cycle
   wire retune_now = pending_seen && reg_retune;
-  wire stop_due = retune_due || error_due || retune_now;
-
-  // the end boundary of a stop goes after the sample the writer was at when the stop was seen, unless a
-  // boundary at or beyond it locked first or tkd_cap refused it, then after the writer's sample at the send
-  wire [S-1:0] stop_ahead = stop_index - bnd_out_index;
-  wire stop_passed = stop_ahead[S-1] || (stop_ahead == {S{1'b0}});
-  wire [S-1:0] end_index = (stop_late || !stop_seen) ? cap_wr_seq + 1'b1 : stop_index;
+  wire stop_due;
+  wire error_due;
+  wire retune_due;
+  wire [S-1:0] end_index;
+  wire pause_done;
 
   // block end boundaries go out when the writer is near, so that no boundary of the lane is pending far
   // ahead of the writer when a stop comes
   wire [S-1:0] to_block_end = block_end - cap_wr_seq;
   wire block_end_due = to_block_end[S-1] || (to_block_end <= SCH_BURST_LEAD);
-  wire drain_expired = &drain_count;
   wire in_case = !reset_start;
+
+  // a retune and an AXI error in the same stream end it as the retune, with ERROR in its record
+  wire [1:0] stop_next = retune_now ? (pend_enable ? AFTER_TUNE : AFTER_OFF)
+                       : (retune_due || !error_due) ? (act_enable ? AFTER_TUNE : AFTER_OFF) : AFTER_FAIL;
+
+  // record tokens owed after this cycle, and before the lock of this cycle
+  wire [2:0] owed_left = (llr_record_seen && (owed != 3'd0)) ? owed - 1'b1 : owed;
+  wire [2:0] owed_next = pulse_boundary ? owed_left + 1'b1 : owed_left;
 
   wire anchor_fail = in_case && (step == RS_ANCHOR) && pulse_overflow;
   wire acq_refused = in_case && (step == RS_ACQ_BLOCK) && (cmd_step == CS_WAIT)
@@ -287,13 +285,41 @@ module tkd_sch_lane_run (
                       && !pulse_overflow && pulse_boundary && bnd_out
                       && (bnd_out_kind == TKD_CAP_KIND_END);
   wire drain_exit = in_case && (step == RS_DRAIN) && !(ovf_open && (pulse_boundary || drained)) && !drain_expired
-                    && drained && !ovf_open && (owed == 3'd0) && !llr_record_seen;
+                    && drained && !ovf_open && (owed == 3'd0) && !llr_record_seen && !end_held;
   wire halt_reset = in_case && (step == RS_HALT) && (cmd_step != CS_IDLE) && cmd_ack;
   wire expire_reset = in_case && (step == RS_EXPIRE) && (cmd_step != CS_IDLE) && cmd_ack;
   wire halt_send = in_case && (step == RS_HALT) && (cmd_step == CS_IDLE) && !drain_expired && (owed == 3'd0)
                    && !llr_record_seen;
-  wire expire_ready = !close_req && (close_token || close_count[SCH_CLOSE_WAIT_W-1]);
+  wire drain_expire = in_case && (step == RS_DRAIN) && !ovf_busy && drain_expired;
+  wire halt_expire = in_case && (step == RS_HALT) && (cmd_step == CS_IDLE) && drain_expired;
+
+  // steps that the overflow end and the bounded waits follow
+  wire ovf_start = acq_overflow || reclass_overflow || run_overflow;
+  wire ovf_start_acq = acq_overflow && acq_burst;
+  wire in_drain = in_case && (step == RS_DRAIN);
+  wire waiting = (step == RS_DRAIN) || (step == RS_HALT);
+  wire expire_begin = drain_expire || halt_expire;
+  wire expire_step = in_case && (step == RS_EXPIRE);
+  wire owed_any = owed_next != 3'd0;
   wire expire_send = in_case && (step == RS_EXPIRE) && (cmd_step == CS_IDLE) && expire_ready;
+
+  // steps that close a burst record
+  wire end_lock_acq = run_end_lock && (step == RS_ACQUIRE);
+  wire commit_lock = in_case && ((step == RS_RUN) || ((step == RS_RECLASS) && (bnd_out_kind != TKD_CAP_KIND_PAUSE)))
+                     && !pulse_overflow && !run_end_lock && pulse_boundary && bnd_out;
+  wire cum_abort = cum_status == TKD_CMS_ABORT;
+  wire burst_clear = reset_start || tune_now || fail_record || drain_exit || halt_reset || expire_reset;
+
+  // the fields of an end burst wait for the token of an earlier burst, and go without a token at an expiry
+  wire end_hold = run_end_lock && (owed_left != 3'd0);
+  wire held_send = in_drain && end_held && (owed <= 3'd1) && !rec_req;
+  wire held_flush = expire_step && (cmd_step == CS_IDLE) && end_held && expire_ready && !rec_req;
+
+  // steps that the stop point and the boundary in flight follow
+  wire attempt_start = in_case && (step == RS_IDLE) && go;
+  wire stop_taken = run_end_lock || decide_stop;
+  wire bnd_answer = in_case && (cmd_step == CS_WAIT) && ans_valid
+                    && ((step == RS_ACQUIRE) || ((step == RS_RECLASS) && block_placed) || (step == RS_RUN));
 
   assign active = step != RS_IDLE;
   assign done = anchor_fail || acq_refused || drain_exit || expire_reset;
@@ -332,35 +358,6 @@ module tkd_sch_lane_run (
     endcase
   end
 
-  // record word
-  task build_record;
-    input [S-1:0] first;
-    input [S-1:0] count;
-    input token;
-    input acq;
-    input reject;
-    input error;
-    begin
-      rec_fields <= {TKD_DR_W{1'b0}};
-      rec_fields[TKD_DR_TIME_LSB+:TKD_TS_W] <= time_zero;
-      rec_fields[TKD_DR_FIRST_SEQ_LSB+:S] <= first;
-      rec_fields[TKD_DR_SAMPLES_LSB+:S] <= count;
-      rec_fields[TKD_DR_RATE_LSB+:SCH_RATE_W] <= rate;
-      rec_fields[TKD_DR_OFFSET_LSB+:SCH_OFFSET_W] <= offset;
-      rec_fields[TKD_DR_BURST_LSB+:TKD_BURST_W] <= burst;
-      rec_fields[TKD_DR_CLS_LSB+:TKD_CLS_W] <= cls;
-      rec_fields[TKD_DR_DCODE_LSB+:TKD_DCODE_W] <= dcode;
-      rec_fields[TKD_DR_LANE_LSB+:TKD_LANE_W] <= lane_id;
-      rec_fields[TKD_DR_EPOCH_LSB+:TKD_EPOCH_W] <= epoch_dem;
-      rec_fields[TKD_DR_TOKEN] <= token;
-      rec_fields[TKD_DR_ACQ] <= acq;
-      rec_fields[TKD_DR_REJECT] <= reject;
-      rec_fields[TKD_DR_ERROR] <= error;
-      rec_req <= 1'b1;
-      burst <= burst + 1'b1;
-    end
-  endtask
-
   // command to tkd_cap
   task send_cmd;
     input [TKD_CAP_OP_W-1:0] op;
@@ -395,13 +392,9 @@ module tkd_sch_lane_run (
     end
   endtask
 
-  // an expired wait closes the burst in tkd_llr when a record token is owed, so that tkd_dma can join the
-  // fields it holds, and waits a while for that token before tkd_cap is reset
+  // an expired wait goes on in RS_EXPIRE, with the close token of tkd_sch_lane_wait
   task expire_start;
     begin
-      close_req <= owed != 3'd0;
-      close_token <= owed == 3'd0;
-      close_count <= {SCH_CLOSE_WAIT_W{1'b0}};
       step <= RS_EXPIRE;
       cmd_step <= CS_IDLE;
     end
@@ -413,33 +406,12 @@ module tkd_sch_lane_run (
     begin
       reclass_wait <= 1'b0;
       resume_due <= 1'b0;
-      stop_seen <= 1'b0;
-      stop_late <= 1'b0;
       after_stop <= next;
       cum_req <= 1'b0;
       cum_cancel <= 1'b1;
       tree_held <= 1'b0;
       step <= RS_DRAIN;
       cmd_step <= CS_IDLE;
-    end
-  endtask
-
-  // tkd_cap ends the burst at the pending boundary or at wr_top, the first
-  // sample of the overflowing word, which is the word below wr_seq of the
-  // overflowing write
-  task start_overflow;
-    input acq;
-    begin
-      ovf_open <= 1'b1;
-      ovf_check <= 1'b1;
-      ovf_recorded <= 1'b0;
-      ovf_held <= 1'b0;
-      ovf_second <= 1'b0;
-      ovf_acq <= acq;
-      ovf_bnd_valid <= bnd_out;
-      ovf_bnd_index <= bnd_out_index;
-      ovf_top <= wr_top;
-      start_drain(AFTER_FAIL);
     end
   endtask
 
@@ -463,8 +435,6 @@ module tkd_sch_lane_run (
       cmd_op <= TKD_CAP_OP_RESTART;
       cmd_index <= {S{1'b0}};
       cmd_kind <= TKD_CAP_KIND_COMMIT;
-      rec_req <= 1'b0;
-      rec_fields <= {TKD_DR_W{1'b0}};
       cum_req <= 1'b0;
       cum_cancel <= 1'b0;
       events <= {SCH_EVENT_W{1'b0}};
@@ -476,12 +446,6 @@ module tkd_sch_lane_run (
       tree_held <= 1'b0;
       demod_on <= 1'b0;
       drained <= 1'b0;
-      retune_due <= 1'b0;
-      error_due <= 1'b0;
-      stop_seen <= 1'b0;
-      stop_late <= 1'b0;
-      stop_index <= {S{1'b0}};
-      bnd_out <= 1'b0;
       bnd_out_kind <= TKD_CAP_KIND_COMMIT;
       bnd_out_index <= {S{1'b0}};
       bnd_after <= {S{1'b0}};
@@ -494,28 +458,10 @@ module tkd_sch_lane_run (
       burst_limit <= {S{1'b0}};
       burst_open <= 1'b0;
       burst_trigger <= {S{1'b0}};
-      burst <= {TKD_BURST_W{1'b0}};
       block_placed <= 1'b0;
       reclass_wait <= 1'b0;
       resume_due <= 1'b0;
-      pause_count <= 10'd0;
       reclass_guard <= {S{1'b0}};
-      ovf_open <= 1'b0;
-      ovf_check <= 1'b0;
-      ovf_recorded <= 1'b0;
-      ovf_acq <= 1'b0;
-      ovf_held <= 1'b0;
-      ovf_second <= 1'b0;
-      ovf_held_first <= {S{1'b0}};
-      ovf_held_count <= {S{1'b0}};
-      ovf_held_acq <= 1'b0;
-      ovf_bnd_valid <= 1'b0;
-      ovf_bnd_index <= {S{1'b0}};
-      ovf_top <= {S{1'b0}};
-      drain_count <= {SCH_DRAIN_LIMIT_W{1'b0}};
-      close_req <= 1'b0;
-      close_token <= 1'b0;
-      close_count <= {SCH_CLOSE_WAIT_W{1'b0}};
     end else begin
       events <= {SCH_EVENT_W{1'b0}};
       cum_cancel <= 1'b0;
@@ -524,25 +470,11 @@ module tkd_sch_lane_run (
       if (cmd_req && cmd_ack) begin
         cmd_req <= 1'b0;
       end
-      if (rec_req && rec_ack) begin
-        rec_req <= 1'b0;
-      end
-      if (close_grant) begin
-        close_req <= 1'b0;
-      end
       if (cum_grant) begin
         cum_req <= 1'b0;
       end
       if (pulse_drained) begin
         drained <= 1'b1;
-      end
-      if (dma_error && demod_on) begin
-        error_due <= 1'b1;
-      end
-      if ((step == RS_DRAIN) || (step == RS_HALT)) begin
-        if (!drain_expired) drain_count <= drain_count + 1'b1;
-      end else begin
-        drain_count <= {SCH_DRAIN_LIMIT_W{1'b0}};
       end
 
       // record tokens of the demodulator epoch leaving tkd_llr
@@ -555,22 +487,6 @@ module tkd_sch_lane_run (
       if (pulse_boundary) begin
         owed <= owed + (llr_record_seen && (owed != 3'd0) ? 3'd0 : 3'd1);
       end
-      if (pulse_boundary && bnd_out && (bnd_out_kind == TKD_CAP_KIND_PAUSE)) begin
-        pause_count <= 10'd0;
-      end else if (!pause_count[9]) begin
-        pause_count <= pause_count + 1'b1;
-      end
-      if (pulse_boundary && bnd_out) begin
-        bnd_out <= 1'b0;
-        if (retune_now) retune_due <= 1'b1;
-        if (stop_seen && stop_passed) stop_late <= 1'b1;
-      end
-
-      // stop point of a retune or an AXI error
-      if (stop_due && !stop_seen && demod_on) begin
-        stop_seen <= 1'b1;
-        stop_index <= cap_wr_seq + 1'b1;
-      end
 
       // settings cleared by the attempt control
       if (tune_now || reset_end || drain_exit || expire_reset) begin
@@ -578,16 +494,6 @@ module tkd_sch_lane_run (
       end
       if (reset_end) begin
         snr <= {SCH_SNR_W{1'b0}};
-      end
-      if (tune_now) begin
-        burst <= {TKD_BURST_W{1'b0}};
-      end
-      if (fail_record) begin
-        // failure before admission, no token and no rate, both views move on
-        build_record(capture_start, {S{1'b0}}, 1'b0, 1'b1, 1'b0, 1'b1);
-        rec_fields[TKD_DR_RATE_LSB+:SCH_RATE_W] <= {SCH_RATE_W{1'b0}};
-        rec_fields[TKD_DR_OFFSET_LSB+:SCH_OFFSET_W] <= {SCH_OFFSET_W{1'b0}};
-        burst <= {TKD_BURST_W{1'b0}};
       end
 
       if (reset_start) begin
@@ -597,26 +503,14 @@ module tkd_sch_lane_run (
         cum_req <= 1'b0;
         cum_cancel <= 1'b1;
         tree_held <= 1'b0;
-        burst <= {TKD_BURST_W{1'b0}};
         owed <= 3'd0;
-        bnd_out <= 1'b0;
         demod_on <= 1'b0;
-        retune_due <= 1'b0;
-        error_due <= 1'b0;
-        stop_seen <= 1'b0;
-        stop_late <= 1'b0;
-        close_req <= 1'b0;
-        ovf_open <= 1'b0;
       end else begin
         case (step)
           RS_IDLE: begin
             if (go) begin
               drained <= 1'b0;
               demod_on <= 1'b0;
-              retune_due <= 1'b0;
-              error_due <= 1'b0;
-              stop_seen <= 1'b0;
-              stop_late <= 1'b0;
               owed <= 3'd0;
               acq_burst <= 1'b1;
               first_lock <= 1'b1;
@@ -675,20 +569,12 @@ module tkd_sch_lane_run (
               cmd_step <= CS_WAIT;
             end
             if ((cmd_step == CS_WAIT) && ans_valid) begin
-              // a refused block end ends the burst like an AXI error
               cmd_step <= CS_IDLE;
-              if (ans_accept) bnd_out <= 1'b1;
-              else if (bnd_out_kind == TKD_CAP_KIND_PAUSE) error_due <= 1'b1;
-              else stop_late <= 1'b1;
             end
             if (pulse_overflow) begin
-              start_overflow(acq_burst);
+              start_drain(AFTER_FAIL);
             end else if (run_end_lock) begin
-              build_record(burst_first, bnd_out_index - burst_first, 1'b1, acq_burst, 1'b0, error_due);
-              retune_due <= 1'b0;
-              error_due <= 1'b0;
-              start_drain(error_due ? AFTER_FAIL :
-                          (retune_now ? (pend_enable ? AFTER_TUNE : AFTER_OFF) : (act_enable ? AFTER_TUNE : AFTER_OFF)));
+              start_drain(stop_next);
             end else if (pulse_boundary && bnd_out) begin
               step <= RS_DECIDE;
             end else if ((cmd_step == CS_IDLE) && !cmd_req && !bnd_out) begin
@@ -712,27 +598,16 @@ module tkd_sch_lane_run (
                   tree_held <= 1'b0;
                   step <= RS_RUN;
                 end
-              end else if (ans_accept) begin
-                bnd_out <= 1'b1;
-              end else if (bnd_out_kind == TKD_CAP_KIND_PAUSE) begin
-                error_due <= 1'b1;
-              end else begin
-                stop_late <= 1'b1;
               end
             end
             if (pulse_overflow) begin
-              start_overflow(1'b0);
+              start_drain(AFTER_FAIL);
             end else if (run_end_lock) begin
-              build_record(burst_first, bnd_out_index - burst_first, 1'b1, 1'b0, 1'b0, error_due);
-              retune_due <= 1'b0;
-              error_due <= 1'b0;
-              start_drain(error_due ? AFTER_FAIL :
-                          (retune_now ? (pend_enable ? AFTER_TUNE : AFTER_OFF) : (act_enable ? AFTER_TUNE : AFTER_OFF)));
+              start_drain(stop_next);
             end else if (pulse_boundary && bnd_out) begin
               if (bnd_out_kind == TKD_CAP_KIND_PAUSE) begin
                 step <= RS_DECIDE;
               end else begin
-                build_record(burst_first, bnd_out_index - burst_first, 1'b1, 1'b0, 1'b0, 1'b0);
                 open_burst(bnd_out_index);
               end
             end else if ((cmd_step == CS_IDLE) && !cmd_req && block_placed && !bnd_out) begin
@@ -750,18 +625,12 @@ module tkd_sch_lane_run (
               cum_req <= 1'b1;
             end
             if (decide_overflow) begin
-              build_record(burst_first, block_end - burst_first, 1'b1, acq_burst, 1'b0, 1'b1);
               start_drain(AFTER_FAIL);
             end else if (decide_stop) begin
-              build_record(burst_first, block_end - burst_first, 1'b1, acq_burst, 1'b0, error_due);
-              retune_due <= 1'b0;
-              error_due <= 1'b0;
-              start_drain(error_due ? AFTER_FAIL :
-                          (retune_now ? (pend_enable ? AFTER_TUNE : AFTER_OFF) : (act_enable ? AFTER_TUNE : AFTER_OFF)));
+              start_drain(stop_next);
               step <= RS_HALT;
             end else if (decide_ok) begin
               tree_held <= 1'b0;
-              build_record(burst_first, block_end - burst_first, 1'b1, acq_burst, 1'b0, 1'b0);
               cls <= cum_result[TKD_CMR_CLS_LSB+:TKD_CLS_W];
               cls_gain <= cum_result[TKD_CMR_GAIN_LSB+:TKD_CMR_GAIN_W];
               noise <= {cum_result[TKD_CMR_NOISE_EXP_LSB+:TKD_CMR_NOISE_EXP_W],
@@ -776,8 +645,6 @@ module tkd_sch_lane_run (
             end else if (decide_fail) begin
               // reject, short block or abort ends the attempt at the pause
               tree_held <= 1'b0;
-              build_record(burst_first, block_end - burst_first, 1'b1, acq_burst, cum_status != TKD_CMS_ABORT,
-                           cum_status == TKD_CMS_ABORT);
               start_drain(AFTER_FAIL);
               step <= RS_HALT;
             end
@@ -793,29 +660,18 @@ module tkd_sch_lane_run (
             end
             if ((cmd_step == CS_WAIT) && ans_valid) begin
               cmd_step <= CS_IDLE;
-              if (ans_accept) bnd_out <= 1'b1;
-              else if (bnd_out_kind == TKD_CAP_KIND_END) stop_late <= 1'b1;
             end
-            if (run_paused_overflow) begin
-              // a lane still paused at the block end has no token for this burst
-              build_record(burst_first, {S{1'b0}}, 1'b0, 1'b0, 1'b0, 1'b1);
+            if (pulse_overflow) begin
               start_drain(AFTER_FAIL);
-            end else if (run_overflow) begin
-              start_overflow(1'b0);
             end else if (run_end_lock) begin
-              build_record(burst_first, bnd_out_index - burst_first, 1'b1, 1'b0, 1'b0, error_due);
-              retune_due <= 1'b0;
-              error_due <= 1'b0;
-              start_drain(error_due ? AFTER_FAIL :
-                          (retune_now ? (pend_enable ? AFTER_TUNE : AFTER_OFF) : (act_enable ? AFTER_TUNE : AFTER_OFF)));
+              start_drain(stop_next);
             end else if (pulse_boundary && bnd_out) begin
-              build_record(burst_first, bnd_out_index - burst_first, 1'b1, 1'b0, 1'b0, 1'b0);
               open_burst(bnd_out_index);
             end else if ((cmd_step != CS_IDLE) || cmd_req) begin
               // one command of the lane at a time
             end else if (resume_due) begin
               // tkd_car needs 512 cycles after the block end before the next sample of the lane
-              if (pause_count[9]) begin
+              if (pause_done) begin
                 resume_due <= 1'b0;
                 send_cmd(TKD_CAP_OP_RESUME, block_end, TKD_CAP_KIND_COMMIT);
               end
@@ -841,48 +697,14 @@ module tkd_sch_lane_run (
           end
 
           RS_DRAIN: begin
-            if (ovf_check) begin
-              ovf_check <= 1'b0;
-              if (ovf_beyond[S-1]) ovf_bnd_valid <= 1'b0;
+            if (ovf_first_move) begin
+              burst_first <= ovf_end;
             end
-            if (ovf_open && pulse_boundary && ovf_held) begin
-              // a second lock, so the first was a commit boundary that tkd_cap had read, and its burst ended
-              // normally; the burst from it to wr_top follows
-              build_record(ovf_held_first, ovf_held_count, 1'b1, ovf_held_acq, 1'b0, 1'b0);
-              ovf_held <= 1'b0;
-              ovf_second <= 1'b1;
-            end else if (ovf_open && pulse_boundary && ovf_bnd_valid) begin
-              // the pending boundary is the end unless a second lock follows, decided at the drain
-              ovf_held <= 1'b1;
-              ovf_held_first <= burst_first;
-              ovf_held_count <= ovf_end - burst_first;
-              ovf_held_acq <= ovf_acq;
-              burst_first <= ovf_end;
-              ovf_acq <= 1'b0;
-              ovf_recorded <= 1'b1;
-              ovf_bnd_valid <= 1'b0;
-            end else if (ovf_open && pulse_boundary) begin
-              build_record(burst_first, ovf_end - burst_first, 1'b1, ovf_acq, 1'b0, 1'b1);
-              burst_first <= ovf_end;
-              ovf_acq <= 1'b0;
-              ovf_recorded <= 1'b1;
-              ovf_open <= 1'b0;
-            end else if (ovf_open && ovf_second) begin
-              if (!rec_req) begin
-                build_record(burst_first, ovf_top - burst_first, 1'b1, ovf_acq, 1'b0, 1'b1);
-                ovf_second <= 1'b0;
-                ovf_open <= 1'b0;
-              end
-            end else if (ovf_open && drained) begin
-              if (ovf_held) build_record(ovf_held_first, ovf_held_count, 1'b1, ovf_held_acq, 1'b0, 1'b1);
-              else if (!ovf_recorded) build_record(burst_first, {S{1'b0}}, 1'b0, ovf_acq, 1'b0, 1'b1);
-              ovf_held <= 1'b0;
-              ovf_open <= 1'b0;
+            if (ovf_busy) begin
+              // the overflow end is still open
             end else if (drain_expired) begin
-              ovf_open <= 1'b0;
               expire_start;
             end else if (drain_exit) begin
-              burst <= {TKD_BURST_W{1'b0}};
               demod_on <= 1'b0;
               events[SCH_EV_RETRY] <= after_stop == AFTER_FAIL;
               step <= RS_IDLE;
@@ -903,7 +725,6 @@ module tkd_sch_lane_run (
               default: begin
                 if (cmd_ack) begin
                   cmd_step <= CS_IDLE;
-                  burst <= {TKD_BURST_W{1'b0}};
                   step <= RS_DRAIN;
                 end
               end
@@ -912,14 +733,11 @@ module tkd_sch_lane_run (
 
           RS_EXPIRE: begin
             // no token or drain in time, tkd_cap is reset and the lane goes on as after the drain
-            if (llr_record_seen) close_token <= 1'b1;
-            if (!close_req && !close_count[SCH_CLOSE_WAIT_W-1]) close_count <= close_count + 1'b1;
             case (cmd_step)
-              CS_IDLE: if (expire_ready) send_cmd(TKD_CAP_OP_RESET, capture_start, TKD_CAP_KIND_END);
+              CS_IDLE: if (expire_ready && !end_held) send_cmd(TKD_CAP_OP_RESET, capture_start, TKD_CAP_KIND_END);
               default: begin
                 if (cmd_ack) begin
                   cmd_step <= CS_IDLE;
-                  burst <= {TKD_BURST_W{1'b0}};
                   owed <= 3'd0;
                   demod_on <= 1'b0;
                   drained <= 1'b0;
@@ -938,6 +756,122 @@ module tkd_sch_lane_run (
       end
     end
   end
+
+  // stop point of a retune or an AXI error and the boundary in flight
+  tkd_sch_lane_stop u_stop (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reset_start(reset_start),
+      .attempt_start(attempt_start),
+      .drain_start(epoch_next),
+      .stop_taken(stop_taken),
+      .retune_now(retune_now),
+      .dma_error(dma_error),
+      .demod_on(demod_on),
+      .cap_wr_seq(cap_wr_seq),
+      .pulse_boundary(pulse_boundary),
+      .bnd_answer(bnd_answer),
+      .ans_accept(ans_accept),
+      .bnd_out_kind(bnd_out_kind),
+      .bnd_out_index(bnd_out_index),
+      .bnd_out(bnd_out),
+      .stop_due(stop_due),
+      .error_due(error_due),
+      .retune_due(retune_due),
+      .end_index(end_index),
+      .pause_done(pause_done)
+  );
+
+  // record fields of every burst
+  tkd_sch_lane_record u_record (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lane_id(lane_id),
+      .epoch_dem(epoch_dem),
+      .time_zero(time_zero),
+      .rate(rate),
+      .offset(offset),
+      .cls(cls),
+      .dcode(dcode),
+      .capture_start(capture_start),
+      .burst_first(burst_first),
+      .bnd_out_index(bnd_out_index),
+      .block_end(block_end),
+      .acq_burst(acq_burst),
+      .error_due(error_due),
+      .cum_abort(cum_abort),
+      .fail_record(fail_record),
+      .end_lock(run_end_lock),
+      .end_lock_acq(end_lock_acq),
+      .end_hold(end_hold),
+      .held_send(held_send),
+      .held_flush(held_flush),
+      .commit_lock(commit_lock),
+      .decide_overflow(decide_overflow),
+      .decide_stop(decide_stop),
+      .decide_ok(decide_ok),
+      .decide_fail(decide_fail),
+      .paused_overflow(run_paused_overflow),
+      .ovf_rec(ovf_rec),
+      .ovf_rec_first(ovf_rec_first),
+      .ovf_rec_count(ovf_rec_count),
+      .ovf_rec_token(ovf_rec_token),
+      .ovf_rec_acq(ovf_rec_acq),
+      .ovf_rec_error(ovf_rec_error),
+      .burst_clear(burst_clear),
+      .rec_ack(rec_ack),
+      .rec_req(rec_req),
+      .rec_fields(rec_fields),
+      .end_held(end_held)
+  );
+
+  // overflow end and its held record
+  tkd_sch_lane_ovf u_ovf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reset_start(reset_start),
+      .ovf_start(ovf_start),
+      .ovf_start_acq(ovf_start_acq),
+      .in_drain(in_drain),
+      .drain_expired(drain_expired),
+      .bnd_out(bnd_out),
+      .bnd_out_index(bnd_out_index),
+      .wr_top(wr_top),
+      .ovf_beyond(ovf_beyond),
+      .ovf_end(ovf_end),
+      .pulse_boundary(pulse_boundary),
+      .drained(drained),
+      .rec_req(rec_req),
+      .burst_first(burst_first),
+      .ovf_open(ovf_open),
+      .ovf_busy(ovf_busy),
+      .ovf_top(ovf_top),
+      .ovf_bnd_valid(ovf_bnd_valid),
+      .ovf_bnd_index(ovf_bnd_index),
+      .ovf_first_move(ovf_first_move),
+      .ovf_rec(ovf_rec),
+      .ovf_rec_first(ovf_rec_first),
+      .ovf_rec_count(ovf_rec_count),
+      .ovf_rec_token(ovf_rec_token),
+      .ovf_rec_acq(ovf_rec_acq),
+      .ovf_rec_error(ovf_rec_error)
+  );
+
+  // bounded waits and the close token of an expired drain
+  tkd_sch_lane_wait u_wait (
+      .clk(clk),
+      .rst_n(rst_n),
+      .reset_start(reset_start),
+      .waiting(waiting),
+      .expire_begin(expire_begin),
+      .expire_step(expire_step),
+      .owed_any(owed_any),
+      .llr_record_seen(llr_record_seen),
+      .close_grant(close_grant),
+      .drain_expired(drain_expired),
+      .close_req(close_req),
+      .expire_ready(expire_ready)
+  );
 
   wire run_unused = ^{block_start[0], cum_result[TKD_CMR_LEAF_LSB+:TKD_CMR_LEAF_W]};
 

@@ -6,6 +6,7 @@
 
 #include "tb_sch_bench.h"
 #include "tb_sch_lane.h"
+#include "tb_sch_wait.h"
 #include "tb_sch_rate.h"
 
 using namespace tb_sch;
@@ -1719,12 +1720,16 @@ int main(int argc, char** argv) {
     tests["sch_rate_certain"] = [&]() { return test_rate_certain(seed, argc, argv); };
     tests["sch_confirm_level"] = [&]() { return test_confirm_level(seed, argc, argv); };
     tests["sch_fixed_floor_late"] = [&]() { return test_floor_late(seed, argc, argv); };
+    tests["sch_fixed_floor_psd_off"] = [&]() { return test_floor_psd_off(seed, argc, argv); };
     tests["sch_confirm_threshold"] = [&]() { return test_confirm_threshold(seed, argc, argv); };
     tests["sch_auto_gain"] = [&]() { return test_auto_gain(seed, argc, argv); };
     tests["sch_merged_carriers"] = [&]() { return test_merged_carriers(seed, argc, argv); };
     tests["sch_claim_near"] = [&]() { return test_claim_near(seed, argc, argv); };
     tests["sch_retry_period_bits"] = [&]() { return test_retry_period_bits(seed, argc, argv); };
     tests["sch_retune_run"] = [&]() { return test_retune_run(seed, argc, argv); };
+    tests["sch_retune_axi_error"] = [&]() { return test_retune_axi_error(seed, argc, argv); };
+    tests["sch_drain_expire_token"] = [&]() { return test_expire_token(seed, argc, argv); };
+    tests["sch_drain_expire_two_owed"] = [&]() { return test_expire_two_owed(seed, argc, argv); };
     tests["sch_retune_reclass"] = [&]() { return test_retune_reclass(seed, argc, argv); };
     tests["sch_retune_decide"] = [&]() { return test_retune_decide(seed, argc, argv); };
     tests["sch_retune_acquire"] = [&]() { return test_retune_acquire(seed, argc, argv); };
