@@ -51,7 +51,7 @@ define lint_items
 	done
 endef
 
-.PHONY: all lint elab test coverage model mutants mutants-ci ci synth formal tools-lint tools-elab tools-test
+.PHONY: all lint elab test coverage model mutants mutants-ci ci synth netlist formal tools-lint tools-elab tools-test
 
 all: ci
 
@@ -181,3 +181,36 @@ else
 		sta -no_init -exit syn/sta.tcl | tee build/syn/$(TOP)/sta.log
 	grep -A3 "Chip area" build/syn/$(TOP)/reports/asap7/$(TOP)/base/synth_stat.txt | head -1
 endif
+
+# gate-level reset check of one unit netlist in Icarus with the ASAP7 cell models and the macro
+# models of dv/macros (make netlist TOP=tkd_reg). NETLIST defaults to the unit's layout, else its
+# synthesis. A copy with every flip-flop reset tied off must fail, so the bench is shown to see x.
+ASAP7_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+NETLIST ?= $(firstword $(wildcard build/pnr/$(TOP)/results/asap7/$(TOP)/base/6_final.v \
+	build/syn/$(TOP)/results/asap7/$(TOP)/base/1_2_yosys.v))
+NETLIST_DIR = build/netlist/$(TOP)
+netlist:
+	@command -v iverilog > /dev/null || { echo "netlist: iverilog not found on PATH"; exit 1; }
+	@[ -n "$(NETLIST)" ] && [ -f "$(NETLIST)" ] || { echo "netlist: no netlist of $(TOP)," \
+		"run make synth TOP=$(TOP) or make pnr TOP=$(TOP), or give NETLIST"; exit 1; }
+	@ls $(ASAP7_CELLS)/*RVT*.v $(ASAP7_CELLS)/empty.v > /dev/null || { echo "netlist: no ASAP7 cell models" \
+		"in $(ASAP7_CELLS) (set FLOW_HOME)"; exit 1; }
+	@mkdir -p $(NETLIST_DIR)/untied
+	@echo "netlist: $(NETLIST)"
+	python3 dv/netlist/netlist_ports.py $(NETLIST) $(TOP) $(NETLIST_DIR)/netlist_ports.vh
+	sed -E 's/\.(RESETN|SETN)\([^)]*\)/.\1(1'"'"'b1)/g' $(NETLIST) > $(NETLIST_DIR)/untied/netlist.v
+	@grep -q "RESETN(1'b1)" $(NETLIST_DIR)/untied/netlist.v || { echo "netlist: no flip-flop reset to tie off"; exit 1; }
+	cp $(NETLIST_DIR)/netlist_ports.vh $(NETLIST_DIR)/untied/
+	@for variant in . untied; do \
+		netlist=$(NETLIST); [ $$variant = . ] || netlist=$(NETLIST_DIR)/untied/netlist.v; \
+		iverilog -o $(NETLIST_DIR)/$$variant/sim -I $(NETLIST_DIR)/$$variant -y dv/macros -I dv/macros \
+			dv/netlist/tkd_netlist_tb.v $$netlist $(ASAP7_CELLS)/*RVT*.v $(ASAP7_CELLS)/empty.v \
+			> $(NETLIST_DIR)/$$variant/compile.log 2>&1 || { cat $(NETLIST_DIR)/$$variant/compile.log; \
+			echo "netlist: FAIL compile"; exit 1; }; \
+		vvp -n $(NETLIST_DIR)/$$variant/sim > $(NETLIST_DIR)/$$variant/sim.log 2>&1; \
+	done; \
+	tail -n 20 $(NETLIST_DIR)/sim.log; \
+	grep -q "^netlist: PASS" $(NETLIST_DIR)/sim.log || { echo "netlist: FAIL $(TOP)"; exit 1; }; \
+	grep -q "^netlist: FAIL" $(NETLIST_DIR)/untied/sim.log || { tail -n 5 $(NETLIST_DIR)/untied/sim.log; \
+		echo "netlist: FAIL the copy without resets was not caught"; exit 1; }; \
+	echo "netlist: copy without resets caught ($$(grep -c '^netlist: cycle' $(NETLIST_DIR)/untied/sim.log) unknown outputs reported)"
