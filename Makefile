@@ -197,7 +197,7 @@ netlist:
 		"in $(ASAP7_CELLS) (set FLOW_HOME)"; exit 1; }
 	@mkdir -p $(NETLIST_DIR)/untied
 	@echo "netlist: $(NETLIST)"
-	python3 dv/netlist/netlist_ports.py $(NETLIST) $(TOP) $(NETLIST_DIR)/netlist_ports.vh
+	python3 dv/netlist/netlist_ports.py $(NETLIST) $(TOP) dv/netlist/data_outputs.list $(NETLIST_DIR)/netlist_ports.vh
 	sed -E 's/\.(RESETN|SETN)\([^)]*\)/.\1(1'"'"'b1)/g' $(NETLIST) > $(NETLIST_DIR)/untied/netlist.v
 	@grep -q "RESETN(1'b1)" $(NETLIST_DIR)/untied/netlist.v || { echo "netlist: no flip-flop reset to tie off"; exit 1; }
 	cp $(NETLIST_DIR)/netlist_ports.vh $(NETLIST_DIR)/untied/

@@ -1729,6 +1729,41 @@ an attempt whose rate is unknown is expected with RATE and OFFSET 0, because
 tkd_sch takes both only from a result with status OK, while the model writes
 the values of the analysis into it.
 
+Gate-level netlist
+------------------
+
+``make netlist TOP=<unit>`` simulates a synthesized or laid-out netlist of
+one unit in Icarus Verilog with the ASAP7 cell models of the flow and the
+macro models of ``dv/macros``. The netlist defaults to the unit's layout,
+else its synthesis, and ``NETLIST`` names another one. The target fails
+when the netlist or the cell models are missing.
+
+Every flip-flop starts at x, and every input other than ``clk`` and ``rst_n``
+is held at zero. Reset is held for 8 cycles and released, and every output
+bit must be 0 or 1 in each of the 64 cycles that follow. A data output from a
+register without reset, listed with its valid and a reason in
+``dv/netlist/data_outputs.list``, may be unknown only while that valid is 0
+(``cap_tim_sample`` and ``cap_cyc_data`` of tkd_cap). The same bench is
+then run on a copy of the netlist whose flip-flop reset and set pins are tied
+inactive, and the target fails unless that copy shows unknown outputs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 52 10 12
+
+   * - Test
+     - Checks
+     - Review
+     - Status
+   * - ``make netlist TOP=tkd_reg``
+     - every output known after reset, shipped build from synthesis
+     - 
+     - exists
+   * - ``make netlist TOP=tkd_cap``
+     - every control output known after reset, small build
+     - 
+     - exists
+
 Formal
 ------
 

@@ -10,6 +10,7 @@ module tkd_netlist_tb;
   reg rst_n;
   integer cycle;
   integer unknown_cycles;
+  integer qualified_errors;
 
   `include "netlist_ports.vh"
 
@@ -22,6 +23,7 @@ module tkd_netlist_tb;
     drive_inputs_idle;
     cycle = 0;
     unknown_cycles = 0;
+    qualified_errors = 0;
 
     repeat (RESET_CYCLES) @(posedge clk);
     #(HALF_PERIOD / 2) rst_n = 1'b1;
@@ -33,20 +35,23 @@ module tkd_netlist_tb;
         unknown_cycles = unknown_cycles + 1;
         report_unknown_outputs;
       end
+      check_qualified_outputs;
     end
 
-    if (unknown_cycles == 0)
+    if (unknown_cycles == 0 && qualified_errors == 0)
       $display(
-          "netlist: PASS %0d outputs (%0d bits) known in each of %0d cycles after reset",
+          "netlist: PASS %0d outputs (%0d bits) known and %0d data outputs known while valid in each of %0d cycles after reset",
           OUTPUT_PORTS,
           OUTPUT_BITS,
+          QUALIFIED_PORTS,
           CHECK_CYCLES
       );
     else
       $display(
-          "netlist: FAIL outputs unknown in %0d of %0d cycles after reset",
+          "netlist: FAIL outputs unknown in %0d of %0d cycles after reset, %0d unknown data outputs while valid",
           unknown_cycles,
-          CHECK_CYCLES
+          CHECK_CYCLES,
+          qualified_errors
       );
     $finish;
   end
