@@ -51,7 +51,7 @@ define lint_items
 	done
 endef
 
-.PHONY: all lint elab test coverage model mutants mutants-ci ci synth netlist formal tools-lint tools-elab tools-test
+.PHONY: all lint elab test coverage model mutants mutants-ci ci synth pnr netlist formal tools-lint tools-elab tools-test
 
 all: ci
 
@@ -181,6 +181,22 @@ else
 		sta -no_init -exit syn/sta.tcl | tee build/syn/$(TOP)/sta.log
 	grep -A3 "Chip area" build/syn/$(TOP)/reports/asap7/$(TOP)/base/synth_stat.txt | head -1
 endif
+
+# stock OpenROAD layout of one unit at the small build (make pnr TOP=tkd_cap), then its timing
+# at both corners from the routed and extracted database and the summary of scripts/pnr_report.py.
+# TKD_LAYOUT makes the constraints time the unit's reset. PNR_JOBS caps the threads of each step.
+PNR_BUILD ?= $(SMALL_BUILD)
+PNR_JOBS ?= 2
+PNR_FLOW = TKD_LAYOUT=1 $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk TKD_TOP=$(TOP) TKD_DEFINES="$(PNR_BUILD)" \
+	NUM_CORES=$(PNR_JOBS) WORK_HOME=$(CURDIR)/build/pnr/$(TOP)
+pnr:
+	@[ "$(TOP)" != tkd_top ] || { echo "pnr: name one unit, for example make pnr TOP=tkd_cap"; exit 1; }
+	@command -v openroad > /dev/null || { echo "pnr: openroad not found on PATH"; exit 1; }
+	@mkdir -p build/pnr/$(TOP)
+	$(PNR_FLOW) finish
+	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_timing.tcl RUN_LOG_NAME_STEM=7_corners
+	python3 scripts/pnr_report.py build/pnr/$(TOP) $(TOP)
 
 # gate-level reset check of one unit netlist in Icarus with the ASAP7 cell models and the macro
 # models of dv/macros (make netlist TOP=tkd_reg). NETLIST defaults to the unit's layout, else its

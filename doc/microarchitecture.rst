@@ -577,6 +577,70 @@ the capture proofs. The capture length scales with the unit, but the analysis
 units keep their transform sizes, so the small build cannot run a capture
 through analysis and is not simulated.
 
+Layout
+~~~~~~
+
+A unit is laid out alone at the small build with the stock OpenROAD flow
+of the ASAP7 platform (``make pnr TOP=<unit>``). The flow reads the same
+``syn/config.mk`` and ``syn/constraints.sdc`` as synthesis, with
+``TKD_LAYOUT`` set. The small build keeps a unit's layout within the memory
+of a shared build machine, and the whole block is not laid out.
+
+Every port has a minimum and a maximum delay. The ports of the block take
+the values of the port timing table (Interface, Port timing), and a unit port
+that faces another unit takes the values below, as fractions of the period.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 12 12 12 24
+
+   * - Ports
+     - Input max
+     - Input min
+     - Output max
+     - Output min
+     - Driver or receiver
+   * - unit ports inside the block
+     - 0.25
+     - 0.05
+     - 0.25
+     - 0.00
+     - a flip-flop of the neighbouring unit
+
+The block's ``rst_n`` reaches only the synchronizer and is a false path. A
+unit's ``rst_n`` is the output of that synchronizer, so the layout times it
+as an input, and recovery and removal are checked at every flip-flop once the
+reset tree is buffered. Synthesis leaves it untimed, because before placement
+the reset tree is a single unbuffered net.
+
+Timing is checked on the routed database with extracted parasitics and a
+propagated clock at both corners of the flow.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 20 40
+
+   * - Corner
+     - Libraries
+     - Supply
+     - Temperature
+   * - WC (slow)
+     - RVT SS
+     - 0.63 V
+     - 100 C
+   * - BC (fast)
+     - RVT FF
+     - 0.77 V
+     - 25 C
+
+A layout is accepted when every signal net is routed, the detailed router
+reports no DRC violation, every timing endpoint is constrained, and no setup,
+hold, recovery or removal slack is negative at either corner with the clock
+at 2.222 ns. ``scripts/pnr_report.py`` reads the reports of the flow, prints
+these figures and fails on a missing report or an unparsed line. A failing
+path is fixed in the RTL, never by a slower clock. The figures of a unit's
+layout are given on its page.
+
 .. include:: uarch/tkd_common.rst
 
 .. include:: uarch/tkd_fft.rst

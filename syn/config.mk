@@ -11,7 +11,9 @@ export DESIGN_NAME = $(TKD_TOP)
 export DESIGN_NICKNAME = $(TKD_TOP)
 export VERILOG_FILES := $(shell python3 $(TKD_ROOT)/scripts/flist.py $(TKD_ROOT)/rtl/$(TKD_TOP).f)
 export VERILOG_INCLUDE_DIRS = $(TKD_ROOT)/rtl/include
-export VERILOG_DEFINES = -D TKD_ASAP7_MACROS
+# reduced builds add their lane count and pool (-D TKD_BUILD_LANES=2 -D TKD_BUILD_POOL=256)
+TKD_DEFINES ?=
+export VERILOG_DEFINES = -D TKD_ASAP7_MACROS $(TKD_DEFINES)
 export SDC_FILE = $(TKD_ROOT)/syn/constraints.sdc
 
 # the flow counts case-statement constant tables (NCO sine, FFT twiddles,

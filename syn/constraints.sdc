@@ -25,6 +25,14 @@ foreach {pattern in_max out_max} {s_axil_* 0.60 0.60 m_axi_* 0.60 0.60 adc_t* 0.
   }
 }
 
-# the reset port only reaches the synchronizer, and the reset tree is
-# unbuffered before placement, so only data pins are timed
-set_false_path -from [get_ports rst_n]
+# The block reset is asynchronous and reaches only the synchronizer, so it is
+# not timed. A unit's rst_n is the synchronizer output and is timed in the
+# layout (TKD_LAYOUT set), where the reset tree is buffered. Before placement
+# that tree is one unbuffered net, so synthesis times only data pins.
+set reset_port [get_ports rst_n]
+if {[current_design] == "tkd_top"} {
+  set_input_delay -max [expr {0.50 * $period}] -clock clk $reset_port
+  set_false_path -from $reset_port
+} elseif {![info exists ::env(TKD_LAYOUT)]} {
+  set_false_path -from $reset_port
+}
