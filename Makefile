@@ -195,6 +195,7 @@ pnr:
 	@command -v openroad > /dev/null || { echo "pnr: openroad not found on PATH"; exit 1; }
 	@mkdir -p build/pnr/$(TOP)
 	$(PNR_FLOW) finish
+	rm -f build/pnr/$(TOP)/reports/asap7/$(TOP)/base/7_corners.rpt
 	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_timing.tcl RUN_LOG_NAME_STEM=7_corners
 	python3 scripts/pnr_report.py build/pnr/$(TOP) $(TOP)
 
