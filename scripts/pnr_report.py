@@ -61,13 +61,20 @@ def drc_count(report, route_log):
 
 def cell_figures(final_log):
     text = read(final_log)
-    usage = re.search(r"Cell type report:.*?\n(.*?)\n\s*Total\s+(\d+)\s+([\d.]+)", text, re.S)
-    if not usage:
+    table = re.search(r"Cell type report:\s+Count\s+Area\n(.*?\n\s*Total\s+\d+\s+[\d.]+)", text, re.S)
+    if not table:
         raise ReportError(f"{final_log}: no cell type report")
+    rows = {}
+    for line in table[1].splitlines():
+        match = re.fullmatch(r"\s*(\S.*?)\s+(\d+)\s+([\d.]+)", line)
+        if not match:
+            raise ReportError(f"{final_log}: unparsed cell type line: {line}")
+        rows[match[1]] = int(match[2])
+    physical = sum(count for name, count in rows.items() if name in ("Fill cell", "Tap cell"))
     area = re.findall(r"Design area ([\d.]+) um\^2 (\d+)% utilization", text)
     if not area:
         raise ReportError(f"{final_log}: no design area")
-    return int(usage[2]), float(area[-1][0]), int(area[-1][1])
+    return rows["Total"] - physical, rows.get("Macro", 0), float(area[-1][0]), int(area[-1][1])
 
 
 def run_figures(log_dir):
@@ -101,13 +108,13 @@ def main():
     try:
         figures = corner_report(reports / "7_corners.rpt")
         drc = drc_count(reports / "5_route_drc.rpt", logs / "5_2_route.log")
-        cells, area, utilization = cell_figures(logs / "6_report.log")
+        cells, macros, area, utilization = cell_figures(logs / "6_report.log")
         seconds, (memory, memory_step) = run_figures(logs)
     except ReportError as error:
         print(f"pnr: FAIL {error}")
         return 1
 
-    print(f"pnr {top}: {cells} cells, design area {area:.1f} um^2 ({utilization}% utilization)")
+    print(f"pnr {top}: {cells} cells without tap and fill cells ({macros} macros), design area {area:.1f} um^2 ({utilization}% utilization)")
     for corner in CORNERS:
         print(f"pnr {top}: corner {corner} worst setup slack {figures[(corner, 'setup')]:.2f} ps,"
               f" worst hold slack {figures[(corner, 'hold')]:.2f} ps")
