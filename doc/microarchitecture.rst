@@ -638,8 +638,7 @@ reports no DRC violation, every timing endpoint is constrained, and no setup,
 hold, recovery or removal slack is negative at either corner with the clock
 at 2.222 ns. ``scripts/pnr_report.py`` reads the reports of the flow, prints
 these figures and fails on a missing report or an unparsed line. A failing
-path is fixed in the RTL, never by a slower clock. The figures of a unit's
-layout are given on its page.
+path is fixed in the RTL, never by a slower clock.
 
 .. include:: uarch/tkd_common.rst
 

@@ -1760,7 +1760,8 @@ inactive, and the target fails unless that copy shows unknown outputs.
      - 
      - exists
    * - ``make netlist TOP=tkd_cap``
-     - every control output known after reset, small build
+     - every control output known after reset, on the small build netlist
+       that ``make pnr TOP=tkd_cap`` synthesizes (``NETLIST``)
      - 
      - exists
 
