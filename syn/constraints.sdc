@@ -25,10 +25,10 @@ foreach {pattern in_max out_max} {s_axil_* 0.60 0.60 m_axi_* 0.60 0.60 adc_t* 0.
   }
 }
 
-# The block reset is asynchronous and reaches only the synchronizer, so it is
-# not timed. A unit's rst_n is the synchronizer output and is timed in the
-# layout (TKD_LAYOUT set), where the reset tree is buffered. Before placement
-# that tree is one unbuffered net, so synthesis times only data pins.
+# the block reset is asynchronous and reaches only the synchronizer, so it is
+# not timed. a unit's rst_n is the synchronizer output, timed in the layout
+# (TKD_LAYOUT) once its tree is buffered and left out before placement, where
+# the tree is one unbuffered net
 set reset_port [get_ports rst_n]
 if {[current_design] == "tkd_top"} {
   set_input_delay -max [expr {0.50 * $period}] -clock clk $reset_port
