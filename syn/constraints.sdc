@@ -25,6 +25,14 @@ foreach {pattern in_max out_max} {s_axil_* 0.60 0.60 m_axi_* 0.60 0.60 adc_t* 0.
   }
 }
 
-# the reset port only reaches the synchronizer, and the reset tree is
-# unbuffered before placement, so only data pins are timed
-set_false_path -from [get_ports rst_n]
+# the block reset is asynchronous and reaches only the synchronizer, so it is
+# not timed. a unit's rst_n is the synchronizer output, timed in the layout
+# (TKD_LAYOUT) once its tree is buffered and left out before placement, where
+# the tree is one unbuffered net
+set reset_port [get_ports rst_n]
+if {[current_design] == "tkd_top"} {
+  set_input_delay -max [expr {0.50 * $period}] -clock clk $reset_port
+  set_false_path -from $reset_port
+} elseif {![info exists ::env(TKD_LAYOUT)]} {
+  set_false_path -from $reset_port
+}
