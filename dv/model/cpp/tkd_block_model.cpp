@@ -100,6 +100,7 @@ void LaneModel::tune(const LaneBank& bank, const Tuning& tuning, uint64_t t0) {
     failures_ = 0;
     confirming_ = false;
     attempts_.clear();
+    analyses_.clear();
     bursts_.clear();
 
     TkdLaneTuning ddc;
@@ -196,10 +197,13 @@ void LaneModel::analyse() {
     const bool certain = tkd_sch::rate_certain(attempt.analysis.quality,
                                                tkd_sch::confirm_level(uint32_t(settings_.cyc_rate_threshold)));
     attempt.rate_known = found && (first ? certain : tkd_sch::rate_agrees(first_rate_, attempt.analysis.rate));
+    const bool candidate = found && first && !certain;
+    analyses_.push_back({attempt.epoch, attempt.capture_start, attempt.anchor, attempt.analysis, candidate,
+                         attempt.rate_known});
 
     // a first rate below the confirm level only schedules the confirming capture, without a failure or a record,
     // so the attempt is the pair and is listed once, with the confirming capture
-    if (found && first && !certain) {
+    if (candidate) {
         confirming_ = true;
         first_rate_ = attempt.analysis.rate;
         const uint32_t spacing = tkd_sch::retry_spacing(settings_.retry_period, bank_.weight_lane, tuning_.dcode);

@@ -120,6 +120,17 @@ struct Attempt {
     std::vector<tkd_demod::ReclassRequest> requests;
 };
 
+// one cyclic job of a lane in capture order, the first capture of a confirming pair included
+struct Analysis {
+    unsigned epoch = 0;
+    uint32_t capture_start = 0;
+    uint32_t anchor = 0;
+    tkd_cyc::Result result;
+    // a first rate below the confirm level, followed by a confirming capture
+    bool candidate = false;
+    bool rate_known = false;
+};
+
 // detection tables of tkd_psd in publication order, computed pass by pass on demand
 class PsdTrack {
   public:
@@ -194,6 +205,7 @@ class LaneModel {
     uint32_t next_seq() const { return next_seq_; }
     const Tuning& tuning() const { return tuning_; }
     const std::vector<Attempt>& attempts() const { return attempts_; }
+    const std::vector<Analysis>& analyses() const { return analyses_; }
     const std::vector<Burst>& bursts() const { return bursts_; }
 
     // timestamp of lane sample n
@@ -228,6 +240,7 @@ class LaneModel {
     std::vector<tkd_cyc::Sample> capture_;
     std::unique_ptr<tkd_demod::LaneDemod> demod_;
     std::vector<Attempt> attempts_;
+    std::vector<Analysis> analyses_;
     std::vector<Burst> bursts_;
 };
 

@@ -320,27 +320,31 @@ bool lane_t0(TopBench& bench, const char* what, const LaneState& state, uint64_t
     return true;
 }
 
-// every analysis starts after its capture and ends before its anchor is written, the smallest margin returned
+// every analysis starts after its capture and ends before its anchor is written, the smallest margin returned.
+// The model lists every cyclic job, the first capture of a confirming pair included, and only the last one can
+// still be waiting for its result when the run stops.
 int64_t check_analyses(TopBench& bench, const char* what, const LaneState& state, const tkd_block::LaneModel& model) {
-    const std::vector<tkd_block::Attempt>& attempts = model.attempts();
+    const std::vector<tkd_block::Analysis>& analyses = model.analyses();
+    const size_t seen = state.trace.analyses.size();
+    const size_t open = state.trace.in_analyse ? 1 : 0;
     bench.result.count_check();
-    if (state.trace.analyses.size() > attempts.size()) {
-        bench.result.fail("%s lane %d: %zu analyses seen, the model has %zu", what, state.plan.lane,
-                          state.trace.analyses.size(), attempts.size());
+    if (analyses.size() < seen + open || analyses.size() > seen + 1) {
+        bench.result.fail("%s lane %d: %zu analyses seen (%zu still waiting), the model has %zu cyclic jobs", what,
+                          state.plan.lane, seen, open, analyses.size());
     }
     int64_t margin = INT64_MAX;
-    for (size_t k = 0; k < state.trace.analyses.size() && k < attempts.size(); ++k) {
-        const AnalysePolls& seen = state.trace.analyses[k];
-        const uint64_t capture_end = model.timestamp(attempts[k].capture_start +
+    for (size_t k = 0; k < seen && k < analyses.size(); ++k) {
+        const AnalysePolls& polls = state.trace.analyses[k];
+        const uint64_t capture_end = model.timestamp(analyses[k].capture_start +
                                                      tkd_sch::capture_length(state.plan.clen) - 1);
-        const uint64_t anchor = model.timestamp(attempts[k].anchor);
+        const uint64_t anchor = model.timestamp(analyses[k].anchor);
         bench.result.count_check();
-        if (seen.first_after < capture_end || seen.last_before > anchor) {
+        if (polls.first_after < capture_end || polls.last_before > anchor) {
             bench.result.fail("%s lane %d analysis %zu: ANALYSE seen from beat %" PRIu64 " to %" PRIu64
                               ", capture ends at %" PRIu64 " and the anchor is %" PRIu64, what, state.plan.lane, k,
-                              seen.first_after, seen.last_before, capture_end, anchor);
+                              polls.first_after, polls.last_before, capture_end, anchor);
         }
-        margin = std::min(margin, int64_t(anchor) - int64_t(seen.leave_after));
+        margin = std::min(margin, int64_t(anchor) - int64_t(polls.leave_after));
     }
     return margin;
 }
