@@ -1462,17 +1462,30 @@ Top level
      - exists
    * - ``top_eight_auto``
      - eight lanes in auto mode committed before the first table, one carrier
-       each at D = 4 to 256 with mixed roll-offs, classes and weights, and 4K
-       quotas that fill the 32K pool. A commit one QUOTA unit below the quota
-       rule is refused with code QUOTA for every CLEN. The table and its claim
-       flags equal the block model, T0 of each lane lies between the end of
-       the first period and the first poll past TUNE, every ANALYSE seen in
-       STATUS lies between the capture end and the anchor, and every record
-       field and LLR of every lane equals the block model. Every lane reaches
-       RUN with a data burst, RATE within 2e-3 of its carrier, the carrier's
-       class and no overflow
+       each at D = 4 to 256 with roll-off 0.2 to 0.29 and mixed classes and
+       weights, and 4K quotas that fill the 32K pool. A commit one QUOTA unit
+       below the quota rule is refused with code QUOTA for every CLEN. The
+       table and its claim flags equal the block model, T0 of each lane lies
+       between the end of the first period and the first poll past TUNE,
+       every ANALYSE seen in STATUS is the next cyclic job of the block model
+       (the first capture of a confirming pair included) and lies between its
+       capture end and its anchor, and every record field and LLR of every
+       lane equals the block model. Every lane reaches RUN with a data burst,
+       RATE within 2e-3 of its carrier, the carrier's class and no overflow
      - D1
-     - exists, fails (two lanes decide a wrong class)
+     - exists
+   * - ``top_eight_rolloff01``
+     - the lanes of ``top_eight_auto`` with the 8PSK carrier of lane 7 at
+       roll-off 0.1, run until lane 7 has failed three attempts. Lane 7
+       claims that carrier at D = 256. The block model gives an unknown rate
+       (LOW_QUALITY, BANDWIDTH or LOW_SPS) for every capture of lane 7, and
+       the first STATUS poll after each analysis shows the same code in
+       ANALYSIS, STATE BACKOFF or CAPTURE, no hint, class or lock. Lane 7
+       never goes past BACKOFF, RATE reads 0 at the end, CNT_RETRY counts
+       every failure record, and every record and LLR of every lane equals
+       the block model
+     - D28
+     - exists
    * - ``top_eight_isolation``
      - six carriers in auto mode, once alone and once beside a seventh auto
        lane whose descriptors stop for 14 maximum bursts and an eighth lane
@@ -1482,7 +1495,9 @@ Top level
        groups are counted, its records merge in the last free store entry
        and none is lost, and its bursts after the stall are whole. Every
        completion and buffer byte of the six lanes is the same in both runs,
-       and every lane of both runs equals the block model
+       and every lane of both runs equals the block model. The analyses of
+       every lane are counted as in ``top_eight_auto``, so the first capture
+       of a confirming pair of the noise lane counts as one analysis
      - 
      - exists
    * - ``top_isolation_retry``
@@ -1709,6 +1724,17 @@ Top level
        equal those of a run without any of it and the one-lane block model
      - D10, D11
      - exists
+
+The 8PSK carrier of lane 7 in ``top_eight_auto`` (0.62 Msym/s, D = 256,
+C = 2,048) has roll-off 0.2. The rate accuracy of tkd_cyc is specified for
+roll-off 0.2 to 0.35, and for a weaker line the specification asks only that
+the rate be reported unknown, never wrong. The tkd_cyc page (section Open
+numbers) records that this carrier at roll-off 0.1 gives LOW_QUALITY in
+every capture and that a detector with a stronger line at small roll-off is
+not in the design. At roll-off 0.1 the scenario therefore asked for an
+acquisition that the block is not specified to make. The carrier at
+roll-off 0.1 is kept in ``top_eight_rolloff01``, which checks the unknown
+rate instead.
 
 The top-level bench binds ``tkd_lane_traffic_chk`` and ``tkd_lane_order_chk``
 (``dv/checkers/tkd_lane_traffic_chk.sv``) into tkd_sch and tkd_tim. They

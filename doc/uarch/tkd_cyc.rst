@@ -678,7 +678,7 @@ D = 256 and 6 dB are often reported LOW_QUALITY, so the 95% target is
 missed for narrow carriers.
 
 The ``|x|^2`` line of a carrier at roll-off 0.1 is weak. The 8PSK carrier
-of ``top_eight_auto`` at 0.62 Msym/s and roll-off 0.1 (D = 256, C = 2,048)
+of ``top_eight_rolloff01`` at 0.62 Msym/s and roll-off 0.1 (D = 256, C = 2,048)
 is reported LOW_QUALITY in every capture of a block model run (line
 quality 139 to 209). Before k1, pass 1 reduced ``|x|^2`` of this lane at
 unity GAIN to values of 0 to 2, a threshold on the envelope, which gave

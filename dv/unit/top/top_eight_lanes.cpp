@@ -456,76 +456,101 @@ const Carrier* carrier_at(const Truth& truth, uint32_t word) {
     return best;
 }
 
-int test_eight_auto(TopBench& bench) {
-    const char* what = "top_eight_auto";
-    const auto started = std::chrono::steady_clock::now();
-    Scenario scenario = load_scenario(bench, "top_eight_auto");
-    if (!scenario.loaded) return 1;
+// eight auto lanes of the scenario committed before the first table, each with its own 4K ring
+struct AutoRun {
+    Scenario scenario;
+    tkd_block::GlobalSettings settings;
+    std::vector<LaneState> lanes;
+    std::unique_ptr<tkd_block::BlockModel> block;
+    std::vector<tkd_block::Tuning> tunings;
+    bool claims_checked = false;
+};
+
+bool start_auto(TopBench& bench, const char* what, AutoRun& run) {
+    run.scenario = load_scenario(bench, what);
+    if (!run.scenario.loaded) return false;
     bench.reset();
-    bench.adc.stream = &scenario.stream;
+    bench.adc.stream = &run.scenario.stream;
     bench.adc.valid_probability = 0.95;
     bench.adc.running = true;
     bench.memory.knobs = {0.7, 0.7, 0.7, 0.8, 8, 8};
 
     // edges at 4 octaves above the floor, so that the narrowest carrier measures 8 bins or less and gets D = 256
-    const tkd_block::GlobalSettings settings = eight_settings(0x100);
-    program_settings(bench, settings);
+    run.settings = eight_settings(0x100);
+    program_settings(bench, run.settings);
     check_quota_refusals(bench, 0);
 
     // eight 4K rings fill the 32K pool, each at the smallest quota the rule allows for a 2K capture
     const unsigned lane_weights[kLanes] = {3, 1, 4, 1, 5, 2, 6, 2};
     const unsigned dma_weights[kLanes] = {1, 2, 3, 4, 5, 6, 7, 8};
-    std::vector<LaneState> lanes(kLanes);
+    run.lanes.resize(kLanes);
     const auto checks = bench.memory.on_write;
     for (int lane = 0; lane < kLanes; ++lane) {
-        LanePlan& plan = lanes[lane].plan;
+        LanePlan& plan = run.lanes[lane].plan;
         plan.lane = lane;
         plan.weight_lane = lane_weights[lane];
         plan.weight_dma = dma_weights[lane];
         plan.ring_base = 4 * unsigned(lane);
         plan.quota = 4;
-        lanes[lane].output.reset(new LaneOutput(lane, plan.log2_size));
+        run.lanes[lane].output.reset(new LaneOutput(lane, plan.log2_size));
     }
-    attach_outputs(bench, checks, lanes);
-    for (LaneState& state : lanes) start_plan(bench, state);
+    attach_outputs(bench, checks, run.lanes);
+    for (LaneState& state : run.lanes) start_plan(bench, state);
 
     // every lane must still be in TUNE, so that all claim from the first table in lane order
     const uint32_t det_before = bench.read(0x050);
     bench.result.count_check();
     if (field(det_before, 16, 16) != 0) {
         bench.result.fail("%s: table %u published before the last commit", what, field(det_before, 16, 16));
-        return 1;
+        return false;
     }
 
-    bool claims_checked = false;
-    tkd_block::AdcSource adc{&scenario.stream.i, &scenario.stream.q, 0};
-    tkd_block::BlockModel block(adc, settings);
+    tkd_block::AdcSource adc{&run.scenario.stream.i, &run.scenario.stream.q, 0};
+    run.block.reset(new tkd_block::BlockModel(adc, run.settings));
     std::vector<int> auto_lanes;
     for (int lane = 0; lane < kLanes; ++lane) auto_lanes.push_back(lane);
-    const std::vector<tkd_block::Tuning> tunings = block.claim_lanes(auto_lanes, 1);
+    run.tunings = run.block->claim_lanes(auto_lanes, 1);
     for (int lane = 0; lane < kLanes; ++lane) {
-        lanes[lane].plan.expected_class = carrier_class(scenario.truth, kAutoClasses, tunings[lane].word);
+        run.lanes[lane].plan.expected_class = carrier_class(run.scenario.truth, kAutoClasses, run.tunings[lane].word);
     }
+    return true;
+}
 
-    auto round = [&] {
-        service_lanes(bench, lanes);
-        bool tuned = true;
-        for (LaneState& state : lanes) tuned &= state.trace.started_beat != 0;
-        if (tuned && !claims_checked) {
-            claims_checked = true;
-            check_table(bench, what, block, tuned_words(lanes, tunings));
-        }
-    };
+// one service round, and the table once every lane has tuned
+void serve_auto(TopBench& bench, const char* what, AutoRun& run) {
+    service_lanes(bench, run.lanes);
+    if (run.claims_checked) return;
+    for (LaneState& state : run.lanes) {
+        if (state.trace.started_beat == 0) return;
+    }
+    run.claims_checked = true;
+    check_table(bench, what, *run.block, tuned_words(run.lanes, run.tunings));
+}
+
+size_t auto_records(const AutoRun& run) {
+    size_t count = 0;
+    for (const LaneState& state : run.lanes) count += state.output->records.size();
+    return count;
+}
+
+int test_eight_auto(TopBench& bench) {
+    const char* what = "top_eight_auto";
+    const auto started = std::chrono::steady_clock::now();
+    AutoRun run;
+    if (!start_auto(bench, what, run)) return 1;
+    const Scenario& scenario = run.scenario;
+    const tkd_block::GlobalSettings& settings = run.settings;
+    std::vector<LaneState>& lanes = run.lanes;
+    tkd_block::BlockModel& block = *run.block;
+    const std::vector<tkd_block::Tuning>& tunings = run.tunings;
+
     auto done = [&] {
         bool all = true;
         for (LaneState& state : lanes) all &= state.output->data_bursts() >= 1;
         return all;
     };
-    auto records = [&] {
-        size_t count = 0;
-        for (LaneState& state : lanes) count += state.output->records.size();
-        return count;
-    };
+    auto round = [&] { serve_auto(bench, what, run); };
+    auto records = [&] { return auto_records(run); };
     const RunEnd end = serve_until(bench, round, done, records, 1500000, kAutoBeats);
     bench.result.count_check();
     if (end == RunEnd::kBeats) {
@@ -626,6 +651,119 @@ int test_eight_auto(TopBench& bench) {
     if (dcodes.size() != 7) bench.result.fail("%s: %zu distinct decimations, expected 4 to 256", what, dcodes.size());
     bench.result.count_check();
     if (wrong_class) bench.result.fail("%s: %u lanes carry a class other than their carrier's", what, wrong_class);
+    return 0;
+}
+
+// lane 7 on the 8PSK carrier of top_eight_auto at its former roll-off of 0.1, D = 256 and C = 2,048
+constexpr int kNarrowLane = 7;
+constexpr unsigned kNarrowDcode = 6;
+constexpr unsigned kNarrowFailures = 3;
+
+unsigned analysis_of(uint32_t status) { return field(status, 28, 3); }
+
+int test_eight_rolloff01(TopBench& bench) {
+    const char* what = "top_eight_rolloff01";
+    const auto started = std::chrono::steady_clock::now();
+    AutoRun run;
+    if (!start_auto(bench, what, run)) return 1;
+    LaneState& narrow = run.lanes[kNarrowLane];
+    const tkd_block::Tuning& claim = run.tunings[kNarrowLane];
+    const Carrier* carrier = carrier_at(run.scenario.truth, claim.word);
+    bench.result.count_check();
+    if (claim.entry < 0 || !carrier || std::fabs(carrier->rolloff - 0.1) > 1e-6 || claim.dcode != kNarrowDcode) {
+        bench.result.fail("%s: lane %d claims entry %d at DCODE %u, not the roll-off 0.1 carrier at D = 256", what,
+                          kNarrowLane, claim.entry, claim.dcode);
+        return 1;
+    }
+
+    // STATUS of the first poll after each ANALYSE of the narrow lane
+    std::vector<uint32_t> outcomes;
+    auto round = [&] {
+        serve_auto(bench, what, run);
+        if (narrow.trace.analyses.size() > outcomes.size()) outcomes.push_back(narrow.trace.status);
+    };
+    auto done = [&] { return narrow.output->records.size() >= kNarrowFailures; };
+    const RunEnd end = serve_until(bench, round, done, [&] { return auto_records(run); }, 1500000, kAutoBeats);
+    bench.result.count_check();
+    if (end != RunEnd::kDone) {
+        bench.result.fail("%s: lane %d has %zu records by beat %" PRIu64 ", %u expected", what, kNarrowLane,
+                          narrow.output->records.size(), bench.adc.beats_since_reset, kNarrowFailures);
+    }
+    const uint32_t rate = bench.read(lane_addr(kNarrowLane, 0x088));
+    const uint32_t retries = bench.read(lane_addr(kNarrowLane, kCntRetry));
+    const uint64_t end_beat = bench.adc.beats_since_reset;
+    const double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - started).count();
+    std::printf("  %ld cycles, %" PRIu64 " beats, %.0f s\n", bench.cycle, end_beat, seconds);
+
+    // every lane against the model up to the end of the run
+    for (int lane = 0; lane < kLanes; ++lane) {
+        LaneState& state = run.lanes[lane];
+        uint64_t t0 = 0;
+        bench.result.count_check();
+        if (run.tunings[lane].entry < 0) {
+            bench.result.fail("%s lane %d: the model finds no entry to claim", what, lane);
+            continue;
+        }
+        if (!lane_t0(bench, what, state, run.block->period_end(1), t0)) continue;
+        tkd_block::LaneModel& model = run.block->lane(lane);
+        model.tune(bank_of(state.plan), run.tunings[lane], t0);
+        run.block->run_lane(unsigned(lane), end_beat);
+        const ModelMatch match = compare_with_model(bench, what, lane, model, *state.output);
+        check_analyses(bench, what, state, model);
+        std::printf("  lane %d: D %u, %zu records and %zu LLR bytes compared, %zu analyses\n", lane,
+                    model.decimation(), match.records, match.llr_bytes, state.trace.analyses.size());
+        bench.result.count_check();
+        if (match.mismatched) bench.result.fail("%s lane %d: %u records differ from the model", what, lane, match.mismatched);
+    }
+
+    // the narrow lane finds no rate in any capture
+    const std::vector<tkd_block::Analysis>& analyses = run.block->lane(kNarrowLane).analyses();
+    for (size_t k = 0; k < analyses.size(); ++k) {
+        const tkd_cyc::Result& result = analyses[k].result;
+        const uint32_t status = k < outcomes.size() ? outcomes[k] : 0;
+        std::printf("  lane %d capture %zu at lane sample %u: model status %u quality %d, STATUS 0x%08x\n", kNarrowLane,
+                    k, analyses[k].capture_start, result.status, result.quality, status);
+        bench.result.count_check();
+        if (result.status == tkd_cyc::kOk || result.status == tkd_cyc::kAbort) {
+            bench.result.fail("%s lane %d capture %zu: the model gives status %u, an unknown rate expected", what,
+                              kNarrowLane, k, result.status);
+        }
+        if (k >= outcomes.size()) continue;
+        const int state = state_of(status);
+        bench.result.count_check();
+        if (analysis_of(status) != result.status || (state != kBackoff && state != kCapture) ||
+            field(status, 12, 2) != 0 || class_of(status) != 0 || field(status, 8, 1) != 0 ||
+            dcode_of(status) != kNarrowDcode) {
+            bench.result.fail("%s lane %d capture %zu: STATUS 0x%08x after ANALYSE, the model's status is %u", what,
+                              kNarrowLane, k, status, result.status);
+        }
+    }
+    bench.result.count_check();
+    if (outcomes.size() < kNarrowFailures) {
+        bench.result.fail("%s lane %d: %zu analyses ended", what, kNarrowLane, outcomes.size());
+    }
+    for (const auto& entry : narrow.trace.states) {
+        bench.result.count_check();
+        if (entry.first != kOff && entry.first != kTune && entry.first != kCapture && entry.first != kAnalyse &&
+            entry.first != kBackoff) {
+            bench.result.fail("%s lane %d: STATE %d at cycle %ld", what, kNarrowLane, entry.first, entry.second);
+        }
+    }
+    for (const LaneOutput::Seen& seen : narrow.output->records) {
+        const Record& r = seen.record;
+        bench.result.count_check();
+        if (!r.acquisition || !r.error || r.rate || r.symbol_count || r.cls) {
+            bench.result.fail("%s lane %d record burst %u: ACQUISITION %d ERROR %d RATE 0x%08x CLASS %u", what,
+                              kNarrowLane, r.burst, r.acquisition, r.error, r.rate, r.cls);
+        }
+    }
+    std::printf("  lane %d: %zu records, CNT_RETRY %u, RATE 0x%08x at the end\n", kNarrowLane,
+                narrow.output->records.size(), retries, rate);
+    bench.result.count_check();
+    if (rate != 0 || retries != narrow.output->records.size()) {
+        bench.result.fail("%s lane %d: RATE 0x%08x and CNT_RETRY %u after %zu failures", what, kNarrowLane, rate,
+                          retries, narrow.output->records.size());
+    }
     return 0;
 }
 
@@ -984,5 +1122,6 @@ int test_eight_isolation(TopBench& bench) {
 
 namespace {
 const TopTestAdd kEightAuto("top_eight_auto", test_eight_auto, 6000000, 2000);
+const TopTestAdd kEightRolloff01("top_eight_rolloff01", test_eight_rolloff01, 6000000, 200);
 const TopTestAdd kEightIsolation("top_eight_isolation", test_eight_isolation, 4000000, 2000);
 }  // namespace
