@@ -1476,11 +1476,12 @@ Top level
      - exists
    * - ``top_eight_rolloff01``
      - the lanes of ``top_eight_auto`` with the 8PSK carrier of lane 7 at
-       roll-off 0.1, run until lane 7 has failed three attempts. Lane 7
-       claims that carrier at D = 256. The block model gives an unknown rate
-       (LOW_QUALITY, BANDWIDTH or LOW_SPS) for every capture of lane 7, and
-       the first STATUS poll after each analysis shows the same code in
-       ANALYSIS, STATE BACKOFF or CAPTURE, no hint, class or lock. Lane 7
+       roll-off 0.1, run until lane 7 has failed three attempts and every
+       lane has written a record. Lane 7 claims that carrier at D = 256. The
+       block model gives an unknown rate (LOW_QUALITY, BANDWIDTH or LOW_SPS)
+       for every capture of lane 7, and the first STATUS poll after each
+       analysis shows the same code in ANALYSIS, STATE BACKOFF or CAPTURE,
+       no hint, class or lock. Lane 7
        never goes past BACKOFF, RATE reads 0 at the end, CNT_RETRY counts
        every failure record, and every record and LLR of every lane equals
        the block model

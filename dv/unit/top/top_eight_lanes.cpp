@@ -682,12 +682,17 @@ int test_eight_rolloff01(TopBench& bench) {
         serve_auto(bench, what, run);
         if (narrow.trace.analyses.size() > outcomes.size()) outcomes.push_back(narrow.trace.status);
     };
-    auto done = [&] { return narrow.output->records.size() >= kNarrowFailures; };
+    // every lane also needs a record, which gives its T0 for the model
+    auto done = [&] {
+        bool all = narrow.output->records.size() >= kNarrowFailures;
+        for (const LaneState& state : run.lanes) all &= !state.output->records.empty();
+        return all;
+    };
     const RunEnd end = serve_until(bench, round, done, [&] { return auto_records(run); }, 1500000, kAutoBeats);
     bench.result.count_check();
     if (end != RunEnd::kDone) {
-        bench.result.fail("%s: lane %d has %zu records by beat %" PRIu64 ", %u expected", what, kNarrowLane,
-                          narrow.output->records.size(), bench.adc.beats_since_reset, kNarrowFailures);
+        bench.result.fail("%s: lane %d has %zu records by beat %" PRIu64 ", %u expected, or a lane has none", what,
+                          kNarrowLane, narrow.output->records.size(), bench.adc.beats_since_reset, kNarrowFailures);
     }
     const uint32_t rate = bench.read(lane_addr(kNarrowLane, 0x088));
     const uint32_t retries = bench.read(lane_addr(kNarrowLane, kCntRetry));
