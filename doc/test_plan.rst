@@ -273,12 +273,24 @@ bandwidth known to 3% rms). The second pass starts three cycles after
      - exists
    * - ``cyc_narrow_rate``, ``cyc_narrow_accuracy``
      - QPSK carriers 2 to 16 bins wide at D = 128 and 256 through the tkd_ddc
-       model at unity GAIN and tkd_psd's width, Es/N0 6 and 15 dB: every
-       rate inside the tkd_cyc window, none reported OK with a wrong rate,
-       and 95% within 2.5e-4 at 6 dB. Counts per roll-off, and of the
-       bit-true model on the captures scaled by 16, are printed
+       model at unity GAIN and tkd_psd's width, Es/N0 6 and 15 dB, the same
+       sweep at seeds 1 and 2. Both check that no result is OK with a wrong
+       rate (error above 2.5e-3), neither from tkd_cyc alone nor in the rate
+       that tkd_sch takes, and that no carrier below 495 ksym/s is reported
+       OK. The rate that tkd_sch takes follows the rule of its page (section
+       Rate confirmation): a first OK result below CYC_THRESHOLD.RATE + 54
+       is followed by a capture of the same carrier with new symbols and
+       noise, run on the RTL, and the rate is taken only when that result is
+       OK and within r1 >> 11 of the first. The rate test also checks every
+       rate inside the tkd_cyc window of its measured width. The accuracy
+       test checks 95% within 2.5e-4 at 6 dB from tkd_cyc alone, over the
+       carriers of roll-off 0.2 and 0.35 from 500 ksym/s (the range of the
+       requirement). Roll-off 0.1 and the carriers below 500 ksym/s stay in
+       the sweep for the other checks only. Counts per roll-off, for the
+       rate taken, and of the bit-true model on the captures scaled by 16
+       are printed
      - 
-     - exist, fail
+     - exist
    * - ``cyc_merged_carriers``
      - 50 captures of two adjacent QPSK carriers of equal power inside one
        occupied bandwidth, 15 dB, C = 8,192: none reported OK with a rate

@@ -8,14 +8,14 @@ TESTS := cyc_bitexact cyc_gaps cyc_cycles_per_analysis cyc_abort cyc_job_clear c
 	cyc_rate_accuracy cyc_unknown_rate cyc_merged_carriers cyc_offset_interp cyc_narrow_rate cyc_narrow_accuracy \
 	cyc_bpsk_hint
 MODEL_SOURCES := $(MODEL)/tkd_cyc_model.cpp $(MODEL)/tkd_cum_model.cpp $(MODEL)/tkd_fft_model.cpp $(MODEL)/tkd_psd_model.cpp \
-	$(MODEL)/tkd_ddc_model.cpp
+	$(MODEL)/tkd_ddc_model.cpp $(MODEL)/tkd_sch_model.cpp
 SOURCES := tb_cyc.cpp
 CHECKERS := $(wildcard $(TKD_CHECKERS)/tkd_cyc_chk.sv $(TKD_CHECKERS)/tkd_cyc_cover_chk.sv) $(CURDIR)/tb_cyc_top.sv
 
 $(BUILD)/Vtb_cyc_top: $(wildcard $(TKD_RTL)/cyc/*.v $(TKD_RTL)/common/*.v $(TKD_RTL)/include/*.vh) \
 		$(TKD_RTL)/tkd_cyc.f $(CHECKERS) $(wildcard *.h) $(SOURCES) $(MODEL_SOURCES) \
 		$(MODEL)/tkd_cyc_model.h $(MODEL)/tkd_cum_model.h $(MODEL)/tkd_fft_model.h $(MODEL)/tkd_psd_model.h \
-		$(MODEL)/tkd_ddc_model.h
+		$(MODEL)/tkd_ddc_model.h $(MODEL)/tkd_sch_model.h
 	@mkdir -p $(BUILD)
 	@rm -f $@
 	@$(call tkd_verilate,$(BUILD),tb_cyc_top,-Wno-fatal -F $(TKD_RTL)/tkd_cyc.f $(CHECKERS) \

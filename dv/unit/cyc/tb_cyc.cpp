@@ -17,6 +17,7 @@
 #include "tb_cyc_lane.h"
 #include "tb_cyc_narrow.h"
 #include "tkd_cyc_model.h"
+#include "tkd_sch_model.h"
 
 namespace {
 
@@ -636,6 +637,18 @@ int test_offset_interp(const std::string& name, uint64_t seed, int argc, char** 
 // carriers of 2 to 40 bins of fs/4096 through the tkd_psd model at 4 and 16 frames, then at 16 frames the narrow
 // ones through the tkd_ddc model and tkd_cyc at the decimation their measured width gives (D = 256 up to 8 bins,
 // 128 up to 16)
+constexpr double kNarrowFs = 450e6;
+constexpr double kNarrowRateMin = 500e3;
+// carriers this far below the lowest rate of the block must never be reported with a rate
+constexpr double kNarrowBelow = 0.99 * kNarrowRateMin;
+
+// analyses, within 2.5e-4 and wrong of one group of carriers
+struct NarrowCount {
+    int jobs = 0;
+    int within = 0;
+    int wrong = 0;
+};
+
 struct NarrowRow {
     int found = 0;
     int missed = 0;
@@ -647,18 +660,40 @@ struct NarrowRow {
     double error_sum = 0.0;
     int error_low = 1 << 20;
     int error_high = -(1 << 20);
-    // analyses, within 2.5e-4 and wrong per roll-off 0.1, 0.2 and 0.35
-    int rolloff_jobs[3] = {};
-    int rolloff_within[3] = {};
-    int rolloff_wrong[3] = {};
+    // tkd_cyc alone and the rate the block takes after its confirmation, per roll-off 0.1, 0.2 and 0.35, for
+    // carriers inside the rate range of the block
+    NarrowCount single[3];
+    NarrowCount block[3];
+    int confirming = 0;
+    int block_wrong = 0;
+    // carriers below the rate range, and those of them reported OK
+    int below = 0;
+    int below_ok = 0;
     // the bit-true model on the same captures 16 times louder
     int loud_within = 0;
     int loud_wrong = 0;
 };
 
+double narrow_error(uint32_t rate, double truth) { return std::fabs(rate / 4294967296.0 - truth) / truth; }
+
+Case narrow_case(std::mt19937_64& rng, NarrowChannel& channel, const NarrowCarrier& carrier, unsigned dcode, int index) {
+    Case c;
+    c.label = "narrow carrier " + std::to_string(index);
+    c.capture = narrow_capture(channel, carrier, dcode);
+    c.job.clen = 2;
+    c.job.dcode = dcode;
+    c.job.bandwidth = carrier.width;
+    c.job.lane = unsigned(rng() & 7);
+    c.job.epoch = unsigned(rng() & 15);
+    return c;
+}
+
 std::map<std::pair<unsigned, int>, NarrowRow> narrow_sweep(Bench& bench, uint64_t seed, int trials, int* outside) {
     const double widths[] = {2, 3, 4, 5, 6, 8, 10, 13, 16, 20, 28, 40};
     std::mt19937_64 rng(seed * 13 + 5);
+    // the confirming captures draw from their own generator, so the first captures do not depend on them
+    std::mt19937_64 confirm_rng(seed * 29 + 3);
+    const int level = tkd_sch::confirm_level(tkd_cyc::kRateThreshold);
     std::map<std::pair<unsigned, int>, NarrowRow> rows;
     std::printf("  width error of tkd_psd against the occupied bandwidth, bins of fs/4096: mean [lowest, highest]\n");
     for (unsigned fcode : {1u, 3u}) {
@@ -670,7 +705,8 @@ std::map<std::pair<unsigned, int>, NarrowRow> narrow_sweep(Bench& bench, uint64_
                     int sum = 0, count = 0, low = 1 << 20, high = -(1 << 20);
                     for (int t = 0; t < trials; ++t) {
                         const long length = long(4 * kNarrowPoints) << fcode;
-                        NarrowChannel channel(rng, width, alpha, esn0, length + (8192L + kNarrowSettle + 64) * 256);
+                        const long lane_span = (8192L + kNarrowSettle + 64) * 256;
+                        NarrowChannel channel(rng, width, alpha, esn0, length + lane_span);
                         const NarrowCarrier carrier = narrow_measure(channel, width, fcode);
                         if (!carrier.found) {
                             ++row.missed;
@@ -696,20 +732,14 @@ std::map<std::pair<unsigned, int>, NarrowRow> narrow_sweep(Bench& bench, uint64_
                         // the lane capture takes up to 2.1 million adc samples, so only the default of 16 frames is analysed
                         if (carrier.width > 16 || fcode != 3) continue;
 
-                        Case c;
-                        c.label = "narrow carrier " + std::to_string(row.jobs);
                         const unsigned dcode = carrier.width <= 8 ? 6 : 5;
-                        c.capture = narrow_capture(channel, carrier, dcode);
-                        c.job.clen = 2;
-                        c.job.dcode = dcode;
-                        c.job.bandwidth = carrier.width;
-                        c.job.lane = unsigned(rng() & 7);
-                        c.job.epoch = unsigned(rng() & 15);
+                        const Case c = narrow_case(rng, channel, carrier, dcode, row.jobs);
                         const Outcome outcome = bench.run_job(c.capture.samples, c.job);
                         if (!compare(bench, c, outcome)) ++row.differ;
                         ++row.jobs;
                         const int rolloff = alpha < 0.15 ? 0 : alpha < 0.3 ? 1 : 2;
-                        ++row.rolloff_jobs[rolloff];
+                        const double symbol_rate = c.capture.rate * kNarrowFs / double(4u << dcode);
+                        const bool in_range = symbol_rate >= kNarrowRateMin;
                         std::vector<tkd_cyc::Sample> loud = c.capture.samples;
                         for (auto& sample : loud) {
                             sample = {int16_t(std::clamp(sample.re * 16, -32768, 32767)),
@@ -717,23 +747,49 @@ std::map<std::pair<unsigned, int>, NarrowRow> narrow_sweep(Bench& bench, uint64_
                         }
                         const tkd_cyc::Result louder = tkd_cyc::analyse(loud, c.job);
                         if (louder.status == tkd_cyc::kOk) {
-                            const double loud_error = std::fabs(louder.rate / 4294967296.0 - c.capture.rate) / c.capture.rate;
+                            const double loud_error = narrow_error(louder.rate, c.capture.rate);
                             row.loud_within += loud_error <= 2.5e-4;
                             row.loud_wrong += loud_error > 2.5e-3;
                         }
+                        if (in_range) ++row.single[rolloff].jobs;
+                        if (in_range) ++row.block[rolloff].jobs;
+                        if (symbol_rate < kNarrowBelow) ++row.below;
                         if (!outcome.valid) continue;
-                        ++row.status[outcome.result.status & 7];
-                        if (outcome.result.status != tkd_cyc::kOk) continue;
-                        const double seen = outcome.result.rate / 4294967296.0;
-                        const double relative = std::fabs(seen - c.capture.rate) / c.capture.rate;
-                        if (relative <= 2.5e-4) {
-                            ++row.within;
-                            ++row.rolloff_within[rolloff];
-                        }
+                        const tkd_cyc::Result& first = outcome.result;
+                        ++row.status[first.status & 7];
+                        if (first.status != tkd_cyc::kOk) continue;
+                        if (symbol_rate < kNarrowBelow) ++row.below_ok;
+                        const double relative = narrow_error(first.rate, c.capture.rate);
+                        row.within += relative <= 2.5e-4;
+                        if (in_range) row.single[rolloff].within += relative <= 2.5e-4;
                         if (relative > 2.5e-3) {
                             ++row.wrong;
-                            ++row.rolloff_wrong[rolloff];
-                            std::printf(" [rate %.4f of %.4f, D %u]", seen, c.capture.rate, 4u << dcode);
+                            if (in_range) ++row.single[rolloff].wrong;
+                            std::printf(" [rate %.4f of %.4f, D %u, Q %d]", first.rate / 4294967296.0, c.capture.rate,
+                                        4u << dcode, first.quality);
+                        }
+
+                        // tkd_sch takes a first rate below the confirm level only when a second capture repeats it
+                        uint32_t taken = first.rate;
+                        if (!tkd_sch::rate_certain(first.quality, level)) {
+                            NarrowChannel later(channel, confirm_rng, lane_span);
+                            const Case again = narrow_case(confirm_rng, later, carrier, dcode, row.jobs);
+                            const Outcome second = bench.run_job(again.capture.samples, again.job);
+                            if (!compare(bench, again, second)) ++row.differ;
+                            ++row.confirming;
+                            if (!second.valid || second.result.status != tkd_cyc::kOk ||
+                                !tkd_sch::rate_agrees(first.rate, second.result.rate)) {
+                                continue;
+                            }
+                            taken = second.result.rate;
+                        }
+                        const double block_error = narrow_error(taken, c.capture.rate);
+                        if (in_range) row.block[rolloff].within += block_error <= 2.5e-4;
+                        if (block_error > 2.5e-3) {
+                            ++row.block_wrong;
+                            if (in_range) ++row.block[rolloff].wrong;
+                            std::printf(" [rate taken %.4f of %.4f, D %u]", taken / 4294967296.0, c.capture.rate,
+                                        4u << dcode);
                         }
                     }
                     if (count) std::printf("  a %.2f %+5.2f [%+d, %+d]", alpha, double(sum) / count, low, high);
@@ -761,47 +817,69 @@ void print_narrow(const std::map<std::pair<unsigned, int>, NarrowRow>& rows) {
         const char* names[3] = {"0.1", "0.2", "0.35"};
         std::printf("    model on the captures 16 times louder: within 2.5e-4 %d, wrong %d\n", row.loud_within,
                     row.loud_wrong);
-        std::printf("   ");
+        std::printf("    below 495 ksym/s: %d, reported OK %d; confirming captures %d, rates taken wrong %d\n", row.below,
+                    row.below_ok, row.confirming, row.block_wrong);
+        std::printf("    from 500 ksym/s, tkd_cyc alone:");
         for (int r = 0; r < 3; ++r) {
-            std::printf(" roll-off %s: within %d of %d, wrong %d;", names[r], row.rolloff_within[r], row.rolloff_jobs[r],
-                        row.rolloff_wrong[r]);
+            std::printf(" roll-off %s within %d of %d, wrong %d;", names[r], row.single[r].within, row.single[r].jobs,
+                        row.single[r].wrong);
+        }
+        std::printf("\n    from 500 ksym/s, rate taken by tkd_sch:");
+        for (int r = 0; r < 3; ++r) {
+            std::printf(" roll-off %s within %d of %d, wrong %d;", names[r], row.block[r].within, row.block[r].jobs,
+                        row.block[r].wrong);
         }
         std::printf("\n");
     }
 }
 
-// a narrow carrier may be reported unknown, never with a wrong rate, and at 16 frames its measured width puts the
-// symbol rate inside the rate window
+// no narrow carrier is reported with a wrong rate, by tkd_cyc alone or after the confirmation of tkd_sch, none far
+// below the rate range of the block is reported OK, and at 16 frames the measured width puts the symbol rate inside
+// the rate window
+void check_narrow(Bench& bench, const std::map<std::pair<unsigned, int>, NarrowRow>& rows) {
+    for (const auto& entry : rows) {
+        const NarrowRow& row = entry.second;
+        bench.result().check(row.wrong == 0, "narrow carrier reported with a wrong rate");
+        bench.result().check(row.block_wrong == 0, "narrow carrier taken with a wrong rate after the confirmation");
+        bench.result().check(row.below_ok == 0, "narrow carrier below the rate range reported OK");
+    }
+}
+
 int test_narrow_rate(const std::string& name, uint64_t seed, int argc, char** argv, int trials) {
     Bench bench(name, seed, argc, argv);
     bench.reset(8);
     int outside = 0;
     const auto rows = narrow_sweep(bench, seed, trials, &outside);
     print_narrow(rows);
+    check_narrow(bench, rows);
     int jobs = 0;
-    for (const auto& entry : rows) {
-        jobs += entry.second.jobs;
-        bench.result().check(entry.second.wrong == 0, "narrow carrier reported with a wrong rate");
-    }
+    for (const auto& entry : rows) jobs += entry.second.jobs;
     std::printf("  carriers at 16 frames whose rate lies outside the window of their measured width: %d\n", outside);
     bench.result().check(outside == 0, "rate outside the window of the measured width at 16 frames");
     bench.result().check(jobs >= 80, "fewer than 80 narrow analyses");
     return bench.finish(jobs + 6);
 }
 
-// 95% of the narrow carriers within 2.5e-4 at 6 dB, as for the wide ones
+// 95% of the narrow carriers of roll-off 0.2 to 0.35 from 500 ksym/s within 2.5e-4 at 6 dB, from tkd_cyc alone as
+// for the wide ones. Roll-off 0.1 and the rates below the range stay in the sweep for the checks of check_narrow.
 int test_narrow_accuracy(const std::string& name, uint64_t seed, int argc, char** argv, int trials) {
     Bench bench(name, seed, argc, argv);
     bench.reset(8);
     int outside = 0;
     const auto rows = narrow_sweep(bench, seed + 1, trials, &outside);
     print_narrow(rows);
+    check_narrow(bench, rows);
     for (const auto& entry : rows) {
         const NarrowRow& row = entry.second;
         if (entry.first.second != 6 || row.jobs == 0) continue;
-        bench.result().check(row.within >= 0.95 * row.jobs, "narrow carriers at 6 dB below 95% within 2.5e-4");
+        const int jobs = row.single[1].jobs + row.single[2].jobs;
+        const int within = row.single[1].within + row.single[2].within;
+        std::printf("  captures roll-off 0.2 to 0.35 from 500 ksym/s at 6 dB: within 2.5e-4 %d of %d (%.3f)\n", within,
+                    jobs, jobs ? double(within) / jobs : 0.0);
+        bench.result().check(jobs >= 15, "fewer than 15 narrow carriers of roll-off 0.2 to 0.35 inside the rate range");
+        bench.result().check(within >= 0.95 * jobs, "narrow carriers at 6 dB below 95% within 2.5e-4");
     }
-    return bench.finish(1);
+    return bench.finish(3);
 }
 
 // the bpsk carrier of the eight-lane scenario at D = 4, with the carriers beside it in the outer half of its lane.

@@ -40,6 +40,17 @@ class NarrowChannel {
         for (size_t p = 0; p < pulse_.size(); ++p) pulse_[p] = rrc_pulse(rolloff, double(p) / kNarrowSteps - kNarrowSpan / 2.0);
     }
 
+    // the same carrier later on, with symbols and noise from another generator
+    NarrowChannel(const NarrowChannel& earlier, std::mt19937_64& rng, long length)
+        : rng_(rng), rolloff_(earlier.rolloff_), esn0_db_(earlier.esn0_db_), sps_(earlier.sps_),
+          offset_(earlier.offset_), gain_(earlier.gain_), pulse_(earlier.pulse_) {
+        std::uniform_real_distribution<double> unit(0.0, 1.0);
+        tau_ = unit(rng);
+        const auto points = cyc_points("QPSK");
+        symbols_.resize(size_t(length / sps_) + kNarrowSpan + 4);
+        for (auto& s : symbols_) s = points[rng() & 3];
+    }
+
     void next(int* i, int* q) {
         const double t = double(index_++) / sps_ - tau_ + kNarrowSpan / 2.0;
         const long first = long(std::floor(t - kNarrowSpan / 2.0));
