@@ -1347,7 +1347,7 @@ Codes
    * - 2
      - BANDWIDTH
      - the rate line lies outside the range the bandwidth allows, as with
-       two merged carriers
+       two merged carriers, or below 500 ksym/s
    * - 3
      - LOW_SPS
      - fewer than two lane samples per symbol
@@ -1455,6 +1455,12 @@ the outcome of an attempt as follows:
 
 RATE keeps the rate taken through later failures of the same tuning, and
 is cleared by a tuning and a lane reset.
+
+The block measures symbol rates from 500 ksym/s to 50 Msym/s. tkd_cyc does
+not search its rate line below 500 ksym/s at the lane's D, so a carrier
+below that rate is reported with an unknown rate (BANDWIDTH or LOW_QUALITY)
+A rate that is reported lies at most 1.5 bins of the 8,192-point lane
+spectrum below 500 ksym/s (tkd_cyc page, section Search windows).
 
 A detection that covers two adjacent carriers gives an unknown rate
 (BANDWIDTH or LOW_QUALITY) or a MISMATCH in nearly every attempt. The lane

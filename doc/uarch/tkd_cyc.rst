@@ -168,16 +168,17 @@ Search windows
 
 With the occupied bandwidth as a rate word, BW = B << (dcode + 22) (the
 bandwidth in cycles per lane sample times 2^32), its bin count
-bw = B << (dcode + 3), and the bin counts widened by the margin M = 4,
+bw = B << (dcode + 3), the bin counts widened by the margin M = 4,
 bw_lo = max(0, B - M) << (dcode + 3) and bw_hi = (B + M) << (dcode + 3),
-the windows are:
+and the bin of the lowest rate of the block, kr = (RATE_MIN << dcode) >> 19
+with RATE_MIN = 19,088,744 (500 ksym/s at D = 4), the windows are:
 
 ============== ============================================================
 Spectrum       Window
 ============== ============================================================
-``|x|^2``      k from max(2, (bw_lo 43691) >> 16) to
+``|x|^2``      k from max(kr - 1, (bw_lo 43691) >> 16) to
                min(4094, (bw_hi 68985) >> 16), rate between bw_lo/1.5 and
-               bw_hi/0.95
+               bw_hi/0.95 and not below 500 ksym/s
 x^n, n = 2,4,8 signed bins c - h .. c + h, taken modulo 8,192, with the
                centre c = (n a) >> 3 and the half-width
                h = clamp((bw 21845) >> 16, 1, 4095)
@@ -194,6 +195,14 @@ For each spectrum the search keeps the largest P(k) in its window (the lowest
 signed index on ties), the sum S of P over the window and the window size
 n_w. Bins stream in bit-reversed order, which the search does not need.
 
+The floor kr - 1 keeps the window off the rates below the block's range.
+When the margin M makes bw_lo zero (B of 4 bins or fewer), the window would
+otherwise start at bin 2, and a background peak far below the rate of the
+carrier could pass the threshold (one was reported at 0.03 Msym/s). A
+carrier below 500 ksym/s has its line below the window and is reported
+BANDWIDTH or LOW_QUALITY. A rate reported OK lies at bin kr or above, at
+most 1.5 bins below 500 ksym/s.
+
 The margin M, in bins of fs/4096, covers the error of B that tkd_psd leaves
 on a carrier a few bins wide, which reached four bins at 16 frames per
 period and Es/N0 of 6 dB in ``cyc_narrow_rate``. At D = 128 and 256 a
@@ -202,7 +211,8 @@ outside bw/1.5 to bw/0.95. For a wide carrier the margin is small against
 the range of roll-offs that the window allows.
 
 The window of ``|x|^2`` is empty when (bw_lo 43691) >> 16 exceeds 4,094
-(see LOW_SPS below) or when B = 0. k_n, the peak of x^n, is the signed index s in c - h .. c + h of the
+(see LOW_SPS below) or when (bw_hi 68985) >> 16 is below kr - 1, which
+happens only for B = 0. k_n, the peak of x^n, is the signed index s in c - h .. c + h of the
 bin s modulo 8,192 that holds the peak. It is not reduced to -4,096 .. 4,095,
 so the offset is the n-th root nearest the centroid. The window size is
 n_w = 2h + 1.
@@ -332,7 +342,8 @@ LOW_SPS       the window is empty because (bw_lo 43691) >> 16 exceeds 4094, or t
               per symbol
 BANDWIDTH     the ``|x|^2`` peak lies on the first or the (unclamped) last bin
               of its window, so the line is outside the range the occupied
-              bandwidth allows (two merged carriers give this or LOW_QUALITY)
+              bandwidth and the block's rates allow (two merged carriers and
+              carriers below 500 ksym/s give this or LOW_QUALITY)
 LOW_QUALITY   Q of ``|x|^2`` below the rate threshold (weak line, roll-off 0.05)
 OK            otherwise
 ============= ===================================================================

@@ -48,6 +48,8 @@ module tkd_cyc_window (
   reg [21:0] win_bw_lo;
   reg [21:0] win_bw_hi;
   reg win_bw_zero;
+  reg [31:0] win_rate_min;
+  reg [CYC_HALF_W-1:0] win_floor;
   reg [31:0] win_lo_low;
   reg [21:0] win_lo_high;
   reg [31:0] win_hi_low;
@@ -77,6 +79,7 @@ module tkd_cyc_window (
             : 22'd0;
         win_bw_hi <= {8'd0, {1'b0, job_bw} + {1'b0, CYC_WIDTH_MARGIN}} << ({1'b0, job_dcode} + 4'd3);
         win_bw_zero <= job_bw == {TKD_CYJ_BW_W{1'b0}};
+        win_rate_min <= CYC_RATE_MIN << job_dcode;
       end
       4'd1: begin
         win_lo_low    <= win_bw_lo[15:0] * CYC_WIN_LO[15:0];
@@ -85,6 +88,7 @@ module tkd_cyc_window (
         win_hi_high   <= win_bw_hi[21:16] * CYC_WIN_HI[15:0];
         win_half_low  <= win_bw[15:0] * CYC_WIN_HALF[15:0];
         win_half_high <= win_bw[21:16] * CYC_WIN_HALF[15:0];
+        win_floor <= win_rate_min[CYC_FRAC_SHIFT+:CYC_HALF_W] - 1'b1;
       end
       4'd2: begin
         win_lo_raw   <= {1'b0, win_lo_high} + {7'd0, win_lo_low[31:16]};
@@ -96,10 +100,10 @@ module tkd_cyc_window (
       end
       4'd4: begin
         rate_sps <= win_lo_raw > CYC_K_MAX;
-        rate_lo      <= (win_lo_raw < CYC_K_MIN) ? CYC_K_MIN[CYC_HALF_W-1:0] : win_lo_raw[CYC_HALF_W-1:0];
+        rate_lo <= (win_lo_raw < {11'd0, win_floor}) ? win_floor : win_lo_raw[CYC_HALF_W-1:0];
         rate_hi      <= (win_hi_raw > CYC_K_MAX) ? CYC_K_MAX[CYC_HALF_W-1:0] : win_hi_raw[CYC_HALF_W-1:0];
         rate_clamped <= win_hi_raw > CYC_K_MAX;
-        rate_empty <= win_lo_raw > CYC_K_MAX || win_hi_raw < CYC_K_MIN || win_bw_zero;
+        rate_empty <= win_lo_raw > CYC_K_MAX || win_hi_raw < {11'd0, win_floor} || win_bw_zero;
         line_half    <= (win_half_raw == 23'd0) ? 12'd1
             : (win_half_raw > CYC_H_MAX) ? CYC_H_MAX[CYC_HALF_W-1:0] : win_half_raw[CYC_HALF_W-1:0];
       end
@@ -129,6 +133,7 @@ module tkd_cyc_window (
   assign line_start1 = line_start[1];
   assign line_start2 = line_start[2];
 
-  wire window_unused = ^{win_half_low[15:0], win_lo_low[15:0], win_hi_low[15:0]};
+  wire window_unused = ^{win_half_low[15:0], win_lo_low[15:0], win_hi_low[15:0], win_rate_min[CYC_FRAC_SHIFT-1:0],
+      win_rate_min[31]};
 
 endmodule

@@ -50,6 +50,7 @@ localparam CYC_WIN_LO = 43691;
 localparam CYC_WIN_HI = 3449;
 localparam CYC_WIN_HALF = 21845;
 localparam [12:0] CYC_WIDTH_MARGIN = 13'd4;
+localparam [31:0] CYC_RATE_MIN = 32'd19088744;
 localparam CYC_H_MAX = 4095;
 localparam CYC_BG_NEAR = 4;
 localparam CYC_BG_FAR = 64;

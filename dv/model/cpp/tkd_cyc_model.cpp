@@ -211,12 +211,13 @@ Result analyse(const std::vector<Sample>& capture, const Job& job) {
     }
     result.source = result.hint == kNone ? kCentroid : kLine;
 
-    // rate window, widened by the uncertainty of the occupied bandwidth
+    // rate window, widened by the uncertainty of the occupied bandwidth and cut at the lowest rate
     const int64_t bw_low = int64_t(job.bandwidth > kWidthMargin ? job.bandwidth - kWidthMargin : 0) << (job.dcode + 3);
     const int64_t bw_high = job.bandwidth == 0 ? 0 : int64_t(job.bandwidth + kWidthMargin) << (job.dcode + 3);
     const int64_t low_raw = (bw_low * 43691) >> 16;
     const int64_t high_raw = (bw_high * 68985) >> 16;
-    const int64_t low = std::max<int64_t>(2, low_raw);
+    const int64_t rate_floor = int64_t((uint64_t(kRateMin) << job.dcode) >> 19) - 1;
+    const int64_t low = std::max<int64_t>(std::max<int64_t>(2, rate_floor), low_raw);
     const int64_t high = std::min<int64_t>(kHalf - 2, high_raw);
     if (low_raw > kHalf - 2) {
         result.window_empty = true;

@@ -23,6 +23,8 @@ constexpr int kRateThreshold = 234;
 constexpr int kHintThreshold = 298;
 // bins of fs/4096 by which the rate window allows the occupied bandwidth to be off
 constexpr unsigned kWidthMargin = 4;
+// rate word of 500 ksym/s at D = 4, the lowest rate of the block
+constexpr uint32_t kRateMin = 19088744;
 
 struct Sample {
     int16_t re = 0;
