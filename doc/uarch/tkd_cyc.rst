@@ -195,6 +195,18 @@ For each spectrum the search keeps the largest P(k) in its window (the lowest
 signed index on ties), the sum S of P over the window and the window size
 n_w. Bins stream in bit-reversed order, which the search does not need.
 
+The ``|x|^2`` search compares the score P(k) << t(k) instead of P(k). The
+tilt t(k) is the number of the bins 2,028, 2,952, 3,416, 3,664, 3,828 and
+3,964 that k reaches, which is floor(log2(B(0) / B(k))) for B the
+autocorrelation of the prefilter power response on the 8,192-point grid
+(``python3 tkd_float_cyc.py tilt``). B is the shape of the ``|x|^2``
+background of white noise at the lane, and it falls by 6.6 octaves from
+k = 0 to half the lane rate, so the scores see that background flat within
+an octave. Without the tilt, a background peak at low k beat lines near
+half the lane rate whose quality against their local background was 240 to
+466 (narrow carriers at D = 256 with B = 8, and at roll-off 0.1). The line
+quality and the window sums use P(k) itself.
+
 The floor kr - 1 keeps the window off the rates below the block's range.
 When the margin M makes bw_lo zero (B of 4 bins or fewer), the window would
 otherwise start at bin 2, and a background peak far below the rate of the
@@ -440,7 +452,7 @@ Figures of the floating-point prototype (``make -C dv/model/py cyc``, QPSK,
 300 captures per row, normalized rate inside the decimation rule, roll-off
 0.2 to 0.35, random timing and offset, occupied bandwidth known to 3% rms).
 A capture reported as unknown counts as outside. The prototype searches
-bw/1.5 to bw/0.95 without the margin M.
+bw/1.5 to bw/0.95 without the margin M, the floor kr - 1 and the tilt.
 These are prototype figures, not hardware results.
 
 ====== ====== ============ ========== ============ ========== =======
@@ -571,8 +583,11 @@ added a cycle later. The lag-one products stay split into a signed upper part
 and an unsigned lower 16 bits until the accumulator, whose lower 16 bits pass
 a signed carry to the upper sum a cycle later.
 
-The search compares a 48-bit power with its bin key as two 24-bit halves and
-the key, each giving greater and equal. For the better bin of a pair the
+The search compares a 54-bit score (the 48-bit power shifted by its tilt,
+which is taken from the bin in the window stage and applied in the next)
+with its bin key as two 27-bit halves and the key, each giving greater and
+equal. The tilt travels with the running peaks, and the power of the peak is
+the chosen score shifted back. For the better bin of a pair the
 partial results are registered and joined in the next stage. The better
 bins of the pairs go in turn to two running peaks, so the bins of one running
 peak are at least two cycles apart, and the compare against it is also

@@ -37,7 +37,8 @@ module tkd_cyc_search (
   localparam LO_W = 31;
   localparam HI_W = CYC_SUM_W - LO_W;
   localparam PHI_W = CYC_POW_W - LO_W;
-  localparam CMP_W = CYC_POW_W / 2;
+  localparam SCORE_W = CYC_POW_W + CYC_TILT_MAX;
+  localparam CMP_W = SCORE_W / 2;
 
   input wire clk;
   input wire rst_n;
@@ -91,6 +92,7 @@ module tkd_cyc_search (
   reg [2*CYC_FFT_W-1:0] s1_value0;
   reg [2*CYC_FFT_W-1:0] s1_value1;
   reg [CYC_HALF_W-1:0] s1_bin;
+  reg [CYC_TILT_W-1:0] s1_tilt;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -117,6 +119,7 @@ module tkd_cyc_search (
     s1_value0 <= in_value0;
     s1_value1 <= in_value1;
     s1_bin    <= in_bin;
+    s1_tilt   <= search_rate ? tilt(in_bin) : {CYC_TILT_W{1'b0}};
     if (search_rate) begin
       s1_in0  <= !rate_empty && in_bin >= rate_lo && in_bin <= rate_hi;
       s1_in1  <= 1'b0;
@@ -130,7 +133,17 @@ module tkd_cyc_search (
     end
   end
 
-  // power and key compares split into two 24-bit halves and the key, each
+  // the rate search weighs P(k) by 2^tilt so that the falling |x|^2
+  // background of the prefiltered noise looks flat
+  function [CYC_TILT_W-1:0] tilt;
+    input [CYC_HALF_W-1:0] bin;
+    begin
+      tilt = {2'd0, bin >= CYC_TILT_BIN1} + {2'd0, bin >= CYC_TILT_BIN2} + {2'd0, bin >= CYC_TILT_BIN3}
+          + {2'd0, bin >= CYC_TILT_BIN4} + {2'd0, bin >= CYC_TILT_BIN5} + {2'd0, bin >= CYC_TILT_BIN6};
+    end
+  endfunction
+
+  // score and key compares split into two 27-bit halves and the key, each
   // giving greater and equal
   function [1:0] order_half;
     input [CMP_W-1:0] a;
@@ -141,12 +154,12 @@ module tkd_cyc_search (
   endfunction
 
   function [4:0] order_split;
-    input [CYC_POW_W-1:0] power_a;
+    input [SCORE_W-1:0] power_a;
     input [CYC_BIN_W-1:0] key_a;
-    input [CYC_POW_W-1:0] power_b;
+    input [SCORE_W-1:0] power_b;
     input [CYC_BIN_W-1:0] key_b;
     begin
-      order_split = {order_half(power_a[CYC_POW_W-1:CMP_W], power_b[CYC_POW_W-1:CMP_W]),
+      order_split = {order_half(power_a[SCORE_W-1:CMP_W], power_b[SCORE_W-1:CMP_W]),
                      order_half(power_a[CMP_W-1:0], power_b[CMP_W-1:0]), key_a < key_b};
     end
   endfunction
@@ -173,6 +186,8 @@ module tkd_cyc_search (
   reg [2*CYC_FFT_W-1:0] s2_value1;
   reg [CYC_HALF_W-1:0] s2_bin;
   reg [4:0] s2_order;
+  reg [SCORE_W-1:0] s2_score0;
+  reg [CYC_TILT_W-1:0] s2_tilt;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -198,7 +213,9 @@ module tkd_cyc_search (
     s2_value0 <= s1_value0;
     s2_value1 <= s1_value1;
     s2_bin    <= s1_bin;
-    s2_order  <= order_split(s1_power1, s1_key1, s1_power0, s1_key0);
+    s2_order  <= order_split({{CYC_TILT_MAX{1'b0}}, s1_power1}, s1_key1, {{CYC_TILT_MAX{1'b0}}, s1_power0}, s1_key0);
+    s2_score0 <= {{CYC_TILT_MAX{1'b0}}, s1_power0} << s1_tilt;
+    s2_tilt   <= s1_tilt;
   end
 
   // stage 3, better bin of the pair
@@ -209,7 +226,8 @@ module tkd_cyc_search (
   reg s3_frame;
   reg s3_in;
   reg [CYC_BIN_W-1:0] s3_key;
-  reg [CYC_POW_W-1:0] s3_power;
+  reg [SCORE_W-1:0] s3_power;
+  reg [CYC_TILT_W-1:0] s3_tilt;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -228,7 +246,8 @@ module tkd_cyc_search (
     s3_frame <= s2_frame;
     s3_in    <= s2_in0 || s2_in1;
     s3_key   <= s2_take1 ? s2_key1 : s2_key0;
-    s3_power <= s2_take1 ? s2_power1 : s2_power0;
+    s3_power <= s2_take1 ? {{CYC_TILT_MAX{1'b0}}, s2_power1} : s2_score0;
+    s3_tilt  <= s2_take1 ? {CYC_TILT_W{1'b0}} : s2_tilt;
   end
 
   // better bin of the pair with its value, for the line store
@@ -309,13 +328,15 @@ module tkd_cyc_search (
   reg s4_in;
   reg s4_frame;
   reg s4_lane;
-  reg [CYC_POW_W-1:0] s4_power;
+  reg [SCORE_W-1:0] s4_power;
   reg [CYC_BIN_W-1:0] s4_key;
+  reg [CYC_TILT_W-1:0] s4_tilt;
   reg [4:0] s4_order;
   reg [1:0] have;
   reg [1:0] have_frame;
-  reg [CYC_POW_W-1:0] max_power[0:1];
+  reg [SCORE_W-1:0] max_power[0:1];
   reg [CYC_BIN_W-1:0] max_key[0:1];
+  reg [CYC_TILT_W-1:0] max_tilt[0:1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -342,6 +363,7 @@ module tkd_cyc_search (
     s4_lane  <= s3_lane;
     s4_power <= s3_power;
     s4_key   <= s3_key;
+    s4_tilt  <= s3_tilt;
     s4_order <= order_split(s3_power, s3_key, max_power[s3_lane], max_key[s3_lane]);
   end
 
@@ -365,6 +387,7 @@ module tkd_cyc_search (
     if (better) begin
       max_power[s4_lane] <= s4_power;
       max_key[s4_lane]   <= s4_key;
+      max_tilt[s4_lane]  <= s4_tilt;
     end
   end
 
@@ -375,14 +398,16 @@ module tkd_cyc_search (
   reg final_valid;
   reg final_frame;
   reg [1:0] final_have;
-  reg [CYC_POW_W-1:0] final_power[0:1];
+  reg [SCORE_W-1:0] final_power[0:1];
   reg [CYC_BIN_W-1:0] final_key[0:1];
+  reg [CYC_TILT_W-1:0] final_tilt[0:1];
   reg pick_valid;
   reg pick_frame;
   reg [1:0] pick_have;
   reg [4:0] pick_order;
-  reg [CYC_POW_W-1:0] pick_power[0:1];
+  reg [SCORE_W-1:0] pick_power[0:1];
   reg [CYC_BIN_W-1:0] pick_key[0:1];
+  reg [CYC_TILT_W-1:0] pick_tilt[0:1];
   integer lane;
 
   always @(posedge clk or negedge rst_n) begin
@@ -420,11 +445,13 @@ module tkd_cyc_search (
         final_have[lane]  <= have[lane] && have_frame[lane] == s5_frame;
         final_power[lane] <= max_power[lane];
         final_key[lane]   <= max_key[lane];
+        final_tilt[lane]  <= max_tilt[lane];
       end
     end
     for (lane = 0; lane < 2; lane = lane + 1) begin
       pick_power[lane] <= final_power[lane];
       pick_key[lane]   <= final_key[lane];
+      pick_tilt[lane]  <= final_tilt[lane];
     end
     pick_frame <= final_frame;
     pick_have  <= final_have;
@@ -436,14 +463,19 @@ module tkd_cyc_search (
   wire pick_rate = FRAME0_RATE != 0 && !pick_frame;
   wire [CYC_BIN_W-1:0] pick_best = pick1 ? pick_key[1] : pick_key[0];
   wire [CYC_IDX_W-1:0] pick_start = pick_frame ? win1_start : win0_start;
+  wire [SCORE_W-1:0] pick_score = pick1 ? pick_power[1] : pick_power[0];
+  wire [CYC_TILT_W-1:0] pick_shift = pick1 ? pick_tilt[1] : pick_tilt[0];
+  wire [SCORE_W-1:0] pick_plain = pick_score >> pick_shift;
 
   always @(posedge clk) begin
     if (pick_valid) begin
       peak_key   <= pick_best;
-      peak_power <= pick1 ? pick_power[1] : pick_power[0];
+      peak_power <= pick_plain[CYC_POW_W-1:0];
       peak_index <= pick_rate ? {{(CYC_IDX_W - CYC_BIN_W) {1'b0}}, pick_best}
           : pick_start + {{(CYC_IDX_W - CYC_BIN_W) {1'b0}}, pick_best};
     end
   end
+
+  wire search_unused = ^pick_plain[SCORE_W-1:CYC_POW_W];
 
 endmodule

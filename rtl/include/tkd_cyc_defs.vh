@@ -52,6 +52,15 @@ localparam CYC_WIN_HALF = 21845;
 localparam [12:0] CYC_WIDTH_MARGIN = 13'd4;
 localparam [31:0] CYC_RATE_MIN = 32'd19088744;
 localparam CYC_H_MAX = 4095;
+// bins at which the tilt of the rate search steps up by one octave, from tkd_float_cyc.py tilt
+localparam CYC_TILT_W = 3;
+localparam CYC_TILT_MAX = 6;
+localparam [11:0] CYC_TILT_BIN1 = 12'd2028;
+localparam [11:0] CYC_TILT_BIN2 = 12'd2952;
+localparam [11:0] CYC_TILT_BIN3 = 12'd3416;
+localparam [11:0] CYC_TILT_BIN4 = 12'd3664;
+localparam [11:0] CYC_TILT_BIN5 = 12'd3828;
+localparam [11:0] CYC_TILT_BIN6 = 12'd3964;
 localparam CYC_BG_NEAR = 4;
 localparam CYC_BG_FAR = 64;
 

@@ -22,6 +22,15 @@ TkdComplex square(const TkdComplex& value) {
     return {sat16(rnd(value.re * value.re - value.im * value.im, 13)), sat16(rnd(2 * value.re * value.im, 13))};
 }
 
+// bins at which the tilt of the rate search steps up by one octave, from tkd_float_cyc.py tilt
+const int64_t kTiltBins[6] = {2028, 2952, 3416, 3664, 3828, 3964};
+
+int tilt(int64_t bin) {
+    int octaves = 0;
+    for (const int64_t step : kTiltBins) octaves += bin >= step;
+    return octaves;
+}
+
 // padding correction G per clen code
 const TkdBfp kCorrection[3] = {{29082, -13}, {20356, -13}, {16384, -14}};
 
@@ -231,9 +240,12 @@ Result analyse(const std::vector<Sample>& capture, const Job& job) {
     }
     int64_t peak = low;
     uint64_t peak_power = 0;
+    uint64_t peak_score = 0;
     for (int64_t k = low; k <= high; ++k) {
         const uint64_t p = power(spec_mag[k]);
-        if (p > peak_power) {
+        const uint64_t score = p << tilt(k);
+        if (score > peak_score) {
+            peak_score = score;
             peak_power = p;
             peak = k;
         }

@@ -17,6 +17,7 @@ floating-point prototype figure, not a hardware result.
     python3 tkd_float_cyc.py rate [captures]       default 300
     python3 tkd_float_cyc.py corr                  padding correction factors
     python3 tkd_float_cyc.py halfband              prefilter taps
+    python3 tkd_float_cyc.py tilt                  bins of the tilt of the rate search
     python3 tkd_float_cyc.py hint [captures]       x^n line quality and offset per class
 
 The hint run interpolates the x^n peaks with the same estimator, using a
@@ -46,6 +47,17 @@ def halfband_taps():
 
 
 HB = halfband_taps()
+
+
+def tilt_bins(taps=HB):
+    """First bin k of the 8,192-point |x|^2 spectrum at which
+    floor(log2(B(0) / B(k))) reaches 1, 2, ..., with B the autocorrelation of
+    the prefilter power response, the |x|^2 background of white noise at the
+    lane. These are the CYC_TILT_BIN* constants of tkd_cyc_defs.vh."""
+    power = np.abs(np.fft.fft(np.asarray(taps, dtype=float) / 32768.0, NFFT)) ** 2
+    background = np.real(np.fft.ifft(np.abs(np.fft.fft(power)) ** 2))[:NFFT // 2]
+    octaves = np.floor(np.log2(background[0] / background)).astype(int)
+    return [int(np.nonzero(octaves >= n)[0][0]) for n in range(1, octaves.max() + 1)]
 
 
 def jacobsen(xm, x0, xp):
@@ -295,6 +307,8 @@ def main():
             print("C %d padding %d: factor %.4f, residual %.4f bin" % (clen, pad, c, resid))
     elif what == "halfband":
         print(" ".join(str(int(v)) for v in HB))
+    elif what == "tilt":
+        print(" ".join(str(k) for k in tilt_bins()))
     elif what == "hint":
         run_hint(int(sys.argv[2]) if len(sys.argv) > 2 else 100)
     elif what == "rate":
