@@ -493,7 +493,7 @@ C      Es/N0  within       95th pct   unknown
 ====== ====== ============ ========== =======
 8,192  6 dB   0.980        9.7e-5     6
 4,096  6 dB   0.873        unknown    30
-2,048  6 dB   0.510        unknown    115
+2,048  6 dB   0.513        unknown    113
 8,192  10 dB  1.000        5.2e-5     0
 ====== ====== ============ ========== =======
 
@@ -508,38 +508,49 @@ the tkd_psd model from two periods of ADC samples at 4 and 16 frames. At 16
 frames every carrier whose entry is 16 bins or less then passes the tkd_ddc
 model, tuned to the entry at D = 256 (up to 8 bins) or 128, and a capture
 of C = 8,192 lane samples is analysed with B from the entry, at unity
-GAIN. The RTL gave these figures, every result equal to the bit-true model
-(``cyc_narrow_rate`` at seed 1, ``cyc_narrow_accuracy`` the same sweep at
-seed 2):
+GAIN. Their rates run from 0.16 to 1.6 Msym/s, so about 40% of them lie
+below the range of the block. A first OK result below the confirm level of
+tkd_sch (tkd_sch page, section Rate confirmation) is followed by a second
+capture of the same carrier, and the rate that tkd_sch would take is
+counted as well. The RTL gave these figures, every result equal to the
+bit-true model (``cyc_narrow_rate`` at seed 1, ``cyc_narrow_accuracy`` the
+same sweep at seed 2):
 
-========= ====== ======== ============ ======= =========== ============
-Test      Es/N0  analyses within       wrong   LOW_QUALITY width error
-========= ====== ======== ============ ======= =========== ============
-rate      6 dB   46       0.565        0       20          -4 to +2
-rate      15 dB  52       0.731        1       13          -2 to +1
-accuracy  6 dB   48       0.542        1       21
-accuracy  15 dB  54       0.796        0       11
-========= ====== ======== ============ ======= =========== ============
+========= ====== ======== ======= ============ ============ ======= ============
+Test      Es/N0  analyses below   in range     in range     wrong   width error
+                          500 k   0.2 to 0.35  roll-off 0.1
+========= ====== ======== ======= ============ ============ ======= ============
+rate      6 dB   46       16      18 of 18     9 of 10      0       -4 to +2
+rate      15 dB  52       22      18 of 18     10 of 10     0       -2 to +1
+accuracy  6 dB   48       18      18 of 18     7 of 10      0
+accuracy  15 dB  54       24      18 of 18     8 of 10      0
+========= ====== ======== ======= ============ ============ ======= ============
 
-"wrong" counts OK results more than 2.5e-3 off, and the width error is
-that of the entry against Rs (1 + alpha) in bins. Every rate lay inside its
-window. Over both tests, roll-off 0.35 was within 2.5e-4 in 66 of 67
-analyses and roll-off 0.2 in 57 of 67, without a wrong rate. Roll-off 0.1
-was within in 10 of 66 and gave the two wrong rates (line qualities 234 and
-242, rates low by 55% and 89%). The misses at roll-off 0.2 and 6 dB are
-LOW_QUALITY results of carriers of 4 to 8 bins at D = 256. Their captures
-span 850 to 3,400 symbols, and their line does not rise above the noise of
-a window that the margin M opens to the whole spectrum.
+"below 500 k" counts the carriers below 495 ksym/s, none of which was
+reported OK, and the "in range" columns give the analyses of carriers from
+500 ksym/s within 2.5e-4 from tkd_cyc alone. "wrong" counts OK results more
+than 2.5e-3 off, from tkd_cyc alone and in the rate that tkd_sch takes. The
+width error is that of the entry against Rs (1 + alpha) in bins, and every
+rate lay inside its window. Of the 40 in-range roll-off 0.1 analyses, 34
+were within 2.5e-4 from tkd_cyc alone and 29 in the rate that tkd_sch
+takes, because their first rates often lie below the confirm level and the
+second capture (11 in all) did not always repeat them.
 
-Before the block exponent k1, pass 1 rounded ``|x|^2`` of these lanes (43
-to 61 LSB rms) to mostly 0 and 1, and the same sweeps gave 27 and 29 wrong
-rates and none within 2.5e-4 at 6 dB. Both tests also run the bit-true
-model on every capture scaled by 16, as a lane at GAIN 0x1000 would be, and
-its counts within 2.5e-4 and wrong were those of the table in all four
-rows. Before the block exponent, the same carriers synthesised directly at
-the lane rate gave no wrong rate, which is why the test runs through the
-tkd_ddc model. The target of 95% within 2.5e-4 at 6 dB is missed
-(``cyc_narrow_accuracy``).
+Before the floor kr - 1 and the tilt, the same sweeps gave two wrong rates
+from tkd_cyc alone (roll-off 0.1, line qualities 234 and 242, rates low by
+55% and 89%), 55 of the 80 carriers below 500 ksym/s were reported OK, and
+the in-range carriers of roll-off 0.2 and 0.35 at 6 dB were within 2.5e-4 in
+34 of 36. With the floor alone, 35 of 36 were. The misses were D = 256
+carriers with B = 8, whose line near half the lane rate was clear against
+its local background but lower in power than the background at low k.
+
+The bit-true model on captures of seeds 3 and 4 of the same sweep (held
+out, not part of a make target) gave 35 of 36 in-range carriers of
+roll-off 0.2 and 0.35 at 6 dB within 2.5e-4, no wrong rate and no carrier
+below 495 ksym/s reported OK. The miss was a D = 256 carrier with B = 8 and
+its line at quality 240. Both tests also run the bit-true model on every
+capture scaled by 16, as a lane at GAIN 0x1000 would be, and its counts
+within 2.5e-4 and wrong were those of the RTL in all four rows.
 
 Cycles
 ------
@@ -691,26 +702,28 @@ statistic does not fully separate weak 6 dB lines from the spurious peaks at
 roll-off 0.05. In the prototype the rate target at 6 dB is missed by 1%,
 while the bit-true test (see Rate accuracy) meets it. In ``cyc_unknown_rate``
 of ``make -C dv/unit/cyc run``, one roll-off 0.05 capture of 300 at 15 dB
-passed the rate threshold of 234 with a rate error above 2.5e-3 (299 were
-reported unknown), the RTL being equal to the bit-true model, where the
-prototype run had none at 11 dB. The threshold has not been changed, because
+passed the rate threshold of 234 with a rate error above 2.5e-3 (line
+quality 240), 222 were reported unknown and 77 within 2.5e-4, the RTL being
+equal to the bit-true model, where the prototype run had none at 11 dB.
+Before the tilt, 299 were unknown and the wrong one had quality 243. The threshold has not been changed, because
 a higher one costs accuracy at 6 dB.
 
-Narrow carriers at roll-off 0.1 are now and then reported OK with a wrong
-rate, with line qualities just above the rate threshold (see Rate
-accuracy), so the rule that a rate may be unknown but never wrong is not
-met for them, as for roll-off 0.05. Narrow carriers of roll-off 0.2 at
-D = 256 and 6 dB are often reported LOW_QUALITY, so the 95% target is
-missed for narrow carriers.
+Narrow carriers below 500 ksym/s are never reported with a rate, which
+follows the range of the block. Narrow carriers of roll-off 0.1 inside the
+range are within 2.5e-4 in 34 of 40 analyses (see Rate accuracy), and the
+95% target is not claimed for roll-off 0.1. The tilt assumes that the
+``|x|^2`` background is that of white noise through the prefilter. Apart
+from the BPSK lane of ``cyc_bpsk_hint``, whose neighbours lie in the outer
+half of its band and which was within 2.5e-4 in 12 of 12 captures, lanes
+with a background of another shape have not been measured.
 
-The ``|x|^2`` line of a carrier at roll-off 0.1 is weak. The 8PSK carrier
-of ``top_eight_auto`` at 0.62 Msym/s and roll-off 0.1 (D = 256, C = 2,048)
-is reported LOW_QUALITY in every capture of a block model run (line
-quality 139 to 209). Before k1, pass 1 reduced ``|x|^2`` of this lane at
-unity GAIN to values of 0 to 2, a threshold on the envelope, which gave
-its line at quality 482. The same lane at GAIN 0x400 or 0x1000 gave
-LOW_QUALITY also before k1. A detector with a stronger line at small
-roll-off is not in the design.
+The 8PSK carrier of ``top_eight_auto`` at 0.62 Msym/s and roll-off 0.1
+(D = 256, C = 2,048) was reported LOW_QUALITY in every capture of a block
+model run (line quality 139 to 209) before the floor and the tilt. It has
+not been run since. Before k1, pass 1 reduced ``|x|^2`` of this lane at
+unity GAIN to values of 0 to 2, a threshold on the envelope, which gave its
+line at quality 482. The same lane at GAIN 0x400 or 0x1000 gave LOW_QUALITY
+also before k1.
 
 The two line stores map to 32 regfile macros of 128 x 64 each by the tiling
 rule of ``tkd_ram_1r1w``, about 29,800 um2 with their halos. The unit has
