@@ -173,6 +173,8 @@ module tkd_cyc_search (
   endfunction
 
   // stage 2, pair compare halves
+  wire [SCORE_W-1:0] s1_wide0 = {{CYC_TILT_MAX{1'b0}}, s1_power0};
+  wire [SCORE_W-1:0] s1_wide1 = {{CYC_TILT_MAX{1'b0}}, s1_power1};
   reg s2_valid;
   reg s2_last;
   reg s2_frame;
@@ -213,8 +215,8 @@ module tkd_cyc_search (
     s2_value0 <= s1_value0;
     s2_value1 <= s1_value1;
     s2_bin    <= s1_bin;
-    s2_order  <= order_split({{CYC_TILT_MAX{1'b0}}, s1_power1}, s1_key1, {{CYC_TILT_MAX{1'b0}}, s1_power0}, s1_key0);
-    s2_score0 <= {{CYC_TILT_MAX{1'b0}}, s1_power0} << s1_tilt;
+    s2_order  <= order_split(s1_wide1, s1_key1, s1_wide0, s1_key0);
+    s2_score0 <= s1_wide0 << s1_tilt;
     s2_tilt   <= s1_tilt;
   end
 
