@@ -260,9 +260,9 @@ use the bit-true tkd_cyc model at C = 8,192 and the reset rate threshold of
 within 2.5e-4 is taken over all attempts, so an unknown rate counts as
 outside.
 
-On the selection pairs the wrong rates that pass the rate threshold have a
-line quality of at most 257 (11 of 3,000 roll-off 0.05 pairs), and 272 is
-the lowest level at which none is taken. The level is set 16 steps (0.75 dB)
+On the selection pairs the wrong rates that pass the rate threshold (14 of
+3,000 roll-off 0.05 pairs) have a line quality below 272, the lowest level
+at which none is taken. The level is set 16 steps (0.75 dB)
 higher, at 288, which is the reset threshold plus 54. The step, not the
 level, is kept when the threshold changes, because the spurious lines that
 pass a threshold lie just above it:
@@ -280,21 +280,21 @@ pass a threshold lie just above it:
    * - selection, roll-off 0.05, 15 dB (``level``)
      - 3,000
      - 0
-     - 16
-     - 2,984
-     - 12
+     - 580
+     - 2,420
+     - 84
    * - selection, roll-off 0.2 to 0.35, 6 dB (``level``)
      - 1,000
      - 0
-     - 96.2%
-     - 38
+     - 96.1%
+     - 39
      - 119
    * - held out, roll-off 0.05, 15 dB (``level``)
      - 3,000
      - 0
-     - 11
-     - 2,989
-     - 11
+     - 601
+     - 2,399
+     - 72
    * - held out, roll-off 0.2 to 0.35, 6 dB (``level``)
      - 1,000
      - 0
@@ -310,9 +310,9 @@ pass a threshold lie just above it:
    * - held out, roll-off 0.05, 15 dB (``run``, ``sch_rate_confirm``)
      - 300
      - 0
-     - 0
-     - 300
-     - 1
+     - 67
+     - 233
+     - 13
    * - held out, roll-off 0.2 to 0.35, 6 dB (``run``, ``sch_rate_confirm``)
      - 300
      - 0
@@ -323,11 +323,16 @@ pass a threshold lie just above it:
 The ``level`` rows apply the rule to the model results. The two
 ``sch_rate_confirm`` rows were run on the RTL, and every outcome, RATE,
 OFFSET and HINT equals the rule applied to the model results. The one wrong
-single capture of that roll-off 0.05 set (QUAL 243) takes the confirming
+single capture of that roll-off 0.05 set (QUAL 240) takes the confirming
 capture, which gives no rate, so the attempt fails. A confirming capture is
 needed for 12% to 14% of the 6 dB first rates, for none of the 300 first
-rates at 15 dB and roll-off 0.2 to 0.35, and for about half of the rare
-first rates at roll-off 0.05.
+rates at 15 dB and roll-off 0.2 to 0.35, and for 11% to 17% of the first
+rates at roll-off 0.05. Those first rates are mostly right since the tilt
+of the tkd_cyc rate search (tkd_cyc page, section Search windows), which
+finds the weak line at roll-off 0.05 in a fifth to a quarter of the
+captures. The
+table gives the figures with the tilt. Before it, the roll-off 0.05 rows
+had 16, 11 and 0 rates within 2.5e-4, and the 6 dB selection row 96.2%.
 
 STATUS.ANALYSIS (interface page) shows the outcome of the lane's last cyclic
 result:
