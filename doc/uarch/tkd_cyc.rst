@@ -203,17 +203,18 @@ autocorrelation of the prefilter power response on the 8,192-point grid
 background of white noise at the lane, and it falls by 6.6 octaves from
 k = 0 to half the lane rate, so the scores see that background flat within
 an octave. Without the tilt, a background peak at low k beat lines near
-half the lane rate whose quality against their local background was 240 to
-466 (narrow carriers at D = 256 with B = 8, and at roll-off 0.1). The line
-quality and the window sums use P(k) itself.
+half the lane rate whose quality against their local background was well
+above the threshold (310 and 453 for the two misses of roll-off 0.2 and
+0.35 at D = 256 with B = 8, up to 466 at roll-off 0.1). The line quality and
+the window sums use P(k) itself.
 
 The floor kr - 1 keeps the window off the rates below the block's range.
 When the margin M makes bw_lo zero (B of 4 bins or fewer), the window would
 otherwise start at bin 2, and a background peak far below the rate of the
 carrier could pass the threshold (one was reported at 0.03 Msym/s). A
 carrier below 500 ksym/s has its line below the window and is reported
-BANDWIDTH or LOW_QUALITY. A rate reported OK lies at bin kr or above, at
-most 1.5 bins below 500 ksym/s.
+BANDWIDTH or LOW_QUALITY. The peak of a rate reported OK lies at bin kr or
+above, so the rate is at most 1.5 bins below 500 ksym/s.
 
 The margin M, in bins of fs/4096, covers the error of B that tkd_psd leaves
 on a carrier a few bins wide, which reached four bins at 16 frames per
