@@ -168,16 +168,17 @@ Search windows
 
 With the occupied bandwidth as a rate word, BW = B << (dcode + 22) (the
 bandwidth in cycles per lane sample times 2^32), its bin count
-bw = B << (dcode + 3), and the bin counts widened by the margin M = 4,
+bw = B << (dcode + 3), the bin counts widened by the margin M = 4,
 bw_lo = max(0, B - M) << (dcode + 3) and bw_hi = (B + M) << (dcode + 3),
-the windows are:
+and the bin of the lowest rate of the block, kr = (RATE_MIN << dcode) >> 19
+with RATE_MIN = 19,088,744 (500 ksym/s at D = 4), the windows are:
 
 ============== ============================================================
 Spectrum       Window
 ============== ============================================================
-``|x|^2``      k from max(2, (bw_lo 43691) >> 16) to
+``|x|^2``      k from max(kr - 1, (bw_lo 43691) >> 16) to
                min(4094, (bw_hi 68985) >> 16), rate between bw_lo/1.5 and
-               bw_hi/0.95
+               bw_hi/0.95 and not below 500 ksym/s
 x^n, n = 2,4,8 signed bins c - h .. c + h, taken modulo 8,192, with the
                centre c = (n a) >> 3 and the half-width
                h = clamp((bw 21845) >> 16, 1, 4095)
@@ -194,6 +195,27 @@ For each spectrum the search keeps the largest P(k) in its window (the lowest
 signed index on ties), the sum S of P over the window and the window size
 n_w. Bins stream in bit-reversed order, which the search does not need.
 
+The ``|x|^2`` search compares the score P(k) << t(k) instead of P(k). The
+tilt t(k) is the number of the bins 2,028, 2,952, 3,416, 3,664, 3,828 and
+3,964 that k reaches, which is floor(log2(B(0) / B(k))) for B the
+autocorrelation of the prefilter power response on the 8,192-point grid
+(``python3 tkd_float_cyc.py tilt``). B is the shape of the ``|x|^2``
+background of white noise at the lane, and it falls by 6.6 octaves from
+k = 0 to half the lane rate, so the scores see that background flat within
+an octave. Without the tilt, a background peak at low k beat lines near
+half the lane rate whose quality against their local background was well
+above the threshold (310 and 453 for the two misses of roll-off 0.2 and
+0.35 at D = 256 with B = 8, up to 466 at roll-off 0.1). The line quality and
+the window sums use P(k) itself.
+
+The floor kr - 1 keeps the window off the rates below the block's range.
+When the margin M makes bw_lo zero (B of 4 bins or fewer), the window would
+otherwise start at bin 2, and a background peak far below the rate of the
+carrier could pass the threshold (one was reported at 0.03 Msym/s). A
+carrier below 500 ksym/s has its line below the window and is reported
+BANDWIDTH or LOW_QUALITY. The peak of a rate reported OK lies at bin kr or
+above, so the rate is at most 1.5 bins below 500 ksym/s.
+
 The margin M, in bins of fs/4096, covers the error of B that tkd_psd leaves
 on a carrier a few bins wide, which reached four bins at 16 frames per
 period and Es/N0 of 6 dB in ``cyc_narrow_rate``. At D = 128 and 256 a
@@ -202,7 +224,8 @@ outside bw/1.5 to bw/0.95. For a wide carrier the margin is small against
 the range of roll-offs that the window allows.
 
 The window of ``|x|^2`` is empty when (bw_lo 43691) >> 16 exceeds 4,094
-(see LOW_SPS below) or when B = 0. k_n, the peak of x^n, is the signed index s in c - h .. c + h of the
+(see LOW_SPS below) or when (bw_hi 68985) >> 16 is below kr - 1, which
+happens only for B = 0. k_n, the peak of x^n, is the signed index s in c - h .. c + h of the
 bin s modulo 8,192 that holds the peak. It is not reduced to -4,096 .. 4,095,
 so the offset is the n-th root nearest the centroid. The window size is
 n_w = 2h + 1.
@@ -332,7 +355,8 @@ LOW_SPS       the window is empty because (bw_lo 43691) >> 16 exceeds 4094, or t
               per symbol
 BANDWIDTH     the ``|x|^2`` peak lies on the first or the (unclamped) last bin
               of its window, so the line is outside the range the occupied
-              bandwidth allows (two merged carriers give this or LOW_QUALITY)
+              bandwidth and the block's rates allow (two merged carriers and
+              carriers below 500 ksym/s give this or LOW_QUALITY)
 LOW_QUALITY   Q of ``|x|^2`` below the rate threshold (weak line, roll-off 0.05)
 OK            otherwise
 ============= ===================================================================
@@ -429,7 +453,7 @@ Figures of the floating-point prototype (``make -C dv/model/py cyc``, QPSK,
 300 captures per row, normalized rate inside the decimation rule, roll-off
 0.2 to 0.35, random timing and offset, occupied bandwidth known to 3% rms).
 A capture reported as unknown counts as outside. The prototype searches
-bw/1.5 to bw/0.95 without the margin M.
+bw/1.5 to bw/0.95 without the margin M, the floor kr - 1 and the tilt.
 These are prototype figures, not hardware results.
 
 ====== ====== ============ ========== ============ ========== =======
@@ -470,7 +494,7 @@ C      Es/N0  within       95th pct   unknown
 ====== ====== ============ ========== =======
 8,192  6 dB   0.980        9.7e-5     6
 4,096  6 dB   0.873        unknown    30
-2,048  6 dB   0.510        unknown    115
+2,048  6 dB   0.513        unknown    113
 8,192  10 dB  1.000        5.2e-5     0
 ====== ====== ============ ========== =======
 
@@ -485,38 +509,49 @@ the tkd_psd model from two periods of ADC samples at 4 and 16 frames. At 16
 frames every carrier whose entry is 16 bins or less then passes the tkd_ddc
 model, tuned to the entry at D = 256 (up to 8 bins) or 128, and a capture
 of C = 8,192 lane samples is analysed with B from the entry, at unity
-GAIN. The RTL gave these figures, every result equal to the bit-true model
-(``cyc_narrow_rate`` at seed 1, ``cyc_narrow_accuracy`` the same sweep at
-seed 2):
+GAIN. Their rates run from 0.16 to 1.6 Msym/s, so about 40% of them lie
+below the range of the block. A first OK result below the confirm level of
+tkd_sch (tkd_sch page, section Rate confirmation) is followed by a second
+capture of the same carrier, and the rate that tkd_sch would take is
+counted as well. The RTL gave these figures, every result equal to the
+bit-true model (``cyc_narrow_rate`` at seed 1, ``cyc_narrow_accuracy`` the
+same sweep at seed 2):
 
-========= ====== ======== ============ ======= =========== ============
-Test      Es/N0  analyses within       wrong   LOW_QUALITY width error
-========= ====== ======== ============ ======= =========== ============
-rate      6 dB   46       0.565        0       20          -4 to +2
-rate      15 dB  52       0.731        1       13          -2 to +1
-accuracy  6 dB   48       0.542        1       21
-accuracy  15 dB  54       0.796        0       11
-========= ====== ======== ============ ======= =========== ============
+========= ====== ======== ======= ============ ============ ======= ============
+Test      Es/N0  analyses below   in range     in range     wrong   width error
+                          500 k   0.2 to 0.35  roll-off 0.1
+========= ====== ======== ======= ============ ============ ======= ============
+rate      6 dB   46       16      18 of 18     9 of 10      0       -4 to +2
+rate      15 dB  52       22      18 of 18     10 of 10     0       -2 to +1
+accuracy  6 dB   48       18      18 of 18     7 of 10      0
+accuracy  15 dB  54       24      18 of 18     8 of 10      0
+========= ====== ======== ======= ============ ============ ======= ============
 
-"wrong" counts OK results more than 2.5e-3 off, and the width error is
-that of the entry against Rs (1 + alpha) in bins. Every rate lay inside its
-window. Over both tests, roll-off 0.35 was within 2.5e-4 in 66 of 67
-analyses and roll-off 0.2 in 57 of 67, without a wrong rate. Roll-off 0.1
-was within in 10 of 66 and gave the two wrong rates (line qualities 234 and
-242, rates low by 55% and 89%). The misses at roll-off 0.2 and 6 dB are
-LOW_QUALITY results of carriers of 4 to 8 bins at D = 256. Their captures
-span 850 to 3,400 symbols, and their line does not rise above the noise of
-a window that the margin M opens to the whole spectrum.
+"below 500 k" counts the carriers below 495 ksym/s, none of which was
+reported OK, and the "in range" columns give the analyses of carriers from
+500 ksym/s within 2.5e-4 from tkd_cyc alone. "wrong" counts OK results more
+than 2.5e-3 off, from tkd_cyc alone and in the rate that tkd_sch takes. The
+width error is that of the entry against Rs (1 + alpha) in bins, and every
+rate lay inside its window. Of the 40 in-range roll-off 0.1 analyses, 34
+were within 2.5e-4 from tkd_cyc alone and 29 in the rate that tkd_sch
+takes, because their first rates often lie below the confirm level and the
+second capture (11 in all) did not always repeat them.
 
-Before the block exponent k1, pass 1 rounded ``|x|^2`` of these lanes (43
-to 61 LSB rms) to mostly 0 and 1, and the same sweeps gave 27 and 29 wrong
-rates and none within 2.5e-4 at 6 dB. Both tests also run the bit-true
-model on every capture scaled by 16, as a lane at GAIN 0x1000 would be, and
-its counts within 2.5e-4 and wrong were those of the table in all four
-rows. Before the block exponent, the same carriers synthesised directly at
-the lane rate gave no wrong rate, which is why the test runs through the
-tkd_ddc model. The target of 95% within 2.5e-4 at 6 dB is missed
-(``cyc_narrow_accuracy``).
+Before the floor kr - 1 and the tilt, the same sweeps gave two wrong rates
+from tkd_cyc alone (roll-off 0.1, line qualities 234 and 242, rates low by
+55% and 89%), 55 of the 80 carriers below 500 ksym/s were reported OK, and
+the in-range carriers of roll-off 0.2 and 0.35 at 6 dB were within 2.5e-4 in
+34 of 36. With the floor alone, 35 of 36 were. The misses were D = 256
+carriers with B = 8, whose line near half the lane rate was clear against
+its local background but lower in power than the background at low k.
+
+The bit-true model on captures of seeds 3 and 4 of the same sweep (held
+out, not part of a make target) gave 35 of 36 in-range carriers of
+roll-off 0.2 and 0.35 at 6 dB within 2.5e-4, no wrong rate and no carrier
+below 495 ksym/s reported OK. The miss was a D = 256 carrier with B = 8 and
+its line at quality 240. Both tests also run the bit-true model on every
+capture scaled by 16, as a lane at GAIN 0x1000 would be, and its counts
+within 2.5e-4 and wrong were those of the RTL in all four rows.
 
 Cycles
 ------
@@ -560,8 +595,11 @@ added a cycle later. The lag-one products stay split into a signed upper part
 and an unsigned lower 16 bits until the accumulator, whose lower 16 bits pass
 a signed carry to the upper sum a cycle later.
 
-The search compares a 48-bit power with its bin key as two 24-bit halves and
-the key, each giving greater and equal. For the better bin of a pair the
+The search compares a 54-bit score (the 48-bit power shifted by its tilt,
+which is taken from the bin in the window stage and applied in the next)
+with its bin key as two 27-bit halves and the key, each giving greater and
+equal. The tilt travels with the running peaks, and the power of the peak is
+the chosen score shifted back. For the better bin of a pair the
 partial results are registered and joined in the next stage. The better
 bins of the pairs go in turn to two running peaks, so the bins of one running
 peak are at least two cycles apart, and the compare against it is also
@@ -665,26 +703,28 @@ statistic does not fully separate weak 6 dB lines from the spurious peaks at
 roll-off 0.05. In the prototype the rate target at 6 dB is missed by 1%,
 while the bit-true test (see Rate accuracy) meets it. In ``cyc_unknown_rate``
 of ``make -C dv/unit/cyc run``, one roll-off 0.05 capture of 300 at 15 dB
-passed the rate threshold of 234 with a rate error above 2.5e-3 (299 were
-reported unknown), the RTL being equal to the bit-true model, where the
-prototype run had none at 11 dB. The threshold has not been changed, because
+passed the rate threshold of 234 with a rate error above 2.5e-3 (line
+quality 240), 222 were reported unknown and 77 within 2.5e-4, the RTL being
+equal to the bit-true model, where the prototype run had none at 11 dB.
+Before the tilt, 299 were unknown and the wrong one had quality 243. The threshold has not been changed, because
 a higher one costs accuracy at 6 dB.
 
-Narrow carriers at roll-off 0.1 are now and then reported OK with a wrong
-rate, with line qualities just above the rate threshold (see Rate
-accuracy), so the rule that a rate may be unknown but never wrong is not
-met for them, as for roll-off 0.05. Narrow carriers of roll-off 0.2 at
-D = 256 and 6 dB are often reported LOW_QUALITY, so the 95% target is
-missed for narrow carriers.
+Narrow carriers below 500 ksym/s are never reported with a rate, which
+follows the range of the block. Narrow carriers of roll-off 0.1 inside the
+range are within 2.5e-4 in 34 of 40 analyses (see Rate accuracy), and the
+95% target is not claimed for roll-off 0.1. The tilt assumes that the
+``|x|^2`` background is that of white noise through the prefilter. Apart
+from the BPSK lane of ``cyc_bpsk_hint``, whose neighbours lie in the outer
+half of its band and which was within 2.5e-4 in 12 of 12 captures, lanes
+with a background of another shape have not been measured.
 
-The ``|x|^2`` line of a carrier at roll-off 0.1 is weak. The 8PSK carrier
-of ``top_eight_rolloff01`` at 0.62 Msym/s and roll-off 0.1 (D = 256, C = 2,048)
-is reported LOW_QUALITY in every capture of a block model run (line
-quality 139 to 209). Before k1, pass 1 reduced ``|x|^2`` of this lane at
-unity GAIN to values of 0 to 2, a threshold on the envelope, which gave
-its line at quality 482. The same lane at GAIN 0x400 or 0x1000 gave
-LOW_QUALITY also before k1. A detector with a stronger line at small
-roll-off is not in the design.
+The 8PSK carrier of ``top_eight_rolloff01`` at 0.62 Msym/s and roll-off 0.1
+(D = 256, C = 2,048) was reported LOW_QUALITY in every capture of a block
+model run (line quality 139 to 209) before the floor and the tilt. Before
+k1, pass 1 reduced ``|x|^2`` of this lane at unity GAIN to values of 0 to 2,
+a threshold on the envelope, which gave its line at quality 482. The same
+lane at GAIN 0x400 or 0x1000 gave LOW_QUALITY also before k1. A detector
+with a stronger line at small roll-off is not in the design.
 
 The two line stores map to 32 regfile macros of 128 x 64 each by the tiling
 rule of ``tkd_ram_1r1w``, about 29,800 um2 with their halos. The unit has

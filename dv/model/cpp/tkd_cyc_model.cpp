@@ -22,6 +22,15 @@ TkdComplex square(const TkdComplex& value) {
     return {sat16(rnd(value.re * value.re - value.im * value.im, 13)), sat16(rnd(2 * value.re * value.im, 13))};
 }
 
+// bins at which the tilt of the rate search steps up by one octave, from tkd_float_cyc.py tilt
+const int64_t kTiltBins[6] = {2028, 2952, 3416, 3664, 3828, 3964};
+
+int tilt(int64_t bin) {
+    int octaves = 0;
+    for (const int64_t step : kTiltBins) octaves += bin >= step;
+    return octaves;
+}
+
 // padding correction G per clen code
 const TkdBfp kCorrection[3] = {{29082, -13}, {20356, -13}, {16384, -14}};
 
@@ -211,12 +220,13 @@ Result analyse(const std::vector<Sample>& capture, const Job& job) {
     }
     result.source = result.hint == kNone ? kCentroid : kLine;
 
-    // rate window, widened by the uncertainty of the occupied bandwidth
+    // rate window, widened by the uncertainty of the occupied bandwidth and cut at the lowest rate
     const int64_t bw_low = int64_t(job.bandwidth > kWidthMargin ? job.bandwidth - kWidthMargin : 0) << (job.dcode + 3);
     const int64_t bw_high = job.bandwidth == 0 ? 0 : int64_t(job.bandwidth + kWidthMargin) << (job.dcode + 3);
     const int64_t low_raw = (bw_low * 43691) >> 16;
     const int64_t high_raw = (bw_high * 68985) >> 16;
-    const int64_t low = std::max<int64_t>(2, low_raw);
+    const int64_t rate_floor = int64_t((uint64_t(kRateMin) << job.dcode) >> 19) - 1;
+    const int64_t low = std::max<int64_t>(std::max<int64_t>(2, rate_floor), low_raw);
     const int64_t high = std::min<int64_t>(kHalf - 2, high_raw);
     if (low_raw > kHalf - 2) {
         result.window_empty = true;
@@ -230,9 +240,12 @@ Result analyse(const std::vector<Sample>& capture, const Job& job) {
     }
     int64_t peak = low;
     uint64_t peak_power = 0;
+    uint64_t peak_score = 0;
     for (int64_t k = low; k <= high; ++k) {
         const uint64_t p = power(spec_mag[k]);
-        if (p > peak_power) {
+        const uint64_t score = p << tilt(k);
+        if (score > peak_score) {
+            peak_score = score;
             peak_power = p;
             peak = k;
         }
