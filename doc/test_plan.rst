@@ -1709,11 +1709,13 @@ Top level
      - 
      - exists, fails
    * - ``top_narrow_classes``
-     - an 8PSK carrier of 0.5 Msym/s and a 16QAM carrier of 0.45 Msym/s at
+     - an 8PSK carrier of 0.5 Msym/s and a 16QAM carrier of 0.55 Msym/s at
        Es/N0 of about 26 dB, both claimed at D = 256 with C = 8,192, until
        each lane has written a data burst: every data burst has the class
        of its carrier and a RATE within 2.5e-4, records and LLRs equal to
-       the block model with the auto lane gain
+       the block model with the auto lane gain. The 16QAM carrier ran at
+       0.45 Msym/s until the rate window gained its 500 ksym/s floor, below
+       which a rate is reported unknown by design
      - 
      - exists
    * - ``top_lane_reset_in_flight``
