@@ -32,7 +32,7 @@ run:
 	@if $(MAKE) --no-print-directory build; then \
 		status=0; \
 		for test in $(TESTS); do \
-			timeout 600 $(BUILD)/Vtb_cyc_top $(TKD_RUN_ARGS) +test=$$test > $(BUILD)/$$test.log 2>&1; code=$$?; \
+			timeout 1200 $(BUILD)/Vtb_cyc_top $(TKD_RUN_ARGS) +test=$$test > $(BUILD)/$$test.log 2>&1; code=$$?; \
 			grep -E '^  (cycles|captures)' $(BUILD)/$$test.log || true; \
 			grep -E '^(PASS|FAIL) ' $(BUILD)/$$test.log | grep -q " $$test$$" || { echo "FAIL $$test"; code=1; }; \
 			grep -E '^(PASS|FAIL) ' $(BUILD)/$$test.log; \

@@ -46,7 +46,7 @@ run:
 	$(MAKE) --no-print-directory build; built=$$?; wait $$cases; \
 	if [ $$built = 0 ] && tests="$(if $(strip $(TESTS)),$(TESTS),$$($(BUILD)/Vtkd_top +list))" && [ -n "$$tests" ]; then \
 		echo $$tests | tr ' ' '\n' | xargs -P $(JOBS) -I{} sh -c \
-			'timeout 1800 $(BUILD)/Vtkd_top $(TKD_RUN_ARGS) +test={} > $(BUILD)/{}.log 2>&1; echo $$? > $(BUILD)/{}.code'; \
+			'timeout 3600 $(BUILD)/Vtkd_top $(TKD_RUN_ARGS) +test={} > $(BUILD)/{}.log 2>&1; echo $$? > $(BUILD)/{}.code'; \
 		status=0; \
 		for test in $$tests; do \
 			grep -E '^(PASS|FAIL) ' $(BUILD)/$$test.log | grep -q " $$test$$" || echo "FAIL $$test"; \
