@@ -787,6 +787,13 @@ meets the threshold with that gain.
        5 degrees of a quarter turn
      - 
      - exists
+   * - ``car_apsk_start_centroid``
+     - as ``car_apsk_start_phase`` with the residual of a front rotator set
+       from the spectral centroid, 2e-3 to 1.1e-2 cycles per symbol, so that
+       the start phase of the block is arbitrary and the start check must
+       bring every lane to within 5 degrees of a quarter turn
+     - 
+     - exists
    * - ``car_block_cut``
      - 64QAM, 16QAM, QPSK and 8PSK lanes in RUN whose second block starts on
        the token after a boundary and is cut by a boundary eight lane samples
@@ -1310,6 +1317,13 @@ these are model figures.
    * - ``demod_steady_no_reclass``
      - no reclassification request for any class at 20 dB with the carrier
        phase at the anchor at 0, 15, 30 and 45 degrees
+     - 
+     - exists
+   * - ``demod_apsk_start_residual``
+     - 16APSK and 32APSK at 20 dB with a residual of 1e-3 and 1e-2 cycles per
+       symbol in the acquisition block and carrier phases of 0 to 40 degrees:
+       no request and the inner ring of run symbols 2,500 to 8,000 within 5
+       degrees of a quarter turn. The same at 16 dB and 3e-3 is printed
      - 
      - exists
    * - ``demod_commit_end``

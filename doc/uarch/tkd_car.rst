@@ -167,6 +167,11 @@ the loop state does not move. In RUN the loop steps as follows:
    omegam(k+1) = omegam(k) + ((omega(k) - omegam(k)) >> 11)
    omega(k+1)  = sat(omega(k) + KIC e(k), 32)
 
+For an APSK class one step of the loop after the decision carries the
+start correction c of the start check (below) in place of its proportional
+term, as phi(k+1) = phi(k) + rnd(omega(k), 4) + c, while omega and omegam
+step as usual.
+
 In a HOLD entered from RUN, phi advances at the mean alone, as
 phi(k+1) = phi(k) + rnd(omegam(k), 4), and omega and omegam do not change.
 The mean follows omega over about 2,048 symbols. It is used in the block
@@ -501,6 +506,80 @@ below 4 degrees, against half the outer point spacing of 15 degrees
 phase, because its error (up to 4e-4 cycles per symbol at the 95th
 percentile of the prototype table above) would turn it by far more.
 
+APSK start check
+----------------
+
+The start phase is only as good as the inner ring sum of the block. A lane
+acquired with the front rotator set from the spectral centroid of tkd_cyc
+holds its block at theta = 0 with a residual offset of up to about 1e-2
+cycles per symbol, so the fourth power of the inner ring turns many times
+over each window and its sum is noise. The decision then starts the loop
+from an arbitrary phase, and the loop settles on whichever outer point is
+nearest, which is a multiple of 30 degrees (16APSK) or 22.5 degrees
+(32APSK) away from a quarter turn in most cases. A 16APSK lane locked that
+way raises ERROR requests, and a 32APSK lane keeps wrong labels on its outer
+ring without any request.
+
+Every lane therefore checks its lock once after an APSK decision, in the
+rotating frame of the running loop, where the offset is tracked. With n the
+number of symbols the lane has completed since its decision (n = 0 for the
+first symbol after it, held at 2,047), the check window is:
+
+======== ============= ============= ==============
+Class    First n       Last n        Correction n
+======== ============= ============= ==============
+16APSK   64            223           256
+32APSK   768           1,279         1,536
+======== ============= ============= ==============
+
+The 16APSK check ends before the first window that the quality monitor of
+tkd_llr judges (symbols 256 to 511 of the burst). The 32APSK check starts
+later because the loop needs several hundred symbols to pull in the error of
+the APSK offset estimate (up to 4e-4 cycles per symbol), and a wrong 32APSK
+lock raises no request that could come first.
+
+Every symbol of the window in RUN adds the fourth power p4(k) of y'(k), as
+formed for the phase of the block, to the inner ring sum V of its class
+when it lies below the inner gate at unit energy:
+
+::
+
+   16APSK: q(k) < rnd((r1 + r2)^2, 16),  r1, r2 of the latched r16
+   32APSK: q(k) < rnd((r1 + r2)^2, 16),  r1, r2 of the latched r32
+   V = p4 at the first n of the window, V + p4 after it, 27 bits per part
+
+The gate is that of the block with P = 2^14, because the taps carry the
+signal gain of the decision. After the last symbol of the window, with
+(X, Y) = -V formed exactly, the unit takes the sector of (X, Y) as the
+number s of outer point spacings by which the lock is off:
+
+::
+
+   16APSK: s = 0 when 4 |Y| < 7 X, otherwise s = +1 for Y >= 0 and -1 for Y < 0
+           c = s x round(2^32 / 12)
+   32APSK: s = 0 when X > |Y|, else +1 when Y > |X|, else -1 when -Y > |X|,
+           otherwise s = 2
+           c = s x 2^28
+
+The correction is a whole number of outer point spacings because the outer
+rings stay on their points under such a step, so the loop carries on without
+a transient, and a lane whose inner ring shows a small error keeps its lock
+untouched (s = 0). The boundary 4 |Y| = 7 X lies at 60.3 degrees instead of
+60 degrees. The symbol with the correction n takes c into its loop step, so
+theta(k) includes c from that symbol on. A BLOCK token, a new epoch or a
+decision before that symbol cancels the check. The sector is written to
+the lane about 37 cycles after the T/2 token of the last window symbol, and
+the symbol of the correction lies at least 33 symbols, that is 66 cycles,
+later. The bound checker reports a correction without the sector of its
+own window.
+
+With residual offsets of 1e-3 and 1e-2 cycles per symbol in the acquisition
+block and carrier phases of 0 to 40 degrees at Es/N0 20 dB, every 16APSK
+and 32APSK lane of the block model ends within 3 degrees of a quarter turn
+and none raises a request. At 16 dB and 3e-3, 3 of 5 32APSK lanes end 6 to
+26 degrees off, against none of 5 16APSK lanes
+(``make -C dv/unit/demod run``, ``demod_apsk_start_residual``).
+
 Pipeline
 --------
 
@@ -564,6 +643,13 @@ one copy of the lower half and one of the upper half. The derotator does
 the same. The read at t + 31 does not see the write of a token of the same
 lane two cycles earlier, so that word is bypassed from a register.
 
+A symbol of the start check window takes the same path with the pairs and
+the half sums switched off and the inner gates at unit energy, and the last
+one of the window forms -V at t + 35, its magnitudes and 7X at t + 36 and
+the sector at t + 37, where it is written to the lane. The symbol that takes
+the correction selects c from the sector at t + 2 in place of the
+proportional product.
+
 The latency from a T/2 token to its symbol token is 27 cycles. The errors
 of symbol j are written in cycle t + 30 and read by the token of symbol
 j + 16, which is on the port at least 32 cycles after the token of
@@ -592,7 +678,8 @@ Module                 Contents
 ``tkd_car_error``      LMS error and phase detector
 ``tkd_car_noise``      noise gain engine
 ``tkd_car_apsk``       APSK power, window power, gates, lag history, power sums
-``tkd_car_apsk_acc``   unit vectors, half and inner ring sums, accumulator RAM
+``tkd_car_apsk_acc``   unit vectors, half and inner ring sums, accumulator RAM,
+                       sector of the start check
 ``tkd_car_apsk_est``   estimate engine for w12, w16, u and h
 ``tkd_car_cordic``     CORDIC angle, used by the APSK front and the engine
 ====================== ========================================================
@@ -616,11 +703,12 @@ taps                            768     F(n), 12 complex, 32 bits per part
 correction queue                832     16 entries of err, e, generation, valid
 phase loop                      101     phi, omega, omegam, settle count
 settings                        129     class, shifts, gains, bank, radii
-control                         26      epoch, mode, flags, counts, generation
-block estimates                 799     APSK lag history, thresholds, window
+control                         37      epoch, mode, flags, counts, generation
+block estimates                 802     APSK lag history, thresholds, window
                                         power, block count, power sums S2 to
-                                        S8, results and flags
-total                           4,031
+                                        S8, results, start check sector and
+                                        flags
+total                           4,045
 =============================== ======= ==========================================
 
 The generation counts the entries into HOLD. An update is applied only when
@@ -694,20 +782,14 @@ APSK estimate, would cover them, and are not specified yet.
 
 The APSK start phase needs a block that turns by well under a quarter of a
 cycle of the fourth power over the last 2,048 symbols, that is a residual
-offset below about 3e-5 cycles per symbol. An APSK acquisition block is
-held at theta = 0 with the front rotator set from the spectral centroid of
-tkd_cyc, whose error (about 1e-2 of the rate) averages the inner ring sum
-out, so the first decision of such a lane starts from an arbitrary phase,
-as it did before the start phase was added. A 16APSK lane locked one outer
-point away raises ERROR requests, and the next block, held at the mean
-frequency of the loop, gives the right start phase. A 32APSK lane locked
-one outer point (22.5 degrees) away keeps its middle and inner points
-inside their decision regions and raises no request. Without the start
-phase, ``demod_steady_no_reclass`` (model, seed 1) locked every 32APSK lane
-22.5 or 45 degrees away, with wrong labels on the outer ring, and none of
-them raised a request. With the front rotator of a top-level acquisition
-such a lane can therefore stay in a wrong lock, and no test covers that
-case yet.
+offset below about 3e-5 cycles per symbol, which an acquisition block with
+the front rotator set from the spectral centroid does not meet. The start
+check covers those lanes at 20 dB. 32APSK at 16 dB still ends off a
+quarter turn in most lanes of the block model, silently, because the loop
+slips or the 16 inner points of the check window give too noisy a sector,
+and no test covers that case at the top level. The 32APSK lanes of
+``car_lock_32apsk`` reach the MER threshold only 1,750 to 2,000 symbols
+after the decision, after the correction at n = 1,536.
 
 The block itself is not derotated. With the residual offset that tkd_cyc
 leaves without interpolated peaks (6e-5 of the rate for QPSK and the QAMs,

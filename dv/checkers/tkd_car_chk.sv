@@ -37,7 +37,11 @@ module tkd_car_chk (
     input logic [31:0] phase_carry,
     input logic [31:0] phase_mean,
     input logic [32:0] phase_drift,
-    input logic [31:0] phase_rate
+    input logic [31:0] phase_rate,
+    input logic        start_reset,
+    input logic        start_write,
+    input logic [ 2:0] start_lane,
+    input logic        start_correct
 );
 
   localparam int LATENCY = 27;
@@ -186,6 +190,22 @@ module tkd_car_chk (
   assert property (@(posedge clk) disable iff (!rst_n) apsk_decide |-> apsk_ready[apsk_lane])
   else $error("tkd_car: block estimates of lane %0d not ready at its class decision", apsk_lane);
 
+  // the start correction must come from the check window of the lane's own decision
+  logic [7:0] start_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      start_done <= '0;
+    end else begin
+      if (start_reset) start_done[apsk_lane] <= 1'b0;
+      if (start_write) start_done[start_lane] <= 1'b1;
+    end
+  end
+
+  a_start_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) start_correct |-> start_done[apsk_lane])
+  else $error("tkd_car: start correction of lane %0d not ready at its loop step", apsk_lane);
+
   // the loop sums formed a stage early must equal those from the state the step reads
   a_phase_base :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -245,5 +265,9 @@ bind tkd_car tkd_car_chk u_tkd_car_chk (
     .phase_carry(u_phase.c3_carry),
     .phase_mean(u_phase.ph_mean[c3_lane]),
     .phase_drift(u_phase.c3_drift),
-    .phase_rate(pipe_side[3][SD_MODE+:2] == 2'd2 ? u_phase.ph_mean[c3_lane] : u_phase.ph_omega[c3_lane])
+    .phase_rate(pipe_side[3][SD_MODE+:2] == 2'd2 ? u_phase.ph_mean[c3_lane] : u_phase.ph_omega[c3_lane]),
+    .start_reset(pipe_valid[2] && (pipe_side[2][SD_FIRST] || pipe_side[2][SD_DECIDE])),
+    .start_write(u_apsk.start_write),
+    .start_lane(u_apsk.start_lane),
+    .start_correct(pipe_valid[2] && pipe_side[2][SD_CORRECT])
 );

@@ -73,7 +73,12 @@ module tkd_car (
   localparam SD_HOLD = SD_DECIDE + 1;
   localparam SD_APPLY = SD_HOLD + 1;
   localparam SD_PHASE = SD_APPLY + 1;
-  localparam SIDE_W = SD_PHASE + 1;
+  localparam SD_CHECK = SD_PHASE + 1;
+  localparam SD_CHECK_FIRST = SD_CHECK + 1;
+  localparam SD_CHECK_LAST = SD_CHECK_FIRST + 1;
+  localparam SD_CHECK_RING = SD_CHECK_LAST + 1;
+  localparam SD_CORRECT = SD_CHECK_RING + 1;
+  localparam SIDE_W = SD_CORRECT + 1;
   localparam LAST = 30;
 
   integer i;
@@ -127,6 +132,7 @@ module tkd_car (
   reg [TKD_LANES-1:0] ctx_odd;
   reg [2:0] ctx_early[0:TKD_LANES-1];
   reg [SYM_W-1:0] ctx_symbol[0:TKD_LANES-1];
+  reg [CAR_RUN_W-1:0] ctx_run[0:TKD_LANES-1];
   reg [CAR_GEN_W-1:0] ctx_gen[0:TKD_LANES-1];
   reg [TKD_CLS_W-1:0] ctx_cls[0:TKD_LANES-1];
   reg [CAR_SHIFT_W-1:0] ctx_cma[0:TKD_LANES-1];
@@ -181,6 +187,16 @@ module tkd_car (
   reg c1_acq;
   reg c1_phase_on;
   reg [RADII_W-1:0] c1_radii;
+  reg [CAR_RUN_W-1:0] c1_run;
+  reg c1_check_on;
+  reg c1_check_ring;
+  reg [CAR_RUN_W-1:0] c1_check_from;
+  reg [CAR_RUN_W-1:0] c1_check_to;
+  reg [CAR_RUN_W-1:0] c1_check_apply;
+  reg c1_check;
+  reg c1_check_first;
+  reg c1_check_last;
+  reg c1_correct;
 
   always @(*) begin
     c1_first = !ctx_live[c1_lane] || (ctx_epoch[c1_lane] != c1_epoch);
@@ -229,6 +245,18 @@ module tkd_car (
                 && (c1_mode != CAR_MODE_HOLD);
     c1_apply = c1_symbol && c1_entry_ok;
 
+    // start check of an APSK lane, counted in symbols since the decision
+    c1_run = (c1_first || c1_decide) ? {CAR_RUN_W{1'b0}} : ctx_run[c1_lane];
+    c1_check_ring = (c1_cls == TKD_CLS_32APSK);
+    c1_check_on = c1_symbol && (c1_mode == CAR_MODE_RUN) && (c1_cls == TKD_CLS_16APSK || c1_check_ring);
+    c1_check_from = c1_check_ring ? CAR_START_FROM32 : CAR_START_FROM16;
+    c1_check_to = c1_check_ring ? CAR_START_TO32 : CAR_START_TO16;
+    c1_check_apply = c1_check_ring ? CAR_START_APPLY32 : CAR_START_APPLY16;
+    c1_check = c1_check_on && (c1_run >= c1_check_from) && (c1_run < c1_check_to);
+    c1_check_first = c1_run == c1_check_from;
+    c1_check_last = c1_run == c1_check_to - 11'd1;
+    c1_correct = c1_check_on && (c1_run == c1_check_apply);
+
     case (c1_cls)
       TKD_CLS_16APSK: c1_radii = {16'd0, c1_r16};
       TKD_CLS_32APSK: c1_radii = c1_r32;
@@ -250,6 +278,7 @@ module tkd_car (
         ctx_mode[i] <= CAR_MODE_ACQ;
         ctx_early[i] <= 3'd0;
         ctx_symbol[i] <= {SYM_W{1'b0}};
+        ctx_run[i] <= {CAR_RUN_W{1'b0}};
         ctx_gen[i] <= {CAR_GEN_W{1'b0}};
       end
     end else begin
@@ -273,6 +302,11 @@ module tkd_car (
           ctx_symbol[c1_lane] <= c1_index + {{SYM_W - 1{1'b0}}, 1'b1};
         end else begin
           ctx_symbol[c1_lane] <= c1_index;
+        end
+        if (c1_symbol && c1_run != {CAR_RUN_W{1'b1}}) begin
+          ctx_run[c1_lane] <= c1_run + {{CAR_RUN_W - 1{1'b0}}, 1'b1};
+        end else begin
+          ctx_run[c1_lane] <= c1_run;
         end
         if (c1_first) begin
           for (i = 0; i < CAR_DELAY; i = i + 1) begin
@@ -329,6 +363,11 @@ module tkd_car (
     c1_side[SD_HOLD] = c1_enter_hold;
     c1_side[SD_APPLY] = c1_apply;
     c1_side[SD_PHASE] = c1_phase_on;
+    c1_side[SD_CHECK] = c1_check;
+    c1_side[SD_CHECK_FIRST] = c1_check_first;
+    c1_side[SD_CHECK_LAST] = c1_check_last;
+    c1_side[SD_CHECK_RING] = c1_check_ring;
+    c1_side[SD_CORRECT] = c1_correct;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -389,6 +428,23 @@ module tkd_car (
       .out_delta(c5_delta)
   );
 
+  // start correction of the check window, a multiple of the outer point spacing
+  wire [TKD_LANES*CAR_STEPS_W-1:0] apsk_start;
+  wire [CAR_STEPS_W-1:0] c2_steps = apsk_start[CAR_STEPS_W*pipe_side[2][SD_LANE+:TKD_LANE_W]+:CAR_STEPS_W];
+  reg [CAR_PHASE_W-1:0] c2_correction;
+
+  always @(*) begin
+    if (pipe_side[2][SD_CHECK_RING]) begin
+      c2_correction = {{CAR_PHASE_W - 28 - CAR_STEPS_W{c2_steps[CAR_STEPS_W-1]}}, c2_steps, 28'd0};
+    end else if (c2_steps == 3'b001) begin
+      c2_correction = CAR_THIRTY_DEGREES;
+    end else if (c2_steps == 3'b111) begin
+      c2_correction = -CAR_THIRTY_DEGREES;
+    end else begin
+      c2_correction = {CAR_PHASE_W{1'b0}};
+    end
+  end
+
   // c2 and c3: phase loop, theta(k) = phi(k - 15)
   wire [SIDE_W-1:0] c3_side = pipe_side[3];
   wire [TKD_LANE_W-1:0] c3_lane = c3_side[SD_LANE+:TKD_LANE_W];
@@ -417,6 +473,8 @@ module tkd_car (
       .step_hold(c3_side[SD_MODE+:CAR_MODE_W] == CAR_MODE_HOLD),
       .step_omega(c3_apsk_omega),
       .step_phi(c3_start_phi),
+      .early_correct(pipe_side[2][SD_CORRECT]),
+      .early_shift(c2_correction),
       .out_theta(c4_theta)
   );
 
@@ -658,6 +716,10 @@ module tkd_car (
       .in_enter(c29_side[SD_HOLD]),
       .in_first(c29_side[SD_FIRST]),
       .in_end(c29_side[SD_BOUNDARY] && c29_side[SD_MODE+:CAR_MODE_W] == CAR_MODE_HOLD),
+      .in_check(c29_side[SD_CHECK]),
+      .in_check_first(c29_side[SD_CHECK_FIRST]),
+      .in_check_last(c29_side[SD_CHECK_LAST]),
+      .in_check_ring(c29_side[SD_CHECK_RING]),
       .in_r16(c1_r16),
       .in_r32(c1_r32),
       .est_ready(apsk_ready),
@@ -665,7 +727,8 @@ module tkd_car (
       .est_omega16(apsk_omega16),
       .est_theta(apsk_theta),
       .est_delta(apsk_delta),
-      .est_inner(apsk_inner)
+      .est_inner(apsk_inner),
+      .est_start(apsk_start)
   );
 
   wire car_unused = ^{c18_valid, apsk_ready};

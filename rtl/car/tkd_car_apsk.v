@@ -11,6 +11,10 @@ module tkd_car_apsk (
     in_enter,
     in_first,
     in_end,
+    in_check,
+    in_check_first,
+    in_check_last,
+    in_check_ring,
     in_r16,
     in_r32,
     est_ready,
@@ -18,7 +22,8 @@ module tkd_car_apsk (
     est_omega16,
     est_theta,
     est_delta,
-    est_inner
+    est_inner,
+    est_start
 );
 
   `include "tkd_defs.vh"
@@ -38,6 +43,10 @@ module tkd_car_apsk (
   input wire in_enter;
   input wire in_first;
   input wire in_end;
+  input wire in_check;
+  input wire in_check_first;
+  input wire in_check_last;
+  input wire in_check_ring;
   input wire [2*CAR_RADIUS_W-1:0] in_r16;
   input wire [3*CAR_RADIUS_W-1:0] in_r32;
   output wire [TKD_LANES-1:0] est_ready;
@@ -46,6 +55,7 @@ module tkd_car_apsk (
   output wire [TKD_LANES*CAR_POWERS*CAR_ANGLE_W-1:0] est_theta;
   output wire [TKD_LANES*CAR_POWERS*CAR_ANGLE_W-1:0] est_delta;
   output wire [TKD_LANES*CAR_RINGS*CAR_ANGLE_W-1:0] est_inner;
+  output wire [TKD_LANES*CAR_STEPS_W-1:0] est_start;
 
   integer i;
   integer m;
@@ -201,6 +211,10 @@ module tkd_car_apsk (
   reg h2_enter;
   reg h2_first;
   reg h2_end;
+  reg h2_check;
+  reg h2_check_first;
+  reg h2_check_last;
+  reg h2_check_ring;
   reg [CAR_Q_W-1:0] h2_q;
   reg [CAR_Q_W-1:0] h2_power;
   reg [CAR_RING_SQ_W-1:0] h2_ring12;
@@ -222,6 +236,10 @@ module tkd_car_apsk (
     h2_enter <= in_enter;
     h2_first <= in_first;
     h2_end <= in_end;
+    h2_check <= in_check;
+    h2_check_first <= in_check_first;
+    h2_check_last <= in_check_last;
+    h2_check_ring <= in_check_ring;
     h2_q <= pow_q[29];
     h2_power <= h1_power;
     h2_ring12 <= ring_pipe[29][0+:CAR_RING_SQ_W];
@@ -237,6 +255,12 @@ module tkd_car_apsk (
   reg h3_enter;
   reg h3_first;
   reg h3_end;
+  reg h3_check;
+  reg h3_check_first;
+  reg h3_check_last;
+  reg h3_check_ring;
+  reg [CAR_RING_SQ_W-1:0] h3_unit12;
+  reg [CAR_RING_SQ_W-1:0] h3_unit4;
   reg [CAR_Q_W-1:0] h3_q;
   reg [CAR_Q_W+CAR_RING_SQ_W-1:0] h3_gate12;
   reg [CAR_Q_W+CAR_RING_SQ_W-1:0] h3_gate16;
@@ -257,6 +281,12 @@ module tkd_car_apsk (
     h3_enter <= h2_enter;
     h3_first <= h2_first;
     h3_end <= h2_end;
+    h3_check <= h2_check;
+    h3_check_first <= h2_check_first;
+    h3_check_last <= h2_check_last;
+    h3_check_ring <= h2_check_ring;
+    h3_unit12 <= h2_ring12;
+    h3_unit4 <= h2_ring4;
     h3_q <= h2_q;
     h3_gate12 <= h2_power * h2_ring12;
     h3_gate16 <= h2_power * h2_ring16;
@@ -278,6 +308,8 @@ module tkd_car_apsk (
   reg [1:0] h3_half;
   reg [CAR_LAG_HIST*HIST_ENTRY_W-1:0] h3_hist;
   reg h3_accumulate;
+  reg h3_checking;
+  reg [CAR_RINGS-1:0] h3_unit_inner;
   reg h3_g12;
   reg h3_g16;
   reg [CAR_RINGS-1:0] h3_inner;
@@ -304,6 +336,8 @@ module tkd_car_apsk (
     h3_half[1] = h3_count >= CAR_HALF_LEN && h3_count < 2 * CAR_HALF_LEN;
     h3_hist = lag_hist[h3_lane];
     h3_accumulate = h3_valid && h3_symbol && h3_hold;
+    h3_checking = h3_valid && h3_check;
+    h3_unit_inner = {h3_q < h3_unit4, h3_q < h3_unit12};
     h3_g12 = {4'd0, h3_q} >= h3_thr12;
     h3_g16 = {4'd0, h3_q} >= h3_thr16;
     h3_inner = {{4'd0, h3_q} < h3_thr4, !h3_g12};
@@ -389,27 +423,52 @@ module tkd_car_apsk (
   wire dump_grant;
   wire [CAR_APSK_WORD_W-1:0] dump_word;
 
+  // the start check window of a lane in RUN uses the accumulator word of its block, with the inner
+  // ring sums only and gates at unit energy, because the taps carry the decision gain
+  wire start_write;
+  wire [TKD_LANE_W-1:0] start_lane;
+  wire [CAR_STEPS_W-1:0] start_steps;
+  reg [CAR_STEPS_W-1:0] start_store[0:TKD_LANES-1];
+
   tkd_car_apsk_acc u_acc (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(h3_valid),
       .in_lane(h3_lane),
-      .in_accumulate(h3_accumulate),
-      .in_start(h3_count == {CAR_BLOCK_COUNT_W{1'b0}}),
+      .in_accumulate(h3_accumulate || h3_checking),
+      .in_start(h3_checking ? h3_check_first : h3_count == {CAR_BLOCK_COUNT_W{1'b0}}),
       .in_end(h3_end),
-      .in_pair(h3_pair),
+      .in_pair(h3_checking ? {CAR_ACCS{1'b0}} : h3_pair),
       .in_phase(h3_phase),
-      .in_half(h3_half),
-      .in_inner(h3_inner),
-      .in_roll(h3_roll),
+      .in_half(h3_checking ? 2'b00 : h3_half),
+      .in_inner(h3_checking ? h3_unit_inner : h3_inner),
+      .in_roll(h3_roll && !h3_checking),
       .in_terms(h3_pow_terms),
+      .in_check_last(h3_checking && h3_check_last),
+      .in_check_ring(h3_check_ring),
       .end_valid(acc_end_valid),
       .end_lane(acc_end_lane),
+      .start_valid(start_write),
+      .start_lane(start_lane),
+      .start_steps(start_steps),
       .dump_request(dump_request),
       .dump_lane(dump_lane),
       .dump_grant(dump_grant),
       .dump_word(dump_word)
   );
+
+  always @(posedge clk) begin
+    if (start_write) begin
+      start_store[start_lane] <= start_steps;
+    end
+  end
+
+  genvar l;
+  generate
+    for (l = 0; l < TKD_LANES; l = l + 1) begin : g_start
+      assign est_start[CAR_STEPS_W*l+:CAR_STEPS_W] = start_store[l];
+    end
+  endgenerate
 
   // final estimates
   tkd_car_apsk_est u_est (

@@ -12,8 +12,13 @@ module tkd_car_apsk_acc (
     in_inner,
     in_roll,
     in_terms,
+    in_check_last,
+    in_check_ring,
     end_valid,
     end_lane,
+    start_valid,
+    start_lane,
+    start_steps,
     dump_request,
     dump_lane,
     dump_grant,
@@ -36,14 +41,20 @@ module tkd_car_apsk_acc (
   input wire [CAR_RINGS-1:0] in_inner;
   input wire in_roll;
   input wire [CAR_POWERS*TKD_CPX_W-1:0] in_terms;
+  input wire in_check_last;
+  input wire in_check_ring;
   output wire end_valid;
   output wire [TKD_LANE_W-1:0] end_lane;
+  output reg start_valid;
+  output reg [TKD_LANE_W-1:0] start_lane;
+  output reg [CAR_STEPS_W-1:0] start_steps;
   input wire dump_request;
   input wire [TKD_LANE_W-1:0] dump_lane;
   output wire dump_grant;
   output wire [CAR_APSK_WORD_W-1:0] dump_word;
 
   localparam CAR_INNER_BASE = CAR_ACC_WORD_W + CAR_HALF_WORD_W;
+  localparam SECTOR_W = CAR_START_SUM_W + 3;
 
   integer m;
 
@@ -61,13 +72,17 @@ module tkd_car_apsk_acc (
   reg [CAR_RINGS-1:0] h4_inner;
   reg h4_roll;
   reg [CAR_POWERS*TKD_CPX_W-1:0] h4_terms;
+  reg h4_check_last;
+  reg h4_check_ring;
   integer q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       h4_valid <= 1'b0;
+      h4_check_last <= 1'b0;
     end else begin
       h4_valid <= in_valid;
+      h4_check_last <= in_valid && in_check_last;
     end
   end
 
@@ -81,6 +96,7 @@ module tkd_car_apsk_acc (
     h4_inner <= in_inner;
     h4_roll <= in_roll;
     h4_terms <= in_terms;
+    h4_check_ring <= in_check_ring;
     for (q = 0; q < CAR_ACCS; q = q + 1) begin
       h4_upper[q] <= in_phase[CAR_ANGLE_W*q+13];
       h4_lower[9*q+:9] <= in_phase[CAR_ANGLE_W*q+13] ? ~in_phase[CAR_ANGLE_W*q+4+:9] : in_phase[CAR_ANGLE_W*q+4+:9];
@@ -166,12 +182,16 @@ module tkd_car_apsk_acc (
   reg [CAR_RINGS-1:0] h5_inner;
   reg h5_roll;
   reg [CAR_POWERS*TKD_CPX_W-1:0] h5_terms;
+  reg h5_check_last;
+  reg h5_check_ring;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       h5_valid <= 1'b0;
+      h5_check_last <= 1'b0;
     end else begin
       h5_valid <= h4_valid;
+      h5_check_last <= h4_check_last;
     end
   end
 
@@ -184,6 +204,7 @@ module tkd_car_apsk_acc (
     h5_inner <= h4_inner;
     h5_roll <= h4_roll;
     h5_terms <= h4_terms;
+    h5_check_ring <= h4_check_ring;
   end
 
   // h5: accumulate and write back, the unit vectors and the half sums of the powers
@@ -271,6 +292,84 @@ module tkd_car_apsk_acc (
     bypass_word_d2 <= bypass_word_d1;
   end
 
+  // start check: sector of the negated inner ring sum at the last symbol of the check window
+  reg h6_valid;
+  reg h7_valid;
+  reg h8_valid;
+  reg [TKD_LANE_W-1:0] h6_lane;
+  reg [TKD_LANE_W-1:0] h7_lane;
+  reg [TKD_LANE_W-1:0] h8_lane;
+  reg h6_ring;
+  reg h7_ring;
+  reg h8_ring;
+  reg signed [CAR_INNER_RECENT_W-1:0] h6_sum_re;
+  reg signed [CAR_INNER_RECENT_W-1:0] h6_sum_im;
+  reg signed [SECTOR_W-1:0] h7_re;
+  reg signed [SECTOR_W-1:0] h7_im;
+  reg signed [SECTOR_W-1:0] h8_re;
+  reg signed [SECTOR_W-1:0] h8_im;
+  reg signed [SECTOR_W-1:0] h8_mag_re;
+  reg signed [SECTOR_W-1:0] h8_mag_im;
+  reg signed [SECTOR_W-1:0] h8_seven_re;
+  wire [CAR_INNER_RECENT_W-1:0] check_re = h5_check_ring
+      ? acc_next[CAR_INNER_BASE+CAR_INNER_ENTRY_W+:CAR_INNER_RECENT_W]
+      : acc_next[CAR_INNER_BASE+:CAR_INNER_RECENT_W];
+  wire [CAR_INNER_RECENT_W-1:0] check_im = h5_check_ring
+      ? acc_next[CAR_INNER_BASE+CAR_INNER_ENTRY_W+CAR_INNER_RECENT_W+:CAR_INNER_RECENT_W]
+      : acc_next[CAR_INNER_BASE+CAR_INNER_RECENT_W+:CAR_INNER_RECENT_W];
+  reg [CAR_STEPS_W-1:0] check_steps;
+
+  always @(*) begin
+    if (!h8_ring) begin
+      if (h8_mag_im <<< 2 >= h8_seven_re) begin
+        check_steps = h8_im[SECTOR_W-1] ? 3'b111 : 3'b001;
+      end else begin
+        check_steps = 3'b000;
+      end
+    end else if (h8_re > h8_mag_im) begin
+      check_steps = 3'b000;
+    end else if (h8_im > h8_mag_re) begin
+      check_steps = 3'b001;
+    end else if (-h8_im > h8_mag_re) begin
+      check_steps = 3'b111;
+    end else begin
+      check_steps = 3'b010;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      h6_valid <= 1'b0;
+      h7_valid <= 1'b0;
+      h8_valid <= 1'b0;
+      start_valid <= 1'b0;
+    end else begin
+      h6_valid <= h5_check_last;
+      h7_valid <= h6_valid;
+      h8_valid <= h7_valid;
+      start_valid <= h8_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    h6_lane <= h5_lane;
+    h6_ring <= h5_check_ring;
+    h6_sum_re <= check_re;
+    h6_sum_im <= check_im;
+    h7_lane <= h6_lane;
+    h7_ring <= h6_ring;
+    h7_re <= -{{SECTOR_W - CAR_INNER_RECENT_W{h6_sum_re[CAR_INNER_RECENT_W-1]}}, h6_sum_re};
+    h7_im <= -{{SECTOR_W - CAR_INNER_RECENT_W{h6_sum_im[CAR_INNER_RECENT_W-1]}}, h6_sum_im};
+    h8_lane <= h7_lane;
+    h8_ring <= h7_ring;
+    h8_re <= h7_re;
+    h8_im <= h7_im;
+    h8_mag_re <= h7_re[SECTOR_W-1] ? -h7_re : h7_re;
+    h8_mag_im <= h7_im[SECTOR_W-1] ? -h7_im : h7_im;
+    h8_seven_re <= (h7_re <<< 3) - h7_re;
+    start_lane <= h8_lane;
+    start_steps <= check_steps;
+  end
 
   // the estimate engine reads a word when no symbol does
   assign dump_grant = dump_request && !(in_valid && in_accumulate);

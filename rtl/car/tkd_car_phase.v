@@ -17,6 +17,8 @@ module tkd_car_phase (
     step_hold,
     step_omega,
     step_phi,
+    early_correct,
+    early_shift,
     out_theta
 );
 
@@ -41,16 +43,18 @@ module tkd_car_phase (
   input wire step_hold;
   input wire [CAR_PHASE_W-1:0] step_omega;
   input wire [CAR_PHASE_W-1:0] step_phi;
+  input wire early_correct;
+  input wire [CAR_PHASE_W-1:0] early_shift;
   output reg [CAR_PHASE_W-1:0] out_theta;
 
   integer i;
 
-  // loop filter products
+  // loop filter products, the start correction of an APSK lane in place of the proportional term
   reg signed [2*CAR_GAIN_W-1:0] c3_prop;
   reg signed [2*CAR_GAIN_W-1:0] c3_integ;
 
   always @(posedge clk) begin
-    c3_prop <= $signed({1'b0, in_kpc}) * in_phase_err;
+    c3_prop <= early_correct ? $signed(early_shift) : $signed({1'b0, in_kpc}) * in_phase_err;
     c3_integ <= $signed({1'b0, in_kic}) * in_phase_err;
   end
 

@@ -78,6 +78,19 @@ localparam CAR_APSK_WORD_W = CAR_ACC_WORD_W + CAR_HALF_WORD_W + CAR_INNER_WORD_W
 localparam CAR_VECTORS = CAR_ACCS + 3 * CAR_POWERS + CAR_RINGS;
 localparam CAR_HALF_TURN = 16'h8000;
 
+// start check of an APSK decision, windows in symbols since the decision
+localparam CAR_RUN_W = 11;
+localparam CAR_START_FROM16 = 11'd64;
+localparam CAR_START_TO16 = 11'd224;
+localparam CAR_START_APPLY16 = 11'd256;
+localparam CAR_START_FROM32 = 11'd768;
+localparam CAR_START_TO32 = 11'd1280;
+localparam CAR_START_APPLY32 = 11'd1536;
+localparam CAR_STEPS_W = 3;
+localparam CAR_START_SUM_W = CAR_INNER_RECENT_W + 1;
+// round(2^32 / 12), 30 degrees
+localparam CAR_THIRTY_DEGREES = 32'h1555_5555;
+
 // round(2^16 atan(2^-i) / (2 pi)), i = 0 .. 13
 localparam [CAR_CORDIC_STEPS*CAR_ANGLE_W-1:0] CAR_ATAN = {
     16'd1, 16'd3, 16'd5, 16'd10, 16'd20, 16'd41, 16'd81,

@@ -42,6 +42,9 @@ const unsigned kOuter12[12] = {0x0, 0x1, 0x5, 0x7, 0x3, 0xB, 0x9, 0x8, 0xA, 0x2,
 const unsigned kInner4[4] = {0xC, 0xD, 0xF, 0xE};
 const int kLags[5] = {1, 2, 4, 8, 16};
 
+// round(2^32 / 12)
+constexpr int64_t kThirtyDegrees = 357913941;
+
 }  // namespace
 
 std::vector<std::pair<int32_t, int32_t>> class_points(unsigned cls, const std::array<int32_t, 2>& r16,
@@ -197,7 +200,10 @@ uint32_t Model::theta_for(Lane& lane, uint64_t k) {
         if (lane.mode == kHold) {
             lane.phi = uint32_t(int64_t(lane.phi) + rnd(lane.omega_mean, 4));
         } else {
-            lane.phi = uint32_t(int64_t(lane.phi) + rnd(lane.omega, 4) + phase_step);
+            // the start correction takes the place of the proportional term at its step
+            const bool correct = lane.start_armed && lane.loop_index == lane.start_index;
+            if (correct) lane.start_armed = false;
+            lane.phi = uint32_t(int64_t(lane.phi) + rnd(lane.omega, 4) + (correct ? lane.start_correction : phase_step));
             lane.omega_mean += (lane.omega - lane.omega_mean) >> kMeanShift;
             lane.omega = sat(lane.omega + freq_step, 32);
         }
@@ -338,6 +344,53 @@ uint32_t Model::inner_phase(const Lane& lane, unsigned cls) const {
     return ((v - 32768u) & 0xFFFFu) << 14;
 }
 
+// inner ring of the derotated symbols over the check window after an APSK decision, gated at unit energy
+// because the taps carry the decision gain
+void Model::start_check(Lane& lane, unsigned n, int32_t d_re, int32_t d_im, int64_t q) {
+    if (lane.mode != kRun || (lane.cls != k16apsk && lane.cls != k32apsk)) return;
+    const int ring = lane.cls == k16apsk ? 0 : 1;
+    if (n < kStartFrom[ring] || n >= kStartTo[ring]) return;
+    if (n == kStartFrom[ring]) {
+        lane.start_re.fill(0);
+        lane.start_im.fill(0);
+    }
+    int64_t p_re = d_re;
+    int64_t p_im = d_im;
+    for (int power = 0; power < 2; ++power) {
+        const int64_t next_re = sat(rnd(p_re * p_re - p_im * p_im, 15), 16);
+        const int64_t next_im = sat(rnd(2 * p_re * p_im, 15), 16);
+        p_re = next_re;
+        p_im = next_im;
+    }
+    const int64_t inner16 = int64_t(lane.r16[0]) + lane.r16[1];
+    const int64_t inner32 = int64_t(lane.r32[0]) + lane.r32[1];
+    const std::array<bool, 2> inner = {q < rnd(inner16 * inner16, 16), q < rnd(inner32 * inner32, 16)};
+    for (int o = 0; o < 2; ++o) {
+        if (!inner[o]) continue;
+        lane.start_re[o] = wrap(lane.start_re[o] + p_re, 27);
+        lane.start_im[o] = wrap(lane.start_im[o] + p_im, 27);
+    }
+    if (n != kStartTo[ring] - 1) return;
+
+    // the sector of the negated sum gives the outer point the loop settled on, as a multiple of the outer
+    // point spacing (30 or 22.5 degrees) within the quarter turn
+    const int64_t re = -lane.start_re[ring];
+    const int64_t im = -lane.start_im[ring];
+    const int64_t mag_re = re < 0 ? -re : re;
+    const int64_t mag_im = im < 0 ? -im : im;
+    int steps = 0;
+    if (ring == 0) {
+        if (4 * mag_im >= 7 * re) steps = im >= 0 ? 1 : -1;
+        lane.start_correction = steps * kThirtyDegrees;
+    } else {
+        if (re > mag_im) steps = 0;
+        else if (im > mag_re) steps = 1;
+        else if (-im > mag_re) steps = -1;
+        else steps = 2;
+        lane.start_correction = steps * (int64_t(1) << 28);
+    }
+}
+
 int64_t Model::block_omega(const Lane& lane, unsigned cls) const {
     const int power = power_of(cls);
     if (power < 0) return 0;
@@ -427,6 +480,8 @@ void Model::decide(Lane& lane, unsigned lane_index, unsigned gain) {
     }
     lane.phi = lane.phi_start;
     lane.omega_mean = lane.omega;
+    lane.run_count = 0;
+    lane.start_armed = false;
     omega_loaded[lane_index].push_back(lane.omega);
     const bool run = lane.cls >= kBpsk && lane.cls <= k64qam;
     lane.mode = run ? kRun : kAcq;
@@ -436,6 +491,15 @@ void Model::decide(Lane& lane, unsigned lane_index, unsigned gain) {
 
 void Model::symbol(Lane& lane, uint64_t k, Symbol& out) {
     apply_updates(lane, k);
+
+    // symbols since the decision, and the loop step that takes the start correction
+    const unsigned n = lane.run_count;
+    if (n < kRunCountMax) ++lane.run_count;
+    const bool apsk_run = lane.mode == kRun && (lane.cls == k16apsk || lane.cls == k32apsk);
+    if (apsk_run && n == kStartApply[lane.cls == k16apsk ? 0 : 1]) {
+        lane.start_armed = true;
+        lane.start_index = k - kUpdateDelay;
+    }
 
     // equalizer
     int64_t sum_re = 0;
@@ -496,8 +560,9 @@ void Model::symbol(Lane& lane, uint64_t k, Symbol& out) {
     }
     lane.first_after_decision = false;
 
-    // apsk power windows and block accumulation
+    // apsk power windows, block accumulation and start check
     if (lane.mode == kHold) apsk_accumulate(lane, y_re, y_im, q, d_re, d_im);
+    start_check(lane, n, d_re, d_im, q);
     lane.window_sum += q;
     if (k % kWindow == kWindow - 1) {
         lane.last_window = lane.window_sum;

@@ -18,6 +18,11 @@ constexpr int kWindow = 256;
 constexpr uint32_t kHalf = 512;
 constexpr uint32_t kBlockCountMax = (1u << 14) - 1;
 constexpr uint32_t kInnerWindow = 1024;
+// start check windows after a decision, 16APSK then 32APSK
+constexpr unsigned kStartFrom[2] = {64, 768};
+constexpr unsigned kStartTo[2] = {224, 1280};
+constexpr unsigned kStartApply[2] = {256, 1536};
+constexpr unsigned kRunCountMax = 2047;
 
 enum Class : unsigned {
     kNone = 0,
@@ -152,6 +157,15 @@ struct Lane {
     std::array<int64_t, 2> inner_window_im{};
     std::array<int64_t, 2> inner_recent_re{};
     std::array<int64_t, 2> inner_recent_im{};
+
+    // start check after an APSK decision: symbols since the decision, the inner ring sums over the check
+    // window and the phase correction they give
+    unsigned run_count = 0;
+    std::array<int64_t, 2> start_re{};
+    std::array<int64_t, 2> start_im{};
+    int64_t start_correction = 0;
+    bool start_armed = false;
+    uint64_t start_index = 0;
 };
 
 // constellation points of a class in Q2.14, indexed by label
@@ -194,6 +208,7 @@ class Model {
     int64_t apsk_estimate(const Lane& lane, unsigned cls) const;
     uint32_t block_phase(const Lane& lane, unsigned cls) const;
     uint32_t inner_phase(const Lane& lane, unsigned cls) const;
+    void start_check(Lane& lane, unsigned n, int32_t d_re, int32_t d_im, int64_t q);
     int64_t block_omega(const Lane& lane, unsigned cls) const;
     std::array<Lane, kLanes> lanes_;
 };

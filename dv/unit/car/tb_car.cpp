@@ -127,20 +127,24 @@ int test_apsk_estimate(Bench& bench) {
     return 0;
 }
 
-// apsk lanes at carrier phases spread over a quarter turn, with a front rotator set from a line so the block
-// barely turns: the decision-directed loop must settle at a multiple of the 90 degree symmetry and not one
-// outer point away
-int test_apsk_start_phase(Bench& bench) {
+// apsk lanes at carrier phases spread over a quarter turn: the decision-directed loop must settle at a
+// multiple of the 90 degree symmetry and not one outer point away
+int run_start_phase(Bench& bench, bool centroid) {
     std::array<LaneStream, kLanes> streams;
     for (int lane = 0; lane < kLanes; ++lane) {
         const unsigned cls = lane < 4 ? tkd_car::k16apsk : tkd_car::k32apsk;
         LaneSpec spec = lock_spec(cls, lane % 4);
-        spec.residual = (lane % 2 ? -1e-5 : 1e-5);
+        const double sign = lane % 2 ? -1.0 : 1.0;
+        // a front rotator set from a line leaves 1e-5, one set from the spectral centroid up to about 1e-2
+        if (centroid) spec.residual = sign * (0.002 + 0.009 * double(bench.rng() % 1000) / 1000.0);
+        else spec.residual = sign * 1e-5;
         spec.channel.offset = 0.003 + 0.0071 * double(bench.rng() % 1000) / 1000.0;
         spec.phase = 11.25 * double(lane) + double(bench.rng() % 1000) / 100.0;
         streams[lane] = make_lane_stream(bench.rng, spec, unsigned(lane));
         bench.settings[lane].bank = spec.bank;
         bench.add(unsigned(lane), streams[lane], cls);
+        std::printf("  lane %d: carrier phase %.1f degrees, residual %.2e cycles per symbol\n", lane, spec.phase,
+                    spec.residual);
     }
     bench.run(kWatchdog);
     bench.compare("apsk start phase");
@@ -167,6 +171,9 @@ int test_apsk_start_phase(Bench& bench) {
     }
     return 0;
 }
+
+int test_apsk_start_phase(Bench& bench) { return run_start_phase(bench, false); }
+int test_apsk_start_centroid(Bench& bench) { return run_start_phase(bench, true); }
 
 // a reclassification block that starts on the first sample after a maximum burst boundary, cut eight lane
 // samples later by the end boundary of a retune, as a retuning commit places it
@@ -697,6 +704,7 @@ int main(int argc, char** argv) {
         {"car_lock_64qam", test_lock_64qam, 20000},
         {"car_apsk_offset", test_apsk_estimate, 20000},
         {"car_apsk_start_phase", test_apsk_start_phase, 20000},
+        {"car_apsk_start_centroid", test_apsk_start_centroid, 20000},
         {"car_block_cut", test_block_cut, 2000},
         {"car_frequency_10db", test_frequency_10db, 20000},
         {"car_frequency_20db", test_frequency_20db, 20000},

@@ -712,6 +712,68 @@ int test_steady(uint64_t seed) {
     return r.finish(56);
 }
 
+// lock of the inner ring over run symbols [from, to) after the commit, degrees from the nearest quarter turn
+double inner_lock(const Run& run, std::size_t from, std::size_t to) {
+    std::vector<std::complex<double>> values;
+    for (const auto& symbol : run.demod.symbols) {
+        if (symbol.flags & (tkd_car::kFlagMark | tkd_car::kFlagAcq)) continue;
+        values.push_back(std::complex<double>(symbol.re, symbol.im) / 16384.0);
+    }
+    const auto radii = apsk_radii(run.spec.cls);
+    const double gate = std::pow((radii[0] + radii[1]) / 2.0, 2);
+    std::complex<double> sum = 0.0;
+    for (std::size_t i = from; i < to && i < values.size(); ++i)
+        if (std::norm(values[i]) < gate) sum += values[i] * values[i] * values[i] * values[i];
+    if (std::abs(sum) == 0.0) return 999.0;
+    double degrees = (std::arg(sum) * 180.0 / M_PI - 180.0) / 4.0;
+    degrees -= 90.0 * std::floor((degrees + 45.0) / 90.0);
+    return degrees;
+}
+
+// APSK carriers whose acquisition block keeps the residual offset of a front rotator set from the spectral
+// centroid, so that the start phase of the block is arbitrary: the start check must bring every lane to a
+// quarter turn without a request at 20 dB. The same at 16 dB is printed.
+int test_apsk_start_residual(uint64_t seed) {
+    Result r("demod_apsk_start_residual");
+    std::mt19937_64 rng(seed);
+    struct Row {
+        double esn0_db;
+        double residual;
+        bool checked;
+    };
+    const Row rows[] = {{20.0, 1e-3, true}, {20.0, -1e-2, true}, {16.0, 3e-3, false}};
+    for (const Row& row : rows) {
+        int wrong[2] = {0, 0};
+        int lanes[2] = {0, 0};
+        for (double phase : {0.0, 10.0, 20.0, 30.0, 40.0}) {
+            for (RunSpec spec : class_specs(row.esn0_db)) {
+                if (spec.cls != kChannel16apsk && spec.cls != kChannel32apsk) continue;
+                spec.symbols = 12000;
+                spec.phase = phase;
+                spec.residual = row.residual;
+                Run run;
+                make_run(rng, spec, run);
+                unsigned requests = 0;
+                for (const Attempt& attempt : run.attempts) requests += unsigned(attempt.requests.size());
+                const double lock = inner_lock(run, 2500, 8000);
+                const int index = spec.cls == kChannel16apsk ? 0 : 1;
+                ++lanes[index];
+                if (std::fabs(lock) >= 5.0 || requests) ++wrong[index];
+                std::printf("  %-6s %.0f dB residual %8.1e phase %2.0f: %u requests, lock %.1f degrees from a quarter "
+                            "turn\n", class_name(spec.cls), row.esn0_db, row.residual, phase, requests, lock);
+                if (!row.checked) continue;
+                r.check(requests == 0, "%s at %.0f dB, residual %.1e, phase %.0f: %u requests", class_name(spec.cls),
+                        row.esn0_db, row.residual, phase, requests);
+                r.check(std::fabs(lock) < 5.0, "%s at %.0f dB, residual %.1e, phase %.0f: lock %.1f degrees off",
+                        class_name(spec.cls), row.esn0_db, row.residual, phase, lock);
+            }
+        }
+        std::printf("  %.0f dB residual %.1e: 16APSK %d of %d and 32APSK %d of %d lanes off a quarter turn or with a "
+                    "request\n", row.esn0_db, row.residual, wrong[0], lanes[0], wrong[1], lanes[1]);
+    }
+    return r.finish(40);
+}
+
 // a step from 8PSK to QPSK is caught by the point count and decided again
 int test_reclass(uint64_t seed) {
     Result r("demod_reclass_step");
@@ -1027,6 +1089,7 @@ int main(int argc, char** argv) {
         {"demod_reclass_step", [&] { return test_reclass(seed); }},
         {"demod_reclass_down", [&] { return test_reclass_down(seed); }},
         {"demod_steady_no_reclass", [&] { return test_steady(seed); }},
+        {"demod_apsk_start_residual", [&] { return test_apsk_start_residual(seed); }},
         {"demod_end_before_block", [&] { return test_end_before_block(seed); }},
         {"demod_commit_end", [&] { return test_commit_end(seed); }},
     };
