@@ -141,8 +141,8 @@ bank latched for the lane.
 
 The BLOCK token that moves a lane into HOLD requests the computation once it
 has passed the tap write. One sequential engine serves the requests, lowest
-lane first, and takes 54 cycles per job, so a result leaves at most about
-440 cycles after its request. The engine reads the taps of the lane when its
+lane first, and takes 55 cycles per job, so a result leaves at most about
+450 cycles after its request. The engine reads the taps of the lane when its
 job starts, so the block must not end before that, which every block of
 1,024 symbols or more meets.
 
@@ -420,12 +420,14 @@ The following rules complete the description above.
 
 w12, w16, u2, u4, u8, h2, h4, h8, u16 and u32 are formed after the boundary token that
 ends the block, by one sequential engine that serves the lanes lowest first
-in 62 cycles each. It takes the angles of 21 vectors through one CORDIC and
-forms the three products h (n + 31) in the cycles of the lag chain. The
+in 69 cycles each. It takes the angles of 21 vectors through one CORDIC,
+with the vector selected, its shift found and the shift applied in three
+stages ahead of it, and forms the three products h (n + 31) in the cycles
+of the lag chain, which takes five cycles per lag. The
 decision token therefore must not reach tkd_car earlier than 512 cycles
 after the boundary token of its lane when it commits a class from BPSK to
 64QAM. With the jobs of all eight lanes queued together the last estimate
-is ready about 532 cycles after its boundary token (8 x 62 cycles and the
+is ready about 590 cycles after its boundary token (8 x 69 cycles and the
 36-cycle path to the engine), which the 512 cycles do not cover. The pause
 for the cumulant job is expected to cover both, and the bound checker
 reports estimates that are not ready one cycle before the loop step of
@@ -606,9 +608,9 @@ t           epoch check, settings of the lane sampled
 t + 1       context step: flags, mode, latches, history shift, queue read
 t + 2       update products err(k - 16) conj(z), loop filter products,
             early loop sums of the lane, start values of a decision
-t + 3       update sums, phase loop step or decision (phi, omega, omegam,
-            theta)
-t + 4       update rounding rnd(p, s + 1), tap gain products at a decision
+t + 3       update sums with the rounding constant 2^s, phase loop step
+            or decision (phi, omega, omegam, theta)
+t + 4       update shift by s + 1, tap gain products at a decision
 t + 5       tap write (start taps, gain scaling or update), history select
 t + 6       equalizer products
 t + 7       to t + 11, five adder levels
@@ -805,13 +807,15 @@ for 16QAM and 64QAM, whose fourth power is mostly self-noise, stays near
 2e-5 cycles per symbol at 20 dB, and on a block longer than 1,024 symbols
 it is carried into the start phase over half the block.
 
-Two parts of the token pipeline still go beyond one 32-bit add or one
-16 x 16 multiply in a stage. The update rounding adds and shifts in one
-stage, and the slicer selects one of 17 products before its add and compares
-35-bit distances in every level of the minimum tree. Another slicer stage
+One part of the token pipeline still goes beyond one 32-bit add or one
+16 x 16 multiply in a stage. The slicer selects one of 17 products before
+its add and compares 35-bit distances in every level of the minimum tree. Another slicer stage
 would fit the 31-cycle budget of the corrections but would move the symbol
 token to t + 28, and it has not been added. The phase step, the noise gain
-engine and the APSK lag chain have one add per stage, but several of these
-adds are wider than 32 bits: the pair sums, S(l) and the upper half of
-A(l) S(l) take 35 or 36 bits, M L w is kept in 36 bits, and w12 and w16
-are accumulated in 40 bits.
+engine and the APSK lag chain have one add or one product per stage, but
+several of these adds are wider than 32 bits: the pair sums, S(l) and the
+upper half of A(l) S(l) take 35 or 36 bits, 3w of the lag chain is formed
+in 36 bits, and w12 and w16 are accumulated in 40 bits. The noise gain
+engine selects the taps of its pairs a stage ahead of their products, and
+the accumulator word of the APSK sums takes its base with select flags
+registered a stage earlier.

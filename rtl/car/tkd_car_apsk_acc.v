@@ -216,9 +216,7 @@ module tkd_car_apsk_acc (
   reg [CAR_APSK_WORD_W-1:0] acc_base;
   reg [CAR_APSK_WORD_W-1:0] acc_next;
   reg bypass_valid_d1;
-  reg bypass_valid_d2;
   reg [TKD_LANE_W-1:0] bypass_lane_d1;
-  reg [TKD_LANE_W-1:0] bypass_lane_d2;
   reg [CAR_APSK_WORD_W-1:0] bypass_word_d1;
   reg [CAR_APSK_WORD_W-1:0] bypass_word_d2;
   reg [TKD_SMP_W-1:0] half_term[0:2*CAR_POWERS-1];
@@ -229,10 +227,17 @@ module tkd_car_apsk_acc (
   integer c;
   wire acc_write = h5_valid && h5_accumulate;
 
+  // the base of the word is selected by flags registered at h4
+  reg h5_bypass;
+
+  always @(posedge clk) begin
+    h5_bypass <= bypass_valid_d1 && bypass_lane_d1 == h4_lane;
+  end
+
   always @(*) begin
     if (h5_start) begin
       acc_base = {CAR_APSK_WORD_W{1'b0}};
-    end else if (bypass_valid_d2 && bypass_lane_d2 == h5_lane) begin
+    end else if (h5_bypass) begin
       acc_base = bypass_word_d2;
     end else begin
       acc_base = ram_rdata;
@@ -278,17 +283,14 @@ module tkd_car_apsk_acc (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bypass_valid_d1 <= 1'b0;
-      bypass_valid_d2 <= 1'b0;
     end else begin
       bypass_valid_d1 <= acc_write;
-      bypass_valid_d2 <= bypass_valid_d1;
     end
   end
 
   always @(posedge clk) begin
     bypass_lane_d1 <= h5_lane;
     bypass_word_d1 <= acc_next;
-    bypass_lane_d2 <= bypass_lane_d1;
     bypass_word_d2 <= bypass_word_d1;
   end
 

@@ -31,9 +31,11 @@ module tkd_car_apsk_est (
   localparam ST_CHAIN = 3'd5;
   localparam ST_STORE = 3'd6;
   localparam CHAIN_W = 36;
-  localparam CHAIN_LAST = 2'd3;
+  localparam CHAIN_LAST = 3'd4;
   localparam INNER_BASE = CAR_ACC_WORD_W + CAR_HALF_WORD_W;
   localparam INNER_ISSUE = CAR_ACCS + 3 * CAR_POWERS;
+  localparam NORM_STAGES = 2;
+  localparam ISSUE_DEPTH = CAR_CORDIC_STAGES + NORM_STAGES;
 
   input wire clk;
   input wire rst_n;
@@ -63,7 +65,7 @@ module tkd_car_apsk_est (
   reg [TKD_LANE_W-1:0] est_lane;
   reg [1:0] est_wait;
   reg [4:0] est_issue;
-  reg [CAR_CORDIC_STAGES:0] est_issued;
+  reg [ISSUE_DEPTH:0] est_issued;
   reg [CAR_APSK_WORD_W-1:0] est_word;
   reg [CAR_ANGLE_W-1:0] est_v[0:CAR_VECTORS-1];
   reg [2*CAR_POWERS*CAR_POW_W-1:0] est_pow;
@@ -73,7 +75,7 @@ module tkd_car_apsk_est (
   reg [CAR_RINGS*CAR_ANGLE_W-1:0] est_out_inner[0:TKD_LANES-1];
   reg [4:0] est_collect;
   reg [2:0] est_step;
-  reg [1:0] est_phase;
+  reg [2:0] est_phase;
   reg signed [CAR_EST_W-1:0] est_w12;
   reg signed [CAR_EST_W-1:0] est_w16;
   reg [CAR_PHASE_W-1:0] est_out12[0:TKD_LANES-1];
@@ -129,23 +131,38 @@ module tkd_car_apsk_est (
       norm_im = {{CAR_POW_W - CAR_HALF_SUM_W{est_word[CAR_ACC_WORD_W+2*CAR_HALF_SUM_W*norm_half+2*CAR_HALF_SUM_W-1]}},
                  est_word[CAR_ACC_WORD_W+2*CAR_HALF_SUM_W*norm_half+CAR_HALF_SUM_W+:CAR_HALF_SUM_W]};
     end
+  end
+
+  // the vector is selected, its shift found and the shift applied in three stages
+  reg signed [CAR_POW_W-1:0] norm_re_s1;
+  reg signed [CAR_POW_W-1:0] norm_im_s1;
+  reg signed [CAR_POW_W-1:0] norm_re_s2;
+  reg signed [CAR_POW_W-1:0] norm_im_s2;
+  reg [4:0] norm_shift_s2;
+  reg [TKD_CPX_W-1:0] est_vector;
+  wire [CAR_ANGLE_W-1:0] est_angle;
+
+  always @(*) begin
     norm_shift = 5'd0;
     for (i = CAR_POW_W - 2; i >= TKD_SMP_W - 1; i = i - 1) begin
-      if (norm_shift == 5'd0 && (norm_re[i] != norm_re[CAR_POW_W-1] || norm_im[i] != norm_im[CAR_POW_W-1])) begin
+      if (norm_shift == 5'd0 && (norm_re_s1[i] != norm_re_s1[CAR_POW_W-1]
+                                 || norm_im_s1[i] != norm_im_s1[CAR_POW_W-1])) begin
         norm_shift = i[4:0] - 5'd14;
       end
     end
-    norm_re_shifted = norm_re >>> norm_shift;
-    norm_im_shifted = norm_im >>> norm_shift;
+    norm_re_shifted = norm_re_s2 >>> norm_shift_s2;
+    norm_im_shifted = norm_im_s2 >>> norm_shift_s2;
     norm_vector = {norm_im_shifted[TKD_SMP_W-1:0], norm_re_shifted[TKD_SMP_W-1:0]};
   end
 
   wire apsk_norm_unused = ^{norm_re_shifted[CAR_POW_W-1:TKD_SMP_W], norm_im_shifted[CAR_POW_W-1:TKD_SMP_W]};
 
-  reg [TKD_CPX_W-1:0] est_vector;
-  wire [CAR_ANGLE_W-1:0] est_angle;
-
   always @(posedge clk) begin
+    norm_re_s1 <= norm_re;
+    norm_im_s1 <= norm_im;
+    norm_re_s2 <= norm_re_s1;
+    norm_im_s2 <= norm_im_s1;
+    norm_shift_s2 <= norm_shift;
     est_vector <= norm_vector;
   end
 
@@ -171,26 +188,24 @@ module tkd_car_apsk_est (
 
   wire apsk_ext_unused = ^{ext_product[31:26], ext_product[8:0], ext_round[0]};
 
-  // lag chains of both orders, four cycles per lag
+  // lag chains of both orders, five cycles per lag
   // only bits 35:20 of M L w are used, so the products are kept modulo 2^36
-  reg [CHAIN_W-1:0] chain_p12;
+  reg [CHAIN_W-1:0] chain_w3;
   reg [CHAIN_W-1:0] chain_p16;
   reg [CAR_ANGLE_W-1:0] chain_d12;
   reg [CAR_ANGLE_W-1:0] chain_d16;
-  reg signed [CAR_ANGLE_W+17:0] chain_inc12;
+  reg signed [CAR_ANGLE_W+17:0] chain_prod12;
+  reg signed [CAR_ANGLE_W+17:0] chain_q12;
   reg signed [CAR_EST_W-1:0] chain_add16;
-  reg signed [CAR_ANGLE_W+17:0] chain_half;
   wire [CHAIN_W-1:0] chain_w12_low = est_w12[CHAIN_W-1:0];
   wire [CHAIN_W-1:0] chain_w16_low = est_w16[CHAIN_W-1:0];
-  wire signed [CAR_EST_W-1:0] chain_wide12 = {{CAR_EST_W - CAR_ANGLE_W - 18{chain_inc12[CAR_ANGLE_W+17]}}, chain_inc12};
+  wire [CHAIN_W-1:0] chain_p12 = chain_w3 << ({1'b0, est_step} + 4'd2);
+  wire signed [CAR_EST_W-1:0] chain_wide12 = {{CAR_EST_W - CAR_ANGLE_W - 18{chain_q12[CAR_ANGLE_W+17]}}, chain_q12};
 
-  // rounding constant of rnd(d 87381, l), added in the multiplier
-  always @(*) begin
-    chain_half = {CAR_ANGLE_W + 18{1'b0}};
-    if (est_step != 3'd0) begin
-      chain_half = {{CAR_ANGLE_W + 17{1'b0}}, 1'b1} << (est_step - 3'd1);
-    end
-  end
+  // rnd(d 87381, l) = ((d 87381 >> (l - 1)) + 1) >> 1 for l > 0, so the rounding
+  // bit enters the accumulation as its carry
+  wire signed [CAR_EST_W-1:0] chain_inc12 = (est_step == 3'd0) ? chain_wide12 : (chain_wide12 >>> 1);
+  wire chain_carry12 = (est_step != 3'd0) && chain_q12[0];
 
   function [CAR_PHASE_W-1:0] sat32;
     input signed [CAR_EST_W-1:0] value;
@@ -213,10 +228,10 @@ module tkd_car_apsk_est (
       est_lane <= {TKD_LANE_W{1'b0}};
       est_wait <= 2'd0;
       est_issue <= 5'd0;
-      est_issued <= {CAR_CORDIC_STAGES + 1{1'b0}};
+      est_issued <= {ISSUE_DEPTH + 1{1'b0}};
       est_collect <= 5'd0;
       est_step <= 3'd0;
-      est_phase <= 2'd0;
+      est_phase <= 3'd0;
     end else begin
       case (est_state)
         ST_IDLE: begin
@@ -247,14 +262,14 @@ module tkd_car_apsk_est (
           end
         end
         ST_ANGLE: begin
-          if (est_issued[CAR_CORDIC_STAGES] && est_collect == CAR_VECTORS - 1) begin
+          if (est_issued[ISSUE_DEPTH] && est_collect == CAR_VECTORS - 1) begin
             est_step <= 3'd0;
-            est_phase <= 2'd0;
+            est_phase <= 3'd0;
             est_state <= ST_CHAIN;
           end
         end
         ST_CHAIN: begin
-          est_phase <= (est_phase == CHAIN_LAST) ? 2'd0 : est_phase + 2'd1;
+          est_phase <= (est_phase == CHAIN_LAST) ? 3'd0 : est_phase + 3'd1;
           if (est_phase == CHAIN_LAST) begin
             est_step <= est_step + 3'd1;
             if (est_step == CAR_LAGS - 1) begin
@@ -267,8 +282,8 @@ module tkd_car_apsk_est (
           est_state <= ST_IDLE;
         end
       endcase
-      est_issued <= {est_issued[CAR_CORDIC_STAGES-1:0], est_state == ST_ISSUE};
-      if (est_issued[CAR_CORDIC_STAGES]) begin
+      est_issued <= {est_issued[ISSUE_DEPTH-1:0], est_state == ST_ISSUE};
+      if (est_issued[ISSUE_DEPTH]) begin
         est_collect <= est_collect + 5'd1;
       end
       if (end_valid) begin
@@ -286,7 +301,7 @@ module tkd_car_apsk_est (
       est_pow <= dump_used ? dump_powers : {2 * CAR_POWERS * CAR_POW_W{1'b0}};
       est_count <= dump_count;
     end
-    if (est_issued[CAR_CORDIC_STAGES]) begin
+    if (est_issued[ISSUE_DEPTH]) begin
       est_v[est_collect] <= est_angle;
     end
     if (est_state == ST_ANGLE) begin
@@ -295,13 +310,13 @@ module tkd_car_apsk_est (
     end
     if (est_state == ST_CHAIN && est_step < CAR_POWERS) begin
       case (est_phase)
-        2'd0: begin
+        3'd0: begin
           ext_product <= $signed(est_delta_v[CAR_ANGLE_W*est_step+:CAR_ANGLE_W]) * $signed({1'b0, ext_span});
         end
-        2'd1: begin
+        3'd1: begin
           ext_round <= ext_product[25:9] + 17'd1;
         end
-        2'd2: begin
+        3'd2: begin
           est_ext[CAR_ANGLE_W*est_step+:CAR_ANGLE_W] <= est_v[CAR_ACCS+{2'b00, est_step}] + ext_round[16:1];
         end
         default: begin
@@ -310,22 +325,25 @@ module tkd_car_apsk_est (
     end
     if (est_state == ST_CHAIN) begin
       case (est_phase)
-        2'd0: begin
-          // M L w with M L = 12 << l or 16 << l
-          chain_p12 <= (chain_w12_low << ({1'b0, est_step} + 4'd3)) + (chain_w12_low << ({1'b0, est_step} + 4'd2));
+        3'd0: begin
+          // M L w with M L = 3 << (l + 2) or 16 << l
+          chain_w3 <= chain_w12_low + (chain_w12_low << 1);
           chain_p16 <= chain_w16_low << ({1'b0, est_step} + 4'd4);
         end
-        2'd1: begin
+        3'd1: begin
           chain_d12 <= est_v[{2'b00, est_step}] - chain_p12[35:20];
           chain_d16 <= est_v[CAR_LAGS+{2'b00, est_step}] - chain_p16[35:20];
         end
-        2'd2: begin
-          chain_inc12 <= $signed(chain_d12) * $signed({1'b0, CAR_RECIP12}) + chain_half;
+        3'd2: begin
+          chain_prod12 <= $signed(chain_d12) * $signed({1'b0, CAR_RECIP12});
           chain_add16 <= $signed({{CAR_EST_W - CAR_ANGLE_W{chain_d16[CAR_ANGLE_W-1]}}, chain_d16})
                        <<< (5'd16 - {2'd0, est_step});
         end
+        3'd3: begin
+          chain_q12 <= (est_step == 3'd0) ? chain_prod12 : (chain_prod12 >>> (est_step - 3'd1));
+        end
         default: begin
-          est_w12 <= est_w12 + (chain_wide12 >>> est_step);
+          est_w12 <= est_w12 + chain_inc12 + {{CAR_EST_W - 1{1'b0}}, chain_carry12};
           est_w16 <= est_w16 + chain_add16;
         end
       endcase

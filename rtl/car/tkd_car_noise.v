@@ -22,7 +22,7 @@ module tkd_car_noise (
   localparam STATE_LOAD = 2'd1;
   localparam STATE_RUN = 2'd2;
   localparam STATE_DRAIN = 2'd3;
-  localparam DRAIN_CYCLES = 4'd10;
+  localparam DRAIN_CYCLES = 4'd11;
   localparam HALF_W = 18;
   localparam GAIN_LOW_W = 29;
 
@@ -143,11 +143,12 @@ module tkd_car_noise (
     end
   endfunction
 
-  reg nz_valid_s1;
-  reg nz_last_s1;
-  reg nz_end_s1;
-  reg [CAR_LAG_W-1:0] nz_lag_s1;
-  reg signed [2*CAR_COEF_W+1:0] nz_prod_s1[0:3];
+  // coefficients of the pairs, selected a stage ahead of their products
+  reg nz_valid_s0;
+  reg nz_last_s0;
+  reg nz_end_s0;
+  reg [CAR_LAG_W-1:0] nz_lag_s0;
+  reg signed [CAR_COEF_W-1:0] nz_coef_s0[0:7];
   wire [CAR_LAG_W:0] pair_a = {1'b0, seq_index};
   wire [CAR_LAG_W:0] pair_b = {1'b0, seq_index} + {1'b0, seq_lag};
   wire [CAR_LAG_W:0] pair_c = {1'b0, seq_index} + 5'd1;
@@ -155,24 +156,52 @@ module tkd_car_noise (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      nz_valid_s1 <= 1'b0;
+      nz_valid_s0 <= 1'b0;
     end else begin
-      nz_valid_s1 <= (noise_state == STATE_RUN);
+      nz_valid_s0 <= (noise_state == STATE_RUN);
     end
   end
 
   always @(posedge clk) begin
-    nz_last_s1 <= seq_lag_end;
-    nz_end_s1 <= seq_done;
-    nz_lag_s1 <= seq_lag;
-    nz_prod_s1[0] <= coef(noise_taps, pair_a, 1'b0) * coef(noise_taps, pair_b, 1'b0);
-    nz_prod_s1[1] <= coef(noise_taps, pair_a, 1'b1) * coef(noise_taps, pair_b, 1'b1);
+    nz_last_s0 <= seq_lag_end;
+    nz_end_s0 <= seq_done;
+    nz_lag_s0 <= seq_lag;
+    nz_coef_s0[0] <= coef(noise_taps, pair_a, 1'b0);
+    nz_coef_s0[1] <= coef(noise_taps, pair_b, 1'b0);
+    nz_coef_s0[2] <= coef(noise_taps, pair_a, 1'b1);
+    nz_coef_s0[3] <= coef(noise_taps, pair_b, 1'b1);
     if (seq_second) begin
-      nz_prod_s1[2] <= coef(noise_taps, pair_c, 1'b0) * coef(noise_taps, pair_d, 1'b0);
-      nz_prod_s1[3] <= coef(noise_taps, pair_c, 1'b1) * coef(noise_taps, pair_d, 1'b1);
+      nz_coef_s0[4] <= coef(noise_taps, pair_c, 1'b0);
+      nz_coef_s0[5] <= coef(noise_taps, pair_d, 1'b0);
+      nz_coef_s0[6] <= coef(noise_taps, pair_c, 1'b1);
+      nz_coef_s0[7] <= coef(noise_taps, pair_d, 1'b1);
     end else begin
-      nz_prod_s1[2] <= {2 * CAR_COEF_W + 2{1'b0}};
-      nz_prod_s1[3] <= {2 * CAR_COEF_W + 2{1'b0}};
+      for (i = 4; i < 8; i = i + 1) begin
+        nz_coef_s0[i] <= {CAR_COEF_W{1'b0}};
+      end
+    end
+  end
+
+  reg nz_valid_s1;
+  reg nz_last_s1;
+  reg nz_end_s1;
+  reg [CAR_LAG_W-1:0] nz_lag_s1;
+  reg signed [2*CAR_COEF_W+1:0] nz_prod_s1[0:3];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      nz_valid_s1 <= 1'b0;
+    end else begin
+      nz_valid_s1 <= nz_valid_s0;
+    end
+  end
+
+  always @(posedge clk) begin
+    nz_last_s1 <= nz_last_s0;
+    nz_end_s1 <= nz_end_s0;
+    nz_lag_s1 <= nz_lag_s0;
+    for (i = 0; i < 4; i = i + 1) begin
+      nz_prod_s1[i] <= nz_coef_s0[2*i] * nz_coef_s0[2*i+1];
     end
   end
 

@@ -46,37 +46,29 @@ module tkd_car_update (
     upd_shift_s1 <= in_shift;
   end
 
-  // p(n), Q3.29
-  reg signed [CAR_PROD_W-1:0] upd_re_s2[0:CAR_TAPS-1];
-  reg signed [CAR_PROD_W-1:0] upd_im_s2[0:CAR_TAPS-1];
-  reg [CAR_SHIFT_W-1:0] upd_shift_s2;
+  // p(n) + 2^s, Q3.29, so that rnd(p, s + 1) is a shift alone in the next stage
+  reg signed [CAR_PROD_W:0] upd_re_s2[0:CAR_TAPS-1];
+  reg signed [CAR_PROD_W:0] upd_im_s2[0:CAR_TAPS-1];
+  reg [CAR_SHIFT_W:0] upd_shift_s2;
+  wire signed [CAR_PROD_W:0] upd_half = {{CAR_PROD_W{1'b0}}, 1'b1} << upd_shift_s1;
 
   always @(posedge clk) begin
     for (n = 0; n < CAR_TAPS; n = n + 1) begin
-      upd_re_s2[n] <= upd_rr_s1[n] + upd_ii_s1[n];
-      upd_im_s2[n] <= upd_ir_s1[n] - upd_ri_s1[n];
+      upd_re_s2[n] <= {{2{upd_rr_s1[n][2*TKD_SMP_W-1]}}, upd_rr_s1[n]}
+                    + {{2{upd_ii_s1[n][2*TKD_SMP_W-1]}}, upd_ii_s1[n]} + upd_half;
+      upd_im_s2[n] <= {{2{upd_ir_s1[n][2*TKD_SMP_W-1]}}, upd_ir_s1[n]}
+                    - {{2{upd_ri_s1[n][2*TKD_SMP_W-1]}}, upd_ri_s1[n]} + upd_half;
     end
-    upd_shift_s2 <= upd_shift_s1;
+    upd_shift_s2 <= {1'b0, upd_shift_s1} + {{CAR_SHIFT_W{1'b0}}, 1'b1};
   end
-
-  // rnd(p, s + 1)
-  function signed [CAR_PROD_W:0] round_shift;
-    input signed [CAR_PROD_W-1:0] product;
-    input [CAR_SHIFT_W-1:0] shift;
-    reg signed [CAR_PROD_W:0] sum;
-    begin
-      sum = {product[CAR_PROD_W-1], product} + ({{CAR_PROD_W{1'b0}}, 1'b1} << shift);
-      round_shift = sum >>> ({1'b0, shift} + 6'd1);
-    end
-  endfunction
 
   reg signed [CAR_PROD_W:0] upd_re_s3[0:CAR_TAPS-1];
   reg signed [CAR_PROD_W:0] upd_im_s3[0:CAR_TAPS-1];
 
   always @(posedge clk) begin
     for (n = 0; n < CAR_TAPS; n = n + 1) begin
-      upd_re_s3[n] <= round_shift(upd_re_s2[n], upd_shift_s2);
-      upd_im_s3[n] <= round_shift(upd_im_s2[n], upd_shift_s2);
+      upd_re_s3[n] <= upd_re_s2[n] >>> upd_shift_s2;
+      upd_im_s3[n] <= upd_im_s2[n] >>> upd_shift_s2;
     end
   end
 
