@@ -1600,7 +1600,7 @@ Top level
        20,000 symbols after its decision with no reclassification request,
        records and LLRs equal to the block model
      - 
-     - exist, ``top_apsk_steady_16apsk`` fails (one request on one lane)
+     - exist
    * - ``top_fixed_before_floor``
      - a fixed lane committed before PSD_FLOOR.VALID: it waits for the first
        floor and reports the SNR of the carrier, records and LLRs equal to the
