@@ -531,7 +531,7 @@ first symbol after it, held at 2,047), the check window is:
 Class    First n       Last n        Correction n
 ======== ============= ============= ==============
 16APSK   64            223           256
-32APSK   384           767           1,024
+32APSK   768           1,279         1,536
 ======== ============= ============= ==============
 
 The 16APSK check ends before the first window that the quality monitor of
@@ -549,7 +549,6 @@ when it lies below the inner gate at unit energy:
    16APSK: q(k) < rnd((r1 + r2)^2, 16),  r1, r2 of the latched r16
    32APSK: q(k) < rnd((r1 + r2)^2, 16),  r1, r2 of the latched r32
    V = p4 at the first n of the window, V + p4 after it, 27 bits per part
-   (p4 is taken as zero for a symbol above the gate)
 
 The gate is that of the block with P = 2^14, because the taps carry the
 signal gain of the decision. After the last symbol of the window, with
@@ -580,7 +579,7 @@ With residual offsets of 1e-3 and 1e-2 cycles per symbol in the acquisition
 block and carrier phases of 0 to 40 degrees at Es/N0 20 dB, every 16APSK
 and 32APSK lane of the block model ends within 3 degrees of a quarter turn
 and none raises a request. At 16 dB and 3e-3, 3 of 5 32APSK lanes end 6 to
-44 degrees off, against none of 5 16APSK lanes
+26 degrees off, against none of 5 16APSK lanes
 (``make -C dv/unit/demod run``, ``demod_apsk_start_residual``).
 
 Pipeline
@@ -648,8 +647,8 @@ lane two cycles earlier, so that word is bypassed from a register.
 
 A symbol of the start check window takes the same path with the pairs and
 the half sums switched off and the inner gates at unit energy, and the last
-one of the window forms -V at t + 34, its magnitudes and 7X at t + 35 and
-the sector at t + 36, which is written to the lane at t + 37. The symbol that takes
+one of the window forms -V at t + 35, its magnitudes and 7X at t + 36 and
+the sector at t + 37, where it is written to the lane. The symbol that takes
 the correction selects c from the sector at t + 2 in place of the
 proportional product.
 
@@ -791,8 +790,8 @@ check covers those lanes at 20 dB. 32APSK at 16 dB still ends off a
 quarter turn in most lanes of the block model, silently, because the loop
 slips or the 16 inner points of the check window give too noisy a sector,
 and no test covers that case at the top level. The 32APSK lanes of
-``car_lock_32apsk`` reach the MER threshold only after the correction at
-n = 1,024.
+``car_lock_32apsk`` reach the MER threshold only 1,750 to 2,000 symbols
+after the decision, after the correction at n = 1,536.
 
 The block itself is not derotated. With the residual offset that tkd_cyc
 leaves without interpolated peaks (6e-5 of the rate for QPSK and the QAMs,

@@ -83,9 +83,9 @@ localparam CAR_RUN_W = 11;
 localparam CAR_START_FROM16 = 11'd64;
 localparam CAR_START_TO16 = 11'd224;
 localparam CAR_START_APPLY16 = 11'd256;
-localparam CAR_START_FROM32 = 11'd384;
-localparam CAR_START_TO32 = 11'd768;
-localparam CAR_START_APPLY32 = 11'd1024;
+localparam CAR_START_FROM32 = 11'd768;
+localparam CAR_START_TO32 = 11'd1280;
+localparam CAR_START_APPLY32 = 11'd1536;
 localparam CAR_STEPS_W = 3;
 localparam CAR_START_SUM_W = CAR_INNER_RECENT_W + 1;
 // round(2^32 / 12), 30 degrees

@@ -19,9 +19,9 @@ constexpr uint32_t kHalf = 512;
 constexpr uint32_t kBlockCountMax = (1u << 14) - 1;
 constexpr uint32_t kInnerWindow = 1024;
 // start check windows after a decision, 16APSK then 32APSK
-constexpr unsigned kStartFrom[2] = {64, 384};
-constexpr unsigned kStartTo[2] = {224, 768};
-constexpr unsigned kStartApply[2] = {256, 1024};
+constexpr unsigned kStartFrom[2] = {64, 768};
+constexpr unsigned kStartTo[2] = {224, 1280};
+constexpr unsigned kStartApply[2] = {256, 1536};
 constexpr unsigned kRunCountMax = 2047;
 
 enum Class : unsigned {
