@@ -577,10 +577,11 @@ own window.
 
 With residual offsets of 1e-3 and 1e-2 cycles per symbol in the acquisition
 block and carrier phases of 0 to 40 degrees at Es/N0 20 dB, every 16APSK
-and 32APSK lane of the block model ends within 3 degrees of a quarter turn
-and none raises a request. At 16 dB and 3e-3, 3 of 5 32APSK lanes end 6 to
-26 degrees off, against none of 5 16APSK lanes
-(``make -C dv/unit/demod run``, ``demod_apsk_start_residual``).
+and 32APSK lane of the block model ends within 3.1 degrees of a quarter turn
+and none raises a request (80 lanes of each class over seeds 1 to 8). At
+16 dB and 3e-3, 14 of 40 32APSK lanes end off a quarter turn, against none
+of 40 16APSK lanes (``make -C dv/unit/demod run SEED=1`` to ``SEED=8``,
+``demod_apsk_start_residual``).
 
 Pipeline
 --------
