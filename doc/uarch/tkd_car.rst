@@ -788,9 +788,9 @@ cycle of the fourth power over the last 2,048 symbols, that is a residual
 offset below about 3e-5 cycles per symbol, which an acquisition block with
 the front rotator set from the spectral centroid does not meet. The start
 check covers those lanes at 20 dB. 32APSK at 16 dB still ends off a
-quarter turn in most lanes of the block model, silently, because the loop
-slips or the 16 inner points of the check window give too noisy a sector,
-and no test covers that case at the top level. The 32APSK lanes of
+quarter turn in about a third of the lanes of the block model, silently,
+because the loop still hunts during the check window or slips after it, and
+no test covers that case at the top level. The 32APSK lanes of
 ``car_lock_32apsk`` reach the MER threshold only 1,750 to 2,000 symbols
 after the decision, after the correction at n = 1,536.
 
