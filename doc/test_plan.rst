@@ -825,6 +825,13 @@ meets the threshold with that gain.
        5 degrees of a quarter turn
      - 
      - exists
+   * - ``car_apsk_start_centroid``
+     - as ``car_apsk_start_phase`` with the residual of a front rotator set
+       from the spectral centroid, 2e-3 to 1.1e-2 cycles per symbol, so that
+       the start phase of the block is arbitrary and the start check must
+       bring every lane to within 5 degrees of a quarter turn
+     - 
+     - exists
    * - ``car_block_cut``
      - 64QAM, 16QAM, QPSK and 8PSK lanes in RUN whose second block starts on
        the token after a boundary and is cut by a boundary eight lane samples
@@ -1368,6 +1375,13 @@ these are model figures.
        phase at the anchor at 0, 15, 30 and 45 degrees
      - 
      - exists
+   * - ``demod_apsk_start_residual``
+     - 16APSK and 32APSK at 20 dB with a residual of 1e-3 and 1e-2 cycles per
+       symbol in the acquisition block and carrier phases of 0 to 40 degrees:
+       no request and the inner ring of run symbols 2,500 to 8,000 within 5
+       degrees of a quarter turn. The same at 16 dB and 3e-3 is printed
+     - 
+     - exists
    * - ``demod_commit_end``
      - a commit taken at the next boundary doubles the mean LLR magnitude of
        the following bursts, an end boundary closes the lane with ERROR at b
@@ -1390,8 +1404,9 @@ because recip and the shift both truncate, so tkd_cum marks the block SHORT
 and the attempt is rejected. ``demod_steady_no_reclass`` failed for 16APSK at
 3.1 samples per symbol, where ERROR requests came 512 to 11,347 symbols after
 a commit from lanes locked one outer point away, until the APSK start phase
-of the tkd_car page was added. ``demod_ber_20db`` fails for the same 16APSK lanes at SEED=7 with
-a bit error rate of 5.5e-2. Before the x^n peaks of tkd_cyc were
+of the tkd_car page was added. ``demod_ber_20db`` failed for the same 16APSK
+lanes at SEED=7 with a bit error rate of 5.5e-2 until the APSK start check
+was added, and now gives 9.6e-6 (``make -C dv/unit/demod run SEED=7``). Before the x^n peaks of tkd_cyc were
 interpolated, ``demod_classify_residual`` ran at 1.3e-4, 6e-5 and 3e-5 of the
 symbol rate, and BPSK and QPSK were decided 8PSK and 16QAM and 64QAM 32APSK.
 The phase loop is off during the acquisition block, so the constellation
@@ -1658,7 +1673,7 @@ Top level
        20,000 symbols after its decision with no reclassification request,
        records and LLRs equal to the block model
      - 
-     - exist, ``top_apsk_steady_16apsk`` fails (one request on one lane)
+     - exist
    * - ``top_fixed_before_floor``
      - a fixed lane committed before PSD_FLOOR.VALID: it waits for the first
        floor and reports the SNR of the carrier, records and LLRs equal to the

@@ -141,8 +141,8 @@ bank latched for the lane.
 
 The BLOCK token that moves a lane into HOLD requests the computation once it
 has passed the tap write. One sequential engine serves the requests, lowest
-lane first, and takes 54 cycles per job, so a result leaves at most about
-440 cycles after its request. The engine reads the taps of the lane when its
+lane first, and takes 55 cycles per job, so a result leaves at most about
+450 cycles after its request. The engine reads the taps of the lane when its
 job starts, so the block must not end before that, which every block of
 1,024 symbols or more meets.
 
@@ -166,6 +166,11 @@ the loop state does not move. In RUN the loop steps as follows:
    phi(k+1)    = phi(k) + rnd(omega(k), 4) + KPC e(k)     mod 2^32
    omegam(k+1) = omegam(k) + ((omega(k) - omegam(k)) >> 11)
    omega(k+1)  = sat(omega(k) + KIC e(k), 32)
+
+For an APSK class one step of the loop after the decision carries the
+start correction c of the start check (below) in place of its proportional
+term, as phi(k+1) = phi(k) + rnd(omega(k), 4) + c, while omega and omegam
+step as usual.
 
 In a HOLD entered from RUN, phi advances at the mean alone, as
 phi(k+1) = phi(k) + rnd(omegam(k), 4), and omega and omegam do not change.
@@ -415,12 +420,14 @@ The following rules complete the description above.
 
 w12, w16, u2, u4, u8, h2, h4, h8, u16 and u32 are formed after the boundary token that
 ends the block, by one sequential engine that serves the lanes lowest first
-in 62 cycles each. It takes the angles of 21 vectors through one CORDIC and
-forms the three products h (n + 31) in the cycles of the lag chain. The
+in 69 cycles each. It takes the angles of 21 vectors through one CORDIC,
+with the vector selected, its shift found and the shift applied in three
+stages ahead of it, and forms the three products h (n + 31) in the cycles
+of the lag chain, which takes five cycles per lag. The
 decision token therefore must not reach tkd_car earlier than 512 cycles
 after the boundary token of its lane when it commits a class from BPSK to
 64QAM. With the jobs of all eight lanes queued together the last estimate
-is ready about 532 cycles after its boundary token (8 x 62 cycles and the
+is ready about 590 cycles after its boundary token (8 x 69 cycles and the
 36-cycle path to the engine), which the 512 cycles do not cover. The pause
 for the cumulant job is expected to cover both, and the bound checker
 reports estimates that are not ready one cycle before the loop step of
@@ -501,6 +508,81 @@ below 4 degrees, against half the outer point spacing of 15 degrees
 phase, because its error (up to 4e-4 cycles per symbol at the 95th
 percentile of the prototype table above) would turn it by far more.
 
+APSK start check
+----------------
+
+The start phase is only as good as the inner ring sum of the block. A lane
+acquired with the front rotator set from the spectral centroid of tkd_cyc
+holds its block at theta = 0 with a residual offset of up to about 1e-2
+cycles per symbol, so the fourth power of the inner ring turns many times
+over each window and its sum is noise. The decision then starts the loop
+from an arbitrary phase, and the loop settles on whichever outer point is
+nearest, which is a multiple of 30 degrees (16APSK) or 22.5 degrees
+(32APSK) away from a quarter turn in most cases. A 16APSK lane locked that
+way raises ERROR requests, and a 32APSK lane keeps wrong labels on its outer
+ring without any request.
+
+Every lane therefore checks its lock once after an APSK decision, in the
+rotating frame of the running loop, where the offset is tracked. With n the
+number of symbols the lane has completed since its decision (n = 0 for the
+first symbol after it, held at 2,047), the check window is:
+
+======== ============= ============= ==============
+Class    First n       Last n        Correction n
+======== ============= ============= ==============
+16APSK   64            223           256
+32APSK   768           1,279         1,536
+======== ============= ============= ==============
+
+The 16APSK check ends before the first window that the quality monitor of
+tkd_llr judges (symbols 256 to 511 of the burst). The 32APSK check starts
+later because the loop needs several hundred symbols to pull in the error of
+the APSK offset estimate (up to 4e-4 cycles per symbol), and a wrong 32APSK
+lock raises no request that could come first.
+
+Every symbol of the window in RUN adds the fourth power p4(k) of y'(k), as
+formed for the phase of the block, to the inner ring sum V of its class
+when it lies below the inner gate at unit energy:
+
+::
+
+   16APSK: q(k) < rnd((r1 + r2)^2, 16),  r1, r2 of the latched r16
+   32APSK: q(k) < rnd((r1 + r2)^2, 16),  r1, r2 of the latched r32
+   V = p4 at the first n of the window, V + p4 after it, 27 bits per part
+
+The gate is that of the block with P = 2^14, because the taps carry the
+signal gain of the decision. After the last symbol of the window, with
+(X, Y) = -V formed exactly, the unit takes the sector of (X, Y) as the
+number s of outer point spacings by which the lock is off:
+
+::
+
+   16APSK: s = 0 when 4 |Y| < 7 X, otherwise s = +1 for Y >= 0 and -1 for Y < 0
+           c = s x round(2^32 / 12)
+   32APSK: s = 0 when X > |Y|, else +1 when Y > |X|, else -1 when -Y > |X|,
+           otherwise s = 2
+           c = s x 2^28
+
+The correction is a whole number of outer point spacings because the outer
+rings stay on their points under such a step, so the loop carries on without
+a transient, and a lane whose inner ring shows a small error keeps its lock
+untouched (s = 0). The boundary 4 |Y| = 7 X lies at 60.3 degrees instead of
+60 degrees. The symbol with the correction n takes c into its loop step, so
+theta(k) includes c from that symbol on. A BLOCK token, a new epoch or a
+decision before that symbol cancels the check. The sector is written to
+the lane about 37 cycles after the T/2 token of the last window symbol, and
+the symbol of the correction lies at least 33 symbols, that is 66 cycles,
+later. The bound checker reports a correction without the sector of its
+own window.
+
+With residual offsets of 1e-3 and 1e-2 cycles per symbol in the acquisition
+block and carrier phases of 0 to 40 degrees at Es/N0 20 dB, every 16APSK
+and 32APSK lane of the block model ends within 3.1 degrees of a quarter turn
+and none raises a request (80 lanes of each class over seeds 1 to 8). At
+16 dB and 3e-3, 14 of 40 32APSK lanes end off a quarter turn, against none
+of 40 16APSK lanes (``make -C dv/unit/demod run SEED=1`` to ``SEED=8``,
+``demod_apsk_start_residual``).
+
 Pipeline
 --------
 
@@ -527,9 +609,9 @@ t           epoch check, settings of the lane sampled
 t + 1       context step: flags, mode, latches, history shift, queue read
 t + 2       update products err(k - 16) conj(z), loop filter products,
             early loop sums of the lane, start values of a decision
-t + 3       update sums, phase loop step or decision (phi, omega, omegam,
-            theta)
-t + 4       update rounding rnd(p, s + 1), tap gain products at a decision
+t + 3       update sums with the rounding constant 2^s, phase loop step
+            or decision (phi, omega, omegam, theta)
+t + 4       update shift by s + 1, tap gain products at a decision
 t + 5       tap write (start taps, gain scaling or update), history select
 t + 6       equalizer products
 t + 7       to t + 11, five adder levels
@@ -564,6 +646,13 @@ one copy of the lower half and one of the upper half. The derotator does
 the same. The read at t + 31 does not see the write of a token of the same
 lane two cycles earlier, so that word is bypassed from a register.
 
+A symbol of the start check window takes the same path with the pairs and
+the half sums switched off and the inner gates at unit energy, and the last
+one of the window forms -V at t + 35, its magnitudes and 7X at t + 36 and
+the sector at t + 37, where it is written to the lane. The symbol that takes
+the correction selects c from the sector at t + 2 in place of the
+proportional product.
+
 The latency from a T/2 token to its symbol token is 27 cycles. The errors
 of symbol j are written in cycle t + 30 and read by the token of symbol
 j + 16, which is on the port at least 32 cycles after the token of
@@ -592,7 +681,8 @@ Module                 Contents
 ``tkd_car_error``      LMS error and phase detector
 ``tkd_car_noise``      noise gain engine
 ``tkd_car_apsk``       APSK power, window power, gates, lag history, power sums
-``tkd_car_apsk_acc``   unit vectors, half and inner ring sums, accumulator RAM
+``tkd_car_apsk_acc``   unit vectors, half and inner ring sums, accumulator RAM,
+                       sector of the start check
 ``tkd_car_apsk_est``   estimate engine for w12, w16, u and h
 ``tkd_car_cordic``     CORDIC angle, used by the APSK front and the engine
 ====================== ========================================================
@@ -616,11 +706,12 @@ taps                            768     F(n), 12 complex, 32 bits per part
 correction queue                832     16 entries of err, e, generation, valid
 phase loop                      101     phi, omega, omegam, settle count
 settings                        129     class, shifts, gains, bank, radii
-control                         26      epoch, mode, flags, counts, generation
-block estimates                 799     APSK lag history, thresholds, window
+control                         37      epoch, mode, flags, counts, generation
+block estimates                 802     APSK lag history, thresholds, window
                                         power, block count, power sums S2 to
-                                        S8, results and flags
-total                           4,031
+                                        S8, results, start check sector and
+                                        flags
+total                           4,045
 =============================== ======= ==========================================
 
 The generation counts the entries into HOLD. An update is applied only when
@@ -694,20 +785,14 @@ APSK estimate, would cover them, and are not specified yet.
 
 The APSK start phase needs a block that turns by well under a quarter of a
 cycle of the fourth power over the last 2,048 symbols, that is a residual
-offset below about 3e-5 cycles per symbol. An APSK acquisition block is
-held at theta = 0 with the front rotator set from the spectral centroid of
-tkd_cyc, whose error (about 1e-2 of the rate) averages the inner ring sum
-out, so the first decision of such a lane starts from an arbitrary phase,
-as it did before the start phase was added. A 16APSK lane locked one outer
-point away raises ERROR requests, and the next block, held at the mean
-frequency of the loop, gives the right start phase. A 32APSK lane locked
-one outer point (22.5 degrees) away keeps its middle and inner points
-inside their decision regions and raises no request. Without the start
-phase, ``demod_steady_no_reclass`` (model, seed 1) locked every 32APSK lane
-22.5 or 45 degrees away, with wrong labels on the outer ring, and none of
-them raised a request. With the front rotator of a top-level acquisition
-such a lane can therefore stay in a wrong lock, and no test covers that
-case yet.
+offset below about 3e-5 cycles per symbol, which an acquisition block with
+the front rotator set from the spectral centroid does not meet. The start
+check covers those lanes at 20 dB. 32APSK at 16 dB still ends off a
+quarter turn in about a third of the lanes of the block model, silently,
+because the loop still hunts during the check window or slips after it, and
+no test covers that case at the top level. The 32APSK lanes of
+``car_lock_32apsk`` reach the MER threshold only 1,750 to 2,000 symbols
+after the decision, after the correction at n = 1,536.
 
 The block itself is not derotated. With the residual offset that tkd_cyc
 leaves without interpolated peaks (6e-5 of the rate for QPSK and the QAMs,
@@ -723,13 +808,15 @@ for 16QAM and 64QAM, whose fourth power is mostly self-noise, stays near
 2e-5 cycles per symbol at 20 dB, and on a block longer than 1,024 symbols
 it is carried into the start phase over half the block.
 
-Two parts of the token pipeline still go beyond one 32-bit add or one
-16 x 16 multiply in a stage. The update rounding adds and shifts in one
-stage, and the slicer selects one of 17 products before its add and compares
-35-bit distances in every level of the minimum tree. Another slicer stage
+One part of the token pipeline still goes beyond one 32-bit add or one
+16 x 16 multiply in a stage. The slicer selects one of 17 products before
+its add and compares 35-bit distances in every level of the minimum tree. Another slicer stage
 would fit the 31-cycle budget of the corrections but would move the symbol
 token to t + 28, and it has not been added. The phase step, the noise gain
-engine and the APSK lag chain have one add per stage, but several of these
-adds are wider than 32 bits: the pair sums, S(l) and the upper half of
-A(l) S(l) take 35 or 36 bits, M L w is kept in 36 bits, and w12 and w16
-are accumulated in 40 bits.
+engine and the APSK lag chain have one add or one product per stage, but
+several of these adds are wider than 32 bits: the pair sums, S(l) and the
+upper half of A(l) S(l) take 35 or 36 bits, 3w of the lag chain is formed
+in 36 bits, and w12 and w16 are accumulated in 40 bits. The noise gain
+engine selects the taps of its pairs a stage ahead of their products, and
+the accumulator word of the APSK sums takes its base with select flags
+registered a stage earlier.
