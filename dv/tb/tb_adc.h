@@ -32,6 +32,7 @@ struct Carrier {
     double symbol_rate = 0;
     double rolloff = 0;
     double power_db = 0;
+    std::string modulation;
 };
 
 // a modulation step of one carrier, sample is the adc index at which the first new symbol peaks
@@ -64,7 +65,10 @@ inline bool load_truth(const std::string& path, Truth& truth) {
             if (!(fields >> truth.noise_db)) return false;
         } else if (key == "carrier") {
             Carrier carrier;
-            if (!(fields >> carrier.offset_hz >> carrier.symbol_rate >> carrier.rolloff >> carrier.power_db)) return false;
+            if (!(fields >> carrier.offset_hz >> carrier.symbol_rate >> carrier.rolloff >> carrier.power_db >>
+                  carrier.modulation)) {
+                return false;
+            }
             truth.carriers.push_back(carrier);
         } else if (key == "step") {
             ModulationStep step;

@@ -195,7 +195,7 @@ def write_stream(path, codes_i, codes_q):
     pairs.tofile(path)
 
 
-# lines "fs", "noise", "carrier offset_hz symbol_rate rolloff power_db" and
+# lines "fs", "noise", "carrier offset_hz symbol_rate rolloff power_db modulation" and
 # "step carrier symbol sample modulation"
 def write_truth_text(path, scenario):
     with open(path, "w") as handle:
@@ -205,7 +205,8 @@ def write_truth_text(path, scenario):
         for spec in scenario.get("carriers", []):
             rate = spec.get("symbol_rate", 0.0)
             handle.write(f"carrier {spec.get('offset_hz', 0.0):.6f} {rate:.6f} "
-                         f"{spec.get('rolloff', 0.25):.6f} {spec.get('power_db', 0.0):.6f}\n")
+                         f"{spec.get('rolloff', 0.25):.6f} {spec.get('power_db', 0.0):.6f} "
+                         f"{spec.get('modulation', 'qpsk').lower()}\n")
         # modulation steps with the adc sample at which the pulse of the first new symbol peaks
         for index, spec in enumerate(scenario.get("carriers", [])):
             for step in spec.get("steps", []):
