@@ -25,12 +25,6 @@ struct LockCase {
 constexpr uint32_t kMaxBurst = 1;
 constexpr int kLane = 0;
 
-// the modulation is the last part of the scenario name
-std::string scenario_modulation(const LockCase& test) {
-    const std::string name = test.scenario;
-    return name.substr(name.rfind('_') + 1);
-}
-
 int run_blind_lock(TopBench& bench, const LockCase& test) {
     const tkd_block::GlobalSettings settings = compared_settings(kMaxBurst);
     LockRun run(bench, test.scenario);
@@ -69,7 +63,7 @@ int run_blind_lock(TopBench& bench, const LockCase& test) {
     run.compare_records();
 
     // the class the lane locks to is the modulation of the scenario
-    const unsigned cls = class_code(scenario_modulation(test));
+    const unsigned cls = class_code(run.scenario.truth.carriers.at(0).modulation);
     const unsigned locked = run.locked(cls, false);
     bench.result.count_check();
     if (locked < test.bursts) {
@@ -187,9 +181,10 @@ int test_fixed_before_floor(TopBench& bench) {
                               seen.record.snr / 256.0);
         }
     }
-    const unsigned locked = run.locked(kQpsk, false);
+    const unsigned cls = class_code(carrier.modulation);
+    const unsigned locked = run.locked(cls, false);
     bench.result.count_check();
-    if (locked < 3) bench.result.fail("%s: %u data bursts of class QPSK, 3 wanted", name, locked);
+    if (locked < 3) bench.result.fail("%s: %u data bursts of class %s, 3 wanted", name, locked, tkd_block::class_name(cls));
     return 0;
 }
 

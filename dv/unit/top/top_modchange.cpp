@@ -31,7 +31,6 @@ unsigned class_of_name(const std::string& name) {
 struct StepCase {
     const char* test;
     const char* scenario;
-    unsigned first_class;
 };
 
 // lane samples from a block start to its end boundary (tkd_sch, Blocks, boundaries and commits)
@@ -126,6 +125,7 @@ int run_steps(TopBench& bench, const StepCase& test) {
         return 1;
     }
     const Carrier& carrier = scenario.truth.carriers[0];
+    const unsigned first_class = class_of_name(carrier.modulation);
     const std::vector<ModulationStep>& steps = scenario.truth.steps;
     bench.reset();
     bench.adc.stream = &scenario.stream;
@@ -166,9 +166,9 @@ int run_steps(TopBench& bench, const StepCase& test) {
     std::printf("  RUN at cycle %ld beat %" PRIu64 ": class %s, epoch %u, %u retries\n", bench.cycle,
                 bench.adc.beats_since_reset, tkd_block::class_name(class_of(run_status)), epoch, retries);
     bench.result.count_check();
-    if (class_of(run_status) != test.first_class) {
+    if (class_of(run_status) != first_class) {
         bench.result.fail("%s: class %s after the acquisition, carrier sent as %s", test.scenario,
-                          tkd_block::class_name(class_of(run_status)), tkd_block::class_name(test.first_class));
+                          tkd_block::class_name(class_of(run_status)), tkd_block::class_name(first_class));
     }
     bench.result.count_check();
     if (bench.adc.beats_since_reset > steps.front().sample) {
@@ -242,7 +242,7 @@ int run_steps(TopBench& bench, const StepCase& test) {
     const uint32_t rate = records.empty() ? 0 : records.front().rate;
     const uint32_t span = block_span(rate, 0);
     const double samples_per_symbol = kFs / decimation / carrier.symbol_rate;
-    unsigned previous = test.first_class;
+    unsigned previous = first_class;
     double worst = 0;
     for (size_t k = 0; k < steps.size(); ++k) {
         const ModulationStep& step = steps[k];
@@ -444,8 +444,8 @@ int test_reprogram_traffic(TopBench& bench) {
     return 0;
 }
 
-const StepCase kUp = {"top_mod_steps_up", "top_mod_steps_up", kQpsk};
-const StepCase kDown = {"top_mod_steps_down", "top_mod_steps_down", k32apsk};
+const StepCase kUp = {"top_mod_steps_up", "top_mod_steps_up"};
+const StepCase kDown = {"top_mod_steps_down", "top_mod_steps_down"};
 
 int test_steps_up(TopBench& bench) { return run_steps(bench, kUp); }
 int test_steps_down(TopBench& bench) { return run_steps(bench, kDown); }

@@ -221,6 +221,60 @@ inline void check_sequence(TopBench& bench, const ComparedLane& lane, size_t fir
     std::printf("  lane %d: %u breaks in the sequence tags\n", lane.lane, breaks);
 }
 
+// the scenario carrier nearest a tuned NCO word, or nullptr when none lies within half its width and two bins
+inline const Carrier* tuned_carrier(const Truth& truth, uint32_t word) {
+    const double centre = double(int32_t(word)) / 4294967296.0 * kFs;
+    const Carrier* nearest = nullptr;
+    for (const Carrier& carrier : truth.carriers) {
+        if (!nearest || std::fabs(carrier.offset_hz - centre) < std::fabs(nearest->offset_hz - centre)) nearest = &carrier;
+    }
+    if (!nearest) return nullptr;
+    const double reach = nearest->symbol_rate * (1 + nearest->rolloff) / 2 + 2 * kBinHz;
+    return std::fabs(nearest->offset_hz - centre) <= reach ? nearest : nullptr;
+}
+
+// A data record must carry the modulation of the carrier the lane is tuned to. A carrier with modulation steps may
+// also carry any modulation it sent before the record's last sample, because a reclassification lags its step, and
+// once the stream has wrapped every one of its modulations is allowed.
+inline bool class_sent(const Truth& truth, const Carrier& carrier, const Record& record, size_t stream_size) {
+    const size_t index = size_t(&carrier - truth.carriers.data());
+    if (record.cls == class_code(carrier.modulation)) return true;
+    const uint64_t end = record.timestamp + uint64_t(4u << record.dcode) * record.sample_count;
+    for (const ModulationStep& step : truth.steps) {
+        if (step.carrier != index || record.cls != class_code(step.modulation)) continue;
+        if (end >= stream_size || step.sample <= double(end)) return true;
+    }
+    return false;
+}
+
+// every data record of a lane from index first on against the scenario, tuning_word giving the word in force at a
+// record's timestamp; returns the records of another class
+inline unsigned check_truth_classes(TopBench& bench, const char* name, const Scenario& scenario, const ComparedLane& lane,
+                                    const std::function<uint32_t(const Record&)>& tuning_word, size_t first = 0) {
+    unsigned data = 0;
+    unsigned wrong = 0;
+    for (size_t k = first; k < lane.collector->bursts.size(); ++k) {
+        const Record& r = lane.collector->bursts[k].record;
+        if (r.acquisition) continue;
+        ++data;
+        const Carrier* carrier = tuned_carrier(scenario.truth, tuning_word(r));
+        bench.result.count_check();
+        if (!carrier) {
+            ++wrong;
+            bench.result.fail("%s lane %d: data record burst %u of epoch %u, class %s, on no carrier of the scenario",
+                              name, lane.lane, r.burst, r.epoch, tkd_block::class_name(r.cls));
+        } else if (!class_sent(scenario.truth, *carrier, r, scenario.stream.size())) {
+            ++wrong;
+            bench.result.fail("%s lane %d: data record burst %u of epoch %u has class %s, the carrier at %.1f MHz is %s",
+                              name, lane.lane, r.burst, r.epoch, tkd_block::class_name(r.cls), carrier->offset_hz / 1e6,
+                              carrier->modulation.c_str());
+        }
+    }
+    std::printf("  lane %d: %u data records against the scenario's modulation, %u of another class\n", lane.lane, data,
+                wrong);
+    return wrong;
+}
+
 // what the lanes were told, replayed on the model in ADC beat order once the run is over
 struct ModelEvent {
     enum Kind { kTune, kCommit, kEnd, kReset } kind = kTune;
@@ -373,8 +427,21 @@ struct TrafficRun {
                 if (std::find(epochs.begin(), epochs.end(), seen.record.epoch) == epochs.end()) epochs.push_back(seen.record.epoch);
             }
             for (unsigned epoch : epochs) mismatched += compare_lane(bench, name, *added, 0, by_epoch[epoch], epoch);
+            check_truth_classes(bench, name, scenario, *added, [&](const Record& r) { return word_at(added->lane, r.timestamp); });
         }
         return mismatched;
+    }
+
+    // NCO word of the lane's last tuning with T0 at or before the beat
+    uint32_t word_at(int index, uint64_t beat) const {
+        uint32_t word = 0;
+        uint64_t latest = 0;
+        for (const ModelEvent& event : events) {
+            if (event.kind != ModelEvent::kTune || event.lane != index || event.beat > beat || event.beat < latest) continue;
+            latest = event.beat;
+            word = event.tuning.word;
+        }
+        return word;
     }
 };
 
