@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <climits>
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
@@ -310,6 +311,86 @@ struct JobSpan {
     long requested;
 };
 
+// cyclic jobs from the handshake to the result, each with the capture that queued it; returns the aborted ones
+long cyclic_jobs(TopBench& bench, const TrafficLog& traffic, std::vector<JobSpan>& jobs) {
+    const std::vector<TrafficEvent> starts = traffic.of(kCycStart);
+    const std::vector<TrafficEvent> ends = traffic.of(kCycEnd);
+    const std::vector<TrafficEvent> captured = traffic.of(kCaptureDone);
+    long aborted = 0;
+    for (std::size_t k = 0; k < starts.size() && k < ends.size(); ++k) {
+        bench.result.count_check();
+        if (starts[k].lane != ends[k].lane) {
+            bench.result.fail("job %zu: started for lane %d, ended for lane %d", k, starts[k].lane, ends[k].lane);
+        }
+        long requested = -1;
+        for (const TrafficEvent& c : captured) {
+            if (c.lane == starts[k].lane && c.cycle <= starts[k].cycle) requested = c.cycle;
+        }
+        jobs.push_back({starts[k].lane, starts[k].cycle, ends[k].cycle, requested});
+        aborted += ends[k].a == 0xFFFFFFFFu;
+    }
+    return aborted;
+}
+
+// engine cycles of every lane in the jobs that start before window_end, cut at window_end
+struct ShareWindow {
+    long end = 0;
+    std::array<long, 8> cycles{};
+    std::array<long, 8> jobs{};
+    long total = 0;
+};
+
+ShareWindow share_window(const std::vector<JobSpan>& jobs, long window_end) {
+    ShareWindow window;
+    window.end = window_end;
+    for (const JobSpan& job : jobs) {
+        if (job.start >= window_end) continue;
+        const long length = std::min(job.end, window_end) - job.start;
+        window.cycles[job.lane] += length;
+        window.jobs[job.lane] += 1;
+        window.total += length;
+    }
+    return window;
+}
+
+// share of every lane against weight / 16, within 3%
+void check_shares(TopBench& bench, const FixedLane* lanes, const ShareWindow& window) {
+    std::printf("  lane weight  D  expected  jobs    cycles  measured   error\n");
+    double worst_error = 0;
+    for (int lane = 0; lane < 8; ++lane) {
+        const double expected = lanes[lane].weight / 16.0;
+        const double measured = window.total ? double(window.cycles[lane]) / double(window.total) : 0;
+        const double error = measured - expected;
+        worst_error = std::max(worst_error, std::fabs(error));
+        std::printf("  %4d %6u %3u %8.2f%% %5ld %9ld %8.2f%% %+6.2f%%\n", lane, lanes[lane].weight,
+                    4u << dcode_for(lanes[lane].bandwidth), 100 * expected, window.jobs[lane], window.cycles[lane],
+                    100 * measured, 100 * error);
+        bench.result.count_check();
+        if (std::fabs(error) > 0.03) {
+            bench.result.fail("lane %d: share %.2f%% against %.2f%%, beyond 3%%", lane, 100 * measured, 100 * expected);
+        }
+    }
+    std::printf("  worst share error %.2f%% (limit 3%%)\n", 100 * worst_error);
+}
+
+// wait from the capture written to the job start of the jobs that start before window_end, within seven budgets
+void check_wait(TopBench& bench, const std::vector<JobSpan>& jobs, long window_end) {
+    long worst_wait = 0;
+    int worst_lane = -1;
+    for (const JobSpan& job : jobs) {
+        if (job.requested < 0 || job.start >= window_end) continue;
+        if (job.start - job.requested > worst_wait) {
+            worst_wait = job.start - job.requested;
+            worst_lane = job.lane;
+        }
+    }
+    const long wait_bound = 7L * kCycBudget;
+    std::printf("  worst wait for a cyclic job %ld cycles (lane %d), bound seven budgets %ld cycles\n", worst_wait,
+                worst_lane, wait_bound);
+    bench.result.count_check();
+    if (worst_wait > wait_bound) bench.result.fail("lane %d waited %ld cycles for its job", worst_lane, worst_wait);
+}
+
 int test_share_busy(TopBench& bench) {
     TrafficLog traffic;
     watch(bench, traffic);
@@ -352,24 +433,8 @@ int test_share_busy(TopBench& bench) {
                 reached, bench.cycle, bench.cycle - start, limit);
     bench.result.check(reached >= kBusyJobs, "every lane ended 64 cyclic jobs");
 
-    // jobs from the handshake to the result, each with the capture that queued it
-    const std::vector<TrafficEvent> starts = traffic.of(kCycStart);
-    const std::vector<TrafficEvent> ends = traffic.of(kCycEnd);
-    const std::vector<TrafficEvent> captured = traffic.of(kCaptureDone);
     std::vector<JobSpan> jobs;
-    long aborted = 0;
-    for (std::size_t k = 0; k < starts.size() && k < ends.size(); ++k) {
-        bench.result.count_check();
-        if (starts[k].lane != ends[k].lane) {
-            bench.result.fail("job %zu: started for lane %d, ended for lane %d", k, starts[k].lane, ends[k].lane);
-        }
-        long requested = -1;
-        for (const TrafficEvent& c : captured) {
-            if (c.lane == starts[k].lane && c.cycle <= starts[k].cycle) requested = c.cycle;
-        }
-        jobs.push_back({starts[k].lane, starts[k].cycle, ends[k].cycle, requested});
-        aborted += ends[k].a == 0xFFFFFFFFu;
-    }
+    const long aborted = cyclic_jobs(bench, traffic, jobs);
     bench.result.check(aborted == 0, "no cyclic job aborted at its budget");
 
     // shares up to the end of the job in which the last lane reached 64, or as many as every lane ended
@@ -380,39 +445,14 @@ int test_share_busy(TopBench& bench) {
         if (++count[job.lane] == target) window_end = std::max(window_end, job.end);
     }
     bench.result.check(target > 0, "a job of every lane in the window");
-    std::array<long, 8> cycles{};
-    std::array<long, 8> in_window{};
-    long total = 0;
-    for (const JobSpan& job : jobs) {
-        if (job.start >= window_end) continue;
-        const long length = std::min(job.end, window_end) - job.start;
-        cycles[job.lane] += length;
-        in_window[job.lane] += 1;
-        total += length;
-    }
+    const ShareWindow window = share_window(jobs, window_end);
     const long span = window_end - start;
-    std::printf("  window of %ld cycles, engine busy %.1f%% of it\n", span, span > 0 ? 100.0 * total / span : 0.0);
-    std::printf("  lane weight  D  expected  jobs    cycles  measured   error\n");
-    double worst_error = 0;
-    for (int lane = 0; lane < 8; ++lane) {
-        const double expected = kShareLanes[lane].weight / 16.0;
-        const double measured = total ? double(cycles[lane]) / double(total) : 0;
-        const double error = measured - expected;
-        worst_error = std::max(worst_error, std::fabs(error));
-        std::printf("  %4d %6u %3u %8.2f%% %5ld %9ld %8.2f%% %+6.2f%%\n", lane, kShareLanes[lane].weight,
-                    4u << dcode_for(kShareLanes[lane].bandwidth), 100 * expected, in_window[lane], cycles[lane],
-                    100 * measured, 100 * error);
-        bench.result.count_check();
-        if (std::fabs(error) > 0.03) {
-            bench.result.fail("lane %d: share %.2f%% against %.2f%%, beyond 3%%", lane, 100 * measured, 100 * expected);
-        }
-    }
-    std::printf("  worst share error %.2f%% (limit 3%%)\n", 100 * worst_error);
+    std::printf("  window of %ld cycles, engine busy %.1f%% of it\n", span,
+                span > 0 ? 100.0 * window.total / span : 0.0);
+    check_shares(bench, kShareLanes, window);
 
-    // queue depth from the capture written to the job start, and the worst wait
+    // queue depth from the capture written to the job start, and the worst wait of every job
     std::vector<std::pair<long, int>> edges;
-    long worst_wait = 0;
-    int worst_lane = -1;
     long queued_jobs = 0;
     for (const JobSpan& job : jobs) {
         if (job.requested < 0) continue;
@@ -421,10 +461,6 @@ int test_share_busy(TopBench& bench) {
         bool engine_busy = false;
         for (const JobSpan& other : jobs) engine_busy |= other.start <= job.requested && job.requested < other.end;
         queued_jobs += engine_busy;
-        if (job.start - job.requested > worst_wait) {
-            worst_wait = job.start - job.requested;
-            worst_lane = job.lane;
-        }
     }
     std::sort(edges.begin(), edges.end());
     int depth = 0;
@@ -436,11 +472,7 @@ int test_share_busy(TopBench& bench) {
     std::printf("  %ld of %zu jobs requested while the engine was busy, at most %d lanes waiting at once\n", queued_jobs,
                 jobs.size(), deepest);
     bench.result.check(deepest >= 4, "requests of at least four lanes queued at once");
-    const long wait_bound = 7L * kCycBudget;
-    std::printf("  worst wait for a cyclic job %ld cycles (lane %d), bound seven budgets %ld cycles\n", worst_wait,
-                worst_lane, wait_bound);
-    bench.result.count_check();
-    if (worst_wait > wait_bound) bench.result.fail("lane %d waited %ld cycles for its job", worst_lane, worst_wait);
+    check_wait(bench, jobs, LONG_MAX);
 
     long attempts_checked = 0;
     std::array<int, 8> dcodes{};
@@ -532,22 +564,8 @@ int test_share_saturated(TopBench& bench) {
     bench.result.count_check();
     if (reached < target) bench.result.fail("lowest-weight lanes ended %ld of %ld cyclic jobs", reached, target);
 
-    // jobs from the handshake to the result, each with the capture that queued it
-    const std::vector<TrafficEvent> starts = traffic.of(kCycStart);
-    const std::vector<TrafficEvent> ends = traffic.of(kCycEnd);
-    const std::vector<TrafficEvent> captured = traffic.of(kCaptureDone);
     std::vector<JobSpan> jobs;
-    for (std::size_t k = 0; k < starts.size() && k < ends.size(); ++k) {
-        bench.result.count_check();
-        if (starts[k].lane != ends[k].lane) {
-            bench.result.fail("job %zu: started for lane %d, ended for lane %d", k, starts[k].lane, ends[k].lane);
-        }
-        long requested = -1;
-        for (const TrafficEvent& c : captured) {
-            if (c.lane == starts[k].lane && c.cycle <= starts[k].cycle) requested = c.cycle;
-        }
-        jobs.push_back({starts[k].lane, starts[k].cycle, ends[k].cycle, requested});
-    }
+    cyclic_jobs(bench, traffic, jobs);
 
     // the window ends with the job in which the last lowest-weight lane reached the target
     long window_end = 0;
@@ -558,16 +576,7 @@ int test_share_saturated(TopBench& bench) {
         }
     }
     if (!window_end && !jobs.empty()) window_end = jobs.back().end;
-    std::array<long, 8> cycles{};
-    std::array<long, 8> in_window{};
-    long total = 0;
-    for (const JobSpan& job : jobs) {
-        if (job.start >= window_end) continue;
-        const long length = std::min(job.end, window_end) - job.start;
-        cycles[job.lane] += length;
-        in_window[job.lane] += 1;
-        total += length;
-    }
+    const ShareWindow window = share_window(jobs, window_end);
 
     // saturation: the engine busy and every lane with a capture waiting at nearly every job start
     long full = 0;
@@ -580,44 +589,14 @@ int test_share_saturated(TopBench& bench) {
         full += waiting >= 8;
     }
     const long span = window_end - start;
-    const double busy = span > 0 ? double(total) / double(span) : 0.0;
+    const double busy = span > 0 ? double(window.total) / double(span) : 0.0;
     std::printf("  window of %ld cycles, engine busy %.1f%% of it, all eight lanes waiting at %ld of %ld job starts\n",
                 span, 100 * busy, full, judged);
     bench.result.check(busy >= 0.95, "cyclic engine busy at least 95% of the window");
     bench.result.count_check();
     if (full * 10 < judged * 9) bench.result.fail("all eight lanes waiting at only %ld of %ld job starts", full, judged);
-
-    std::printf("  lane weight  D  expected  jobs    cycles  measured   error\n");
-    double worst_error = 0;
-    for (int lane = 0; lane < 8; ++lane) {
-        const double expected = kSaturatedLanes[lane].weight / 16.0;
-        const double measured = total ? double(cycles[lane]) / double(total) : 0;
-        const double error = measured - expected;
-        worst_error = std::max(worst_error, std::fabs(error));
-        std::printf("  %4d %6u %3u %8.2f%% %5ld %9ld %8.2f%% %+6.2f%%\n", lane, kSaturatedLanes[lane].weight,
-                    4u << dcode_for(kSaturatedLanes[lane].bandwidth), 100 * expected, in_window[lane], cycles[lane],
-                    100 * measured, 100 * error);
-        bench.result.count_check();
-        if (std::fabs(error) > 0.03) {
-            bench.result.fail("lane %d: share %.2f%% against %.2f%%, beyond 3%%", lane, 100 * measured, 100 * expected);
-        }
-    }
-    std::printf("  worst share error %.2f%% (limit 3%%)\n", 100 * worst_error);
-
-    long worst_wait = 0;
-    int worst_lane = -1;
-    for (const JobSpan& job : jobs) {
-        if (job.requested < 0 || job.start >= window_end) continue;
-        if (job.start - job.requested > worst_wait) {
-            worst_wait = job.start - job.requested;
-            worst_lane = job.lane;
-        }
-    }
-    const long wait_bound = 7L * kCycBudget;
-    std::printf("  worst wait for a cyclic job %ld cycles (lane %d), bound seven budgets %ld cycles\n", worst_wait,
-                worst_lane, wait_bound);
-    bench.result.count_check();
-    if (worst_wait > wait_bound) bench.result.fail("lane %d waited %ld cycles for its job", worst_lane, worst_wait);
+    check_shares(bench, kSaturatedLanes, window);
+    check_wait(bench, jobs, window_end);
 
     std::vector<RingHost*> rings;
     std::array<int, 8> dcodes{};
