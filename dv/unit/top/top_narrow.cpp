@@ -18,10 +18,9 @@ namespace {
 constexpr unsigned kClen = 2;
 constexpr unsigned kQuota = 10;
 constexpr double kRateWithin = 2.5e-4;
-constexpr uint64_t kNarrowBeats = 4000000;
-
-// scenario carriers in order, with the decimation code that the claim must give each
-const unsigned kNarrowDcodes[] = {6, 5};
+// the 0.38 Msym/s lane writes its first data burst near beat 4,450,000, so the stream wraps once near the end
+constexpr uint64_t kNarrowBeats = 4700000;
+constexpr unsigned kAnalysisConfirmed = 5;
 
 tkd_block::GlobalSettings narrow_settings() {
     tkd_block::GlobalSettings settings = compared_settings(1);
@@ -31,19 +30,6 @@ tkd_block::GlobalSettings narrow_settings() {
     // and does not depend on it.
     settings.settle = 512;
     return settings;
-}
-
-const Carrier* nearest_carrier(const Truth& truth, uint32_t word, size_t& index) {
-    const double bin = double(int32_t(word)) / 1048576.0;
-    const Carrier* best = nullptr;
-    for (size_t c = 0; c < truth.carriers.size(); ++c) {
-        const Carrier& carrier = truth.carriers[c];
-        if (!best || std::fabs(carrier.offset_hz / kBinHz - bin) < std::fabs(best->offset_hz / kBinHz - bin)) {
-            best = &carrier;
-            index = c;
-        }
-    }
-    return best;
 }
 
 struct RateTally {
@@ -65,64 +51,177 @@ void judge_rate(TopBench& bench, const char* where, int lane, uint32_t rate, dou
     if (std::fabs(error) > std::fabs(tally.worst)) tally.worst = error;
 }
 
-// a 0.38 Msym/s carrier at D = 256 and a 0.7 Msym/s carrier at D = 128, both claimed from the first table
-int test_narrow_rates(TopBench& bench) {
-    const char* name = "top_narrow_rates";
-    Scenario scenario = load_scenario(bench, name);
-    if (!scenario.loaded) return 1;
+// two auto lanes claimed from the first table with C = 8,192, each with the scenario carrier of its claim
+struct NarrowRun {
+    const char* name = nullptr;
+    Scenario scenario;
+    tkd_block::GlobalSettings settings = narrow_settings();
+    std::unique_ptr<tkd_block::BlockModel> block;
+    std::vector<std::unique_ptr<ComparedLane>> lanes;
+    std::vector<ComparedLane*> all;
+    std::vector<tkd_block::Tuning> tunings;
+    std::vector<double> want_rate;
+};
+
+// the claims of the model give each lane its entry and D, which must follow the decimation rule of tkd_sch
+bool start_narrow(TopBench& bench, const char* name, NarrowRun& run) {
+    run.name = name;
+    run.scenario = load_scenario(bench, name);
+    if (!run.scenario.loaded) return false;
     bench.result.count_check();
-    if (scenario.truth.carriers.size() != 2) {
-        bench.result.fail("two carriers expected");
-        return 1;
+    if (run.scenario.truth.carriers.size() != 2) {
+        bench.result.fail("%s: two carriers expected", name);
+        return false;
     }
     bench.reset();
-    bench.adc.stream = &scenario.stream;
+    bench.adc.stream = &run.scenario.stream;
     bench.adc.valid_probability = 0.95;
     bench.adc.running = true;
     bench.memory.knobs = {0.7, 0.7, 0.7, 0.8, 8, 8};
-    const tkd_block::GlobalSettings settings = narrow_settings();
-    program_settings(bench, settings);
+    program_settings(bench, run.settings);
 
-    std::vector<std::unique_ptr<ComparedLane>> lanes;
-    std::vector<ComparedLane*> all;
     for (int index = 0; index < 2; ++index) {
-        lanes.emplace_back(new ComparedLane);
-        lanes.back()->lane = index;
-        all.push_back(lanes.back().get());
+        run.lanes.emplace_back(new ComparedLane);
+        run.lanes.back()->lane = index;
+        run.all.push_back(run.lanes.back().get());
     }
-    for (ComparedLane* lane : all) start_compared_lane(bench, *lane, kClen, kQuota, int(kQuota) * lane->lane);
+    for (ComparedLane* lane : run.all) start_compared_lane(bench, *lane, kClen, kQuota, int(kQuota) * lane->lane);
     bench.result.count_check();
     if (field(bench.read(0x050), 16, 16) != 0) {
-        bench.result.fail("a table was published before the last commit");
-        return 1;
+        bench.result.fail("%s: a table was published before the last commit", name);
+        return false;
     }
-    tkd_block::AdcSource adc{&scenario.stream.i, &scenario.stream.q, 0};
-    tkd_block::BlockModel block(adc, settings);
-    const std::vector<tkd_block::Tuning> tunings = block.claim_lanes({0, 1}, 1);
+    tkd_block::AdcSource adc{&run.scenario.stream.i, &run.scenario.stream.q, 0};
+    run.block.reset(new tkd_block::BlockModel(adc, run.settings));
+    run.tunings = run.block->claim_lanes({0, 1}, 1);
+
+    bool claimed = true;
+    for (int lane = 0; lane < 2; ++lane) {
+        const tkd_block::Tuning& tuning = run.tunings[lane];
+        const Carrier* carrier = tuning.entry < 0 ? nullptr : tuned_carrier(run.scenario.truth, tuning.word);
+        run.want_rate.push_back(carrier ? rate_word(carrier->symbol_rate, tuning.dcode) : 0.0);
+        bench.result.count_check();
+        if (!carrier) {
+            bench.result.fail("%s lane %d: the model claims entry %d, which holds no carrier of the scenario", name,
+                              lane, tuning.entry);
+            claimed = false;
+            continue;
+        }
+        const double occupied = carrier->symbol_rate * (1 + carrier->rolloff) / kBinHz;
+        std::printf("  lane %d claims entry %d width %u power 0x%03x, D %u (rule %u), carrier %.3f Msym/s %s at %.1f "
+                    "MHz of %.2f bins, rate word 0x%08x\n", lane, tuning.entry, tuning.width, tuning.band_power,
+                    4u << tuning.dcode, 4u << dcode_for(tuning.width), carrier->symbol_rate / 1e6,
+                    carrier->modulation.c_str(), carrier->offset_hz / 1e6, occupied, uint32_t(run.want_rate[lane]));
+        bench.result.count_check();
+        if (tuning.dcode != dcode_for(tuning.width)) {
+            bench.result.fail("%s lane %d: the model claim gives dcode %u for width %u, the rule gives %u", name, lane,
+                              tuning.dcode, tuning.width, dcode_for(tuning.width));
+        }
+    }
+    return claimed;
+}
+
+// T0 from the lane's first record, then the model of the lane run to the end beat
+bool run_lane_model(TopBench& bench, NarrowRun& run, const ComparedLane& lane, uint64_t end_beat) {
+    bench.result.count_check();
+    if (lane.collector->bursts.empty()) {
+        bench.result.fail("%s lane %d: no record by beat %" PRIu64, run.name, lane.lane, end_beat);
+        return false;
+    }
+
+    // every later epoch is a retry on the same tuning
+    const Record& first = lane.collector->bursts.front().record;
+    const uint64_t t0 = first.timestamp - uint64_t(4u << first.dcode) * first.first_seq;
+    bench.result.count_check();
+    if (t0 < run.block->period_end(1) || t0 < lane.commit_beat) {
+        bench.result.fail("%s lane %d: T0 %" PRIu64 " before the first table at beat %" PRIu64, run.name, lane.lane,
+                          t0, run.block->period_end(1));
+        return false;
+    }
+    tkd_block::LaneModel& model = run.block->lane(unsigned(lane.lane));
+    model.tune(lane.bank, run.tunings[lane.lane], t0);
+    run.block->run_lane(unsigned(lane.lane), end_beat);
+    return true;
+}
+
+// records of every epoch against the model's bursts, the sequence tags, and the classes against the scenario
+unsigned compare_narrow_records(TopBench& bench, NarrowRun& run, const ComparedLane& lane) {
+    tkd_block::LaneModel& model = run.block->lane(unsigned(lane.lane));
+    std::vector<unsigned> epochs;
+    for (const BurstCollector::Seen& seen : lane.collector->bursts) {
+        if (std::find(epochs.begin(), epochs.end(), seen.record.epoch) == epochs.end()) epochs.push_back(seen.record.epoch);
+    }
+    unsigned mismatched = 0;
+    for (unsigned epoch : epochs) mismatched += compare_lane(bench, run.name, lane, 0, model.bursts(), epoch);
+    check_sequence(bench, lane);
+    bench.result.count_check();
+    if (mismatched) bench.result.fail("%s lane %d: %u records differ from the model", run.name, lane.lane, mismatched);
+    const uint32_t word = run.tunings[lane.lane].word;
+    check_truth_classes(bench, run.name, run.scenario, lane, [word](const Record&) { return word; });
+    return mismatched;
+}
+
+// RATE, OFFSET and STATUS at the end against the model's last admitted attempt
+void compare_narrow_registers(TopBench& bench, NarrowRun& run, const ComparedLane& lane) {
+    tkd_block::LaneModel& model = run.block->lane(unsigned(lane.lane));
+    const tkd_block::Attempt* admitted = nullptr;
+    for (const tkd_block::Attempt& attempt : model.attempts()) {
+        if (attempt.rate_known) admitted = &attempt;
+    }
+    const uint32_t status = bench.read(lane_addr(lane.lane, kStatus));
+    const uint32_t rate = bench.read(lane_addr(lane.lane, kRate));
+    const uint32_t offset = bench.read(lane_addr(lane.lane, kOffset));
+    std::printf("  lane %d at the end: STATUS 0x%08x (state %d, DCODE %u, EPOCH %u, HINT %u, ANALYSIS %u), RATE 0x%08x "
+                "OFFSET 0x%08x; model %s", lane.lane, status, state_of(status), dcode_of(status), epoch_of(status),
+                field(status, 12, 2), field(status, 28, 3), rate, offset, admitted ? "admits epoch" : "admits no attempt");
+    if (admitted) {
+        std::printf(" %u with RATE 0x%08x OFFSET 0x%08x HINT %u", admitted->epoch, admitted->analysis.rate,
+                    admitted->analysis.offset, admitted->analysis.hint);
+    }
+    std::printf("\n");
+
+    bench.result.count_check();
+    if (dcode_of(status) != model.dcode()) {
+        bench.result.fail("%s lane %d: STATUS.DCODE %u, the model claim gives %u", run.name, lane.lane, dcode_of(status),
+                          model.dcode());
+    }
+    bench.result.count_check();
+    if (!admitted) {
+        if (rate != 0 || offset != 0) {
+            bench.result.fail("%s lane %d: RATE 0x%08x OFFSET 0x%08x, the model takes no rate", run.name, lane.lane,
+                              rate, offset);
+        }
+        return;
+    }
+    if (rate != admitted->analysis.rate || offset != admitted->analysis.offset) {
+        bench.result.fail("%s lane %d: RATE 0x%08x OFFSET 0x%08x, model 0x%08x 0x%08x", run.name, lane.lane, rate, offset,
+                          admitted->analysis.rate, admitted->analysis.offset);
+    }
+
+    // a lane that streams holds the attempt that took its rate
+    const int state = state_of(status);
+    if (state < kAcquire || state > kReclass) return;
+    bench.result.count_check();
+    if (epoch_of(status) != admitted->epoch || field(status, 12, 2) != admitted->analysis.hint ||
+        field(status, 28, 3) != kAnalysisConfirmed) {
+        bench.result.fail("%s lane %d: STATUS 0x%08x in state %d, the model admits epoch %u with HINT %u (ANALYSIS "
+                          "CONFIRMED)", run.name, lane.lane, status, state, admitted->epoch, admitted->analysis.hint);
+    }
+}
+
+// a 0.38 Msym/s and a 0.7 Msym/s carrier, both claimed from the first table
+int test_narrow_rates(TopBench& bench) {
+    const char* name = "top_narrow_rates";
+    NarrowRun run;
+    if (!start_narrow(bench, name, run)) return 0;
 
     // RATE is judged in every state that has a rate in force
     std::vector<RateTally> register_tally(2);
-    std::vector<double> want_rate(2, 0.0);
-    std::vector<const Carrier*> carriers(2, nullptr);
-    for (int lane = 0; lane < 2; ++lane) {
-        size_t index = 0;
-        carriers[lane] = nearest_carrier(scenario.truth, tunings[lane].word, index);
-        want_rate[lane] = rate_word(carriers[lane]->symbol_rate, tunings[lane].dcode);
-        std::printf("  lane %d claims entry %d width %u, D %u, carrier %.3f Msym/s at %.1f MHz, rate word 0x%08x\n",
-                    lane, tunings[lane].entry, tunings[lane].width, 4u << tunings[lane].dcode,
-                    carriers[lane]->symbol_rate / 1e6, carriers[lane]->offset_hz / 1e6, uint32_t(want_rate[lane]));
-        bench.result.count_check();
-        if (tunings[lane].entry < 0 || tunings[lane].dcode != kNarrowDcodes[index]) {
-            bench.result.fail("lane %d: the model claim gives dcode %u for carrier %zu, the scenario wants %u", lane,
-                              tunings[lane].dcode, index, kNarrowDcodes[index]);
-            return 0;
-        }
-    }
     std::vector<uint32_t> last_judged(2, 0);
     std::vector<unsigned> last_epoch(2, 16);
     auto judged = [&] {
         bool done = true;
-        for (ComparedLane* lane : all) {
+        for (ComparedLane* lane : run.all) {
             done &= lane->collector->data_bursts() >= 1;
             const int state = lane->trace.last();
             if (state < kAdmit || state > kReclass) continue;
@@ -132,21 +231,17 @@ int test_narrow_rates(TopBench& bench) {
             last_epoch[lane->lane] = epoch;
             last_judged[lane->lane] = rate;
             std::printf("  lane %d epoch %u: RATE 0x%08x in state %d\n", lane->lane, epoch, rate, state);
-            judge_rate(bench, "register", lane->lane, rate, want_rate[lane->lane], register_tally[lane->lane]);
+            judge_rate(bench, "register", lane->lane, rate, run.want_rate[lane->lane], register_tally[lane->lane]);
         }
         return done;
     };
-    run_compared(bench, all, name, judged, 0, kNarrowBeats);
+    run_compared(bench, run.all, name, judged, 0, kNarrowBeats);
     const uint64_t end_beat = bench.adc.beats_since_reset;
     std::printf("  run ended at beat %" PRIu64 "\n", end_beat);
 
-    for (ComparedLane* lane : all) {
+    for (ComparedLane* lane : run.all) {
         const int index = lane->lane;
-        bench.result.count_check();
-        if (lane->collector->bursts.empty()) {
-            bench.result.fail("lane %d: no record by beat %" PRIu64, index, end_beat);
-            continue;
-        }
+        if (!run_lane_model(bench, run, *lane, end_beat)) continue;
 
         // records of bursts that reached the demodulator carry the rate in force, failures before admission
         // report it unknown
@@ -154,148 +249,64 @@ int test_narrow_rates(TopBench& bench) {
         unsigned unknown = 0;
         for (const BurstCollector::Seen& seen : lane->collector->bursts) {
             const Record& r = seen.record;
+            std::printf("  lane %d record: epoch %u burst %u, lane samples %u + %u, %u symbols, ACQUISITION %d REJECT %d "
+                        "ERROR %d, class %s, RATE 0x%08x\n", index, r.epoch, r.burst, r.first_seq, r.sample_count,
+                        r.symbol_count, r.acquisition, r.reject, r.error, tkd_block::class_name(r.cls), r.rate);
             if (r.symbol_count == 0) {
                 ++unknown;
                 continue;
             }
-            judge_rate(bench, "record", index, r.rate, want_rate[index], record_tally);
+            judge_rate(bench, "record", index, r.rate, run.want_rate[index], record_tally);
         }
         std::printf("  lane %d: RATE register %u within %.1e and %u wrong, records %u within, %u wrong and %u "
                     "without symbols, worst error %.2e\n", index, register_tally[index].within, kRateWithin,
                     register_tally[index].wrong, record_tally.within, record_tally.wrong, unknown,
                     std::fabs(record_tally.worst) > std::fabs(register_tally[index].worst) ? record_tally.worst
                                                                                           : register_tally[index].worst);
-
-        // T0 from the first record, every later epoch is a retry on the same tuning
-        const Record& first = lane->collector->bursts.front().record;
-        const uint64_t t0 = first.timestamp - uint64_t(4u << first.dcode) * first.first_seq;
-        bench.result.count_check();
-        if (t0 < block.period_end(1) || t0 < lane->commit_beat) {
-            bench.result.fail("lane %d: T0 %" PRIu64 " before the first table at beat %" PRIu64, index, t0,
-                              block.period_end(1));
-            continue;
+        for (const tkd_block::Attempt& attempt : run.block->lane(unsigned(index)).attempts()) {
+            std::printf("  lane %d model attempt of epoch %u: capture %u, status %u, quality %d, rate 0x%08x (%.2e from "
+                        "the carrier)\n", index, attempt.epoch, attempt.capture_start, attempt.analysis.status,
+                        attempt.analysis.quality, attempt.analysis.rate,
+                        (double(attempt.analysis.rate) - run.want_rate[index]) / run.want_rate[index]);
         }
-        tkd_block::LaneModel& model = block.lane(unsigned(index));
-        model.tune(lane->bank, tunings[index], t0);
-        block.run_lane(unsigned(index), end_beat);
-        for (const tkd_block::Attempt& attempt : model.attempts()) {
-            std::printf("  lane %d model attempt of epoch %u: capture %u, status %u, rate 0x%08x (%.2e from the "
-                        "carrier)\n", index, attempt.epoch, attempt.capture_start, attempt.analysis.status,
-                        attempt.analysis.rate, (double(attempt.analysis.rate) - want_rate[index]) / want_rate[index]);
-        }
-        std::vector<unsigned> epochs;
-        for (const BurstCollector::Seen& seen : lane->collector->bursts) {
-            if (std::find(epochs.begin(), epochs.end(), seen.record.epoch) == epochs.end()) {
-                epochs.push_back(seen.record.epoch);
-            }
-        }
-        unsigned mismatched = 0;
-        for (unsigned epoch : epochs) mismatched += compare_lane(bench, name, *lane, 0, model.bursts(), epoch);
-        for (const BurstCollector::Seen& seen : lane->collector->bursts) {
-            const Record& r = seen.record;
-            std::printf("  lane %d record: epoch %u burst %u, lane samples %u + %u, %u symbols, ACQUISITION %d REJECT %d "
-                        "ERROR %d, class %s, RATE 0x%08x\n", index, r.epoch, r.burst, r.first_seq, r.sample_count,
-                        r.symbol_count, r.acquisition, r.reject, r.error, tkd_block::class_name(r.cls), r.rate);
-        }
-        check_sequence(bench, *lane);
-        bench.result.count_check();
-        if (mismatched) bench.result.fail("lane %d: %u records differ from the model", index, mismatched);
+        compare_narrow_registers(bench, run, *lane);
+        compare_narrow_records(bench, run, *lane);
     }
     return 0;
 }
 
-const TopTestAdd kNarrowRates("top_narrow_rates", test_narrow_rates, 4800000, 20);
+const TopTestAdd kNarrowRates("top_narrow_rates", test_narrow_rates, 5600000, 20);
 
-// scenario carriers of top_narrow_classes in order, both claimed at D = 256
-const unsigned kClassCarriers[] = {3, 6};
-constexpr unsigned kClassDcode = 6;
 constexpr uint64_t kClassBeats = 5000000;
 
 // an 8PSK and a 16QAM carrier of about 0.5 Msym/s at D = 256, where the auto lane gain must bring the lane
 // and the equalizer to their design level for the class to be right
 int test_narrow_classes(TopBench& bench) {
     const char* name = "top_narrow_classes";
-    Scenario scenario = load_scenario(bench, name);
-    if (!scenario.loaded) return 1;
-    bench.result.count_check();
-    if (scenario.truth.carriers.size() != 2) {
-        bench.result.fail("two carriers expected");
-        return 1;
-    }
-    bench.reset();
-    bench.adc.stream = &scenario.stream;
-    bench.adc.valid_probability = 0.95;
-    bench.adc.running = true;
-    bench.memory.knobs = {0.7, 0.7, 0.7, 0.8, 8, 8};
-    const tkd_block::GlobalSettings settings = narrow_settings();
-    program_settings(bench, settings);
-
-    std::vector<std::unique_ptr<ComparedLane>> lanes;
-    std::vector<ComparedLane*> all;
-    for (int index = 0; index < 2; ++index) {
-        lanes.emplace_back(new ComparedLane);
-        lanes.back()->lane = index;
-        all.push_back(lanes.back().get());
-    }
-    for (ComparedLane* lane : all) start_compared_lane(bench, *lane, kClen, kQuota, int(kQuota) * lane->lane);
-    bench.result.count_check();
-    if (field(bench.read(0x050), 16, 16) != 0) {
-        bench.result.fail("a table was published before the last commit");
-        return 1;
-    }
-    tkd_block::AdcSource adc{&scenario.stream.i, &scenario.stream.q, 0};
-    tkd_block::BlockModel block(adc, settings);
-    const std::vector<tkd_block::Tuning> tunings = block.claim_lanes({0, 1}, 1);
-
-    std::vector<double> want_rate(2, 0.0);
-    std::vector<unsigned> want_class(2, 0);
-    for (int lane = 0; lane < 2; ++lane) {
-        size_t index = 0;
-        const Carrier* carrier = nearest_carrier(scenario.truth, tunings[lane].word, index);
-        want_rate[lane] = rate_word(carrier->symbol_rate, tunings[lane].dcode);
-        want_class[lane] = kClassCarriers[index];
-        std::printf("  lane %d claims entry %d width %u power 0x%03x, D %u, carrier %.3f Msym/s %s, rate word 0x%08x\n",
-                    lane, tunings[lane].entry, tunings[lane].width, tunings[lane].band_power,
-                    4u << tunings[lane].dcode, carrier->symbol_rate / 1e6, tkd_block::class_name(want_class[lane]),
-                    uint32_t(want_rate[lane]));
-        bench.result.count_check();
-        if (tunings[lane].entry < 0 || tunings[lane].dcode != kClassDcode) {
-            bench.result.fail("lane %d: the model claim gives dcode %u, the scenario wants %u", lane,
-                              tunings[lane].dcode, kClassDcode);
-            return 0;
-        }
-    }
+    NarrowRun run;
+    if (!start_narrow(bench, name, run)) return 0;
 
     // until both lanes have written a data burst
     while (bench.alive() && bench.adc.beats_since_reset < kClassBeats) {
-        serve_compared(bench, all);
+        serve_compared(bench, run.all);
         bool done = true;
-        for (ComparedLane* lane : all) done &= lane->collector->data_bursts() >= 1;
+        for (ComparedLane* lane : run.all) done &= lane->collector->data_bursts() >= 1;
         if (done) break;
     }
     const uint64_t end_beat = bench.adc.beats_since_reset;
     std::printf("  run ended at beat %" PRIu64 "\n", end_beat);
 
-    for (ComparedLane* lane : all) {
+    for (ComparedLane* lane : run.all) {
         const int index = lane->lane;
         bench.result.count_check();
         if (lane->collector->data_bursts() == 0) {
             bench.result.fail("lane %d: no data burst by beat %" PRIu64, index, end_beat);
             continue;
         }
-        const Record& first = lane->collector->bursts.front().record;
-        const uint64_t t0 = first.timestamp - uint64_t(4u << first.dcode) * first.first_seq;
-        bench.result.count_check();
-        if (t0 < block.period_end(1) || t0 < lane->commit_beat) {
-            bench.result.fail("lane %d: T0 %" PRIu64 " before the first table at beat %" PRIu64, index, t0,
-                              block.period_end(1));
-            continue;
-        }
-        tkd_block::LaneModel& model = block.lane(unsigned(index));
-        model.tune(lane->bank, tunings[index], t0);
-        block.run_lane(unsigned(index), end_beat);
+        if (!run_lane_model(bench, run, *lane, end_beat)) continue;
+        tkd_block::LaneModel& model = run.block->lane(unsigned(index));
         std::printf("  lane %d: lane gain 0x%04x from DET_POWER 0x%03x\n", index, model.tuning().gain,
-                    tunings[index].band_power);
+                    run.tunings[index].band_power);
         for (const tkd_block::Attempt& attempt : model.attempts()) {
             std::printf("  lane %d model attempt of epoch %u: status %u, rate 0x%08x, %zu decisions", index,
                         attempt.epoch, attempt.analysis.status, attempt.analysis.rate, attempt.decisions.size());
@@ -304,17 +315,6 @@ int test_narrow_classes(TopBench& bench) {
             }
             std::printf("\n");
         }
-
-        std::vector<unsigned> epochs;
-        for (const BurstCollector::Seen& seen : lane->collector->bursts) {
-            if (std::find(epochs.begin(), epochs.end(), seen.record.epoch) == epochs.end()) {
-                epochs.push_back(seen.record.epoch);
-            }
-        }
-        unsigned mismatched = 0;
-        for (unsigned epoch : epochs) mismatched += compare_lane(bench, name, *lane, 0, model.bursts(), epoch);
-        unsigned right = 0;
-        unsigned data = 0;
         for (const BurstCollector::Seen& seen : lane->collector->bursts) {
             const Record& r = seen.record;
             std::printf("  lane %d record: epoch %u burst %u, lane samples %u + %u, %u symbols, ACQUISITION %d REJECT %d "
@@ -322,22 +322,13 @@ int test_narrow_classes(TopBench& bench) {
                         r.sample_count, r.symbol_count, r.acquisition, r.reject, r.error, tkd_block::class_name(r.cls),
                         r.rate, r.snr / 256.0);
             if (r.acquisition || r.symbol_count == 0) continue;
-            ++data;
-            right += r.cls == want_class[index];
-            const double error = (double(r.rate) - want_rate[index]) / want_rate[index];
+            const double error = (double(r.rate) - run.want_rate[index]) / run.want_rate[index];
             bench.result.count_check();
             if (std::fabs(error) > kRateWithin) {
                 bench.result.fail("lane %d: record RATE 0x%08x is %.2e from the carrier's", index, r.rate, error);
             }
         }
-        check_sequence(bench, *lane);
-        bench.result.count_check();
-        if (mismatched) bench.result.fail("lane %d: %u records differ from the model", index, mismatched);
-        bench.result.count_check();
-        if (right != data) {
-            bench.result.fail("lane %d: %u of %u data bursts of class %s", index, right, data,
-                              tkd_block::class_name(want_class[index]));
-        }
+        compare_narrow_records(bench, run, *lane);
     }
     return 0;
 }
