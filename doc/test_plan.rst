@@ -1397,6 +1397,13 @@ that rule must be made in both models.
 Top level
 ---------
 
+The scenario truth of every top-level case lists the modulation of each
+carrier. The tests that run several lanes against the block model also check
+the class of every data record against the modulation of the carrier the
+lane is tuned to, because the model and the RTL can share a wrong decision.
+On a carrier with modulation steps a record may also carry a modulation that
+the carrier sent before the record's last sample.
+
 .. list-table::
    :header-rows: 1
    :widths: 26 52 10 12
@@ -1631,11 +1638,15 @@ Top level
      - 
      - exists
    * - ``top_narrow_rates``
-     - a 0.7 Msym/s carrier at D = 128 and a 0.38 Msym/s carrier at D = 256,
-       C = 8,192: RATE and every record's RATE within 2.5e-4 of the
-       scenario's rate or zero, records and LLRs equal to the block model
+     - a 0.38 Msym/s and a 0.7 Msym/s carrier, C = 8,192, each lane at the D
+       that the decimation rule gives for its claimed width (D = 256 for
+       both, because the 0.7 Msym/s carrier is claimed 7 bins wide): RATE
+       and every record's RATE within 2.5e-4 of the scenario's rate or zero,
+       RATE, OFFSET and STATUS equal to the model's admitted attempt, records
+       and LLRs equal to the block model, every data burst of the carrier's
+       class
      - 
-     - exists, fails
+     - exists
    * - ``top_narrow_classes``
      - an 8PSK carrier of 0.5 Msym/s and a 16QAM carrier of 0.45 Msym/s at
        Es/N0 of about 26 dB, both claimed at D = 256 with C = 8,192, until
@@ -1683,7 +1694,8 @@ Top level
        buffer with ERROR and writes no record of its epoch, every record
        and LLR equal to the block model and the lane back in RUN
      - D14
-     - exist
+     - exist, ``top_corner_lane_reset_traffic`` fails (its 16QAM lane
+       decides 16APSK at acquisition)
    * - ``top_apsk_offset_lock``
      - 16APSK and 32APSK with offsets up to the coarse error lock and match
        the model

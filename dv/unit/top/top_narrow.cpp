@@ -18,7 +18,7 @@ namespace {
 constexpr unsigned kClen = 2;
 constexpr unsigned kQuota = 10;
 constexpr double kRateWithin = 2.5e-4;
-// the 0.38 Msym/s lane writes its first data burst near beat 4,450,000, so the stream wraps once near the end
+// the 0.38 Msym/s lane writes its first data burst near beat 4,450,000
 constexpr uint64_t kNarrowBeats = 4700000;
 constexpr unsigned kAnalysisConfirmed = 5;
 
