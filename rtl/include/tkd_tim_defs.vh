@@ -18,8 +18,10 @@ localparam TIM_CORR_W = 32;
 localparam TIM_DUE_W = 8;
 localparam TIM_DELAY_SYMBOLS = 16;
 
-// farrow
+// farrow, mu from two products with the halves of recip
 localparam TIM_MU_W = 16;
+localparam TIM_RECIP_HALF = 8;
+localparam TIM_MU_PART_W = TIM_RECIP_W + TIM_RECIP_HALF;
 
 // matched filter
 localparam TIM_TAPS = 65;

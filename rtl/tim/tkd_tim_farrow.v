@@ -116,10 +116,12 @@ module tkd_tim_farrow (
   reg [4*D_W-1:0] far_part_re_s6;
   reg [4*D_W-1:0] far_part_im_s6;
   reg [TKD_CPX_W-1:0] far_x1_s6;
-  reg [2*TIM_RECIP_W-1:0] far_mprod_a_s6;
-  reg [2*TIM_RECIP_W-1:0] far_mprod_b_s6;
+  reg [TIM_MU_PART_W-1:0] far_mlow_a_s6;
+  reg [TIM_MU_PART_W-1:0] far_mhigh_a_s6;
+  reg [TIM_MU_PART_W-1:0] far_mlow_b_s6;
+  reg [TIM_MU_PART_W-1:0] far_mhigh_b_s6;
 
-  // m = trn(r, 15) recip
+  // trn(r, 15) recip as two products with the halves of recip, summed in s6
   always @(posedge clk) begin
     far_part_re_s6 <= partials(
         far_x0_s5[TKD_SMP_W-1:0],
@@ -134,8 +136,10 @@ module tkd_tim_farrow (
         far_x3_s5[TKD_CPX_W-1:TKD_SMP_W]
     );
     far_x1_s6 <= far_x1_s5;
-    far_mprod_a_s6 <= far_res_a_s5 * far_recip_s5;
-    far_mprod_b_s6 <= {1'b0, far_res_b_s5} * far_recip_s5;
+    far_mlow_a_s6 <= far_res_a_s5 * far_recip_s5[TIM_RECIP_HALF-1:0];
+    far_mhigh_a_s6 <= far_res_a_s5 * far_recip_s5[TIM_RECIP_W-1:TIM_RECIP_HALF];
+    far_mlow_b_s6 <= {1'b0, far_res_b_s5} * far_recip_s5[TIM_RECIP_HALF-1:0];
+    far_mhigh_b_s6 <= {1'b0, far_res_b_s5} * far_recip_s5[TIM_RECIP_W-1:TIM_RECIP_HALF];
   end
 
   // d2 and d3 from the partial sums
@@ -157,25 +161,39 @@ module tkd_tim_farrow (
 
   wire far_unused_fraction;
 
-  assign far_unused_fraction = ^{far_mprod_a_s6[14:0], far_mprod_b_s6[14:0], far_part_re_s6[2:0],
-                                 far_part_im_s6[2:0], far_d2_re_s6[2:0], far_d3_re_s6[2:0],
-                                 far_d2_im_s6[2:0], far_d3_im_s6[2:0]};
+  // mu = clamp(32768 - m, 0, 32767). With p = low + 2^8 high, 32768 - trn(p, 15) equals
+  // trn(2^30 + 2^15 - 1 - p, 15), so the two products and the constant form one sum.
+  localparam MU_SUM_W = 2 * TIM_RECIP_W + 2;
+  localparam signed [MU_SUM_W-1:0] MU_BIAS = (34'sd1 <<< 30) + (34'sd1 <<< 15) - 34'sd1;
 
-  // mu = clamp(32768 - m, 0, 32767)
-  function automatic [TIM_MU_W-1:0] mu_clamp;
-    input [2*TIM_RECIP_W-1:15] product;
-    reg signed [TIM_MU_W+2:0] value;
+  function automatic signed [MU_SUM_W-1:0] mu_sum;
+    input [TIM_MU_PART_W-1:0] low;
+    input [TIM_MU_PART_W-1:0] high;
     begin
-      value = $signed(19'd32768) - $signed({2'b00, product[2*TIM_RECIP_W-1:15]});
+      mu_sum = MU_BIAS - $signed({{MU_SUM_W - TIM_MU_PART_W{1'b0}}, low})
+          - $signed({{MU_SUM_W - TIM_MU_PART_W - TIM_RECIP_HALF{1'b0}}, high, {TIM_RECIP_HALF{1'b0}}});
+    end
+  endfunction
+
+  function automatic [TIM_MU_W-1:0] mu_clamp;
+    input signed [MU_SUM_W-1:15] value;
+    begin
       if (value < 0) begin
         mu_clamp = {TIM_MU_W{1'b0}};
       end else if (value > 19'sd32767) begin
         mu_clamp = 16'd32767;
       end else begin
-        mu_clamp = value[TIM_MU_W-1:0];
+        mu_clamp = value[TIM_MU_W-1+15:15];
       end
     end
   endfunction
+
+  wire signed [MU_SUM_W-1:0] far_mu_sum_a_s6 = mu_sum(far_mlow_a_s6, far_mhigh_a_s6);
+  wire signed [MU_SUM_W-1:0] far_mu_sum_b_s6 = mu_sum(far_mlow_b_s6, far_mhigh_b_s6);
+
+  assign far_unused_fraction = ^{far_mu_sum_a_s6[14:0], far_mu_sum_b_s6[14:0], far_part_re_s6[2:0],
+                                 far_part_im_s6[2:0], far_d2_re_s6[2:0], far_d3_re_s6[2:0],
+                                 far_d2_im_s6[2:0], far_d3_im_s6[2:0]};
 
   reg [TKD_SMP_W-1:0] far_c1_re_s7;
   reg [TKD_SMP_W-1:0] far_c2_re_s7;
@@ -195,8 +213,8 @@ module tkd_tim_farrow (
     far_c2_im_s7 <= coef(far_d2_im_s6[D_W-1:3]);
     far_c3_im_s7 <= coef(far_d3_im_s6[D_W-1:3]);
     far_x1_s7 <= far_x1_s6;
-    far_mu_a_s7 <= mu_clamp(far_mprod_a_s6[2*TIM_RECIP_W-1:15]);
-    far_mu_b_s7 <= mu_clamp(far_mprod_b_s6[2*TIM_RECIP_W-1:15]);
+    far_mu_a_s7 <= mu_clamp(far_mu_sum_a_s6[MU_SUM_W-1:15]);
+    far_mu_b_s7 <= mu_clamp(far_mu_sum_b_s6[MU_SUM_W-1:15]);
   end
 
   // two horner chains per part
