@@ -87,6 +87,7 @@ module tkd_dma_complete (
   reg [IW-1:0] issue_index;
   reg [IW-1:0] head_index;
   reg [TKD_CPL_SEQ_W-1:0] issue_seq;
+  reg issue_seq_step;
 
   wire [SW-1:0] ci = comp_issue_ptr;
   wire grant_comp = wr_grant && wr_kind == TKD_DMA_KIND_DONE;
@@ -120,20 +121,27 @@ module tkd_dma_complete (
       .count    (out_count)
   );
 
-  // ring indices
+  // ring indices. The sequence number steps in the cycle after the grant, to keep the
+  // 32-bit count out of the arbiter path. The lane makes no request in the two cycles after
+  // a grant, so the next completion word still reads the new number.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issue_index <= {IW{1'b0}};
       head_index  <= {IW{1'b0}};
       issue_seq   <= {TKD_CPL_SEQ_W{1'b0}};
+      issue_seq_step <= 1'b0;
     end else if (ring_start) begin
       issue_index <= {IW{1'b0}};
       head_index  <= {IW{1'b0}};
       issue_seq   <= {TKD_CPL_SEQ_W{1'b0}};
+      issue_seq_step <= 1'b0;
     end else begin
+      issue_seq_step <= grant_comp;
       if (grant_comp) begin
         issue_index <= (issue_index + 1'b1) & size_mask;
-        issue_seq   <= issue_seq + 1'b1;
+      end
+      if (issue_seq_step) begin
+        issue_seq <= issue_seq + 1'b1;
       end
       if (b_done) begin
         head_index <= (head_index + 1'b1) & size_mask;

@@ -174,12 +174,22 @@ module tkd_dma_lane (
   reg [OFF_W:0] cand_off_next;
   reg [PW-1:0] cand_issue_next;
 
-  wire [IW-1:0] size_mask = {IW{1'b1}} >> (IW - ring_log2_size);
+  reg [IW-1:0] size_mask;
   wire [SW-1:0] cur = use_ptr;
   wire grant_data = wr_grant && cand_kind == TKD_DMA_KIND_DATA;
   wire grant_rec = wr_grant && cand_kind == TKD_DMA_KIND_RECORD;
   wire stop;
   wire stop_gate = stop || lane_reset;
+
+  // LOG2_SIZE only changes while the ring is disabled, so the decoded mask is registered
+  // to keep the decode out of the fetch size and index paths
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      size_mask <= {IW{1'b0}};
+    end else begin
+      size_mask <= {IW{1'b1}} >> (IW - ring_log2_size);
+    end
+  end
 
   // descriptor fetch
   wire rd_pend;
