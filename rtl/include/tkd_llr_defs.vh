@@ -1,6 +1,7 @@
 // demapper point table
 localparam LLR_SLOTS = 32;
 localparam LLR_VALUES = 17;
+localparam LLR_VALUE_BYTE = 8;
 localparam LLR_VIDX_W = 5;
 localparam LLR_BITS_MAX = 6;
 localparam LLR_PROD_W = 32;

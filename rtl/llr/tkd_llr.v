@@ -393,6 +393,8 @@ module tkd_llr (
   wire err_valid;
   wire [SIDE_W-1:0] err_side;
   wire [LLR_MON_ERR_W-1:0] err_value;
+  wire ahead_valid;
+  wire [SIDE_W-1:0] ahead_side;
   wire demap_valid;
   wire [SIDE_W-1:0] demap_side;
   wire [LLR_BITS_MAX*LLR_D16_W-1:0] demap_d16;
@@ -418,6 +420,8 @@ module tkd_llr (
       .err_valid(err_valid),
       .err_side(err_side),
       .err_value(err_value),
+      .ahead_valid(ahead_valid),
+      .ahead_side(ahead_side),
       .out_valid(demap_valid),
       .out_side(demap_side),
       .out_d16(demap_d16)
@@ -507,9 +511,11 @@ module tkd_llr (
       .out_exp(recip_exp)
   );
 
-  // burst start scale, window results and the scale of each symbol
-  wire [TKD_LANE_W-1:0] sc_lane = demap_side[SD_LANE+:TKD_LANE_W];
-  wire sc_due = demap_valid && demap_side[SD_APPLY];
+  // burst start scale, window results and the scale of each symbol. The scale is read one
+  // stage ahead of the demapper output, so that its select and the product are in different
+  // stages.
+  wire [TKD_LANE_W-1:0] sc_lane = ahead_side[SD_LANE+:TKD_LANE_W];
+  wire sc_due = ahead_valid && ahead_side[SD_APPLY];
   wire [LLR_SCALE_W-1:0] sc_scale;
   wire [LLR_SNR_W-1:0] sc_snr;
   wire sc_short;
@@ -534,14 +540,25 @@ module tkd_llr (
       .job_snr(job_snr),
       .sc_lane(sc_lane),
       .sc_due(sc_due),
-      .sc_parity(demap_side[SD_PARITY]),
+      .sc_parity(ahead_side[SD_PARITY]),
       .sc_scale(sc_scale),
       .sc_snr(sc_snr),
       .sc_short(sc_short),
       .sc_ready(sc_ready)
   );
 
+  reg [LLR_SCALE_W-1:0] sc_scale_s0;
+  reg [LLR_SNR_W-1:0] sc_snr_s0;
+  reg sc_short_s0;
+
+  always @(posedge clk) begin
+    sc_scale_s0 <= sc_scale;
+    sc_snr_s0   <= sc_snr;
+    sc_short_s0 <= sc_short;
+  end
+
   // scale stage: d16 times S
+  wire [TKD_LANE_W-1:0] out_lane = demap_side[SD_LANE+:TKD_LANE_W];
   reg sc_valid_s1;
   reg [SIDE_W-1:0] sc_side_s1;
   reg signed [LLR_D16_W+LLR_SCALE_W:0] sc_product_s1[0:LLR_BITS_MAX-1];
@@ -563,12 +580,12 @@ module tkd_llr (
     sc_side_s1 <= demap_side;
     for (bit_pos = 0; bit_pos < LLR_BITS_MAX; bit_pos = bit_pos + 1) begin
       sc_product_s1[bit_pos] <= $signed(demap_d16[bit_pos*LLR_D16_W+:LLR_D16_W]) *
-          $signed({1'b0, sc_scale});
+          $signed({1'b0, sc_scale_s0});
     end
-    sc_snr_s1 <= sc_snr;
-    sc_short_s1 <= sc_short;
-    sc_reclass_s1 <= reclass_seen[sc_lane] || (llr_sch_req_valid
-        && llr_sch_req[TKD_RQ_LANE_LSB+:TKD_LANE_W] == sc_lane);
+    sc_snr_s1 <= sc_snr_s0;
+    sc_short_s1 <= sc_short_s0;
+    sc_reclass_s1 <= reclass_seen[out_lane] || (llr_sch_req_valid
+        && llr_sch_req[TKD_RQ_LANE_LSB+:TKD_LANE_W] == out_lane);
   end
 
   // requests seen in the open burst, cleared as its record passes
@@ -579,7 +596,7 @@ module tkd_llr (
       for (lane = 0; lane < TKD_LANES; lane = lane + 1) begin
         if (llr_sch_req_valid && llr_sch_req[TKD_RQ_LANE_LSB+:TKD_LANE_W] == lane[TKD_LANE_W-1:0]) begin
           reclass_seen[lane] <= 1'b1;
-        end else if (demap_valid && demap_side[SD_FLUSH] && sc_lane == lane[TKD_LANE_W-1:0]) begin
+        end else if (demap_valid && demap_side[SD_FLUSH] && out_lane == lane[TKD_LANE_W-1:0]) begin
           reclass_seen[lane] <= 1'b0;
         end
       end

@@ -17,6 +17,8 @@ module tkd_llr_demap (
     err_valid,
     err_side,
     err_value,
+    ahead_valid,
+    ahead_side,
     out_valid,
     out_side,
     out_d16
@@ -50,6 +52,8 @@ module tkd_llr_demap (
   output wire err_valid;
   output wire [SIDE_W-1:0] err_side;
   output wire [LLR_MON_ERR_W-1:0] err_value;
+  output wire ahead_valid;
+  output wire [SIDE_W-1:0] ahead_side;
   output wire out_valid;
   output wire [SIDE_W-1:0] out_side;
   output wire [LLR_BITS_MAX*LLR_D16_W-1:0] out_d16;
@@ -151,21 +155,39 @@ module tkd_llr_demap (
     demap_q_s2 <= (|demap_power[2*TKD_SY_DATA_W:30]) ? {LLR_Q_W{1'b1}} : demap_power[29:14];
   end
 
-  // s3: products with every value, decision error
-  reg signed [LLR_PROD_W-1:0] demap_pre_s3[0:LLR_VALUES-1];
-  reg signed [LLR_PROD_W-1:0] demap_pim_s3[0:LLR_VALUES-1];
-  reg signed [LLR_PROD_W-1:0] demap_sq_s3[0:LLR_VALUES-1];
+  // s3: products with the two bytes of every value, decision error
+  localparam PART_HIGH_W = TKD_SY_DATA_W + LLR_VALUE_BYTE;
+  localparam PART_LOW_W = PART_HIGH_W + 1;
+
+  reg signed [PART_HIGH_W-1:0] demap_pre_high_s3[0:LLR_VALUES-1];
+  reg signed [PART_LOW_W-1:0] demap_pre_low_s3[0:LLR_VALUES-1];
+  reg signed [PART_HIGH_W-1:0] demap_pim_high_s3[0:LLR_VALUES-1];
+  reg signed [PART_LOW_W-1:0] demap_pim_low_s3[0:LLR_VALUES-1];
+  reg signed [PART_HIGH_W-1:0] demap_sq_high_s3[0:LLR_VALUES-1];
+  reg signed [PART_LOW_W-1:0] demap_sq_low_s3[0:LLR_VALUES-1];
+  reg signed [LLR_VALUE_BYTE-1:0] demap_value_high[0:LLR_VALUES-1];
+  reg signed [LLR_VALUE_BYTE:0] demap_value_low[0:LLR_VALUES-1];
   reg [TKD_CLS_W-1:0] demap_cls_s3;
   reg signed [TKD_SY_DATA_W:0] demap_dre_s3;
   reg signed [TKD_SY_DATA_W:0] demap_dim_s3;
   reg [LLR_Q_W-1:0] demap_q_s3;
   reg [2*LLR_Q_W-1:0] demap_q2_s3;
 
+  always @(*) begin
+    for (k = 0; k < LLR_VALUES; k = k + 1) begin
+      demap_value_high[k] = demap_value_s2[k][TKD_SY_DATA_W-1:LLR_VALUE_BYTE];
+      demap_value_low[k]  = {1'b0, demap_value_s2[k][LLR_VALUE_BYTE-1:0]};
+    end
+  end
+
   always @(posedge clk) begin
     for (k = 0; k < LLR_VALUES; k = k + 1) begin
-      demap_pre_s3[k] <= demap_re_s2 * demap_value_s2[k];
-      demap_pim_s3[k] <= demap_im_s2 * demap_value_s2[k];
-      demap_sq_s3[k]  <= demap_value_s2[k] * demap_value_s2[k];
+      demap_pre_high_s3[k] <= demap_re_s2 * demap_value_high[k];
+      demap_pre_low_s3[k]  <= demap_re_s2 * demap_value_low[k];
+      demap_pim_high_s3[k] <= demap_im_s2 * demap_value_high[k];
+      demap_pim_low_s3[k]  <= demap_im_s2 * demap_value_low[k];
+      demap_sq_high_s3[k]  <= demap_value_s2[k] * demap_value_high[k];
+      demap_sq_low_s3[k]   <= demap_value_s2[k] * demap_value_low[k];
     end
     demap_cls_s3 <= demap_cls_s2;
     demap_dre_s3 <= demap_re_s2 - demap_value_s2[demap_dec_re_s2];
@@ -179,7 +201,7 @@ module tkd_llr_demap (
   assign q_value  = demap_q_s3;
   assign q_square = demap_q2_s3;
 
-  // s4: products of every slot, and the error magnitudes
+  // s4: whole products, those of every slot, and the error magnitudes
   wire [  LLR_SLOTS*LLR_VIDX_W-1:0] demap_index_re;
   wire [  LLR_SLOTS*LLR_VIDX_W-1:0] demap_index_im;
   wire [LLR_BITS_MAX*LLR_SLOTS-1:0] demap_mask_set;
@@ -201,6 +223,27 @@ module tkd_llr_demap (
   reg [LLR_BITS_MAX*LLR_SLOTS-1:0] demap_mask_clear_s4;
   reg [TKD_SY_DATA_W-1:0] demap_dre_abs_s4;
   reg [TKD_SY_DATA_W-1:0] demap_dim_abs_s4;
+
+  reg signed [LLR_PROD_W-1:0] demap_pre_s3[0:LLR_VALUES-1];
+  reg signed [LLR_PROD_W-1:0] demap_pim_s3[0:LLR_VALUES-1];
+  reg signed [LLR_PROD_W-1:0] demap_sq_s3[0:LLR_VALUES-1];
+
+  function automatic signed [LLR_PROD_W-1:0] whole;
+    input signed [PART_HIGH_W-1:0] high;
+    input signed [PART_LOW_W-1:0] low;
+    begin
+      whole = $signed({high, {LLR_VALUE_BYTE{1'b0}}})
+          + $signed({{LLR_PROD_W - PART_LOW_W{low[PART_LOW_W-1]}}, low});
+    end
+  endfunction
+
+  always @(*) begin
+    for (k = 0; k < LLR_VALUES; k = k + 1) begin
+      demap_pre_s3[k] = whole(demap_pre_high_s3[k], demap_pre_low_s3[k]);
+      demap_pim_s3[k] = whole(demap_pim_high_s3[k], demap_pim_low_s3[k]);
+      demap_sq_s3[k]  = whole(demap_sq_high_s3[k], demap_sq_low_s3[k]);
+    end
+  end
 
   // the differences lie within +-65535, so their magnitudes square in a 16 x 16 multiply
   always @(posedge clk) begin
@@ -446,6 +489,8 @@ module tkd_llr_demap (
     demap_d16_s15 <= demap_d16;
   end
 
+  assign ahead_valid = demap_valid[STAGES-1];
+  assign ahead_side = demap_side[STAGES-1];
   assign out_valid = demap_valid[STAGES];
   assign out_side  = demap_side[STAGES];
   assign out_d16   = demap_d16_s15;

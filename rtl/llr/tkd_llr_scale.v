@@ -26,8 +26,8 @@ module tkd_llr_scale (
   `include "tkd_llr_defs.vh"
 
   localparam RECIP_TAG_W = 1 + TKD_LANE_W;
-  localparam INIT_SNR_DELAY = 11;
-  localparam INIT_WRITE_DELAY = 3;
+  localparam INIT_SNR_DELAY = 10;
+  localparam INIT_WRITE_DELAY = 2;
 
   input wire clk;
   input wire rst_n;
@@ -110,8 +110,8 @@ module tkd_llr_scale (
     end
   end
 
-  // the write waits three more cycles, so that the last symbol of the previous burst,
-  // which reads its scale at the demapper output, still sees the old value
+  // the write waits two more cycles, so that the last symbol of the previous burst,
+  // which reads its scale a stage before the demapper output, still sees the old value
   reg [INIT_WRITE_DELAY:1] init_valid_delay;
   reg [TKD_LANE_W-1:0] init_lane_delay[1:INIT_WRITE_DELAY];
   reg [LLR_SCALE_W-1:0] init_scale_delay[1:INIT_WRITE_DELAY];
