@@ -227,6 +227,7 @@ module tkd_dma (
   wire commit_truncated;
   wire [TKD_BURST_W-1:0] commit_burst;
   wire [TKD_BURST_W-1:0] commit_new_burst;
+  wire [TKD_EPOCH_W-1:0] commit_epoch;
   wire [LANES-1:0] fetch_req;
   wire [LANES*FETCH_W-1:0] fetch_beats;
   wire [LANES*AW-1:0] fetch_addr;
@@ -309,6 +310,7 @@ module tkd_dma (
           .commit_truncated(commit_truncated),
           .commit_burst    (commit_burst),
           .commit_new_burst(commit_new_burst),
+          .commit_epoch    (commit_epoch),
           .join_busy       (join_busy[lane]),
           .join_held       (join_held[lane]),
           .store_tail      (store_tail[lane*SW+:SW]),
@@ -423,6 +425,7 @@ module tkd_dma (
       .commit_truncated(commit_truncated),
       .commit_burst    (commit_burst),
       .commit_new_burst(commit_new_burst),
+      .commit_epoch    (commit_epoch),
       .rec_we          (join_rec_we),
       .rec_waddr       (join_rec_waddr),
       .rec_wdata       (join_rec_wdata),

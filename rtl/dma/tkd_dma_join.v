@@ -22,6 +22,7 @@ module tkd_dma_join (
     commit_truncated,
     commit_burst,
     commit_new_burst,
+    commit_epoch,
     rec_we,
     rec_waddr,
     rec_wdata,
@@ -71,6 +72,7 @@ module tkd_dma_join (
   output wire commit_truncated;
   output wire [TKD_BURST_W-1:0] commit_burst;
   output wire [TKD_BURST_W-1:0] commit_new_burst;
+  output wire [TKD_EPOCH_W-1:0] commit_epoch;
   output wire rec_we;
   output wire [REC_AW-1:0] rec_waddr;
   output wire [TKD_REC_W-1:0] rec_wdata;
@@ -249,6 +251,7 @@ module tkd_dma_join (
   assign commit_truncated = join_rec[TKD_REC_TRUNCATED_LSB];
   assign commit_burst = join_rec[TKD_REC_BURST_LSB+:TKD_BURST_W];
   assign commit_new_burst = join_new_burst;
+  assign commit_epoch = join_rec[TKD_REC_EPOCH_LSB+:TKD_EPOCH_W];
   assign rec_we = join_state == ST_WRITE;
   assign rec_waddr = {join_lane, join_slot};
   assign rec_wdata = join_rec;

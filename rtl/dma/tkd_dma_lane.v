@@ -20,6 +20,7 @@ module tkd_dma_lane (
     commit_truncated,
     commit_burst,
     commit_new_burst,
+    commit_epoch,
     join_busy,
     join_held,
     store_tail,
@@ -97,6 +98,7 @@ module tkd_dma_lane (
   input wire commit_truncated;
   input wire [TKD_BURST_W-1:0] commit_burst;
   input wire [TKD_BURST_W-1:0] commit_new_burst;
+  input wire [TKD_EPOCH_W-1:0] commit_epoch;
   input wire join_busy;
   input wire join_held;
   output wire [SW-1:0] store_tail;
@@ -255,6 +257,7 @@ module tkd_dma_lane (
       .commit_truncated(commit_truncated),
       .commit_burst    (commit_burst),
       .commit_new_burst(commit_new_burst),
+      .commit_epoch    (commit_epoch),
       .join_busy       (join_busy),
       .rec_read_done   (rec_read_done),
       .rec_issued      (grant_rec && cand_rec_final),

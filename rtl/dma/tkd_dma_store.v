@@ -9,6 +9,7 @@ module tkd_dma_store (
     commit_truncated,
     commit_burst,
     commit_new_burst,
+    commit_epoch,
     join_busy,
     rec_read_done,
     rec_issued,
@@ -41,6 +42,7 @@ module tkd_dma_store (
   input wire commit_truncated;
   input wire [TKD_BURST_W-1:0] commit_burst;
   input wire [TKD_BURST_W-1:0] commit_new_burst;
+  input wire [TKD_EPOCH_W-1:0] commit_epoch;
   input wire join_busy;
   input wire rec_read_done;
   input wire rec_issued;
@@ -113,9 +115,10 @@ module tkd_dma_store (
           entry_trunc[store_tail] <= commit_truncated;
         end
       end
+      // a record of the old epoch joined after the change leaves the new epoch at burst 0
       if (lane_epoch != seen_epoch) begin
         next_burst <= {TKD_BURST_W{1'b0}};
-      end else if (store_commit) begin
+      end else if (store_commit && commit_epoch == lane_epoch) begin
         next_burst <= commit_new_burst + 1'b1;
       end
     end
