@@ -273,9 +273,10 @@ specified. They were worked through the same way as the review findings.
      - The record merge of tkd_dma holds the join for five cycles, so three
        records of one lane within that time overflow its two-entry FIFOs.
      - Medium
-     - The join FIFOs hold four entries, and the producers keep to three
-       records of a lane back to back, then one per 33 cycles, which the
-       input checker asserts.
+     - The join FIFOs hold four entries, the producers keep to three
+       records of a lane back to back, then one per 256 cycles, and a token
+       follows its fields within 222 cycles. The input checker and the
+       record path checker assert both.
      - ``dma_join_crowd`` (exists)
    * - 23
      - An old-epoch BLOCK token in the input register of tkd_cum as the lane

@@ -100,18 +100,38 @@ older burst than the token, are a design error and are checked.
 One join engine serves the lanes round robin. A record that takes a free
 entry holds it for one cycle, and a merge holds it for four (read, wait,
 merge and write), so a lane with a complete record is served within 33
-cycles even while the seven other lanes merge. The producers must keep the
-records of each lane within a bucket of three that drains one record every
-33 cycles: tkd_llr may send three record beats of one lane back to back, and
-after that one more per 33 cycles, and the same holds for the record fields
-from tkd_sch. The fields of a boundary burst arrive before its token, and
-the fields of a block end arrive after it while the lane is paused, so at
-most one token waits for its fields. Under this rule a lane never has more
-than three fields or three tokens waiting when the token follows its fields
-within 33 cycles, and the FIFOs of four cannot overflow. Bursts are much
-longer than 33 cycles in operation, and a close right after a boundary gives
-two records back to back. Assertions at the inputs check both buckets and
-both FIFO levels. The delay from the fields to the token is not checked.
+cycles even while the seven other lanes merge.
+
+The record token of a burst whose fields come first reaches tkd_dma at most
+222 cycles after the fields (``TKD_DMA_JOIN_DELAY``). The bound follows from
+the pipeline latencies. tkd_sch sends the fields three cycles after the lock
+of the boundary at the earliest, one cycle to register the record in the lane
+and two in its record stage. The lock is the cycle in which the flagged
+sample enters tkd_tim. From there the sample's token takes 26 cycles through
+tkd_tim and 27 through tkd_car. The record beat leaves tkd_llr 24 cycles
+after the token when both of its queues are empty. The token can wait at
+most 7 cycles in the input queue of eight entries, and the beat at most
+three cycles for each of the at most 47 items ahead of it in the beat queue
+(a group of three beats, or a record with its gap of up to two cycles).
+This gives 26 + 27 + 24 + 7 + 3 x 47 - 3 = 222 cycles. A
+drain that expires (tkd_sch page, Bounded waits) ends a burst whose token
+never came, and it is outside the bound.
+
+The producers must keep the records of each lane within a bucket of three
+that drains one record every 256 cycles (``TKD_DMA_JOIN_DRAIN``). tkd_llr may
+send three record beats of one lane back to back and after that one more per
+256 cycles, and the same holds for the record fields from tkd_sch. Fields
+wait in their FIFO for at most 222 cycles for their token and 33 cycles for
+the join, 255 cycles in all, so the first of three records sent back to back
+has left before the bucket admits a fourth. A lane therefore never has more
+than three fields or three tokens waiting, and the FIFOs of four cannot
+overflow. The fields of a boundary burst arrive before its token, and the
+fields of a block end arrive after it while the lane is paused, so at most
+one token waits for its fields. Bursts are much longer than 256 cycles in
+operation, and a close right after a boundary gives two records back to
+back. Assertions at the inputs check both buckets and both FIFO levels, and
+the record path checker of the top-level bench checks the delay from the
+fields to the token against the bound.
 
 The record fields come from three sources:
 
@@ -183,6 +203,13 @@ record beat has arrived, so LAST is set when the burst's data ends exactly at
 the buffer end. The next descriptor after a burst's last data
 buffer, or the current one if the burst wrote no data, takes the record.
 TAIL is sampled one cycle before the read address is presented.
+The ring size mask is decoded from LOG2_SIZE into a register, so a new size
+applies from the second cycle after its write. Software changes LOG2_SIZE
+only while the ring is disabled, and the enabling write clears RING_TAIL,
+so the first fetch of the enabled ring already uses the new mask.
+The descriptor sequence number steps in the cycle after the grant of its
+completion write. The lane makes no request in the two cycles after a grant,
+so the next completion word already carries the new number.
 
 BURST of a data completion is the BURST of the lane's oldest record entry if
 there is one, and otherwise the burst the input side is filling (the last

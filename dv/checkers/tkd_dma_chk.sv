@@ -223,11 +223,13 @@ module tkd_dma_input_chk (
   wire token_push = in_record && !discard;
   wire fields_push = fields_valid && !discard;
 
-  // records of the lane in a bucket of three that drains one record every 33 cycles
+  localparam int AGE_W = $clog2(TKD_DMA_JOIN_DRAIN);
+
+  // records of the lane in a bucket of three that drains one record per drain period
   logic [2:0] token_level;
   logic [2:0] fields_level;
-  logic [5:0] token_age;
-  logic [5:0] fields_age;
+  logic [AGE_W-1:0] token_age;
+  logic [AGE_W-1:0] fields_age;
   wire token_drain = token_level != 0 && token_age == TKD_DMA_JOIN_DRAIN - 1;
   wire fields_drain = fields_level != 0 && fields_age == TKD_DMA_JOIN_DRAIN - 1;
 

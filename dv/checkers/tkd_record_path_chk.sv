@@ -12,12 +12,14 @@ module tkd_record_rate_chk #(
   `include "tkd_defs.vh"
   `include "tkd_dma_defs.vh"
 
+  localparam int REFILL_W = $clog2(TKD_DMA_JOIN_DRAIN);
+
   // credits per lane: three back to back, then one more per drain period
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     logic [2:0] credits;
-    logic [5:0] refill;
-    wire        sent = record_valid && record_lane == LANE_W'(lane);
-    wire        grow = credits < 3'(TKD_DMA_JOIN_RECORDS) && refill == 6'(TKD_DMA_JOIN_DRAIN - 1);
+    logic [REFILL_W-1:0] refill;
+    wire sent = record_valid && record_lane == LANE_W'(lane);
+    wire grow = credits < 3'(TKD_DMA_JOIN_RECORDS) && refill == REFILL_W'(TKD_DMA_JOIN_DRAIN - 1);
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -25,7 +27,7 @@ module tkd_record_rate_chk #(
         refill  <= '0;
       end else begin
         credits <= credits + 3'(grow) - 3'(sent && credits != 0);
-        refill  <= (credits == 3'(TKD_DMA_JOIN_RECORDS) && !sent) || grow ? '0 : refill + 6'd1;
+        refill  <= (credits == 3'(TKD_DMA_JOIN_RECORDS) && !sent) || grow ? '0 : refill + 1'b1;
       end
     end
 
@@ -90,19 +92,23 @@ module tkd_record_join_chk #(
     logic [EPOCH_W+BURST_W-1:0] waiting[$];
     longint cycle;
     longint longest;
+    longint shortest;
     logic token_matched;
     logic fields_matched;
+    logic token_late;
 
     assign token_matched  = owed.size() == 0 || owed[0] == token_key;
     assign fields_matched = waiting.size() == 0 || waiting[0] == fields_key;
+    assign token_late = owed.size() != 0 && cycle - owed_cycle[0] > TKD_DMA_JOIN_DELAY;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
         owed.delete();
         owed_cycle.delete();
         waiting.delete();
-        cycle   <= 0;
-        longest <= 0;
+        cycle    <= 0;
+        longest  <= 0;
+        shortest <= 0;
       end else begin
         cycle <= cycle + 1;
         if (reg_dma_lane_reset[lane]) begin
@@ -113,6 +119,7 @@ module tkd_record_join_chk #(
           if (token_kept) begin
             if (owed.size() > 0) begin
               if (cycle - owed_cycle[0] > longest) longest <= cycle - owed_cycle[0];
+              if (shortest == 0 || cycle - owed_cycle[0] < shortest) shortest <= cycle - owed_cycle[0];
               owed.pop_front();
               owed_cycle.pop_front();
             end else begin
@@ -162,6 +169,17 @@ module tkd_record_join_chk #(
     else
       $error("tkd_record_path: lane %0d token and fields of different bursts in one cycle", lane);
 
+    a_token_delay :
+    assert property (@(posedge clk) disable iff (!rst_n) !token_late)
+    else
+      $error(
+          "tkd_record_path: lane %0d fields of epoch %0d burst %0d without their token for over %0d cycles",
+          lane,
+          owed[0][BURST_W+:EPOCH_W],
+          owed[0][BURST_W-1:0],
+          TKD_DMA_JOIN_DELAY
+      );
+
     // only the token of a paused block end waits for its fields
     a_token_wait :
     assert property (@(posedge clk) disable iff (!rst_n) waiting.size() <= 1)
@@ -180,7 +198,10 @@ module tkd_record_join_chk #(
     final begin
       if (longest > 0)
         $display(
-            "tkd_record_path: lane %0d longest wait from fields to token %0d cycles", lane, longest
+            "tkd_record_path: lane %0d wait from fields to token %0d to %0d cycles",
+            lane,
+            shortest,
+            longest
         );
     end
   end

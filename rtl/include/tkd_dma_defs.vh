@@ -26,10 +26,12 @@ localparam TKD_DMA_SLOT_W = 2;
 localparam TKD_DMA_HELD_W = 3;
 localparam TKD_DMA_REC_BEATS = 3;
 
-// record fields and tokens waiting for the join, per lane
+// record fields and tokens waiting for the join, per lane, the record rate rule and the
+// longest delay from a record's fields to its token
 localparam TKD_DMA_JOIN_LOG2 = 2;
 localparam TKD_DMA_JOIN_RECORDS = 3;
-localparam TKD_DMA_JOIN_DRAIN = 33;
+localparam TKD_DMA_JOIN_DRAIN = 256;
+localparam TKD_DMA_JOIN_DELAY = 222;
 
 // record burst part, {final, first beat}
 localparam TKD_DMA_PART_W = 3;

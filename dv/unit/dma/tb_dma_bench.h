@@ -69,10 +69,10 @@ struct LaneHost {
     std::map<uint64_t, tkd::DmaDescriptor> descriptors;
 };
 
-// records of one lane kept to the join rule of the tkd_dma page: three back to back, then one per 33 cycles
+// records of one lane kept to the join rule of the tkd_dma page: three back to back, then one per 256 cycles
 struct RecordBucket {
     static constexpr int kDepth = 3;
-    static constexpr int kDrain = 33;
+    static constexpr int kDrain = 256;
     int level = 0;
     int age = 0;
     bool drain() const { return level != 0 && age == kDrain - 1; }
