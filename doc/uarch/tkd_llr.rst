@@ -292,9 +292,10 @@ t + 1       context step (indices, windows, latches)
 t + 2       demapper input, reciprocal request at a burst start
 t + 3       ring products, symbol power, decision point index
 t + 4       coordinate values of the class, q
-t + 5       products with every coordinate value, q^2, M2M4 sums, decision
+t + 5       products of the symbol parts and of each coordinate value with
+            the two bytes of each coordinate value, q^2, M2M4 sums, decision
             error per axis
-t + 6       products of every point selected, error magnitudes
+t + 6       whole products, those of every point selected, error magnitudes
 t + 7       energy and correlation per point, squared errors
 t + 8       low half of the distances D, monitor error and window step
 t + 9       high half of the distances D
@@ -302,8 +303,8 @@ t + 10      halves of the first tree compares
 t + 11      to t + 14, one tree level per cycle: join and select, halves of
             the next compares
 t + 15      last tree select, low half of the bit differences
-t + 16      high half of the bit differences
-t + 17      d16, scale read and multiply
+t + 16      high half of the bit differences, scale read
+t + 17      d16, multiply by the scale
 t + 18      rounding and clamp, record fields
 t + 19      packer, items into the queue
 t + 20      queue read, data two cycles later into the read-ahead buffer
@@ -311,15 +312,20 @@ t + 20      queue read, data two cycles later into the read-ahead buffer
 
 The cycles hold when the input queue is empty. A beat reaches
 ``llr_dma_beat`` 24 cycles after its token when both queues are empty. The
-scale from the decision noise is written at the end of cycle t + 16 of the
+scale from the decision noise is written at the end of cycle t + 15 of the
 first token of a burst, in time for that token and after the last token of
 the previous burst has read its scale and SNR.
 
-The products of every point are selected from the 17 coordinate products in
-a cycle of their own, so that no stage has a wide select in front of its
-32-bit add. The decision error of each axis lies within +-65535, so its
-magnitude is squared in a 16 x 16 multiply. D is exact over the whole input
-range and needs 35 bits, and the bit differences need 36. Every add,
+Each coordinate product is formed as two products with the high (signed)
+and the low (unsigned) byte of the coordinate value, 16 x 8 bits each,
+because each operand of the product stage drives 17 or more multipliers. The
+next cycle adds the two halves and then selects the products of every
+point, so that no stage has a wide select in front of a 32-bit add. The lane
+scale is read one cycle before d16 is ready and is registered, so that its
+select and the product with d16 are in different stages. The decision error
+of each axis lies within +-65535, so its magnitude is squared in a 16 x 16
+multiply. D is exact over the whole input range and needs 35 bits, and the
+bit differences need 36. Every add,
 subtract and compare of these widths is split at bit 18: the distance and
 the bit difference take the low half with its borrow in one cycle and the
 high half in the next, and a tree compare takes the high half (less and
@@ -445,8 +451,8 @@ worst path                  lane scale select and the d16 times S product
 Placement, wires and clock skew are not included, so the slack is an upper
 bound.
 
-The demapper holds 64 multipliers, 51 of them in the product stage, and the
-scale stage six more (16-bit signed by 16-bit unsigned).
+The demapper holds 115 multipliers, 102 of them 16 x 8 in the product
+stage, and the scale stage six more (16-bit signed by 16-bit unsigned).
 
 Open numbers
 ------------
