@@ -1559,8 +1559,8 @@ already fetched are used until the lane's output stops, and a lane whose ring
 is disabled drops its data and keeps its records as with an empty ring.
 
 Hardware fetches descriptors ahead, up to four per lane, reading from its
-own fetch index up to the RING_TAIL value of the cycle before the read
-address is presented. Each fetched descriptor is completed in ring order.
+own fetch index up to the RING_TAIL value of the second cycle before the
+read address is presented. Each fetched descriptor is completed in ring order.
 RING_HEAD reads the new index from the second cycle after the B handshake of
 the completion write, and EVENT.DESC or EVENT.RECORD is set at the same time.
 Descriptors that were fetched but not used when a lane stops (an error or a

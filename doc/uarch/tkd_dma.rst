@@ -189,8 +189,8 @@ descriptors are held, the lane asks for a fetch of
    k = min(4 - held, TAIL - fetch index, size - fetch index,
            beats to the next 4 KB boundary)
 
-descriptors in one read of k beats. TAIL is sampled when the read address is
-issued. One read is outstanding per lane, and lanes with a request are served
+descriptors in one read of k beats. TAIL is taken from the cycle before the
+read address is issued. One read is outstanding per lane, and lanes with a request are served
 round robin, one read address per cycle. A read response with an error is a
 lane error and the descriptors of that read are not used.
 
@@ -202,12 +202,15 @@ knows which case holds, that is once the next data group of the burst or its
 record beat has arrived, so LAST is set when the burst's data ends exactly at
 the buffer end. The next descriptor after a burst's last data
 buffer, or the current one if the burst wrote no data, takes the record.
-TAIL is sampled one cycle before the read address is presented.
-The ring size mask is decoded from LOG2_SIZE into a register, so a new size
-applies from the second cycle after its write. Software changes LOG2_SIZE
-only while the ring is disabled, and the enabling write clears RING_TAIL,
-so the first fetch of the enabled ring already uses the new mask.
-The descriptor sequence number steps in the cycle after the grant of its
+
+The lane registers TAIL, the ring size mask decoded from LOG2_SIZE and the
+page position of RING_BASE before they enter the fetch size, so TAIL is
+sampled two cycles before the read address is presented, and a new size or
+base applies from the second cycle after its write. Software changes
+LOG2_SIZE and RING_BASE only while the ring is disabled, and the enabling
+write clears RING_TAIL, so the first fetch of the enabled ring already uses
+the new values. Software only advances TAIL, so an older TAIL can only
+shorten a fetch. The descriptor sequence number steps in the cycle after the grant of its
 completion write. The lane makes no request in the two cycles after a grant,
 so the next completion word already carries the new number.
 

@@ -82,6 +82,21 @@ module tkd_dma_fetch (
   reg [SW-1:0] alloc_ptr;
   reg [TKD_DMA_HELD_W-1:0] held;
 
+  // TAIL and the page position of the base are registered, to keep the port delay out of
+  // the fetch size. The base only changes while the ring is disabled.
+  reg [IW-1:0] tail_q;
+  reg [OFF_W-1:0] base_page_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tail_q      <= {IW{1'b0}};
+      base_page_q <= {OFF_W{1'b0}};
+    end else begin
+      tail_q      <= ring_tail;
+      base_page_q <= ring_base[4+:OFF_W];
+    end
+  end
+
   wire r_error_now = r_valid && r_resp[1];
   wire [FETCH_W-1:0] fetch_room = FETCH_MAX - held;
 
@@ -95,9 +110,9 @@ module tkd_dma_fetch (
   reg [FETCH_W-1:0] f_beats;
 
   always @(*) begin
-    f_avail = (ring_tail - fetch_index) & size_mask;
+    f_avail = (tail_q - fetch_index) & size_mask;
     f_to_end = size_mask - fetch_index;
-    f_page_pos = ring_base[4+:OFF_W] + fetch_index[OFF_W-1:0];
+    f_page_pos = base_page_q + fetch_index[OFF_W-1:0];
     f_beats = fetch_room;
     if (f_to_end < FETCH_MAX_INDEX - 1'b1) begin
       f_beats = min_beats(f_beats, f_to_end[FETCH_W-1:0] + 1'b1);
@@ -110,7 +125,7 @@ module tkd_dma_fetch (
     end
   end
 
-  // the count uses RING_TAIL of the grant cycle
+  // the count uses RING_TAIL of the cycle before the grant
   assign fetch_req   = fetch_req_q && !rd_pend && !change_hold && !stop_gate && f_avail != 0;
   assign fetch_beats = f_beats;
   assign fetch_addr  = fetch_addr_q;
