@@ -318,8 +318,8 @@ the previous burst has read its scale and SNR.
 
 Each coordinate product is formed as two products with the high (signed)
 and the low (unsigned) byte of the coordinate value, 16 x 8 bits each,
-because each operand of the product stage drives 17 or more multipliers. The
-next cycle adds the two halves and then selects the products of every
+because the whole 16 x 16 products left less than a fifth of the period as
+slack. The next cycle adds the two halves and then selects the products of every
 point, so that no stage has a wide select in front of a 32-bit add. The lane
 scale is read one cycle before d16 is ready and is registered, so that its
 select and the product with d16 are in different stages. The decision error
@@ -449,7 +449,11 @@ worst path                  lane scale select and the d16 times S product
 =========================== =============================================
 
 Placement, wires and clock skew are not included, so the slack is an upper
-bound.
+bound. The run was made on the RTL before the coordinate products were split
+and the scale read was moved a stage ahead. It has two more paths with less
+than a fifth of the period as slack: the coordinate products (438 ps) and
+the ring products in ``tkd_point_values`` (439 ps), a 16 x 16 product of a
+radius and a constant. The RTL as it stands has not been synthesized.
 
 The demapper holds 115 multipliers, 102 of them 16 x 8 in the product
 stage, and the scale stage six more (16-bit signed by 16-bit unsigned).
