@@ -313,11 +313,23 @@ Synthesis
 ---------
 
 The flow of ``make synth TOP=tkd_dma`` (stock synthesis, then timing of the
-netlist at the slow corner before placement, ideal clock, no wires) gives
-143,832 cells (17 regfile macros) and 23,298 um2, with a worst setup slack of
-263 ps at 2,222 ps. The worst paths start at ``reg_dma_lane_reset``, which
-gates the write requests, and run through the write arbiter's grant into the
-32-bit completion sequence count. Placement, wires and clock skew are not
+netlist at the slow corner before placement, ideal clock, no wires) gives:
+
+=========================== =============================================
+Result                      Value
+=========================== =============================================
+cells, cell area            145,463 cells (17 regfile macros), 23,455 um2
+worst setup slack           442 ps at 2,222 ps
+worst path                  ``reg_dma_lane_reset`` through the write
+                            request and grant into the lane's page count
+                            and the used bytes of a held descriptor
+=========================== =============================================
+
+Three endpoints have less than 444 ps (a fifth of the period), all on that
+path. Before TAIL, the size mask and the base page were registered, the
+fetch size from the ring ports was the worst path (336 ps), and before the
+sequence number stepped a cycle after its grant, the lane reset reached the
+32-bit sequence count (387 ps). Placement, wires and clock skew are not
 included, so the slack is an upper bound.
 
 Ports
