@@ -20,6 +20,7 @@ module tkd_dma_lane (
     commit_truncated,
     commit_burst,
     commit_new_burst,
+    commit_epoch,
     join_busy,
     join_held,
     store_tail,
@@ -97,6 +98,7 @@ module tkd_dma_lane (
   input wire commit_truncated;
   input wire [TKD_BURST_W-1:0] commit_burst;
   input wire [TKD_BURST_W-1:0] commit_new_burst;
+  input wire [TKD_EPOCH_W-1:0] commit_epoch;
   input wire join_busy;
   input wire join_held;
   output wire [SW-1:0] store_tail;
@@ -174,12 +176,22 @@ module tkd_dma_lane (
   reg [OFF_W:0] cand_off_next;
   reg [PW-1:0] cand_issue_next;
 
-  wire [IW-1:0] size_mask = {IW{1'b1}} >> (IW - ring_log2_size);
+  reg [IW-1:0] size_mask;
   wire [SW-1:0] cur = use_ptr;
   wire grant_data = wr_grant && cand_kind == TKD_DMA_KIND_DATA;
   wire grant_rec = wr_grant && cand_kind == TKD_DMA_KIND_RECORD;
   wire stop;
   wire stop_gate = stop || lane_reset;
+
+  // LOG2_SIZE only changes while the ring is disabled, so the decoded mask is registered
+  // to keep the decode out of the fetch size and index paths
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      size_mask <= {IW{1'b0}};
+    end else begin
+      size_mask <= {IW{1'b1}} >> (IW - ring_log2_size);
+    end
+  end
 
   // descriptor fetch
   wire rd_pend;
@@ -245,6 +257,7 @@ module tkd_dma_lane (
       .commit_truncated(commit_truncated),
       .commit_burst    (commit_burst),
       .commit_new_burst(commit_new_burst),
+      .commit_epoch    (commit_epoch),
       .join_busy       (join_busy),
       .rec_read_done   (rec_read_done),
       .rec_issued      (grant_rec && cand_rec_final),
