@@ -64,7 +64,7 @@ Architecture review
      - D is clamped at 4, and a rate giving fewer than 2 samples per symbol is
        reported as unknown.
      - ``top_acq_decimation_boundary`` (exists), ``top_acq_50msym``
-       (exists, fails on the class of finding 20)
+       (exist)
    * - 6
      - Retries timed in cycles break isolation. A lane whose first analysis
        returns unknown gets its result up to one job budget later when a
@@ -319,10 +319,12 @@ specified. They were worked through the same way as the review findings.
        the window. Pass 1 of tkd_cyc rounded the squared magnitude of a low
        lane level away at unity GAIN, so it now scales the filtered samples
        by a block exponent taken from the first 32 of them, and the result
-       no longer depends on the lane level. Carriers at roll-off 0.1 are
-       still reported OK with a wrong rate now and then, with line
-       qualities just above the rate threshold, as at roll-off 0.05.
-     - ``cyc_narrow_rate``, ``cyc_narrow_accuracy`` (exist, fail)
+       no longer depends on the lane level. The rate window never starts
+       below 500 ksym/s at the lane's D, so a carrier below the block's
+       range is reported unknown, and the rate search weights each bin by
+       the fall of the prefiltered noise background, so a strong line at
+       low k is no longer lost to background peaks.
+     - ``cyc_narrow_rate``, ``cyc_narrow_accuracy`` (exist)
    * - 27
      - DET_FLAGS marked an entry claimed only when a lane was tuned exactly
        to its centre, while the interface allows half the entry's width. A
@@ -342,12 +344,13 @@ specified. They were worked through the same way as the review findings.
      - An auto lane shifts GAIN by whole octaves from the band power of the
        claimed detection, which puts the carrier within 3 dB of an RMS of
        0.25 at every decimation. A fixed lane keeps GAIN. The 8PSK carrier
-       of roll-off 0.1 at D = 256 in ``top_eight_auto`` now gets
+       of roll-off 0.1 at D = 256 of ``top_eight_rolloff01`` gets
        LOW_QUALITY at every capture. At unity gain its rate line came from
        the rounding of pass 1 in tkd_cyc, and at the design level the line
-       of roll-off 0.1 stays below CYC_THRESHOLD.RATE.
-     - ``sch_auto_gain``, ``top_narrow_classes`` (exist),
-       ``top_narrow_rates`` (exists, fails at its claim check)
+       of roll-off 0.1 stays below CYC_THRESHOLD.RATE, which the
+       specification allows because it states no rate below roll-off 0.2.
+     - ``sch_auto_gain``, ``top_narrow_classes``, ``top_narrow_rates``,
+       ``top_eight_rolloff01`` (exist)
    * - 29
      - The confirm level of the rate confirmation was the constant 288,
        chosen 54 above the reset rate threshold. Software that raised
@@ -444,3 +447,65 @@ specified. They were worked through the same way as the review findings.
        before it. The prefilter removes the outer half, and white noise
        still adds nothing to the sum.
      - ``cyc_bpsk_hint`` (exists)
+   * - 38
+     - An AXI error and a retune that ended the same stream drained as a
+       failure, so the retune taken at that lock was lost and the lane
+       retried on its old tuning.
+     - Medium
+     - The retune wins. The closing record carries ERROR, the lane tunes
+       and no failed attempt is counted.
+     - ``sch_retune_axi_error`` (exists)
+   * - 39
+     - A record token that arrived in the cycle of a DRAIN expiry drew an
+       extra close token, which tkd_dma treats as a design error.
+     - Medium
+     - A close is sent only when a token is still owed after that cycle.
+     - ``sch_drain_expire_token`` (exists)
+   * - 40
+     - A DRAIN expiry with two records owed sent both with TOKEN set, but
+       only one token came back, so tkd_dma kept the second record's fields.
+     - Medium
+     - An end burst holds its fields while an earlier token is owed, and at
+       an expiry the held fields go out with ERROR and without TOKEN. Commit
+       bursts whose tokens stop in RUN are not covered.
+     - ``sch_drain_expire_two_owed`` (exists)
+   * - 41
+     - A record of the old epoch joined in tkd_dma after an epoch change set
+       the data burst number of the new epoch, so its first data burst was
+       numbered 1.
+     - Medium
+     - The join takes the burst number only from a record of its own epoch.
+     - ``dma_epoch_first_beat`` (exists)
+   * - 42
+     - The delay from a record's fields to its token was bounded by no page.
+       Up to 222 cycles follow from the pipeline latencies, so at one record
+       per 33 cycles the four-entry join FIFOs could overflow.
+     - Medium
+     - The tkd_dma page states the 222-cycle bound, and the record rule is
+       three records back to back, then one per 256 cycles.
+     - ``a_token_delay`` and ``a_record_rate`` of ``tkd_record_path_chk`` in
+       every top-level test, ``dma_join_crowd`` (exist)
+   * - 43
+     - The APSK start phase from the inner ring was summed in the frame of
+       the front rotator, whose residual offset at top-level acquisition
+       (1e-3 to 1e-2 of the rate) averages the sum out, so a 16APSK lane
+       could start 30 degrees off and raise a request in steady state.
+     - High
+     - After the decision tkd_car sums the inner ring in the frame of the
+       running loop and corrects the loop by whole outer point spacings.
+     - ``car_apsk_start_centroid``, ``demod_apsk_start_residual``,
+       ``top_apsk_steady_16apsk`` (exist)
+   * - 44
+     - A QAM carrier whose x^4 line stays below the hint threshold gets an
+       offset about 1e-2 of the rate off, its acquisition block turns and it
+       is decided 16APSK, then reclassified after its first data burst.
+     - High
+     - None yet. The acquisition block is not derotated.
+     - ``top_corner_lane_reset_traffic`` (exists, fails)
+   * - 45
+     - Carriers below the block's 500 ksym/s minimum were reported OK, and a
+       background peak at low k could pass the rate threshold.
+     - High
+     - The rate window of tkd_cyc starts one bin below 500 ksym/s at the
+       lane's D.
+     - ``cyc_narrow_rate``, ``top_narrow_classes`` (exist)
