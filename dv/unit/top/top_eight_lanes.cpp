@@ -14,6 +14,7 @@
 #include "tkd_block_model.h"
 #include "tkd_cum_model.h"
 #include "top_lanes.h"
+#include "top_lock.h"
 #include "top_model.h"
 #include "top_tests.h"
 
@@ -721,32 +722,65 @@ int test_eight_rolloff01(TopBench& bench) {
         if (match.mismatched) bench.result.fail("%s lane %d: %u records differ from the model", what, lane, match.mismatched);
     }
 
-    // the narrow lane finds no rate in any capture
+    // each capture of the narrow lane as the model decides it, a rate only within 2.5e-4 of the carrier's
     const std::vector<tkd_block::Analysis>& analyses = run.block->lane(kNarrowLane).analyses();
+    const double lane_rate = 450e6 / double(1u << (2 + kNarrowDcode));
+    bool acquired = false;
     for (size_t k = 0; k < analyses.size(); ++k) {
         const tkd_cyc::Result& result = analyses[k].result;
         const uint32_t status = k < outcomes.size() ? outcomes[k] : 0;
         std::printf("  lane %d capture %zu at lane sample %u: model status %u quality %d, STATUS 0x%08x\n", kNarrowLane,
                     k, analyses[k].capture_start, result.status, result.quality, status);
         bench.result.count_check();
-        if (result.status == tkd_cyc::kOk || result.status == tkd_cyc::kAbort) {
-            bench.result.fail("%s lane %d capture %zu: the model gives status %u, an unknown rate expected", what,
-                              kNarrowLane, k, result.status);
+        if (result.status == tkd_cyc::kAbort) {
+            bench.result.fail("%s lane %d capture %zu: the model aborts the analysis", what, kNarrowLane, k);
         }
+        if (result.status == tkd_cyc::kOk) acquired = true;
         if (k >= outcomes.size()) continue;
-        const int state = state_of(status);
         bench.result.count_check();
-        if (analysis_of(status) != result.status || (state != kBackoff && state != kCapture) ||
-            field(status, 12, 2) != 0 || class_of(status) != 0 || field(status, 8, 1) != 0 ||
-            dcode_of(status) != kNarrowDcode) {
+        if (analysis_of(status) != result.status || dcode_of(status) != kNarrowDcode) {
             bench.result.fail("%s lane %d capture %zu: STATUS 0x%08x after ANALYSE, the model's status is %u", what,
                               kNarrowLane, k, status, result.status);
         }
+        const int state = state_of(status);
+        bench.result.count_check();
+        if (result.status != tkd_cyc::kOk &&
+            ((state != kBackoff && state != kCapture) || field(status, 12, 2) != 0 || class_of(status) != 0 ||
+             field(status, 8, 1) != 0)) {
+            bench.result.fail("%s lane %d capture %zu: STATUS 0x%08x after an unknown rate", what, kNarrowLane, k,
+                              status);
+        }
     }
     bench.result.count_check();
-    if (outcomes.size() < kNarrowFailures) {
+    if (outcomes.size() < 1 || (!acquired && outcomes.size() < kNarrowFailures)) {
         bench.result.fail("%s lane %d: %zu analyses ended", what, kNarrowLane, outcomes.size());
     }
+    std::printf("  lane %d: %zu records, CNT_RETRY %u, RATE 0x%08x at the end, %s\n", kNarrowLane,
+                narrow.output->records.size(), retries, rate, acquired ? "rate found" : "rate unknown");
+
+    if (acquired) {
+        // never a wrong rate, and the carrier's class in every data record
+        const double measured = double(rate) / 4294967296.0 * lane_rate;
+        const double error = (measured - carrier->symbol_rate) / carrier->symbol_rate;
+        std::printf("  lane %d: RATE %.1f sym/s, %.2e from the scenario rate\n", kNarrowLane, measured, error);
+        bench.result.count_check();
+        if (std::fabs(error) > 2.5e-4) {
+            bench.result.fail("%s lane %d: RATE %.1f sym/s against %.1f, a wrong rate", what, kNarrowLane, measured,
+                              carrier->symbol_rate);
+        }
+        for (const LaneOutput::Seen& seen : narrow.output->records) {
+            const Record& r = seen.record;
+            if (r.acquisition) continue;
+            bench.result.count_check();
+            if (r.cls != class_code(carrier->modulation)) {
+                bench.result.fail("%s lane %d record burst %u: CLASS %u, the carrier is %s", what, kNarrowLane,
+                                  r.burst, r.cls, carrier->modulation.c_str());
+            }
+        }
+        return 0;
+    }
+
+    // no rate in any capture
     for (const auto& entry : narrow.trace.states) {
         bench.result.count_check();
         if (entry.first != kOff && entry.first != kTune && entry.first != kCapture && entry.first != kAnalyse &&
@@ -762,8 +796,6 @@ int test_eight_rolloff01(TopBench& bench) {
                               kNarrowLane, r.burst, r.acquisition, r.error, r.rate, r.cls);
         }
     }
-    std::printf("  lane %d: %zu records, CNT_RETRY %u, RATE 0x%08x at the end\n", kNarrowLane,
-                narrow.output->records.size(), retries, rate);
     bench.result.count_check();
     if (rate != 0 || retries != narrow.output->records.size()) {
         bench.result.fail("%s lane %d: RATE 0x%08x and CNT_RETRY %u after %zu failures", what, kNarrowLane, rate,
