@@ -1554,15 +1554,16 @@ the carrier sent before the record's last sample.
      - exists
    * - ``top_eight_rolloff01``
      - the lanes of ``top_eight_auto`` with the 8PSK carrier of lane 7 at
-       roll-off 0.1, run until lane 7 has failed three attempts and every
-       lane has written a record. Lane 7 claims that carrier at D = 256. The
-       block model gives an unknown rate (LOW_QUALITY, BANDWIDTH or LOW_SPS)
-       for every capture of lane 7, and the first STATUS poll after each
-       analysis shows the same code in ANALYSIS, STATE BACKOFF or CAPTURE,
-       no hint, class or lock. Lane 7
-       never goes past BACKOFF, RATE reads 0 at the end, CNT_RETRY counts
-       every failure record, and every record and LLR of every lane equals
-       the block model
+       roll-off 0.1, run until lane 7 has three records and every lane has
+       written a record. Lane 7 claims that carrier at D = 256, and the
+       first STATUS poll after each analysis shows the model's code in
+       ANALYSIS. Where the block model gives an unknown rate for every
+       capture, STATE shows BACKOFF or CAPTURE with no hint, class or lock,
+       lane 7 never goes past BACKOFF, RATE reads 0 at the end and CNT_RETRY
+       counts every failure record. Where the model finds the rate, RATE
+       lies within 2.5e-4 of the carrier's and every data record carries the
+       carrier's class. Every record and LLR of every lane equals the block
+       model
      - D28
      - exists
    * - ``top_eight_isolation``
@@ -1819,8 +1820,9 @@ numbers) records that this carrier at roll-off 0.1 gives LOW_QUALITY in
 every capture and that a detector with a stronger line at small roll-off is
 not in the design. At roll-off 0.1 the scenario therefore asked for an
 acquisition that the block is not specified to make. The carrier at
-roll-off 0.1 is kept in ``top_eight_rolloff01``, which checks the unknown
-rate instead.
+roll-off 0.1 is kept in ``top_eight_rolloff01``, which checks that its rate
+is unknown or right, never wrong. Since the search tilt of tkd_cyc the block
+model finds its rate at the first capture.
 
 The top-level bench binds ``tkd_lane_traffic_chk`` and ``tkd_lane_order_chk``
 (``dv/checkers/tkd_lane_traffic_chk.sv``) into tkd_sch and tkd_tim. They
