@@ -34,7 +34,7 @@ and reset corner tests pass. The MER of use case 4 is measured on the
 bit-true model, which the top level equals on four points. One wrong
 decision remains at the top level: a 16QAM carrier without an x^4 line hint
 is decided 16APSK at acquisition and reclassified after its first burst, and
-the 16QAM and 64QAM split misses its margin rule. Eight of the eleven units
+the 16QAM and 64QAM split misses its margin rule. Nine of the eleven units
 have been synthesized at full size on this round's starting tree, several
 long paths remain below the 20% slack rule, no layout has completed and
 `make coverage` has not been run over the whole suite. These are listed
@@ -226,7 +226,7 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | Top-level simulation speed with coverage builds | | 3,799 against 8,675 cycles per second (2.3 times slower) on `top_one_lane_smoke` | `make -C dv/unit/top build TKD_COVERAGE=1` |
 | `tkd_top` at two lanes and a 256-sample pool (TKD_BUILD_LANES, TKD_BUILD_POOL) | lint and elaboration clean | 0 failures in Verilator, slang and Yosys | `make lint`, `make elab` (item `build rtl/tkd_top.f small`) |
 | tkd_psd synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 140,714 cells (95 regfile macros), 45,529 um2, worst slack +691 ps on an FFT twiddle product half (trees at c08eb53 and dc91f7f) | `make synth TOP=tkd_psd` |
-| tkd_ddc synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 446,952 cells, 60,912 um2, worst slack +512 ps (one folded quarter-wave table per lane); the same figures again on the tree at c08eb53 | `make synth TOP=tkd_ddc` |
+| tkd_ddc synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 446,952 cells, 60,912 um2, worst slack +512 ps on a droop filter tap (one folded quarter-wave table per lane); the same figures on the trees at c08eb53 and dc91f7f | `make synth TOP=tkd_ddc` |
 | tkd_llr synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 260,493 cells (27 regfile macros), 39,291 um2, worst slack +398 ps on the lane scale select and its 16 x 17 product, on the tree at dc91f7f; the split scale read and coordinate products after it have not been synthesized | `make synth TOP=tkd_llr` |
 | tkd_dma synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 143,904 cells (17 regfile macros), 23,316 um2, +373 ps from LOG2_SIZE into the fetch index on the tree at dc91f7f; with the registered ring mask, sequence step and fetch size 145,463 cells, 23,455 um2, +442 ps from the lane reset through the write grant into `w_page` (2 ps short of the rule) | `make synth TOP=tkd_dma` |
 | tkd_reg synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 65,822 cells, 9,153 um2, worst slack +977 ps (tree at dc91f7f) | `make synth TOP=tkd_reg` |
@@ -236,7 +236,7 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | tkd_cap synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 91,941 cells (16 SRAM macros), 56,556 um2, worst slack +425 ps from the `sch_cap_cmd_lane` port into a lane's `out_seq` (below the rule; tree at dc91f7f) | `make synth TOP=tkd_cap` |
 | tkd_sch synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 169,809 cells, 22,790 um2, worst slack +160 ps from the `psd_det_count` port into the claim's group power (below the rule; tree at dc91f7f, before the lane split) | `make synth TOP=tkd_sch` |
 | tkd_cyc synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 562,534 cells (220 regfile macros, 60,500 of the 136,459 um2), worst slack +529 ps on a 16 x 16 FFT product half; run on the tree at c08eb53, before the centroid change, the block exponent of pass 1 and the sign-count stage (2 h 03 min on a loaded machine) | `make synth TOP=tkd_cyc` |
-| Whole-block synthesis of `tkd_top`, bottom-up | no negative slack at 2.222 ns | not finished. This round's run on the tree at dc91f7f, two units at a time on a loaded machine, finished tkd_reg (2 min), tkd_dma (6 min), tkd_cap (13 min), tkd_cum (17 min), tkd_psd (9 min), tkd_tim (37 min), tkd_sch (43 min) and tkd_llr (93 min); tkd_ddc, tkd_car and tkd_cyc were still running when this was written, so the glue and the whole-block timing have not run | `make synth TOP=tkd_top` |
+| Whole-block synthesis of `tkd_top`, bottom-up | no negative slack at 2.222 ns | not finished. This round's run on the tree at dc91f7f, two units at a time on a loaded machine, finished tkd_reg (2 min), tkd_dma (6 min), tkd_cap (13 min), tkd_cum (17 min), tkd_psd (9 min), tkd_tim (37 min), tkd_sch (43 min), tkd_ddc (46 min) and tkd_llr (93 min); tkd_car and tkd_cyc were still running when this was written, so the glue and the whole-block timing have not run | `make synth TOP=tkd_top` |
 | Gate-level reset from X in Icarus, ASAP7 cell models | every control output known after reset | tkd_reg (full-size synthesis netlist, 63 outputs, 2,348 bits) and tkd_cap (small build) known in all 64 cycles after reset; a copy with every flip-flop reset tied off is caught | `make netlist TOP=tkd_reg`, `make netlist TOP=tkd_cap` |
 | Layout of tkd_cap at the small build (two lanes, 256-sample pool, 23,030 cells), stock flow | every net routed, no DRC, no negative setup or hold slack at both corners | not finished: global routing 18 min at 1 GB, detailed routing at 4,180 violations in its second iteration (8.2 GB) when it stopped (missed) | `make pnr TOP=tkd_cap` |
 
@@ -499,9 +499,9 @@ clocks and no wire load, so they say little about the routed design.
   ps from `psd_det_count` into the claim's group power, tkd_cum +303 ps from
   `reg_cum_node` into the tree walk, tkd_car +152 ps (tree at c08eb53),
   tkd_llr +398 ps and tkd_cap +425 ps on the tree at dc91f7f, and tkd_dma
-  +442 ps and tkd_tim +442.6 ps after their splits. tkd_car, tkd_cyc and
-  tkd_ddc were still being synthesized from dc91f7f when this was written.
-- The unit synthesis rows of tkd_car, tkd_cyc and tkd_ddc are of the tree at
+  +442 ps and tkd_tim +442.6 ps after their splits. tkd_car and tkd_cyc
+  were still being synthesized from dc91f7f when this was written.
+- The unit synthesis rows of tkd_car and tkd_cyc are of the tree at
   c08eb53. The other rows are of dc91f7f, the start of this round, so they
   predate this round's changes to tkd_sch, tkd_cum, tkd_car, tkd_cyc and
   tkd_llr. The five largest contributors of each unit are not listed.
