@@ -42,11 +42,6 @@ uint32_t anchor_of(const Bench& b, const Bank& bank, unsigned dcode) {
     return model::anchor_distance(bank.clen, dcode, b.config.cyc_budget, b.config.anchor_spacing);
 }
 
-int finish(Bench& b, long min_checks) {
-    if (b.protocol_errors) b.result().fail("%llu capture protocol errors", (unsigned long long)b.protocol_errors);
-    return b.result().finish(min_checks);
-}
-
 // acquisition of one lane, checked against the model from tuning to RUN
 void check_acquisition(Bench& b, int lane, const Bank& bank, const CycAnswer& cyc, const CumAnswer& cum,
                        size_t command_from, size_t record_from) {

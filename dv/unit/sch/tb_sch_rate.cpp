@@ -22,21 +22,6 @@ constexpr double kWithin = 2.5e-4;
 constexpr double kWrong = 2.5e-3;
 constexpr int kCaptureLength = 8192;
 
-Bank lane_bank(int lane, uint32_t bandwidth) {
-    Bank bank;
-    bank.enable = true;
-    bank.centre = 0x01000000u * unsigned(lane + 1) + 0x5678;
-    bank.bandwidth = bandwidth;
-    bank.base = unsigned(4 * lane);
-    bank.quota = 4;
-    return bank;
-}
-
-int finish(Bench& b, long min_checks) {
-    if (b.protocol_errors) b.result().fail("%llu capture protocol errors", (unsigned long long)b.protocol_errors);
-    return b.result().finish(min_checks);
-}
-
 const CapCommand* find_command(const Bench& b, unsigned lane, unsigned op, size_t from = 0) {
     for (size_t i = from; i < b.commands.size(); ++i)
         if (b.commands[i].lane == lane && b.commands[i].op == op) return &b.commands[i];

@@ -11,29 +11,6 @@ namespace {
 
 namespace model = tkd_sch;
 
-Bank lane_bank(int lane, uint32_t bandwidth) {
-    Bank bank;
-    bank.enable = true;
-    bank.centre = 0x01000000u * unsigned(lane + 1) + 0x5678;
-    bank.bandwidth = bandwidth;
-    bank.base = unsigned(4 * lane);
-    bank.quota = 4;
-    return bank;
-}
-
-int finish(Bench& b, long min_checks) {
-    if (b.protocol_errors) b.result().fail("%llu capture protocol errors", (unsigned long long)b.protocol_errors);
-    return b.result().finish(min_checks);
-}
-
-const CapCommand* find_after(const Bench& b, unsigned lane, unsigned op, size_t from, int kind = -1) {
-    for (size_t i = from; i < b.commands.size(); ++i) {
-        const CapCommand& c = b.commands[i];
-        if (c.lane == lane && c.op == op && (kind < 0 || int(c.kind) == kind)) return &c;
-    }
-    return nullptr;
-}
-
 std::vector<model::Record> records_of(const Bench& b, unsigned lane, unsigned epoch, size_t from = 0) {
     std::vector<model::Record> list;
     for (size_t i = from; i < b.records.size(); ++i)

@@ -124,7 +124,7 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
-| `.ci/run` on a clean clone with an empty HOME, eight cores shared with a unit synthesis and other runs | | f57642e: 55 min; lint, elab and ten proofs clean; 397 tests passed and 8 failed, 42 mutant rows with 36 killed, 1 proved equivalent, 1 waived, 1 survivor and 3 errors. The commits after it fix each of those (the lane register table of the top bench, a fixed lane waiting for the floor only while tkd_psd runs, the mutant line rule and the m032 wrapper); the failed tests and rows were rerun alone and pass or are listed, and `.ci/run` was not repeated on the last commit | `.ci/run` |
+| `.ci/run` on a clean clone with an empty HOME, eight cores shared with a unit synthesis, a layout and other runs | | ddc0db5: 50 min; lint, elab and ten proofs clean; 412 tests passed and 2 failed (`top_corner_retune_record` on the class check and `top_eight_rolloff01` on its expectation of an unknown rate, both listed since), 42 mutant rows with 37 killed, 2 proved equivalent, 2 waived and 1 error (m009, whose line is gone, removed since). The commits after it list those tests, make `top_eight_rolloff01` follow the model, move three sch bench helpers into its header and update documents; `.ci/run` was not repeated on the last commit | `.ci/run` |
 | Reciprocal, every 24-bit input | exact floor(2^E/x) | all 16,777,216 inputs | `make test` (`recip_24`) |
 | DRR share over 64 jobs, every lane backlogged, fixed item cost | within 3% of weight | 0.00% | `make test` (`drr_8_share_fixed_cost`) |
 | DRR jobs of other lanes before a requesting lane starts | at most 7 | 7 | `make test` (`drr_8_share_fixed_cost`) |
@@ -218,7 +218,7 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | Block model back end, bit errors of the LLR signs at 20 dB from 3,000 symbols after the commit | ideal slicer at 19 dB plus 3 errors | none for BPSK, QPSK, 8PSK and 16APSK, 16QAM 9.7e-6, 32APSK 1.6e-3, 64QAM 8.8e-3 (seed 1) | `make test` (`demod_ber_20db`) |
 | Block model back end, steps from 32APSK to 8PSK, QPSK to BPSK and 8PSK to QPSK at 20 dB | request within 512 symbols, new class decided, no further request | met at seeds 1, 2, 3 and 7 | `make test` (`demod_reclass_down`) |
 | Block model back end, 8PSK to QPSK step at 20 dB | request within 512 symbols, QPSK decided | requests after 175 and 216 symbols, QPSK | `make test` (`demod_reclass_step`) |
-| Planted faults in CI, 42 rows of every unit (m017 left the table when its line was removed; m037 to m043 show the new proofs and assertions fire) | every row killed, proved or waived (at most two) | rerun of the rows that failed in `.ci/run`: m033 and m034 killed at their moved lines, m032 proved equivalent by eqy, m027 waived; all other rows killed there, m023 proved equivalent, m025 waived | `make ci` (`mutants-ci`) |
+| Planted faults in CI, 41 rows of every unit (m017 and m009 left the table when their lines were removed; m037 to m043 show the proofs and assertions fire) | every row killed, proved or waived (at most two) | ddc0db5: 37 killed, 2 proved equivalent (m023, m032), 2 waived (m025, m027), no survivor; m009 gave an error because the registered tail of tkd_dma removed its line, and left the table after that run | `make ci` (`mutants-ci`) |
 | SymbiYosys proofs at small sizes | proved; a bounded proof reaches two wraps of every ring pointer and one repack | unbounded: FIFO order, DRR start bound, shared reciprocal (PORTS - 1 other acknowledgements), DMA descriptor fetch (LANES - 1 other reads), DMA write arbitration (WEIGHT.DMA bursts of each other lane), capture ring table, capture-lane ring ownership past every wrap (k-induction); bounded: slot allocator depth 10 (no repack reached), tkd_cap analysis reads depth 30, tracked-sample write side depth 20 (a cover run reaches the first read of the tracked sample at step 37; depth 40 did not finish in 25 minutes); sample order through replay and slots through a repack not proved (missed) | `make formal` |
 | `make formal` run time | about 10 minutes | 6 min 16 s, ten proofs in series, on a machine at load 40 | `make formal` |
 | Line and branch coverage per unit, whole suite | 90% of lines and of branches per unit | not measured over the whole suite; the coverage builds of the reg, dma, ddc and common areas alone gave reg 98.1% and dma 98.9% of lines (missed as a figure) | `make coverage` (not run in full); `TKD_COVERAGE=1` builds of single areas |
