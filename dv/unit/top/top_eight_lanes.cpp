@@ -737,8 +737,11 @@ int test_eight_rolloff01(TopBench& bench) {
         }
         if (result.status == tkd_cyc::kOk) acquired = true;
         if (k >= outcomes.size()) continue;
+        // ANALYSIS repeats an unknown status of tkd_cyc, and shows CANDIDATE or CONFIRMED for a rate
+        const unsigned analysis = analysis_of(status);
+        const bool matches = result.status == tkd_cyc::kOk ? (analysis == 4 || analysis == 5) : analysis == result.status;
         bench.result.count_check();
-        if (analysis_of(status) != result.status || dcode_of(status) != kNarrowDcode) {
+        if (!matches || dcode_of(status) != kNarrowDcode) {
             bench.result.fail("%s lane %d capture %zu: STATUS 0x%08x after ANALYSE, the model's status is %u", what,
                               kNarrowLane, k, status, result.status);
         }

@@ -124,7 +124,7 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
-| `.ci/run` on a clean clone with an empty HOME, eight cores shared with a unit synthesis, a layout and other runs | | ddc0db5: 50 min; lint, elab and ten proofs clean; 412 tests passed and 2 failed (`top_corner_retune_record` on the class check and `top_eight_rolloff01` on its expectation of an unknown rate, both listed since), 42 mutant rows with 37 killed, 2 proved equivalent, 2 waived and 1 error (m009, whose line is gone, removed since). The commits after it list those tests, make `top_eight_rolloff01` follow the model, move three sch bench helpers into its header and update documents; `.ci/run` was not repeated on the last commit | `.ci/run` |
+| `.ci/run` on a clean clone with an empty HOME, eight cores shared with a unit synthesis, a layout and other runs | | ddc0db5: 50 min; lint, elab and ten proofs clean; 412 tests passed and 2 failed (`top_corner_retune_record` on the class check and `top_eight_rolloff01` on its expectation of an unknown rate, both listed since), 42 mutant rows with 37 killed, 2 proved equivalent, 2 waived and 1 error (m009, whose line is gone, removed since). The commits after it list those tests, make `top_eight_rolloff01` follow the model (rerun alone, passes), move three sch bench helpers into its header and update documents; `.ci/run` was not repeated on the last commit | `.ci/run` |
 | Reciprocal, every 24-bit input | exact floor(2^E/x) | all 16,777,216 inputs | `make test` (`recip_24`) |
 | DRR share over 64 jobs, every lane backlogged, fixed item cost | within 3% of weight | 0.00% | `make test` (`drr_8_share_fixed_cost`) |
 | DRR jobs of other lanes before a requesting lane starts | at most 7 | 7 | `make test` (`drr_8_share_fixed_cost`) |
@@ -180,7 +180,7 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | Use case 1 through `tkd_top`: one lane in auto mode per scenario, one seeded carrier per class and two low-rate carriers (3.3 to 31 Msym/s, D = 4 to 32, about 39 to 49 dB), three data bursts of 1,024 lane samples each | records and LLRs equal to the block model, the scenario's class committed | records and LLRs equal in all ten, class right in all ten (seed 1), and in the four that failed at SCH_SETTLE 256 also at SEED=3 | `make test` (`top_blind_lock_*`) |
 | Use case 2 through `tkd_top`: eight lanes in auto mode, one carrier each at 0.62 to 31 Msym/s (D = 4 to 256, all seven decimations), roll-off 0.2 to 0.29, unequal weights, 4K quotas filling the 32K pool | every lane in RUN with data and its carrier's class, records and LLRs equal to the block model, no overflow | met at seeds 1, 2 and 3 on the tree before the 500 ksym/s window floor and the search tilt of tkd_cyc, and at seed 1 on the final tree: every lane in RUN with its class, RATE at most 5.4e-5 off, every record and LLR equal to the block model. The D = 256 8PSK carrier is at roll-off 0.2, inside the range where a rate is specified; at roll-off 0.1 see `top_eight_rolloff01` | `make test` (`top_eight_auto`), `make -C dv/unit/top run TESTS=top_eight_auto SEED=2` |
 | Commit with QUOTA one unit below the quota rule, CLEN 0, 1 and 2 | refused with code QUOTA | refused, lane stays OFF, for all three | `make test` (`top_eight_auto`) |
-| The D = 256 8PSK carrier of roll-off 0.1 in the eight-lane setting (C = 2,048) | rate unknown in every capture, never a wrong one, records equal to the block model | LOW_QUALITY in all 3 captures (line quality 183, 209 and 167 against 234), RATE 0, CNT_RETRY 3, every lane equal to the block model (seed 1, before the tilt) | `make test` (`top_eight_rolloff01`) |
+| The D = 256 8PSK carrier of roll-off 0.1 in the eight-lane setting (C = 2,048) | rate unknown or within 2.5e-4, never wrong, records equal to the block model | found at the first capture (line quality 373 in the model), RATE 1.7e-6 from the scenario rate, 8PSK in every data record, every lane equal to the block model (seed 1); before the search tilt LOW_QUALITY in all 3 captures (quality 183, 209 and 167 against 234) | `make test` (`top_eight_rolloff01`) |
 | Use case 2 isolation: six carriers (D = 4 to 32) alone and beside a pure-noise lane and a lane whose ring stalls for 14 bursts | the six rings bit-identical to the run without the two lanes | identical, every lane of both runs equal to the block model, every cyclic job of the noise lane (the first capture of a confirming pair included) matched to the model's list (seed 1) | `make test` (`top_eight_isolation`) |
 | Analysis shares through `tkd_top`, weights 3, 1, 2, 2, 1, 1, 4, 2, D = 4 to 16, five lanes on noise, the first 64 cyclic jobs of all lanes | within 3% of weight | 0.00% for every lane (the retry spacing is exactly periodic, so the engine is not saturated) | `make test` (`top_share_weights`) |
 | Wait of a requesting lane for its cyclic job through `tkd_top` | within seven job budgets (91,000 cycles here) | 66,235 cycles | `make test` (`top_share_weights`) |
@@ -246,15 +246,15 @@ clocks and no wire load, so they say little about the routed design.
 ## Known issues
 
 - Use case 2: `top_eight_auto` passes at seeds 1 to 3 with its D = 256 8PSK
-  carrier at roll-off 0.2. The specification states no rate below roll-off
-  0.2, and the same carrier at roll-off 0.1 (C = 2,048) gets LOW_QUALITY in
-  every capture and never streams; `top_eight_rolloff01` checks that it
-  stays unknown, on three captures at one seed with lines 25 to 67 steps
-  below the threshold. The eight-lane tests compare the count and windows of
-  the analyses but not each ANALYSIS code against the model, except lane 7
-  of `top_eight_rolloff01`. Lane 7 of `top_eight_auto` closes its first data
-  burst near beat 4.04 million of its 4.3 million, and the test takes 16 to
-  24 minutes on a loaded machine.
+  carrier at roll-off 0.2, because the specification states no rate below
+  roll-off 0.2. The same carrier at roll-off 0.1 (C = 2,048) got LOW_QUALITY
+  in every capture before the search tilt of tkd_cyc and is now found at the
+  first capture (`top_eight_rolloff01`, which accepts an unknown or a right
+  rate and was run at one seed only). The eight-lane tests compare the count
+  and windows of the analyses but not each ANALYSIS code against the model,
+  except lane 7 of `top_eight_rolloff01`. Lane 7 of `top_eight_auto` closes
+  its first data burst near beat 4.04 million of its 4.3 million, and the
+  test takes 16 to 24 minutes on a loaded machine.
 - The 16QAM and 64QAM split of the default tree misses the split rule of the
   tkd_cum page (`cum_split_margin`, listed): one 16QAM carrier lies 0.004 of
   the node gap from the C42 threshold of -0.6512 against 0.1, because C42
