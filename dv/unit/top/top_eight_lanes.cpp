@@ -724,7 +724,6 @@ int test_eight_rolloff01(TopBench& bench) {
 
     // each capture of the narrow lane as the model decides it, a rate only within 2.5e-4 of the carrier's
     const std::vector<tkd_block::Analysis>& analyses = run.block->lane(kNarrowLane).analyses();
-    const double lane_rate = 450e6 / double(1u << (2 + kNarrowDcode));
     bool acquired = false;
     for (size_t k = 0; k < analyses.size(); ++k) {
         const tkd_cyc::Result& result = analyses[k].result;
@@ -763,13 +762,13 @@ int test_eight_rolloff01(TopBench& bench) {
 
     if (acquired) {
         // never a wrong rate, and the carrier's class in every data record
-        const double measured = double(rate) / 4294967296.0 * lane_rate;
-        const double error = (measured - carrier->symbol_rate) / carrier->symbol_rate;
-        std::printf("  lane %d: RATE %.1f sym/s, %.2e from the scenario rate\n", kNarrowLane, measured, error);
+        const double expected = rate_word(carrier->symbol_rate, kNarrowDcode);
+        const double error = (double(rate) - expected) / expected;
+        std::printf("  lane %d: RATE 0x%08x, %.2e from the scenario rate\n", kNarrowLane, rate, error);
         bench.result.count_check();
         if (std::fabs(error) > 2.5e-4) {
-            bench.result.fail("%s lane %d: RATE %.1f sym/s against %.1f, a wrong rate", what, kNarrowLane, measured,
-                              carrier->symbol_rate);
+            bench.result.fail("%s lane %d: RATE 0x%08x against %.0f for the carrier, a wrong rate", what, kNarrowLane,
+                              rate, expected);
         }
         for (const LaneOutput::Seen& seen : narrow.output->records) {
             const Record& r = seen.record;
