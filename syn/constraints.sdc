@@ -11,10 +11,19 @@ set_input_delay -min [expr {0.05 * $period}] -clock clk $inputs
 set_output_delay -max [expr {0.25 * $period}] -clock clk $outputs
 set_output_delay -min 0 -clock clk $outputs
 
-# top level bus ports, as in the interface specification's port delay table
+# top level bus ports, as in the interface specification's port delay table.
+# opensta names the directions input and output; a pattern that matches a port
+# which neither filter selects stops the run, and at tkd_top every pattern must match
 foreach {pattern in_max out_max} {s_axil_* 0.60 0.60 m_axi_* 0.60 0.60 adc_t* 0.40 0.40 irq 0.50 0.50} {
-  set in_ports [get_ports -quiet $pattern -filter "direction == in"]
-  set out_ports [get_ports -quiet $pattern -filter "direction == out"]
+  set all_ports [get_ports -quiet $pattern]
+  set in_ports [get_ports -quiet $pattern -filter "direction == input"]
+  set out_ports [get_ports -quiet $pattern -filter "direction == output"]
+  if {[llength $in_ports] + [llength $out_ports] != [llength $all_ports]} {
+    error "constraints: $pattern matches [llength $all_ports] ports, [llength $in_ports] in and [llength $out_ports] out"
+  }
+  if {[current_design] == "tkd_top" && [llength $all_ports] == 0} {
+    error "constraints: $pattern matches no port of tkd_top"
+  }
   if {[llength $in_ports] > 0} {
     set_input_delay -max [expr {$in_max * $period}] -clock clk $in_ports
     set_input_delay -min [expr {0.05 * $period}] -clock clk $in_ports
