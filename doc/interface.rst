@@ -1277,7 +1277,8 @@ Codes
      - waiting for the cyclic result
    * - 4
      - ADMIT
-     - rate taken, waiting for calendar slots
+     - rate taken, waiting for calendar slots and then, with ADMITTED set,
+       for the anchor
    * - 5
      - ACQUIRE
      - demodulating blind, accumulating the acquisition block
@@ -1422,15 +1423,15 @@ length or for a block end. The stream ends elsewhere in three cases:
   again.
 
 An AXI error of the lane ends the stream in the same way. When an AXI error
-and a retuning commit end the same stream, in either order, the closing
-record has ERROR set and the lane is tuned to the new bank (or stops, for
-ENABLE 0) without a failed attempt, so CNT_RETRY does not count it. A
-retuning commit that arrives while the lane drains after an overflow or an
+and a retuning commit end the same stream, in either order, the lane is
+tuned to the new bank (or stops, for ENABLE 0) without a failed attempt, so
+CNT_RETRY does not count it. The burst that they end has no record in memory
+(Lane errors). A retuning commit that arrives while the lane drains after an overflow or an
 AXI error is taken when the drain ends, and the lane is tuned again. A lane that is off,
 tuning, capturing, analysing, waiting for admission or in backoff has no
-demodulated stream, and takes the commit in the cycle after it is accepted.
-When the commit is taken, the active bank
-changes and CTRL.COMMIT reads 0. A change of ENABLE, AUTO, CENTRE,
+demodulated stream, and takes the commit two cycles after it is accepted,
+so a read sampled from the third cycle after the check shows the new active
+bank and CTRL.COMMIT 0. A change of ENABLE, AUTO, CENTRE,
 BANDWIDTH, GAIN, BASE or QUOTA retunes the lane, which restarts at
 acquisition with a new epoch (with ENABLE 0 it stops). Every other change
 keeps timing and carrier lock. CLEN applies from the next capture, NCODE
@@ -1509,8 +1510,11 @@ frame, tkd_psd page) of a carrier that reaches RMS 0.25 at unity gain, and
 G is set at every tuning and held to the end of the tuning.
 
 The active bank at 0x058 reads the GAIN value that software committed in
-both modes, not G. Records carry no gain, and none of their fields depends
-on it. The SNR and the class are ratios, and the noise correction of
+both modes, not G. Records carry no gain. The timing loop pulls in more
+slowly at a lower lane level, so a lane more than 3 dB below the design
+level, or below it with SCH_SETTLE.COUNT under its reset value, can report a
+lower SNR in its first data bursts and can request reclassification of a
+steady carrier. The SNR and the class are ratios, and the noise correction of
 tkd_cum uses G. Software can form G from the entry that the lane claims
 (DET_FLAGS.LANE) and its DET_POWER in the table of the tuning.
 
@@ -1722,7 +1726,8 @@ as the group word above.
    * - 335:320
      - SNR
      - SNR estimate in force at the burst's last symbol, from the last
-       1,024-symbol window whose result had taken effect, signed Q8.8 dB
+       1,024-symbol window whose result had taken effect, signed Q8.8 dB.
+       Its accuracy is not specified.
    * - 351:336
      - BURST
      - burst number
@@ -1829,7 +1834,8 @@ handshake. Every issued burst finishes and every response is accepted.
 Buffers that were already closed are completed normally. The one open
 buffer, if any, is then completed with ERROR set, RECORD set if it was taken
 for a record, and LAST and TRUNCATED clear. The lane ends its burst and
-restarts acquisition with a new epoch, as after a failed attempt. Other
+restarts acquisition with a new epoch, as after a failed attempt. The burst
+that the error ends has no record in memory. Other
 lanes are not affected.
 
 Requests that meet

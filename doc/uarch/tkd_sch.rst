@@ -42,7 +42,7 @@ The state codes are those of STATUS.STATE on the interface page.
      - CAPTURE of the confirming capture for a first rate below the
        confirm level, ADMIT for a rate taken, otherwise BACKOFF
    * - ADMIT
-     - slots are granted, or the ring overflows
+     - the anchor has been written after the grant, or the ring overflows
      - ACQUIRE, or BACKOFF
    * - ACQUIRE
      - the block end boundary is locked
@@ -125,7 +125,8 @@ cycle. G holds to the end of the tuning.
 Capture and analysis jobs
 -------------------------
 
-At the capture start tkd_sch latches SCH_CYC_BUDGET and SCH_ANCHOR.SPACING,
+At the capture start tkd_sch latches SCH_CYC_BUDGET, SCH_CUM_BUDGET,
+SCH_ANCHOR.SPACING and SCH_SETTLE.COUNT for the attempt,
 computes the anchor a = c + A of the section Anchor and quota, and sends
 tkd_cap a RESTART with the lane's new epoch, c, a and CLEN. RESTART also
 carries the epoch of the lane's tuning, the value last committed to tkd_ddc,
@@ -509,9 +510,9 @@ and tkd_sch switches the lane's settings outputs so that they are stable
 before the flagged sample reaches tkd_tim. tkd_reg raises
 ``reg_sch_pending`` in the cycle after it accepts a commit, so a commit
 accepted in the lock cycle is not yet seen and waits for the next boundary.
-A lane without a demodulated stream (OFF,
-TUNE, CAPTURE, ANALYSE, ADMIT, BACKOFF) takes a pending commit in the cycle
-after it was accepted.
+A lane without a demodulated stream (OFF, TUNE, CAPTURE, ANALYSE, ADMIT,
+BACKOFF) raises ``sch_reg_take`` in the cycle after ``reg_sch_pending``
+rises, two cycles after the commit was accepted.
 
 Epochs and draining
 -------------------
@@ -1084,9 +1085,10 @@ Decisions of the built design
        is sent with ERROR clear, and the lane stops as in the first row.
    * - Retune and AXI error together
      - When an AXI error and a retuning commit end the same stream, in
-       either order, the closing record has ERROR set and the lane goes on
-       as for the retune. It tunes to the new bank after the drain, or turns
-       off for a disable, and no failed attempt is counted, because the
+       either order, the lane goes on as for the retune. The record fields
+       that tkd_sch sends for the burst keep ERROR, and tkd_dma discards
+       them, so the burst has no record in memory. It tunes to the new
+       bank after the drain, or turns off for a disable, and no failed attempt is counted, because the
        tuning clears the failure count in any case.
    * - Item cancelled at its grant
      - A cancel of a lane's cyclic or cumulant item in the cycle of its DRR
