@@ -6,6 +6,7 @@
 
 #include "tb_sch_bench.h"
 #include "tb_sch_lane.h"
+#include "tb_sch_stop.h"
 #include "tb_sch_wait.h"
 #include "tb_sch_rate.h"
 
@@ -1731,6 +1732,12 @@ int main(int argc, char** argv) {
     tests["sch_cancel_grant"] = [&]() { return test_cancel_grant(seed, argc, argv); };
     tests["sch_overflow_read_boundary"] = [&]() { return test_overflow_read_boundary(seed, argc, argv); };
     tests["sch_overflow_retune"] = [&]() { return test_overflow_retune(seed, argc, argv); };
+    tests["sch_retune_anchor"] = [&]() { return test_retune_anchor(seed, argc, argv); };
+    tests["sch_error_capture"] = [&]() { return test_error_capture(seed, argc, argv); };
+    tests["sch_error_admit"] = [&]() { return test_error_admit(seed, argc, argv); };
+    tests["sch_error_backoff"] = [&]() { return test_error_backoff(seed, argc, argv); };
+    tests["sch_refuse_again"] = [&]() { return test_refuse_again(seed, argc, argv); };
+    tests["sch_drain_restart"] = [&]() { return test_drain_restart(seed, argc, argv); };
 
     auto found = tests.find(test);
     if (found == tests.end()) {

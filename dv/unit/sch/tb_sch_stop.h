@@ -1,0 +1,14 @@
+#pragma once
+
+#include <cstdint>
+
+namespace tb_sch {
+
+int test_retune_anchor(uint64_t seed, int argc, char** argv);
+int test_error_capture(uint64_t seed, int argc, char** argv);
+int test_error_admit(uint64_t seed, int argc, char** argv);
+int test_error_backoff(uint64_t seed, int argc, char** argv);
+int test_refuse_again(uint64_t seed, int argc, char** argv);
+int test_drain_restart(uint64_t seed, int argc, char** argv);
+
+}  // namespace tb_sch
