@@ -55,8 +55,6 @@ module tkd_sch_chk (
   logic [7:0] reset_seen;
   logic [7:0] reset_ended;
 
-  wire [7:0] cmd_lane_bit = 8'd1 << sch_cap_cmd_lane;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       live <= 8'd0;
@@ -98,24 +96,25 @@ module tkd_sch_chk (
         bnd_pause[answer_lane] <= (answer_kind == KIND_PAUSE);
         if (answer_kind == KIND_END) stopping[answer_lane] <= 1'b1;
       end
+      // a command sets only its own lane's bits, so a drain of another lane in this cycle is kept
       if (sch_cap_cmd_valid) begin
         case (sch_cap_cmd_op)
           OP_RESTART: begin
-            live <= live | cmd_lane_bit;
-            demod <= demod & ~cmd_lane_bit;
-            stopping <= stopping & ~cmd_lane_bit;
-            bnd_pending <= bnd_pending & ~cmd_lane_bit;
-            paused <= paused & ~cmd_lane_bit;
+            live[sch_cap_cmd_lane] <= 1'b1;
+            demod[sch_cap_cmd_lane] <= 1'b0;
+            stopping[sch_cap_cmd_lane] <= 1'b0;
+            bnd_pending[sch_cap_cmd_lane] <= 1'b0;
+            paused[sch_cap_cmd_lane] <= 1'b0;
           end
-          OP_DEMOD: demod <= demod | cmd_lane_bit;
-          OP_RESUME: paused <= paused & ~cmd_lane_bit;
-          OP_END: stopping <= stopping | cmd_lane_bit;
+          OP_DEMOD: demod[sch_cap_cmd_lane] <= 1'b1;
+          OP_RESUME: paused[sch_cap_cmd_lane] <= 1'b0;
+          OP_END: stopping[sch_cap_cmd_lane] <= 1'b1;
           OP_RESET: begin
-            stopping <= stopping | cmd_lane_bit;
-            live <= live | cmd_lane_bit;
-            bnd_pending <= bnd_pending & ~cmd_lane_bit;
-            paused <= paused & ~cmd_lane_bit;
-            demod <= demod & ~cmd_lane_bit;
+            stopping[sch_cap_cmd_lane] <= 1'b1;
+            live[sch_cap_cmd_lane] <= 1'b1;
+            bnd_pending[sch_cap_cmd_lane] <= 1'b0;
+            paused[sch_cap_cmd_lane] <= 1'b0;
+            demod[sch_cap_cmd_lane] <= 1'b0;
           end
           default: ;
         endcase
