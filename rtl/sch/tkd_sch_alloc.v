@@ -242,9 +242,11 @@ module tkd_sch_alloc (
       alloc_grant <= {L{1'b0}};
       alloc_refuse <= {L{1'b0}};
 
-      // releases
+      // releases, a refused lane that leaves ADMIT asks again in its next attempt
       if (|(lane_release & alloc_granted)) begin
         alloc_refused <= {L{1'b0}};
+      end else begin
+        alloc_refused <= alloc_refused & ~lane_release;
       end
       alloc_granted <= alloc_granted & ~lane_release;
 
