@@ -418,6 +418,7 @@ module tkd_sch_lane (
       .alloc_grant(alloc_grant),
       .alloc_granted(alloc_granted),
       .dma_idle(dma_idle),
+      .dma_error(dma_error),
       .idx_start(idx_start),
       .idx_fail_seq(idx_fail_seq),
       .idx_fails(idx_fails),

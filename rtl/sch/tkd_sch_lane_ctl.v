@@ -76,6 +76,7 @@ module tkd_sch_lane_ctl (
     alloc_grant,
     alloc_granted,
     dma_idle,
+    dma_error,
     idx_start,
     idx_fail_seq,
     idx_fails,
@@ -255,6 +256,7 @@ module tkd_sch_lane_ctl (
   input wire alloc_grant;
   input wire alloc_granted;
   input wire dma_idle;
+  input wire dma_error;
   output reg [S-1:0] idx_start;
   output reg [S-1:0] idx_fail_seq;
   output reg [SCH_FAIL_W-1:0] idx_fails;
@@ -331,6 +333,7 @@ module tkd_sch_lane_ctl (
   reg reset_seen;
   reg drained;
   reg tuned_fresh;
+  reg error_held;
 
   // lane pulses of the epoch shown by tkd_cap
   wire cap_current;
@@ -342,6 +345,9 @@ module tkd_sch_lane_ctl (
   assign pulse_overflow = cap_overflow && cap_current;
   assign pulse_drained = cap_drained && cap_current;
 
+  // an AXI error outside the stream is held until an epoch step lets tkd_dma leave its stopping state
+  wire error_now = dma_error || error_held;
+
   // the take shows in tkd_reg a cycle later, so a bank is never taken twice
   assign pending_seen = reg_pending && !take;
 
@@ -352,7 +358,8 @@ module tkd_sch_lane_ctl (
   assign claimed = act_enable && act_auto && (step != ST_OFF) && (step != ST_TUNE) && (step != ST_RESET);
 
   // steps that tkd_sch_lane_run follows in the same cycle
-  assign go = !reset_start && (step == ST_ADMIT) && !(pending_seen && reg_retune) && !pulse_overflow && alloc_grant;
+  assign go = !reset_start && (step == ST_ADMIT) && !(pending_seen && reg_retune) && !pulse_overflow && !error_now
+              && alloc_grant;
   assign tune_now = !reset_start && (step == ST_TUNING);
   assign fail_record = !reset_start && (step == ST_FAIL) && !idx_confirm && (drained || pulse_drained);
   assign reset_end = !reset_start && (step == ST_RESET) && (cmd_step != CS_SEND) && dma_idle && !job_busy;
@@ -361,7 +368,7 @@ module tkd_sch_lane_ctl (
   assign tune_claim = !reset_start && (step == ST_TUNE) && !pending_seen && claim_grant;
   assign tune_take = tune_now && (act_auto || floor_ready);
   assign result_take = !reset_start && (step == ST_ANALYSE) && !(pending_seen && reg_retune) && !pulse_overflow
-                       && cyc_mine && (cyc_status == TKD_CYS_OK) && !anchor_written;
+                       && !error_now && cyc_mine && (cyc_status == TKD_CYS_OK) && !anchor_written;
   assign ring_step = step == ST_RING;
   assign ring_answer = !reset_start && (step == ST_RING) && !ring_known && (cmd_step != CS_IDLE)
                        && (cmd_step != CS_SEND) && ans_valid;
@@ -495,6 +502,7 @@ module tkd_sch_lane_ctl (
       act_gain <= {SCH_GAIN_W{1'b0}};
       drained <= 1'b0;
       tuned_fresh <= 1'b0;
+      error_held <= 1'b0;
       capture_start <= {S{1'b0}};
       anchor <= {S{1'b0}};
       anchor_word <= {S{1'b0}};
@@ -520,6 +528,9 @@ module tkd_sch_lane_ctl (
       if (pulse_drained) begin
         drained <= 1'b1;
       end
+      if (dma_error && (step != ST_STREAM)) begin
+        error_held <= 1'b1;
+      end
 
       // a commit pending at a boundary lock is taken, except a retune while the lane drains, which BACKOFF
       // takes after the drain so that the lane is tuned again
@@ -530,6 +541,7 @@ module tkd_sch_lane_ctl (
       if (reset_start) begin
         // lane soft reset, wins over everything else
         reset_seen <= 1'b1;
+        error_held <= 1'b0;
         step <= ST_RESET;
         state <= SCH_RESET;
         epoch_cur <= epoch_cur + 1'b1;
@@ -597,6 +609,7 @@ module tkd_sch_lane_ctl (
               ddc_epoch <= epoch_cur + 1'b1;
               ddc_commit <= 1'b1;
               ddc_enable <= 1'b1;
+              error_held <= 1'b0;
               rate <= {SCH_RATE_W{1'b0}};
               offset <= {SCH_OFFSET_W{1'b0}};
               hint <= {TKD_HINT_W{1'b0}};
@@ -638,6 +651,7 @@ module tkd_sch_lane_ctl (
                       idx_fails <= (idx_fails == {SCH_FAIL_W{1'b1}}) ? idx_fails : idx_fails + 1'b1;
                       idx_fail_seq <= idx_start;
                       idx_confirm <= 1'b0;
+                      error_held <= 1'b0;
                       events[SCH_EV_RETRY] <= 1'b1;
                       events[SCH_EV_EXPIRE] <= 1'b1;
                       step <= ST_BACKOFF;
@@ -686,13 +700,16 @@ module tkd_sch_lane_ctl (
             state <= SCH_CAPTURE;
             if (pending_seen && reg_retune) begin
               stop_for_retune(1'b0, 1'b0);
-            end else if (pending_seen) begin
-              take_bank;
-            end else if (pulse_overflow) begin
-              fail_early(cap_wr_seq, 1'b0);
-            end else if (pulse_capture) begin
-              cyc_req <= 1'b1;
-              step <= ST_ANALYSE;
+            end else begin
+              if (pending_seen) take_bank;
+              if (pulse_overflow) begin
+                fail_early(cap_wr_seq, 1'b0);
+              end else if (error_now) begin
+                fail_early(cap_wr_seq, 1'b1);
+              end else if (pulse_capture) begin
+                cyc_req <= 1'b1;
+                step <= ST_ANALYSE;
+              end
             end
           end
 
@@ -704,6 +721,8 @@ module tkd_sch_lane_ctl (
               if (pending_seen) take_bank;
               if (pulse_overflow) begin
                 fail_early(cap_wr_seq, 1'b0);
+              end else if (error_now) begin
+                fail_early(cap_wr_seq, 1'b1);
               end else if (cyc_mine) begin
                 if (cyc_status != TKD_CYS_OK) begin
                   analysis <= cyc_status;
@@ -729,6 +748,8 @@ module tkd_sch_lane_ctl (
             if (pending_seen && !reg_retune) take_bank;
             if (pulse_overflow) begin
               fail_early(cap_wr_seq, 1'b0);
+            end else if (error_now) begin
+              fail_early(cap_wr_seq, 1'b1);
             end else if (rate_agrees) begin
               analysis <= SCH_AN_CONFIRMED;
               idx_confirm <= 1'b0;
@@ -749,6 +770,8 @@ module tkd_sch_lane_ctl (
             if (pending_seen && !reg_retune) take_bank;
             if (pulse_overflow) begin
               fail_early(cap_wr_seq, 1'b0);
+            end else if (error_now) begin
+              fail_early(cap_wr_seq, 1'b1);
             end else if (recip_valid && !recip_req) begin
               recip <= recip_value;
               alloc_req <= 1'b1;
@@ -764,6 +787,8 @@ module tkd_sch_lane_ctl (
               if (pending_seen) take_bank;
               if (pulse_overflow) begin
                 fail_early(cap_wr_seq, 1'b0);
+              end else if (error_now) begin
+                fail_early(cap_wr_seq, 1'b1);
               end else if (alloc_grant) begin
                 step <= ST_STREAM;
               end
@@ -843,6 +868,7 @@ module tkd_sch_lane_ctl (
             if (drained || pulse_drained) begin
               epoch_cur <= epoch_cur + 1'b1;
               epoch_dem <= epoch_cur + 1'b1;
+              error_held <= 1'b0;
               if (!idx_confirm) begin
                 idx_fails <= (idx_fails == {SCH_FAIL_W{1'b1}}) ? idx_fails : idx_fails + 1'b1;
               end
@@ -864,6 +890,17 @@ module tkd_sch_lane_ctl (
                 ddc_commit <= !pend_enable;
                 cmd_step <= CS_IDLE;
               end
+            end else if (error_now) begin
+              // a failed attempt without a record of its own, c' is formed again from the last capture
+              epoch_cur <= epoch_cur + 1'b1;
+              epoch_dem <= epoch_cur + 1'b1;
+              idx_fails <= (idx_fails == {SCH_FAIL_W{1'b1}}) ? idx_fails : idx_fails + 1'b1;
+              idx_fail_seq <= tuned_fresh ? idx_start : cap_wr_seq;
+              if (!tuned_fresh) idx_start <= capture_start;
+              idx_confirm <= 1'b0;
+              error_held <= 1'b0;
+              events[SCH_EV_RETRY] <= 1'b1;
+              cmd_step <= CS_IDLE;
             end else begin
               case (cmd_step)
                 CS_IDLE: begin
@@ -901,6 +938,7 @@ module tkd_sch_lane_ctl (
                   cmd_step <= CS_IDLE;
                   epoch_cur <= epoch_cur + 1'b1;
                   epoch_dem <= epoch_cur + 1'b1;
+                  error_held <= 1'b0;
                   step <= ST_OFF;
                 end
               end

@@ -270,6 +270,9 @@ module tkd_sch_lane_run (
   wire [2:0] owed_next = pulse_boundary ? owed_left + 1'b1 : owed_left;
 
   wire anchor_fail = in_case && (step == RS_ANCHOR) && pulse_overflow;
+  // an AXI error before the anchor fails the attempt, except beside a waiting retune, which ends the stream in
+  // ACQUIRE with the error
+  wire anchor_error = in_case && (step == RS_ANCHOR) && !pulse_overflow && dma_error && !retune_now;
   wire acq_refused = in_case && (step == RS_ACQ_BLOCK) && (cmd_step == CS_WAIT)
                      && ans_valid && !ans_accept;
   wire acq_overflow = in_case && (step == RS_ACQUIRE) && pulse_overflow;
@@ -322,8 +325,8 @@ module tkd_sch_lane_run (
                     && ((step == RS_ACQUIRE) || ((step == RS_RECLASS) && block_placed) || (step == RS_RUN));
 
   assign active = step != RS_IDLE;
-  assign done = anchor_fail || acq_refused || drain_exit || expire_reset;
-  assign take = in_case && pending_seen && ((step == RS_ANCHOR) || decide_stop);
+  assign done = anchor_fail || anchor_error || acq_refused || drain_exit || expire_reset;
+  assign take = in_case && pending_seen && (((step == RS_ANCHOR) && !reg_retune) || decide_stop);
   assign centre = decide_stop || run_end_lock;
   assign epoch_next = acq_overflow || reclass_overflow || decide_overflow || decide_stop || decide_fail
                       || run_paused_overflow || run_overflow || run_end_lock;
@@ -332,7 +335,7 @@ module tkd_sch_lane_run (
   assign free_slots = drain_exit || expire_reset;
   assign ring_drop = halt_reset || expire_reset;
   assign cmd_epoch_set = halt_send || expire_send;
-  assign fail_set = anchor_fail || acq_refused || epoch_next;
+  assign fail_set = anchor_fail || anchor_error || acq_refused || epoch_next;
   assign fail_seq = !decide_fail ? cap_wr_seq
                   : (cum_status == TKD_CMS_ABORT) ? anchor : block_end + idx_reject_gap;
   assign fails_clear = decide_ok;
@@ -340,7 +343,7 @@ module tkd_sch_lane_run (
   // the attempt control goes on with this step when the stream ends
   always @(*) begin
     if (anchor_fail) done_next = SCH_NEXT_FAIL;
-    else if (acq_refused) done_next = SCH_NEXT_FAIL_END;
+    else if (acq_refused || anchor_error) done_next = SCH_NEXT_FAIL_END;
     else if (after_stop == AFTER_TUNE) done_next = SCH_NEXT_TUNE;
     else if (after_stop == AFTER_OFF) done_next = SCH_NEXT_OFF;
     else done_next = SCH_NEXT_BACKOFF;
@@ -520,7 +523,7 @@ module tkd_sch_lane_run (
 
           RS_ANCHOR: begin
             // the block and its end go to tkd_cap once the lane is in run
-            if (pulse_overflow) begin
+            if (pulse_overflow || anchor_error) begin
               step <= RS_IDLE;
             end else if (idx_ready && anchor_written) begin
               block_start <= idx_acq_start;
@@ -767,6 +770,7 @@ module tkd_sch_lane_run (
       .stop_taken(stop_taken),
       .retune_now(retune_now),
       .dma_error(dma_error),
+      .run_on(active),
       .demod_on(demod_on),
       .cap_wr_seq(cap_wr_seq),
       .pulse_boundary(pulse_boundary),

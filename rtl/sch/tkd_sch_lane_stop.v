@@ -7,6 +7,7 @@ module tkd_sch_lane_stop (
     stop_taken,
     retune_now,
     dma_error,
+    run_on,
     demod_on,
     cap_wr_seq,
     pulse_boundary,
@@ -36,6 +37,7 @@ module tkd_sch_lane_stop (
   input wire stop_taken;
   input wire retune_now;
   input wire dma_error;
+  input wire run_on;
   input wire demod_on;
   input wire [S-1:0] cap_wr_seq;
   input wire pulse_boundary;
@@ -74,7 +76,8 @@ module tkd_sch_lane_stop (
       stop_index <= {S{1'b0}};
       pause_count <= 10'd0;
     end else begin
-      if (dma_error && demod_on) begin
+      // an error before DEMOD is kept for the stream, which ends it in ACQUIRE
+      if (dma_error && run_on) begin
         error_due <= 1'b1;
       end
 

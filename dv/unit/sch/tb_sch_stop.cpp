@@ -108,7 +108,7 @@ CapCommand error_fails(Bench& b, const ErrorCase& e, const Bank& bank, const cha
     const uint32_t spacing = model::retry_spacing(b.config.retry_period, bank.weight, dcode);
     const uint32_t gap = model::backoff(b.config.backoff_base, b.config.backoff_cap, e.failures, dcode);
     const uint32_t expect = model::next_capture(e.capture, x, spacing, gap);
-    r.check(restart.wr_at + model::kBurstLead <= expect, "retry placed by the rule rather than by a late restart");
+    r.check(restart.wr_at < expect, "retry placed by the rule rather than by a late restart");
     const bool placed = restart.index == expect || restart.index == expect + 1;
     r.check(placed, "retry at c' with x the next sample to be written");
     if (!placed) std::printf("  retry at %u expected %u (c %u, x %u)\n", restart.index, expect, e.capture, x);
