@@ -67,9 +67,10 @@ The state codes are those of STATUS.STATE on the interface page.
      - tkd_dma reports the lane idle and no job of the lane runs
      - OFF
 
-An overflow in ACQUIRE, DECIDE, RUN or RECLASS, an AXI error of the lane and
-a retuning commit move the lane to DRAIN. A job abort or a result that
-arrives after the anchor counts as a failure like an unknown rate.
+An overflow in ACQUIRE, DECIDE, RUN or RECLASS, an AXI error in those states
+and a retuning commit move the lane to DRAIN. A job abort or a result that
+arrives after the anchor counts as a failure like an unknown rate. An AXI
+error in another state is handled as the section AXI errors gives.
 
 Tuning
 ------
@@ -193,6 +194,51 @@ WEIGHT.LANE x item cost / PERIOD stays below one). DRR alone cannot do
 this, because a lane never has a second item queued. With weights 3 and 1 it
 would split 64 jobs 32 to 32, and lanes with different D would skew equal
 weights.
+
+AXI errors
+----------
+
+After an error response of a lane (``dma_sch_error``) tkd_dma keeps the lane
+in its stopping state until tkd_sch has advanced the demodulator epoch
+(tkd_dma page, Errors and lane reset). tkd_sch therefore answers every error
+with an epoch step, by the lane's state when the error is seen:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - State
+     - Outcome
+   * - ACQUIRE, DECIDE, RUN, RECLASS
+     - The stream ends as for a retune (section Blocks, boundaries and
+       commits), its record has ERROR set, and the lane goes on from
+       BACKOFF as after a failed attempt.
+   * - CAPTURE (first or confirming capture), ANALYSE, ADMIT up to the
+       anchor
+     - The attempt fails as for an unknown rate, with END, a failure record
+       and the slots of a granted lane released, but with x the next sample
+       to be written.
+   * - ADMIT after the grant with a retune waiting, and from BLOCK to DEMOD
+     - The error is kept and the stream ends in ACQUIRE as in the first row.
+       With a retune waiting it ends as for the retune.
+   * - BACKOFF, also while a confirming capture is due
+     - The wait ends as a failed attempt without a record of its own. Both
+       views advance, the failure count is raised, a candidate rate is
+       dropped, and c' is formed again from the start c of the last capture
+       and x the next sample to be written. Before the first capture of a
+       tuning, x = c.
+   * - From the tuning to RESTART
+     - The error is held, and the capture that follows fails as in CAPTURE.
+   * - OFF, TUNE, DRAIN, the END of a failed attempt, OFF after a disable,
+       RESET
+     - Nothing more is done, because the epoch step that ends the state
+       (tuning, end of the drain, failure, lane reset) releases tkd_dma.
+
+tkd_dma discards record fields that arrive while the lane is stopping, so a
+failure record sent after an error normally has no record in memory. Every
+error pulse counts. A second error response of the same stopping state, on
+a burst that was already issued, finds the lane in BACKOFF and counts one
+more failed attempt.
 
 Rate confirmation
 -----------------
@@ -501,7 +547,8 @@ Other boundaries are:
   w + 1, because the writer has passed the block end. A lane in DECIDE is
   paused and stops there (Decisions of the built design);
 * overflow: tkd_cap places the boundary after the last intact sample;
-* AXI error: as a retune, followed by a failure restart.
+* AXI error: as a retune, followed by a failure restart (section AXI
+  errors).
 
 A boundary is locked in the cycle in which tkd_cap reports its flagged
 sample popped from the ring (``cap_sch_boundary``). A commit that is
@@ -993,7 +1040,8 @@ rebuilt from the commands and the lane pulses of tkd_cap.
    * - ``a_restart``
      - RESTART comes for a lane that was started and has not drained since
        END, RESET, an accepted end boundary or an overflow. A drain reported
-       in the cycle of the overflow counts.
+       in the cycle of the overflow counts, as does a drain in the cycle of
+       another lane's command.
    * - ``a_demod``, ``a_end``
      - DEMOD or END comes for a lane without a capture, after DEMOD, or
        while the lane is stopping
@@ -1063,11 +1111,14 @@ Decisions of the built design
      - No END is sent, because tkd_cap has already stopped the lane and
        reports it drained with the overflow.
    * - Retune before DEMOD
-     - In CAPTURE, ANALYSE and ADMIT the retuning commit is taken at once and
-       the lane is stopped with END. Between the cyclic result and ADMIT, and
-       between the grant and DEMOD, only commits that do not retune are
-       taken. A retune then waits a few cycles and is handled as in ADMIT or
-       ACQUIRE.
+     - In CAPTURE, ANALYSE and ADMIT up to the grant the retuning commit is
+       taken at once and the lane is stopped with END. Between the cyclic
+       result and ADMIT only commits that do not retune are taken, and a
+       retune waits a few cycles and is handled as in ADMIT. From the grant
+       to DEMOD (ADMIT with ADMITTED set until the anchor has been written,
+       then BLOCK and DEMOD) a commit without a retune is taken at once and a
+       retune waits. After DEMOD it ends the acquisition stream as a retune
+       in ACQUIRE.
    * - Retune in ACQUIRE, RUN or RECLASS
      - The end boundary of the section Blocks, boundaries and commits is
        sent, the commit is taken at its lock, and the lane drains. A retune

@@ -1737,6 +1737,7 @@ int main(int argc, char** argv) {
     tests["sch_error_admit"] = [&]() { return test_error_admit(seed, argc, argv); };
     tests["sch_error_backoff"] = [&]() { return test_error_backoff(seed, argc, argv); };
     tests["sch_refuse_again"] = [&]() { return test_refuse_again(seed, argc, argv); };
+    tests["sch_commit_capture_done"] = [&]() { return test_commit_capture_done(seed, argc, argv); };
     tests["sch_drain_restart"] = [&]() { return test_drain_restart(seed, argc, argv); };
 
     auto found = tests.find(test);

@@ -358,6 +358,34 @@ int test_refuse_again(uint64_t seed, int argc, char** argv) {
     return finish(b, 8);
 }
 
+// a commit that does not retune, seen in the cycle of the capture-done pulse, is taken and the capture analysed
+int test_commit_capture_done(uint64_t seed, int argc, char** argv) {
+    Bench b("sch_commit_capture_done", seed, argc, argv);
+    TbResult& r = b.result();
+    b.reset();
+    const int lane = 4;
+    Bank bank = lane_bank(lane, 300);
+    b.commit(lane, bank);
+    b.wait_for([&] { return !b.capture_done_at[lane].empty() && b.capture_done_at[lane].back() == b.cycle(); },
+               100000, "cycle of the capture-done pulse");
+    const unsigned takes = b.take_count[lane];
+    const unsigned epoch = b.cap[lane].epoch;
+    const uint64_t pulse = b.cycle();
+    bank.weight = 3;
+    b.commit(lane, bank);
+    b.run(2);
+    r.check(b.take_count[lane] == takes + 1, "commit taken in the cycle of the pulse");
+    bool analysed = false;
+    b.wait_for([&] {
+        for (const CycJob& job : b.cyc_jobs) analysed |= job.lane == unsigned(lane) && job.epoch == epoch;
+        return analysed;
+    }, 4000, "cyclic job of the capture");
+    std::printf("  capture done at cycle %llu, commit seen with it, cyclic job %s\n", (unsigned long long)pulse,
+                analysed ? "issued" : "missing");
+    b.wait_for([&] { return b.state(lane) == kRun; }, 400000, "RUN");
+    return finish(b, 4);
+}
+
 namespace {
 
 constexpr int kDrainLane = 1;
