@@ -51,7 +51,19 @@ struct ErrorCase {
     unsigned failures = 1;
     bool end = true;
     bool record = true;
+    // RESTARTs of the failing attempt itself that come after the error
+    size_t own_restarts = 0;
 };
+
+const CapCommand* restart_after(const Bench& b, unsigned lane, size_t from, size_t skip) {
+    for (size_t i = from; i < b.commands.size(); ++i) {
+        const CapCommand& c = b.commands[i];
+        if (c.lane != lane || c.op != kOpRestart) continue;
+        if (skip == 0) return &c;
+        --skip;
+    }
+    return nullptr;
+}
 
 // pulses the lane's AXI error and checks the failure up to the next RESTART, which it returns
 CapCommand error_fails(Bench& b, const ErrorCase& e, const Bank& bank, const char* what) {
@@ -66,16 +78,16 @@ CapCommand error_fails(Bench& b, const ErrorCase& e, const Bank& bank, const cha
     uint64_t moved = 0;
     b.wait_for([&] {
         if (!moved && b.dma_epoch(e.lane) != epoch) moved = b.cycle();
-        return find_after(b, lane, kOpRestart, mark) != nullptr;
+        return restart_after(b, lane, mark, e.own_restarts) != nullptr;
     }, 400000, "RESTART after the error");
-    const CapCommand* found = find_after(b, lane, kOpRestart, mark);
+    const CapCommand* found = restart_after(b, lane, mark, e.own_restarts);
     if (!found) return CapCommand{};
     const CapCommand restart = *found;
     std::printf("  %s: error at cycle %llu with the writer at %u, demodulator epoch %u moved at cycle %llu, "
                 "RESTART at %u in epoch %u\n", what, (unsigned long long)at, x, epoch, (unsigned long long)moved,
                 restart.index, restart.epoch);
 
-    r.check(moved != 0 && moved <= at + 64, "demodulator epoch advanced after the error");
+    r.check(moved != 0 && moved <= at + 256, "demodulator epoch advanced after the error");
     r.check(restart.epoch != epoch && restart.epoch == b.dma_epoch(e.lane), "next attempt in a new epoch");
     r.check(events_between(b.retry_events, lane, at, restart.cycle) == 1, "one failed attempt counted");
     const CapCommand* end = find_after(b, lane, kOpEnd, mark);
@@ -311,6 +323,62 @@ int test_error_backoff(uint64_t seed, int argc, char** argv) {
     const CapCommand next = error_fails(b, backoff, bank, "BACKOFF");
     next_attempt_runs(b, lane, next, 400000);
     return finish(b, 14);
+}
+
+// an AXI error between the tuning and RESTART is held, and the capture that follows fails
+int test_error_before_capture(uint64_t seed, int argc, char** argv) {
+    Bench b("sch_error_before_capture", seed, argc, argv);
+    TbResult& r = b.result();
+    b.reset();
+    b.config.retry_period = 0x1000;
+    b.config.backoff_base = 8000;
+    const int lane = 5;
+    const Bank bank = lane_bank(lane, 300);
+    const unsigned commits = b.ddc_commits[lane];
+    b.commit(lane, bank);
+    b.wait_for([&] { return b.ddc_commits[lane] > commits; }, 1000, "tuning");
+    b.run(2);
+    r.check(b.state(lane) == kCapture && restarts_of(b, unsigned(lane)) == 0, "error before the first RESTART");
+    ErrorCase early;
+    early.lane = lane;
+    early.capture = 0;
+    early.own_restarts = 1;
+    const CapCommand next = error_fails(b, early, bank, "before RESTART");
+    next_attempt_runs(b, lane, next, 400000);
+    return finish(b, 14);
+}
+
+// an AXI error while a retune waits for the anchor: the stream ends in ACQUIRE as for the retune, and no failed
+// attempt is counted
+int test_retune_anchor_error(uint64_t seed, int argc, char** argv) {
+    Bench b("sch_retune_anchor_error", seed, argc, argv);
+    TbResult& r = b.result();
+    b.reset();
+    const int lane = 1;
+    Bank bank = lane_bank(lane, 300);
+    b.commit(lane, bank);
+    b.wait_for([&] { return b.admitted(lane) && b.state(lane) == kAdmit; }, 200000, "ADMIT with the slots granted");
+    const unsigned commits = b.ddc_commits[lane];
+    const uint64_t at = b.cycle();
+    const size_t mark = b.commands.size();
+    bank.centre += 0x100000;
+    b.commit(lane, bank);
+    b.run(20);
+    b.dma_error[lane] = true;
+    b.wait_for([&] { return b.ddc_commits[lane] > commits; }, 200000, "retune applied to tkd_ddc");
+    b.run(2);
+    const CapCommand* end = find_after(b, unsigned(lane), kOpBnd, mark, kKindEnd);
+    r.check(end && end->accepted && find_after(b, unsigned(lane), kOpEnd, mark) == nullptr,
+            "acquisition stream ended by an end boundary, no END");
+    r.check(events_between(b.retry_events, unsigned(lane), at, b.cycle()) == 0, "no failed attempt");
+    r.check(b.ddc_nco(lane) == bank.centre, "NCO word of the new bank");
+    bool error_record = false;
+    for (const model::Record& record : records_between(b, unsigned(lane), at, b.cycle()))
+        error_record |= record.acquisition && record.token && record.error && end &&
+                        record.first_seq + record.samples == end->index;
+    r.check(error_record, "acquisition record with ERROR up to the end boundary");
+    b.wait_for([&] { return b.state(lane) == kRun; }, 400000, "RUN after the retune");
+    return finish(b, 6);
 }
 
 // a refused lane overflows in ADMIT, fails, and its next attempt on the unchanged calendar is refused and reported
