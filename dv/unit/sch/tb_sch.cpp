@@ -1730,6 +1730,7 @@ int main(int argc, char** argv) {
     tests["sch_retune_decide"] = [&]() { return test_retune_decide(seed, argc, argv); };
     tests["sch_retune_acquire"] = [&]() { return test_retune_acquire(seed, argc, argv); };
     tests["sch_cancel_grant"] = [&]() { return test_cancel_grant(seed, argc, argv); };
+    tests["sch_ana_restart_cycle"] = [&]() { return test_ana_restart_cycle(seed, argc, argv); };
     tests["sch_overflow_read_boundary"] = [&]() { return test_overflow_read_boundary(seed, argc, argv); };
     tests["sch_overflow_retune"] = [&]() { return test_overflow_retune(seed, argc, argv); };
     tests["sch_retune_anchor"] = [&]() { return test_retune_anchor(seed, argc, argv); };

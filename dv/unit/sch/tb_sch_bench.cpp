@@ -163,7 +163,7 @@ void Bench::drive_inputs() {
     }
 
     // cyclic unit
-    t.cyc_sch_job_ready = !cyc_running;
+    t.cyc_sch_job_ready = !cyc_running && cycle_ >= cyc_ready_from;
     t.cyc_sch_valid = 0;
     if (!cyc_results.empty() && cyc_results.front().first <= cycle_) {
         t.cyc_sch_valid = 1;

@@ -162,6 +162,7 @@ public:
     ~Bench();
 
     TbResult& result() { return *result_; }
+    int assertion_errors() const { return context_->errorCount(); }
     Vtkd_sch& top() { return *top_; }
     uint64_t cycle() const { return cycle_; }
 
@@ -195,6 +196,8 @@ public:
     uint64_t cyc_done_at = 0;
     CycAnswer cyc_current;
     bool cyc_stale_sent = false;
+    // tkd_cyc takes no job before this cycle
+    uint64_t cyc_ready_from = 0;
 
     // observed traffic
     std::vector<CapCommand> commands;

@@ -1,6 +1,7 @@
 #include "tb_sch_lane.h"
 
 #include <cstdio>
+#include <tuple>
 #include <vector>
 
 #include "tb_sch_bench.h"
@@ -359,6 +360,89 @@ int test_overflow_retune(uint64_t seed, int argc, char** argv) {
             "first capture after the overflow starts the new tuning at lane sample 0");
     if (restart) std::printf("  first RESTART after the overflow at lane sample %u\n", restart->index);
     return finish(b, 5);
+}
+
+namespace {
+
+constexpr int kHeldLane = 2;
+enum HeldExit { kExitError, kExitRetune, kExitReset };
+const char* const kExitNames[3] = {"AXI error", "retune", "lane reset"};
+
+// lane 2 leaves ANALYSE while tkd_cyc keeps its granted job waiting, and takes it from ready_from on; the
+// return value is the cycle of the exit
+uint64_t held_job_stimulus(Bench& b, HeldExit exit, uint64_t ready_from) {
+    b.cyc_ready_from = ~0ull;
+    b.reset();
+    Bank bank = lane_bank(kHeldLane, 300);
+    b.commit(kHeldLane, bank);
+    b.wait_for([&] { return b.state(kHeldLane) == kAnalyse && b.top().sch_cyc_job_valid; }, 200000,
+               "cyclic job of lane 2 offered");
+    b.run(20);
+    const uint64_t exit_at = b.cycle();
+    if (exit == kExitError) b.dma_error[kHeldLane] = true;
+    if (exit == kExitRetune) {
+        bank.centre += 0x100000;
+        b.commit(kHeldLane, bank);
+    }
+    if (exit == kExitReset) b.lane_reset[kHeldLane] = true;
+    b.cyc_ready_from = ready_from;
+    return exit_at;
+}
+
+// cycle of the first command of lane 2 after the exit that replaces its ring (RESTART, or RESET for a lane
+// reset), or zero
+uint64_t replace_cycle(const Bench& b, HeldExit exit, uint64_t exit_at) {
+    const unsigned op = exit == kExitReset ? kOpReset : kOpRestart;
+    for (const CapCommand& c : b.commands)
+        if (c.lane == unsigned(kHeldLane) && c.op == op && c.cycle > exit_at) return c.cycle;
+    return 0;
+}
+
+}  // namespace
+
+// the handshake of a job that a lane cancelled, placed in the cycle of the lane's RESTART or RESET and around
+// it: the job is taken and aborted, and no capture stream of the lane starts
+int test_ana_restart_cycle(uint64_t seed, int argc, char** argv) {
+    Bench b("sch_ana_restart_cycle", seed, argc, argv);
+    TbResult& r = b.result();
+    const int offsets[3] = {-1, 0, 1};
+    for (int e = 0; e < 3; ++e) {
+        const HeldExit exit = HeldExit(e);
+        uint64_t replaced = 0;
+        {
+            Bench probe("sch_ana_restart_cycle_probe", seed, argc, argv);
+            const uint64_t exit_at = held_job_stimulus(probe, exit, ~0ull);
+            probe.wait_for([&] { return replace_cycle(probe, exit, exit_at) != 0; }, 300000, "ring replaced");
+            replaced = replace_cycle(probe, exit, exit_at);
+            r.check(probe.cyc_jobs.empty() && probe.ana_starts.empty(), "no job taken while held");
+        }
+        r.check(replaced != 0, "ring replaced while the job is held");
+        if (!replaced) continue;
+        for (int offset : offsets) {
+            const uint64_t ready = uint64_t(int64_t(replaced) + offset);
+            Bench probe("sch_ana_restart_cycle_probe", seed, argc, argv);
+            const uint64_t exit_at = held_job_stimulus(probe, exit, ready);
+            probe.run(replaced + 50 - probe.cycle());
+            const uint64_t again = replace_cycle(probe, exit, exit_at);
+            bool taken = false;
+            for (const CycJob& job : probe.cyc_jobs) taken |= job.lane == unsigned(kHeldLane) && job.cycle == ready;
+            bool aborted = false;
+            for (uint64_t at : probe.cyc_aborts) aborted |= at == ready + 1;
+            unsigned starts = 0;
+            for (const auto& start : probe.ana_starts) starts += std::get<1>(start) == unsigned(kHeldLane);
+            std::printf("  %s at cycle %llu: %s at cycle %llu, job taken at %llu (%s), aborted %s, %u stream "
+                        "starts, %d assertion errors\n",
+                        kExitNames[e], (unsigned long long)exit_at, exit == kExitReset ? "RESET" : "RESTART",
+                        (unsigned long long)again, (unsigned long long)ready, taken ? "seen" : "not seen",
+                        aborted ? "next cycle" : "no", starts, probe.assertion_errors());
+            r.check(again == replaced, "the command comes in the same cycle as without the job");
+            r.check(taken, "job handshake in the planned cycle");
+            r.check(aborted, "the cancelled job is aborted in the next cycle");
+            r.check(starts == 0, "no capture stream for the cancelled job");
+            r.check(probe.assertion_errors() == 0, "no assertion errors");
+        }
+    }
+    return finish(b, 45);
 }
 
 }  // namespace tb_sch
