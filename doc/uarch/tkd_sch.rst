@@ -952,8 +952,14 @@ drives a few register groups that are kept in modules of their own:
      - Contents
    * - ``tkd_sch_lane_ctl``
      - the steps from OFF to the grant and after the stream (TUNE, CAPTURE,
-       ANALYSE, ADMIT, BACKOFF, OFF and RESET), the bank in force, the rate
-       settings, the epochs, the failure count and the index operands
+       ANALYSE, ADMIT, BACKOFF, OFF and RESET), the epochs, the failure
+       count and the index operands
+   * - ``tkd_sch_lane_bank``
+     - the bank in force, taken at the steps and boundary locks that take a
+       commit, the claimed entry and the centre of the next tuning
+   * - ``tkd_sch_lane_outcome``
+     - the rate word, offset, roll-off bank and hint of the rate taken,
+       STATUS.ANALYSIS and 1/rate
    * - ``tkd_sch_lane_tune``
      - the lane gain of an auto lane, the tkd_ddc tuning word, decimation
        and gain, the floor and FCODE latched at the tuning, and T0
@@ -965,8 +971,13 @@ drives a few register groups that are kept in modules of their own:
    * - ``tkd_sch_lane_run``
      - the steps from the grant to the end of the drain (the acquisition
        block, DECIDE, RUN, RECLASS, DRAIN and the bounded waits), the
-       boundaries and blocks sent to tkd_cap, the class in force and the
-       record tokens owed
+       boundaries and blocks sent to tkd_cap and the record tokens owed
+   * - ``tkd_sch_lane_class``
+     - the class, carrier gain and noise level in force and the SNR of the
+       last record token
+   * - ``tkd_sch_lane_burst``
+     - the first sample of the open burst and its boundary at the maximum
+       burst length
    * - ``tkd_sch_lane_stop``
      - the stop point of a retune or an AXI error, the end index, the
        boundary in flight and the RESUME delay after a block end
@@ -984,7 +995,7 @@ drives a few register groups that are kept in modules of their own:
 
 ``tkd_sch_lane_run`` owns the command port to tkd_cap from the grant until
 its drain ends, and reports in the same cycle each event that changes a
-register of ``tkd_sch_lane_ctl`` (an epoch step, a bank take, a failure
+register of the attempt control (an epoch step, a bank take, a failure
 index, the slot release and the step that follows the stream). The
 sample index arithmetic (A, R, G, c', the acquisition block start, the
 block length and the reject distance) is one shared pipeline

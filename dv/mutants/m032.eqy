@@ -9,7 +9,8 @@ read_verilog -sv -I include gold/rtl/sch/tkd_sch_alloc.v gold/rtl/sch/tkd_sch_pl
 read_verilog -sv -I include gold/rtl/sch/tkd_sch_lane_ctl.v gold/rtl/sch/tkd_sch_lane_run.v gold/rtl/sch/tkd_sch_claim.v
 read_verilog -sv -I include gold/rtl/sch/tkd_sch_lane_tune.v gold/rtl/sch/tkd_sch_lane_confirm.v gold/rtl/sch/tkd_sch_lane_ring.v
 read_verilog -sv -I include gold/rtl/sch/tkd_sch_lane_ovf.v gold/rtl/sch/tkd_sch_lane_wait.v gold/rtl/sch/tkd_sch_lane_record.v
-read_verilog -sv -I include gold/rtl/sch/tkd_sch_lane_stop.v
+read_verilog -sv -I include gold/rtl/sch/tkd_sch_lane_stop.v gold/rtl/sch/tkd_sch_lane_bank.v gold/rtl/sch/tkd_sch_lane_outcome.v
+read_verilog -sv -I include gold/rtl/sch/tkd_sch_lane_class.v gold/rtl/sch/tkd_sch_lane_burst.v
 read_verilog -sv -I include gold/rtl/sch/tkd_sch_rec.v gold/rtl/sch/tkd_sch_lane.v gold/rtl/sch/tkd_sch.v m032_wrap.v
 blackbox tkd_sch_lane tkd_sch_idx tkd_sch_alloc tkd_sch_job tkd_sch_claim tkd_sch_rec tkd_drr
 prep -top m032_wrap
@@ -23,7 +24,8 @@ read_verilog -sv -I include gate/rtl/sch/tkd_sch_alloc.v gate/rtl/sch/tkd_sch_pl
 read_verilog -sv -I include gate/rtl/sch/tkd_sch_lane_ctl.v gate/rtl/sch/tkd_sch_lane_run.v gate/rtl/sch/tkd_sch_claim.v
 read_verilog -sv -I include gate/rtl/sch/tkd_sch_lane_tune.v gate/rtl/sch/tkd_sch_lane_confirm.v gate/rtl/sch/tkd_sch_lane_ring.v
 read_verilog -sv -I include gate/rtl/sch/tkd_sch_lane_ovf.v gate/rtl/sch/tkd_sch_lane_wait.v gate/rtl/sch/tkd_sch_lane_record.v
-read_verilog -sv -I include gate/rtl/sch/tkd_sch_lane_stop.v
+read_verilog -sv -I include gate/rtl/sch/tkd_sch_lane_stop.v gate/rtl/sch/tkd_sch_lane_bank.v gate/rtl/sch/tkd_sch_lane_outcome.v
+read_verilog -sv -I include gate/rtl/sch/tkd_sch_lane_class.v gate/rtl/sch/tkd_sch_lane_burst.v
 read_verilog -sv -I include gate/rtl/sch/tkd_sch_rec.v gate/rtl/sch/tkd_sch_lane.v gate/rtl/sch/tkd_sch.v m032_wrap.v
 blackbox tkd_sch_lane tkd_sch_idx tkd_sch_alloc tkd_sch_job tkd_sch_claim tkd_sch_rec tkd_drr
 prep -top m032_wrap

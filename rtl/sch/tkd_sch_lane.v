@@ -339,6 +339,16 @@ module tkd_sch_lane (
   wire run_fail_set;
   wire [S-1:0] run_fail_seq;
   wire run_fails_clear;
+  wire [TKD_CLEN_W-1:0] act_clen;
+  wire retune_seen;
+  wire take_lock;
+  wire take_step;
+  wire centre_pend;
+  wire centre_run;
+  wire analysis_set;
+  wire [SCH_ANALYSIS_W-1:0] analysis_code;
+  wire rate_take;
+  wire recip_take;
 
   tkd_sch_lane_ctl u_ctl (
       .clk(clk),
@@ -353,14 +363,6 @@ module tkd_sch_lane (
       .reg_retune(reg_retune),
       .pend_enable(pend_enable),
       .pend_auto(pend_auto),
-      .pend_clen(pend_clen),
-      .pend_centre(pend_centre),
-      .pend_bandwidth(pend_bandwidth),
-      .pend_base(pend_base),
-      .pend_quota(pend_quota),
-      .pend_weight(pend_weight),
-      .pend_ncode(pend_ncode),
-      .pend_gain(pend_gain),
       .take(take),
       .reset_done(reset_done),
       .reset_start(reset_start),
@@ -368,10 +370,7 @@ module tkd_sch_lane (
       .events(ctl_events),
       .claim_want(claim_want),
       .claim_grant(claim_grant),
-      .claim_centre(claim_centre),
-      .claim_width(claim_width),
       .claimed(claimed),
-      .claimed_centre(claimed_centre),
       .ddc_commit(ddc_commit),
       .ddc_enable(ddc_enable),
       .cmd_req(ctl_cmd_req),
@@ -403,16 +402,11 @@ module tkd_sch_lane (
       .cyc_status(cyc_status),
       .cyc_certain(cyc_certain),
       .rate_agrees(rate_agrees),
-      .second_rate(second_rate),
-      .second_offset(second_offset),
-      .second_bank(second_bank),
-      .second_hint(second_hint),
       .result_take(result_take),
       .job_busy(job_busy),
       .recip_req(recip_req),
       .recip_ack(recip_ack),
       .recip_valid(recip_valid),
-      .recip_value(recip_value),
       .alloc_req(alloc_req),
       .alloc_release(alloc_release),
       .alloc_grant(alloc_grant),
@@ -438,15 +432,6 @@ module tkd_sch_lane (
       .epoch_dem(epoch_dem),
       .ddc_epoch(ddc_epoch),
       .clen(clen),
-      .weight(weight),
-      .ncode(ncode),
-      .bandwidth(bandwidth),
-      .rate(rate),
-      .offset(offset),
-      .bank(bank),
-      .hint(hint),
-      .analysis(analysis),
-      .recip(recip),
       .act_enable(act_enable),
       .capture_start(capture_start),
       .anchor(anchor),
@@ -457,16 +442,12 @@ module tkd_sch_lane (
       .tune_claim(tune_claim),
       .tune_take(tune_take),
       .act_auto(act_auto),
-      .act_gain(act_gain),
-      .tune_centre(tune_centre),
       .ring_step(ring_step),
       .ring_known(ring_known),
       .ring_idle(ring_idle),
       .ring_exhausted(ring_exhausted),
       .ring_answer(ring_answer),
       .ring_drop(ring_drop),
-      .act_base(act_base),
-      .act_quota(act_quota),
       .fail_record(fail_record),
       .reset_end(reset_end),
       .run_code(run_code),
@@ -482,7 +463,78 @@ module tkd_sch_lane (
       .run_cmd_epoch_set(run_cmd_epoch_set),
       .run_fail_set(run_fail_set),
       .run_fail_seq(run_fail_seq),
-      .run_fails_clear(run_fails_clear)
+      .run_fails_clear(run_fails_clear),
+      .act_clen(act_clen),
+      .act_base(act_base),
+      .act_quota(act_quota),
+      .retune_seen(retune_seen),
+      .take_lock(take_lock),
+      .take_step(take_step),
+      .centre_pend(centre_pend),
+      .centre_run(centre_run),
+      .analysis_set(analysis_set),
+      .analysis_code(analysis_code),
+      .rate_take(rate_take),
+      .recip_take(recip_take)
+  );
+
+  // bank in force and the centre of the next tuning
+  tkd_sch_lane_bank u_bank (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pend_enable(pend_enable),
+      .pend_auto(pend_auto),
+      .pend_clen(pend_clen),
+      .pend_centre(pend_centre),
+      .pend_bandwidth(pend_bandwidth),
+      .pend_base(pend_base),
+      .pend_quota(pend_quota),
+      .pend_weight(pend_weight),
+      .pend_ncode(pend_ncode),
+      .pend_gain(pend_gain),
+      .take_lock(take_lock),
+      .take_step(take_step),
+      .claim_take(tune_claim),
+      .claim_centre(claim_centre),
+      .claim_width(claim_width),
+      .centre_pend(centre_pend),
+      .centre_run(centre_run),
+      .retune_seen(retune_seen),
+      .reset_end(reset_end),
+      .take(take),
+      .act_enable(act_enable),
+      .act_auto(act_auto),
+      .act_clen(act_clen),
+      .act_base(act_base),
+      .act_quota(act_quota),
+      .act_gain(act_gain),
+      .bandwidth(bandwidth),
+      .weight(weight),
+      .ncode(ncode),
+      .tune_centre(tune_centre),
+      .claimed_centre(claimed_centre)
+  );
+
+  // rate, analysis outcome and 1/rate of the attempt
+  tkd_sch_lane_outcome u_outcome (
+      .clk(clk),
+      .rst_n(rst_n),
+      .outcome_clear(tune_take || reset_end),
+      .analysis_set(analysis_set),
+      .analysis_code(analysis_code),
+      .rate_take(rate_take),
+      .second_rate(second_rate),
+      .second_offset(second_offset),
+      .second_bank(second_bank),
+      .second_hint(second_hint),
+      .recip_take(recip_take),
+      .recip_value(recip_value),
+      .rate(rate),
+      .offset(offset),
+      .bank(bank),
+      .hint(hint),
+      .analysis(analysis),
+      .recip(recip)
   );
 
   // settings latched at the tuning
@@ -567,18 +619,24 @@ module tkd_sch_lane (
   wire [S-1:0] wr_top;
   wire [S-1:0] ovf_beyond;
   wire [S-1:0] ovf_end;
+  wire [S-1:0] burst_first;
+  wire [S-1:0] burst_limit;
+  wire [S-1:0] block_end;
+  wire [S-1:0] bnd_out_index;
+  wire demod_start;
+  wire class_take;
+  wire commit_lock;
+  wire overflow_move;
 
   tkd_sch_lane_run u_run (
       .clk(clk),
       .rst_n(rst_n),
       .lane_id(lane_id),
-      .cfg_max_burst(cfg_max_burst),
       .cfg_tree_select(cfg_tree_select),
       .go(go),
       .reset_start(reset_start),
       .tune_now(tune_now),
       .fail_record(fail_record),
-      .reset_end(reset_end),
       .pending_seen(pending_seen),
       .reg_retune(reg_retune),
       .pend_enable(pend_enable),
@@ -604,7 +662,6 @@ module tkd_sch_lane (
       .llr_req_valid(llr_req_valid),
       .llr_req_seq(llr_req_seq),
       .llr_record_seen(llr_record_seen),
-      .llr_record_snr(llr_record_snr),
       .dma_error(dma_error),
       .rec_ack(rec_ack),
       .idx_ready(idx_ready),
@@ -641,22 +698,60 @@ module tkd_sch_lane (
       .cum_req(cum_req),
       .cum_cancel(cum_cancel),
       .events(run_events),
-      .cls(cls),
-      .cls_gain(cls_gain),
-      .noise(noise),
-      .snr(snr),
       .tree_bank(tree_bank),
       .tree_held(tree_held),
       .bnd_out(bnd_out),
       .bnd_after(bnd_after),
-      .burst_trigger(burst_trigger),
-      .burst_open(burst_open),
       .reclass_guard(reclass_guard),
       .ovf_top(ovf_top),
       .ovf_bnd_valid(ovf_bnd_valid),
       .ovf_bnd_index(ovf_bnd_index),
       .close_req(close_expire),
-      .close_grant(close_grant)
+      .close_grant(close_grant),
+      .cls(cls),
+      .burst_first(burst_first),
+      .burst_limit(burst_limit),
+      .block_end(block_end),
+      .bnd_out_index(bnd_out_index),
+      .demod_start(demod_start),
+      .class_take(class_take),
+      .commit_lock(commit_lock),
+      .overflow_move(overflow_move)
+  );
+
+  // class, carrier gain, noise and SNR in force
+  tkd_sch_lane_class u_class (
+      .clk(clk),
+      .rst_n(rst_n),
+      .class_clear(tune_now || reset_end || run_release),
+      .class_take(class_take),
+      .cum_result(cum_result),
+      .llr_record_seen(llr_record_seen),
+      .llr_record_snr(llr_record_snr),
+      .reset_end(reset_end),
+      .cls(cls),
+      .cls_gain(cls_gain),
+      .noise(noise),
+      .snr(snr)
+  );
+
+  // first sample and maximum-length boundary of the open burst
+  tkd_sch_lane_burst u_burst (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_max_burst(cfg_max_burst),
+      .demod_start(demod_start),
+      .capture_start(capture_start),
+      .decide_open(class_take),
+      .block_end(block_end),
+      .commit_open(commit_lock),
+      .bnd_out_index(bnd_out_index),
+      .overflow_move(overflow_move),
+      .ovf_end(ovf_end),
+      .burst_first(burst_first),
+      .burst_limit(burst_limit),
+      .burst_open(burst_open),
+      .burst_trigger(burst_trigger)
   );
 
   // lane arithmetic and index placement

@@ -11,14 +11,6 @@ module tkd_sch_lane_ctl (
     reg_retune,
     pend_enable,
     pend_auto,
-    pend_clen,
-    pend_centre,
-    pend_bandwidth,
-    pend_base,
-    pend_quota,
-    pend_weight,
-    pend_ncode,
-    pend_gain,
     take,
     reset_done,
     reset_start,
@@ -26,10 +18,7 @@ module tkd_sch_lane_ctl (
     events,
     claim_want,
     claim_grant,
-    claim_centre,
-    claim_width,
     claimed,
-    claimed_centre,
     ddc_commit,
     ddc_enable,
     cmd_req,
@@ -61,16 +50,11 @@ module tkd_sch_lane_ctl (
     cyc_status,
     cyc_certain,
     rate_agrees,
-    second_rate,
-    second_offset,
-    second_bank,
-    second_hint,
     result_take,
     job_busy,
     recip_req,
     recip_ack,
     recip_valid,
-    recip_value,
     alloc_req,
     alloc_release,
     alloc_grant,
@@ -96,15 +80,6 @@ module tkd_sch_lane_ctl (
     epoch_dem,
     ddc_epoch,
     clen,
-    weight,
-    ncode,
-    bandwidth,
-    rate,
-    offset,
-    bank,
-    hint,
-    analysis,
-    recip,
     act_enable,
     capture_start,
     anchor,
@@ -115,16 +90,12 @@ module tkd_sch_lane_ctl (
     tune_claim,
     tune_take,
     act_auto,
-    act_gain,
-    tune_centre,
     ring_step,
     ring_known,
     ring_idle,
     ring_exhausted,
     ring_answer,
     ring_drop,
-    act_base,
-    act_quota,
     fail_record,
     reset_end,
     run_code,
@@ -140,7 +111,19 @@ module tkd_sch_lane_ctl (
     run_cmd_epoch_set,
     run_fail_set,
     run_fail_seq,
-    run_fails_clear
+    run_fails_clear,
+    act_clen,
+    act_base,
+    act_quota,
+    retune_seen,
+    take_lock,
+    take_step,
+    centre_pend,
+    centre_run,
+    analysis_set,
+    analysis_code,
+    rate_take,
+    recip_take
 );
 
   `include "tkd_defs.vh"
@@ -191,25 +174,14 @@ module tkd_sch_lane_ctl (
   input wire reg_retune;
   input wire pend_enable;
   input wire pend_auto;
-  input wire [TKD_CLEN_W-1:0] pend_clen;
-  input wire [SCH_CENTRE_W-1:0] pend_centre;
-  input wire [SCH_BW_W-1:0] pend_bandwidth;
-  input wire [SCH_BASE_W-1:0] pend_base;
-  input wire [SCH_QUOTA_W-1:0] pend_quota;
-  input wire [SCH_WEIGHT_W-1:0] pend_weight;
-  input wire [SCH_NCODE_W-1:0] pend_ncode;
-  input wire [SCH_GAIN_W-1:0] pend_gain;
-  output reg take;
+  input wire take;
   output reg reset_done;
   output wire reset_start;
   output wire pending_seen;
   output reg [SCH_EVENT_W-1:0] events;
   output wire claim_want;
   input wire claim_grant;
-  input wire [SCH_DET_CENTRE_W-1:0] claim_centre;
-  input wire [SCH_DET_WIDTH_W-1:0] claim_width;
   output wire claimed;
-  output reg [SCH_DET_CENTRE_W-1:0] claimed_centre;
   output reg ddc_commit;
   output reg ddc_enable;
   output reg cmd_req;
@@ -241,16 +213,11 @@ module tkd_sch_lane_ctl (
   input wire [TKD_CYR_STATUS_W-1:0] cyc_status;
   input wire cyc_certain;
   input wire rate_agrees;
-  input wire [SCH_RATE_W-1:0] second_rate;
-  input wire [SCH_OFFSET_W-1:0] second_offset;
-  input wire [TKD_BANK_W-1:0] second_bank;
-  input wire [TKD_HINT_W-1:0] second_hint;
   output wire result_take;
   input wire job_busy;
   output reg recip_req;
   input wire recip_ack;
   input wire recip_valid;
-  input wire [SCH_RECIP_W-1:0] recip_value;
   output reg alloc_req;
   output reg alloc_release;
   input wire alloc_grant;
@@ -276,16 +243,7 @@ module tkd_sch_lane_ctl (
   output reg [TKD_EPOCH_W-1:0] epoch_dem;
   output reg [TKD_EPOCH_W-1:0] ddc_epoch;
   output reg [TKD_CLEN_W-1:0] clen;
-  output reg [SCH_WEIGHT_W-1:0] weight;
-  output reg [SCH_NCODE_W-1:0] ncode;
-  output reg [SCH_BW_W-1:0] bandwidth;
-  output reg [SCH_RATE_W-1:0] rate;
-  output reg [SCH_OFFSET_W-1:0] offset;
-  output reg [TKD_BANK_W-1:0] bank;
-  output reg [TKD_HINT_W-1:0] hint;
-  output reg [SCH_ANALYSIS_W-1:0] analysis;
-  output reg [SCH_RECIP_W-1:0] recip;
-  output reg act_enable;
+  input wire act_enable;
   output reg [S-1:0] capture_start;
   output reg [S-1:0] anchor;
   output reg [S-1:0] anchor_word;
@@ -294,17 +252,13 @@ module tkd_sch_lane_ctl (
   output wire tune_now;
   output wire tune_claim;
   output wire tune_take;
-  output reg act_auto;
-  output reg [SCH_GAIN_W-1:0] act_gain;
-  output reg [SCH_CENTRE_W-1:0] tune_centre;
+  input wire act_auto;
   output wire ring_step;
   input wire ring_known;
   input wire ring_idle;
   input wire ring_exhausted;
   output wire ring_answer;
   output wire ring_drop;
-  output reg [SCH_BASE_W-1:0] act_base;
-  output reg [SCH_QUOTA_W-1:0] act_quota;
   output wire fail_record;
   output wire reset_end;
   input wire [SCH_STATE_W-1:0] run_code;
@@ -321,10 +275,18 @@ module tkd_sch_lane_ctl (
   input wire run_fail_set;
   input wire [S-1:0] run_fail_seq;
   input wire run_fails_clear;
-
-  // bank in force
-  reg [SCH_CENTRE_W-1:0] act_centre;
-  reg [TKD_CLEN_W-1:0] act_clen;
+  input wire [TKD_CLEN_W-1:0] act_clen;
+  input wire [SCH_BASE_W-1:0] act_base;
+  input wire [SCH_QUOTA_W-1:0] act_quota;
+  output wire retune_seen;
+  output wire take_lock;
+  output wire take_step;
+  output wire centre_pend;
+  output wire centre_run;
+  output wire analysis_set;
+  output wire [SCH_ANALYSIS_W-1:0] analysis_code;
+  output wire rate_take;
+  output wire recip_take;
 
   // step and sequence state
   reg [STEP_W-1:0] step;
@@ -375,6 +337,34 @@ module tkd_sch_lane_ctl (
   assign ring_drop = reset_start || ((step == ST_STREAM) && run_ring_drop)
                      || ((step == ST_OFF_RESET) && (cmd_step == CS_SEND) && cmd_ack);
 
+  // bank takes and tuning centres of the steps, held in tkd_sch_lane_bank
+  wire tune_wait = (step == ST_TUNING) && !act_auto && !floor_ready;
+  wire retune_step = (step == ST_TUNE) || tune_wait || (step == ST_CAPTURE) || (step == ST_ANALYSE)
+                     || (step == ST_ADMIT) || (step == ST_BACKOFF);
+
+  assign retune_seen = pending_seen && reg_retune;
+  // a commit pending at a boundary lock is taken, except a retune while the lane drains, which BACKOFF takes
+  // after the drain so that the lane is tuned again
+  assign take_lock = pulse_boundary && bnd_out && pending_seen && !(reg_retune && (run_code == SCH_DRAIN));
+  assign take_step = !reset_start && ((pending_seen && ((step == ST_OFF) || retune_step))
+                                      || (pending_seen && !reg_retune && ((step == ST_CONFIRM) || (step == ST_RECIP)))
+                                      || ((step == ST_STREAM) && run_take));
+  assign centre_pend = !reset_start && (((step == ST_OFF) && pending_seen) || (retune_seen && retune_step));
+  assign centre_run = !reset_start && (step == ST_STREAM) && run_centre;
+
+  // outcome of the cyclic results, held in tkd_sch_lane_outcome
+  wire analyse_result = !reset_start && (step == ST_ANALYSE) && !retune_seen && !pulse_overflow && !error_now
+                        && cyc_mine;
+  wire confirm_check = !reset_start && (step == ST_CONFIRM) && !pulse_overflow && !error_now;
+
+  assign analysis_set = confirm_check
+                        || (analyse_result && ((cyc_status != TKD_CYS_OK) || anchor_written || (!idx_confirm && !cyc_certain)));
+  assign analysis_code = confirm_check ? (rate_agrees ? SCH_AN_CONFIRMED : SCH_AN_MISMATCH)
+                       : (cyc_status != TKD_CYS_OK) ? cyc_status
+                       : anchor_written ? SCH_AN_ABORT : SCH_AN_CANDIDATE;
+  assign rate_take = confirm_check && rate_agrees;
+  assign recip_take = !reset_start && (step == ST_RECIP) && !pulse_overflow && !error_now && recip_valid && !recip_req;
+
   // command to tkd_cap
   task send_cmd;
     input [TKD_CAP_OP_W-1:0] op;
@@ -405,31 +395,12 @@ module tkd_sch_lane_ctl (
     end
   endtask
 
-  // latch the pending bank
-  task take_bank;
-    begin
-      take <= 1'b1;
-      act_enable <= pend_enable;
-      act_auto <= pend_auto;
-      act_centre <= pend_centre;
-      act_base <= pend_base;
-      act_quota <= pend_quota;
-      act_clen <= pend_clen;
-      bandwidth <= pend_bandwidth;
-      weight <= pend_weight;
-      ncode <= pend_ncode;
-      act_gain <= pend_gain;
-    end
-  endtask
-
   // retuning commit before the demod reader runs, the lane stops with END
   task stop_for_retune;
     input cancel_job;
     input release_slots;
     begin
-      take_bank;
       after_stop <= pend_enable ? AFTER_TUNE : AFTER_OFF;
-      tune_centre <= pend_centre;
       idx_confirm <= 1'b0;
       if (cancel_job) begin
         cyc_req <= 1'b0;
@@ -450,11 +421,9 @@ module tkd_sch_lane_ctl (
       step <= ST_OFF;
       cmd_step <= CS_IDLE;
       after_stop <= AFTER_OFF;
-      take <= 1'b0;
       reset_done <= 1'b0;
       reset_seen <= 1'b0;
       events <= {SCH_EVENT_W{1'b0}};
-      claimed_centre <= {SCH_DET_CENTRE_W{1'b0}};
       ddc_commit <= 1'b0;
       ddc_enable <= 1'b0;
       cmd_req <= 1'b0;
@@ -484,31 +453,13 @@ module tkd_sch_lane_ctl (
       epoch_dem <= {TKD_EPOCH_W{1'b0}};
       ddc_epoch <= {TKD_EPOCH_W{1'b0}};
       clen <= {TKD_CLEN_W{1'b0}};
-      weight <= {SCH_WEIGHT_W{1'b0}};
-      ncode <= {SCH_NCODE_W{1'b0}};
-      bandwidth <= {SCH_BW_W{1'b0}};
-      rate <= {SCH_RATE_W{1'b0}};
-      offset <= {SCH_OFFSET_W{1'b0}};
-      bank <= {TKD_BANK_W{1'b0}};
-      hint <= {TKD_HINT_W{1'b0}};
-      analysis <= SCH_AN_NONE;
-      recip <= {SCH_RECIP_W{1'b0}};
-      act_enable <= 1'b0;
-      act_auto <= 1'b0;
-      act_centre <= {SCH_CENTRE_W{1'b0}};
-      act_base <= {SCH_BASE_W{1'b0}};
-      act_quota <= {SCH_QUOTA_W{1'b0}};
-      act_clen <= {TKD_CLEN_W{1'b0}};
-      act_gain <= {SCH_GAIN_W{1'b0}};
       drained <= 1'b0;
       tuned_fresh <= 1'b0;
       error_held <= 1'b0;
       capture_start <= {S{1'b0}};
       anchor <= {S{1'b0}};
       anchor_word <= {S{1'b0}};
-      tune_centre <= {SCH_CENTRE_W{1'b0}};
     end else begin
-      take <= 1'b0;
       reset_done <= 1'b0;
       events <= {SCH_EVENT_W{1'b0}};
       ddc_commit <= 1'b0;
@@ -530,12 +481,6 @@ module tkd_sch_lane_ctl (
       end
       if (dma_error && (step != ST_STREAM)) begin
         error_held <= 1'b1;
-      end
-
-      // a commit pending at a boundary lock is taken, except a retune while the lane drains, which BACKOFF
-      // takes after the drain so that the lane is tuned again
-      if (pulse_boundary && bnd_out && pending_seen && !(reg_retune && (run_code == SCH_DRAIN))) begin
-        take_bank;
       end
 
       if (reset_start) begin
@@ -565,26 +510,19 @@ module tkd_sch_lane_ctl (
         case (step)
           ST_OFF: begin
             state <= SCH_OFF;
-            if (pending_seen) begin
-              take_bank;
-              if (pend_enable) step <= pend_auto ? ST_TUNE : ST_TUNING;
-              tune_centre <= pend_centre;
+            if (pending_seen && pend_enable) begin
+              step <= pend_auto ? ST_TUNE : ST_TUNING;
             end
           end
 
           ST_TUNE: begin
             state <= SCH_TUNE;
             if (pending_seen) begin
-              take_bank;
               if (reg_retune) begin
                 after_stop <= pend_enable ? AFTER_TUNE : AFTER_OFF;
                 step <= pend_enable ? (pend_auto ? ST_TUNE : ST_TUNING) : ST_OFF_RESET;
-                tune_centre <= pend_centre;
               end
             end else if (claim_grant) begin
-              claimed_centre <= claim_centre;
-              tune_centre <= {claim_centre, 20'd0};
-              bandwidth <= claim_width;
               step <= ST_TUNING;
             end
           end
@@ -593,13 +531,9 @@ module tkd_sch_lane_ctl (
             if (!act_auto && !floor_ready) begin
               // a fixed lane waits for the first floor, so that no decision runs on floor 0
               state <= SCH_TUNE;
-              if (pending_seen) begin
-                take_bank;
-                if (reg_retune) begin
-                  after_stop <= pend_enable ? AFTER_TUNE : AFTER_OFF;
-                  step <= pend_enable ? (pend_auto ? ST_TUNE : ST_TUNING) : ST_OFF_RESET;
-                  tune_centre <= pend_centre;
-                end
+              if (pending_seen && reg_retune) begin
+                after_stop <= pend_enable ? AFTER_TUNE : AFTER_OFF;
+                step <= pend_enable ? (pend_auto ? ST_TUNE : ST_TUNING) : ST_OFF_RESET;
               end
             end else begin
               // new epoch and lane sequence in tkd_ddc
@@ -610,10 +544,6 @@ module tkd_sch_lane_ctl (
               ddc_commit <= 1'b1;
               ddc_enable <= 1'b1;
               error_held <= 1'b0;
-              rate <= {SCH_RATE_W{1'b0}};
-              offset <= {SCH_OFFSET_W{1'b0}};
-              hint <= {TKD_HINT_W{1'b0}};
-              analysis <= SCH_AN_NONE;
               idx_start <= {S{1'b0}};
               idx_fails <= {SCH_FAIL_W{1'b0}};
               idx_confirm <= 1'b0;
@@ -701,7 +631,6 @@ module tkd_sch_lane_ctl (
             if (pending_seen && reg_retune) begin
               stop_for_retune(1'b0, 1'b0);
             end else begin
-              if (pending_seen) take_bank;
               if (pulse_overflow) begin
                 fail_early(cap_wr_seq, 1'b0);
               end else if (error_now) begin
@@ -718,21 +647,17 @@ module tkd_sch_lane_ctl (
             if (pending_seen && reg_retune) begin
               stop_for_retune(1'b1, 1'b0);
             end else begin
-              if (pending_seen) take_bank;
               if (pulse_overflow) begin
                 fail_early(cap_wr_seq, 1'b0);
               end else if (error_now) begin
                 fail_early(cap_wr_seq, 1'b1);
               end else if (cyc_mine) begin
                 if (cyc_status != TKD_CYS_OK) begin
-                  analysis <= cyc_status;
                   fail_early(anchor, 1'b1);
                 end else if (anchor_written) begin
-                  analysis <= SCH_AN_ABORT;
                   fail_early(cap_wr_seq, 1'b1);
                 end else if (!idx_confirm && !cyc_certain) begin
                   // first rate, ended like a failure but kept for the confirming capture
-                  analysis <= SCH_AN_CANDIDATE;
                   fail_early(anchor, 1'b1);
                   idx_confirm <= 1'b1;
                 end else begin
@@ -745,35 +670,26 @@ module tkd_sch_lane_ctl (
           ST_CONFIRM: begin
             // the two rates are compared a cycle after the result, from registers
             state <= SCH_ANALYSE;
-            if (pending_seen && !reg_retune) take_bank;
             if (pulse_overflow) begin
               fail_early(cap_wr_seq, 1'b0);
             end else if (error_now) begin
               fail_early(cap_wr_seq, 1'b1);
             end else if (rate_agrees) begin
-              analysis <= SCH_AN_CONFIRMED;
               idx_confirm <= 1'b0;
-              rate <= second_rate;
-              offset <= second_offset;
-              bank <= second_bank;
-              hint <= second_hint;
               recip_req <= 1'b1;
               step <= ST_RECIP;
             end else begin
-              analysis <= SCH_AN_MISMATCH;
               fail_early(anchor, 1'b1);
             end
           end
 
           ST_RECIP: begin
             state <= SCH_ADMIT;
-            if (pending_seen && !reg_retune) take_bank;
             if (pulse_overflow) begin
               fail_early(cap_wr_seq, 1'b0);
             end else if (error_now) begin
               fail_early(cap_wr_seq, 1'b1);
             end else if (recip_valid && !recip_req) begin
-              recip <= recip_value;
               alloc_req <= 1'b1;
               step <= ST_ADMIT;
             end
@@ -784,7 +700,6 @@ module tkd_sch_lane_ctl (
             if (pending_seen && reg_retune) begin
               stop_for_retune(1'b0, 1'b1);
             end else begin
-              if (pending_seen) take_bank;
               if (pulse_overflow) begin
                 fail_early(cap_wr_seq, 1'b0);
               end else if (error_now) begin
@@ -798,8 +713,6 @@ module tkd_sch_lane_ctl (
           ST_STREAM: begin
             // acquisition block, decision, run and drain step in tkd_sch_lane_run
             state <= run_code;
-            if (run_take) take_bank;
-            if (run_centre) tune_centre <= (pending_seen && reg_retune) ? pend_centre : act_centre;
             if (run_epoch_next) epoch_cur <= epoch_cur + 1'b1;
             if (run_epoch_meet) epoch_dem <= epoch_cur;
             if (run_req_clear) alloc_req <= 1'b0;
@@ -881,9 +794,7 @@ module tkd_sch_lane_ctl (
           ST_BACKOFF: begin
             state <= idx_confirm ? SCH_CAPTURE : SCH_BACKOFF;
             if (pending_seen) begin
-              take_bank;
               if (reg_retune) begin
-                tune_centre <= pend_centre;
                 step <= pend_enable ? (pend_auto ? ST_TUNE : ST_TUNING) : ST_OFF_RESET;
                 idx_confirm <= 1'b0;
                 ddc_enable <= pend_enable;
@@ -954,12 +865,6 @@ module tkd_sch_lane_ctl (
               reset_done <= 1'b1;
               step <= ST_OFF;
               state <= SCH_OFF;
-              act_enable <= 1'b0;
-              act_auto <= 1'b0;
-              rate <= {SCH_RATE_W{1'b0}};
-              offset <= {SCH_OFFSET_W{1'b0}};
-              hint <= {TKD_HINT_W{1'b0}};
-              analysis <= SCH_AN_NONE;
             end
           end
 

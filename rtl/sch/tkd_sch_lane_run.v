@@ -2,13 +2,11 @@ module tkd_sch_lane_run (
     clk,
     rst_n,
     lane_id,
-    cfg_max_burst,
     cfg_tree_select,
     go,
     reset_start,
     tune_now,
     fail_record,
-    reset_end,
     pending_seen,
     reg_retune,
     pend_enable,
@@ -34,7 +32,6 @@ module tkd_sch_lane_run (
     llr_req_valid,
     llr_req_seq,
     llr_record_seen,
-    llr_record_snr,
     dma_error,
     rec_ack,
     idx_ready,
@@ -71,22 +68,25 @@ module tkd_sch_lane_run (
     cum_req,
     cum_cancel,
     events,
-    cls,
-    cls_gain,
-    noise,
-    snr,
     tree_bank,
     tree_held,
     bnd_out,
     bnd_after,
-    burst_trigger,
-    burst_open,
     reclass_guard,
     ovf_top,
     ovf_bnd_valid,
     ovf_bnd_index,
     close_req,
-    close_grant
+    close_grant,
+    cls,
+    burst_first,
+    burst_limit,
+    block_end,
+    bnd_out_index,
+    demod_start,
+    class_take,
+    commit_lock,
+    overflow_move
 );
 
   `include "tkd_defs.vh"
@@ -123,13 +123,11 @@ module tkd_sch_lane_run (
   input wire clk;
   input wire rst_n;
   input wire [TKD_LANE_W-1:0] lane_id;
-  input wire [SCH_MAX_BURST_W-1:0] cfg_max_burst;
   input wire cfg_tree_select;
   input wire go;
   input wire reset_start;
   input wire tune_now;
   input wire fail_record;
-  input wire reset_end;
   input wire pending_seen;
   input wire reg_retune;
   input wire pend_enable;
@@ -155,7 +153,6 @@ module tkd_sch_lane_run (
   input wire llr_req_valid;
   input wire [S-1:0] llr_req_seq;
   input wire llr_record_seen;
-  input wire [SCH_SNR_W-1:0] llr_record_snr;
   input wire dma_error;
   input wire rec_ack;
   input wire idx_ready;
@@ -192,22 +189,25 @@ module tkd_sch_lane_run (
   output reg cum_req;
   output reg cum_cancel;
   output reg [SCH_EVENT_W-1:0] events;
-  output reg [TKD_CLS_W-1:0] cls;
-  output reg [SCH_CAR_GAIN_W-1:0] cls_gain;
-  output reg [SCH_NOISE_W-1:0] noise;
-  output reg [SCH_SNR_W-1:0] snr;
   output reg tree_bank;
   output reg tree_held;
   output wire bnd_out;
   output reg [S-1:0] bnd_after;
-  output reg [S-1:0] burst_trigger;
-  output reg burst_open;
   output reg [S-1:0] reclass_guard;
   output wire [S-1:0] ovf_top;
   output wire ovf_bnd_valid;
   output wire [S-1:0] ovf_bnd_index;
   output wire close_req;
   input wire close_grant;
+  input wire [TKD_CLS_W-1:0] cls;
+  input wire [S-1:0] burst_first;
+  input wire [S-1:0] burst_limit;
+  output reg [S-1:0] block_end;
+  output reg [S-1:0] bnd_out_index;
+  output wire demod_start;
+  output wire class_take;
+  output wire commit_lock;
+  output wire overflow_move;
 
   reg [3:0] step;
   reg [1:0] cmd_step;
@@ -215,14 +215,10 @@ module tkd_sch_lane_run (
   reg demod_on;
   reg drained;
   reg [TKD_CAP_KIND_W-1:0] bnd_out_kind;
-  reg [S-1:0] bnd_out_index;
   reg [2:0] owed;
   reg acq_burst;
   reg first_lock;
   reg [S-1:0] block_start;
-  reg [S-1:0] block_end;
-  reg [S-1:0] burst_first;
-  reg [S-1:0] burst_limit;
   reg block_placed;
   reg reclass_wait;
   reg resume_due;
@@ -308,7 +304,7 @@ module tkd_sch_lane_run (
 
   // steps that close a burst record
   wire end_lock_acq = run_end_lock && (step == RS_ACQUIRE);
-  wire commit_lock = in_case && ((step == RS_RUN) || ((step == RS_RECLASS) && (bnd_out_kind != TKD_CAP_KIND_PAUSE)))
+  assign commit_lock = in_case && ((step == RS_RUN) || ((step == RS_RECLASS) && (bnd_out_kind != TKD_CAP_KIND_PAUSE)))
                      && !pulse_overflow && !run_end_lock && pulse_boundary && bnd_out;
   wire cum_abort = cum_status == TKD_CMS_ABORT;
   wire burst_clear = reset_start || tune_now || fail_record || drain_exit || halt_reset || expire_reset;
@@ -339,6 +335,9 @@ module tkd_sch_lane_run (
   assign fail_seq = !decide_fail ? cap_wr_seq
                   : (cum_status == TKD_CMS_ABORT) ? anchor : block_end + idx_reject_gap;
   assign fails_clear = decide_ok;
+  assign class_take = decide_ok;
+  assign demod_start = in_case && (step == RS_ACQ_DEMOD) && (cmd_step != CS_IDLE) && cmd_ack;
+  assign overflow_move = in_drain && ovf_first_move;
 
   // the attempt control goes on with this step when the stream ends
   always @(*) begin
@@ -418,17 +417,6 @@ module tkd_sch_lane_run (
     end
   endtask
 
-  // boundary placed at the previous one plus the maximum burst length
-  task open_burst;
-    input [S-1:0] first;
-    begin
-      burst_first <= first;
-      burst_limit <= first + {6'd0, cfg_max_burst, 10'd0};
-      burst_open <= cfg_max_burst != {SCH_MAX_BURST_W{1'b0}};
-      burst_trigger <= first + {6'd0, cfg_max_burst, 10'd0} - SCH_BURST_LEAD;
-    end
-  endtask
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       step <= RS_IDLE;
@@ -441,10 +429,6 @@ module tkd_sch_lane_run (
       cum_req <= 1'b0;
       cum_cancel <= 1'b0;
       events <= {SCH_EVENT_W{1'b0}};
-      cls <= TKD_CLS_NONE;
-      cls_gain <= {SCH_CAR_GAIN_W{1'b0}};
-      noise <= {SCH_NOISE_W{1'b0}};
-      snr <= {SCH_SNR_W{1'b0}};
       tree_bank <= 1'b0;
       tree_held <= 1'b0;
       demod_on <= 1'b0;
@@ -457,10 +441,6 @@ module tkd_sch_lane_run (
       first_lock <= 1'b0;
       block_start <= {S{1'b0}};
       block_end <= {S{1'b0}};
-      burst_first <= {S{1'b0}};
-      burst_limit <= {S{1'b0}};
-      burst_open <= 1'b0;
-      burst_trigger <= {S{1'b0}};
       block_placed <= 1'b0;
       reclass_wait <= 1'b0;
       resume_due <= 1'b0;
@@ -481,22 +461,13 @@ module tkd_sch_lane_run (
       end
 
       // record tokens of the demodulator epoch leaving tkd_llr
-      if (llr_record_seen) begin
-        snr <= llr_record_snr;
-        if (owed != 3'd0) owed <= owed - 1'b1;
+      if (llr_record_seen && (owed != 3'd0)) begin
+        owed <= owed - 1'b1;
       end
 
       // boundary lock
       if (pulse_boundary) begin
         owed <= owed + (llr_record_seen && (owed != 3'd0) ? 3'd0 : 3'd1);
-      end
-
-      // settings cleared by the attempt control
-      if (tune_now || reset_end || drain_exit || expire_reset) begin
-        cls <= TKD_CLS_NONE;
-      end
-      if (reset_end) begin
-        snr <= {SCH_SNR_W{1'b0}};
       end
 
       if (reset_start) begin
@@ -560,7 +531,6 @@ module tkd_sch_lane_run (
                 if (cmd_ack) begin
                   cmd_step <= CS_IDLE;
                   demod_on <= 1'b1;
-                  burst_first <= capture_start;
                   step <= RS_ACQUIRE;
                 end
               end
@@ -610,8 +580,6 @@ module tkd_sch_lane_run (
             end else if (pulse_boundary && bnd_out) begin
               if (bnd_out_kind == TKD_CAP_KIND_PAUSE) begin
                 step <= RS_DECIDE;
-              end else begin
-                open_burst(bnd_out_index);
               end
             end else if ((cmd_step == CS_IDLE) && !cmd_req && block_placed && !bnd_out) begin
               // the block end follows a boundary that was still pending
@@ -634,15 +602,10 @@ module tkd_sch_lane_run (
               step <= RS_HALT;
             end else if (decide_ok) begin
               tree_held <= 1'b0;
-              cls <= cum_result[TKD_CMR_CLS_LSB+:TKD_CLS_W];
-              cls_gain <= cum_result[TKD_CMR_GAIN_LSB+:TKD_CMR_GAIN_W];
-              noise <= {cum_result[TKD_CMR_NOISE_EXP_LSB+:TKD_CMR_NOISE_EXP_W],
-                        cum_result[TKD_CMR_NOISE_MANT_LSB+:TKD_CMR_NOISE_MANT_W]};
               events[SCH_EV_CLASS] <= 1'b1;
               events[SCH_EV_LOCK] <= first_lock;
               first_lock <= 1'b0;
               acq_burst <= 1'b0;
-              open_burst(block_end);
               resume_due <= 1'b1;
               step <= RS_RUN;
             end else if (decide_fail) begin
@@ -669,7 +632,7 @@ module tkd_sch_lane_run (
             end else if (run_end_lock) begin
               start_drain(stop_next);
             end else if (pulse_boundary && bnd_out) begin
-              open_burst(bnd_out_index);
+              // the next burst opens in tkd_sch_lane_burst
             end else if ((cmd_step != CS_IDLE) || cmd_req) begin
               // one command of the lane at a time
             end else if (resume_due) begin
@@ -700,9 +663,6 @@ module tkd_sch_lane_run (
           end
 
           RS_DRAIN: begin
-            if (ovf_first_move) begin
-              burst_first <= ovf_end;
-            end
             if (ovf_busy) begin
               // the overflow end is still open
             end else if (drain_expired) begin
@@ -877,6 +837,6 @@ module tkd_sch_lane_run (
       .expire_ready(expire_ready)
   );
 
-  wire run_unused = ^{block_start[0], cum_result[TKD_CMR_LEAF_LSB+:TKD_CMR_LEAF_W]};
+  wire run_unused = ^{block_start[0], cum_result[TKD_CMR_STATUS_LSB-1:0]};
 
 endmodule
