@@ -419,9 +419,64 @@ int test_error_response(TestContext& test) {
     test.result.check(bench.record_completions(0) == 40, "lane 0 wrote every record");
     for (int lane : victims) {
         int errors = 0;
-        for (const tkd::DmaCompletionWord& word : bench.completions_of(lane)) errors += word.error;
-        test.result.check(errors <= 1, "at most one descriptor closed with ERROR");
+        for (const tkd::DmaCompletionWord& word : bench.completions_of(lane)) {
+            errors += word.error && !bench.write_failed(word.addr, word.bytes);
+        }
+        test.result.check(errors <= 1, "at most one descriptor without an error response closed with ERROR");
     }
+    return test.result.finish(100);
+}
+
+// SLVERR or DECERR on the write that closes a buffer: a record write on lane 1, the data burst that fills
+// a buffer on lane 2. That buffer is completed with ERROR, BYTES as issued and RECORD as taken.
+int test_error_closed_buffer(TestContext& test) {
+    DmaBench bench(test.context, test.result, test.seed);
+    start(bench);
+    inside_pages(bench);
+    constexpr uint32_t kLen = 160;
+    for (int lane = 0; lane < 3; ++lane) {
+        bench.host(lane).keep_posted = 5;
+        bench.host(lane).len_min = kLen;
+        bench.host(lane).len_max = kLen;
+        bench.ring_enable(lane, 3, 2);
+        bench.queue_random_bursts(lane, 30, 200);
+    }
+    const DmaBench::ErrorTarget targets[2] = {DmaBench::ErrorTarget::kRecord, DmaBench::ErrorTarget::kFill};
+    const int responses[2] = {kRespDecerr, kRespSlverr};
+    for (int lane = 1; lane <= 2; ++lane) {
+        bench.inject_error(lane, targets[lane - 1], 3, responses[lane - 1]);
+        bench.run_until([&]() { return bench.error_pulses(lane) > 0 && bench.sch_error_pulses(lane) > 0; }, 200000,
+                        "the error pulses");
+        bench.run_until([&]() { return bench.stop_done(lane) && bench.lane_idle(lane); }, 100000,
+                        "the stopped lane to become idle");
+        bench.run(10);
+        test.result.check(bench.error_pulses(lane) == 1, "one dma_reg_error pulse");
+        bench.stream(lane).items.clear();
+        bench.advance_epoch(lane);
+        bench.run(6);
+        bench.queue_random_bursts(lane, 6, 200);
+    }
+    bench.drain(600000);
+    bench.check_final();
+
+    for (int lane = 1; lane <= 2; ++lane) {
+        int failed = 0;
+        int flagged = 0;
+        for (const tkd::DmaCompletionWord& word : bench.completions_of(lane)) {
+            if (!bench.write_failed(word.addr, word.bytes)) continue;
+            ++failed;
+            flagged += word.error && !word.last && !word.truncated;
+            if (lane == 1) {
+                test.result.check(word.record && word.bytes == 48, "the record buffer holds its 48 record bytes");
+            } else {
+                test.result.check(!word.record && word.bytes == kLen, "the data buffer was filled");
+            }
+        }
+        test.result.check(failed == 1, "one buffer got the error response");
+        test.result.check(flagged == failed, "that buffer completed with ERROR, LAST and TRUNCATED clear");
+    }
+    test.result.check(bench.error_pulses(0) == 0, "lane 0 saw no error");
+    test.result.check(bench.record_completions(0) == 30, "lane 0 wrote every record");
     return test.result.finish(100);
 }
 
@@ -558,6 +613,104 @@ int test_error_burst(TestContext& test) {
     return test.result.finish(10);
 }
 
+// The closing burst of an epoch, whose record token is followed in the next cycle by the new epoch, so the
+// burst's last data is issued or resolved while its record is still in the join. Lane 0 has 48-byte buffers,
+// so the last group fills a buffer that waits for the token to know LAST. Lane 1 has 64-byte buffers and one
+// to three groups, so the last beats wait for the token's end mark and go out as a short burst.
+int test_closing_burst(TestContext& test) {
+    DmaBench bench(test.context, test.result, test.seed);
+    start(bench);
+    inside_pages(bench);
+    constexpr int kEpochs = 20;
+    const uint32_t lengths[2] = {48, 64};
+    for (int lane = 0; lane < 2; ++lane) {
+        bench.host(lane).keep_posted = 4;
+        bench.host(lane).len_min = lengths[lane];
+        bench.host(lane).len_max = lengths[lane];
+        bench.ring_enable(lane, 4, 1);
+    }
+
+    int checked = 0;
+    int wrong[2] = {0, 0};
+    for (int epoch = 0; epoch < kEpochs; ++epoch) {
+        for (int lane = 0; lane < 2; ++lane) {
+            const size_t first_completion = bench.completions_of(lane).size();
+            const int before = 1 + int(bench.rng() % 3);
+            for (int burst = 0; burst < before; ++burst) {
+                BurstPlan plan;
+                plan.cls = 2;
+                plan.symbols = 32 * (1 + int(bench.rng() % 4));
+                plan.fields_first = bench.rng() % 2 == 0;
+                bench.queue_burst(lane, plan);
+            }
+            BurstPlan closing;
+            closing.cls = 2;
+            closing.symbols = 32 * (1 + int(bench.rng() % 3));
+            closing.fields_first = true;
+            bench.queue_burst(lane, closing);
+            bench.queue_epoch_advance(lane);
+
+            // hold the closing token until the lane has written all it can
+            auto token_next = [&]() {
+                const auto& items = bench.stream(lane).items;
+                return !items.empty() && items.front().kind == StreamItem::kRecord &&
+                       items.front().token.burst == uint16_t(before);
+            };
+            if (!bench.run_until(token_next, 100000, "the closing token")) break;
+            bench.pause_stream(true);
+            auto written = [&]() {
+                return !bench.model.next_write(lane) && !bench.model.completion_pending(lane) &&
+                       bench.outstanding_writes(lane) == 0;
+            };
+            bench.run_until(written, 100000, "the lane to write the data before the token");
+            bench.run(100);
+            bench.run_until([&]() { return bench.stream(lane).token_bucket.allows(); }, 1000, "room for the token");
+            bench.send_beat_now(lane);
+            bench.step();
+            bench.pause_stream(false);
+            if (!bench.drain(100000)) break;
+
+            // the last data completion before the closing record carries the closing burst's number
+            const std::vector<tkd::DmaCompletionWord> words = bench.completions_of(lane);
+            const tkd::DmaCompletionWord* last_data = nullptr;
+            bool closed = false;
+            for (size_t index = first_completion; index < words.size(); ++index) {
+                const tkd::DmaCompletionWord& word = words[index];
+                if (word.record && word.burst == before) {
+                    closed = true;
+                    break;
+                }
+                if (!word.record) last_data = &word;
+            }
+            test.result.check(closed && last_data && last_data->last, "closing burst with a LAST data buffer");
+            if (!closed || !last_data) continue;
+            ++checked;
+            if (last_data->burst != before) {
+                ++wrong[lane];
+                test.result.fail("lane %d epoch %d: LAST data of burst %d carries BURST %u (%u bytes)", lane, epoch,
+                                 before, last_data->burst, last_data->bytes);
+            }
+        }
+    }
+    std::printf("  %d closing bursts checked, wrong BURST in %d of lane 0 and %d of lane 1\n", checked, wrong[0],
+                wrong[1]);
+    test.result.check(checked == 2 * kEpochs, "every closing burst checked");
+
+    // every data completion carries the BURST of the next record
+    for (int lane = 0; lane < 2; ++lane) {
+        const std::vector<tkd::DmaCompletionWord> words = bench.completions_of(lane);
+        for (size_t index = 0; index < words.size(); ++index) {
+            if (words[index].record) continue;
+            size_t next = index + 1;
+            while (next < words.size() && !words[next].record) ++next;
+            test.result.check(next < words.size() && words[next].burst == words[index].burst,
+                              "data BURST equals the BURST of its record");
+        }
+    }
+    bench.check_final();
+    return test.result.finish(200);
+}
+
 // global reset in mid-traffic, then traffic again from an access in the first cycle
 int test_global_reset(TestContext& test) {
     DmaBench bench(test.context, test.result, test.seed);
@@ -656,8 +809,10 @@ int main(int argc, char** argv) {
         {"dma_stall_class_change", test_stall_class_change},
         {"dma_error_response", test_error_response},
         {"dma_error_kinds", test_error_kinds},
+        {"dma_error_closed_buffer", test_error_closed_buffer},
         {"dma_lane_reset", test_lane_reset},
         {"dma_error_burst", test_error_burst},
+        {"dma_closing_burst", test_closing_burst},
         {"dma_global_reset", test_global_reset},
         {"dma_head_timing", test_head_timing},
         {"dma_random", test_random},

@@ -523,6 +523,13 @@ int DmaBench::response_for(int lane, ErrorTarget target) {
     return error_lane_resp_[lane];
 }
 
+bool DmaBench::write_failed(uint64_t addr, uint32_t bytes) const {
+    for (uint64_t failed : error_writes_) {
+        if (in_range(failed, addr, bytes)) return true;
+    }
+    return false;
+}
+
 void DmaBench::lane_reset(int lane, bool level) {
     if (level && !lane_reset_[lane]) {
         lane_reset_[lane] = true;
@@ -680,7 +687,9 @@ void DmaBench::finish_write(const AwEntry& aw, const std::vector<DmaBeat>& beats
             result_.fail("lane %d unexpected completion at index %u (bytes %u error %d record %d last %d)", lane, index,
                          word.bytes, word.error, word.record, word.last);
         } else {
-            const tkd::DmaCompletion& want = *expected;
+            // a buffer into which a write was answered with SLVERR or DECERR is completed with ERROR
+            tkd::DmaCompletion want = *expected;
+            want.error = want.error || write_failed(want.addr, want.bytes);
             bool same = index == want.index && word.addr == want.addr && word.done && word.error == want.error &&
                         word.bytes == want.bytes && word.seq == want.seq && word.burst == want.burst;
             if (!want.error) {
@@ -704,9 +713,7 @@ void DmaBench::finish_write(const AwEntry& aw, const std::vector<DmaBeat>& beats
             }
 
             // the buffer's writes were all answered, so memory already holds those answered OKAY
-            bool answered_okay = true;
-            for (uint64_t addr : error_writes_) answered_okay &= !in_range(addr, want.addr, want.content.size());
-            if (!want.error && answered_okay) {
+            if (!want.error) {
                 result_.count_check();
                 for (size_t byte = 0; byte < want.content.size(); byte += 16) {
                     const DmaBeat stored = read_memory(want.addr + byte);
@@ -761,6 +768,16 @@ void DmaBench::finish_write(const AwEntry& aw, const std::vector<DmaBeat>& beats
                 model.beats_sent(lane, int(beats.size()));
                 ++data_bursts_[lane];
                 resp = response_for(lane, ErrorTarget::kData);
+                bool fills = false;
+                for (const auto& entry : host_[lane].descriptors) {
+                    const tkd::DmaDescriptor& descriptor = entry.second;
+                    fills |= entry.first >= host_[lane].completed &&
+                             aw.addr + uint64_t(tkd::kDmaBeatBytes) * beats.size() == descriptor.addr + descriptor.len;
+                }
+                if (fills && model.fifo_held(lane) > 0) {
+                    const int fill_resp = response_for(lane, ErrorTarget::kFill);
+                    if (fill_resp != kRespOkay) resp = fill_resp;
+                }
             } else if (record.ends_record) {
                 resp = response_for(lane, ErrorTarget::kRecord);
             }

@@ -144,7 +144,8 @@ class DmaBench {
     bool group_in_progress() const { return group_lane_ >= 0; }
 
     // errors and lane reset
-    enum class ErrorTarget { kData, kRecord, kCompletion, kFetch };
+    // kFill is a data burst that fills its buffer while later data is already held, so the buffer closes at once
+    enum class ErrorTarget { kData, kRecord, kCompletion, kFetch, kFill };
     void inject_error(int lane, ErrorTarget target, int nth, int resp);
     void lane_reset(int lane, bool level);
     bool lane_idle(int lane) const;
@@ -167,6 +168,7 @@ class DmaBench {
     std::vector<tkd::DmaCompletionWord> completions_of(int lane) const { return completion_log_[lane]; }
     void set_head_exact(bool exact) { head_exact_ = exact; }
     void check_final();
+    bool write_failed(uint64_t addr, uint32_t bytes) const;
     uint64_t memory_field(uint64_t addr, int lsb, int width) const;
 
   private:
@@ -243,7 +245,7 @@ class DmaBench {
     std::array<int, kLanes> error_lane_nth_{};
     std::array<int, kLanes> error_lane_resp_{};
     std::array<ErrorTarget, kLanes> error_target_{};
-    std::array<std::array<int, 4>, kLanes> seen_by_target_{};
+    std::array<std::array<int, 5>, kLanes> seen_by_target_{};
     std::array<int64_t, kLanes> stop_cycle_{};
     std::array<bool, kLanes> stop_applied_{};
     std::array<bool, kLanes> stop_closed_{};
