@@ -1831,8 +1831,10 @@ Lane errors
 An error response on a transaction of a lane stops new bursts of that lane.
 EVENT.ERROR and CNT_ERROR show it from the second cycle after the response
 handshake. Every issued burst finishes and every response is accepted.
-Buffers that were already closed are completed normally. The one open
-buffer, if any, is then completed with ERROR set, RECORD set if it was taken
+Buffers that were already closed are completed normally, unless a write
+into the buffer itself was answered with SLVERR or DECERR, in which case it
+is completed with ERROR set. The one open buffer, if any, is then completed
+with ERROR set. An ERROR completion has RECORD set if the buffer was taken
 for a record, and LAST and TRUNCATED clear. The lane ends its burst and
 restarts acquisition with a new epoch, as after a failed attempt. The burst
 that the error ends has no record in memory. Other

@@ -5,6 +5,7 @@ dma/tkd_dma_fetch.v
 dma/tkd_dma_store.v
 dma/tkd_dma_complete.v
 dma/tkd_dma_stop.v
+dma/tkd_dma_slots.v
 dma/tkd_dma_lane.v
 dma/tkd_dma_join.v
 dma/tkd_dma_write.v

@@ -214,11 +214,15 @@ shorten a fetch. The descriptor sequence number steps in the cycle after the gra
 completion write. The lane makes no request in the two cycles after a grant,
 so the next completion word already carries the new number.
 
-BURST of a data completion is the BURST of the lane's oldest record entry if
-there is one, and otherwise the burst the input side is filling (the last
-token's BURST plus one, 0 in a new epoch). It is taken when each data burst
-is issued into the buffer, so data of an old epoch keeps its number after
-the epoch changes. A record descriptor takes the BURST of its record, also
+BURST of a data completion is taken when the first data burst is issued
+into the buffer and does not change later. It is the burst of the data
+being written, found in this order: the lane's oldest record entry, the
+lane's record in the join engine, the oldest record token waiting for its
+fields, and otherwise the burst the input side is filling (the last joined
+BURST plus one, 0 in a new epoch). tkd_sch changes the epoch once the record
+token has left tkd_llr, while the burst's last groups can still wait in the
+FIFO, so the last data of a burst often finds its record in the join or its
+token still waiting. A record descriptor takes the BURST of its record, also
 when it is too short for the record. TRUNCATED is set on the LAST data
 descriptor and on the record descriptor of a truncated burst.
 
@@ -275,9 +279,12 @@ lane issues no new data or record burst and no fetch, discards its FIFO
 data, its join buffers and its record store, and discards incoming beats.
 Every burst already issued finishes and every response is accepted. Buffers
 already closed (full, LAST, or with their record written) are completed
-normally. The open buffer is the held descriptor into which at least one
-burst (data, or a part of a record) has been issued and which is not yet
-completed. When none is outstanding, the open buffer, if any, is completed
+normally, unless a write into the buffer was answered with SLVERR or
+DECERR. Such a buffer is completed with ERROR, RECORD if it holds a record,
+and LAST and TRUNCATED clear. Each held descriptor keeps an error flag,
+which the error response of a write into it sets. The open buffer is the
+held descriptor into which at least one burst (data, or a part of a record)
+has been issued and which is not yet completed. When none is outstanding, the open buffer, if any, is completed
 with ERROR, RECORD if it was taken for a record, LAST and
 TRUNCATED clear, BURST of the data or record part issued into it (as
 above) and BYTES counting every burst issued into it, and the lane waits
@@ -297,8 +304,10 @@ Module              Contents
 tkd_dma_input       FIFO pointers, group drops and end marks of every lane,
                     record tokens and fields into the join FIFOs
 tkd_dma_join        join engine and merge of the record store
-tkd_dma_lane        one per lane: held descriptors, write candidate and
-                    position, stopping state
+tkd_dma_lane        one per lane: write candidate and position, stopping
+                    state
+tkd_dma_slots       one per lane: held descriptors, their fill, close and
+                    error flags, bytes and burst numbers
 tkd_dma_fetch       one per lane: fetch size and request, descriptor reads
 tkd_dma_store       one per lane: record store entries and burst numbers
 tkd_dma_complete    one per lane: completion order, ring indices, outstanding

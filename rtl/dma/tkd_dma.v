@@ -205,6 +205,7 @@ module tkd_dma (
   wire [LANES-1:0] lane_pend_valid;
   wire [LANES*PW-1:0] lane_pend_mark;
   wire [LANES-1:0] lane_pend_truncated;
+  wire [LANES*TKD_BURST_W-1:0] lane_pend_burst;
   wire [LANES-1:0] lane_stop;
   wire [LANES-1:0] join_req;
   wire [LANES-1:0] join_pop;
@@ -275,6 +276,7 @@ module tkd_dma (
           .pend_mark_valid(lane_pend_valid[lane]),
           .pend_mark      (lane_pend_mark[lane*PW+:PW]),
           .pend_truncated (lane_pend_truncated[lane]),
+          .pend_burst     (lane_pend_burst[lane*TKD_BURST_W+:TKD_BURST_W]),
           .join_req       (join_req[lane]),
           .join_pop       (join_pop[lane]),
           .join_fields    (join_fields[lane*TKD_DR_W+:TKD_DR_W]),
@@ -303,6 +305,7 @@ module tkd_dma (
           .pend_mark_valid (lane_pend_valid[lane]),
           .pend_mark       (lane_pend_mark[lane*PW+:PW]),
           .pend_truncated  (lane_pend_truncated[lane]),
+          .pend_burst      (lane_pend_burst[lane*TKD_BURST_W+:TKD_BURST_W]),
           .lane_stop       (lane_stop[lane]),
           .commit_valid    (commit_valid[lane]),
           .commit_merge    (commit_merge),

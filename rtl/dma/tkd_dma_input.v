@@ -19,6 +19,7 @@ module tkd_dma_input (
     pend_mark_valid,
     pend_mark,
     pend_truncated,
+    pend_burst,
     join_req,
     join_pop,
     join_fields,
@@ -57,6 +58,7 @@ module tkd_dma_input (
   output wire pend_mark_valid;
   output wire [TKD_DMA_FIFO_PTR_W-1:0] pend_mark;
   output wire pend_truncated;
+  output wire [TKD_BURST_W-1:0] pend_burst;
   output wire join_req;
   input wire join_pop;
   output wire [TKD_DR_W-1:0] join_fields;
@@ -107,6 +109,7 @@ module tkd_dma_input (
   assign pend_mark_valid = in_tok_valid;
   assign pend_mark       = in_tok_mark;
   assign pend_truncated  = in_tok_truncated;
+  assign pend_burst      = in_tok[TKD_RT_BURST_LSB+:TKD_BURST_W];
 
   // fifo pointers
   always @(posedge clk or negedge rst_n) begin

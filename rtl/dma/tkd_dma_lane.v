@@ -13,6 +13,7 @@ module tkd_dma_lane (
     pend_mark_valid,
     pend_mark,
     pend_truncated,
+    pend_burst,
     lane_stop,
     commit_valid,
     commit_merge,
@@ -63,7 +64,6 @@ module tkd_dma_lane (
   localparam LW = TKD_DMA_LEN_W;
   localparam KW = TKD_DMA_BEATS_W;
   localparam AW = TKD_AXI_ADDR_W;
-  localparam DW = TKD_AXI_DATA_W;
   localparam PAGE_W = AW - 12;
   localparam OFF_W = TKD_DMA_PAGE_BEATS_W;
   localparam FETCH_W = 3;
@@ -91,6 +91,7 @@ module tkd_dma_lane (
   input wire pend_mark_valid;
   input wire [PW-1:0] pend_mark;
   input wire pend_truncated;
+  input wire [TKD_BURST_W-1:0] pend_burst;
   output wire lane_stop;
   input wire commit_valid;
   input wire commit_merge;
@@ -130,20 +131,6 @@ module tkd_dma_lane (
   output wire error_pulse;
   output wire idle;
 
-  // held descriptors
-  reg [AW-1:0] slot_addr[0:NS-1];
-  reg [LW-1:0] slot_len[0:NS-1];
-  reg [LW-1:0] slot_used[0:NS-1];
-  reg [LW-1:0] slot_left[0:NS-1];
-  reg [TKD_BURST_W-1:0] slot_burst[0:NS-1];
-  reg [TKD_DMA_OUT_W-1:0] slot_pend[0:NS-1];
-  reg [NS-1:0] slot_valid;
-  reg [NS-1:0] slot_closed;
-  reg [NS-1:0] slot_record;
-  reg [NS-1:0] slot_last;
-  reg [NS-1:0] slot_error;
-  reg [NS-1:0] slot_trunc;
-  reg [NS-1:0] slot_comp;
   reg [SW-1:0] use_ptr;
 
   // a full buffer waits for the end mark to know whether it is the last
@@ -259,6 +246,9 @@ module tkd_dma_lane (
       .commit_new_burst(commit_new_burst),
       .commit_epoch    (commit_epoch),
       .join_busy       (join_busy),
+      .join_held       (join_held),
+      .pend_valid      (pend_mark_valid),
+      .pend_burst      (pend_burst),
       .rec_read_done   (rec_read_done),
       .rec_issued      (grant_rec && cand_rec_final),
       .rec_dropped     (step_short),
@@ -275,22 +265,24 @@ module tkd_dma_lane (
       .data_burst      (data_burst)
   );
 
+  // held descriptors
+  wire [NS-1:0] slot_valid;
+  wire [NS-1:0] slot_closed;
+  wire [NS-1:0] slot_record;
+  wire [NS-1:0] slot_last;
+  wire [NS-1:0] slot_error;
+  wire [NS-1:0] slot_trunc;
+  wire [NS-1:0] slot_comp;
+  wire [NS-1:0] slot_idle;
+  wire [NS*LW-1:0] slot_used_flat;
+  wire [NS*TKD_BURST_W-1:0] slot_burst_flat;
+  wire [NS*AW-1:0] slot_addr_flat;
+  wire [AW-1:0] cur_addr;
+  wire [LW-1:0] cur_len;
+  wire [LW-1:0] cur_left;
+  wire [LW-1:0] cur_used;
+
   // completions
-  reg [NS-1:0] slot_idle;
-  reg [NS*LW-1:0] slot_used_flat;
-  reg [NS*TKD_BURST_W-1:0] slot_burst_flat;
-  reg [NS*AW-1:0] slot_addr_flat;
-  integer i;
-
-  always @(*) begin
-    for (i = 0; i < NS; i = i + 1) begin
-      slot_idle[i] = slot_pend[i] == 0;
-      slot_used_flat[i*LW+:LW] = slot_used[i];
-      slot_burst_flat[i*TKD_BURST_W+:TKD_BURST_W] = slot_burst[i];
-      slot_addr_flat[i*AW+:AW] = slot_addr[i];
-    end
-  end
-
   wire [SW-1:0] ci;
   wire c_comp;
   wire [AW-1:0] comp_addr;
@@ -350,12 +342,12 @@ module tkd_dma_lane (
       join_held ? commit_truncated : pend_truncated;
   wire end_reached = !stop_gate && w_mode == MODE_DATA && entry_final && live_to_mark == 0;
   wire rec_short = !stop_gate && w_mode == MODE_RECORD && entry_final && cur_open &&
-      slot_len[cur] < REC_BEATS;
+      cur_len < REC_BEATS;
   wire buf_start = !stop_gate && w_mode == MODE_DATA && !w_started && cur_open;
   wire step_end = !wr_grant && end_reached;
   assign step_short = !wr_grant && !end_reached && rec_short;
   wire step_start = !wr_grant && !end_reached && !rec_short && buf_start;
-  wire end_close = step_end && cur_open && slot_used[cur] != 0;
+  wire end_close = step_end && cur_open && cur_used != 0;
 
   wire fill_start = grant_data && cand_fill && !cand_mark_known;
   wire fill_resolve = fill_pending && !wr_grant && !stop_gate &&
@@ -408,110 +400,57 @@ module tkd_dma_lane (
     end
   end
 
-  // slot contents
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      slot_valid  <= {NS{1'b0}};
-      slot_closed <= {NS{1'b0}};
-      slot_record <= {NS{1'b0}};
-      slot_last   <= {NS{1'b0}};
-      slot_error  <= {NS{1'b0}};
-      slot_trunc  <= {NS{1'b0}};
-      slot_comp   <= {NS{1'b0}};
-      for (i = 0; i < NS; i = i + 1) begin
-        slot_pend[i] <= {TKD_DMA_OUT_W{1'b0}};
-        slot_used[i] <= {LW{1'b0}};
-        slot_left[i] <= {LW{1'b0}};
-      end
-    end else begin
-      for (i = 0; i < NS; i = i + 1) begin
-        if (stop_finish) begin
-          slot_valid[i] <= 1'b0;
-        end else if (r_valid && rd_fill == i[SW-1:0]) begin
-          slot_valid[i]  <= r_end && !r_bad;
-          slot_closed[i] <= 1'b0;
-          slot_record[i] <= 1'b0;
-          slot_last[i]   <= 1'b0;
-          slot_error[i]  <= 1'b0;
-          slot_trunc[i]  <= 1'b0;
-          slot_comp[i]   <= 1'b0;
-          slot_used[i]   <= {LW{1'b0}};
-          slot_left[i]   <= r_data[TKD_DESC_LEN_LSB+4+:LW];
-          slot_pend[i]   <= {TKD_DMA_OUT_W{1'b0}};
-        end else begin
-          if (r_end && !r_bad && {1'b0, i[SW-1:0] - rd_start} < rd_count) begin
-            slot_valid[i] <= 1'b1;
-          end
-          if (b_done && out_slot == i[SW-1:0]) begin
-            slot_valid[i]  <= 1'b0;
-            slot_closed[i] <= 1'b0;
-          end
-          slot_pend[i] <= slot_pend[i] + {3'b000, wr_grant && !grant_comp && cur == i[SW-1:0]} -
-              {3'b000, b_valid && !b_done && out_slot == i[SW-1:0]};
-          if (cur == i[SW-1:0]) begin
-            if (grant_data) begin
-              slot_used[i]  <= slot_used[i] + {{(LW - KW) {1'b0}}, cand_beats};
-              slot_left[i]  <= slot_left[i] - {{(LW - KW) {1'b0}}, cand_beats};
-              slot_burst[i] <= data_burst;
-              if (cand_fill) begin
-                slot_closed[i] <= 1'b1;
-                slot_last[i]   <= cand_last;
-                slot_trunc[i]  <= cand_last && mark_truncated;
-              end
-            end
-            if (grant_rec) begin
-              slot_record[i] <= 1'b1;
-              slot_used[i]   <= slot_used[i] + {{(LW - KW) {1'b0}}, cand_beats};
-              slot_left[i]   <= slot_left[i] - {{(LW - KW) {1'b0}}, cand_beats};
-              slot_trunc[i]  <= entry_head_trunc;
-              slot_burst[i]  <= entry_head_burst;
-              if (cand_rec_final) begin
-                slot_closed[i] <= 1'b1;
-              end
-            end
-            if (end_close) begin
-              slot_closed[i] <= 1'b1;
-              slot_last[i]   <= 1'b1;
-              slot_trunc[i]  <= entry_head_trunc;
-              slot_burst[i]  <= entry_head_burst;
-            end
-            if (step_short) begin
-              slot_closed[i] <= 1'b1;
-              slot_record[i] <= 1'b1;
-              slot_error[i]  <= 1'b1;
-              slot_burst[i]  <= entry_head_burst;
-            end
-          end
-          if (fill_resolve && fill_is_last && fill_slot == i[SW-1:0]) begin
-            slot_last[i]  <= 1'b1;
-            slot_trunc[i] <= mark_truncated;
-            slot_burst[i] <= data_burst;
-          end
-          if (ci == i[SW-1:0]) begin
-            if (grant_comp) begin
-              slot_comp[i] <= 1'b1;
-            end
-            if (stop_close && slot_valid[i] && slot_used[i] != 0) begin
-              slot_closed[i] <= 1'b1;
-              slot_error[i]  <= 1'b1;
-              slot_last[i]   <= 1'b0;
-              slot_trunc[i]  <= 1'b0;
-              if (w_mode == MODE_RECORD && ci == cur) begin
-                slot_record[i] <= 1'b1;
-              end
-            end
-          end
-        end
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (r_valid) begin
-      slot_addr[rd_fill] <= r_data[TKD_DESC_ADDR_LSB+:AW];
-      slot_len[rd_fill]  <= r_data[TKD_DESC_LEN_LSB+4+:LW];
-    end
-  end
+  tkd_dma_slots u_slots (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .r_valid        (r_valid),
+      .r_data         (r_data),
+      .r_end          (r_end),
+      .r_bad          (r_bad),
+      .rd_start       (rd_start),
+      .rd_fill        (rd_fill),
+      .rd_count       (rd_count),
+      .cur            (cur),
+      .wr_grant       (wr_grant),
+      .grant_comp     (grant_comp),
+      .grant_data     (grant_data),
+      .grant_rec      (grant_rec),
+      .write_beats    (cand_beats),
+      .data_fill      (cand_fill),
+      .data_last      (cand_last),
+      .data_truncated (mark_truncated),
+      .data_burst     (data_burst),
+      .rec_final      (cand_rec_final),
+      .rec_truncated  (entry_head_trunc),
+      .rec_burst      (entry_head_burst),
+      .end_close      (end_close),
+      .rec_short      (step_short),
+      .fill_last      (fill_resolve && fill_is_last),
+      .fill_slot      (fill_slot),
+      .b_valid        (b_valid),
+      .b_done         (b_done),
+      .b_error        (b_error),
+      .out_slot       (out_slot),
+      .comp_slot      (ci),
+      .stop_close     (stop_close),
+      .stop_record    (w_mode == MODE_RECORD),
+      .stop_finish    (stop_finish),
+      .slot_valid     (slot_valid),
+      .slot_closed    (slot_closed),
+      .slot_record    (slot_record),
+      .slot_last      (slot_last),
+      .slot_error     (slot_error),
+      .slot_trunc     (slot_trunc),
+      .slot_comp      (slot_comp),
+      .slot_idle      (slot_idle),
+      .slot_used_flat (slot_used_flat),
+      .slot_burst_flat(slot_burst_flat),
+      .slot_addr_flat (slot_addr_flat),
+      .cur_addr       (cur_addr),
+      .cur_len        (cur_len),
+      .cur_left       (cur_left),
+      .cur_used       (cur_used)
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -565,8 +504,8 @@ module tkd_dma_lane (
 
   always @(posedge clk) begin
     if (step_start) begin
-      w_page <= slot_addr[cur][AW-1:12];
-      w_off  <= slot_addr[cur][4+:OFF_W];
+      w_page <= cur_addr[AW-1:12];
+      w_off  <= cur_addr[4+:OFF_W];
     end else if (grant_data) begin
       w_off <= cand_off_next[OFF_W-1:0];
       if (cand_off_next[OFF_W]) begin
@@ -604,7 +543,7 @@ module tkd_dma_lane (
 
   always @(*) begin
     c_avail = fifo_wr_ptr - issue_ptr;
-    c_left = slot_left[cur];
+    c_left = cur_left;
     c_limit[LIMIT_LEFT] = c_left < BURST_MAX_LEN ? c_left[KW-1:0] : BURST_MAX;
     c_limit[LIMIT_PAGE] = w_off > PAGE_TAIL ? 5'd0 - w_off[KW-1:0] : BURST_MAX;
     c_limit[LIMIT_MARK] = limit_valid && live_to_mark < BURST_MAX_PTR ? live_to_mark[KW-1:0] : BURST_MAX;
@@ -629,8 +568,8 @@ module tkd_dma_lane (
     end
 
     c_data = w_mode == MODE_DATA && cur_open && w_started && !entry_inflight && |(c_pick & c_fits);
-    c_rec = w_mode == MODE_RECORD && entry_final && cur_open && slot_len[cur] >= REC_BEATS;
-    c_rec_room = {1'b1, {OFF_W{1'b0}}} - {1'b0, slot_addr[cur][4+:OFF_W]};
+    c_rec = w_mode == MODE_RECORD && entry_final && cur_open && cur_len >= REC_BEATS;
+    c_rec_room = {1'b1, {OFF_W{1'b0}}} - {1'b0, cur_addr[4+:OFF_W]};
     c_rec_beats = 2'd3 - w_rec_done;
     if (w_rec_done == 2'd0 && c_rec_room < {{(OFF_W - 1) {1'b0}}, 2'd3}) begin
       c_rec_beats = c_rec_room[1:0];
@@ -663,9 +602,9 @@ module tkd_dma_lane (
     if (c_comp) begin
       cand_addr <= comp_addr;
     end else if (c_rec && w_rec_done != 2'd0) begin
-      cand_addr <= {slot_addr[cur][AW-1:12] + 1'b1, 12'h000};
+      cand_addr <= {cur_addr[AW-1:12] + 1'b1, 12'h000};
     end else if (c_rec) begin
-      cand_addr <= slot_addr[cur];
+      cand_addr <= cur_addr;
     end else begin
       cand_addr <= {w_page, w_off, 4'b0000};
     end
@@ -676,8 +615,6 @@ module tkd_dma_lane (
     cand_issue_next <= c_issue_next;
   end
 
-  wire lane_unused = ^{
-    ring_base[3:0], r_data[DW-1:TKD_DESC_LEN_LSB+TKD_DESC_LEN_W], r_data[TKD_DESC_LEN_LSB+3:AW]
-  };
+  wire lane_unused = ^{ring_base[3:0]};
 
 endmodule

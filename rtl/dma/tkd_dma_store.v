@@ -11,6 +11,9 @@ module tkd_dma_store (
     commit_new_burst,
     commit_epoch,
     join_busy,
+    join_held,
+    pend_valid,
+    pend_burst,
     rec_read_done,
     rec_issued,
     rec_dropped,
@@ -44,6 +47,9 @@ module tkd_dma_store (
   input wire [TKD_BURST_W-1:0] commit_new_burst;
   input wire [TKD_EPOCH_W-1:0] commit_epoch;
   input wire join_busy;
+  input wire join_held;
+  input wire pend_valid;
+  input wire [TKD_BURST_W-1:0] pend_burst;
   input wire rec_read_done;
   input wire rec_issued;
   input wire rec_dropped;
@@ -76,7 +82,11 @@ module tkd_dma_store (
   assign head_mark = entry_mark[store_head];
   assign head_truncated = entry_trunc[store_head];
   assign head_burst = entry_burst[store_head];
-  assign data_burst = store_count != 0 ? entry_burst[store_head] : next_burst;
+
+  // data being written belongs to the oldest record entry, else to the record in the join,
+  // else to the oldest token waiting for its fields, else to the burst still arriving
+  assign data_burst = store_count != 0 ? entry_burst[store_head] : join_held ? commit_burst :
+      pend_valid ? pend_burst : next_burst;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
