@@ -327,15 +327,16 @@ netlist at the slow corner before placement, ideal clock, no wires) gives:
 =========================== =============================================
 Result                      Value
 =========================== =============================================
-cells, cell area            145,463 cells (17 regfile macros), 23,455 um2
-worst setup slack           442 ps at 2,222 ps
-worst path                  ``reg_dma_lane_reset`` through the write
-                            request and grant into the lane's page count
-                            and the used bytes of a held descriptor
+cells, cell area            145,269 cells (17 regfile macros), 23,635 um2
+worst setup slack           480 ps at 2,222 ps
+worst path                  ``reg_dma_lane_reset`` through the group drop
+                            decision of tkd_dma_input into the 32-bit drop
+                            count of the lane's burst
 =========================== =============================================
 
-Three endpoints have less than 444 ps (a fifth of the period), all on that
-path. Before TAIL, the size mask and the base page were registered, the
+No endpoint has less than 444 ps (a fifth of the period). The used and
+left counts of the held descriptors are formed from the buffer in use
+before the grant, so the grant only enables their load. Before TAIL, the size mask and the base page were registered, the
 fetch size from the ring ports was the worst path (336 ps), and before the
 sequence number stepped a cycle after its grant, the lane reset reached the
 32-bit sequence count (387 ps). Placement, wires and clock skew are not

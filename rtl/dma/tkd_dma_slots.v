@@ -118,12 +118,16 @@ module tkd_dma_slots (
   reg [TKD_DMA_OUT_W-1:0] slot_pend[0:NS-1];
   integer i;
 
-  wire [LW-1:0] write_len = {{(LW - KW) {1'b0}}, write_beats};
-
   assign cur_addr = slot_addr[cur];
   assign cur_len  = slot_len[cur];
   assign cur_left = slot_left[cur];
   assign cur_used = slot_used[cur];
+
+  // Every write adds to the buffer in use, so its counts are formed once from registers. The
+  // grant then only enables the load, which keeps the adder out of the arbiter path.
+  wire [LW-1:0] write_len = {{(LW - KW) {1'b0}}, write_beats};
+  wire [LW-1:0] used_next = cur_used + write_len;
+  wire [LW-1:0] left_next = cur_left - write_len;
 
   always @(*) begin
     for (i = 0; i < NS; i = i + 1) begin
@@ -176,9 +180,11 @@ module tkd_dma_slots (
 
           // writes into the buffer in use
           if (cur == i[SW-1:0]) begin
+            if (grant_data || grant_rec) begin
+              slot_used[i] <= used_next;
+              slot_left[i] <= left_next;
+            end
             if (grant_data) begin
-              slot_used[i] <= slot_used[i] + write_len;
-              slot_left[i] <= slot_left[i] - write_len;
               if (slot_used[i] == {LW{1'b0}}) begin
                 slot_burst[i] <= data_burst;
               end
@@ -190,8 +196,6 @@ module tkd_dma_slots (
             end
             if (grant_rec) begin
               slot_record[i] <= 1'b1;
-              slot_used[i]   <= slot_used[i] + write_len;
-              slot_left[i]   <= slot_left[i] - write_len;
               slot_trunc[i]  <= rec_truncated;
               slot_burst[i]  <= rec_burst;
               if (rec_final) begin
