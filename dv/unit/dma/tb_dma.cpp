@@ -544,6 +544,15 @@ int test_lane_reset(TestContext& test) {
                     "the reset lane to become idle");
     test.result.check(bench.bursts_issued(other) > other_before, "the other lane kept writing during the reset");
 
+    // The record rule of the producers can still hold the close token back here. tkd_llr sends it ahead of
+    // every new-epoch beat of the lane, so it has to leave before such a beat can be the first access.
+    auto quiet = [&]() {
+        const LaneStream& stream = bench.stream(victim);
+        return bench.lane_stream_idle(victim) && stream.token_bucket.allows() && stream.fields_bucket.allows();
+    };
+    bench.run_until(quiet, 1000, "the close token and room for a record");
+    test.result.check(bench.lane_idle(victim), "the reset lane stays idle");
+
     // release with an access in the first cycle after the reset ends
     bench.pause_stream(true);
     bench.run(4);
@@ -556,11 +565,31 @@ int test_lane_reset(TestContext& test) {
     bench.run(1);
     bench.pause_stream(false);
     bench.queue_random_bursts(victim, 5, 200);
+
+    // second reset, whose close token is still on its way when the reset ends and is the access in the
+    // first cycle after it, so the lane must drop it by its old epoch
+    bench.run_until([&]() { return bench.outstanding_writes(victim) >= 1; }, 200000,
+                    "writes in flight on the victim lane again");
+    bench.lane_reset(victim, true);
+    bench.pause_stream(true);
+    bench.run_until([&]() { return bench.stop_done(victim) && bench.lane_idle(victim); }, 100000,
+                    "the reset lane to become idle again");
+    bench.run_until([&]() { return bench.stream(victim).token_bucket.allows(); }, 1000, "room for the close token");
+    close.epoch = (bench.stream(victim).epoch + 15) & 15;
+    close.token.burst = 98;
+    bench.stream(victim).items.push_back(close);
+    bench.queue_burst(victim, plan);
+    bench.lane_reset(victim, false);
+    bench.send_beat_now(victim);
+    bench.run(1);
+    bench.pause_stream(false);
+    bench.queue_random_bursts(victim, 5, 200);
+
     bench.drain(600000);
     bench.check_final();
     int errors = 0;
     for (const tkd::DmaCompletionWord& word : bench.completions_of(victim)) errors += word.error;
-    test.result.check(errors <= 1, "at most one descriptor closed with ERROR");
+    test.result.check(errors <= 2, "at most one descriptor closed with ERROR per reset");
     test.result.check(bench.error_pulses(victim) == 0, "a lane reset is not an error response");
     test.result.check(bench.record_completions(other) == 30, "the other lane wrote every record");
     return test.result.finish(100);

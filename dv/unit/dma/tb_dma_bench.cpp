@@ -397,7 +397,11 @@ void DmaBench::drive_stream(bool& beat_valid, bool& fields_valid) {
     // record fields on their own bus, one set per cycle
     for (int word = 0; word < 8; ++word) top_->sch_dma_rec[word] = 0;
     int fields_lane = -1;
-    const int start = int(rng() % kLanes);
+    int start = int(rng() % kLanes);
+    if (forced_lane_ >= 0 && !stream_[forced_lane_].items.empty() &&
+        stream_[forced_lane_].items.front().kind == StreamItem::kFields) {
+        start = forced_lane_;
+    }
     for (int offset = 0; offset < kLanes; ++offset) {
         const int lane = (start + offset) % kLanes;
         LaneStream& stream = stream_[lane];
@@ -464,9 +468,9 @@ void DmaBench::drive_stream(bool& beat_valid, bool& fields_valid) {
                 stream.last_record = cycle_;
             }
         }
-        if (forced_lane_ >= 0 && send_lane != forced_lane_) result_.fail("forced beat of lane %d was not sent", forced_lane_);
-        forced_lane_ = -1;
     }
+    if (forced_lane_ >= 0 && send_lane != forced_lane_) result_.fail("forced beat of lane %d was not sent", forced_lane_);
+    forced_lane_ = -1;
 
     if (send_lane >= 0) {
         beat_valid = true;
