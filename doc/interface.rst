@@ -1622,8 +1622,10 @@ lane reset) are given back and fetched again later, so none is skipped.
      - the buffer holds the last data of its burst (data descriptors)
    * - 43
      - ERROR
-     - a write had been issued into the buffer, and it was not yet complete,
-       when an error or a lane reset stopped the lane
+     - a write into the buffer was answered with SLVERR or DECERR, or the
+       buffer was open (a write had been issued into it and it was not yet
+       completed) when an error or a lane reset stopped the lane, or it was
+       a record descriptor too short for the record
    * - 44
      - TRUNCATED
      - LLR groups of this burst were dropped (on the LAST data descriptor and
@@ -1956,9 +1958,10 @@ write:
   data and stored records.
 
 Every burst of the lane already issued finishes and its response is
-accepted. tkd_dma then completes the lane's open descriptor, if any, with
-ERROR set. The lane leaves reset when nothing of it is outstanding at the
-AXI master and no job of it is running. At that point CTRL.RESET reads 0 and
+accepted. tkd_dma then completes the lane's descriptors as after an error
+(Lane errors), the open one, if any, with ERROR set. The lane leaves reset
+when nothing of it is outstanding at the AXI master and no job of it is
+running. At that point CTRL.RESET reads 0 and
 the lane is OFF with its active bank, STATUS (except EPOCH), EVENT and
 counters at their reset values. The shadow bank, EVENT_ENABLE and the ring
 registers keep their values. The lane's capture ring regions are free from
