@@ -1623,9 +1623,9 @@ lane reset) are given back and fetched again later, so none is skipped.
    * - 43
      - ERROR
      - a write into the buffer was answered with SLVERR or DECERR, or the
-       buffer was open (a write had been issued into it and it was not yet
-       completed) when an error or a lane reset stopped the lane, or it was
-       a record descriptor too short for the record
+       buffer was the open one when an error or a lane reset stopped the
+       lane (Lane errors), or it was a record descriptor too short for the
+       record
    * - 44
      - TRUNCATED
      - LLR groups of this burst were dropped (on the LAST data descriptor and
@@ -1833,14 +1833,18 @@ Lane errors
 An error response on a transaction of a lane stops new bursts of that lane.
 EVENT.ERROR and CNT_ERROR show it from the second cycle after the response
 handshake. Every issued burst finishes and every response is accepted.
-Buffers that were already closed are completed normally, unless a write
-into the buffer itself was answered with SLVERR or DECERR, in which case it
-is completed with ERROR set. The one open buffer, if any, is then completed
-with ERROR set. An ERROR completion has RECORD set if the buffer was taken
-for a record, and LAST and TRUNCATED clear. The lane ends its burst and
-restarts acquisition with a new epoch, as after a failed attempt. The burst
-that the error ends has no record in memory. Other
-lanes are not affected.
+A buffer is closed once it is full, once the last group of its burst has
+been written into it, or once its whole record has been written into it.
+The open buffer is the one into which a write has been issued and which is
+not closed. Closed buffers are completed normally, unless a write into the
+buffer itself was answered with SLVERR or DECERR, in which case it is
+completed with ERROR set. A full buffer whose burst end was not yet known
+when the lane stopped is completed with LAST clear. The open buffer, if
+any, is then completed with ERROR set. An ERROR completion has RECORD set
+if the buffer was taken for a record, and LAST and TRUNCATED clear. The
+lane ends its burst and restarts acquisition with a new epoch, as after a
+failed attempt. The burst that the error ends has no record in memory.
+Other lanes are not affected.
 
 Requests that meet
 ------------------

@@ -281,12 +281,13 @@ Every burst already issued finishes and every response is accepted. Buffers
 already closed (full, LAST, or with their record written) are completed
 normally, unless a write into the buffer was answered with SLVERR or
 DECERR. Such a buffer is completed with ERROR, RECORD if it holds a record,
-and LAST and TRUNCATED clear. Each held descriptor keeps an error flag,
+and LAST and TRUNCATED clear. A full buffer whose end mark had not come is
+closed as well and is completed with LAST clear. Each held descriptor keeps an error flag,
 which the error response of a write into it sets. The open buffer is the
 held descriptor into which at least one burst (data, or a part of a record)
-has been issued and which is not yet completed. When none is outstanding, the open buffer, if any, is completed
-with ERROR, RECORD if it was taken for a record, LAST and
-TRUNCATED clear, BURST of the data or record part issued into it (as
+has been issued and which is not closed. When none is outstanding, the open
+buffer, if any, is completed with ERROR, RECORD if it was taken for a
+record, LAST and TRUNCATED clear, BURST of the data or record part issued into it (as
 above) and BYTES counting every burst issued into it, and the lane waits
 for that response. Descriptors held but not used are
 given back, the fetch index returning to the head index. ``dma_sch_idle`` is

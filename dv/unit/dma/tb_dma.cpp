@@ -595,6 +595,58 @@ int test_lane_reset(TestContext& test) {
     return test.result.finish(100);
 }
 
+// A lane reset while a 48-byte buffer is full with the first group of a burst and the end of the burst is
+// not yet known. The buffer is closed, so it is completed without ERROR, with LAST clear and 48 bytes.
+int test_stop_full_buffer(TestContext& test) {
+    DmaBench bench(test.context, test.result, test.seed);
+    start(bench);
+    inside_pages(bench);
+    const int lane = 4;
+    bench.host(lane).keep_posted = 4;
+    bench.host(lane).len_min = 48;
+    bench.host(lane).len_max = 48;
+    bench.ring_enable(lane, 4, 1);
+    bench.run(200);
+
+    // the first of three groups, the other two and the token held back
+    bench.pause_stream(true);
+    BurstPlan plan;
+    plan.cls = 2;
+    plan.symbols = 96;
+    bench.queue_burst(lane, plan);
+    bench.run(2);
+    bench.send_beat_now(lane);
+    bench.run(1);
+    auto written = [&]() {
+        return !bench.model.next_write(lane) && bench.outstanding_writes(lane) == 0 &&
+               bench.bursts_issued(lane) > 0;
+    };
+    bench.run_until(written, 10000, "the write of the first group");
+    bench.run(50);
+    test.result.check(bench.completions_of(lane).empty(), "the full buffer waits for the end of its burst");
+
+    bench.lane_reset(lane, true);
+    bench.run_until([&]() { return bench.stop_done(lane) && bench.lane_idle(lane); }, 10000,
+                    "the reset lane to become idle");
+    const std::vector<tkd::DmaCompletionWord> words = bench.completions_of(lane);
+    test.result.check(words.size() == 1, "one completion at the stop");
+    if (!words.empty()) {
+        const tkd::DmaCompletionWord& word = words.front();
+        test.result.check(word.addr == bench.host(lane).descriptors[0].addr, "the first buffer is completed");
+        test.result.check(!word.error && !word.record && !word.last && !word.truncated,
+                          "completed as closed, ERROR and LAST clear");
+        test.result.check(word.bytes == 48 && word.burst == 0, "BYTES 48 and BURST 0");
+    }
+
+    bench.pause_stream(false);
+    bench.run(4);
+    bench.lane_reset(lane, false);
+    bench.queue_random_bursts(lane, 4, 100);
+    bench.drain(200000);
+    bench.check_final();
+    return test.result.finish(10);
+}
+
 // a lane reset while a buffer holds part of the third burst's data: its ERROR completion carries BURST 2
 int test_error_burst(TestContext& test) {
     DmaBench bench(test.context, test.result, test.seed);
@@ -840,6 +892,7 @@ int main(int argc, char** argv) {
         {"dma_error_kinds", test_error_kinds},
         {"dma_error_closed_buffer", test_error_closed_buffer},
         {"dma_lane_reset", test_lane_reset},
+        {"dma_stop_full_buffer", test_stop_full_buffer},
         {"dma_error_burst", test_error_burst},
         {"dma_closing_burst", test_closing_burst},
         {"dma_global_reset", test_global_reset},
