@@ -127,14 +127,22 @@ power near 2^-4:
    L      = bitlen(P) - log2(C)
    k      = clamp(((13 - L) >> 1) + k1, 0, 7)
    w(n)   = sat(v(n) << k, 16)                        per part
-   c2(n)  = w(n)^2, each part sat(rnd( , 13), 16)
-   c4(n)  = c2(n)^2, each part sat(rnd( , 13), 16)     core A in pass 2
+   c2(n)  = w(n)^2, each part sat(rnd( , 15), 16)
+   c4(n)  = c2(n)^2, each part sat(rnd( , 9), 16)      core A in pass 2
    c8(n)  = c4(n)^2, each part sat(rnd( , 13), 16)     core B in pass 2
 
-Each squaring rounds with a shift of 13, a gain of four, so a constant
-envelope at RMS 0.25 stays at 0.25 through every power. Peaks above about
-1.4 times the RMS saturate in c8. Saturation acts on each part separately
-and keeps the line, at the cost of some distortion of the background.
+The squarings round with shifts of 15, 9 and 13, gains of one, 64 and four,
+so a constant envelope at RMS 0.25 gives c2 at 0.0625 and c4 and c8 at 0.25.
+c2 can saturate only where ``|w|^2`` reaches 2^30 - 2^14, that is on or
+outside the unit circle, which needs a part of w at -32,768 or both parts
+above 0.7 of full scale. Peaks above about 1.4 times the RMS saturate in c4
+and above about 1.2 times in c8. Saturation acts on each part separately,
+which is not invariant under rotation. In c4 and c8 it keeps the line, at the
+cost of some distortion of the background. In c2 it must be avoided, because
+the error of a saturated c2 times c2^3 forms a line at zero lane frequency in
+c8 whatever the carrier offset and the constellation. A gain of four in c2
+would saturate it from ``|w|`` of 0.5, which the outer ring of 32APSK
+reaches, and that line would then pass the hint threshold.
 
 Centroid
 --------
