@@ -946,6 +946,67 @@ int test_bpsk_hint(const std::string& name, uint64_t seed, int argc, char** argv
     return bench.finish(long(trials) * 4);
 }
 
+// 32APSK carriers at D = 4, tuned 0.4% to 1.5% of the rate off, must give no line hint. The offset is then the
+// centroid, the model's angle in the upper half of the word.
+int test_apsk_hint(const std::string& name, uint64_t seed, int argc, char** argv, int trials) {
+    constexpr double kFs = 450e6;
+    constexpr double kPower = -12.0;
+    Bench bench(name, seed, argc, argv);
+    bench.reset(8);
+    std::mt19937_64 rng(seed * 29 + 7);
+    std::uniform_real_distribution<double> unit(0.0, 1.0);
+    int none = 0, psk8 = 0, psk8_near_zero = 0, rate_within = 0, differ = 0;
+    double worst_offset = 0.0;
+    for (int t = 0; t < trials; ++t) {
+        // three of every four at C = 4,096, the others at 2,048
+        const unsigned clen = t % 4 == 3 ? 0u : 1u;
+        const unsigned length = 2048u << clen;
+        const double rate = (23e6 + 5e6 * unit(rng)) / kFs;
+        const double rolloff = 0.2 + 0.15 * unit(rng);
+        const double esn0 = 20.0 + 10.0 * unit(rng);
+        const double detune = (0.004 + 0.011 * unit(rng)) * (unit(rng) < 0.5 ? -1.0 : 1.0) * rate;
+        const int bin = int(rng() % 2001) - 1000;
+        const SceneCarrier apsk = {"32APSK", rate, rolloff, double(bin) / 4096.0 + detune, kPower};
+        AdcScene scene(rng, {apsk}, kPower - esn0 - 10.0 * std::log10(rate), 4L * (length + kSceneSettle + 64));
+
+        Case c;
+        c.label = "32apsk capture " + std::to_string(t);
+        c.capture.samples = scene_capture(scene, bin, 0, length);
+        c.capture.rate = 4.0 * rate;
+        c.capture.offset = 4.0 * detune;
+        c.job.clen = clen;
+        c.job.dcode = 0;
+        c.job.bandwidth = unsigned(std::lround(rate * (1.0 + rolloff) * 4096.0)) - 3 + unsigned(rng() % 7);
+        c.job.lane = unsigned(rng() & 7);
+        c.job.epoch = unsigned(rng() & 15);
+        const Outcome outcome = bench.run_job(c.capture.samples, c.job);
+        if (!compare(bench, c, outcome)) ++differ;
+        if (!outcome.valid) continue;
+
+        const tkd_cyc::Result& r = outcome.result;
+        const tkd_cyc::Result model = tkd_cyc::analyse(c.capture.samples, c.job);
+        const double offset = double(int32_t(r.offset)) / 4294967296.0;
+        const double offset_error = std::fabs(offset - c.capture.offset) / c.capture.rate;
+        const double rate_error = std::fabs(r.rate / 4294967296.0 - c.capture.rate) / c.capture.rate;
+        none += r.hint == tkd_cyc::kNone;
+        psk8 += r.hint == tkd_cyc::kPsk8;
+        psk8_near_zero += r.hint == tkd_cyc::kPsk8 && std::fabs(offset) < 1e-4 * c.capture.rate;
+        rate_within += r.status == tkd_cyc::kOk && rate_error <= 2.5e-4;
+        worst_offset = std::max(worst_offset, offset_error);
+        std::printf("  C %5u Es/N0 %4.1f dB: status %u hint %u src %u rate error %.2e offset %+.2e of Rs (true %+.2e), "
+                    "x^8 quality %d\n",
+                    length, esn0, r.status, r.hint, r.source, rate_error, offset / c.capture.rate,
+                    c.capture.offset / c.capture.rate, model.lines[2].quality);
+        bench.result().check(r.hint == tkd_cyc::kNone, "32apsk carrier with a line hint");
+        bench.result().check(r.source == tkd_cyc::kCentroid, "32apsk offset not from the centroid");
+        bench.result().check(r.offset == uint32_t(model.angle) << 16, "32apsk offset differs from the model's centroid");
+    }
+    std::printf("  captures 32apsk, D 4: hint NONE %d, PSK8 %d (offset within 1e-4 of Rs from zero %d), rate within "
+                "2.5e-4 %d, largest offset error %.2e of Rs, of %d, differing from the model %d\n",
+                none, psk8, psk8_near_zero, rate_within, worst_offset, trials, differ);
+    return bench.finish(long(trials) * 4);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -970,6 +1031,7 @@ int main(int argc, char** argv) {
     tests["cyc_narrow_rate"] = [&]() { return test_narrow_rate("cyc_narrow_rate", seed, argc, argv, 2); };
     tests["cyc_narrow_accuracy"] = [&]() { return test_narrow_accuracy("cyc_narrow_accuracy", seed, argc, argv, 2); };
     tests["cyc_bpsk_hint"] = [&]() { return test_bpsk_hint("cyc_bpsk_hint", seed, argc, argv, 12); };
+    tests["cyc_apsk_hint"] = [&]() { return test_apsk_hint("cyc_apsk_hint", seed, argc, argv, 80); };
     tests["cyc_offset_interp"] = [&]() { return test_offset_interp("cyc_offset_interp", seed, argc, argv, 60); };
 
     auto found = tests.find(test);
