@@ -374,7 +374,7 @@ module tkd_cyc_gen (
       end
 
       tkd_cyc_square #(
-          .SHIFT(13)
+          .SHIFT(15)
       ) u_c2 (
           .clk   (clk),
           .in_re (w_re),
@@ -384,7 +384,7 @@ module tkd_cyc_gen (
       );
 
       tkd_cyc_square #(
-          .SHIFT(13)
+          .SHIFT(9)
       ) u_c4 (
           .clk   (clk),
           .in_re (c2_re),
