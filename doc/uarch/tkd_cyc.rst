@@ -406,6 +406,14 @@ was above 14 dB in at least 95% of the captures for BPSK from 6 dB, QPSK
 from 6 dB, 16QAM from 10 dB and 8PSK at 15 dB. 8PSK at 10 dB and 16QAM at
 6 dB mostly give NONE and fall back to the centroid.
 
+The unit test ``cyc_apsk_hint`` (``make -C dv/unit/cyc run``) analyses 80
+captures of 32APSK carriers from the tkd_ddc model at D = 4, 60 at
+C = 4,096 and 20 at 2,048, at 23 to 28 Msym/s, roll-off 0.2 to 0.35, Es/N0
+20 to 30 dB and tuned 0.4% to 1.5% of the rate off the carrier. It requires
+HINT NONE and the centroid offset in every capture and every result equal to
+the bit-true model. At seed 1 every capture gave NONE, and the highest x^8
+line quality was 236 (11.1 dB).
+
 Offset accuracy
 ---------------
 
