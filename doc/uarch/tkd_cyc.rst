@@ -133,16 +133,18 @@ power near 2^-4:
 
 The squarings round with shifts of 15, 9 and 13, gains of one, 64 and four,
 so a constant envelope at RMS 0.25 gives c2 at 0.0625 and c4 and c8 at 0.25.
-c2 can saturate only where ``|w|^2`` reaches 2^30 - 2^14, that is on or
-outside the unit circle, which needs a part of w at -32,768 or both parts
-above 0.7 of full scale. Peaks above about 1.4 times the RMS saturate in c4
+A part of c2 saturates only where ``|w|^2`` is at least 2^30, on or outside
+the unit circle: where w_re is -32,768 and ``|w_im|`` at most 128, or where
+``|w_re w_im|`` is at least 2^29 - 2^13, which needs both parts at half of
+full scale or more. Peaks above about 1.4 times the RMS saturate in c4
 and above about 1.2 times in c8. Saturation acts on each part separately,
 which is not invariant under rotation. In c4 and c8 it keeps the line, at the
-cost of some distortion of the background. In c2 it must be avoided, because
-the error of a saturated c2 times c2^3 forms a line at zero lane frequency in
-c8 whatever the carrier offset and the constellation. A gain of four in c2
-would saturate it from ``|w|`` of 0.5, which the outer ring of 32APSK
-reaches, and that line would then pass the hint threshold.
+cost of some distortion of the background. In c2 it would form a line of its
+own, because the error of a saturated c2 times c2^3 falls at zero lane
+frequency in c8 whatever the carrier offset and the constellation. For that
+reason c2 has a gain of one. A gain of four would saturate c2 from ``|w|`` of
+0.5, which 32APSK carriers reach, and their zero-frequency line would then
+pass the hint threshold.
 
 Centroid
 --------
