@@ -42,7 +42,8 @@ Features acq_features(tkd_cum::LaneAccumulator& lane, const CumAcqBlock& block) 
         .features;
 }
 
-std::vector<CumAcqBlock> make_blocks(unsigned cls, double esn0, int count, uint64_t seed, unsigned workers) {
+std::vector<CumAcqBlock> make_blocks(unsigned cls, double esn0, int count, uint64_t seed, unsigned workers,
+                                     unsigned ncode) {
     std::vector<CumAcqBlock> blocks(static_cast<std::size_t>(count));
     const auto tree = tkd_cum::default_tree();
     std::vector<std::thread> threads;
@@ -50,7 +51,7 @@ std::vector<CumAcqBlock> make_blocks(unsigned cls, double esn0, int count, uint6
         threads.emplace_back([&, w]() {
             for (int b = int(w); b < count; b += int(workers)) {
                 std::mt19937_64 rng(seed * 1000003u + uint64_t(b));
-                blocks[std::size_t(b)] = cum_acq_block(rng, cls, esn0, 1e-5, tree, 0.1, 0.35);
+                blocks[std::size_t(b)] = cum_acq_block(rng, cls, esn0, 1e-5, tree, 0.1, 0.35, false, ncode);
             }
         });
     }
@@ -59,7 +60,8 @@ std::vector<CumAcqBlock> make_blocks(unsigned cls, double esn0, int count, uint6
 }
 
 // the draws of cum_classify in its order, lanes taken in turn
-std::vector<std::vector<ClassSet>> draw(int bursts, uint64_t burst_seed, uint64_t acq_seed, unsigned workers) {
+std::vector<std::vector<ClassSet>> draw(int bursts, uint64_t burst_seed, uint64_t acq_seed, unsigned workers,
+                                        unsigned ncode) {
     const std::vector<double> levels = {8.0, 11.0, 15.0};
     std::vector<std::vector<ClassSet>> sets(levels.size(), std::vector<ClassSet>(cum_classes().size()));
     std::array<tkd_cum::LaneAccumulator, kLanes> lanes{};
@@ -69,21 +71,21 @@ std::vector<std::vector<ClassSet>> draw(int bursts, uint64_t burst_seed, uint64_
     for (std::size_t l = 0; l < levels.size(); ++l) {
         for (const auto& cls : cum_classes()) {
             for (int b = 0; b < bursts; ++b) {
-                const CumBurst burst = cum_burst(rng, cls, levels[l], 4096);
+                const CumBurst burst = cum_burst(rng, cls, levels[l], 1024 << ncode);
                 lane = (lane + 1) % kLanes;
-                const tkd_cum::LaneSettings settings = cum_settings(rng, burst.noise, 0.5 + 3.5 * unit(rng));
+                const tkd_cum::LaneSettings settings = cum_settings(rng, burst.noise, 0.5 + 3.5 * unit(rng), ncode);
                 sets[l][cum_class_code(cls) - 1].bursts.push_back(burst_features(lanes[lane], burst, settings));
             }
         }
     }
     for (int b = 0; b < bursts; ++b) {
-        const CumBurst burst = cum_noise_burst(rng, 4096);
+        const CumBurst burst = cum_noise_burst(rng, 1024 << ncode);
         lane = (lane + 1) % kLanes;
-        burst_features(lanes[lane], burst, cum_settings(rng, burst.noise, 0.5 + 3.5 * unit(rng)));
+        burst_features(lanes[lane], burst, cum_settings(rng, burst.noise, 0.5 + 3.5 * unit(rng), ncode));
     }
     for (std::size_t l = 0; l < levels.size(); ++l) {
         for (const auto& cls : cum_classes()) {
-            for (const CumAcqBlock& block : make_blocks(cum_class_code(cls), levels[l], bursts, acq_seed++, workers)) {
+            for (const CumAcqBlock& block : make_blocks(cum_class_code(cls), levels[l], bursts, acq_seed++, workers, ncode)) {
                 lane = (lane + 1) % kLanes;
                 if (block.tokens.empty()) continue;
                 sets[l][cum_class_code(cls) - 1].blocks.push_back(acq_features(lanes[lane], block));
@@ -161,15 +163,17 @@ int main(int argc, char** argv) {
     uint64_t burst_seed = 20261220, acq_seed = 1;
     int count = 100;
     unsigned workers = 2;
+    unsigned ncode = 2;
     const char* dump = nullptr;
     for (int i = 1; i < argc; ++i) {
         if (std::strncmp(argv[i], "+burst_seed=", 12) == 0) burst_seed = std::strtoull(argv[i] + 12, nullptr, 10);
         if (std::strncmp(argv[i], "+acq_seed=", 10) == 0) acq_seed = std::strtoull(argv[i] + 10, nullptr, 10);
         if (std::strncmp(argv[i], "+count=", 7) == 0) count = std::atoi(argv[i] + 7);
         if (std::strncmp(argv[i], "+dump=", 6) == 0) dump = argv[i] + 6;
+        if (std::strncmp(argv[i], "+ncode=", 7) == 0) ncode = unsigned(std::atoi(argv[i] + 7));
         if (std::strncmp(argv[i], "+threads=", 9) == 0) workers = unsigned(std::max(1, std::atoi(argv[i] + 9)));
     }
-    const auto sets = draw(count, burst_seed, acq_seed, workers);
+    const auto sets = draw(count, burst_seed, acq_seed, workers, ncode);
     if (dump) {
         FILE* out = std::fopen(dump, "w");
         for (int l = 0; l < 3; ++l)
@@ -185,8 +189,8 @@ int main(int argc, char** argv) {
     const double levels[] = {8.0, 11.0, 15.0};
     const unsigned qam16 = tkd_cum::k16qam - 1, qam64 = tkd_cum::k64qam - 1;
     for (int l = 0; l < 3; ++l) {
-        std::printf("  16QAM against 64QAM at %.0f dB, %d bursts and %d acquisition blocks each\n", levels[l], count,
-                    count);
+        std::printf("  16QAM against 64QAM at %.0f dB, %d bursts and %d acquisition blocks each of %d symbols\n",
+                    levels[l], count, count, 1024 << ncode);
         for (const Candidate& candidate : candidates()) {
             separation("bursts", candidate, sets[l][qam16].bursts, sets[l][qam64].bursts);
             separation("blocks", candidate, sets[l][qam16].blocks, sets[l][qam64].blocks);

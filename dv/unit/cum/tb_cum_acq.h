@@ -79,19 +79,18 @@ inline ChannelOut cum_acq_channel(std::mt19937_64& rng, const ChannelSpec& spec)
     return out;
 }
 
-// settle is the SCH_SETTLE reset value and the block 4,096 symbols. The residual is drawn within
+// settle is the SCH_SETTLE reset value and the block 1,024 << ncode symbols (4,096 by default). The residual is drawn within
 // +-residual_limit cycles per symbol, the rate from 2.4 to 4.6 samples per symbol, roll-off 0.2 to 0.35,
 // timing drift within 20 ppm and the lane level (signal rms at the lane input) log-uniform between its limits
 inline CumAcqBlock cum_acq_block(std::mt19937_64& rng, unsigned cls, double esn0_db, double residual_limit,
                                  const std::array<uint32_t, tkd_cum::kNodes>& tree, double level_low,
-                                 double level_high, bool noise_only = false) {
+                                 double level_high, bool noise_only = false, unsigned ncode = 2) {
     const unsigned settle = 3072;
     std::uniform_real_distribution<double> unit(0.0, 1.0);
     CumAcqBlock block;
     block.sps = 2.4 + 2.2 * unit(rng);
     block.residual = residual_limit * (2.0 * unit(rng) - 1.0);
     const unsigned bank = 3 + unsigned(rng() % 4);
-    const unsigned ncode = 2;
     const unsigned dcode = 2;
     const uint32_t anchor = 2048;
     const double offset = 0.01 * (2.0 * unit(rng) - 1.0);

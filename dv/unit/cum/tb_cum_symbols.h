@@ -122,13 +122,13 @@ inline unsigned cum_floor_for(double noise, const tkd_cum::LaneSettings& lane) {
     return unsigned(std::min(4095L, std::max(0L, floor_word)));
 }
 
-inline tkd_cum::LaneSettings cum_settings(std::mt19937_64& rng, double noise, double eq_gain) {
+inline tkd_cum::LaneSettings cum_settings(std::mt19937_64& rng, double noise, double eq_gain, unsigned ncode = 2) {
     std::uniform_real_distribution<double> unit(0.0, 1.0);
     tkd_cum::LaneSettings lane;
     lane.dcode = 0;
     lane.fcode = 0;
     lane.gain = 256;
-    lane.ncode = 2;
+    lane.ncode = ncode;
     lane.rate = uint32_t(std::ldexp(0.75 + 1.15 * unit(rng), 30));
     cum_eqg(eq_gain, lane.eqg_mant, lane.eqg_exp);
     lane.floor = cum_floor_for(noise, lane);
