@@ -311,12 +311,25 @@ The spread of C42 is too large for the split rule. At 15 dB the two classes
 lie 3.2 spreads from the threshold, and the selection set puts 2 of 400
 16QAM carriers above it. The split is the limit of the tree, and the figures
 of ``cum_classify`` and ``cum_split_margin`` are on the test plan page.
-Longer acquisition blocks (NCODE 3) would narrow the spread.
+
+Blocks of 8,192 symbols (NCODE 3) meet the rule with the same tree. On the
+selection set at 15 dB the gap between the class means grows from 3.19 to
+4.42 spreads, and the balanced point moves only from -0.6512 to -0.6516
+(``make -C dv/unit/cum split SPLIT_ARGS="+burst_seed=7331 +acq_seed=5001
++count=200 +ncode=3"``). Over the sets of ``cum_classify`` drawn at NCODE 3
+the smallest margin at node 6 is 0.215 of the gap for 16QAM and 0.219 for
+64QAM, and every other node keeps 0.30 or more (``make test``, test
+``cum_split_margin_ncode3``). The longer block turns the constellation twice
+as far at the same residual offset, which lowers C40, and the smallest QAM
+margin at node 4 (64QAM) falls from 0.386 to 0.305 of the gap. At 8 dB the spread is mostly
+noise, and the separation rises only from 1.49 to 1.79 spreads. A lane that
+must tell 16QAM from 64QAM within the split rule therefore needs NCODE 3,
+and at NCODE 2 that split stays below the rule.
 
 Block length
 ~~~~~~~~~~~~
 
-The split rule and the test figures hold for blocks of 4,096 symbols
+The figures of ``cum_classify`` hold for blocks of 4,096 symbols
 (NCODE 2). At NCODE 0, the reset value of BLOCK.NCODE, a block holds 1,024
 symbols and the spread of C42 doubles, while its mean stays where the class
 puts it. The table gives C42 of acquisition blocks from two top-level
