@@ -127,14 +127,24 @@ power near 2^-4:
    L      = bitlen(P) - log2(C)
    k      = clamp(((13 - L) >> 1) + k1, 0, 7)
    w(n)   = sat(v(n) << k, 16)                        per part
-   c2(n)  = w(n)^2, each part sat(rnd( , 13), 16)
-   c4(n)  = c2(n)^2, each part sat(rnd( , 13), 16)     core A in pass 2
+   c2(n)  = w(n)^2, each part sat(rnd( , 15), 16)
+   c4(n)  = c2(n)^2, each part sat(rnd( , 9), 16)      core A in pass 2
    c8(n)  = c4(n)^2, each part sat(rnd( , 13), 16)     core B in pass 2
 
-Each squaring rounds with a shift of 13, a gain of four, so a constant
-envelope at RMS 0.25 stays at 0.25 through every power. Peaks above about
-1.4 times the RMS saturate in c8. Saturation acts on each part separately
-and keeps the line, at the cost of some distortion of the background.
+The squarings round with shifts of 15, 9 and 13, gains of one, 64 and four,
+so a constant envelope at RMS 0.25 gives c2 at 0.0625 and c4 and c8 at 0.25.
+A part of c2 saturates only where ``|w|^2`` is at least 2^30, on or outside
+the unit circle: where w_re is -32,768 and ``|w_im|`` at most 128, or where
+``|w_re w_im|`` is at least 2^29 - 2^13, which needs both parts at half of
+full scale or more. Peaks above about 1.4 times the RMS saturate in c4
+and above about 1.2 times in c8. Saturation acts on each part separately,
+which is not invariant under rotation. In c4 and c8 it keeps the line, at the
+cost of some distortion of the background. In c2 it would form a line of its
+own, because the error of a saturated c2 times c2^3 falls at zero lane
+frequency in c8 whatever the carrier offset and the constellation. For that
+reason c2 has a gain of one. A gain of four would saturate c2 from ``|w|`` of
+0.5, which 32APSK carriers reach, and their zero-frequency line would then
+pass the hint threshold.
 
 Centroid
 --------
@@ -397,6 +407,14 @@ spectrum without a line reached 12 dB, while the line that sets the hint
 was above 14 dB in at least 95% of the captures for BPSK from 6 dB, QPSK
 from 6 dB, 16QAM from 10 dB and 8PSK at 15 dB. 8PSK at 10 dB and 16QAM at
 6 dB mostly give NONE and fall back to the centroid.
+
+The unit test ``cyc_apsk_hint`` (``make -C dv/unit/cyc run``) analyses 80
+captures of 32APSK carriers from the tkd_ddc model at D = 4, 60 at
+C = 4,096 and 20 at 2,048, at 23 to 28 Msym/s, roll-off 0.2 to 0.35, Es/N0
+20 to 30 dB and tuned 0.4% to 1.5% of the rate off the carrier. It requires
+HINT NONE and the centroid offset in every capture and every result equal to
+the bit-true model. At seed 1 every capture gave NONE, and the highest x^8
+line quality was 236 (11.1 dB).
 
 Offset accuracy
 ---------------
