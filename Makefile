@@ -157,9 +157,11 @@ MUTANT_JOBS ?= 4
 # units whose unit tests pass on main apart from the known issues, their rows run in make ci.
 MUTANT_CI_UNITS := ddc psd reg dma llr cap tim car cyc cum sch top
 mutants: tools-test
+	python3 scripts/mutants.py check
 	python3 scripts/mutants.py run -j $(MUTANT_JOBS)
 
 mutants-ci: tools-test
+	python3 scripts/mutants.py check
 	python3 scripts/mutants.py run -j $(MUTANT_JOBS) --units $(MUTANT_CI_UNITS)
 
 # stock OpenROAD synthesis of one shipped build, then static timing of the

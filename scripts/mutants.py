@@ -270,8 +270,11 @@ def draw(args):
     start = max([int(row["id"][1:]) for row in rows], default=0)
     tests = {unit: unit_tests(unit, args.bench) for unit in units}
     for offset, (unit, path, number, kind, operator, old, new) in enumerate(picked, 1):
+        text = with_context(read_lines(os.path.join(ROOT, path)), number)
+        if text is None:
+            sys.exit(f"mutants: no context makes {path}:{number} unique")
         rows.append({"id": f"m{start + offset:03d}", "unit": unit, "file": path, "line": number,
-                     "class": kind, "operator": operator, "old_text": old.strip(), "new_text": new.strip(),
+                     "class": kind, "operator": operator, "old_text": text, "new_text": new.strip(),
                      "test_area": f"dv/unit/{unit}", "test": tests[unit][0]})
     write_table(rows)
     print(f"mutants: {len(pool)} candidate lines, {len(picked)} rows added to {TABLE}")
@@ -280,34 +283,70 @@ def draw(args):
     return 0
 
 
+GONE = "old text is on no line"
+# old text may begin with the lines above the row's line that make it unique, each ended by this mark
+CONTEXT_MARK = "\\n"
+
+
+def significant(lines):
+    # (number, stripped text) of the lines that hold code, the ones that context is matched against
+    return [(index, line.strip()) for index, line in enumerate(lines, 1)
+            if line.strip() and not line.strip().startswith("//")]
+
+
+def matches(lines, text):
+    # numbers of the lines that hold the row's text, with its context right above
+    wanted = text.split(CONTEXT_MARK)
+    code = significant(lines)
+    found = []
+    for position in range(len(wanted) - 1, len(code)):
+        if [line for _, line in code[position - len(wanted) + 1:position + 1]] == wanted:
+            found.append(code[position][0])
+    return found
+
+
+def with_context(lines, number):
+    # the line's text, preceded by as many lines as make it unique in the file
+    code = significant(lines)
+    position = [index for index, _ in code].index(number)
+    for size in range(position + 1):
+        text = CONTEXT_MARK.join(line for _, line in code[position - size:position + 1])
+        if matches(lines, text) == [number]:
+            return text
+    return None
+
+
+def read_lines(path):
+    with open(path) as handle:
+        return handle.read().split("\n")
+
+
 def locate(row, root):
-    # the row's line, or the one line of the unit that now holds its exact old text
-    old = row["old_text"]
-    path = os.path.join(root, row["file"])
-    number = int(row["line"])
-    if os.path.exists(path):
-        with open(path) as handle:
-            lines = handle.read().split("\n")
-        if number <= len(lines) and lines[number - 1].strip() == old:
-            return row["file"], number, ""
+    # the one line that holds the row's old text, in the row's own file or else in another file of
+    # its unit. Two or more such lines are an error, as is a line in a reset branch, which the draw
+    # never takes.
+    own = row["file"]
     places = []
-    for relative in unit_files(row["unit"], root):
-        with open(os.path.join(root, relative)) as handle:
-            for index, line in enumerate(handle.read().split("\n"), 1):
-                if line.strip() == old:
-                    places.append((relative, index))
-    if len(places) == 1:
-        relative, index = places[0]
-        return relative, index, f"moved from {row['file']}:{row['line']} to {relative}:{index}"
-    # where the text now stands on several lines, the one nearest the row's line in its own file is taken,
-    # and a tie between two of them is an error
-    same = sorted((abs(index - number), index) for relative, index in places if relative == row["file"])
-    if len(same) == 1 or (len(same) > 1 and same[0][0] < same[1][0]):
-        index = same[0][1]
-        return row["file"], index, f"moved from {row['file']}:{row['line']} to line {index}, the nearest of {len(places)}"
-    if places:
-        return None, None, f"old text stands on {len(places)} lines of the unit"
-    return None, None, "line gone"
+    if os.path.exists(os.path.join(root, own)):
+        places = [(own, index) for index in matches(read_lines(os.path.join(root, own)), row["old_text"])]
+    if not places:
+        for relative in unit_files(row["unit"], root):
+            if relative != own:
+                places += [(relative, index) for index in
+                           matches(read_lines(os.path.join(root, relative)), row["old_text"])]
+    where = "its file" if places and places[0][0] == own else f"unit {row['unit']}"
+    if not places:
+        return None, None, f"{row['id']}: {GONE} of {own} or unit {row['unit']}"
+    if len(places) > 1:
+        lines = ", ".join(f"{relative}:{index}" for relative, index in places)
+        return None, None, (f"{row['id']}: old text stands on {len(places)} lines of {where} ({lines}), "
+                            f"give it the lines above as context")
+    relative, index = places[0]
+    if index not in {number for number, _ in module_lines(os.path.join(root, relative))}:
+        return None, None, f"{row['id']}: old text is on {relative}:{index}, a line the draw never takes"
+    if (relative, index) == (own, int(row["line"])):
+        return relative, index, ""
+    return relative, index, f"moved from {own}:{row['line']} to {relative}:{index}"
 
 
 def known_issues():
@@ -529,12 +568,12 @@ def sync(args):
     changed = False
     for row in rows:
         relative, number, note = locate(row, ROOT)
-        if relative is None and note == "line gone" and args.drop_gone:
+        if relative is None and GONE in note and args.drop_gone:
             print(f"mutants: {row['id']} leaves the table, line gone from {row['file']}:{row['line']}")
             changed = True
             continue
         if relative is None:
-            print(f"mutants: {row['id']} {note}")
+            print(f"mutants: {note}")
         elif note:
             print(f"mutants: {row['id']} {note}")
             row = dict(row, file=relative, line=number)
@@ -543,6 +582,32 @@ def sync(args):
     if changed:
         write_table(kept)
     return 0
+
+
+def check(args):
+    # every row must name exactly one line, so that run and sync never guess
+    rows = read_table()
+    if not rows:
+        print(f"mutants: no rows in {TABLE}")
+        return 1
+    errors = 0
+    for row in rows:
+        relative, _, note = locate(row, ROOT)
+        if relative is None:
+            print(f"mutants: ERROR {note}")
+            errors += 1
+        elif note:
+            print(f"mutants: {row['id']} {note}")
+    waived = read_waivers()
+    unknown = sorted(set(waived) - {row["id"] for row in rows})
+    if unknown:
+        print(f"mutants: ERROR waiver of no row: {' '.join(unknown)}")
+        errors += 1
+    if len(waived) > 2 or any(not reason.strip() for reason in waived.values()):
+        print(f"mutants: ERROR {WAIVERS} must hold at most two waivers, each with a reason")
+        errors += 1
+    print(f"mutants: {len(rows)} rows, {errors} errors")
+    return 1 if errors else 0
 
 
 def main():
@@ -560,6 +625,7 @@ def main():
     running.add_argument("--timeout", type=int, default=600)
     running.add_argument("--test", help="run this test instead of the one in the table")
     running.add_argument("--baseline", action="store_true", help="run each row's test on the unmutated copy")
+    commands.add_parser("check")
     syncing = commands.add_parser("sync")
     syncing.add_argument("--drop-gone", action="store_true", help="remove rows whose line is gone")
     args = parser.parse_args()
@@ -567,7 +633,7 @@ def main():
         for item in candidates(args.units):
             print("\t".join(str(field) for field in item[:5]) + "\t" + item[5].strip() + "\t" + item[6].strip())
         return 0
-    return {"draw": draw, "run": run, "sync": sync}[args.command](args)
+    return {"draw": draw, "run": run, "sync": sync, "check": check}[args.command](args)
 
 
 if __name__ == "__main__":
