@@ -180,7 +180,11 @@ else
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 		TKD_TOP=$(TOP) WORK_HOME=$(CURDIR)/build/syn/$(TOP) synth
 	FLOW_HOME=$(FLOW_HOME) TKD_TOP=$(TOP) TKD_NETLIST=$(CURDIR)/build/syn/$(TOP)/results/asap7/$(TOP)/base/1_2_yosys.v \
-		sta -no_init -exit syn/sta.tcl | tee build/syn/$(TOP)/sta.log
+		sta -no_init -exit syn/sta.tcl > build/syn/$(TOP)/sta.log 2>&1; status=$$?; \
+		cat build/syn/$(TOP)/sta.log; \
+		[ $$status -eq 0 ] || { echo "synth: timing of $(TOP) ended with exit $$status"; exit 1; }; \
+		grep -q "^port check: .* no path between" build/syn/$(TOP)/sta.log || \
+		{ echo "synth: no port check in the timing of $(TOP)"; exit 1; }
 	grep -A3 "Chip area" build/syn/$(TOP)/reports/asap7/$(TOP)/base/synth_stat.txt | head -1
 endif
 

@@ -607,6 +607,70 @@ that faces another unit takes the values below, as fractions of the period.
      - 0.00
      - a flip-flop of the neighbouring unit
 
+The handshakes below cross a unit boundary with logic on both sides, or pass
+through one unit between flip-flops of two others. Their ports take these
+maximum delays instead, with the output delay at the driving unit and the
+input delay at the receiving unit. Each pair adds up to one period, so the
+timing of the units alone covers the path through the assembled block.
+Minimum delays keep the values above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 14 14 14
+
+   * - Port
+     - Driver
+     - Receiver
+     - Output max
+     - Input max
+   * - ``cap_tim_ready``
+     - tkd_cap
+     - tkd_tim
+     - 0.80
+     - 0.20
+   * - ``tim_cap_pop``, ``tim_cap_lane``
+     - tkd_tim
+     - tkd_cap
+     - 0.50
+     - 0.50
+   * - ``sch_tim_replay``
+     - tkd_sch
+     - tkd_tim
+     - 0.75
+     - 0.25
+   * - ``cap_sch_ana_busy``
+     - tkd_cap
+     - tkd_sch
+     - 0.85
+     - 0.15
+   * - ``cyc_sch_job_ready``
+     - tkd_cyc
+     - tkd_sch
+     - 0.75
+     - 0.25
+   * - ``sch_cyc_job_valid``
+     - tkd_sch
+     - tkd_cyc
+     - 0.75
+     - 0.25
+   * - ``sch_cap_ana_start``
+     - tkd_sch
+     - tkd_cap
+     - 0.45
+     - 0.55
+
+The shared reciprocal in the top level acknowledges a request of tkd_sch in
+the cycle it is raised. ``sch_recip_req`` therefore takes an output delay of
+0.90 at tkd_sch, which leaves 0.15 of the period for the pick of the shared
+reciprocal, so every acknowledgement still arrives within the input delay of
+0.25 at tkd_sch, tkd_cyc and tkd_cum. The pick belongs to the top-level glue
+and is timed only by the whole-block run (``make synth TOP=tkd_top``).
+
+A path from an input port to an output port of a unit is allowed only
+between ports that one of the two tables or the port timing table gives a
+budget. ``make synth`` fails on any other such path, because the default
+budgets assume a flip-flop at the far side of both ports.
+
 The block's ``rst_n`` reaches only the synchronizer and is a false path. A
 unit's ``rst_n`` is the output of that synchronizer, so the layout times it
 as an input, and recovery and removal are checked at every flip-flop once the

@@ -13,6 +13,63 @@ report_checks -path_delay max -group_path_count 5 -format end
 report_checks -path_delay max
 report_wns
 report_tns
+report_worst_slack -max
+
+# a path from an input to an output of the unit is allowed only between ports
+# that syn/constraints.sdc gives a budget, the default budgets assume a
+# flip-flop of the neighbouring unit on the far side
+proc budgeted {port} {
+  set name [regsub {\[[0-9]+\]$} [get_full_name $port] ""]
+  foreach pattern $::tkd_budget_patterns {
+    if {[string match $pattern $name]} {
+      return 1
+    }
+  }
+  return 0
+}
+
+set free_inputs [list]
+set all_data_inputs [list]
+foreach port [all_inputs -no_clocks] {
+  if {[get_full_name $port] == "rst_n"} {
+    continue
+  }
+  lappend all_data_inputs $port
+  if {![budgeted $port]} {
+    lappend free_inputs $port
+  }
+}
+set free_outputs [list]
+foreach port [all_outputs] {
+  if {![budgeted $port]} {
+    lappend free_outputs $port
+  }
+}
+# names are taken at once, because the next search frees the paths of the last one
+proc port_paths {from to} {
+  set names [list]
+  foreach path_end [find_timing_paths -from $from -to $to -path_delay max -group_path_count 10 \
+      -endpoint_path_count 1] {
+    set pins [[$path_end path] pins]
+    lappend names "[get_full_name [lindex $pins end]] to [get_full_name [lindex $pins 0]]"
+  }
+  return $names
+}
+
+set through [list]
+if {[llength $free_inputs] > 0 && [llength [all_outputs]] > 0} {
+  lappend through {*}[port_paths $free_inputs [all_outputs]]
+}
+if {[llength $all_data_inputs] > 0 && [llength $free_outputs] > 0} {
+  lappend through {*}[port_paths $all_data_inputs $free_outputs]
+}
+foreach path [lsort -unique $through] {
+  puts "port check: path from $path without a budget"
+}
+if {[llength $through] > 0} {
+  exit 1
+}
+puts "port check: [llength $free_inputs] inputs and [llength $free_outputs] outputs without a budget, no path between ports outside the budgets"
 
 # whole block: worst path through the ports of each unit, so paths between units show
 if {[info exists ::env(TKD_UNITS)]} {
