@@ -51,7 +51,7 @@ define lint_items
 	done
 endef
 
-.PHONY: all lint elab test coverage model mutants mutants-ci ci synth pnr netlist formal tools-lint tools-elab tools-test
+.PHONY: all lint elab test coverage model mutants mutants-ci ci synth sta pnr netlist formal tools-lint tools-elab tools-test
 
 all: ci
 
@@ -179,14 +179,23 @@ ifeq ($(TOP),tkd_top)
 else
 	$(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
 		TKD_TOP=$(TOP) WORK_HOME=$(CURDIR)/build/syn/$(TOP) synth
-	FLOW_HOME=$(FLOW_HOME) TKD_TOP=$(TOP) TKD_NETLIST=$(CURDIR)/build/syn/$(TOP)/results/asap7/$(TOP)/base/1_2_yosys.v \
-		sta -no_init -exit syn/sta.tcl > build/syn/$(TOP)/sta.log 2>&1; status=$$?; \
-		cat build/syn/$(TOP)/sta.log; \
-		[ $$status -eq 0 ] || { echo "synth: timing of $(TOP) ended with exit $$status"; exit 1; }; \
-		grep -q "^port check: .* no path between" build/syn/$(TOP)/sta.log || \
-		{ echo "synth: no port check in the timing of $(TOP)"; exit 1; }
+	$(MAKE) --no-print-directory sta TOP=$(TOP)
 	grep -A3 "Chip area" build/syn/$(TOP)/reports/asap7/$(TOP)/base/synth_stat.txt | head -1
 endif
+
+# timing of the netlist that make synth TOP=<unit> left, with the constraints as they are now.
+# The netlist does not depend on the port delays, because synthesis maps without a clock target.
+UNIT_NETLIST = build/syn/$(TOP)/results/asap7/$(TOP)/base/1_2_yosys.v
+sta:
+	@command -v sta > /dev/null || { echo "sta: sta not found on PATH"; exit 1; }
+	@[ "$(TOP)" != tkd_top ] || { echo "sta: name one unit, make synth TOP=tkd_top times the whole block"; exit 1; }
+	@[ -f $(UNIT_NETLIST) ] || { echo "sta: no netlist of $(TOP), run make synth TOP=$(TOP)"; exit 1; }
+	@FLOW_HOME=$(FLOW_HOME) TKD_TOP=$(TOP) TKD_NETLIST=$(CURDIR)/$(UNIT_NETLIST) \
+		sta -no_init -exit syn/sta.tcl > build/syn/$(TOP)/sta.log 2>&1; status=$$?; \
+		cat build/syn/$(TOP)/sta.log; \
+		[ $$status -eq 0 ] || { echo "sta: timing of $(TOP) ended with exit $$status"; exit 1; }; \
+		grep -q "^port check: .* no path between" build/syn/$(TOP)/sta.log || \
+		{ echo "sta: no port check in the timing of $(TOP)"; exit 1; }
 
 # stock OpenROAD layout of one unit at the small build (make pnr TOP=tkd_cap), then its timing
 # at both corners from the routed and extracted database and the summary of scripts/pnr_report.py.

@@ -607,16 +607,16 @@ that faces another unit takes the values below, as fractions of the period.
      - 0.00
      - a flip-flop of the neighbouring unit
 
-The handshakes below cross a unit boundary with logic on both sides, or pass
-through one unit between flip-flops of two others. Their ports take these
-maximum delays instead, with the output delay at the driving unit and the
+Some handshakes cross a unit boundary with logic on both sides, or pass
+through one unit between flip-flops of two others. Their ports take the
+maximum delays below instead, the output delay at the driving unit and the
 input delay at the receiving unit. Each pair adds up to one period, so the
 timing of the units alone covers the path through the assembled block.
 Minimum delays keep the values above.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 14 14 14 14
+   :widths: 34 13 13 13 13
 
    * - Port
      - Driver
@@ -626,23 +626,23 @@ Minimum delays keep the values above.
    * - ``cap_tim_ready``
      - tkd_cap
      - tkd_tim
-     - 0.80
-     - 0.20
+     - 0.82
+     - 0.18
    * - ``tim_cap_pop``, ``tim_cap_lane``
      - tkd_tim
      - tkd_cap
-     - 0.50
-     - 0.50
+     - 0.56
+     - 0.44
    * - ``sch_tim_replay``
      - tkd_sch
      - tkd_tim
-     - 0.75
-     - 0.25
+     - 0.85
+     - 0.15
    * - ``cap_sch_ana_busy``
      - tkd_cap
      - tkd_sch
-     - 0.85
-     - 0.15
+     - 0.82
+     - 0.18
    * - ``cyc_sch_job_ready``
      - tkd_cyc
      - tkd_sch
@@ -656,20 +656,41 @@ Minimum delays keep the values above.
    * - ``sch_cap_ana_start``
      - tkd_sch
      - tkd_cap
+     - 0.40
+     - 0.60
+   * - ``reg_sch_lane_reset``
+     - tkd_reg
+     - tkd_sch
+     - 0.85
+     - 0.15
+   * - ``sch_llr_close_valid``, ``sch_llr_close_lane``
+     - tkd_sch
+     - tkd_llr
+     - 0.50
+     - 0.50
+   * - ``reg_dma_lane_reset``
+     - tkd_reg
+     - tkd_dma
+     - 0.85
+     - 0.15
+   * - ``dma_reg_drop``
+     - tkd_dma
+     - tkd_reg
      - 0.45
      - 0.55
 
 The shared reciprocal in the top level acknowledges a request of tkd_sch in
 the cycle it is raised. ``sch_recip_req`` therefore takes an output delay of
-0.90 at tkd_sch, which leaves 0.15 of the period for the pick of the shared
-reciprocal, so every acknowledgement still arrives within the input delay of
-0.25 at tkd_sch, tkd_cyc and tkd_cum. The pick belongs to the top-level glue
-and is timed only by the whole-block run (``make synth TOP=tkd_top``).
+0.85 at tkd_sch, which leaves 0.10 of the period for the pick of the shared
+reciprocal, so that every acknowledgement still arrives within the input
+delay of 0.25 at tkd_sch, tkd_cyc and tkd_cum. The pick belongs to the
+top-level glue and is timed only by the whole-block run (``make synth
+TOP=tkd_top``).
 
 A path from an input port to an output port of a unit is allowed only
-between ports that one of the two tables or the port timing table gives a
-budget. ``make synth`` fails on any other such path, because the default
-budgets assume a flip-flop at the far side of both ports.
+between ports that these tables or the port timing table give a budget.
+``make synth`` and ``make sta`` fail on any other such path, because the
+default budgets assume a flip-flop at the far side of both ports.
 
 The block's ``rst_n`` reaches only the synchronizer and is a false path. A
 unit's ``rst_n`` is the output of that synchronizer, so the layout times it

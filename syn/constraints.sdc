@@ -42,14 +42,19 @@ foreach {pattern in_max out_max} {s_axil_* 0.60 0.60 m_axi_* 0.60 0.60 adc_t* 0.
 # A port-to-port path of a unit is allowed only between ports of this table or
 # of the table above, which syn/sta.tcl checks.
 foreach {port out_max in_max} {
-  cap_tim_ready     0.80 0.20
-  tim_cap_pop       0.50 0.50
-  tim_cap_lane      0.50 0.50
-  sch_tim_replay    0.75 0.25
-  cap_sch_ana_busy  0.85 0.15
-  cyc_sch_job_ready 0.75 0.25
-  sch_cyc_job_valid 0.75 0.25
-  sch_cap_ana_start 0.45 0.55
+  cap_tim_ready       0.82 0.18
+  tim_cap_pop         0.56 0.44
+  tim_cap_lane        0.56 0.44
+  sch_tim_replay      0.85 0.15
+  cap_sch_ana_busy    0.82 0.18
+  cyc_sch_job_ready   0.75 0.25
+  sch_cyc_job_valid   0.75 0.25
+  sch_cap_ana_start   0.40 0.60
+  reg_sch_lane_reset  0.85 0.15
+  sch_llr_close_valid 0.50 0.50
+  sch_llr_close_lane  0.50 0.50
+  reg_dma_lane_reset  0.85 0.15
+  dma_reg_drop        0.45 0.55
 } {
   if {abs($out_max + $in_max - 1.0) > 1e-6} {
     error "constraints: budgets of $port add up to [expr {$out_max + $in_max}] periods"
@@ -66,10 +71,10 @@ foreach {port out_max in_max} {
 }
 
 # the shared reciprocal of the top glue acknowledges the tkd_sch request in the
-# cycle it is raised. The request leaves tkd_sch by 0.10 of the period, so the
-# acknowledgement, after at most 0.15 of pick logic in the glue, still meets
+# cycle it is raised. The request leaves tkd_sch by 0.15 of the period, so the
+# acknowledgement, after at most 0.10 of pick logic in the glue, still meets
 # the input budget of 0.25 of every unit that shares the reciprocal
-set_output_delay -max [expr {0.90 * $period}] -clock clk [get_ports -quiet sch_recip_req]
+set_output_delay -max [expr {0.85 * $period}] -clock clk [get_ports -quiet sch_recip_req]
 lappend ::tkd_budget_patterns sch_recip_req
 
 # the block reset is asynchronous and reaches only the synchronizer, so it is
