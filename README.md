@@ -83,6 +83,7 @@ make formal  # SymbiYosys proofs of dv/formal
 make mutants # every planted fault of dv/mutants/mutants.tsv
 make coverage            # the tests again with coverage builds, lines, branches and cover points per unit, outside CI
 make synth TOP=tkd_psd   # OpenROAD synthesis and slow-corner timing of one build
+make sta TOP=tkd_psd     # the timing again on the netlist of the last make synth, with the current constraints
 make synth TOP=tkd_top   # bottom-up: the eleven units alone, the top glue with them as black boxes, one timing run
 make -C dv/unit/top run TESTS="top_eight_auto" SEED=2   # chosen top-level tests at a seed
 make -C dv/unit/top share-long                          # analysis shares over 64 jobs, outside CI
@@ -94,7 +95,9 @@ make -C dv/unit/cum top-acq   # block-model replay of the top-level QAM acquisit
 `make synth TOP=tkd_top` keeps each unit's netlist under `build/syn/<unit>`
 with a hash of its sources, synthesizes again only the units whose hash
 changed (SYNTH_JOBS at a time, default 2), and fails when a unit netlist is
-missing or stale or when the timing run cannot link a module.
+missing or stale or when the timing run cannot link a module. The timing of
+a unit fails on a path from an input port to an output port unless both
+ports have a budget in `syn/constraints.sdc`.
 `make coverage` builds every bench with `--coverage-line --coverage-user`
 under `build/coverage`, runs the suite once and merges the data with
 `verilator_coverage`. It fails when a unit is below 90% of its lines or
@@ -228,13 +231,13 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | tkd_psd synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 140,714 cells (95 regfile macros), 45,529 um2, worst slack +691 ps on an FFT twiddle product half (trees at c08eb53 and dc91f7f) | `make synth TOP=tkd_psd` |
 | tkd_ddc synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 446,952 cells, 60,912 um2, worst slack +512 ps on a droop filter tap (one folded quarter-wave table per lane); the same figures on the trees at c08eb53 and dc91f7f | `make synth TOP=tkd_ddc` |
 | tkd_llr synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 260,493 cells (27 regfile macros), 39,291 um2, worst slack +398 ps on the lane scale select and its 16 x 17 product, on the tree at dc91f7f; the split scale read and coordinate products after it have not been synthesized | `make synth TOP=tkd_llr` |
-| tkd_dma synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 143,904 cells (17 regfile macros), 23,316 um2, +373 ps from LOG2_SIZE into the fetch index on the tree at dc91f7f; with the registered ring mask, sequence step and fetch size 145,463 cells, 23,455 um2, +442 ps from the lane reset through the write grant into `w_page` (2 ps short of the rule) | `make synth TOP=tkd_dma` |
-| tkd_reg synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 65,822 cells, 9,153 um2, worst slack +977 ps (tree at dc91f7f) | `make synth TOP=tkd_reg` |
+| tkd_dma synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 145,463 cells (17 regfile macros), 23,455 um2, worst slack +467 ps from `m_axi_wready` at the input delay 0.60 of the port timing table into a lane's input FIFO pointer, with the handshake budgets (RTL of 7c4c335) | `make synth TOP=tkd_dma`, then `make sta TOP=tkd_dma` |
+| tkd_reg synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 65,822 cells, 9,153 um2, worst slack +136 ps from a lane reset flip-flop to `reg_dma_lane_reset` (output delay 0.85), below the rule; +681 ps from `s_axil_wvalid` at the input delay 0.60 of the port timing table (RTL of 7c4c335) | `make synth TOP=tkd_reg`, then `make sta TOP=tkd_reg` |
 | tkd_cum synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 113,323 cells, 13,510 um2, worst slack +303 ps from the `reg_cum_node` port into the tree walk (below the rule); block shift path 1,067 ps of arrival (tree at dc91f7f) | `make synth TOP=tkd_cum` |
-| tkd_tim synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 328,537 cells, 44,448 um2, +394 ps from the Farrow mu product on the tree at dc91f7f; with the mu product split into byte products 328,073 cells, 44,384 um2, +442.6 ps on the RRC tap product `rrc_prod_im_s17` | `make synth TOP=tkd_tim` |
+| tkd_tim synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 328,073 cells, 44,384 um2, worst slack +115 ps from `cap_tim_ready` (input delay 0.18) to `tim_cap_lane` (output delay 0.56), below the rule, with the handshake budgets (RTL of 7c4c335) | `make synth TOP=tkd_tim`, then `make sta TOP=tkd_tim` |
 | tkd_car synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 669,296 cells (19 regfile macros), 90,695 um2, worst slack +152 ps from the lane pipeline into the phase mean of `u_phase`; run on the tree at c08eb53, before the APSK start phase | `make synth TOP=tkd_car` |
-| tkd_cap synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 91,941 cells (16 SRAM macros), 56,556 um2, worst slack +425 ps from the `sch_cap_cmd_lane` port into a lane's `out_seq` (below the rule; tree at dc91f7f) | `make synth TOP=tkd_cap` |
-| tkd_sch synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 169,809 cells, 22,790 um2, worst slack +160 ps from the `psd_det_count` port into the claim's group power (below the rule; tree at dc91f7f, before the lane split) | `make synth TOP=tkd_sch` |
+| tkd_cap synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 91,941 cells (16 SRAM macros), 56,556 um2, worst slack +127 ps from the analysis buffer count to `cap_sch_ana_busy` (output delay 0.82), +137 ps from `tim_cap_lane` (input delay 0.44) into a lane's `out_seq`, both below the rule, with the handshake budgets (RTL of 7c4c335) | `make synth TOP=tkd_cap`, then `make sta TOP=tkd_cap` |
+| tkd_sch synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 169,687 cells, 22,902 um2, worst slack +70 ps from a lane's reciprocal request to `sch_recip_req` (output delay 0.85), below the rule, with the handshake budgets (RTL of 7c4c335) | `make synth TOP=tkd_sch`, then `make sta TOP=tkd_sch` |
 | tkd_cyc synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 562,534 cells (220 regfile macros, 60,500 of the 136,459 um2), worst slack +529 ps on a 16 x 16 FFT product half; run on the tree at c08eb53, before the centroid change, the block exponent of pass 1 and the sign-count stage (2 h 03 min on a loaded machine) | `make synth TOP=tkd_cyc` |
 | Whole-block synthesis of `tkd_top`, bottom-up | no negative slack at 2.222 ns | not finished. This round's run on the tree at dc91f7f, two units at a time on a loaded machine, finished tkd_reg (2 min), tkd_dma (6 min), tkd_cap (13 min), tkd_cum (17 min), tkd_psd (9 min), tkd_tim (37 min), tkd_sch (43 min), tkd_ddc (46 min) and tkd_llr (93 min); tkd_car and tkd_cyc were still running when this was written, so the glue and the whole-block timing have not run | `make synth TOP=tkd_top` |
 | Gate-level reset from X in Icarus, ASAP7 cell models | every control output known after reset | tkd_reg (full-size synthesis netlist, 63 outputs, 2,348 bits) and tkd_cap (small build) known in all 64 cycles after reset; a copy with every flip-flop reset tied off is caught | `make netlist TOP=tkd_reg`, `make netlist TOP=tkd_cap` |
