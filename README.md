@@ -228,7 +228,7 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | Cover points of the test plan | every point hit or listed with its reason | 94 of 169 hit over the reg, dma, ddc and common unit tests and `top_one_lane_smoke` and `top_reset_first_access` only (missed) | `TKD_COVERAGE=1` builds of those areas, `scripts/coverage.py` |
 | Top-level simulation speed with coverage builds | | 3,799 against 8,675 cycles per second (2.3 times slower) on `top_one_lane_smoke` | `make -C dv/unit/top build TKD_COVERAGE=1` |
 | `tkd_top` at two lanes and a 256-sample pool (TKD_BUILD_LANES, TKD_BUILD_POOL) | lint and elaboration clean | 0 failures in Verilator, slang and Yosys | `make lint`, `make elab` (item `build rtl/tkd_top.f small`) |
-| tkd_psd synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 140,714 cells (95 regfile macros), 45,529 um2, worst slack +691 ps on an FFT twiddle product half (trees at c08eb53 and dc91f7f) | `make synth TOP=tkd_psd` |
+| tkd_psd synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 140,714 cells (95 regfile macros), 45,529 um2, worst slack +691 ps on an FFT twiddle product half; +917 ps from `adc_tvalid` at the input delay 0.40 of the port timing table (RTL of 7c4c335) | `make synth TOP=tkd_psd` |
 | tkd_ddc synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 446,952 cells, 60,912 um2, worst slack +512 ps on a droop filter tap (one folded quarter-wave table per lane); the same figures on the trees at c08eb53 and dc91f7f | `make synth TOP=tkd_ddc` |
 | tkd_llr synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 260,493 cells (27 regfile macros), 39,291 um2, worst slack +398 ps on the lane scale select and its 16 x 17 product, on the tree at dc91f7f; the split scale read and coordinate products after it have not been synthesized | `make synth TOP=tkd_llr` |
 | tkd_dma synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 145,463 cells (17 regfile macros), 23,455 um2, worst slack +467 ps from `m_axi_wready` at the input delay 0.60 of the port timing table into a lane's input FIFO pointer, with the handshake budgets (RTL of 7c4c335) | `make synth TOP=tkd_dma`, then `make sta TOP=tkd_dma` |
