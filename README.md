@@ -498,12 +498,25 @@ clocks and no wire load, so they say little about the routed design.
   tkd_tim mu product and the tkd_dma ring mask, sequence count and fetch
   size were split this round; of these only the tkd_tim and tkd_dma changes
   have been synthesized.
-- Below 20% slack before placement (444 ps), from the unit rows: tkd_sch +160
-  ps from `psd_det_count` into the claim's group power, tkd_cum +303 ps from
-  `reg_cum_node` into the tree walk, tkd_car +152 ps (tree at c08eb53),
-  tkd_llr +398 ps and tkd_cap +425 ps on the tree at dc91f7f, and tkd_dma
-  +442 ps and tkd_tim +442.6 ps after their splits. tkd_car and tkd_cyc
-  were still being synthesized from dc91f7f when this was written.
+- Below 20% slack before placement (444 ps), from the unit rows: tkd_sch
+  +70 ps on `sch_recip_req`, tkd_tim +115 ps, tkd_cap +127 ps, tkd_reg +136
+  ps on its lane reset outputs, tkd_cum +303 ps from `reg_cum_node` into the
+  tree walk (tree at dc91f7f), tkd_car +152 ps (tree at c08eb53) and tkd_llr
+  +398 ps (tree at dc91f7f).
+- Handshakes that cross a unit boundary without a flip-flop on either side
+  are timed by port budgets that add up to one period (microarchitecture
+  page, Layout), not registered: tkd_cap to tkd_tim and back, tkd_cap to
+  tkd_sch and back, tkd_sch through the shared reciprocal, and three that
+  the port check found, tkd_reg through tkd_sch to tkd_llr, tkd_reg through
+  tkd_dma and back, and tkd_cyc through tkd_sch to tkd_cap. The loop from
+  tkd_cap through tkd_tim back to tkd_cap has about 380 ps of slack in all
+  before placement, split between the two units, so both stay below the 20%
+  rule. The pick of the shared reciprocal is allowed 0.10 of the period in
+  the top glue and is timed only by the whole-block run, which has not
+  completed, and the port check does not see that loop, because it has no
+  path through one unit. tkd_llr has not been timed with the input delay
+  0.50 of `sch_llr_close_valid` and `sch_llr_close_lane`, and tkd_car,
+  tkd_cum and tkd_llr have not been through the port check.
 - The unit synthesis rows of tkd_car and tkd_cyc are of the tree at
   c08eb53. The other rows are of dc91f7f, the start of this round, so they
   predate this round's changes to tkd_sch, tkd_cum, tkd_car, tkd_cyc and
