@@ -517,11 +517,12 @@ clocks and no wire load, so they say little about the routed design.
   path through one unit. tkd_llr has not been timed with the input delay
   0.50 of `sch_llr_close_valid` and `sch_llr_close_lane`, and tkd_car,
   tkd_cum and tkd_llr have not been through the port check.
-- The unit synthesis rows of tkd_car and tkd_cyc are of the tree at
-  c08eb53. The other rows are of dc91f7f, the start of this round, so they
-  predate this round's changes to tkd_sch, tkd_cum, tkd_car, tkd_cyc and
-  tkd_llr. The five largest contributors of each unit are not listed.
-  tkd_cyc uses 220 regfile macros (60,500 of its 136,459 um2), by the tiling
+- The unit synthesis rows of tkd_cap, tkd_tim, tkd_sch, tkd_reg, tkd_dma
+  and tkd_psd are of the RTL of 7c4c335 with the handshake budgets. Those of
+  tkd_car and tkd_cyc are of the tree at c08eb53, and those of tkd_cum,
+  tkd_llr and tkd_ddc of dc91f7f, so they predate the changes since to
+  tkd_cum, tkd_car, tkd_cyc and tkd_llr. The five largest contributors of
+  each unit are not listed. tkd_cyc uses 220 regfile macros (60,500 of its 136,459 um2), by the tiling
   rule of the RAM wrapper. The changes of this round to `syn/config.mk` and
   `syn/constraints.sdc` make every unit netlist stale, so the next `make
   synth TOP=tkd_top` synthesizes all eleven again.
