@@ -34,9 +34,10 @@ and reset corner tests pass. The MER of use case 4 is measured on the
 bit-true model, which the top level equals on four points. One wrong
 decision remains at the top level: a 16QAM carrier without an x^4 line hint
 is decided 16APSK at acquisition and reclassified after its first burst, and
-the 16QAM and 64QAM split misses its margin rule. Nine of the eleven units
-have been synthesized at full size on this round's starting tree, several
-long paths remain below the 20% slack rule, no layout has completed and
+the 16QAM and 64QAM split misses its margin rule. Every unit has a
+full-size synthesis figure, eight of them on the current RTL with the port
+budgets of the handshakes between units, several long paths remain below
+the 20% slack rule, no layout has completed and
 `make coverage` has not been run over the whole suite. These are listed
 under Known issues.
 
@@ -229,7 +230,7 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | Top-level simulation speed with coverage builds | | 3,799 against 8,675 cycles per second (2.3 times slower) on `top_one_lane_smoke` | `make -C dv/unit/top build TKD_COVERAGE=1` |
 | `tkd_top` at two lanes and a 256-sample pool (TKD_BUILD_LANES, TKD_BUILD_POOL) | lint and elaboration clean | 0 failures in Verilator, slang and Yosys | `make lint`, `make elab` (item `build rtl/tkd_top.f small`) |
 | tkd_psd synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 140,714 cells (95 regfile macros), 45,529 um2, worst slack +691 ps on an FFT twiddle product half; +917 ps from `adc_tvalid` at the input delay 0.40 of the port timing table (RTL of 7c4c335) | `make synth TOP=tkd_psd` |
-| tkd_ddc synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 446,952 cells, 60,912 um2, worst slack +512 ps on a droop filter tap (one folded quarter-wave table per lane); the same figures on the trees at c08eb53 and dc91f7f | `make synth TOP=tkd_ddc` |
+| tkd_ddc synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 446,952 cells, 60,912 um2, worst slack +462 ps from `adc_tvalid` at the input delay 0.40 of the port timing table into `ddc_count_lo` (RTL of 7c4c335) | `make synth TOP=tkd_ddc` |
 | tkd_llr synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 260,493 cells (27 regfile macros), 39,291 um2, worst slack +398 ps on the lane scale select and its 16 x 17 product, on the tree at dc91f7f; the split scale read and coordinate products after it have not been synthesized | `make synth TOP=tkd_llr` |
 | tkd_dma synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 145,463 cells (17 regfile macros), 23,455 um2, worst slack +467 ps from `m_axi_wready` at the input delay 0.60 of the port timing table into a lane's input FIFO pointer, with the handshake budgets (RTL of 7c4c335) | `make synth TOP=tkd_dma`, then `make sta TOP=tkd_dma` |
 | tkd_reg synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 65,822 cells, 9,153 um2, worst slack +136 ps from a lane reset flip-flop to `reg_dma_lane_reset` (output delay 0.85), below the rule; +681 ps from `s_axil_wvalid` at the input delay 0.60 of the port timing table (RTL of 7c4c335) | `make synth TOP=tkd_reg`, then `make sta TOP=tkd_reg` |
@@ -238,7 +239,7 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | tkd_car synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 669,296 cells (19 regfile macros), 90,695 um2, worst slack +152 ps from the lane pipeline into the phase mean of `u_phase`; run on the tree at c08eb53, before the APSK start phase | `make synth TOP=tkd_car` |
 | tkd_cap synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 91,941 cells (16 SRAM macros), 56,556 um2, worst slack +127 ps from the analysis buffer count to `cap_sch_ana_busy` (output delay 0.82), +137 ps from `tim_cap_lane` (input delay 0.44) into a lane's `out_seq`, both below the rule, with the handshake budgets (RTL of 7c4c335) | `make synth TOP=tkd_cap`, then `make sta TOP=tkd_cap` |
 | tkd_sch synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 169,687 cells, 22,902 um2, worst slack +70 ps from a lane's reciprocal request to `sch_recip_req` (output delay 0.85), below the rule, with the handshake budgets (RTL of 7c4c335) | `make synth TOP=tkd_sch`, then `make sta TOP=tkd_sch` |
-| tkd_cyc synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 562,534 cells (220 regfile macros, 60,500 of the 136,459 um2), worst slack +529 ps on a 16 x 16 FFT product half; run on the tree at c08eb53, before the centroid change, the block exponent of pass 1 and the sign-count stage (2 h 03 min on a loaded machine) | `make synth TOP=tkd_cyc` |
+| tkd_cyc synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 567,035 cells (220 regfile macros, 60,500 of the 137,371 um2), worst slack +467 ps from `job_run` to `cyc_sch_job_ready` at its output delay 0.75 (RTL of 7c4c335, 65 min on a loaded machine) | `make synth TOP=tkd_cyc` |
 | Whole-block synthesis of `tkd_top`, bottom-up | no negative slack at 2.222 ns | not finished. This round's run on the tree at dc91f7f, two units at a time on a loaded machine, finished tkd_reg (2 min), tkd_dma (6 min), tkd_cap (13 min), tkd_cum (17 min), tkd_psd (9 min), tkd_tim (37 min), tkd_sch (43 min), tkd_ddc (46 min) and tkd_llr (93 min); tkd_car and tkd_cyc were still running when this was written, so the glue and the whole-block timing have not run | `make synth TOP=tkd_top` |
 | Gate-level reset from X in Icarus, ASAP7 cell models | every control output known after reset | tkd_reg (full-size synthesis netlist, 63 outputs, 2,348 bits) and tkd_cap (small build) known in all 64 cycles after reset; a copy with every flip-flop reset tied off is caught | `make netlist TOP=tkd_reg`, `make netlist TOP=tkd_cap` |
 | Layout of tkd_cap at the small build (two lanes, 256-sample pool, 23,030 cells), stock flow | every net routed, no DRC, no negative setup or hold slack at both corners | not finished: global routing 18 min at 1 GB, detailed routing at 4,180 violations in its second iteration (8.2 GB) when it stopped (missed) | `make pnr TOP=tkd_cap` |
@@ -517,13 +518,13 @@ clocks and no wire load, so they say little about the routed design.
   path through one unit. tkd_llr has not been timed with the input delay
   0.50 of `sch_llr_close_valid` and `sch_llr_close_lane`, and tkd_car,
   tkd_cum and tkd_llr have not been through the port check.
-- The unit synthesis rows of tkd_cap, tkd_tim, tkd_sch, tkd_reg, tkd_dma
-  and tkd_psd are of the RTL of 7c4c335 with the handshake budgets. Those of
-  tkd_car and tkd_cyc are of the tree at c08eb53, and those of tkd_cum,
-  tkd_llr and tkd_ddc of dc91f7f, so they predate the changes since to
-  tkd_cum, tkd_car, tkd_cyc and tkd_llr. The five largest contributors of
-  each unit are not listed. tkd_cyc uses 220 regfile macros (60,500 of its 136,459 um2), by the tiling
-  rule of the RAM wrapper. The changes of this round to `syn/config.mk` and
+- The unit synthesis rows of tkd_cap, tkd_tim, tkd_sch, tkd_reg, tkd_dma,
+  tkd_psd, tkd_ddc and tkd_cyc are of the RTL of 7c4c335 with the handshake
+  budgets. That of tkd_car is of the tree at c08eb53, and those of tkd_cum
+  and tkd_llr of dc91f7f, so they predate the changes since to tkd_cum,
+  tkd_car and tkd_llr. The five largest contributors of each unit are not
+  listed. tkd_cyc uses 220 regfile macros (60,500 of its 137,371 um2), by
+  the tiling rule of the RAM wrapper. The changes of this round to `syn/config.mk` and
   `syn/constraints.sdc` make every unit netlist stale, so the next `make
   synth TOP=tkd_top` synthesizes all eleven again.
 - Code written twice and left so: the sch lane bench repeats checks of
