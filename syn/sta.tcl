@@ -45,6 +45,7 @@ foreach port [all_outputs] {
     lappend free_outputs $port
   }
 }
+
 # names are taken at once, because the next search frees the paths of the last one
 proc port_paths {from to} {
   set names [list]
