@@ -35,7 +35,7 @@ bit-true model, which the top level equals on four points. One wrong
 decision remains at the top level: a 16QAM carrier without an x^4 line hint
 is decided 16APSK at acquisition and reclassified after its first burst, and
 the 16QAM and 64QAM split misses its margin rule. Every unit has a
-full-size synthesis figure, eight of them on the current RTL with the port
+full-size synthesis figure, nine of them on the current RTL with the port
 budgets of the handshakes between units, several long paths remain below
 the 20% slack rule, no layout has completed and
 `make coverage` has not been run over the whole suite. These are listed
@@ -231,7 +231,7 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | `tkd_top` at two lanes and a 256-sample pool (TKD_BUILD_LANES, TKD_BUILD_POOL) | lint and elaboration clean | 0 failures in Verilator, slang and Yosys | `make lint`, `make elab` (item `build rtl/tkd_top.f small`) |
 | tkd_psd synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 140,714 cells (95 regfile macros), 45,529 um2, worst slack +691 ps on an FFT twiddle product half; +917 ps from `adc_tvalid` at the input delay 0.40 of the port timing table (RTL of 7c4c335) | `make synth TOP=tkd_psd` |
 | tkd_ddc synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 446,952 cells, 60,912 um2, worst slack +462 ps from `adc_tvalid` at the input delay 0.40 of the port timing table into `ddc_count_lo` (RTL of 7c4c335) | `make synth TOP=tkd_ddc` |
-| tkd_llr synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 260,493 cells (27 regfile macros), 39,291 um2, worst slack +398 ps on the lane scale select and its 16 x 17 product, on the tree at dc91f7f; the split scale read and coordinate products after it have not been synthesized | `make synth TOP=tkd_llr` |
+| tkd_llr synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 258,717 cells (27 regfile macros), 39,052 um2, worst slack +611 ps from the lane of a stage-0 entry into the side word of stage 1; +848 ps from `sch_llr_close_valid` at its input delay 0.50 (RTL of 7c4c335) | `make synth TOP=tkd_llr` |
 | tkd_dma synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 145,463 cells (17 regfile macros), 23,455 um2, worst slack +467 ps from `m_axi_wready` at the input delay 0.60 of the port timing table into a lane's input FIFO pointer, with the handshake budgets (RTL of 7c4c335) | `make synth TOP=tkd_dma`, then `make sta TOP=tkd_dma` |
 | tkd_reg synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 65,822 cells, 9,153 um2, worst slack +136 ps from a lane reset flip-flop to `reg_dma_lane_reset` (output delay 0.85), below the rule; +681 ps from `s_axil_wvalid` at the input delay 0.60 of the port timing table (RTL of 7c4c335) | `make synth TOP=tkd_reg`, then `make sta TOP=tkd_reg` |
 | tkd_cum synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 113,323 cells, 13,510 um2, worst slack +303 ps from the `reg_cum_node` port into the tree walk (below the rule); block shift path 1,067 ps of arrival (tree at dc91f7f) | `make synth TOP=tkd_cum` |
@@ -502,8 +502,7 @@ clocks and no wire load, so they say little about the routed design.
 - Below 20% slack before placement (444 ps), from the unit rows: tkd_sch
   +70 ps on `sch_recip_req`, tkd_tim +115 ps, tkd_cap +127 ps, tkd_reg +136
   ps on its lane reset outputs, tkd_cum +303 ps from `reg_cum_node` into the
-  tree walk (tree at dc91f7f), tkd_car +152 ps (tree at c08eb53) and tkd_llr
-  +398 ps (tree at dc91f7f).
+  tree walk (tree at dc91f7f) and tkd_car +152 ps (tree at c08eb53).
 - Handshakes that cross a unit boundary without a flip-flop on either side
   are timed by port budgets that add up to one period (microarchitecture
   page, Layout), not registered: tkd_cap to tkd_tim and back, tkd_cap to
@@ -515,14 +514,13 @@ clocks and no wire load, so they say little about the routed design.
   rule. The pick of the shared reciprocal is allowed 0.10 of the period in
   the top glue and is timed only by the whole-block run, which has not
   completed, and the port check does not see that loop, because it has no
-  path through one unit. tkd_llr has not been timed with the input delay
-  0.50 of `sch_llr_close_valid` and `sch_llr_close_lane`, and tkd_car,
-  tkd_cum and tkd_llr have not been through the port check.
+  path through one unit. tkd_car and tkd_cum have not been through the port
+  check.
 - The unit synthesis rows of tkd_cap, tkd_tim, tkd_sch, tkd_reg, tkd_dma,
-  tkd_psd, tkd_ddc and tkd_cyc are of the RTL of 7c4c335 with the handshake
-  budgets. That of tkd_car is of the tree at c08eb53, and those of tkd_cum
-  and tkd_llr of dc91f7f, so they predate the changes since to tkd_cum,
-  tkd_car and tkd_llr. The five largest contributors of each unit are not
+  tkd_psd, tkd_ddc, tkd_cyc and tkd_llr are of the RTL of 7c4c335 with the
+  handshake budgets. That of tkd_car is of the tree at c08eb53 and that of
+  tkd_cum of dc91f7f, so they predate the changes since to tkd_cum and
+  tkd_car. The five largest contributors of each unit are not
   listed. tkd_cyc uses 220 regfile macros (60,500 of its 137,371 um2), by
   the tiling rule of the RAM wrapper. The changes of this round to `syn/config.mk` and
   `syn/constraints.sdc` make every unit netlist stale, so the next `make
