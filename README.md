@@ -497,8 +497,8 @@ clocks and no wire load, so they say little about the routed design.
   update, the noise gain tap select, the APSK normaliser and lag chain, the
   inner-ring sums, the tkd_llr scale read and coordinate products, the
   tkd_tim mu product and the tkd_dma ring mask, sequence count and fetch
-  size were split this round; of these only the tkd_tim and tkd_dma changes
-  have been synthesized.
+  size were split this round; of these only the tkd_tim, tkd_dma and tkd_llr
+  changes have been synthesized.
 - Below 20% slack before placement (444 ps), from the unit rows: tkd_sch
   +70 ps on `sch_recip_req`, tkd_tim +115 ps, tkd_cap +127 ps, tkd_reg +136
   ps on its lane reset outputs, tkd_cum +303 ps from `reg_cum_node` into the
