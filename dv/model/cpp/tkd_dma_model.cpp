@@ -342,6 +342,7 @@ void TkdDmaModel::complete(Lane& lane, bool record, bool last, bool error, bool 
     done.burst = burst;
     done.bytes = bytes;
     done.seq = uint32_t(lane.completions);
+    done.len = descriptor ? descriptor->len : 0;
     done.content = std::move(content);
     lane.done.push_back(std::move(done));
     ++lane.completions;
@@ -431,7 +432,7 @@ bool TkdDmaModel::take_write(int lane_index) {
         return true;
     }
 
-    lane.cur_burst = data_burst(lane);
+    if (lane.cur_beats == 0) lane.cur_burst = data_burst(lane);
     for (const DmaBeat& beat : write->beats) {
         lane.cur_content.insert(lane.cur_content.end(), beat.begin(), beat.end());
         lane.data.pop_front();
@@ -482,8 +483,20 @@ std::optional<DmaCompletion> TkdDmaModel::pop_completion(int lane_index) {
     if (lane.done.empty()) return std::nullopt;
     DmaCompletion done = lane.done.front();
     lane.done.pop_front();
+
+    // every response into the buffer has come before its completion, so a failed write is known here
+    auto& failed = lane.error_writes;
+    const auto inside = [&done](uint64_t addr) { return addr >= done.addr && addr < done.addr + done.len; };
+    if (std::any_of(failed.begin(), failed.end(), inside)) {
+        done.error = true;
+        done.last = false;
+        done.truncated = false;
+        failed.erase(std::remove_if(failed.begin(), failed.end(), inside), failed.end());
+    }
     return done;
 }
+
+void TkdDmaModel::write_error(int lane_index, uint64_t addr) { lanes_[lane_index].error_writes.push_back(addr); }
 
 void TkdDmaModel::stop(int lane_index) {
     Lane& lane = lanes_[lane_index];

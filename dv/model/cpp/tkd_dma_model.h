@@ -86,6 +86,7 @@ struct DmaCompletion {
     uint16_t burst = 0;
     uint32_t bytes = 0;
     uint32_t seq = 0;
+    uint32_t len = 0;
     std::vector<uint8_t> content;
 };
 
@@ -137,6 +138,9 @@ class TkdDmaModel {
     // releases seen at the memory port
     void beats_sent(int lane, int count);
     void record_done(int lane);
+
+    // SLVERR or DECERR on a data or record write at addr, before the completion of its buffer
+    void write_error(int lane, uint64_t addr);
 
     // next data or record burst of the lane
     std::optional<DmaWrite> next_write(int lane) const;
@@ -215,6 +219,7 @@ class TkdDmaModel {
         bool full_waiting = false;
         std::deque<DmaCompletion> done;
         std::vector<uint8_t> cur_content;
+        std::vector<uint64_t> error_writes;
     };
 
     std::array<Lane, kDmaLanes> lanes_;

@@ -836,6 +836,7 @@ void DmaBench::on_b(const BPending& b, int id) {
     write.responded = true;
     --writes_outstanding_;
     if (b.resp != kRespOkay) error_writes_.push_back(b.addr);
+    if (b.resp != kRespOkay && id < kLanes && write.kind != DmaWriteKind::kCompletion) model.write_error(id, b.addr);
     if (b.resp == kRespOkay) {
         for (size_t beat = 0; beat < b.beats.size(); ++beat) memory_[(b.addr >> 4) + beat] = b.beats[beat];
     }
