@@ -323,9 +323,11 @@ void TkdDmaModel::settle_full(Lane& lane, bool more_data) {
     complete(lane, false, last, false, truncated, lane.cur_burst, lane.cur_beats * kDmaBeatBytes, lane.cur_content);
 }
 
-// the oldest record entry not yet written, otherwise the burst the input side is filling
+// the oldest record entry not yet written, a token waiting for its fields, otherwise the burst the input
+// side is filling
 uint16_t TkdDmaModel::data_burst(const Lane& lane) const {
     if (lane.entries_written < int(lane.entries.size())) return lane.entries[lane.entries_written].record.burst;
+    if (lane.token) return lane.token->burst;
     return lane.next_burst;
 }
 
