@@ -1811,6 +1811,26 @@ the carrier sent before the record's last sample.
        equal those of a run without any of it and the one-lane block model
      - D10, D11
      - exists
+   * - ``top_dma_error_record_buffer``, ``top_dma_error_data_buffer``
+     - one fixed lane in RUN. The B response of a record write is DECERR,
+       or that of the data burst that fills a buffer of 176 bytes is SLVERR
+       (the fill lies inside an LLR group, so the buffer is closed before
+       the response). That buffer completes with ERROR, RECORD as taken,
+       BYTES as issued (48 or 176), BURST of its record or data, LAST and
+       TRUNCATED clear, and the lane reports the error
+     - D10
+     - exists
+   * - ``top_dma_closing_burst_number``
+     - one fixed lane at D = 8 with SCH_MAX_BURST.LENGTH 1 and buffers of one
+       LLR group. A GAIN retune and then ENABLE 0 are each written when the
+       writer is 21 lane samples before a maximum burst boundary, and the
+       test asserts that each stream went on past that boundary into a
+       closing burst of at most 64 samples. Every data completion carries
+       the BURST of the record after it, and the records and the LLRs of
+       each burst, grouped by the BURST of the data completions, equal the
+       block model ended at the same boundaries
+     - 
+     - exists
 
 The 8PSK carrier of lane 7 in ``top_eight_auto`` (0.62 Msym/s, D = 256,
 C = 2,048) has roll-off 0.2. The rate accuracy of tkd_cyc is specified for

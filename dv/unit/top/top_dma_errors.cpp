@@ -219,14 +219,13 @@ struct Aim {
     uint64_t t0 = 0;
     uint32_t boundary = 0;
     double written = 0;
+    uint32_t lead = 0;
     uint32_t end = 0;
     bool hit = false;
 };
 
-constexpr uint32_t kLead = 21;
-
-// the shadow bank is written by the caller. The commit goes out when the writer is kLead lane samples before
-// the next maximum burst boundary, which tkd_sch has placed 64 samples ahead of the writer.
+// The shadow bank is written by the caller. The commit goes out when the writer is aim.lead lane samples
+// before the next maximum burst boundary, which tkd_sch has placed 64 samples ahead of the writer.
 bool aimed_commit(TopBench& bench, DmaRun& run, int lane, Aim& aim) {
     const RingHost& ring = *run.runs[lane].ring;
     const Record* last = last_record(ring, aim.epoch);
@@ -234,12 +233,13 @@ bool aimed_commit(TopBench& bench, DmaRun& run, int lane, Aim& aim) {
     const unsigned decimation = 4u << last->dcode;
     aim.t0 = t0_of(*last);
     aim.boundary = last->first_seq + last->sample_count;
-    while (double(aim.boundary - kLead) < samples_written(bench, aim.t0, decimation) + 300) aim.boundary += 1024;
+    while (double(aim.boundary - aim.lead) < samples_written(bench, aim.t0, decimation) + 300) aim.boundary += 1024;
 
     // refills are register writes, so they stop well before the aim point
     long refilled = bench.cycle;
-    while (bench.alive() && samples_written(bench, aim.t0, decimation) < double(aim.boundary - kLead)) {
-        if (samples_written(bench, aim.t0, decimation) < double(aim.boundary - kLead - 80) && bench.cycle - refilled > 1024) {
+    while (bench.alive() && samples_written(bench, aim.t0, decimation) < double(aim.boundary - aim.lead)) {
+        if (samples_written(bench, aim.t0, decimation) < double(aim.boundary - aim.lead - 80) &&
+            bench.cycle - refilled > 1024) {
             refill_all(bench, run.runs);
             refilled = bench.cycle;
         }
@@ -267,8 +267,8 @@ void judge(TopBench& bench, const RingHost& ring, Aim& aim, const char* what) {
     aim.end = closing->first_seq + closing->sample_count;
     aim.hit = before->first_seq + before->sample_count == aim.boundary && closing->first_seq == aim.boundary &&
               closing->sample_count <= 64 && closing->first_drop > 0;
-    std::printf("  %s: commit at about lane sample %.1f for the boundary at %u; burst %u ends at %u, closing burst %u "
-                "covers %u + %u with %u groups; %s\n", what, aim.written, aim.boundary, before->burst,
+    std::printf("  %s: commit at about lane sample %.1f, %u before the boundary at %u; burst %u ends at %u, closing "
+                "burst %u covers %u + %u with %u groups; %s\n", what, aim.written, aim.lead, aim.boundary, before->burst,
                 before->first_seq + before->sample_count, closing->burst, closing->first_seq, closing->sample_count,
                 closing->first_drop, aim.hit ? "closing burst after the boundary" : "missed");
 }
@@ -307,8 +307,8 @@ struct Tuned {
 };
 
 // A lane at D = 8 with SCH_MAX_BURST.LENGTH 1 and buffers of one LLR group. A GAIN retune and then ENABLE 0
-// are committed 21 lane samples before a maximum burst boundary, so the stream goes on past the boundary
-// into a closing burst of a group or two. Records and LLRs are compared with the block model per burst as
+// are committed 36 and 6 lane samples before a maximum burst boundary, so the stream goes on past the
+// boundary into a closing burst of a group or two. Records and LLRs are compared with the block model per burst as
 // the data completions number them.
 int test_closing_burst_number(TopBench& bench) {
     Scenario scenario = load_scenario(bench, "top_stress_axi");
@@ -345,6 +345,7 @@ int test_closing_burst_number(TopBench& bench) {
         }
         Aim aim;
         aim.epoch = epoch;
+        aim.lead = disable ? 6 : 36;
         if (!aimed_commit(bench, run, lane, aim)) break;
 
         // the closing record is written after the drain, before any record of a later epoch
