@@ -308,8 +308,8 @@ struct Tuned {
 
 // A lane at D = 8 with SCH_MAX_BURST.LENGTH 1 and buffers of one LLR group. A GAIN retune and then ENABLE 0
 // are committed 36 and 6 lane samples before a maximum burst boundary, so the stream goes on past the
-// boundary into a closing burst of a group or two. Records and LLRs are compared with the block model per burst as
-// the data completions number them.
+// boundary into a closing burst of a group or two. Records and LLRs are compared with the block model per
+// burst as the data completions number them.
 int test_closing_burst_number(TopBench& bench) {
     Scenario scenario = load_scenario(bench, "top_stress_axi");
     if (!scenario.loaded) return 1;
@@ -399,12 +399,17 @@ int test_closing_burst_number(TopBench& bench) {
         if (std::find(epochs.begin(), epochs.end(), seen.record.epoch) == epochs.end()) epochs.push_back(seen.record.epoch);
     }
     unsigned mismatched = 0;
+    std::size_t compared = 0;
     for (unsigned epoch : epochs) {
         bool ended = false;
         for (const Aim& aim : aims) ended |= aim.epoch == epoch;
-        if (ended) mismatched += compare_lane(bench, "top_dma_closing_burst_number", run.compared, 0, bursts, epoch);
+        if (!ended) continue;
+        mismatched += compare_lane(bench, "top_dma_closing_burst_number", run.compared, 0, bursts, epoch);
+        ++compared;
     }
-    std::printf("  %zu epochs, %u with records that differ from the model\n", epochs.size(), mismatched);
+    std::printf("  %zu of %zu epochs compared with the model, %u records differ\n", compared, epochs.size(),
+                mismatched);
+    bench.result.check(compared == aims.size(), "every epoch ended by an aimed commit compared with the model");
     return 0;
 }
 
