@@ -323,9 +323,11 @@ void TkdDmaModel::settle_full(Lane& lane, bool more_data) {
     complete(lane, false, last, false, truncated, lane.cur_burst, lane.cur_beats * kDmaBeatBytes, lane.cur_content);
 }
 
-// the oldest record entry not yet written, otherwise the burst the input side is filling
+// the oldest record entry not yet written, a token waiting for its fields, otherwise the burst the input
+// side is filling
 uint16_t TkdDmaModel::data_burst(const Lane& lane) const {
     if (lane.entries_written < int(lane.entries.size())) return lane.entries[lane.entries_written].record.burst;
+    if (lane.token) return lane.token->burst;
     return lane.next_burst;
 }
 
@@ -342,6 +344,7 @@ void TkdDmaModel::complete(Lane& lane, bool record, bool last, bool error, bool 
     done.burst = burst;
     done.bytes = bytes;
     done.seq = uint32_t(lane.completions);
+    done.len = descriptor ? descriptor->len : 0;
     done.content = std::move(content);
     lane.done.push_back(std::move(done));
     ++lane.completions;
@@ -431,7 +434,7 @@ bool TkdDmaModel::take_write(int lane_index) {
         return true;
     }
 
-    lane.cur_burst = data_burst(lane);
+    if (lane.cur_beats == 0) lane.cur_burst = data_burst(lane);
     for (const DmaBeat& beat : write->beats) {
         lane.cur_content.insert(lane.cur_content.end(), beat.begin(), beat.end());
         lane.data.pop_front();
@@ -482,8 +485,20 @@ std::optional<DmaCompletion> TkdDmaModel::pop_completion(int lane_index) {
     if (lane.done.empty()) return std::nullopt;
     DmaCompletion done = lane.done.front();
     lane.done.pop_front();
+
+    // every response into the buffer has come before its completion, so a failed write is known here
+    auto& failed = lane.error_writes;
+    const auto inside = [&done](uint64_t addr) { return addr >= done.addr && addr < done.addr + done.len; };
+    if (std::any_of(failed.begin(), failed.end(), inside)) {
+        done.error = true;
+        done.last = false;
+        done.truncated = false;
+        failed.erase(std::remove_if(failed.begin(), failed.end(), inside), failed.end());
+    }
     return done;
 }
+
+void TkdDmaModel::write_error(int lane_index, uint64_t addr) { lanes_[lane_index].error_writes.push_back(addr); }
 
 void TkdDmaModel::stop(int lane_index) {
     Lane& lane = lanes_[lane_index];
