@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cstdlib>
+#include <stdexcept>
 
 namespace tkd_block {
 
@@ -147,6 +148,17 @@ void LaneModel::end_at(uint32_t boundary, bool error) {
     epoch_ = (epoch_ + 1) & 15;
 }
 
+void LaneModel::error_at(uint32_t known_at) {
+    if (phase_ == Phase::kIdle) return;
+    if (phase_ == Phase::kDemod && demod_->next_seq() != attempts_.back().anchor)
+        throw std::logic_error("tkd_block: AXI error of a lane past its anchor, which ends a stream (end_at)");
+
+    // c is the start of the last capture, which BACKOFF has already replaced with the next one
+    if (phase_ == Phase::kWait && !analyses_.empty()) capture_start_ = analyses_.back().capture_start;
+    demod_.reset();
+    fail(known_at, false);
+}
+
 void LaneModel::reset() {
     if (demod_) demod_->close();
     demod_.reset();
@@ -273,6 +285,8 @@ void LaneModel::collect() {
     if (demod_->decisions().size() != attempt.decisions.size()) attempt.decisions = demod_->decisions();
     if (demod_->requests().size() != attempt.requests.size()) attempt.requests = demod_->requests();
     for (tkd_demod::DemodBurst& closed : demod_->take_bursts()) {
+        // tkd_dma discards the record of a burst that an AXI error ended
+        if (closed.error) continue;
         Burst burst;
         BurstRecord& record = burst.record;
         record = record_base(closed.first_seq);

@@ -189,8 +189,16 @@ class LaneModel {
     // a commit that keeps the tuning, taken by the demodulator at its next boundary lock
     void commit(const LaneBank& bank);
 
-    // end boundary at lane sample b of a retune or an AXI error, after which the lane drains in a new epoch
+    // end boundary at lane sample b of a retune or an AXI error, after which the lane drains in a new epoch. The
+    // burst that an AXI error ends has no record in memory, and the restart after its drain is not modelled.
     void end_at(uint32_t boundary, bool error);
+
+    // AXI error of a lane without a demodulated stream (CAPTURE, ANALYSE, ADMIT, BACKOFF), seen when lane sample
+    // x is the next to be written: a failed attempt without a record of its own
+    void error_at(uint32_t known_at);
+
+    // global registers written while the lane runs, used from the next capture or job on
+    void update(const GlobalSettings& settings) { settings_ = settings; }
 
     // lane soft reset: the open burst is closed without a record and the lane is off in a new epoch
     void reset();

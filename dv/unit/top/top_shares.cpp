@@ -729,6 +729,112 @@ int test_admission(TopBench& bench) {
     return 0;
 }
 
+constexpr uint32_t kEventAdmission = 1u << 11;
+
+// A lane refused on a full calendar overflows, fails and asks again at its next attempt, with the calendar
+// unchanged. The allocator of the model refuses both requests, and each refusal sets EVENT.ADMISSION and counts
+// in CNT_REFUSE (Interface, Counters).
+int test_admission_again(TopBench& bench) {
+    TrafficLog traffic;
+    watch(bench, traffic);
+    Scenario scenario = load_scenario(bench, "top_share_calendar");
+    if (!scenario.loaded) return 1;
+    setup_calendar_globals(bench, scenario);
+    std::vector<LaneRun> runs(8);
+    tkd_sch::SlotAllocator calendar;
+    const unsigned slots = tkd_sch::slots_needed(0);
+    unsigned refusals = 0;
+
+    // three lanes at D = 4 reserve 48 of the 56 slots
+    for (int lane = 0; lane < 3; ++lane) add_lane(bench, runs, lane, kCarrierP, kWidthP);
+    for (int lane = 0; lane < 3; ++lane) bench.program(lane_addr(lane, kCtrl), 0x1);
+    if (!pump_until(bench, runs, {0, 1, 2}, [&] {
+            for (int lane = 0; lane < 3; ++lane) {
+                if (!admitted(runs[lane].trace.status) || runs[lane].trace.last() != kRun) return false;
+            }
+            return true;
+        }, 900000, "three lanes admitted and in RUN")) {
+        return 0;
+    }
+    for (int lane = 0; lane < 3; ++lane) {
+        bench.result.check(calendar.request(lane, slots) != tkd_sch::SlotAllocator::kRefused, "model grants lanes 0 to 2");
+    }
+    auto reserved_now = [&]() {
+        const std::vector<CalendarView> views = calendar_views(traffic, bench.cycle + 1000);
+        int total = 0;
+        if (!views.empty()) {
+            for (int s = 0; s < 64; ++s) total += views.back().owner[s] >= 0;
+        }
+        return total;
+    };
+    auto others_admitted = [&]() {
+        bool held = true;
+        for (int lane = 0; lane < 3; ++lane) held &= admitted(status_of(bench, lane));
+        return held;
+    };
+    bench.result.count_check();
+    if (reserved_now() != int(calendar.total())) {
+        bench.result.fail("%d slots reserved, the model reserves %u", reserved_now(), calendar.total());
+    }
+
+    // a fourth lane at D = 4 asks for 16 slots more than fit
+    add_lane(bench, runs, 3, kCarrierP, kWidthP);
+    bench.program(lane_addr(3, kCtrl), 0x1);
+    refusals += calendar.request(3, slots) == tkd_sch::SlotAllocator::kRefused;
+    if (!pump_until(bench, runs, {3}, [&] {
+            return runs[3].trace.last() == kAdmit && bench.read(lane_addr(3, kCntRefuse)) != 0;
+        }, 600000, "lane 3 refused in ADMIT")) {
+        return 0;
+    }
+    const uint32_t event = bench.read(lane_addr(3, kEvent));
+    std::printf("  lane 3 refused: STATUS 0x%08x, CNT_REFUSE %u, EVENT 0x%03x, %d slots reserved, model refusals %u\n",
+                status_of(bench, 3), bench.read(lane_addr(3, kCntRefuse)), event, reserved_now(), refusals);
+    bench.expect_read(lane_addr(3, kCntRefuse), refusals, 0xFFFFFFFF, "CNT_REFUSE after the first request");
+    bench.result.check((event & kEventAdmission) != 0, "EVENT.ADMISSION after the first refusal");
+    bench.program(lane_addr(3, kEvent), kEventAdmission);
+    bench.expect_read(lane_addr(3, kEvent), 0, kEventAdmission, "EVENT.ADMISSION cleared by software");
+
+    // the overflow ends the attempt, and the lane's release leaves the calendar as it was
+    if (!pump_until(bench, runs, {3}, [&] {
+            return bench.read(lane_addr(3, kCntOverflow)) != 0 && runs[3].trace.last() != kAdmit;
+        }, 400000, "overflow of the refused lane")) {
+        return 0;
+    }
+    calendar.release(3);
+    bench.expect_read(lane_addr(3, kCntRetry), 1, 0xFFFFFFFF, "CNT_RETRY after the overflow in ADMIT");
+    if (!pump_until(bench, runs, {3}, [&] { return runs[3].trace.last() == kAdmit; }, 600000,
+                    "lane 3 in ADMIT at its next attempt")) {
+        return 0;
+    }
+    const int reserved = reserved_now();
+    const bool held = others_admitted();
+    refusals += calendar.request(3, slots) == tkd_sch::SlotAllocator::kRefused;
+
+    // the allocator serves a request within a few cycles, long before the ring can overflow again
+    const long asked = bench.cycle;
+    uint32_t refused = 0;
+    while (bench.alive() && bench.cycle - asked < 20000) {
+        refused = bench.read(lane_addr(3, kCntRefuse));
+        if (refused != 1) break;
+        bench.ticks(64);
+    }
+    const uint32_t status = status_of(bench, 3);
+    const uint32_t again = bench.read(lane_addr(3, kEvent));
+    std::printf("  lane 3 at its next attempt: STATUS 0x%08x, CNT_REFUSE %u, EVENT 0x%03x, CNT_OVERFLOW %u, %d slots "
+                "reserved, lanes 0 to 2 admitted %d, model refusals %u\n", status, refused, again,
+                bench.read(lane_addr(3, kCntOverflow)), reserved, held, refusals);
+    bench.result.check(held && reserved == int(calendar.total()), "calendar unchanged at the second request");
+    bench.result.check(refusals == 2, "the model refuses both requests");
+    bench.result.count_check();
+    if (refused != refusals || !(again & kEventAdmission)) {
+        bench.result.fail("lane 3: CNT_REFUSE %u and EVENT.ADMISSION %u %ld cycles into its second ADMIT, expected %u "
+                          "and 1", refused, field(again, 11, 1), bench.cycle - asked, refusals);
+    }
+    bench.result.check(state_of(status) == kAdmit && !admitted(status), "lane 3 waits in ADMIT without slots");
+    bench.expect_read(lane_addr(3, kCntOverflow), 1, 0xFFFFFFFF, "no second overflow before the refusal");
+    return 0;
+}
+
 // repack at a calendar wrap (design review, calendar fragmentation)
 
 struct RepackRun {
@@ -880,5 +986,6 @@ const TopTestAdd kShareBusy("top_share_busy", test_share_busy, 9600000, 200);
 const TopTestAdd kShareSaturated("top_share_saturated", test_share_saturated, 60000000, 40);
 const TopTestAdd kAdmission("top_admission", test_admission, 3000000, 100);
 const TopTestAdd kAdmissionRepack("top_admission_repack", test_admission_repack, 2500000, 100);
+const TopTestAdd kAdmissionAgain("top_admission_again", test_admission_again, 3000000, 20);
 
 }  // namespace

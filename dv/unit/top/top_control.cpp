@@ -1,0 +1,451 @@
+#include <algorithm>
+#include <cinttypes>
+#include <cmath>
+#include <cstdio>
+#include <functional>
+#include <memory>
+#include <vector>
+
+#include "tkd_block_model.h"
+#include "tkd_sch_model.h"
+#include "top_lanes.h"
+#include "top_model.h"
+#include "top_regs.h"
+#include "top_tests.h"
+
+using namespace tkd;
+
+namespace {
+
+constexpr uint16_t kActiveCentre = 0x044;
+constexpr uint16_t kPsdFloor = 0x04C;
+constexpr uint16_t kCycThreshold = 0x0A8;
+constexpr int kRespDecErr = 3;
+
+// carriers 3 and 4 of top_corner_eight are QPSK at 10 Msym/s, 114 bins wide, so the lane runs at D = 16
+constexpr int kLane = 3;
+constexpr const char* kScenario = "top_corner_eight";
+
+// Every decision goes to QPSK and bursts are 1,024 lane samples long. SCH_RETRY.PERIOD gives a retry spacing R of
+// 16,384 lane samples at D = 16, longer than the anchor distance of 10,304, so the capture after a failure before
+// the anchor starts at c + R + G whatever the failure index x is.
+tkd_block::GlobalSettings control_settings() {
+    tkd_block::GlobalSettings settings = compared_settings(1);
+    settings.retry_period = 0x40000;
+    settings.tree[1].fill(kTreeNodeReset);
+    settings.tree[1][0] = (leaf(kQpsk) << 26) | (leaf(kQpsk) << 20);
+    return settings;
+}
+
+tkd_block::LaneBank carrier_bank(const Carrier& carrier) {
+    tkd_block::LaneBank bank;
+    bank.enable = true;
+    bank.automatic = false;
+    bank.centre = uint32_t(int64_t(std::llround(carrier.offset_hz / kFs * 4294967296.0)));
+    bank.bandwidth = unsigned(std::ceil(carrier.symbol_rate * (1 + carrier.rolloff) / kBinHz));
+    return bank;
+}
+
+inline bool admitted(uint32_t status) { return field(status, 10, 1) != 0; }
+
+// a commit as written, with the floor the lane latches at its tuning
+struct Tuned {
+    tkd_block::LaneBank bank;
+    tkd_block::Tuning tuning;
+    uint64_t written = 0;
+};
+
+// first AXI transaction of the lane answered with an error
+struct Injected {
+    long cycle = -1;
+    uint64_t beat = 0;
+    bool write = false;
+};
+
+// one fixed lane of top_corner_eight against the block model, whose steps are replayed in ADC beat order
+struct ControlRun {
+    TopBench& bench;
+    const char* name;
+    Scenario scenario;
+    tkd_block::GlobalSettings settings;
+    std::unique_ptr<tkd_block::BlockModel> block;
+    ComparedLane lane;
+    bool ring_open = false;
+
+    struct Step {
+        uint64_t beat;
+        bool tunes;
+        std::function<void(tkd_block::LaneModel&)> apply;
+    };
+    std::vector<Step> steps;
+
+    ControlRun(TopBench& bench, const char* name) : bench(bench), name(name) {}
+
+    // the lane is committed once tkd_psd has a floor, so that it tunes at once
+    bool start(const tkd_block::GlobalSettings& global) {
+        scenario = load_scenario(bench, kScenario);
+        if (!scenario.loaded) return false;
+        bench.reset();
+        bench.adc.stream = &scenario.stream;
+        bench.adc.valid_probability = 0.95;
+        bench.adc.running = true;
+        bench.memory.knobs = {0.7, 0.7, 0.7, 0.8, 8, 8};
+        settings = global;
+        program_settings(bench, settings);
+        block.reset(new tkd_block::BlockModel(tkd_block::AdcSource{&scenario.stream.i, &scenario.stream.q, 0}, settings));
+        lane.lane = kLane;
+        lane.ring_base = 0x80F0000000ull + 0x100000ull * kLane;
+        lane.buffers = 0x8100000000ull + 0x10000000ull * kLane;
+        return bench.wait_until([&] { return field(bench.read(kPsdFloor), 16, 1) != 0; }, 400000, "PSD_FLOOR.VALID");
+    }
+
+    void open_ring() {
+        lane.ring = &enable_ring(bench, kLane, lane.ring_base, 6, 63, lane.buffers, kComparedBufferLength);
+        lane.collector.reset(new BurstCollector(bench, kLane, lane.ring_base, 6));
+        ring_open = true;
+    }
+
+    // A fixed lane latches the floor when it tunes, which is two cycles after the commit is accepted, so the
+    // floor is read on both sides of the commit and must not change in between.
+    Tuned commit(const tkd_block::LaneBank& bank) {
+        Tuned tuned;
+        tuned.bank = bank;
+        bench.program(lane_addr(kLane, kCentre), bank.centre);
+        bench.program(lane_addr(kLane, kBandwidth), bank.bandwidth);
+        bench.program(lane_addr(kLane, kRing), 4u << 8);
+        bench.program(lane_addr(kLane, kMode), 0x1);
+        const uint32_t floor = bench.read(kPsdFloor);
+        tuned.written = bench.adc.beats_since_reset;
+        bench.program(lane_addr(kLane, kCtrl), 0x1);
+        const uint32_t after = bench.read(kPsdFloor);
+        bench.result.count_check();
+        if (after != floor) bench.result.fail("%s: PSD_FLOOR 0x%08x before the commit, 0x%08x after", name, floor, after);
+        tuned.tuning = block->tune_fixed_lane(bank, true, true, field(floor, 0, 12));
+        return tuned;
+    }
+
+    void poll() {
+        if (ring_open) {
+            serve_compared(bench, {&lane});
+        } else {
+            const uint64_t before = bench.adc.beats_since_reset;
+            lane.trace.note(bench, kLane, bench.read(lane_addr(kLane, kStatus)), before);
+        }
+    }
+
+    bool until(const std::function<bool()>& done, long limit, const char* what) {
+        const long start = bench.cycle;
+        while (bench.alive() && bench.cycle - start < limit) {
+            poll();
+            if (done()) return true;
+        }
+        bench.result.fail("%s: %s not seen within %ld cycles", name, what, limit);
+        return false;
+    }
+
+    unsigned data_records(unsigned epoch) const {
+        unsigned count = 0;
+        for (const BurstCollector::Seen& seen : lane.collector->bursts) {
+            count += seen.record.epoch == epoch && !seen.record.acquisition;
+        }
+        return count;
+    }
+
+    unsigned records(unsigned epoch) const {
+        unsigned count = 0;
+        for (const BurstCollector::Seen& seen : lane.collector->bursts) count += seen.record.epoch == epoch;
+        return count;
+    }
+
+    tkd_block::LaneModel& model() { return block->lane(unsigned(kLane)); }
+
+    // the steps in beat order up to the end beat, with the bursts of every tuning kept
+    std::vector<tkd_block::Burst> replay(uint64_t end) {
+        std::stable_sort(steps.begin(), steps.end(), [](const Step& a, const Step& b) { return a.beat < b.beat; });
+        std::vector<tkd_block::Burst> bursts;
+        auto keep = [&] { bursts.insert(bursts.end(), model().bursts().begin(), model().bursts().end()); };
+        for (const Step& step : steps) {
+            if (model().tuned()) block->run_lane(unsigned(kLane), step.beat);
+            if (step.tunes) keep();
+            step.apply(model());
+        }
+        block->run_lane(unsigned(kLane), end);
+        keep();
+        return bursts;
+    }
+
+    // every epoch that the lane wrote against the model's bursts of the same epoch
+    void compare(const std::vector<tkd_block::Burst>& bursts) {
+        std::vector<unsigned> epochs;
+        for (const BurstCollector::Seen& seen : lane.collector->bursts) {
+            if (std::find(epochs.begin(), epochs.end(), seen.record.epoch) == epochs.end()) epochs.push_back(seen.record.epoch);
+        }
+        for (unsigned epoch : epochs) compare_lane(bench, name, lane, 0, bursts, epoch);
+        check_sequence(bench, lane);
+    }
+};
+
+// the model's bursts of one epoch
+unsigned model_records(const std::vector<tkd_block::Burst>& bursts, unsigned epoch) {
+    unsigned count = 0;
+    for (const tkd_block::Burst& burst : bursts) count += burst.record.epoch == epoch;
+    return count;
+}
+
+// a retune (CENTRE moved to carrier 4) written in ADMIT with ADMITTED set, long before the anchor: the lane tunes
+// at once in the next epoch and the old attempt writes no record (tkd_sch, Decisions of the built design, Retune
+// before DEMOD)
+int test_retune_admitted(TopBench& bench) {
+    ControlRun run(bench, "top_corner_retune_admitted");
+    if (!run.start(control_settings())) return 1;
+    run.open_ring();
+    const Tuned first = run.commit(carrier_bank(run.scenario.truth.carriers.at(kLane)));
+    if (!run.until([&] { return run.lane.trace.last() == kAdmit && admitted(run.lane.trace.status); }, 1500000,
+                   "ADMIT with ADMITTED")) {
+        return 0;
+    }
+    const unsigned old_epoch = epoch_of(run.lane.trace.status);
+    const uint32_t old_rate = bench.read(lane_addr(kLane, kRate));
+
+    tkd_block::LaneBank bank = first.bank;
+    bank.centre = carrier_bank(run.scenario.truth.carriers.at(kLane + 1)).centre;
+    const Tuned second = run.commit(bank);
+    const uint32_t status = bench.read(lane_addr(kLane, kStatus));
+    std::printf("  retune written at beat %" PRIu64 " in epoch %u, RATE 0x%08x, STATUS 0x%08x after the write\n",
+                second.written, old_epoch, old_rate, status);
+
+    // taken within a few cycles, then the tuning clears RATE and advances the epoch
+    const long written = bench.cycle;
+    bool taken = false;
+    while (bench.alive() && bench.cycle - written < 2000 && !taken) taken = !field(bench.read(lane_addr(kLane, kCtrl)), 0, 1);
+    bench.result.check(taken, "retune taken within 2,000 cycles of its write");
+    bench.expect_read(lane_addr(kLane, kActiveCentre), bank.centre, 0xFFFFFFFF, "active CENTRE after the retune");
+    uint32_t now = 0;
+    while (bench.alive() && bench.cycle - written < 20000) {
+        now = bench.read(lane_addr(kLane, kStatus));
+        if (epoch_of(now) != old_epoch) break;
+    }
+    const uint32_t rate = bench.read(lane_addr(kLane, kRate));
+    std::printf("  %ld cycles after the write: STATUS 0x%08x (state %d, epoch %u), RATE 0x%08x\n", bench.cycle - written,
+                now, state_of(now), epoch_of(now), rate);
+    bench.result.count_check();
+    if (epoch_of(now) != ((old_epoch + 1) & 15)) {
+        bench.result.fail("EPOCH %u 20,000 cycles after a retune in epoch %u, expected %u", epoch_of(now), old_epoch,
+                          (old_epoch + 1) & 15);
+        return 0;
+    }
+    bench.result.check(rate == 0, "RATE reads 0 from the new tuning until a rate is taken");
+
+    const unsigned new_epoch = (old_epoch + 1) & 15;
+    if (!run.until([&] { return run.data_records(new_epoch) >= 2; }, 1500000, "two data records of the new tuning")) return 0;
+    const uint64_t end = bench.adc.beats_since_reset;
+    bench.result.count_check();
+    if (run.records(old_epoch)) bench.result.fail("%u records of epoch %u, which ended in ADMIT", run.records(old_epoch), old_epoch);
+
+    // The old tuning writes no record, so its T0 is taken as the beat of its commit write. The model is used there
+    // for its state at the retune only.
+    const uint64_t t0 = epoch_t0(bench, run.lane, new_epoch, second.written);
+    run.steps.push_back({first.written, true, [&](tkd_block::LaneModel& model) {
+        model.tune(first.bank, first.tuning, first.written);
+    }});
+    bool model_admitted = false;
+    uint64_t anchor_beat = 0;
+    run.steps.push_back({second.written, false, [&](tkd_block::LaneModel& model) {
+        const tkd_block::Attempt* attempt = model.attempts().empty() ? nullptr : &model.attempts().back();
+        model_admitted = attempt && attempt->rate_known && model.epoch() == old_epoch &&
+                         int32_t(model.next_seq() - attempt->anchor) < 0;
+        if (attempt) anchor_beat = model.timestamp(attempt->anchor);
+    }});
+    run.steps.push_back({t0, true, [&](tkd_block::LaneModel& model) { model.tune(bank, second.tuning, t0); }});
+    const std::vector<tkd_block::Burst> bursts = run.replay(end);
+    std::printf("  model at the retune: admitted %d in epoch %u, anchor at beat %" PRIu64 " (%" PRId64 " beats after "
+                "the write); new T0 %" PRIu64 "\n", model_admitted, old_epoch, anchor_beat,
+                int64_t(anchor_beat) - int64_t(second.written), t0);
+    bench.result.check(model_admitted, "the model is admitted and before its anchor at the retune");
+    bench.result.count_check();
+    if (anchor_beat < second.written + 16 * 1024) {
+        bench.result.fail("retune written %" PRId64 " beats before the anchor, not well before it",
+                          int64_t(anchor_beat) - int64_t(second.written));
+    }
+    bench.result.count_check();
+    if (model_records(bursts, new_epoch) == 0) bench.result.fail("the model has no record of epoch %u", new_epoch);
+    run.compare(bursts);
+    return 0;
+}
+
+// after an AXI error of a lane without a stream: EVENT.ERROR and CNT_ERROR, a failed attempt in the next epoch
+// (Interface, Lane errors), and a new descriptor fetch once tkd_dma leaves its stopping state (tkd_dma, Errors and
+// lane reset)
+bool check_restart(ControlRun& run, const Injected& injected, unsigned epoch, unsigned retries) {
+    TopBench& bench = run.bench;
+    if (!run.until([&] { return injected.cycle >= 0 && bench.read(lane_addr(kLane, kCntError)) != 0; }, 400000,
+                   "the error response")) {
+        return false;
+    }
+    long response = -1;
+    if (injected.write) {
+        for (const AxiWrite& write : bench.memory.write_log) {
+            if (write.id == unsigned(kLane) && write.resp) response = write.b_cycle;
+        }
+    } else {
+        for (const AxiRead& read : bench.memory.read_log) {
+            if (read.id == unsigned(kLane) && read.resp) response = read.r_cycle;
+        }
+    }
+    uint32_t status = 0;
+    const long seen = bench.cycle;
+    while (bench.alive() && bench.cycle - seen < 20000) {
+        status = bench.read(lane_addr(kLane, kStatus));
+        if (epoch_of(status) == epoch && state_of(status) == kBackoff) break;
+        run.poll();
+    }
+    const uint32_t event = bench.read(lane_addr(kLane, kEvent));
+    const uint32_t errors = bench.read(lane_addr(kLane, kCntError));
+    const uint32_t retry = bench.read(lane_addr(kLane, kCntRetry));
+    std::printf("  error response in cycle %ld; then STATUS 0x%08x (state %d, epoch %u), EVENT 0x%03x, CNT_ERROR %u, "
+                "CNT_RETRY %u\n", response, status, state_of(status), epoch_of(status), event, errors, retry);
+    bench.result.check(response >= 0, "error response returned");
+    bench.result.check((event & kEventError) != 0, "EVENT.ERROR set");
+    bench.result.check(errors == 1, "CNT_ERROR counts the one error response");
+    bench.result.count_check();
+    if (epoch_of(status) != epoch || state_of(status) != kBackoff || retry != retries) {
+        bench.result.fail("%s: STATE %d EPOCH %u CNT_RETRY %u after the error, expected BACKOFF, epoch %u and %u failed "
+                          "attempts", run.name, state_of(status), epoch_of(status), retry, epoch, retries);
+        return false;
+    }
+
+    long fetch = -1;
+    run.until([&] {
+        for (const AxiRead& read : bench.memory.read_log) {
+            if (read.id == unsigned(kLane) && read.ar_cycle > response) fetch = read.ar_cycle;
+        }
+        return fetch >= 0;
+    }, 40000, "a descriptor fetch after the error");
+    std::printf("  first fetch %ld cycles after the error response\n", fetch - response);
+    return fetch >= 0;
+}
+
+// the first descriptor fetch of a lane in CAPTURE is answered SLVERR: the attempt fails without a record, and the
+// next attempt streams in the next epoch
+int test_error_fetch_capture(TopBench& bench) {
+    ControlRun run(bench, "top_error_fetch_capture");
+    if (!run.start(control_settings())) return 1;
+    const Tuned tuned = run.commit(carrier_bank(run.scenario.truth.carriers.at(kLane)));
+    if (!run.until([&] { return run.lane.trace.last() == kCapture; }, 100000, "CAPTURE")) return 0;
+    const unsigned epoch = epoch_of(run.lane.trace.status);
+
+    Injected injected;
+    bench.memory.error_hook = [&](bool write, uint64_t, unsigned id) {
+        if (write || id != unsigned(kLane) || injected.cycle >= 0) return 0;
+        injected.cycle = bench.cycle;
+        injected.beat = bench.adc.beats_since_reset;
+        return kRespSlvErr;
+    };
+    run.open_ring();
+    const unsigned next_epoch = (epoch + 1) & 15;
+    if (!check_restart(run, injected, next_epoch, 1)) return 0;
+    if (!run.until([&] { return run.data_records(next_epoch) >= 2; }, 2000000, "two data records after the error")) return 0;
+    const uint64_t end = bench.adc.beats_since_reset;
+    bench.expect_read(lane_addr(kLane, kCntRetry), 1, 0xFFFFFFFF, "CNT_RETRY after the next attempt streams");
+    bench.expect_read(lane_addr(kLane, kCntError), 1, 0xFFFFFFFF, "CNT_ERROR after the next attempt streams");
+
+    const uint64_t t0 = epoch_t0(bench, run.lane, next_epoch, tuned.written);
+    uint32_t known_at = 0;
+    run.steps.push_back({t0, true, [&](tkd_block::LaneModel& model) { model.tune(tuned.bank, tuned.tuning, t0); }});
+    run.steps.push_back({injected.beat, false, [&](tkd_block::LaneModel& model) {
+        known_at = model.next_seq();
+        model.error_at(known_at);
+    }});
+    const std::vector<tkd_block::Burst> bursts = run.replay(end);
+    std::printf("  T0 %" PRIu64 ", error at lane sample %u, model epochs %u to %u\n", t0, known_at, epoch,
+                run.model().epoch());
+    bench.result.count_check();
+    if (model_records(bursts, epoch) != 0 || model_records(bursts, next_epoch) == 0) {
+        bench.result.fail("the model has %u records of epoch %u and %u of epoch %u", model_records(bursts, epoch), epoch,
+                          model_records(bursts, next_epoch), next_epoch);
+    }
+    run.compare(bursts);
+    return 0;
+}
+
+// The rate threshold at its maximum fails the first attempt (LOW_QUALITY), and the B response of its failure record
+// is DECERR in BACKOFF. The record is lost, the lane fails a second time in the next epoch, and the attempt after
+// it, with the threshold back at its reset value, streams.
+int test_error_record_backoff(TopBench& bench) {
+    ControlRun run(bench, "top_error_record_backoff");
+    tkd_block::GlobalSettings settings = control_settings();
+    settings.cyc_rate_threshold = 0x7FFF;
+    if (!run.start(settings)) return 1;
+    run.open_ring();
+
+    Injected injected;
+    bench.memory.error_hook = [&](bool write, uint64_t addr, unsigned id) {
+        if (!write || id != unsigned(kLane) || run.lane.ring->in_ring(addr) || injected.cycle >= 0) return 0;
+        injected.cycle = bench.cycle;
+        injected.beat = bench.adc.beats_since_reset;
+        injected.write = true;
+        return kRespDecErr;
+    };
+    const Tuned tuned = run.commit(carrier_bank(run.scenario.truth.carriers.at(kLane)));
+    if (!run.until([&] { return run.lane.trace.last() == kCapture; }, 100000, "CAPTURE")) return 0;
+    const unsigned epoch = epoch_of(run.lane.trace.status);
+    if (!run.until([&] { return run.lane.trace.seen(kBackoff) && injected.cycle >= 0; }, 400000,
+                   "BACKOFF after the failure record")) {
+        return 0;
+    }
+
+    // failed at the analysis and again at the error
+    const unsigned next_epoch = (epoch + 2) & 15;
+    if (!check_restart(run, injected, next_epoch, 2)) return 0;
+    unsigned lost = 0;
+    for (const Completion& c : run.lane.ring->completion_log) {
+        lost += c.record && c.error && c.bytes == 48 && c.burst == 0;
+    }
+    bench.result.check(lost == 1 && run.lane.ring->completion_log.size() == 1,
+                       "one completion, the failure record's, with RECORD, ERROR, BYTES 48 and BURST 0");
+
+    settings.cyc_rate_threshold = tkd_block::GlobalSettings().cyc_rate_threshold;
+    const uint64_t restored = bench.adc.beats_since_reset;
+    bench.program(kCycThreshold, uint32_t(settings.cyc_rate_threshold) | uint32_t(settings.cyc_hint_threshold) << 16);
+    if (!run.until([&] { return run.data_records(next_epoch) >= 2; }, 2000000, "two data records after the error")) return 0;
+    const uint64_t end = bench.adc.beats_since_reset;
+    bench.expect_read(lane_addr(kLane, kCntRetry), 2, 0xFFFFFFFF, "CNT_RETRY after the next attempt streams");
+    bench.expect_read(lane_addr(kLane, kCntError), 1, 0xFFFFFFFF, "CNT_ERROR after the next attempt streams");
+
+    const uint64_t t0 = epoch_t0(bench, run.lane, next_epoch, tuned.written);
+    uint32_t known_at = 0;
+    run.steps.push_back({t0, true, [&](tkd_block::LaneModel& model) { model.tune(tuned.bank, tuned.tuning, t0); }});
+    run.steps.push_back({injected.beat, false, [&](tkd_block::LaneModel& model) {
+        known_at = model.next_seq();
+        model.error_at(known_at);
+    }});
+    run.steps.push_back({restored, false, [&](tkd_block::LaneModel& model) {
+        model.update(settings);
+    }});
+    const std::vector<tkd_block::Burst> bursts = run.replay(end);
+    uint32_t capture = 0;
+    for (const BurstCollector::Seen& seen : run.lane.collector->bursts) {
+        if (seen.record.epoch == next_epoch && seen.record.acquisition) capture = seen.record.first_seq;
+    }
+    std::printf("  T0 %" PRIu64 ", error at lane sample %u, threshold restored at beat %" PRIu64 " (lane sample %" PRIu64
+                "), the next attempt captures from %u\n", t0, known_at, restored, (restored - t0) / 16, capture);
+    bench.result.count_check();
+    if (restored >= run.model().timestamp(capture)) {
+        bench.result.fail("threshold restored at beat %" PRIu64 ", after the capture start of the next attempt",
+                          restored);
+    }
+    bench.result.count_check();
+    if (model_records(bursts, epoch) != 1 || model_records(bursts, (epoch + 1) & 15) != 0 ||
+        model_records(bursts, next_epoch) == 0) {
+        bench.result.fail("the model has %u, %u and %u records of epochs %u to %u", model_records(bursts, epoch),
+                          model_records(bursts, (epoch + 1) & 15), model_records(bursts, next_epoch), epoch, next_epoch);
+    }
+    run.compare(bursts);
+    return 0;
+}
+
+const TopTestAdd kRetuneAdmitted("top_corner_retune_admitted", test_retune_admitted, 3000000, 40);
+const TopTestAdd kErrorFetchCapture("top_error_fetch_capture", test_error_fetch_capture, 3000000, 40);
+const TopTestAdd kErrorRecordBackoff("top_error_record_backoff", test_error_record_backoff, 3000000, 40);
+
+}  // namespace
