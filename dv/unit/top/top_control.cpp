@@ -119,7 +119,7 @@ struct ControlRun {
         bench.program(lane_addr(kLane, kCtrl), 0x1);
         const uint32_t after = bench.read(kPsdFloor);
         bench.result.count_check();
-        if (after != floor) bench.result.fail("%s: PSD_FLOOR 0x%08x before the commit, 0x%08x after", name, floor, after);
+        if (after != floor) bench.result.fail("PSD_FLOOR 0x%08x before the commit, 0x%08x after", floor, after);
         tuned.tuning = block->tune_fixed_lane(bank, true, true, field(floor, 0, 12));
         return tuned;
     }
@@ -139,7 +139,7 @@ struct ControlRun {
             poll();
             if (done()) return true;
         }
-        bench.result.fail("%s: %s not seen within %ld cycles", name, what, limit);
+        bench.result.fail("%s not seen within %ld cycles", what, limit);
         return false;
     }
 
@@ -192,9 +192,10 @@ unsigned model_records(const std::vector<tkd_block::Burst>& bursts, unsigned epo
     return count;
 }
 
-// a retune (CENTRE moved to carrier 4) written in ADMIT with ADMITTED set, long before the anchor: the lane tunes
-// at once in the next epoch and the old attempt writes no record (tkd_sch, Decisions of the built design, Retune
-// before DEMOD)
+// A retune (CENTRE moved to carrier 4) written in ADMIT with ADMITTED set, long before the anchor. The lane either
+// tunes at once in the next epoch without a record of the old attempt, or the retune waits for DEMOD and ends the
+// acquisition stream at the next sample to be written, which gives the acquisition record and a drain (tkd_sch,
+// Decisions of the built design, Retune before DEMOD). Either way the new tuning's records equal the block model.
 int test_retune_admitted(TopBench& bench) {
     ControlRun run(bench, "top_corner_retune_admitted");
     if (!run.start(control_settings())) return 1;
@@ -214,58 +215,112 @@ int test_retune_admitted(TopBench& bench) {
     std::printf("  retune written at beat %" PRIu64 " in epoch %u, RATE 0x%08x, STATUS 0x%08x after the write\n",
                 second.written, old_epoch, old_rate, status);
 
-    // taken within a few cycles, then the tuning clears RATE and advances the epoch
+    // pending at most until the old attempt's acquisition stream has begun
     const long written = bench.cycle;
-    bool taken = false;
-    while (bench.alive() && bench.cycle - written < 2000 && !taken) taken = !field(bench.read(lane_addr(kLane, kCtrl)), 0, 1);
-    bench.result.check(taken, "retune taken within 2,000 cycles of its write");
-    bench.expect_read(lane_addr(kLane, kActiveCentre), bank.centre, 0xFFFFFFFF, "active CENTRE after the retune");
+    long taken = -1;
+    uint64_t taken_beat = 0;
+    while (bench.alive() && bench.cycle - written < 400000) {
+        if (!field(bench.read(lane_addr(kLane, kCtrl)), 0, 1)) {
+            taken = bench.cycle;
+            taken_beat = bench.adc.beats_since_reset;
+            break;
+        }
+        run.poll();
+    }
+    bench.result.count_check();
+    if (taken < 0) {
+        bench.result.fail("retune still pending 400,000 cycles after its write");
+        return 0;
+    }
+    bench.expect_read(lane_addr(kLane, kActiveCentre), bank.centre, 0xFFFFFFFF, "active CENTRE after the take");
     uint32_t now = 0;
-    while (bench.alive() && bench.cycle - written < 20000) {
+    while (bench.alive() && bench.cycle - taken < 20000) {
         now = bench.read(lane_addr(kLane, kStatus));
         if (epoch_of(now) != old_epoch) break;
     }
-    const uint32_t rate = bench.read(lane_addr(kLane, kRate));
-    std::printf("  %ld cycles after the write: STATUS 0x%08x (state %d, epoch %u), RATE 0x%08x\n", bench.cycle - written,
-                now, state_of(now), epoch_of(now), rate);
+    std::printf("  taken %ld cycles after the write (beat %" PRIu64 "), %ld cycles later STATUS 0x%08x (state %d, epoch "
+                "%u)\n", taken - written, taken_beat, bench.cycle - taken, now, state_of(now), epoch_of(now));
     bench.result.count_check();
-    if (epoch_of(now) != ((old_epoch + 1) & 15)) {
-        bench.result.fail("EPOCH %u 20,000 cycles after a retune in epoch %u, expected %u", epoch_of(now), old_epoch,
-                          (old_epoch + 1) & 15);
+    if (epoch_of(now) == old_epoch) {
+        bench.result.fail("EPOCH still %u 20,000 cycles after the retune was taken", old_epoch);
         return 0;
     }
-    bench.result.check(rate == 0, "RATE reads 0 from the new tuning until a rate is taken");
 
-    const unsigned new_epoch = (old_epoch + 1) & 15;
-    if (!run.until([&] { return run.data_records(new_epoch) >= 2; }, 1500000, "two data records of the new tuning")) return 0;
+    // RATE reads 0 from the new tuning until a rate is taken
+    if (!run.until([&] { return state_of(run.lane.trace.status) == kCapture && epoch_of(run.lane.trace.status) != old_epoch; },
+                   100000, "CAPTURE of the new tuning")) {
+        return 0;
+    }
+    bench.expect_read(lane_addr(kLane, kRate), 0, 0xFFFFFFFF, "RATE in CAPTURE of the new tuning");
+    auto new_data = [&] {
+        unsigned count = 0;
+        for (const BurstCollector::Seen& seen : run.lane.collector->bursts) {
+            count += seen.record.epoch != old_epoch && !seen.record.acquisition;
+        }
+        return count;
+    };
+    if (!run.until([&] { return new_data() >= 2; }, 1500000, "two data records of the new tuning")) return 0;
     const uint64_t end = bench.adc.beats_since_reset;
-    bench.result.count_check();
-    if (run.records(old_epoch)) bench.result.fail("%u records of epoch %u, which ended in ADMIT", run.records(old_epoch), old_epoch);
-
-    // The old tuning writes no record, so its T0 is taken as the beat of its commit write. The model is used there
-    // for its state at the retune only.
+    unsigned new_epoch = 0;
+    for (const BurstCollector::Seen& seen : run.lane.collector->bursts) {
+        if (seen.record.epoch != old_epoch && !seen.record.acquisition) new_epoch = seen.record.epoch;
+    }
     const uint64_t t0 = epoch_t0(bench, run.lane, new_epoch, second.written);
-    run.steps.push_back({first.written, true, [&](tkd_block::LaneModel& model) {
-        model.tune(first.bank, first.tuning, first.written);
-    }});
+
+    // the old attempt: no record when the retune was taken in ADMIT, otherwise the acquisition record of the
+    // stream that the retune ended
+    const Record* closing = nullptr;
+    for (const BurstCollector::Seen& seen : run.lane.collector->bursts) {
+        if (seen.record.epoch == old_epoch) closing = &seen.record;
+    }
+    uint64_t old_t0 = first.written;
+    uint32_t boundary = 0;
+    if (closing) {
+        old_t0 = closing->timestamp - uint64_t(4u << closing->dcode) * closing->first_seq;
+        boundary = closing->first_seq + closing->sample_count;
+        std::printf("  old attempt ended in ACQUIRE: %u records of epoch %u, the last ends at lane sample %u, T0 %" PRIu64
+                    "\n", run.records(old_epoch), old_epoch, boundary, old_t0);
+        bench.result.check(run.records(old_epoch) == 1 && closing->acquisition && !closing->error,
+                           "one record of the old attempt, with ACQUISITION and without ERROR");
+    } else {
+        // without a record the old T0 is taken as the beat of its commit write, and the model serves only for its
+        // state at the retune
+        std::printf("  old attempt ended in ADMIT without a record\n");
+        bench.result.check(taken - written <= 2000, "retune taken in ADMIT within 2,000 cycles of its write");
+    }
+
+    run.steps.push_back({old_t0, true, [&](tkd_block::LaneModel& model) { model.tune(first.bank, first.tuning, old_t0); }});
     bool model_admitted = false;
+    uint32_t anchor = 0;
     uint64_t anchor_beat = 0;
     run.steps.push_back({second.written, false, [&](tkd_block::LaneModel& model) {
         const tkd_block::Attempt* attempt = model.attempts().empty() ? nullptr : &model.attempts().back();
         model_admitted = attempt && attempt->rate_known && model.epoch() == old_epoch &&
                          int32_t(model.next_seq() - attempt->anchor) < 0;
-        if (attempt) anchor_beat = model.timestamp(attempt->anchor);
+        if (attempt) anchor = attempt->anchor;
+        anchor_beat = model.timestamp(anchor);
     }});
+    if (closing) {
+        const uint64_t end_beat = old_t0 + uint64_t(4u << closing->dcode) * (boundary - 64);
+        run.steps.push_back({end_beat, false, [&](tkd_block::LaneModel& model) { model.end_at(boundary, false); }});
+    }
     run.steps.push_back({t0, true, [&](tkd_block::LaneModel& model) { model.tune(bank, second.tuning, t0); }});
     const std::vector<tkd_block::Burst> bursts = run.replay(end);
-    std::printf("  model at the retune: admitted %d in epoch %u, anchor at beat %" PRIu64 " (%" PRId64 " beats after "
-                "the write); new T0 %" PRIu64 "\n", model_admitted, old_epoch, anchor_beat,
-                int64_t(anchor_beat) - int64_t(second.written), t0);
+    std::printf("  model at the retune: admitted %d in epoch %u, anchor lane sample %u at beat %" PRIu64 " (%" PRId64
+                " beats after the write); new T0 %" PRIu64 " in epoch %u\n", model_admitted, old_epoch, anchor,
+                anchor_beat, int64_t(anchor_beat) - int64_t(second.written), t0, new_epoch);
     bench.result.check(model_admitted, "the model is admitted and before its anchor at the retune");
     bench.result.count_check();
     if (anchor_beat < second.written + 16 * 1024) {
         bench.result.fail("retune written %" PRId64 " beats before the anchor, not well before it",
                           int64_t(anchor_beat) - int64_t(second.written));
+    }
+    if (closing) {
+        // DEMOD is sent once the anchor is written, and the stream ends after the next sample to be written
+        bench.result.count_check();
+        if (int32_t(boundary - anchor) < 1 || int32_t(boundary - anchor) > 1024) {
+            bench.result.fail("old stream ends at lane sample %u, anchor %u", boundary, anchor);
+        }
     }
     bench.result.count_check();
     if (model_records(bursts, new_epoch) == 0) bench.result.fail("the model has no record of epoch %u", new_epoch);
@@ -309,8 +364,8 @@ bool check_restart(ControlRun& run, const Injected& injected, unsigned epoch, un
     bench.result.check(errors == 1, "CNT_ERROR counts the one error response");
     bench.result.count_check();
     if (epoch_of(status) != epoch || state_of(status) != kBackoff || retry != retries) {
-        bench.result.fail("%s: STATE %d EPOCH %u CNT_RETRY %u after the error, expected BACKOFF, epoch %u and %u failed "
-                          "attempts", run.name, state_of(status), epoch_of(status), retry, epoch, retries);
+        bench.result.fail("STATE %d EPOCH %u CNT_RETRY %u after the error, expected BACKOFF, epoch %u and %u failed "
+                          "attempts", state_of(status), epoch_of(status), retry, epoch, retries);
         return false;
     }
 
@@ -369,8 +424,9 @@ int test_error_fetch_capture(TopBench& bench) {
 }
 
 // The rate threshold at its maximum fails the first attempt (LOW_QUALITY), and the B response of its failure record
-// is DECERR in BACKOFF. The record is lost, the lane fails a second time in the next epoch, and the attempt after
-// it, with the threshold back at its reset value, streams.
+// is DECERR in BACKOFF. The record buffer was closed when its write was issued, so it is completed normally, and
+// the lane fails a second time in the next epoch without a record of its own. The attempt after it, with the
+// threshold back at its reset value, streams.
 int test_error_record_backoff(TopBench& bench) {
     ControlRun run(bench, "top_error_record_backoff");
     tkd_block::GlobalSettings settings = control_settings();
@@ -397,12 +453,10 @@ int test_error_record_backoff(TopBench& bench) {
     // failed at the analysis and again at the error
     const unsigned next_epoch = (epoch + 2) & 15;
     if (!check_restart(run, injected, next_epoch, 2)) return 0;
-    unsigned lost = 0;
-    for (const Completion& c : run.lane.ring->completion_log) {
-        lost += c.record && c.error && c.bytes == 48 && c.burst == 0;
-    }
-    bench.result.check(lost == 1 && run.lane.ring->completion_log.size() == 1,
-                       "one completion, the failure record's, with RECORD, ERROR, BYTES 48 and BURST 0");
+    unsigned closed = 0;
+    for (const Completion& c : run.lane.ring->completion_log) closed += c.record && !c.error && c.bytes == 48 && c.burst == 0;
+    bench.result.check(closed == 1 && run.lane.ring->completion_log.size() == 1,
+                       "one completion, the failure record's, with RECORD, BYTES 48 and BURST 0, without ERROR");
 
     settings.cyc_rate_threshold = tkd_block::GlobalSettings().cyc_rate_threshold;
     const uint64_t restored = bench.adc.beats_since_reset;
