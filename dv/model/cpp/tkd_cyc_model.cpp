@@ -18,8 +18,8 @@ int signed_bits(int64_t value) { return tkd_bitlen(uint64_t(value < 0 ? ~value :
 
 uint64_t power(const TkdComplex& bin) { return uint64_t(bin.re * bin.re + bin.im * bin.im); }
 
-TkdComplex square(const TkdComplex& value) {
-    return {sat16(rnd(value.re * value.re - value.im * value.im, 13)), sat16(rnd(2 * value.re * value.im, 13))};
+TkdComplex square(const TkdComplex& value, int shift) {
+    return {sat16(rnd(value.re * value.re - value.im * value.im, shift)), sat16(rnd(2 * value.re * value.im, shift))};
 }
 
 // bins at which the tilt of the rate search steps up by one octave, from tkd_float_cyc.py tilt
@@ -173,8 +173,8 @@ Result analyse(const std::vector<Sample>& capture, const Job& job) {
     std::vector<TkdComplex> fourth(kPoints), eighth(kPoints);
     for (int n = 0; n < length; ++n) {
         const TkdComplex w = {sat16(filtered[n].re << result.block_shift), sat16(filtered[n].im << result.block_shift)};
-        fourth[n] = square(square(w));
-        eighth[n] = square(fourth[n]);
+        fourth[n] = square(square(w, 15), 9);
+        eighth[n] = square(fourth[n], 13);
     }
 
     // spectra

@@ -198,12 +198,12 @@ def powers(x, clen):
     wr = sat16(vr << k)
     wi = sat16(vi << k)
 
-    def sq(re, im):
-        return sat16(rnd(re * re - im * im, 13)), sat16(rnd(2 * re * im, 13))
+    def sq(re, im, shift):
+        return sat16(rnd(re * re - im * im, shift)), sat16(rnd(2 * re * im, shift))
 
-    c2 = sq(wr, wi)
-    c4 = sq(*c2)
-    c8 = sq(*c4)
+    c2 = sq(wr, wi, 15)
+    c4 = sq(*c2, 9)
+    c8 = sq(*c4, 13)
     out = []
     for v in (a, b, c4[0] + 1j * c4[1], c8[0] + 1j * c8[1]):
         z = np.zeros(NFFT, complex)
