@@ -521,9 +521,12 @@ void TkdDmaModel::stop(int lane_index) {
 void TkdDmaModel::close_stopped(int lane_index) {
     Lane& lane = lanes_[lane_index];
 
-    // only a buffer with a burst issued into it is open, every other held descriptor is given back. Its
-    // BURST is that of the data or record part issued into it.
-    if (lane.full_waiting || lane.cur_beats > 0) {
+    // a full buffer still waiting for its burst end is closed and completes without ERROR and LAST. Only a
+    // buffer with a burst issued into it is open, every other held descriptor is given back. Its BURST is
+    // that of the data or record part issued into it.
+    if (lane.full_waiting) {
+        complete(lane, false, false, false, false, lane.cur_burst, lane.cur_beats * kDmaBeatBytes, lane.cur_content);
+    } else if (lane.cur_beats > 0) {
         complete(lane, false, false, true, false, lane.cur_burst, lane.cur_beats * kDmaBeatBytes, {});
     } else if (lane.record_beats > 0) {
         complete(lane, true, false, true, false, lane.cur_burst, uint32_t(lane.record_beats) * kDmaBeatBytes, {});
