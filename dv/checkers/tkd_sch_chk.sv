@@ -323,6 +323,67 @@ bind tkd_sch tkd_sch_chk u_tkd_sch_chk (
     .lane_close_expire(lane_close_expire)
 );
 
+// tkd_dma discards the fields of a lane only while an AXI error holds it in its stopping state, which the epoch
+// step ends, so fields of an epoch with an error must not come after that step
+module tkd_sch_error_record_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [ 7:0] dma_sch_error,
+    input logic [ 7:0] reg_sch_lane_reset,
+    input logic [31:0] sch_dma_epoch,
+    input logic        record_valid,
+    input logic [ 2:0] record_lane,
+    input logic [ 3:0] record_epoch
+);
+
+  logic [31:0] epoch_seen;
+  logic [31:0] epoch_last;
+  logic [ 7:0] error_now;
+  logic [ 7:0] error_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_seen <= 32'd0;
+      epoch_last <= 32'd0;
+      error_now <= 8'd0;
+      error_last <= 8'd0;
+    end else begin
+      epoch_seen <= sch_dma_epoch;
+      for (int l = 0; l < 8; l++) begin
+        if (reg_sch_lane_reset[l]) begin
+          error_now[l] <= 1'b0;
+          error_last[l] <= 1'b0;
+        end else if (sch_dma_epoch[l*4+:4] != epoch_seen[l*4+:4]) begin
+          epoch_last[l*4+:4] <= epoch_seen[l*4+:4];
+          error_last[l] <= error_now[l];
+          error_now[l] <= dma_sch_error[l];
+        end else if (dma_sch_error[l]) begin
+          error_now[l] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_error_fields :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(record_valid && !reg_sch_lane_reset[record_lane] && error_last[record_lane]
+      && (record_epoch == epoch_last[record_lane*4+:4]) && (record_epoch != sch_dma_epoch[record_lane*4+:4])))
+  else $error("tkd_sch: fields of lane %0d epoch %0d sent after the epoch step that follows its AXI error",
+              record_lane, record_epoch);
+
+endmodule
+
+bind tkd_sch tkd_sch_error_record_chk u_tkd_sch_error_record_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .dma_sch_error(dma_sch_error),
+    .reg_sch_lane_reset(reg_sch_lane_reset),
+    .sch_dma_epoch(sch_dma_epoch),
+    .record_valid(sch_dma_rec_valid),
+    .record_lane(sch_dma_rec[TKD_DR_LANE_LSB+:3]),
+    .record_epoch(sch_dma_rec[TKD_DR_EPOCH_LSB+:4])
+);
+
 bind tkd_sch_alloc tkd_sch_alloc_chk u_tkd_sch_alloc_chk (
     .clk(clk),
     .rst_n(rst_n),

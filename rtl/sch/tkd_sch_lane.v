@@ -338,6 +338,7 @@ module tkd_sch_lane (
   wire run_cmd_epoch_set;
   wire run_fail_set;
   wire [S-1:0] run_fail_seq;
+  wire run_fail_error;
   wire run_fails_clear;
   wire [TKD_CLEN_W-1:0] act_clen;
   wire retune_seen;
@@ -463,6 +464,7 @@ module tkd_sch_lane (
       .run_cmd_epoch_set(run_cmd_epoch_set),
       .run_fail_set(run_fail_set),
       .run_fail_seq(run_fail_seq),
+      .run_fail_error(run_fail_error),
       .run_fails_clear(run_fails_clear),
       .act_clen(act_clen),
       .act_base(act_base),
@@ -688,6 +690,7 @@ module tkd_sch_lane (
       .cmd_epoch_set(run_cmd_epoch_set),
       .fail_set(run_fail_set),
       .fail_seq(run_fail_seq),
+      .fail_error(run_fail_error),
       .fails_clear(run_fails_clear),
       .cmd_req(run_cmd_req),
       .cmd_op(run_cmd_op),

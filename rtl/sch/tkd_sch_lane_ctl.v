@@ -111,6 +111,7 @@ module tkd_sch_lane_ctl (
     run_cmd_epoch_set,
     run_fail_set,
     run_fail_seq,
+    run_fail_error,
     run_fails_clear,
     act_clen,
     act_base,
@@ -274,6 +275,7 @@ module tkd_sch_lane_ctl (
   input wire run_cmd_epoch_set;
   input wire run_fail_set;
   input wire [S-1:0] run_fail_seq;
+  input wire run_fail_error;
   input wire run_fails_clear;
   input wire [TKD_CLEN_W-1:0] act_clen;
   input wire [SCH_BASE_W-1:0] act_base;
@@ -323,7 +325,9 @@ module tkd_sch_lane_ctl (
   assign go = !reset_start && (step == ST_ADMIT) && !(pending_seen && reg_retune) && !pulse_overflow && !error_now
               && alloc_grant;
   assign tune_now = !reset_start && (step == ST_TUNING);
-  assign fail_record = !reset_start && (step == ST_FAIL) && !idx_confirm && (drained || pulse_drained);
+  // an attempt in which an AXI error was seen sends no failure record, because the fields would reach tkd_dma
+  // after the epoch step that ends its stopping state and would be written
+  assign fail_record = !reset_start && (step == ST_FAIL) && !idx_confirm && !error_now && (drained || pulse_drained);
   assign reset_end = !reset_start && (step == ST_RESET) && (cmd_step != CS_SEND) && dma_idle && !job_busy;
 
   // steps that the tuning, confirmation and ring registers follow
@@ -719,6 +723,7 @@ module tkd_sch_lane_ctl (
             if (run_release) alloc_release <= 1'b1;
             if (run_cmd_epoch_set) cmd_epoch <= epoch_cur;
             if (run_fail_set) idx_fail_seq <= run_fail_seq;
+            if (run_done && run_fail_error) error_held <= 1'b1;
             if (run_fails_clear) idx_fails <= {SCH_FAIL_W{1'b0}};
             if (run_done) begin
               case (run_next)

@@ -58,6 +58,7 @@ module tkd_sch_lane_run (
     cmd_epoch_set,
     fail_set,
     fail_seq,
+    fail_error,
     fails_clear,
     cmd_req,
     cmd_op,
@@ -179,6 +180,7 @@ module tkd_sch_lane_run (
   output wire cmd_epoch_set;
   output wire fail_set;
   output wire [S-1:0] fail_seq;
+  output wire fail_error;
   output wire fails_clear;
   output reg cmd_req;
   output reg [TKD_CAP_OP_W-1:0] cmd_op;
@@ -334,6 +336,7 @@ module tkd_sch_lane_run (
   assign fail_set = anchor_fail || anchor_error || acq_refused || epoch_next;
   assign fail_seq = !decide_fail ? cap_wr_seq
                   : (cum_status == TKD_CMS_ABORT) ? anchor : block_end + idx_reject_gap;
+  assign fail_error = (anchor_fail || anchor_error || acq_refused) && (dma_error || error_due);
   assign fails_clear = decide_ok;
   assign class_take = decide_ok;
   assign demod_start = in_case && (step == RS_ACQ_DEMOD) && (cmd_step != CS_IDLE) && cmd_ack;

@@ -1740,6 +1740,9 @@ int main(int argc, char** argv) {
     tests["sch_refuse_again"] = [&]() { return test_refuse_again(seed, argc, argv); };
     tests["sch_commit_capture_done"] = [&]() { return test_commit_capture_done(seed, argc, argv); };
     tests["sch_error_before_capture"] = [&]() { return test_error_before_capture(seed, argc, argv); };
+    tests["sch_error_analyse"] = [&]() { return test_error_analyse(seed, argc, argv); };
+    tests["sch_error_refused"] = [&]() { return test_error_refused(seed, argc, argv); };
+    tests["sch_error_fail_end"] = [&]() { return test_error_fail_end(seed, argc, argv); };
     tests["sch_retune_anchor_error"] = [&]() { return test_retune_anchor_error(seed, argc, argv); };
     tests["sch_drain_restart"] = [&]() { return test_drain_restart(seed, argc, argv); };
 

@@ -1,5 +1,6 @@
 #include "tb_sch_stop.h"
 
+#include <array>
 #include <cstdio>
 #include <vector>
 
@@ -50,7 +51,6 @@ struct ErrorCase {
     uint32_t capture = 0;
     unsigned failures = 1;
     bool end = true;
-    bool record = true;
     // RESTARTs of the failing attempt itself that come after the error
     size_t own_restarts = 0;
 };
@@ -94,27 +94,10 @@ CapCommand error_fails(Bench& b, const ErrorCase& e, const Bank& bank, const cha
     const bool end_seen = end && end->cycle < restart.cycle;
     r.check(end_seen == e.end, e.end ? "END of the capture" : "no END");
 
+    // the failed attempt sends no record fields, since they would reach tkd_dma after the epoch step
     const std::vector<model::Record> seen = records_between(b, lane, at, restart.cycle);
-    r.check(seen.size() == (e.record ? 1u : 0u), e.record ? "one failure record" : "no record of its own");
-    if (e.record && !seen.empty()) {
-        model::Record expect;
-        expect.lane = lane;
-        expect.epoch = epoch;
-        expect.first_seq = e.capture;
-        expect.samples = 0;
-        expect.time = model::record_time(b.t0[e.lane], dcode, e.capture);
-        expect.dcode = dcode;
-        expect.acquisition = true;
-        expect.error = true;
-        const bool same = model::same_record(seen.front(), expect);
-        r.check(same, "failure record fields");
-        if (!same) {
-            print_record("seen", seen.front());
-            print_record("expected", expect);
-        }
-    }
-    for (const model::Record& record : seen)
-        if (!e.record) print_record("unexpected", record);
+    r.check(seen.empty(), "no record fields of the failed attempt");
+    for (const model::Record& record : seen) print_record("unexpected", record);
 
     // x is the next sample to be written in the cycle the error is seen, one sample of slack
     const uint32_t spacing = model::retry_spacing(b.config.retry_period, bank.weight, dcode);
@@ -235,7 +218,7 @@ int test_retune_anchor(uint64_t seed, int argc, char** argv) {
     return finish(b, 14);
 }
 
-// an AXI error in the first capture and in the confirming capture, each a failed attempt with END and record
+// an AXI error in the first capture and in the confirming capture, each a failed attempt with END and no record
 int test_error_capture(uint64_t seed, int argc, char** argv) {
     Bench b("sch_error_capture", seed, argc, argv);
     b.reset();
@@ -319,7 +302,6 @@ int test_error_backoff(uint64_t seed, int argc, char** argv) {
     backoff.capture = last_restart(b, unsigned(lane)).index;
     backoff.failures = 2;
     backoff.end = false;
-    backoff.record = false;
     const CapCommand next = error_fails(b, backoff, bank, "BACKOFF");
     next_attempt_runs(b, lane, next, 400000);
     return finish(b, 14);
@@ -346,6 +328,107 @@ int test_error_before_capture(uint64_t seed, int argc, char** argv) {
     const CapCommand next = error_fails(b, early, bank, "before RESTART");
     next_attempt_runs(b, lane, next, 400000);
     return finish(b, 14);
+}
+
+// an AXI error while the cyclic job of the first capture runs
+int test_error_analyse(uint64_t seed, int argc, char** argv) {
+    Bench b("sch_error_analyse", seed, argc, argv);
+    TbResult& r = b.result();
+    b.reset();
+    b.config.retry_period = 0x1000;
+    b.config.backoff_base = 8000;
+    const int lane = 4;
+    b.cyc_answer = [](const CycJob&) {
+        CycAnswer a;
+        a.quality = 400;
+        return a;
+    };
+    const Bank bank = lane_bank(lane, 300);
+    b.commit(lane, bank);
+    b.wait_for([&] { return b.state(lane) == kAnalyse && b.cyc_running && b.cyc_job.lane == unsigned(lane); },
+               100000, "cyclic job of the first capture");
+    b.run(100);
+    r.check(b.state(lane) == kAnalyse && b.cyc_running, "error while the job runs");
+    ErrorCase analyse;
+    analyse.lane = lane;
+    analyse.capture = last_restart(b, unsigned(lane)).index;
+    const CapCommand next = error_fails(b, analyse, bank, "ANALYSE");
+    r.check(!b.cyc_aborts.empty(), "cyclic job cancelled");
+    next_attempt_runs(b, lane, next, 400000);
+    return finish(b, 14);
+}
+
+// an AXI error of a lane that waits in ADMIT after a refusal
+int test_error_refused(uint64_t seed, int argc, char** argv) {
+    Bench b("sch_error_refused", seed, argc, argv);
+    TbResult& r = b.result();
+    b.reset();
+    b.allow_overflow = true;
+    b.config.backoff_base = 8000;
+    std::array<Bank, kLanes> banks;
+    for (int l = 0; l < kLanes; ++l) {
+        banks[l] = lane_bank(l, 200);
+        banks[l].weight = 15;
+        b.commit(l, banks[l]);
+    }
+    int refused = -1;
+    b.wait_for([&] {
+        for (int l = 0; l < kLanes; ++l)
+            if (!b.admitted(l) && b.refusals[l] && b.state(l) == kAdmit) refused = l;
+        return refused >= 0;
+    }, 400000, "refused lane in ADMIT");
+    if (refused < 0) return finish(b, 6);
+    b.run(50);
+    r.check(b.state(refused) == kAdmit && !b.admitted(refused) && b.cap[refused].wr < b.cap[refused].anchor,
+            "error in ADMIT before the grant and the anchor");
+    ErrorCase admit;
+    admit.lane = refused;
+    admit.capture = last_restart(b, unsigned(refused)).index;
+    error_fails(b, admit, banks[refused], "refused ADMIT");
+    return finish(b, 10);
+}
+
+// an AXI error in the END of an attempt that failed for an unknown rate, before the epoch step
+int test_error_fail_end(uint64_t seed, int argc, char** argv) {
+    Bench b("sch_error_fail_end", seed, argc, argv);
+    TbResult& r = b.result();
+    b.reset();
+    b.config.retry_period = 0x1000;
+    b.config.backoff_base = 8000;
+    const int lane = 7;
+    int jobs = 0;
+    b.cyc_answer = [&](const CycJob& job) {
+        CycAnswer a;
+        a.quality = 400;
+        if (job.lane == unsigned(lane) && jobs++ == 0) a.status = 1;
+        return a;
+    };
+    const Bank bank = lane_bank(lane, 300);
+    b.commit(lane, bank);
+    b.wait_for([&] { return find_after(b, unsigned(lane), kOpEnd, 0) != nullptr; }, 200000, "END of the failure");
+    const CapCommand* end = find_after(b, unsigned(lane), kOpEnd, 0);
+    if (!end) return finish(b, 6);
+    const uint64_t ended = end->cycle;
+    const CapCommand capture = last_restart(b, unsigned(lane));
+    const unsigned epoch = b.dma_epoch(lane);
+    r.check(epoch == capture.epoch, "error before the epoch step of the failure");
+    const size_t mark = b.commands.size();
+    const uint64_t at = b.cycle();
+    b.dma_error[lane] = true;
+    b.wait_for([&] { return find_after(b, unsigned(lane), kOpRestart, mark) != nullptr; }, 200000, "next RESTART");
+    const CapCommand* restart = find_after(b, unsigned(lane), kOpRestart, mark);
+    if (!restart) return finish(b, 6);
+    const CapCommand next = *restart;
+    std::printf("  END at cycle %llu, error at cycle %llu in epoch %u, RESTART at cycle %llu in epoch %u\n",
+                (unsigned long long)ended, (unsigned long long)at, epoch, (unsigned long long)next.cycle, next.epoch);
+
+    r.check(next.epoch == ((epoch + 1) & 15), "one epoch step for the failure and the error");
+    r.check(events_between(b.retry_events, unsigned(lane), ended, next.cycle) == 1, "one failed attempt counted");
+    const std::vector<model::Record> seen = records_between(b, unsigned(lane), ended, next.cycle);
+    r.check(seen.empty(), "no failure record");
+    for (const model::Record& record : seen) print_record("unexpected", record);
+    next_attempt_runs(b, lane, next, 400000);
+    return finish(b, 10);
 }
 
 // an AXI error while a retune waits for the anchor: the stream ends in ACQUIRE as for the retune, and no failed
