@@ -215,9 +215,9 @@ with an epoch step, by the lane's state when the error is seen:
        BACKOFF as after a failed attempt.
    * - CAPTURE (first or confirming capture), ANALYSE, ADMIT up to the
        anchor
-     - The attempt fails as for an unknown rate, with END, a failure record
-       and the slots of a granted lane released, but with x the next sample
-       to be written.
+     - The attempt fails as for an unknown rate, with END and the slots of
+       a granted lane released, but without a failure record and with x the
+       next sample to be written.
    * - ADMIT after the grant with a retune waiting, and from BLOCK to DEMOD
      - The error is kept and the stream ends in ACQUIRE as in the first row.
        With a retune waiting it ends as for the retune.
@@ -229,16 +229,21 @@ with an epoch step, by the lane's state when the error is seen:
        tuning, x = c.
    * - From the tuning to RESTART
      - The error is held, and the capture that follows fails as in CAPTURE.
-   * - OFF, TUNE, DRAIN, the END of a failed attempt, OFF after a disable,
-       RESET
+   * - The END of a failed attempt, up to its epoch step
+     - The failure goes on unchanged, except that its failure record is not
+       sent.
+   * - OFF, TUNE, DRAIN, OFF after a disable, RESET
      - Nothing more is done, because the epoch step that ends the state
-       (tuning, end of the drain, failure, lane reset) releases tkd_dma.
+       (tuning, end of the drain, lane reset) releases tkd_dma.
 
-tkd_dma discards record fields that arrive while the lane is stopping, so a
-failure record sent after an error normally has no record in memory. Every
-error pulse counts. A second error response of the same stopping state, on
-a burst that was already issued, finds the lane in BACKOFF and counts one
-more failed attempt.
+An attempt in which an AXI error of the lane is seen has no record in memory.
+The fields of a stream that the error ends are sent before the epoch step
+that releases tkd_dma, so tkd_dma discards them. A failure record goes out
+only with that epoch step and would reach tkd_dma after the lane has left its
+stopping state, so tkd_sch sends none when an error of the lane was seen
+after the previous epoch step. Every error pulse counts. A second error
+response of the same stopping state, on a burst that was already issued,
+finds the lane in BACKOFF and counts one more failed attempt.
 
 Rate confirmation
 -----------------
@@ -1036,9 +1041,9 @@ path then ran from ``psd_det_count`` through the claim search.
 Bound checker
 -------------
 
-``dv/checkers/tkd_sch_chk.sv`` binds ``tkd_sch_chk`` to ``tkd_sch``,
-``tkd_sch_alloc_chk`` to ``tkd_sch_alloc`` and ``tkd_sch_rate_chk`` to every
-``tkd_sch_lane``. Every property is a concurrent
+``dv/checkers/tkd_sch_chk.sv`` binds ``tkd_sch_chk`` and
+``tkd_sch_error_record_chk`` to ``tkd_sch``, ``tkd_sch_alloc_chk`` to
+``tkd_sch_alloc`` and ``tkd_sch_rate_chk`` to every ``tkd_sch_lane``. Every property is a concurrent
 assertion with the reset as disable condition. The phase of each lane is
 rebuilt from the commands and the lane pulses of tkd_cap.
 
@@ -1083,6 +1088,10 @@ rebuilt from the commands and the lane pulses of tkd_cap.
    * - ``a_slots_count``, ``a_slots_keep``
      - a lane's class does not hold its slot count, or a granted lane loses
        or changes its count without a release
+   * - ``a_error_fields``
+     - record fields of a lane leave tkd_sch after the epoch step that
+       follows an AXI error of the lane, with the epoch of that error,
+       outside a lane reset
    * - ``a_rate_confirmed``
      - a lane's rate or offset changes to a value other than zero without
        STATUS.ANALYSIS CONFIRMED, or to a rate outside the tolerance of the
@@ -1148,8 +1157,7 @@ Decisions of the built design
    * - Retune and AXI error together
      - When an AXI error and a retuning commit end the same stream, in
        either order, the lane goes on as for the retune. The record fields
-       that tkd_sch sends for the burst keep ERROR, and tkd_dma discards
-       them, so the burst has no record in memory. It tunes to the new
+       that tkd_sch sends for the burst keep ERROR. It tunes to the new
        bank after the drain, or turns off for a disable, and no failed attempt is counted, because the
        tuning clears the failure count in any case.
    * - Item cancelled at its grant
@@ -1185,7 +1193,8 @@ Decisions of the built design
      - A refused BLOCK drops the request and the lane stays in RUN. A
        refused block end BND ends the burst like an AXI error.
    * - Records
-     - A failure before admission gives FIRST_SEQ = c, SAMPLE_COUNT = 0,
+     - A failure before admission without an AXI error (section AXI
+       errors) gives FIRST_SEQ = c, SAMPLE_COUNT = 0,
        RATE = 0, OFFSET = 0, ACQUISITION and ERROR set and TOKEN clear,
        with c the start of the last capture of the attempt (the confirming
        capture when there was one). The first capture of a confirmed or
