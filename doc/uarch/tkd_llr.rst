@@ -162,7 +162,8 @@ A token with BOUNDARY closes the burst after its own LLRs. The unit then:
    three beats. A group that is empty is not sent.
 2. queues one beat with KIND = RECORD, BEAT = 0 and the record token below
    in data bits 109 to 0. Data bits 127 to 110 are zero.
-3. restarts the windows, the monitor and the group for the next burst.
+3. restarts the M2M4 windows and the group for the next burst. The windows
+   of the quality monitor run on.
 
 ================ ======= ======================================================
 Field            Width   Value
@@ -235,10 +236,19 @@ items (``make -C dv/unit/llr run``).
 Quality monitor
 ---------------
 
-The monitor runs on LLR symbols outside a block. From a token with BLOCK up
-to the boundary it does nothing. It works on windows of 256 monitored
-symbols counted from the first of the burst, and the first window of a burst
-is not judged, so that the loops can settle.
+The monitor runs on LLR symbols outside a block and works on windows of 256
+monitored symbols. The first token of an epoch restarts it, and so does every
+token from a BLOCK flag up to the boundary that closes the block, so the
+windows are counted from the first LLR symbol after a class decision. Other
+boundaries neither close a window nor restart the count. A window can
+therefore hold symbols of several bursts, and it is judged with the latched
+settings of the burst in which it ends.
+
+After a restart the first window is not judged, so that the loops can
+settle. For 32APSK the first six windows (symbols 0 to 1,535 after the
+decision) are not judged, because tkd_car checks the lock of a 32APSK lane
+and corrects it only at symbol 1,536 (tkd_car page, APSK start check), and
+until then the error of a steady carrier at 20 dB can exceed the threshold.
 
 Over a window it keeps:
 
@@ -276,10 +286,17 @@ change of class still gives a mean error far above the floor (about 0.29 for
 caught by the point rule.
 
 When both hold the reason is ERROR. A request carries the SEQ of the last
-symbol of the window, the lane, the epoch and the reason. After a request the
-monitor is silent until the next boundary. A change that happens inside
-window w is judged at the end of window w + 1 at the latest, which is within
-512 symbols.
+symbol of the window, the lane, the epoch and the reason. The window after a
+request is not judged, and the windows after that one are judged again,
+which matters only when tkd_sch places no block for the request.
+
+Past the first window after a decision (the first six for 32APSK), every
+window is judged except the one after a request. A change inside window w is
+therefore judged at the end of window w + 1 at the latest, which is within
+512 symbols of the change whatever the burst length. A change inside the
+unjudged windows after a decision is judged at the end of the first judged
+window. That is within 512 symbols too, except for a 32APSK change in the
+first 1,280 symbols after the decision.
 
 Pipeline
 --------
