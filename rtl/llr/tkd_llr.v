@@ -34,8 +34,8 @@ module tkd_llr (
   localparam SD_FLUSH = SD_COUNT + 3;
   localparam SD_APPLY = SD_FLUSH + 1;
   localparam SD_WINDOW_END = SD_APPLY + 1;
-  localparam SD_MONITOR = SD_WINDOW_END + 1;
-  localparam SD_CLS = SD_MONITOR + 1;
+  localparam SD_BLOCK = SD_WINDOW_END + 1;
+  localparam SD_CLS = SD_BLOCK + 1;
   localparam SD_LABEL = SD_CLS + TKD_CLS_W;
   localparam SD_SEQ = SD_LABEL + TKD_SY_DEC_W;
   localparam SD_BURST = SD_SEQ + TKD_SEQ_W;
@@ -362,7 +362,7 @@ module tkd_llr (
     p1_side[SD_FLUSH] <= c1_boundary;
     p1_side[SD_APPLY] <= c1_apply;
     p1_side[SD_WINDOW_END] <= c1_window_end;
-    p1_side[SD_MONITOR] <= c1_llr && !c1_in_block && !c1_block_flag;
+    p1_side[SD_BLOCK] <= c1_in_block || c1_block_flag;
     p1_side[SD_CLS+:TKD_CLS_W] <= c1_cls;
     p1_side[SD_LABEL+:TKD_SY_DEC_W] <= c0_token[TKD_SY_DEC_LSB+:TKD_SY_DEC_W];
     p1_side[SD_SEQ+:TKD_SEQ_W] <= c0_token[TKD_SY_SEQ_LSB+:TKD_SEQ_W];
@@ -682,8 +682,8 @@ module tkd_llr (
       .rst_n(rst_n),
       .in_valid(err_valid),
       .in_lane(err_side[SD_LANE+:TKD_LANE_W]),
-      .in_restart(err_side[SD_START]),
-      .in_active(err_side[SD_MONITOR]),
+      .in_restart(err_side[SD_DISCARD] || err_side[SD_BLOCK]),
+      .in_active(err_side[SD_LLR] && !err_side[SD_BLOCK]),
       .in_cls(err_side[SD_CLS+:TKD_CLS_W]),
       .in_label(err_side[SD_LABEL+:TKD_SY_DEC_W]),
       .in_err(err_value),

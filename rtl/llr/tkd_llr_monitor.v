@@ -26,6 +26,7 @@ module tkd_llr_monitor (
   localparam [3:0] USED_8PSK = 4'd4;
   localparam [LLR_CNT_W-1:0] HITS_QPSK = 9'd32;
   localparam [LLR_CNT_W-1:0] HITS_8PSK = 9'd16;
+  localparam [2:0] LEAD_32APSK = 3'd6;
 
   input wire clk;
   input wire rst_n;
@@ -50,26 +51,28 @@ module tkd_llr_monitor (
   reg [LLR_MON_SUM_W-1:0] mon_sum[0:TKD_LANES-1];
   reg [CNT_ALL_W-1:0] mon_count[0:TKD_LANES-1];
   reg [LLR_MON_LOG2-1:0] mon_position[0:TKD_LANES-1];
-  reg [TKD_LANES-1:0] mon_judged;
-  reg [TKD_LANES-1:0] mon_silent;
-  reg [TKD_LANES-1:0] mon_generation;
+  reg [2:0] mon_windows[0:TKD_LANES-1];
+  reg [TKD_LANES-1:0] mon_skip;
 
   reg [LLR_MON_SUM_W-1:0] mon_sum_next;
   reg [CNT_ALL_W-1:0] mon_count_next;
   reg [LLR_MON_LOG2-1:0] mon_position_base;
-  reg mon_judged_base;
-  reg mon_silent_base;
+  reg [2:0] mon_windows_base;
+  reg mon_skip_base;
   reg mon_update;
   reg mon_window_end;
+  reg mon_judged;
 
   always @(*) begin
     mon_sum_next = in_restart ? {LLR_MON_SUM_W{1'b0}} : mon_sum[in_lane];
     mon_count_next = in_restart ? {CNT_ALL_W{1'b0}} : mon_count[in_lane];
     mon_position_base = in_restart ? {LLR_MON_LOG2{1'b0}} : mon_position[in_lane];
-    mon_judged_base = !in_restart && mon_judged[in_lane];
-    mon_silent_base = !in_restart && mon_silent[in_lane];
-    mon_update = in_valid && in_active && !mon_silent_base;
+    mon_windows_base = in_restart ? 3'd0 : mon_windows[in_lane];
+    mon_skip_base = !in_restart && mon_skip[in_lane];
+    mon_update = in_valid && in_active;
     mon_window_end = mon_update && (mon_position_base == WINDOW_LAST);
+    mon_judged = mon_window_end && !mon_skip_base
+        && (mon_windows_base == LEAD_32APSK || (mon_windows_base != 3'd0 && in_cls != TKD_CLS_32APSK));
     mon_sum_next = mon_sum_next + {{LLR_MON_SUM_W - LLR_MON_ERR_W{1'b0}}, in_err};
     for (label = 0; label < LLR_CNT_LABELS; label = label + 1) begin
       if (in_label == label[TKD_SY_DEC_W-1:0]) begin
@@ -86,31 +89,28 @@ module tkd_llr_monitor (
     end
   end
 
-  // a judgement that arrives after the lane restarted is for the old burst
-  reg judge_silence;
-  reg [TKD_LANE_W-1:0] judge_silence_lane;
-  reg judge_silence_generation;
+  // the request comes two cycles after its window end, long before the next window of its lane ends.
+  // it wins over a token write of the same lane, and a stale skip after a restart only lands on the
+  // first window, which is never judged.
+  wire judge_request;
+  wire [TKD_LANE_W-1:0] judge_lane;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (lane = 0; lane < TKD_LANES; lane = lane + 1) begin
         mon_position[lane] <= {LLR_MON_LOG2{1'b0}};
+        mon_windows[lane] <= 3'd0;
       end
-      mon_judged <= {TKD_LANES{1'b0}};
-      mon_silent <= {TKD_LANES{1'b0}};
-      mon_generation <= {TKD_LANES{1'b0}};
+      mon_skip <= {TKD_LANES{1'b0}};
     end else begin
       if (in_valid && (in_restart || mon_update)) begin
         mon_position[in_lane] <= mon_position_base + {{LLR_MON_LOG2 - 1{1'b0}}, mon_update};
-        mon_judged[in_lane]   <= mon_judged_base || mon_window_end;
-        mon_silent[in_lane]   <= mon_silent_base;
+        mon_windows[in_lane] <= mon_windows_base
+            + {2'b00, mon_window_end && mon_windows_base != LEAD_32APSK};
+        mon_skip[in_lane] <= mon_skip_base && !mon_window_end;
       end
-      if (in_valid && in_restart) begin
-        mon_generation[in_lane] <= !mon_generation[in_lane];
-      end
-      if (judge_silence && mon_generation[judge_silence_lane] == judge_silence_generation
-          && !(in_valid && in_restart && in_lane == judge_silence_lane)) begin
-        mon_silent[judge_silence_lane] <= 1'b1;
+      if (judge_request) begin
+        mon_skip[judge_lane] <= 1'b1;
       end
     end
   end
@@ -118,7 +118,6 @@ module tkd_llr_monitor (
   // judge stage 1: window totals and noise in q.14
   reg judge_valid_j1;
   reg [TKD_LANE_W-1:0] judge_lane_j1;
-  reg judge_generation_j1;
   reg [LLR_MON_SUM_W-1:0] judge_sum_j1;
   reg [CNT_ALL_W-1:0] judge_count_j1;
   reg [TKD_CLS_W-1:0] judge_cls_j1;
@@ -153,13 +152,12 @@ module tkd_llr_monitor (
     if (!rst_n) begin
       judge_valid_j1 <= 1'b0;
     end else begin
-      judge_valid_j1 <= mon_window_end && mon_judged_base;
+      judge_valid_j1 <= mon_judged;
     end
   end
 
   always @(posedge clk) begin
     judge_lane_j1 <= in_lane;
-    judge_generation_j1 <= mon_generation[in_lane] ^ in_restart;
     judge_sum_j1 <= mon_sum_next;
     judge_count_j1 <= mon_count_next;
     judge_cls_j1 <= in_cls;
@@ -172,7 +170,6 @@ module tkd_llr_monitor (
   // judge stage 2: threshold 16 n0f te, and points in use
   reg judge_valid_j2;
   reg [TKD_LANE_W-1:0] judge_lane_j2;
-  reg judge_generation_j2;
   reg [LLR_MON_SUM_W-1:0] judge_sum_j2;
   reg [LLR_MON_THR_W-1:0] judge_threshold_j2;
   reg judge_points_j2;
@@ -210,7 +207,6 @@ module tkd_llr_monitor (
 
   always @(posedge clk) begin
     judge_lane_j2 <= judge_lane_j1;
-    judge_generation_j2 <= judge_generation_j1;
     judge_sum_j2 <= judge_sum_j1;
     judge_threshold_j2 <= {2'b00, judge_product, 4'd0};
     judge_points_j2 <= points_low;
@@ -220,13 +216,8 @@ module tkd_llr_monitor (
 
   // judge stage 3: request
   wire judge_error = judge_sum_j2 > judge_threshold_j2;
-  wire judge_request = judge_valid_j2 && (judge_error || judge_points_j2);
-
-  always @(*) begin
-    judge_silence = judge_request;
-    judge_silence_lane = judge_lane_j2;
-    judge_silence_generation = judge_generation_j2;
-  end
+  assign judge_request = judge_valid_j2 && (judge_error || judge_points_j2);
+  assign judge_lane = judge_lane_j2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -1079,6 +1079,9 @@ int test_random(const std::string& name, uint64_t seed, int argc, char** argv) {
 
 }  // namespace
 
+int test_monitor_short_bursts(uint64_t seed, int argc, char** argv);
+int test_monitor_late_step(uint64_t seed, int argc, char** argv);
+
 int main(int argc, char** argv) {
     const uint64_t seed = tb_seed(argc, argv);
     std::string test;
@@ -1118,6 +1121,8 @@ int main(int argc, char** argv) {
         return test_monitor_step("llr_monitor_qpsk_8psk_high_snr", kQpsk, k8psk, 1e-4, seed, argc, argv);
     };
     tests["llr_monitor_steady_high_snr"] = [&]() { return test_monitor_steady_high_snr(seed, argc, argv); };
+    tests["llr_monitor_short_bursts"] = [&]() { return test_monitor_short_bursts(seed, argc, argv); };
+    tests["llr_monitor_late_step"] = [&]() { return test_monitor_late_step(seed, argc, argv); };
     tests["llr_block"] = [&]() { return test_block(seed, argc, argv); };
     tests["llr_boundary_crowd"] = [&]() { return test_boundary_crowd(seed, argc, argv); };
     tests["llr_close_crowd"] = [&]() { return test_close_crowd(seed, argc, argv); };
