@@ -245,10 +245,11 @@ therefore hold symbols of several bursts, and it is judged with the latched
 settings of the burst in which it ends.
 
 After a restart the first window is not judged, so that the loops can
-settle. For 32APSK the first six windows (symbols 0 to 1,535 after the
-decision) are not judged, because tkd_car checks the lock of a 32APSK lane
-and corrects it only at symbol 1,536 (tkd_car page, APSK start check), and
-until then the error of a steady carrier at 20 dB can exceed the threshold.
+settle. For 32APSK, taken from the last symbol of the window, the first six
+windows (symbols 0 to 1,535 after the decision) are not judged, because
+tkd_car checks the lock of a 32APSK lane and corrects it only at symbol
+1,536 (tkd_car page, APSK start check), and until then the error of a
+steady carrier at 20 dB can exceed the threshold.
 
 Over a window it keeps:
 
@@ -258,8 +259,11 @@ Over a window it keeps:
    cnt(i)= number of decisions with label i                      9 bits each
 
 where d is the point of the decision label DEC of the token, in the table of
-the token's class. At the end of a judged window it raises a request when
-either holds:
+the token's class. The counts are kept for labels 0 to 7 by the value of DEC,
+whatever the class. The class of a lane changes only at a decision, which
+follows a block and so restarts the monitor. A token stream that changes the
+class elsewhere leaves the sums and counts of the window as they are. At the
+end of a judged window the monitor raises a request when either holds:
 
 * error: E > 16 N0f Te, which is rnd(256 N0f Te, 4), where
   N0f = max(N0q, 32) and N0q = usat(trn(mant, 18 - exp), 16) is the latched
