@@ -291,16 +291,15 @@ caught by the point rule.
 
 When both hold the reason is ERROR. A request carries the SEQ of the last
 symbol of the window, the lane, the epoch and the reason. The window after a
-request is not judged, and the windows after that one are judged again,
-which matters only when tkd_sch places no block for the request.
+request is not judged. This matters only when tkd_sch places no block for the
+request, because a block restarts the monitor.
 
-Past the first window after a decision (the first six for 32APSK), every
-window is judged except the one after a request. A change inside window w is
+A change inside a window w past the unjudged windows after a decision is
 therefore judged at the end of window w + 1 at the latest, which is within
 512 symbols of the change whatever the burst length. A change inside the
-unjudged windows after a decision is judged at the end of the first judged
-window. That is within 512 symbols too, except for a 32APSK change in the
-first 1,280 symbols after the decision.
+unjudged windows is judged at the end of the first judged window. That is
+within 512 symbols too, except for a 32APSK change in the first 1,280
+symbols after the decision.
 
 Pipeline
 --------
