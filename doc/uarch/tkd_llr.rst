@@ -484,3 +484,9 @@ Open numbers
 The run above covers six rates per class with one timing and carrier offset
 each. It does not cover the roll-off 0.05 and 0.1 banks or lane levels away
 from the nominal RMS of 0.25.
+
+The error rule assumes that the error of a steady carrier stays below
+Te N0f. The 40 dB BPSK lane at D = 64 of ``top_eight_auto`` does not, so it
+raises ERROR in the first judged window after every decision, its records
+carry RECLASS, and it ends the run in RECLASS instead of RUN
+(``make -C dv/unit/top run TESTS=top_eight_auto SEED=1``).
