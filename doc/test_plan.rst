@@ -1627,6 +1627,17 @@ the carrier sent before the record's last sample.
        final disable closed with its record
      - D7, D15
      - exist
+   * - ``top_mod_burst_one``, ``top_mod_burst_tail``
+     - one fixed lane at 31.25 Msym/s and about 39 dB (D = 4). QPSK steps to
+       8PSK 300 symbols after the decision with SCH_MAX_BURST.LENGTH 1 (bursts
+       of about 284 symbols), and 8PSK steps to QPSK 60 symbols before the end
+       of a burst of about 1,138 symbols with LENGTH 4. Each test checks the
+       place of the step, a request within 512 symbols (taken from the block
+       end as in ``top_mod_steps_up`` and matched to a model request),
+       STATUS in RECLASS and EVENT.RECLASS, the new class and LOCK at the end
+       without a restart, and every record and LLR equal to the block model
+     - D15
+     - exist
    * - ``top_reprogram_traffic``
      - LLR_SCALE of one of three streaming lanes set to zero and committed
        after a burst boundary: records and LLRs of every lane equal to the
