@@ -263,10 +263,6 @@ void Model::start_burst(Lane& lane, const LaneSettings& settings) {
     lane.snr = int(sat(rnd((2048 - log_noise) * 771, 6), 16));
     lane.pending.clear();
     lane.in_block = false;
-    lane.silent = false;
-    lane.monitor_symbols = 0;
-    lane.error_sum = 0;
-    lane.counts.clear();
 }
 
 void Model::push_group(unsigned lane_index, const std::vector<int>& group) {
@@ -364,22 +360,36 @@ void Model::m2m4(Lane& lane, const Symbol& symbol) {
     lane.m4s = 0;
 }
 
+void Model::restart_monitor(Lane& lane) {
+    lane.skip_window = false;
+    lane.monitor_symbols = 0;
+    lane.error_sum = 0;
+    lane.counts.fill(0);
+}
+
 void Model::monitor(Lane& lane, const Symbol& symbol) {
     if (symbol.flags & kFlagBlock) lane.in_block = true;
-    if (lane.in_block || !produces_llrs(symbol)) return;
+    if (lane.in_block) {
+        restart_monitor(lane);
+        return;
+    }
+    if (!produces_llrs(symbol)) return;
 
     const std::vector<Point> table = points(symbol.cls, latched(lane));
     const unsigned size = unsigned(table.size());
-    if (lane.counts.size() != size) lane.counts.assign(size, 0);
     const Point& d = table[symbol.dec % size];
     const int64_t er = int64_t(symbol.re) - d.first;
     const int64_t ei = int64_t(symbol.im) - d.second;
     lane.error_sum += uint64_t(rnd(er * er + ei * ei, 14));
-    ++lane.counts[symbol.dec % size];
+    if (symbol.dec < kMonitorLabels) ++lane.counts[symbol.dec];
     ++lane.monitor_symbols;
     if (lane.monitor_symbols % kMonitorWindow != 0) return;
 
-    const bool judged = lane.monitor_symbols > kMonitorWindow && !lane.silent;
+    // window w since the restart, judged with the settings latched by the burst it ends in
+    const uint64_t window = lane.monitor_symbols / kMonitorWindow - 1;
+    const uint64_t lead = symbol.cls == k32apsk ? kMonitorLead32apsk : kMonitorLead;
+    const bool judged = window >= lead && !lane.skip_window;
+    lane.skip_window = false;
     if (judged) {
         const int shift = 18 - int(lane.settings.noise_exp);
         const int64_t mant = lane.settings.noise_mant;
@@ -387,10 +397,12 @@ void Model::monitor(Lane& lane, const Symbol& symbol) {
         const int64_t n0f = std::max(n0q, kMonitorNoiseFloor);
         const int64_t threshold = rnd(256 * n0f * int64_t(lane.global.err_th), 4);
         unsigned reason = 0;
-        unsigned used = 0;
-        for (unsigned count : lane.counts)
-            if (count >= 128 / size) ++used;
-        if ((symbol.cls == kQpsk || symbol.cls == k8psk) && used <= size / 2) reason = kReasonPoints;
+        if (symbol.cls == kQpsk || symbol.cls == k8psk) {
+            unsigned used = 0;
+            for (unsigned label = 0; label < size; ++label)
+                if (lane.counts[label] >= 128 / size) ++used;
+            if (used <= size / 2) reason = kReasonPoints;
+        }
         if (int64_t(lane.error_sum) > threshold) reason = kReasonError;
         if (reason) {
             Request request;
@@ -399,12 +411,12 @@ void Model::monitor(Lane& lane, const Symbol& symbol) {
             request.lane = symbol.lane;
             request.reason = reason;
             requests.push_back(request);
-            lane.silent = true;
+            lane.skip_window = true;
             lane.reclass = true;
         }
     }
     lane.error_sum = 0;
-    std::fill(lane.counts.begin(), lane.counts.end(), 0u);
+    lane.counts.fill(0);
 }
 
 void Model::symbol(const Symbol& symbol, unsigned sch_epoch, const LaneSettings& settings) {

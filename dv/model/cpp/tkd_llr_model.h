@@ -13,6 +13,10 @@ constexpr int kGroup = 64;
 constexpr int kM2m4Window = 1024;
 constexpr int kMonitorWindow = 256;
 constexpr int64_t kMonitorNoiseFloor = 32;
+constexpr unsigned kMonitorLabels = 8;
+// windows after a restart that are not judged, six when the window ends on a 32APSK symbol
+constexpr uint64_t kMonitorLead = 1;
+constexpr uint64_t kMonitorLead32apsk = 6;
 
 enum Class : unsigned {
     kNone = 0,
@@ -161,11 +165,12 @@ class Model {
         // results of windows w waiting for the first symbol of window w + 2
         std::deque<std::pair<uint64_t, std::pair<unsigned, int>>> pending;
 
+        // the monitor runs on across boundaries and restarts at an epoch start and in a block
         bool in_block = false;
-        bool silent = false;
+        bool skip_window = false;
         uint64_t monitor_symbols = 0;
         uint64_t error_sum = 0;
-        std::vector<unsigned> counts;
+        std::array<unsigned, kMonitorLabels> counts{};
     };
 
     void start_epoch(Lane& lane, unsigned epoch, const LaneSettings& settings);
@@ -173,6 +178,7 @@ class Model {
     void start_burst(Lane& lane, const LaneSettings& settings);
     void end_burst(unsigned lane_index);
     void push_group(unsigned lane_index, const std::vector<int>& group);
+    void restart_monitor(Lane& lane);
     void monitor(Lane& lane, const Symbol& symbol);
     void m2m4(Lane& lane, const Symbol& symbol);
 
