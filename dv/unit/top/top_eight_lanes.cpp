@@ -228,6 +228,21 @@ struct ModelMatch {
 ModelMatch compare_with_model(TopBench& bench, const char* what, int lane, const tkd_block::LaneModel& model,
                               const LaneOutput& output) {
     ModelMatch match;
+
+    // decisions and requests of the model, to place a record difference in a reclassification
+    for (const tkd_block::Attempt& attempt : model.attempts()) {
+        for (size_t k = 0; k < attempt.decisions.size(); ++k) {
+            const tkd_demod::Decision& decision = attempt.decisions[k];
+            std::printf("  %s lane %d: model decision epoch %u block %u to %u, %s status %u\n", what, lane,
+                        attempt.epoch, decision.block_start, decision.block_end,
+                        tkd_block::class_name(decision.result.cls), decision.result.status);
+        }
+        for (const tkd_demod::ReclassRequest& request : attempt.requests) {
+            std::printf("  %s lane %d: model request epoch %u at %u reason %u placed %d, block %u to %u\n", what,
+                        lane, attempt.epoch, request.seq, request.reason, request.placed, request.block_start,
+                        request.block_end);
+        }
+    }
     const std::vector<tkd_block::Burst>& bursts = model.bursts();
     size_t next = 0;
     for (size_t k = 0; k < output.records.size(); ++k) {
