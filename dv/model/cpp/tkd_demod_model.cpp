@@ -172,7 +172,7 @@ void LaneDemod::push(int16_t re, int16_t im, uint32_t seq) {
     while (!llr_.requests.empty()) {
         const tkd_llr::Request request = llr_.requests.front();
         llr_.requests.pop_front();
-        place_reclass(request.seq, request.reason);
+        place_reclass(request);
     }
     collect();
 }
@@ -248,10 +248,13 @@ void LaneDemod::lock_boundary(bool block_end) {
 // a maximum burst boundary b counts as pending in tkd_cap only when b - kBurstLead <= q. tkd_sch sends it when
 // its writer reaches b - kBurstLead, which can lie ahead of q by the samples in flight, so a request close to
 // that point can place its block differently in the design
-void LaneDemod::place_reclass(uint32_t request_seq, unsigned reason) {
+void LaneDemod::place_reclass(const tkd_llr::Request& monitor) {
+    const uint32_t request_seq = monitor.seq;
     ReclassRequest request;
     request.seq = request_seq;
-    request.reason = reason;
+    request.reason = monitor.reason;
+    request.error = monitor.error;
+    request.threshold = monitor.threshold;
     if (state_ != kRun) {
         requests_.push_back(request);
         return;

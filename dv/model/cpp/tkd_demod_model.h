@@ -109,6 +109,8 @@ struct Decision {
 struct ReclassRequest {
     uint32_t seq = 0;
     unsigned reason = 0;
+    uint64_t error = 0;
+    int64_t threshold = 0;
     bool placed = false;
     uint32_t block_start = 0;
     uint32_t block_end = 0;
@@ -155,7 +157,7 @@ class LaneDemod {
     std::vector<tkd_car::Symbol> symbols;
 
   private:
-    void place_reclass(uint32_t request_seq, unsigned reason);
+    void place_reclass(const tkd_llr::Request& monitor);
     void lock_boundary(bool block_end);
     void take_bank();
     void collect();

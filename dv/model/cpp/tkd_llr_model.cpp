@@ -410,6 +410,8 @@ void Model::monitor(Lane& lane, const Symbol& symbol) {
             request.epoch = lane.epoch;
             request.lane = symbol.lane;
             request.reason = reason;
+            request.error = lane.error_sum;
+            request.threshold = threshold;
             requests.push_back(request);
             lane.skip_window = true;
             lane.reclass = true;

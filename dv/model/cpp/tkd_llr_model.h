@@ -73,6 +73,9 @@ struct Request {
     unsigned epoch = 0;
     unsigned lane = 0;
     unsigned reason = 0;
+    // window error sum and its threshold, not part of the request token
+    uint64_t error = 0;
+    int64_t threshold = 0;
     bool operator==(const Request& other) const {
         return seq == other.seq && epoch == other.epoch && lane == other.lane && reason == other.reason;
     }

@@ -238,9 +238,9 @@ ModelMatch compare_with_model(TopBench& bench, const char* what, int lane, const
                         tkd_block::class_name(decision.result.cls), decision.result.status);
         }
         for (const tkd_demod::ReclassRequest& request : attempt.requests) {
-            std::printf("  %s lane %d: model request epoch %u at %u reason %u placed %d, block %u to %u\n", what,
-                        lane, attempt.epoch, request.seq, request.reason, request.placed, request.block_start,
-                        request.block_end);
+            std::printf("  %s lane %d: model request epoch %u at %u reason %u (error %" PRIu64 ", threshold %" PRId64
+                        ") placed %d, block %u to %u\n", what, lane, attempt.epoch, request.seq, request.reason,
+                        request.error, request.threshold, request.placed, request.block_start, request.block_end);
         }
     }
     const std::vector<tkd_block::Burst>& bursts = model.bursts();
