@@ -208,6 +208,179 @@ module tkd_record_join_chk #(
 
 endmodule
 
+module tkd_record_token_chk #(
+    parameter int LANES = 8,
+    parameter int LANE_W = 3,
+    parameter int EPOCH_W = 4,
+    parameter int SYM_W = 85,
+    parameter int BEAT_W = 138
+) (
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     car_sym_valid,
+    input logic [        SYM_W-1:0] car_sym_token,
+    input logic [LANES*EPOCH_W-1:0] sch_llr_epoch,
+    input logic                     sch_llr_close_valid,
+    input logic [       LANE_W-1:0] sch_llr_close_lane,
+    input logic                     llr_dma_valid,
+    input logic [       BEAT_W-1:0] llr_dma_beat
+);
+
+  `include "tkd_defs.vh"
+  `include "tkd_pipe_defs.vh"
+
+  localparam int BURST_W = 16;
+
+  // record beat after its token: 24 cycles through empty queues, at most 7 more in the input
+  // queue and 3 for each of the 47 items ahead of it in the beat queue
+  localparam longint RECORD_FIRST = 24;
+  localparam longint RECORD_LAST = 24 + 7 + 3 * 47;
+
+  typedef struct packed {
+    logic [LANE_W-1:0]  lane;
+    logic [EPOCH_W-1:0] epoch;
+    logic [BURST_W-1:0] burst;
+  } record_t;
+
+  wire [LANE_W-1:0] sym_lane = car_sym_token[TKD_SY_LANE_LSB+:LANE_W];
+  wire [EPOCH_W-1:0] sym_epoch = car_sym_token[TKD_SY_EPOCH_LSB+:EPOCH_W];
+  wire sym_boundary = car_sym_token[TKD_SY_FLAG_LSB+TKD_PF_BOUNDARY];
+  wire sym_taken = car_sym_valid && sym_epoch == sch_llr_epoch[sym_lane*EPOCH_W+:EPOCH_W];
+  wire beat_record = llr_dma_valid && llr_dma_beat[TKD_LB_KIND_LSB] == TKD_LB_KIND_RECORD;
+  wire [BURST_W-1:0] beat_burst = llr_dma_beat[TKD_LB_DATA_LSB+TKD_RT_BURST_LSB+:BURST_W];
+  record_t beat_key;
+  assign beat_key = '{
+          lane: llr_dma_beat[TKD_LB_LANE_LSB+:LANE_W],
+          epoch: llr_dma_beat[TKD_LB_EPOCH_LSB+:EPOCH_W],
+          burst: beat_burst
+      };
+
+  // lane contexts as the tkd_llr page keeps them
+  logic [LANES-1:0] open;
+  logic [EPOCH_W-1:0] open_epoch[LANES];
+  logic [BURST_W-1:0] open_burst[LANES];
+
+  // records owed in token order, which is also the beat order of every lane
+  record_t owed[$];
+  longint owed_cycle[$];
+  longint cycle;
+  longint shortest;
+  longint longest;
+  logic beat_expected;
+  logic beat_matched;
+  logic beat_in_time;
+  logic record_late;
+
+  assign beat_expected = owed.size() != 0;
+  assign beat_matched = beat_expected && owed[0] == beat_key;
+  assign beat_in_time = beat_expected && cycle - owed_cycle[0] >= RECORD_FIRST &&
+      cycle - owed_cycle[0] <= RECORD_LAST;
+  assign record_late = beat_expected && cycle - owed_cycle[0] > RECORD_LAST;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      owed.delete();
+      owed_cycle.delete();
+      open     <= '0;
+      cycle    <= 0;
+      shortest <= 0;
+      longest  <= 0;
+    end else begin
+      logic [LANES-1:0] open_next;
+      logic [BURST_W-1:0] burst_next;
+      logic [EPOCH_W-1:0] epoch_next;
+
+      cycle <= cycle + 1;
+      open_next = open;
+
+      // token first, then a close of the same cycle
+      if (sym_taken) begin
+        burst_next = open[sym_lane] && open_epoch[sym_lane] == sym_epoch ? open_burst[sym_lane] : '0;
+        open_next[sym_lane] = 1'b1;
+        open_epoch[sym_lane] <= sym_epoch;
+        if (sym_boundary) begin
+          owed.push_back('{lane: sym_lane, epoch: sym_epoch, burst: burst_next});
+          owed_cycle.push_back(cycle);
+          burst_next = burst_next + 1'b1;
+        end
+        open_burst[sym_lane] <= burst_next;
+      end
+      if (sch_llr_close_valid && open_next[sch_llr_close_lane]) begin
+        epoch_next = sym_taken && sym_lane == sch_llr_close_lane ? sym_epoch :
+            open_epoch[sch_llr_close_lane];
+        burst_next = sym_taken && sym_lane == sch_llr_close_lane ? burst_next :
+            open_burst[sch_llr_close_lane];
+        owed.push_back('{lane: sch_llr_close_lane, epoch: epoch_next, burst: burst_next});
+        owed_cycle.push_back(cycle);
+        open_next[sch_llr_close_lane] = 1'b0;
+      end
+      open <= open_next;
+
+      if (beat_record && beat_expected) begin
+        if (shortest == 0 || cycle - owed_cycle[0] < shortest) shortest <= cycle - owed_cycle[0];
+        if (cycle - owed_cycle[0] > longest) longest <= cycle - owed_cycle[0];
+        owed.pop_front();
+        owed_cycle.pop_front();
+      end
+    end
+  end
+
+  a_record_owed :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_record |-> beat_expected)
+  else
+    $error(
+        "tkd_record_path: record token of lane %0d epoch %0d burst %0d without a boundary or close",
+        beat_key.lane,
+        beat_key.epoch,
+        beat_key.burst
+    );
+
+  a_record_order :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_record && beat_expected |-> beat_matched)
+  else
+    $error(
+        "tkd_record_path: record token of lane %0d epoch %0d burst %0d, lane %0d epoch %0d burst %0d owed",
+        beat_key.lane,
+        beat_key.epoch,
+        beat_key.burst,
+        owed[0].lane,
+        owed[0].epoch,
+        owed[0].burst
+    );
+
+  a_record_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) beat_record && beat_expected |-> beat_in_time)
+  else
+    $error(
+        "tkd_record_path: record token of lane %0d %0d cycles after its token, outside %0d to %0d",
+        beat_key.lane,
+        cycle - owed_cycle[0],
+        RECORD_FIRST,
+        RECORD_LAST
+    );
+
+  a_record_late :
+  assert property (@(posedge clk) disable iff (!rst_n) !record_late)
+  else
+    $error(
+        "tkd_record_path: lane %0d epoch %0d burst %0d without its record token for over %0d cycles",
+        owed[0].lane,
+        owed[0].epoch,
+        owed[0].burst,
+        RECORD_LAST
+    );
+
+  final begin
+    if (longest > 0)
+      $display(
+          "tkd_record_path: record token %0d to %0d cycles after its boundary or close",
+          shortest,
+          longest
+      );
+  end
+
+endmodule
+
 bind tkd_sch tkd_record_rate_chk #(
     .SOURCE("record fields")
 ) u_tkd_record_fields_chk (
@@ -237,4 +410,16 @@ bind tkd_dma tkd_record_join_chk #(
     .sch_dma_rec_valid (sch_dma_rec_valid),
     .sch_dma_rec       (sch_dma_rec),
     .reg_dma_lane_reset(reg_dma_lane_reset)
+);
+
+bind tkd_llr tkd_record_token_chk u_tkd_record_token_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .car_sym_valid      (car_sym_valid),
+    .car_sym_token      (car_sym_token),
+    .sch_llr_epoch      (sch_llr_epoch),
+    .sch_llr_close_valid(sch_llr_close_valid),
+    .sch_llr_close_lane (sch_llr_close_lane),
+    .llr_dma_valid      (llr_dma_valid),
+    .llr_dma_beat       (llr_dma_beat)
 );

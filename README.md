@@ -176,6 +176,7 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | tkd_llr queues at the worst specified rate | no overflow of the 8-entry input queue or the 48-item beat queue | peaks of 8 entries and 28 items | `make test` (`llr_queue_worst`) |
 | tkd_dma join FIFOs, records of every lane at the record rule (three back to back, then one per 256 cycles), every record merging | no overflow | none with four entries | `make test` (`dma_join_crowd`) |
 | Delay from a record's fields at tkd_dma to its token, every top-level test | at most 222 cycles (tkd_dma page, Record path) | 77 to 78 cycles in `top_one_lane_smoke`, `top_corner_retune_record` and `top_axi_stress`; asserted in every top-level test | `make test` (`a_token_delay` of `tkd_record_path_chk`) |
+| Delay from a boundary or close token at tkd_llr to its record beat, every top-level test | 24 to 172 cycles (tkd_dma page, Records), in token order with the lane, epoch and burst of the token | 24 to 27 cycles in `top_one_lane_smoke`, 24 to 28 in `top_axi_stress`, 24 to 30 in `top_eight_auto` (seed 1); asserted in every top-level test | `make test` (`a_record_latency` and `a_record_order` of `tkd_record_path_chk`) |
 | One lane in auto mode on a QPSK carrier through `tkd_top`, default tree | RUN with QPSK | QPSK in RUN with LOCK, RATE off by 2.2e-6 relative, two demodulated records | `make test` (`top_one_lane_smoke`) |
 | Use case 1 through `tkd_top`: one lane in auto mode per scenario, one seeded carrier per class and two low-rate carriers (3.3 to 31 Msym/s, D = 4 to 32, about 39 to 49 dB), three data bursts of 1,024 lane samples each | records and LLRs equal to the block model, the scenario's class committed | records and LLRs equal in all ten, class right in all ten (seed 1), and in the four that failed at SCH_SETTLE 256 also at SEED=3 | `make test` (`top_blind_lock_*`) |
 | Use case 2 through `tkd_top`: eight lanes in auto mode, one carrier each at 0.62 to 31 Msym/s (D = 4 to 256, all seven decimations), roll-off 0.2 to 0.29, unequal weights, 4K quotas filling the 32K pool | every lane in RUN with data and its carrier's class, records and LLRs equal to the block model, no overflow | met at seeds 1, 2 and 3 on the tree before the 500 ksym/s window floor and the search tilt of tkd_cyc, and at seed 1 on the final tree: every lane in RUN with its class, RATE at most 5.4e-5 off, every record and LLR equal to the block model. The D = 256 8PSK carrier is at roll-off 0.2, inside the range where a rate is specified; at roll-off 0.1 see `top_eight_rolloff01` | `make test` (`top_eight_auto`), `make -C dv/unit/top run TESTS=top_eight_auto SEED=2` |
