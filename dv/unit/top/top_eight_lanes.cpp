@@ -62,19 +62,6 @@ tkd_block::LaneBank bank_of(const LanePlan& plan) {
     return bank;
 }
 
-// bursts of 1,024 lane samples, short backoff, default tree in bank 1
-tkd_block::GlobalSettings eight_settings(unsigned off_threshold) {
-    tkd_block::GlobalSettings settings;
-    settings.psd = {0x1A9, off_threshold, 0x0AA, 4};
-    settings.psd_fcode = 3;
-    settings.max_burst = 1;
-    settings.retry_period = 0;
-    settings.backoff_base = 4096;
-    settings.tree[1] = tkd_cum::default_tree();
-    settings.tree_select = 1;
-    return settings;
-}
-
 // completions with their buffer bytes, records with the groups of their bursts
 class LaneOutput {
   public:
@@ -470,15 +457,9 @@ struct AutoRun {
 bool start_auto(TopBench& bench, const char* what, AutoRun& run) {
     run.scenario = load_scenario(bench, what);
     if (!run.scenario.loaded) return false;
-    bench.reset();
-    bench.adc.stream = &run.scenario.stream;
-    bench.adc.valid_probability = 0.95;
-    bench.adc.running = true;
-    bench.memory.knobs = {0.7, 0.7, 0.7, 0.8, 8, 8};
-
     // edges at 4 octaves above the floor, so that the narrowest carrier measures 8 bins or less and gets D = 256
-    run.settings = eight_settings(0x100);
-    program_settings(bench, run.settings);
+    run.settings = compared_settings(1, 0x100, 4);
+    program_block(bench, run.scenario, run.settings);
     check_quota_refusals(bench, 0);
 
     // eight 4K rings fill the 32K pool, each at the smallest quota the rule allows for a 2K capture
@@ -552,13 +533,8 @@ int test_eight_auto(TopBench& bench) {
     };
     auto round = [&] { serve_auto(bench, what, run); };
     auto records = [&] { return auto_records(run); };
-    const RunEnd end = serve_until(bench, round, done, records, 1500000, kAutoBeats);
-    bench.result.count_check();
-    if (end == RunEnd::kBeats) {
-        bench.result.fail("%s: not every lane has a data burst by beat %" PRIu64, what, kAutoBeats);
-    } else if (end == RunEnd::kIdle) {
-        bench.result.fail("%s: no record for 1,500,000 cycles", what);
-    }
+    const RunEnd end = run_lanes(bench, what, round, done, records, 1500000, kAutoBeats);
+    if (end == RunEnd::kBeats) bench.result.fail("%s: not every lane has a data burst by beat %" PRIu64, what, kAutoBeats);
     std::vector<uint32_t> final_status;
     for (int lane = 0; lane < kLanes; ++lane) final_status.push_back(bench.read(lane_addr(lane, kStatus)));
     const uint64_t end_beat = bench.adc.beats_since_reset;
@@ -862,16 +838,7 @@ std::vector<LanePlan> isolation_plans(bool eight) {
 void run_isolation(TopBench& bench, const Scenario& scenario, const tkd_block::GlobalSettings& settings,
                    const std::function<void(const AxiWrite&)>& checks, bool eight, uint64_t min_end, IsolationRun& run) {
     const char* what = eight ? "eight lanes" : "six lanes";
-    bench.adc.running = false;
-    bench.rings.clear();
-    bench.reset();
-    bench.adc.stream = &scenario.stream;
-    bench.adc.beats_since_reset = 0;
-    bench.adc.position = 0;
-    bench.adc.valid_probability = 1.0;
-    bench.adc.running = true;
-    bench.memory.knobs = {0.7, 0.7, 0.7, 0.8, 8, 8};
-    program_settings(bench, settings);
+    program_block(bench, scenario, settings, 1.0, true);
 
     for (const LanePlan& plan : isolation_plans(eight)) {
         run.lanes.emplace_back();
@@ -940,9 +907,7 @@ void run_isolation(TopBench& bench, const Scenario& scenario, const tkd_block::G
         for (LaneState& state : run.lanes) count += state.output->records.size();
         return count;
     };
-    const RunEnd end = serve_until(bench, round, [&] { return stop || done; }, records, 1000000);
-    bench.result.count_check();
-    if (end == RunEnd::kIdle) bench.result.fail("%s: no record for 1,000,000 cycles", what);
+    run_lanes(bench, what, round, [&] { return stop || done; }, records, 1000000);
     run.end_beat = bench.adc.beats_since_reset;
     run.cycles = bench.cycle;
     bench.result.count_check();
@@ -1036,7 +1001,7 @@ int test_eight_isolation(TopBench& bench) {
     const auto started = std::chrono::steady_clock::now();
     Scenario scenario = load_scenario(bench, "top_eight_isolation");
     if (!scenario.loaded) return 1;
-    const tkd_block::GlobalSettings settings = eight_settings(0x080);
+    const tkd_block::GlobalSettings settings = compared_settings(1, 0x080, 4);
 
     const auto checks = bench.memory.on_write;
     IsolationRun eight;

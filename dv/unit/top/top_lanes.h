@@ -185,6 +185,19 @@ inline RunEnd serve_until(TopBench& bench, const std::function<void()>& round, c
     return RunEnd::kStopped;
 }
 
+// Service rounds as serve_until runs them. With an idle limit, a run that writes no record for that many
+// cycles fails.
+inline RunEnd run_lanes(TopBench& bench, const char* what, const std::function<void()>& round,
+                        const std::function<bool()>& done, const std::function<size_t()>& records, long idle_limit,
+                        uint64_t beat_limit = UINT64_MAX) {
+    const RunEnd end = serve_until(bench, round, done, records, idle_limit, beat_limit);
+    if (idle_limit > 0) {
+        bench.result.count_check();
+        if (end == RunEnd::kIdle) bench.result.fail("%s: no record for %ld cycles", what, idle_limit);
+    }
+    return end;
+}
+
 // claimed entry against the scenario, DCODE by the rule of tkd_sch, Tuning
 inline int check_claim(TopBench& bench, const Truth& truth, int lane, unsigned& width) {
     uint32_t det_status = 0;

@@ -19,9 +19,10 @@
 namespace tkd {
 
 // settings of a model-compared run, written to the block and handed to the model
-inline tkd_block::GlobalSettings compared_settings(uint32_t max_burst) {
+inline tkd_block::GlobalSettings compared_settings(uint32_t max_burst, unsigned psd_off = 0x080,
+                                                   unsigned psd_min_width = 8) {
     tkd_block::GlobalSettings settings;
-    settings.psd = {0x1A9, 0x080, 0x0AA, 8};
+    settings.psd = {0x1A9, psd_off, 0x0AA, psd_min_width};
     settings.psd_fcode = 3;
     settings.max_burst = max_burst;
 
@@ -66,6 +67,26 @@ inline void program_settings(TopBench& bench, const tkd_block::GlobalSettings& s
     if (settings.car_step != defaults.car_step) bench.program(0x0B4, settings.car_step);
     if (settings.llr_monitor != defaults.llr_monitor) bench.program(0x0B8, settings.llr_monitor);
     if (settings.llr_kappa != defaults.llr_kappa) bench.program(0x0BC, settings.llr_kappa);
+}
+
+// Block reset, the scenario on the ADC and the global settings written. A rewound run starts the stream and
+// the beat count from zero again, as a second run of the same scenario needs.
+inline void program_block(TopBench& bench, const Scenario& scenario, const tkd_block::GlobalSettings& settings,
+                          double valid_probability = 0.95, bool rewind = false) {
+    if (rewind) {
+        bench.adc.running = false;
+        bench.rings.clear();
+    }
+    bench.reset();
+    bench.adc.stream = &scenario.stream;
+    if (rewind) {
+        bench.adc.beats_since_reset = 0;
+        bench.adc.position = 0;
+    }
+    bench.adc.valid_probability = valid_probability;
+    bench.adc.running = true;
+    bench.memory.knobs = {0.7, 0.7, 0.7, 0.8, 8, 8};
+    program_settings(bench, settings);
 }
 
 // the next published table, read consistently and checked against the model, returns its PUBLISH count
@@ -123,7 +144,7 @@ inline void serve_compared(TopBench& bench, const std::vector<ComparedLane*>& la
     }
 }
 
-// serves the lanes until done() holds; fails after idle_limit cycles without a new record (0 for no limit)
+// serves the lanes until done() holds, idle_limit as in run_lanes (0 for no limit)
 inline RunEnd run_compared(TopBench& bench, const std::vector<ComparedLane*>& lanes, const char* what,
                            const std::function<bool()>& done, long idle_limit, uint64_t beat_limit = UINT64_MAX) {
     auto records = [&lanes] {
@@ -131,10 +152,7 @@ inline RunEnd run_compared(TopBench& bench, const std::vector<ComparedLane*>& la
         for (const ComparedLane* lane : lanes) count += lane->collector->bursts.size();
         return count;
     };
-    const RunEnd end = serve_until(bench, [&] { serve_compared(bench, lanes); }, done, records, idle_limit, beat_limit);
-    bench.result.count_check();
-    if (end == RunEnd::kIdle) bench.result.fail("%s: no record for %ld cycles", what, idle_limit);
-    return end;
+    return run_lanes(bench, what, [&] { serve_compared(bench, lanes); }, done, records, idle_limit, beat_limit);
 }
 
 // T0 of an epoch from its first record, checked against the commit that tuned it
@@ -309,14 +327,9 @@ struct TrafficRun {
     bool start(const char* scenario_name, int count, const tkd_block::GlobalSettings& global) {
         scenario = load_scenario(bench, scenario_name);
         if (!scenario.loaded) return false;
-        bench.reset();
         // a long run sees the stream from its start again, as the model's AdcSource does
-        bench.adc.stream = &scenario.stream;
-        bench.adc.valid_probability = 0.95;
-        bench.adc.running = true;
-        bench.memory.knobs = {0.7, 0.7, 0.7, 0.8, 8, 8};
         settings = global;
-        program_settings(bench, settings);
+        program_block(bench, scenario, settings);
         tkd_block::AdcSource adc{&scenario.stream.i, &scenario.stream.q, 0};
         block.reset(new tkd_block::BlockModel(adc, settings));
         publish = next_table(bench, *block, scenario_name);
@@ -467,13 +480,8 @@ struct LockRun {
                unsigned quota = 4) {
         scenario = load_scenario(bench, scenario_name);
         if (!scenario.loaded) return false;
-        bench.reset();
-        bench.adc.stream = &scenario.stream;
-        bench.adc.valid_probability = 0.95;
-        bench.adc.running = true;
-        bench.memory.knobs = {0.7, 0.7, 0.7, 0.8, 8, 8};
         settings = global;
-        program_settings(bench, settings);
+        program_block(bench, scenario, settings);
         tkd_block::AdcSource adc{&scenario.stream.i, &scenario.stream.q, 0};
         block.reset(new tkd_block::BlockModel(adc, settings));
         publish = next_table(bench, *block, name);
@@ -499,13 +507,8 @@ struct LockRun {
                      unsigned bandwidth, uint32_t& floor) {
         scenario = load_scenario(bench, scenario_name);
         if (!scenario.loaded) return false;
-        bench.reset();
-        bench.adc.stream = &scenario.stream;
-        bench.adc.valid_probability = 0.95;
-        bench.adc.running = true;
-        bench.memory.knobs = {0.7, 0.7, 0.7, 0.8, 8, 8};
         settings = global;
-        program_settings(bench, settings);
+        program_block(bench, scenario, settings);
         tkd_block::AdcSource adc{&scenario.stream.i, &scenario.stream.q, 0};
         block.reset(new tkd_block::BlockModel(adc, settings));
 

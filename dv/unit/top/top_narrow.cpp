@@ -23,8 +23,7 @@ constexpr uint64_t kNarrowBeats = 4700000;
 constexpr unsigned kAnalysisConfirmed = 5;
 
 tkd_block::GlobalSettings narrow_settings() {
-    tkd_block::GlobalSettings settings = compared_settings(1);
-    settings.psd = {0x1A9, 0x100, 0x0AA, 4};
+    tkd_block::GlobalSettings settings = compared_settings(1, 0x100, 4);
 
     // a short settle brings the D = 256 acquisition record within the run. The rate comes from the capture
     // and does not depend on it.
@@ -73,12 +72,7 @@ bool start_narrow(TopBench& bench, const char* name, NarrowRun& run) {
         bench.result.fail("%s: two carriers expected", name);
         return false;
     }
-    bench.reset();
-    bench.adc.stream = &run.scenario.stream;
-    bench.adc.valid_probability = 0.95;
-    bench.adc.running = true;
-    bench.memory.knobs = {0.7, 0.7, 0.7, 0.8, 8, 8};
-    program_settings(bench, run.settings);
+    program_block(bench, run.scenario, run.settings);
 
     for (int index = 0; index < 2; ++index) {
         run.lanes.emplace_back(new ComparedLane);
@@ -287,12 +281,12 @@ int test_narrow_classes(TopBench& bench) {
     if (!start_narrow(bench, name, run)) return 0;
 
     // until both lanes have written a data burst
-    while (bench.alive() && bench.adc.beats_since_reset < kClassBeats) {
-        serve_compared(bench, run.all);
+    auto written = [&] {
         bool done = true;
         for (ComparedLane* lane : run.all) done &= lane->collector->data_bursts() >= 1;
-        if (done) break;
-    }
+        return done;
+    };
+    run_compared(bench, run.all, name, written, 0, kClassBeats);
     const uint64_t end_beat = bench.adc.beats_since_reset;
     std::printf("  run ended at beat %" PRIu64 "\n", end_beat);
 
