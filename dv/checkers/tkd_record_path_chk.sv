@@ -97,9 +97,11 @@ module tkd_record_join_chk #(
     logic fields_matched;
     logic token_late;
 
-    assign token_matched  = owed.size() == 0 || owed[0] == token_key;
-    assign fields_matched = waiting.size() == 0 || waiting[0] == fields_key;
-    assign token_late = owed.size() != 0 && cycle - owed_cycle[0] > TKD_DMA_JOIN_DELAY;
+    always_comb begin
+      token_matched  = owed.size() == 0 || owed[0] == token_key;
+      fields_matched = waiting.size() == 0 || waiting[0] == fields_key;
+      token_late     = owed.size() != 0 && cycle - owed_cycle[0] > TKD_DMA_JOIN_DELAY;
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
@@ -271,11 +273,13 @@ module tkd_record_token_chk #(
   logic beat_in_time;
   logic record_late;
 
-  assign beat_expected = owed.size() != 0;
-  assign beat_matched = beat_expected && owed[0] == beat_key;
-  assign beat_in_time = beat_expected && cycle - owed_cycle[0] >= RECORD_FIRST &&
-      cycle - owed_cycle[0] <= RECORD_LAST;
-  assign record_late = beat_expected && cycle - owed_cycle[0] > RECORD_LAST;
+  always_comb begin
+    beat_expected = owed.size() != 0;
+    beat_matched  = beat_expected && owed[0] == beat_key;
+    beat_in_time  = beat_expected && cycle - owed_cycle[0] >= RECORD_FIRST &&
+        cycle - owed_cycle[0] <= RECORD_LAST;
+    record_late   = beat_expected && cycle - owed_cycle[0] > RECORD_LAST;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
