@@ -333,6 +333,13 @@ bandwidth known to 3% rms). The second pass starts three cycles after
        rate (twice the prototype's BPSK figure at 6 dB)
      - D28
      - exists
+   * - ``cyc_apsk_hint``
+     - 80 captures of 32APSK carriers at D = 4, C = 4,096 and 2,048, 23 to 28
+       Msym/s, roll-off 0.2 to 0.35, 20 to 30 dB, tuned 0.4% to 1.5% of the
+       rate off: hint NONE and the centroid offset, every result equal to the
+       model
+     - 
+     - exists
 
 Cover points: every result status, every hint, every roll-off bank. Their
 cover properties are ``c_cyc_status_<status>``, ``c_cyc_hint_<hint>`` and
@@ -691,6 +698,57 @@ Expected indices, slot classes and record fields come from
        keeps its claim and tuning
      - 
      - exists
+   * - ``sch_retune_anchor``
+     - a retune committed in ADMIT after the slot grant and before the anchor
+       waits, then ends the acquisition stream: new epoch, T0 and NCO word in
+       STATUS and in the records
+     - 
+     - exists
+   * - ``sch_retune_anchor_error``
+     - an AXI error while a retune waits for the anchor: the retune is taken
+       and no failed attempt is counted
+     - 
+     - exists
+   * - ``sch_error_capture``, ``sch_error_before_capture``, ``sch_error_analyse``, ``sch_error_admit``, ``sch_error_refused``
+     - an AXI error in the first or confirming capture, between the tuning
+       and RESTART, while the cyclic job runs, in ADMIT after the grant and
+       in ADMIT after a refusal: a failed attempt with END at the next sample
+       to be written, a new epoch, no record sent for the ended attempt, and
+       the next attempt runs
+     - 
+     - exists
+   * - ``sch_error_backoff``
+     - an AXI error on the failure record in BACKOFF: a failed attempt
+       without a record, a new epoch, and the next capture formed from the
+       new failure index
+     - 
+     - exists
+   * - ``sch_error_fail_end``
+     - an AXI error in the END of a failed attempt before its epoch step: the
+       failure record is not sent
+     - 
+     - exists
+   * - ``sch_refuse_again``
+     - a lane refused, failed and asking again on an unchanged calendar is
+       refused and reported a second time (EVENT.ADMISSION, CNT_REFUSE)
+     - 
+     - exists
+   * - ``sch_drain_restart``
+     - a drain of one lane in the same cycle as a RESTART of another: the
+       checker keeps the drain and ``a_restart`` stays quiet
+     - 
+     - exists
+   * - ``sch_commit_capture_done``
+     - a commit in CAPTURE in the same cycle as the capture-done or overflow
+       pulse: the pulse is kept and the cyclic job starts
+     - 
+     - exists
+   * - ``sch_ana_restart_cycle``
+     - a granted analysis job held waiting and ended by an AXI error, a
+       retune or a lane reset one cycle before, in and after the RESTART or
+       RESET: the job is aborted and no stream starts (``a_ana_restart``)
+     - 
+     - exists
 
 Cover points: every state and every transition of the state table, refusal
 followed by admission, repack with a lane in replay, a reclassification
@@ -1019,6 +1077,12 @@ and the last equalizer gain that tkd_car sent.
        following the CMA scale, both classified right
      - D8
      - exists
+   * - ``cum_split_margin_ncode3``
+     - the split rule of the default tree over the draws of ``cum_classify``
+       with bursts and acquisition blocks of 8,192 symbols (NCODE 3) at 15
+       dB, on the RTL against the model
+     - 
+     - exists
 
 Cover points: every feature selector, every leaf class, walk limit reached,
 block shifts 0 to 7. The cover properties are ``c_cum_feature_0`` to
@@ -1128,6 +1192,18 @@ tkd_llr
        after it
      - 
      - exists
+   * - ``llr_monitor_short_bursts``
+     - modulation steps 300 symbols after the decision with bursts of 262 to
+       291 symbols, on eight lanes over the QPSK, 8PSK, BPSK and 32APSK
+       pairs: each is requested within 512 symbols
+     - D15
+     - exists
+   * - ``llr_monitor_late_step``
+     - steps in the last 100 symbols of bursts of 790 and 1,100 symbols, each
+       requested within 512 symbols, and a 32APSK lane that requests at
+       symbol 1,791 after its decision
+     - D15
+     - exists
 
 Cover points: every class, a symbol straddling two groups, a burst shorter
 than one window, both request reasons. Their cover properties are
@@ -1192,6 +1268,23 @@ tkd_dma
      - responses out of order across IDs, in order per ID
      - 
      - planned
+   * - ``dma_error_closed_buffer``
+     - a DECERR on the B response of a record write and a SLVERR on the burst
+       that fills a data buffer: the closed buffer completes with ERROR,
+       BYTES as issued, LAST and TRUNCATED clear
+     - 
+     - exists
+   * - ``dma_closing_burst``
+     - the last data of a burst that an epoch change closes, with 48-byte and
+       64-byte buffers: every data completion carries the burst number of its
+       record
+     - 
+     - exists
+   * - ``dma_stop_full_buffer``
+     - a lane reset while a full buffer waits for the end of its burst: the
+       buffer completes without ERROR and with LAST clear, as a closed buffer
+     - 
+     - exists
 
 Cover points: eight bursts outstanding, a completion waiting for a response,
 a record without data, a record descriptor shorter than 48 bytes. Their cover
