@@ -509,3 +509,80 @@ specified. They were worked through the same way as the review findings.
      - The rate window of tkd_cyc starts one bin below 500 ksym/s at the
        lane's D.
      - ``cyc_narrow_rate``, ``top_narrow_classes`` (exist)
+   * - 46
+     - A retune committed after the slot grant and before the anchor was
+       taken with the bank, but the lane went on to ACQUIRE and RUN on its
+       old tuning and epoch.
+     - High
+     - Between the grant and DEMOD tkd_sch takes only commits that do not
+       retune. A retune waits and ends the acquisition stream.
+     - ``sch_retune_anchor``, ``sch_retune_anchor_error``,
+       ``top_corner_retune_admitted`` (exist)
+   * - 47
+     - An AXI error in CAPTURE, ANALYSE, ADMIT or BACKOFF was dropped, so no
+       epoch advanced and tkd_dma stayed in its stopping state while the
+       lane ran on with no output.
+     - High
+     - Every lane state ends the attempt as a failed attempt with a new
+       epoch. The ended attempt sends no record, so none reaches memory.
+     - ``sch_error_capture``, ``sch_error_analyse``, ``sch_error_admit``,
+       ``sch_error_backoff``, ``sch_error_fail_end``,
+       ``top_error_fetch_capture``, ``top_error_record_backoff`` (exist)
+   * - 48
+     - A buffer whose own write was answered SLVERR or DECERR was completed
+       as a good buffer when it was already closed.
+     - High
+     - Each held descriptor keeps an error flag set by an error response to
+       a write into it, and completes with ERROR.
+     - ``dma_error_closed_buffer``, ``top_dma_error_record_buffer``,
+       ``top_dma_error_data_buffer`` (exist)
+   * - 49
+     - The quality monitor restarted at every burst boundary and never
+       judged the first window of a burst, so with short maximum bursts a
+       modulation change was never requested and with longer ones it could
+       be requested late.
+     - High
+     - The monitor windows run on across boundaries that keep the class
+       and restart only at an epoch start and in a block. The first window
+       after a decision is not judged (the first six for 32APSK).
+     - ``llr_monitor_short_bursts``, ``llr_monitor_late_step``,
+       ``top_mod_burst_one``, ``top_mod_burst_tail`` (exist)
+   * - 50
+     - A lane refused admission, failed and asked again on an unchanged
+       calendar was never refused or reported again.
+     - Medium
+     - A lane's own release clears its refusal.
+     - ``sch_refuse_again``, ``top_admission_again`` (exist)
+   * - 51
+     - The last data of a burst that a stop closes could be completed with
+       BURST 0, because the burst number fell back to a counter that the
+       epoch change had cleared.
+     - Medium
+     - The BURST of a data buffer is fixed at its first data grant and taken
+       from the data itself.
+     - ``dma_closing_burst``, ``top_dma_closing_burst_number`` (exist)
+   * - 52
+     - Per-part saturation of the c2 squaring formed a line at zero lane
+       frequency in the x^8 spectrum of 32APSK, which gave a PSK8 hint and
+       a zero offset.
+     - High
+     - The c2 squaring rounds with a shift of 15, so it saturates only
+       outside the unit circle, and c4 rounds with 9 to keep the scale.
+     - ``cyc_apsk_hint`` (exists)
+   * - 53
+     - The handshakes tkd_cap to tkd_tim, tkd_sch to the shared reciprocal
+       and tkd_cap to tkd_sch cross units combinationally, while every unit
+       was timed as if a flip-flop drove and took each port.
+     - Medium
+     - The ports of each such handshake have budgets that add up to one
+       period, and the timing run of a unit fails on a port-to-port path
+       without a budget.
+     - ``make synth``, ``make sta`` per unit
+   * - 54
+     - A full buffer waiting for the end of its burst at a stop was
+       completed as the open buffer with ERROR in the model, while the
+       interface counts it as closed.
+     - Low
+     - The interface states which buffers are closed at a stop, and the
+       model follows it.
+     - ``dma_stop_full_buffer`` (exists)
