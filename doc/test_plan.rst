@@ -1616,6 +1616,16 @@ the carrier sent before the record's last sample.
        one-lane block model
      - 
      - exists
+   * - ``top_admission_again``
+     - three lanes at D = 4 hold 48 of the 56 slots and a fourth at D = 4 is
+       refused: CNT_REFUSE and EVENT.ADMISSION as the model's allocator,
+       EVENT.ADMISSION cleared by software. The lane overflows in ADMIT,
+       counts one CNT_RETRY, and at its next attempt is refused again on
+       the unchanged calendar within 20,000 cycles: CNT_REFUSE 2,
+       EVENT.ADMISSION set again, the lane in ADMIT without ADMITTED and no
+       second overflow
+     - D35
+     - exists
    * - ``top_mod_steps_up``, ``top_mod_steps_down``
      - one carrier on one symbol clock stepping QPSK to 8PSK to 32APSK, and
        32APSK to 8PSK to QPSK to BPSK, with no maximum burst length: a
@@ -1675,6 +1685,17 @@ the carrier sent before the record's last sample.
        the block model
      - D31
      - exist
+   * - ``top_corner_retune_admitted``
+     - a fixed QPSK lane at D = 16 retuned to a neighbouring carrier (CENTRE)
+       in ADMIT with ADMITTED set, more than 16,384 beats before the model's
+       anchor: either the retune is taken in ADMIT within 2,000 cycles and
+       the old attempt writes no record, or it waits for DEMOD and the old
+       stream ends with one acquisition record without ERROR at most 1,024
+       lane samples past the anchor. EPOCH advances, the new bank is active
+       when CTRL.COMMIT reads 0, RATE reads 0 in CAPTURE of the new tuning,
+       and records and LLRs of both epochs equal the block model
+     - 
+     - exists
    * - ``top_apsk_steady_16apsk``, ``top_apsk_steady_32apsk``
      - four 16APSK carriers and one 32APSK carrier at Es/N0 20 dB, 3.1 to 4.2
        samples per symbol, class forced by the tree: every lane in RUN for
@@ -1811,6 +1832,20 @@ the carrier sent before the record's last sample.
        equal those of a run without any of it and the one-lane block model
      - D10, D11
      - exists
+   * - ``top_error_fetch_capture``, ``top_error_record_backoff``
+     - a fixed QPSK lane at D = 16 whose first descriptor fetch in CAPTURE
+       is answered SLVERR, and one whose first attempt fails at the maximum
+       rate threshold and whose failure record is answered DECERR in
+       BACKOFF. Each error sets EVENT.ERROR and one CNT_ERROR and ends the
+       attempt as a failed one in the next epoch (CNT_RETRY 1, and 2 with
+       the failure before it), and a descriptor fetch follows. The fetch
+       error leaves no record of its epoch. The failure record's buffer
+       completes once, without ERROR, and the epoch the error ends writes
+       no record. The next attempt streams, and records and LLRs equal the
+       block model
+     - D10
+     - exist, ``top_error_fetch_capture`` fails (the epoch that the fetch
+       error ends writes an acquisition record of zero samples with ERROR)
 
 The 8PSK carrier of lane 7 in ``top_eight_auto`` (0.62 Msym/s, D = 256,
 C = 2,048) has roll-off 0.2. The rate accuracy of tkd_cyc is specified for
