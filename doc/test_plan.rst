@@ -1844,8 +1844,7 @@ the carrier sent before the record's last sample.
        no record. The next attempt streams, and records and LLRs equal the
        block model
      - D10
-     - exist, ``top_error_fetch_capture`` fails (the epoch that the fetch
-       error ends writes an acquisition record of zero samples with ERROR)
+     - exist
 
 The 8PSK carrier of lane 7 in ``top_eight_auto`` (0.62 Msym/s, D = 256,
 C = 2,048) has roll-off 0.2. The rate accuracy of tkd_cyc is specified for
