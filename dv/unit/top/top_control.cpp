@@ -454,9 +454,9 @@ int test_error_record_backoff(TopBench& bench) {
     const unsigned next_epoch = (epoch + 2) & 15;
     if (!check_restart(run, injected, next_epoch, 2)) return 0;
     unsigned closed = 0;
-    for (const Completion& c : run.lane.ring->completion_log) closed += c.record && !c.error && c.bytes == 48 && c.burst == 0;
+    for (const Completion& c : run.lane.ring->completion_log) closed += c.record && c.error && c.bytes == 48 && c.burst == 0;
     bench.result.check(closed == 1 && run.lane.ring->completion_log.size() == 1,
-                       "one completion, the failure record's, with RECORD, BYTES 48 and BURST 0, without ERROR");
+                       "one completion, the failure record's, with RECORD, ERROR, BYTES 48 and BURST 0");
 
     settings.cyc_rate_threshold = tkd_block::GlobalSettings().cyc_rate_threshold;
     const uint64_t restored = bench.adc.beats_since_reset;
