@@ -134,6 +134,7 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | DRR jobs of other lanes before a requesting lane starts | at most 7 | 7 | `make test` (`drr_8_share_fixed_cost`) |
 | tkd_ddc passband tone level, D = 4 to 256 | | within 0.002 dB, largest spur -79.0 dBc | `make test` (`ddc_spectral`) |
 | tkd_llr reclassification request after QPSK to 8PSK, 8PSK to QPSK and QPSK to BPSK | within 512 symbols | 255 to 511 symbols | `make test` (`llr_monitor_*`) |
+| tkd_llr reclassification request with bursts of 262 to 291 symbols, steps 300 symbols after the decision, and with steps in the last 100 symbols of 790- and 1,100-symbol bursts | within 512 symbols (except a 32APSK change in the first 1,280 symbols after its decision, see Known issues) | 13 to 273 symbols at seeds 1 to 3, the 32APSK lane at symbol 1,791 as the tkd_llr page gives (the RTL before gave no request with short bursts and 516 to 601 symbols with late steps) | `make test` (`llr_monitor_short_bursts`, `llr_monitor_late_step`) |
 | Capture ring models, cut-down sizes | no error within 5 minutes each | no error, 77,949 to 14,096,460 states | `make model` |
 | tkd_cyc rate within 2.5e-4, 300 captures, Es/N0 6 dB, roll-off 0.2 to 0.35, C = 8,192 | at least 95% | 98.0% (294), 6 reported unknown | `make test` (`cyc_rate_accuracy`) |
 | tkd_cyc rate within 2.5e-4, as above at C = 4,096 and 2,048 | reported | 87.3% and 51.3% | `make test` (`cyc_rate_accuracy`) |
@@ -143,6 +144,7 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | tkd_cyc on two merged carriers, 50 captures | unknown | 50 unknown | `make test` (`cyc_merged_carriers`) |
 | tkd_cyc cycles per analysis | at most 13,000 | 12,494 | `make test` (`cyc_cycles_per_analysis`) |
 | tkd_cyc on the BPSK carrier of `top_eight_auto` (25.4 Msym/s) with its neighbours through the tkd_ddc model at D = 4, 12 captures at C = 2,048 to 8,192 | hint PSK2, rate within 2.5e-4, offset within 1.62e-5 of the rate | 12 of 12, rate error at most 6.9e-5, offset error at most 1.0e-6 of the rate (the RTL before the centroid change gave PSK2 in 4 of 12) | `make test` (`cyc_bpsk_hint`) |
+| tkd_cyc on 32APSK carriers through the tkd_ddc model at D = 4, 80 captures at C = 4,096 and 2,048, 23 to 28 Msym/s, roll-off 0.2 to 0.35, 20 to 30 dB, tuned 0.4% to 1.5% of the rate off | hint NONE and the centroid offset | 80 of 80 at seed 1, highest x^8 quality 236 (the RTL before the c2 shift of 15 gave PSK8 at zero offset in 8 of 80) | `make test` (`cyc_apsk_hint`) |
 | tkd_cyc offset error of the hint line, interpolated x^n peaks, 60 captures per row, C = 8,192, 95th percentile in units of Rs | within twice the prototype figure: BPSK 15 dB 4.4e-6, QPSK 15 dB 8.8e-6, 8PSK 15 dB 1.6e-5, QPSK 10 dB 1.46e-5 | 2.6e-6, 4.8e-6, 5.7e-6, 6.7e-6 | `make test` (`cyc_offset_interp`) |
 | tkd_cyc offset error, floating-point prototype, 95th percentile in units of Rs at 6, 10 and 15 dB | below 1e-5 (x^4) and 5e-6 (x^8), the limit for a harmless turn over a block | BPSK x^2 8.1e-6, 3.4e-6, 2.2e-6; QPSK x^4 1.3e-5, 7.3e-6, 4.4e-6; 16QAM x^4 2.2e-5, 1.5e-5, 1.0e-5; 8PSK x^8 8.0e-6 at 15 dB | `make -C dv/model/py hint` |
 | tkd_cum correct class, 100 bursts of 4,096 symbols per class at Es/N0 15 dB, and 100 acquisition blocks per class from the bit-true tkd_tim and tkd_car models at lane level 0.1 to 0.35 rms with a residual offset within 1e-5 of the rate | at least 95% per class | 100% for all seven classes in both sets | `make test` (`cum_classify`) |
@@ -152,6 +154,7 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | tkd_cum features of one burst at levels 2^0 down to 0.7 x 2^-7 (block shift) | within 0.01 (C42, C40) and 0.05 (C63) | 0.0007, 0.0012 and 0.038 (the unit before the block shift moved by up to 7.3) | `make test` (`cum_block_shift`) |
 | tkd_cum after an SNR step, QPSK at 6 dB then 32APSK at 16 dB | right class | 20 of 20 and 20 of 20 | `make test` (`cum_noise_step_reclass`) |
 | tkd_cum split rule: each class of a node at least 0.1 of the node's gap from its threshold, 15 dB, the sets of `cum_classify` | met at every node | 16QAM at node 6 (C42, threshold -0.6512) 0.004 of the gap (missed); 64QAM 0.179; every other node 0.24 or more | `make test` (`cum_split_margin`) |
+| tkd_cum split rule as above with bursts and acquisition blocks of 8,192 symbols (NCODE 3) | met at every node | node 6 16QAM 0.215 and 64QAM 0.219 of the gap, every other node 0.305 or more (seed 1) | `make test` (`cum_split_margin_ncode3`) |
 | Block-model replay of the top-level QAM acquisitions, 48 lane starts per scenario at about 40 dB | printed | BLOCK.NCODE 0 (1,024 symbols, the reset value): 16QAM right in 43 of 48, 64QAM in 48 with its lowest block 0.0001 from the threshold; NCODE 2: 48 of 48 for both | `make -C dv/unit/cum top-acq` |
 | tkd_tim Farrow instant against the exact instant (1/W rule) | within 6 LSBs of mu | 3.1 LSBs | `make test` (`tim_farrow_instant`) |
 | tkd_car MER at Es/N0 20 dB from 2,500 symbols after the decision, every class | test threshold 19 dB | 19.15 dB or more on seeds 1 to 5 (64QAM 19.44 dB), lock within 500 symbols except 32APSK at 1,750 to 2,000 symbols, after the start check at symbol 1,536 | `make test` (`car_lock_*`) |
@@ -169,6 +172,9 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | tkd_sch confirm level after a change of CYC_THRESHOLD.RATE to 250 and 200 | level RATE + 54 | one or two jobs as the rule gives at both (the RTL before used 288) | `make test` (`sch_confirm_threshold`) |
 | tkd_sch automatic lane gain of an auto lane from DET_POWER | G = GAIN shifted by floor((1893 - P) / 128), saturating | as specified (the RTL before kept GAIN) | `make test` (`sch_auto_gain`) |
 | tkd_sch retune in ACQUIRE, RUN (maximum burst pending) and RECLASS | stream ends after the writer's sample w, at w + 1 | w + 1 in all three (the RTL before ended at a pending boundary or the block end); DECIDE takes it at once | `make test` (`sch_retune_*`) |
+| tkd_sch retune after the slot grant, before the anchor | new tuning, epoch, T0 and NCO word, the acquisition stream ended | as specified (the RTL before took the bank and kept the old tuning) | `make test` (`sch_retune_anchor`, `sch_retune_anchor_error`) |
+| tkd_sch AXI error in CAPTURE, between the tuning and RESTART, in ANALYSE, in ADMIT before and after the grant, in the END of a failed attempt and in BACKOFF | failed attempt and new epoch, no record of the ended attempt | as specified (the RTL before ignored the error and tkd_dma stayed stopped) | `make test` (`sch_error_*`) |
+| tkd_sch lane refused again after a failure on an unchanged calendar | refused and reported again | as specified (the RTL before never picked it again) | `make test` (`sch_refuse_again`) |
 | tkd_sch cancel of a cyclic item in the cycle of its grant | no stream for a stopped lane | 0 stale streams in 16 rounds | `make test` (`sch_cancel_grant`) |
 | tkd_sch overflow after tkd_cap has read a commit boundary | first burst without ERROR, the rest with ERROR | as specified | `make test` (`sch_overflow_read_boundary`) |
 | tkd_sch expired DRAIN wait | close token, EVENT.EXPIRED and CNT_EXPIRE, restart at 2^22 cycles | close token 4,194,302 cycles after DRAIN, expiry event at 4,194,310 | `make test` (`sch_drain_expire`) |
@@ -179,6 +185,8 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | Fixed lane committed before PSD_FLOOR.VALID | waits in TUNE for the first floor | waits (the RTL before latched floor 0) | `make test` (`sch_fixed_floor_late`) |
 | tkd_llr queues at the worst specified rate | no overflow of the 8-entry input queue or the 48-item beat queue | peaks of 8 entries and 28 items | `make test` (`llr_queue_worst`) |
 | tkd_dma join FIFOs, records of every lane at the record rule (three back to back, then one per 256 cycles), every record merging | no overflow | none with four entries | `make test` (`dma_join_crowd`) |
+| tkd_dma closed buffer whose own write is answered SLVERR or DECERR (record buffer and data buffer) | ERROR, BYTES as issued, LAST and TRUNCATED clear | as specified at seeds 1 to 16 (the RTL before completed both as good buffers) | `make test` (`dma_error_closed_buffer`) |
+| tkd_dma last data of a burst that an epoch change closes, 48- and 64-byte buffers | BURST of its record | 20 of 20 closing bursts at seeds 1 to 8 (the RTL before gave BURST 0 in 20 of 20) | `make test` (`dma_closing_burst`) |
 | Delay from a record's fields at tkd_dma to its token, every top-level test | at most 222 cycles (tkd_dma page, Record path) | 77 to 78 cycles in `top_one_lane_smoke`, `top_corner_retune_record` and `top_axi_stress`; asserted in every top-level test | `make test` (`a_token_delay` of `tkd_record_path_chk`) |
 | Delay from a boundary or close token at tkd_llr to its record beat, every top-level test | 24 to 172 cycles (tkd_dma page, Records), in token order with the lane, epoch and burst of the token | 24 to 27 cycles in `top_one_lane_smoke`, 24 to 28 in `top_axi_stress`, 24 to 30 in `top_eight_auto` (seed 1); asserted in every top-level test | `make test` (`a_record_latency` and `a_record_order` of `tkd_record_path_chk`) |
 | One lane in auto mode on a QPSK carrier through `tkd_top`, default tree | RUN with QPSK | QPSK in RUN with LOCK, RATE off by 2.2e-6 relative, two demodulated records | `make test` (`top_one_lane_smoke`) |
@@ -200,10 +208,16 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | Repack for a D = 4 lane on a fragmented calendar | admitted, moved lanes' LLRs unchanged | admitted, three lanes moved, records and LLRs bit-identical to a run without the move | `make test` (`top_admission_repack`) |
 | AXI errors, a stalled ring and a lane reset under random AXI timing | other lanes bit-identical | lanes 0 and 4 identical (56 and 26 records), 174 groups dropped equal to the sum of DROP_COUNT, reset left with nothing outstanding after 829 cycles | `make test` (`top_axi_stress`) |
 | Use case 3 through `tkd_top`: one carrier at 31.25 Msym/s (D = 4, about 28 dB), QPSK to 8PSK to 32APSK, no maximum burst length | request within 512 symbols of each step, new class committed, records and LLRs equal to the block model | requests 214 and 248 symbols after the steps (68 and 102 at seed 2), 8PSK and 32APSK committed, records and LLRs equal, one epoch | `make test` (`top_mod_steps_up`) |
+| Use case 3 with SCH_MAX_BURST.LENGTH 1 (bursts of about 280 symbols): QPSK to 8PSK 300 symbols after the decision; and with LENGTH 4, 8PSK to QPSK 60 symbols before the end of a burst | request within 512 symbols, records and LLRs equal to the block model | requests 211.5 and 344.5 symbols after the steps (seed 1); the RTL before gave no request in 3,600 symbols and 571.4 symbols | `make test` (`top_mod_burst_one`, `top_mod_burst_tail`) |
 | As above, 32APSK to 8PSK to QPSK to BPSK | as above | requests 106.5, 372.5 and 126.4 symbols after the steps (ERROR, POINTS, ERROR), 8PSK, QPSK and BPSK committed, records and LLRs equal, one epoch (seed 1) | `make test` (`top_mod_steps_down`) |
 | Shadow bank rewrite of one of three streaming lanes | other lanes equal to the model, the lane switching at its next boundary | all records and LLRs equal to the block model, the lane unchanged in 9 bursts before its next boundary and changed in 3 after | `make test` (`top_reprogram_traffic`) |
 | Retune, lane reset, ring overflow and a carrier appearing at a retune, under traffic | closing record of the open burst, the old stream ended at the next sample to be written, other lanes equal to the model, re-acquisition, every data record of the scenario's class | every record and LLR equal to the block model in all, but `top_corner_retune_record` and `top_corner_lane_reset_traffic` fail on the class check, because their 16QAM lane writes its first data burst as 16APSK (listed); otherwise: a retune written in RUN with a commit boundary pending ends the old stream at the writer's sample (4 lane samples before the write reached the lane, `top_corner_retune_run_pending`), in RECLASS and on a new carrier likewise, in DECIDE it is taken 6 beats after the write; overflow and reset close the open burst with its record; every record and LLR equal to the block model | `make test` (`top_corner_*`) |
 | Global reset and a soft reset of every lane, eight lanes streaming | accesses in the first cycle after reset taken as specified | read and write in cycle 0 taken in cycle 1, each lane's first commit accepted 0 to 2 cycles after CTRL.RESET read 0, all lanes back in RUN | `make test` (`top_corner_reset_every_lane`) |
+| Retune committed in ADMIT after the slot grant, through `tkd_top` | new epoch, the old acquisition stream ended, records equal to the block model | epoch 3 after an acquisition record of epoch 1 ended 2 samples after the anchor, every record and LLR equal (seed 1) | `make test` (`top_corner_retune_admitted`) |
+| SLVERR on the first descriptor fetch in CAPTURE, and DECERR on the failure record in BACKOFF, through `tkd_top` | failed attempt with a new epoch, no record of the ended attempt, the next attempt streams equal to the block model | as specified, the fetch resumes 9 cycles after the error (seed 1) | `make test` (`top_error_fetch_capture`, `top_error_record_backoff`) |
+| A lane refused, failed and asking again on an unchanged calendar, through `tkd_top` | EVENT.ADMISSION and CNT_REFUSE 2 | as specified (seed 1) | `make test` (`top_admission_again`) |
+| DECERR on a record write and SLVERR on the burst that fills a data buffer, through `tkd_top` | that buffer completes with ERROR and BYTES as issued | ERROR with BYTES 48 and 176 (seeds 1 and 2) | `make test` (`top_dma_error_record_buffer`, `top_dma_error_data_buffer`) |
+| GAIN retune and ENABLE 0 written 21 lane samples before a maximum burst boundary, buffers of one group, through `tkd_top` | every data completion carries the BURST of its record, records and LLRs equal to the block model | 44 data completions, none differ (seeds 1 and 2) | `make test` (`top_dma_closing_burst_number`) |
 | Use case 4: fixed-point MER against the floating-point chain at Es/N0 20 dB, 32APSK and 64QAM, timing phase, drift (up to 2e-4) and residual offset sweeps, 2.25 to 5.3 samples per symbol, 30 points | within 0.25 dB on every point | largest difference 0.01 dB (0.06 dB over seeds 1 to 3), fixed MER 19.2 to 20.2 dB | `make test` (`mer_32apsk_*`, `mer_64qam_*`) |
 | 32APSK and 64QAM at Es/N0 20 dB through `tkd_top`, 2.7 to 5.0 samples per symbol, class forced by the tree | records and LLRs equal to the block model | equal in all four, 12,352 to 27,648 LLRs each | `make test` (`top_mer_*`) |
 | Two overlapping carriers reported as one band | unknown rate, BACKOFF, a record per attempt | BACKOFF twice, CNT_RETRY 2, EVENT.RESTART, two records of zero symbols | `make test` (`top_detect_merged`) |
@@ -553,3 +567,25 @@ clocks and no wire load, so they say little about the routed design.
 - The Verilator waiver for unused parameters applies to the whole design,
   because Verilator reports an include file's localparams against the
   module that includes it.
+- The tkd_llr monitor leaves the first six windows after a 32APSK decision
+  unjudged, because tkd_car checks the start phase of a 32APSK lane only at
+  symbol 1,536 and a steady carrier at 20 dB can exceed the error threshold
+  before that. A modulation change in the first 1,280 symbols after a
+  32APSK decision is therefore requested at symbol 1,791 at the earliest,
+  later than 512 symbols after the change (`llr_monitor_late_step`). The
+  request-against-token case of the same cycle is covered only by random
+  back-to-back traffic.
+- An attempt that an AXI error ends sends no failure record. A failure
+  record of an attempt without an error can still be lost if an AXI error of
+  the next attempt arrives within about three cycles after its epoch step,
+  because tkd_dma is then stopping. An AXI error in the END of a first
+  capture kept for confirmation counts no failed attempt, and a second error
+  response in the same stopping state counts one more failed attempt in
+  BACKOFF. The BACKOFF error right after a tuning and the refused
+  acquisition block after a kept error have no test of their own.
+- The tkd_dma model has no join or token step and starts the burst number
+  of a new epoch at its first input, so it could give a wrong BURST if the
+  fields of the new epoch came before the closing burst's data. At the top
+  level the closing burst of two groups, a closing burst that exactly fills
+  a larger buffer, an error on one half of a record split at a 4 KB boundary
+  and an error on a full buffer waiting for its burst end are not tested.
