@@ -11,11 +11,18 @@ jobs=${SYNTH_JOBS:-2}
 flow_home=${FLOW_HOME:-/opt/orfs/flow}
 build=build/syn
 
-# content hash of everything a unit netlist depends on
+# content hash of everything a unit netlist depends on. Of the constraints the
+# flow reads only the clock period, with the expression below, so a change of
+# the port budgets leaves the unit netlists fresh.
 stamp() {
-  local files
+  local files period
   files=$(python3 scripts/flist.py "rtl/$1.f")
-  cat $files rtl/include/*.vh syn/config.mk syn/constraints.sdc | sha256sum | cut -d' ' -f1
+  period=$(sed -nE "s/^set\s+clk_period\s+(\S+).*|.*-period\s+(\S+).*/\1\2/p" syn/constraints.sdc | head -1 | awk '{print $1}')
+  { cat $files rtl/include/*.vh syn/config.mk; echo "clock period $period"; } | sha256sum | cut -d' ' -f1
+}
+
+config() {
+  make -s --no-print-directory -f syn/config.mk TKD_TOP=tkd_top --eval 'print-%: ; @echo $($*)' "print-$1"
 }
 
 netlist() {
@@ -56,13 +63,20 @@ units)
   ;;
 block)
   for unit in $units; do
-    fresh "$unit" || { echo "synth: netlist of $unit is missing or stale, run make synth-units"; exit 1; }
+    fresh "$unit" || { echo "synth: netlist of $unit is missing or stale, run scripts/synth_block.sh units"; exit 1; }
   done
   mkdir -p "$build/tkd_top"
+
+  # yosys netlist only, the database step of the flow cannot read the unit parameter lists
   make --no-print-directory -f "$flow_home/Makefile" DESIGN_CONFIG="$PWD/syn/config.mk" \
-    TKD_TOP=tkd_top SYNTH_BLACKBOXES="$units" WORK_HOME="$PWD/$build/tkd_top" synth \
+    TKD_TOP=tkd_top SYNTH_BLACKBOXES="$units" WORK_HOME="$PWD/$build/tkd_top" "$PWD/$(netlist tkd_top)" \
     > "$build/tkd_top.log" 2>&1 || { echo "synth: tkd_top glue FAILED, see $build/tkd_top.log"; exit 1; }
-  nets="$(netlist tkd_top)"
+  python3 syn/glue_netlist.py --glue "$(netlist tkd_top)" --out "$build/tkd_top/glue.v" \
+    --work "$build/tkd_top/params" --defines "$(config VERILOG_DEFINES)" --macros "$(config FAKERAM)" \
+    --lib-dir "$flow_home/platforms/asap7/lib/NLDM" $units | tee "$build/tkd_top/glue.log" ||
+    { echo "synth: unit instances of the glue do not match the unit builds"; exit 1; }
+
+  nets="$build/tkd_top/glue.v"
   for unit in $units; do
     nets="$nets $(netlist "$unit")"
   done
