@@ -58,7 +58,9 @@ units)
   export -f run_unit stamp
   export build
   status=0
-  printf '%s\n' $stale | grep . | xargs -r -P "$jobs" -I{} bash -c 'run_unit {}' || status=1
+  if [ -n "$stale" ]; then
+    printf '%s\n' $stale | xargs -P "$jobs" -I{} bash -c 'run_unit {}' || status=1
+  fi
   exit $status
   ;;
 block)

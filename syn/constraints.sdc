@@ -85,6 +85,13 @@ set reset_port [get_ports rst_n]
 if {[current_design] == "tkd_top"} {
   set_input_delay -max [expr {0.50 * $period}] -clock clk $reset_port
   set_false_path -from $reset_port
+  if {![info exists ::env(TKD_LAYOUT)]} {
+    set reset_tree [get_nets -quiet rst_n_sync]
+    if {[llength $reset_tree] != 1} {
+      error "constraints: no synchronized reset net rst_n_sync in tkd_top"
+    }
+    set_false_path -through $reset_tree
+  }
 } elseif {![info exists ::env(TKD_LAYOUT)]} {
   set_false_path -from $reset_port
 }
