@@ -234,9 +234,9 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | tkd_llr synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 258,717 cells (27 regfile macros), 39,052 um2, worst slack +611 ps from the lane of a stage-0 entry into the side word of stage 1; +848 ps from `sch_llr_close_valid` at its input delay 0.50 (RTL of 7c4c335) | `make synth TOP=tkd_llr` |
 | tkd_dma synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 145,463 cells (17 regfile macros), 23,455 um2, worst slack +467 ps from `m_axi_wready` at the input delay 0.60 of the port timing table into a lane's input FIFO pointer, with the handshake budgets (RTL of 7c4c335) | `make synth TOP=tkd_dma`, then `make sta TOP=tkd_dma` |
 | tkd_reg synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 65,822 cells, 9,153 um2, worst slack +136 ps from a lane reset flip-flop to `reg_dma_lane_reset` (output delay 0.85), below the rule; +681 ps from `s_axil_wvalid` at the input delay 0.60 of the port timing table (RTL of 7c4c335) | `make synth TOP=tkd_reg`, then `make sta TOP=tkd_reg` |
-| tkd_cum synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 113,323 cells, 13,510 um2, worst slack +303 ps from the `reg_cum_node` port into the tree walk (below the rule); block shift path 1,067 ps of arrival (tree at dc91f7f) | `make synth TOP=tkd_cum` |
+| tkd_cum synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 113,323 cells, 13,510 um2, worst slack +303 ps from the `reg_cum_node` port at the input delay 0.25 into the tree walk, below the rule; port check passed, no path between ports outside the budgets (RTL of 7c4c335) | `make synth TOP=tkd_cum`, then `make sta TOP=tkd_cum` |
 | tkd_tim synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 328,073 cells, 44,384 um2, worst slack +115 ps from `cap_tim_ready` (input delay 0.18) to `tim_cap_lane` (output delay 0.56), below the rule, with the handshake budgets (RTL of 7c4c335) | `make synth TOP=tkd_tim`, then `make sta TOP=tkd_tim` |
-| tkd_car synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 669,296 cells (19 regfile macros), 90,695 um2, worst slack +152 ps from the lane pipeline into the phase mean of `u_phase`; run on the tree at c08eb53, before the APSK start phase | `make synth TOP=tkd_car` |
+| tkd_car synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 684,248 cells (24 regfile macros), 93,388 um2, worst slack +233 ps from the APSK lane select `h3_lane` into the forward register of the accumulator RAM, below the rule; port check passed, no path between ports outside the budgets (RTL of 7c4c335, 90 min of synthesis on a loaded machine) | `make synth TOP=tkd_car`, then `make sta TOP=tkd_car` |
 | tkd_cap synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 91,941 cells (16 SRAM macros), 56,556 um2, worst slack +127 ps from the analysis buffer count to `cap_sch_ana_busy` (output delay 0.82), +137 ps from `tim_cap_lane` (input delay 0.44) into a lane's `out_seq`, both below the rule, with the handshake budgets (RTL of 7c4c335) | `make synth TOP=tkd_cap`, then `make sta TOP=tkd_cap` |
 | tkd_sch synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 169,687 cells, 22,902 um2, worst slack +70 ps from a lane's reciprocal request to `sch_recip_req` (output delay 0.85), below the rule, with the handshake budgets (RTL of 7c4c335) | `make synth TOP=tkd_sch`, then `make sta TOP=tkd_sch` |
 | tkd_cyc synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 567,035 cells (220 regfile macros, 60,500 of the 137,371 um2), worst slack +467 ps from `job_run` to `cyc_sch_job_ready` at its output delay 0.75 (RTL of 7c4c335, 65 min on a loaded machine) | `make synth TOP=tkd_cyc` |
