@@ -687,6 +687,16 @@ delay of 0.25 at tkd_sch, tkd_cyc and tkd_cum. The pick belongs to the
 top-level glue and is timed only by the whole-block run (``make synth
 TOP=tkd_top``).
 
+The whole-block run links the glue netlist, synthesized with the units as
+black boxes, to the unit netlists, each synthesized alone as its own top
+with default parameters. Synthesis writes the parameter list on every
+black-box instance, which the OpenSTA reader does not accept, so the list is
+removed after each value has been compared with the default that the same
+front end elaborates for the unit. A unit netlist is kept while its RTL,
+``syn/config.mk`` and the clock period are unchanged, because synthesis
+reads no other constraint. The run reports the worst path through each
+handshake of the table above and through the reciprocal pick.
+
 A path from an input port to an output port of a unit is allowed only
 between ports that these tables or the port timing table give a budget.
 ``make synth`` and ``make sta`` fail on any other such path, because the

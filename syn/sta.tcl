@@ -83,4 +83,36 @@ if {[info exists ::env(TKD_UNITS)]} {
     puts "unit $unit: paths through its ports"
     report_checks -path_delay max -through [get_pins -of_objects $instance] -format end
   }
+
+  # handshakes that cross units without a flip-flop, each loop from its first to its last unit pin
+  proc unit_pins {patterns} {
+    set pins [list]
+    foreach pattern $patterns {
+      set found [get_pins -quiet $pattern]
+      if {[llength $found] == 0} {
+        puts "handshake: no pin $pattern"
+        exit 1
+      }
+      lappend pins {*}$found
+    }
+    return $pins
+  }
+  foreach {name from to} {
+    "tkd_cap through tkd_tim to tkd_cap" {u_cap/cap_tim_ready*} {u_cap/tim_cap_pop* u_cap/tim_cap_lane*}
+    "tkd_sch through the reciprocal pick" {u_sch/sch_recip_req} {u_sch/recip_sch_ack u_cyc/recip_cyc_ack u_cum/recip_cum_ack}
+    "every request through the reciprocal pick" {u_sch/sch_recip_req u_cyc/cyc_recip_req u_cum/cum_recip_req} {u_sch/recip_sch_ack u_cyc/recip_cyc_ack u_cum/recip_cum_ack}
+    "tkd_cap through tkd_sch to tkd_cap" {u_cap/cap_sch_ana_busy*} {u_cap/sch_cap_ana_start*}
+    "tkd_cyc through tkd_sch to tkd_cap" {u_sch/cyc_sch_job_ready*} {u_cap/sch_cap_ana_start*}
+    "tkd_sch to tkd_cyc" {u_cyc/sch_cyc_job_valid*} {}
+    "tkd_sch to tkd_tim" {u_tim/sch_tim_replay*} {}
+    "tkd_reg through tkd_sch to tkd_llr" {u_sch/reg_sch_lane_reset*} {u_llr/sch_llr_close_valid* u_llr/sch_llr_close_lane*}
+    "tkd_reg through tkd_dma to tkd_reg" {u_dma/reg_dma_lane_reset*} {u_dma/dma_reg_drop*}
+  } {
+    puts "handshake $name:"
+    if {$to == ""} {
+      report_checks -path_delay max -through [unit_pins $from]
+    } else {
+      report_checks -path_delay max -through [unit_pins $from] -through [unit_pins $to]
+    }
+  }
 }
