@@ -35,9 +35,10 @@ bit-true model, which the top level equals on four points. One wrong
 decision remains at the top level: a 16QAM carrier without an x^4 line hint
 is decided 16APSK at acquisition and reclassified after its first burst, and
 the 16QAM and 64QAM split misses its margin rule. Every unit has a
-full-size synthesis figure, nine of them on the current RTL with the port
-budgets of the handshakes between units, several long paths remain below
-the 20% slack rule, no layout has completed and
+full-size synthesis figure on the current RTL with the port budgets of the
+handshakes between units, and the assembled block meets the clock before
+placement with +233 ps. Several long paths remain below the 20% slack rule,
+no layout has completed and
 `make coverage` has not been run over the whole suite. These are listed
 under Known issues.
 
@@ -96,7 +97,10 @@ make -C dv/unit/cum top-acq   # block-model replay of the top-level QAM acquisit
 `make synth TOP=tkd_top` keeps each unit's netlist under `build/syn/<unit>`
 with a hash of its sources, synthesizes again only the units whose hash
 changed (SYNTH_JOBS at a time, default 2), and fails when a unit netlist is
-missing or stale or when the timing run cannot link a module. The timing of
+missing or stale, when a unit instance of the glue has parameters other than
+the unit's defaults or when the timing run cannot link a module. The hash
+covers the RTL, `syn/config.mk` and the clock period, so a change of the port
+budgets does not synthesize the units again. The timing of
 a unit fails on a path from an input port to an output port unless both
 ports have a budget in `syn/constraints.sdc`.
 `make coverage` builds every bench with `--coverage-line --coverage-user`
@@ -240,7 +244,7 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | tkd_cap synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 91,941 cells (16 SRAM macros), 56,556 um2, worst slack +127 ps from the analysis buffer count to `cap_sch_ana_busy` (output delay 0.82), +137 ps from `tim_cap_lane` (input delay 0.44) into a lane's `out_seq`, both below the rule, with the handshake budgets (RTL of 7c4c335) | `make synth TOP=tkd_cap`, then `make sta TOP=tkd_cap` |
 | tkd_sch synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 169,687 cells, 22,902 um2, worst slack +70 ps from a lane's reciprocal request to `sch_recip_req` (output delay 0.85), below the rule, with the handshake budgets (RTL of 7c4c335) | `make synth TOP=tkd_sch`, then `make sta TOP=tkd_sch` |
 | tkd_cyc synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 567,035 cells (220 regfile macros, 60,500 of the 137,371 um2), worst slack +467 ps from `job_run` to `cyc_sch_job_ready` at its output delay 0.75 (RTL of 7c4c335, 65 min on a loaded machine) | `make synth TOP=tkd_cyc` |
-| Whole-block synthesis of `tkd_top`, bottom-up | no negative slack at 2.222 ns | not finished. This round's run on the tree at dc91f7f, two units at a time on a loaded machine, finished tkd_reg (2 min), tkd_dma (6 min), tkd_cap (13 min), tkd_cum (17 min), tkd_psd (9 min), tkd_tim (37 min), tkd_sch (43 min), tkd_ddc (46 min) and tkd_llr (93 min); tkd_car and tkd_cyc were still running when this was written, so the glue and the whole-block timing have not run | `make synth TOP=tkd_top` |
+| Whole-block synthesis of `tkd_top`, bottom-up, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | worst slack +233 ps, inside tkd_car (its unit path). Worst paths across unit boundaries: tkd_cap through tkd_tim back to tkd_cap +392 ps (1,795 ps of arrival), tkd_sch through tkd_tim to tkd_cap from `sch_tim_replay` +552 ps, tkd_sch through the reciprocal pick of the glue back to its own request +1,536 ps (647 ps of arrival, the pick 275 ps of it), tkd_cap through tkd_sch back to tkd_cap +1,216 ps, tkd_cyc through tkd_sch to tkd_cap +1,421 ps, tkd_reg through tkd_sch to tkd_llr +1,331 ps, tkd_reg through tkd_dma back to tkd_reg +1,096 ps; the synchronized reset net is not timed. Unit netlists of the RTL of 7c4c335 (synthesized two at a time in 2 h 35 min on a loaded machine), glue of the same RTL, 14 min of timing | `make synth TOP=tkd_top` |
 | Gate-level reset from X in Icarus, ASAP7 cell models | every control output known after reset | tkd_reg (full-size synthesis netlist, 63 outputs, 2,348 bits) and tkd_cap (small build) known in all 64 cycles after reset; a copy with every flip-flop reset tied off is caught | `make netlist TOP=tkd_reg`, `make netlist TOP=tkd_cap` |
 | Layout of tkd_cap at the small build (two lanes, 256-sample pool, 23,030 cells), stock flow | every net routed, no DRC, no negative setup or hold slack at both corners | not finished: global routing 18 min at 1 GB, detailed routing at 4,180 violations in its second iteration (8.2 GB) when it stopped (missed) | `make pnr TOP=tkd_cap` |
 
@@ -497,34 +501,38 @@ clocks and no wire load, so they say little about the routed design.
   update, the noise gain tap select, the APSK normaliser and lag chain, the
   inner-ring sums, the tkd_llr scale read and coordinate products, the
   tkd_tim mu product and the tkd_dma ring mask, sequence count and fetch
-  size were split this round; of these only the tkd_tim, tkd_dma and tkd_llr
-  changes have been synthesized.
+  size were split this round, and all of them are in the unit netlists of
+  7c4c335.
 - Below 20% slack before placement (444 ps), from the unit rows: tkd_sch
   +70 ps on `sch_recip_req`, tkd_tim +115 ps, tkd_cap +127 ps, tkd_reg +136
-  ps on its lane reset outputs, tkd_cum +303 ps from `reg_cum_node` into the
-  tree walk (tree at dc91f7f) and tkd_car +152 ps (tree at c08eb53).
+  ps on its lane reset outputs, tkd_car +233 ps into the APSK accumulator
+  RAM and tkd_cum +303 ps from `reg_cum_node` into the tree walk (all of the
+  RTL of 7c4c335). In the assembled block the worst slack is the tkd_car
+  path, +233 ps, and the loop from tkd_cap through tkd_tim back to tkd_cap
+  has +392 ps (`make synth TOP=tkd_top`, RTL of 7c4c335).
 - Handshakes that cross a unit boundary without a flip-flop on either side
   are timed by port budgets that add up to one period (microarchitecture
   page, Layout), not registered: tkd_cap to tkd_tim and back, tkd_cap to
   tkd_sch and back, tkd_sch through the shared reciprocal, and three that
   the port check found, tkd_reg through tkd_sch to tkd_llr, tkd_reg through
   tkd_dma and back, and tkd_cyc through tkd_sch to tkd_cap. The loop from
-  tkd_cap through tkd_tim back to tkd_cap has about 380 ps of slack in all
-  before placement, split between the two units, so both stay below the 20%
-  rule. The pick of the shared reciprocal is allowed 0.10 of the period in
-  the top glue and is timed only by the whole-block run, which has not
-  completed, and the port check does not see that loop, because it has no
-  path through one unit. tkd_car and tkd_cum have not been through the port
-  check.
-- The unit synthesis rows of tkd_cap, tkd_tim, tkd_sch, tkd_reg, tkd_dma,
-  tkd_psd, tkd_ddc, tkd_cyc and tkd_llr are of the RTL of 7c4c335 with the
-  handshake budgets. That of tkd_car is of the tree at c08eb53 and that of
-  tkd_cum of dc91f7f, so they predate the changes since to tkd_cum and
-  tkd_car. The five largest contributors of each unit are not
-  listed. tkd_cyc uses 220 regfile macros (60,500 of its 137,371 um2), by
-  the tiling rule of the RAM wrapper. The changes of this round to `syn/config.mk` and
-  `syn/constraints.sdc` make every unit netlist stale, so the next `make
-  synth TOP=tkd_top` synthesizes all eleven again.
+  tkd_cap through tkd_tim back to tkd_cap has +392 ps of slack in the
+  whole-block run before placement, split between the two units, so both
+  stay below the 20% rule. The pick of the shared reciprocal is allowed 0.10
+  of the period (222 ps) in the top glue, but takes 275 ps of the 647 ps
+  from a tkd_sch request back to tkd_sch. The acknowledgement still reaches
+  tkd_sch at 554 ps, within its input delay of 0.25 (556 ps), because the
+  request leaves earlier than its budget, and the loop has +1,536 ps. Only
+  the whole-block run times this loop, because the port check sees no path
+  through one unit there (`make synth TOP=tkd_top`, netlists of the RTL of
+  7c4c335). None of these figures include wires or clock skew.
+- Every unit synthesis row is of the RTL of 7c4c335 with the handshake
+  budgets. The five largest contributors of each unit are not listed.
+  tkd_cyc uses 220 regfile macros (60,500 of its 137,371 um2), by the tiling
+  rule of the RAM wrapper. The whole-block run before placement leaves the
+  synchronized reset net out, as the unit runs do, because it is one
+  unbuffered net of the whole block there (239 ns of delay when timed), and
+  the block has not been laid out, so its reset tree is not timed anywhere.
 - Code written twice and left so: the sch lane bench repeats checks of
   `tb_sch.cpp`, and the cover checkers write one property per value, because
   Verilator merges cover points that share a source line. The tkd_sch lane
