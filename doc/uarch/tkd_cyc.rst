@@ -373,9 +373,27 @@ OK            otherwise
 
 An empty window for B = 0 gives BANDWIDTH.
 
-With status OK the roll-off bank is the number of b in 0 .. 5 for which
-40 BW >= rate (43 + 2b), that is alpha rounded to the nearest bank from the
-ratio of the occupied bandwidth to the rate. The result fields are:
+With status OK the roll-off bank comes from the ratio of the occupied
+bandwidth to the rate, with the bandwidth taken one bin wider than B:
+
+::
+
+   BW1  = (B + 1) << (dcode + 22)
+   n    = number of b in 0 .. 5 for which 40 BW1 >= rate (43 + 2b)
+   bank = max(n, 3) for B <= 32, otherwise n
+
+n is alpha rounded to the nearest bank from that ratio. The extra bin and
+the floor keep the bank from being read low, which is the harmful error,
+because the gains of tkd_tim fall with the bank (those of bank 0 are 4.6
+times those of bank 3). The width that tkd_psd reports is quantised to one
+bin and its edge correction takes off whole bins, so a carrier of a few
+tens of bins is reported one to three bins narrower than Rs (1 + alpha). At
+B of 32 bins or fewer one bin is worth about 0.75 of a bank or more, and the
+width cannot tell roll-off 0.05 from 0.2. Such a carrier gets bank 3 (alpha
+0.2) unless its width gives a higher bank. A carrier of roll-off 0.05 or
+0.1 at B of 32 or fewer therefore gets bank 3 or above, which lowers the
+loop bandwidth of its timing loop but keeps the loop stable. The result
+fields are:
 
 ====== ===================================================================
 Field  Value
