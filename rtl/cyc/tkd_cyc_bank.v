@@ -28,7 +28,7 @@ module tkd_cyc_bank (
   output reg [TKD_NCO_W-1:0] rate;
   output reg [TKD_CYR_BANK_W-1:0] count;
 
-  // roll-off bank, 40 BW >= rate (43 + 2 b) for b = 0 .. 5
+  // roll-off bank, 40 (B + 1) >= rate (43 + 2 b) for b = 0 .. 5, at least 3 for B <= 32
   reg [2:0] bank_step;
   reg [21:0] bank_low[0:CYC_BANK_RULES-1];
   reg [21:0] bank_high[0:CYC_BANK_RULES-1];
@@ -37,8 +37,16 @@ module tkd_cyc_bank (
   reg [17:0] bank_need[0:CYC_BANK_RULES-1];
   reg [CYC_BANK_RULES-1:0] bank_pass;
   reg [18:0] bank_bw40;
+  reg bank_narrow;
+  wire [13:0] bank_width = {1'b0, bw} + 14'd1;
+  reg [2:0] bank_count;
   wire [4:0] bank_shift = {2'd0, dcode} + 5'd6;
   integer rule;
+
+  always @(*) begin
+    bank_count = {2'd0, bank_pass[0]} + {2'd0, bank_pass[1]} + {2'd0, bank_pass[2]}
+        + {2'd0, bank_pass[3]} + {2'd0, bank_pass[4]} + {2'd0, bank_pass[5]};
+  end
 
   function [5:0] bank_factor;
     input [2:0] index;
@@ -73,7 +81,8 @@ module tkd_cyc_bank (
     if (start) begin
       rate <= in_rate;
     end
-    bank_bw40 <= {1'b0, bw, 5'd0} + {3'd0, bw, 3'd0};
+    bank_bw40 <= {bank_width, 5'd0} + {2'd0, bank_width, 3'd0};
+    bank_narrow <= bw <= 13'd32;
     for (rule = 0; rule < CYC_BANK_RULES; rule = rule + 1) begin
       case (bank_step)
         3'd1: begin
@@ -96,8 +105,7 @@ module tkd_cyc_bank (
       endcase
     end
     if (bank_step == 3'd5) begin
-      count <= {2'd0, bank_pass[0]} + {2'd0, bank_pass[1]} + {2'd0, bank_pass[2]}
-          + {2'd0, bank_pass[3]} + {2'd0, bank_pass[4]} + {2'd0, bank_pass[5]};
+      count <= (bank_narrow && bank_count < 3'd3) ? 3'd3 : bank_count;
     end
     if (skip) begin
       count <= {TKD_CYR_BANK_W{1'b0}};
