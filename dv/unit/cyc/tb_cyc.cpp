@@ -1007,6 +1007,193 @@ int test_apsk_hint(const std::string& name, uint64_t seed, int argc, char** argv
     return bench.finish(long(trials) * 4);
 }
 
+
+// roll-off bank of the tkd_cyc page from the entry width B and the rate in bins of fs/4096, without the extra bin
+// and the floor as the rule stood before
+unsigned page_bank(unsigned width, double rate_bins, bool narrow_floor) {
+    const double bandwidth = narrow_floor ? width + 1.0 : width;
+    unsigned bank = 0;
+    for (int b = 0; b <= 5; ++b) bank += 40.0 * bandwidth >= rate_bins * (43 + 2 * b);
+    if (narrow_floor && width <= 32) bank = std::max(bank, 3u);
+    return bank;
+}
+
+// decimation code of tkd_sch for an entry width
+unsigned sch_dcode(unsigned width) {
+    unsigned dcode = 0;
+    for (unsigned d = 0; d <= 6; ++d) {
+        if (width <= (512u >> d)) dcode = d;
+    }
+    return dcode;
+}
+
+// edge settings after reset, and the raised ones of the eight-lane tests
+const TkdPsdThresholds kBankEdges[2] = {{0x080, 0x040, 0x040, 4}, {0x1A9, 0x100, 0x0AA, 4}};
+const char* const kBankEdgeNames[2] = {"default", "raised"};
+
+// the louder level is the highest Es/N0 up to 40 dB at which the carrier stays near 700 rms at the adc
+double bank_esn0(int level, double occupied, double alpha) {
+    if (level == 0) return 25.0;
+    const double sps = kNarrowPoints * (1.0 + alpha) / occupied;
+    const double loudest = 10.0 * std::log10(700.0 * 700.0 * sps / (2.0 * kNarrowNoise * kNarrowNoise));
+    return std::min(40.0, std::floor(loudest));
+}
+
+// a pulse of 64 symbols, because the sidelobes of a roll-off 0.05 pulse cut at 24 symbols widen its entry by up to
+// 19 bins at 35 dB
+constexpr int kBankSpan = 64;
+
+long bank_length() { return 2L * 16 * kNarrowPoints + (8192L + kNarrowSettle + 64) * 256; }
+
+struct BankCell {
+    int count = 0;
+    double error_sum = 0.0;
+    int error_low = 1 << 20;
+    int error_high = -(1 << 20);
+    unsigned old_low = 7, old_high = 0, new_low = 7, new_high = 0;
+};
+
+// width of the tkd_psd entry against Rs (1 + alpha) at 16 frames, and the banks that the rule before and after
+// the extra bin and the floor give with the true rate
+void bank_width_table(std::mt19937_64& rng, int trials, int* wide_low_rolloff_high, int* narrow_read_low) {
+    const double widths[] = {5, 7, 10, 14, 20, 28, 40, 80, 160, 320};
+    const double alphas[] = {0.05, 0.1, 0.15, 0.2, 0.25, 0.3, 0.35};
+    std::printf("  entry width less Rs (1 + alpha) in bins of fs/4096, mean [lowest, highest], and the banks before and "
+                "after (lowest-highest) with the true rate\n");
+    for (int edges = 0; edges < 2; ++edges) {
+        for (int level = 0; level < 2; ++level) {
+            for (double width : widths) {
+                std::printf("  edges %-7s %s occupied %3.0f:", kBankEdgeNames[edges], level ? "loud " : "25 dB", width);
+                for (double alpha : alphas) {
+                    const double esn0 = bank_esn0(level, width, alpha);
+                    BankCell cell;
+                    for (int t = 0; t < trials; ++t) {
+                        NarrowChannel channel(rng, width, alpha, esn0, 2L * 16 * kNarrowPoints, kBankSpan);
+                        const NarrowCarrier carrier = narrow_measure(channel, width, 3, kBankEdges[edges]);
+                        if (!carrier.found) continue;
+                        const int error = int(std::lround(carrier.width - width));
+                        const double rate_bins = width / (1.0 + alpha);
+                        const unsigned before = page_bank(carrier.width, rate_bins, false);
+                        const unsigned after = page_bank(carrier.width, rate_bins, true);
+                        ++cell.count;
+                        cell.error_sum += carrier.width - width;
+                        cell.error_low = std::min(cell.error_low, error);
+                        cell.error_high = std::max(cell.error_high, error);
+                        cell.old_low = std::min(cell.old_low, before);
+                        cell.old_high = std::max(cell.old_high, before);
+                        cell.new_low = std::min(cell.new_low, after);
+                        cell.new_high = std::max(cell.new_high, after);
+                        if (alpha < 0.075 && carrier.width > 64 && after > 1) ++*wide_low_rolloff_high;
+                        if (alpha > 0.175 && carrier.width <= 32 && after < 3) ++*narrow_read_low;
+                    }
+                    if (cell.count == 0) {
+                        std::printf("  %.2f %2.0f dB not found", alpha, esn0);
+                        continue;
+                    }
+                    std::printf("  %.2f %2.0f dB %+5.1f [%+d, %+d] %u-%u %u-%u", alpha, esn0, cell.error_sum / cell.count,
+                                cell.error_low, cell.error_high, cell.old_low, cell.old_high, cell.new_low, cell.new_high);
+                }
+                std::printf("\n");
+            }
+        }
+    }
+}
+
+struct BankJobs {
+    int jobs = 0;
+    int ok = 0;
+    int wrong = 0;
+    int differ = 0;
+    unsigned low = 7;
+    unsigned high = 0;
+    int histogram[8] = {};
+};
+
+// one carrier measured by the tkd_psd model, captured at the decimation of tkd_sch and analysed by the unit
+void bank_job(Bench& bench, std::mt19937_64& rng, double occupied, double alpha, int edges, int level, BankJobs* jobs,
+              std::vector<unsigned>* widths, int rate_threshold = tkd_cyc::kRateThreshold) {
+    const double esn0 = bank_esn0(level, occupied, alpha);
+    NarrowChannel channel(rng, occupied, alpha, esn0, bank_length(), kBankSpan);
+    const NarrowCarrier carrier = narrow_measure(channel, occupied, 3, kBankEdges[edges]);
+    bench.result().check(carrier.found, "carrier not found by the tkd_psd model");
+    if (!carrier.found) return;
+    const unsigned dcode = sch_dcode(carrier.width);
+    Case c = narrow_case(rng, channel, carrier, dcode, jobs->jobs);
+    c.job.rate_threshold = rate_threshold;
+    bench.set_thresholds(rate_threshold, tkd_cyc::kHintThreshold);
+    const Outcome outcome = bench.run_job(c.capture.samples, c.job);
+    bench.set_thresholds(tkd_cyc::kRateThreshold, tkd_cyc::kHintThreshold);
+    if (!compare(bench, c, outcome)) ++jobs->differ;
+    ++jobs->jobs;
+    widths->push_back(carrier.width);
+    std::printf("    roll-off %.2f occupied %5.1f edges %-7s Es/N0 %2.0f dB: B %3u D %3u", alpha, occupied,
+                kBankEdgeNames[edges], esn0, carrier.width, 4u << dcode);
+    if (!outcome.valid) {
+        std::printf(" no result\n");
+        return;
+    }
+    const tkd_cyc::Result& r = outcome.result;
+    const double error = narrow_error(r.rate, c.capture.rate);
+    std::printf(" status %u qual %d rate error %.1e bank %u\n", r.status, r.quality, error, r.bank);
+    if (r.status != tkd_cyc::kOk) return;
+    // a wrong rate gives a wrong bank whatever the rule
+    if (error > 2.5e-3) {
+        ++jobs->wrong;
+        return;
+    }
+    ++jobs->ok;
+    ++jobs->histogram[r.bank & 7];
+    jobs->low = std::min(jobs->low, r.bank);
+    jobs->high = std::max(jobs->high, r.bank);
+}
+
+void print_bank_jobs(const char* what, const BankJobs& jobs) {
+    std::printf("  %s: %d analyses, OK with the rate within 2.5e-3 %d, OK with a wrong rate %d, banks", what, jobs.jobs,
+                jobs.ok, jobs.wrong);
+    for (int b = 0; b <= 6; ++b) std::printf(" %d", jobs.histogram[b]);
+    std::printf(" (bank 0 to 6), differing from the model %d\n", jobs.differ);
+}
+
+// roll-off 0.2 carriers with entries of 32 bins or fewer (D = 64 to 256) must not get a bank below 3, and roll-off
+// 0.05 carriers with entries above 64 bins (D = 4 to 16) must stay on bank 0 or 1, at both edge settings. Most
+// roll-off 0.05 lines stay below the rate threshold at C = 8,192, so those jobs run with a rate threshold of 0 and
+// only their results within 2.5e-3 of the rate are judged.
+int test_bank_rolloff(const std::string& name, uint64_t seed, int argc, char** argv, int trials) {
+    Bench bench(name, seed, argc, argv);
+    bench.reset(8);
+    std::mt19937_64 rng(seed * 31 + 7);
+
+    int wide_high = 0, narrow_low = 0;
+    bank_width_table(rng, trials, &wide_high, &narrow_low);
+    std::printf("  with the true rate: roll-off 0.05 entries above 64 bins on a bank above 1: %d, roll-off 0.2 to 0.35 "
+                "entries of 32 bins or fewer on a bank below 3: %d\n", wide_high, narrow_low);
+    bench.result().check(wide_high == 0, "roll-off 0.05 entry above 64 bins on a bank above 1 with the true rate");
+
+    BankJobs narrow, wide;
+    std::vector<unsigned> narrow_widths, other_widths;
+    for (int edges = 0; edges < 2; ++edges) {
+        for (int level = 0; level < 2; ++level) {
+            for (double occupied : {6.0, 12.0, 18.0, 24.0, 30.0}) {
+                bank_job(bench, rng, occupied, 0.2, edges, level, &narrow, &narrow_widths);
+            }
+            for (double occupied : {100.0, 190.0, 380.0}) {
+                for (int t = 0; t < 4; ++t) bank_job(bench, rng, occupied, 0.05, edges, level, &wide, &other_widths, 0);
+            }
+        }
+    }
+    print_bank_jobs("roll-off 0.2, occupied 6 to 30 bins", narrow);
+    print_bank_jobs("roll-off 0.05, occupied 100 to 380 bins", wide);
+
+    const unsigned widest = *std::max_element(narrow_widths.begin(), narrow_widths.end());
+    std::printf("  widest entry of the roll-off 0.2 carriers %u bins\n", widest);
+    bench.result().check(widest <= 32, "roll-off 0.2 carrier of 30 bins or fewer with an entry above 32 bins");
+    bench.result().check(narrow.ok >= 15, "fewer than 15 of the 20 narrow roll-off 0.2 analyses OK");
+    bench.result().check(narrow.ok == 0 || narrow.low >= 3, "narrow roll-off 0.2 carrier on a bank below 3");
+    bench.result().check(wide.ok >= 2, "fewer than 2 of the 48 wide roll-off 0.05 analyses with a right rate");
+    bench.result().check(wide.ok == 0 || wide.high <= 1, "wide roll-off 0.05 carrier on a bank above 1");
+    return bench.finish(narrow.jobs + wide.jobs + 7);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1032,6 +1219,7 @@ int main(int argc, char** argv) {
     tests["cyc_narrow_accuracy"] = [&]() { return test_narrow_accuracy("cyc_narrow_accuracy", seed, argc, argv, 2); };
     tests["cyc_bpsk_hint"] = [&]() { return test_bpsk_hint("cyc_bpsk_hint", seed, argc, argv, 12); };
     tests["cyc_apsk_hint"] = [&]() { return test_apsk_hint("cyc_apsk_hint", seed, argc, argv, 80); };
+    tests["cyc_bank_rolloff"] = [&]() { return test_bank_rolloff("cyc_bank_rolloff", seed, argc, argv, 2); };
     tests["cyc_offset_interp"] = [&]() { return test_offset_interp("cyc_offset_interp", seed, argc, argv, 60); };
 
     auto found = tests.find(test);

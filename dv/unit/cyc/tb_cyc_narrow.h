@@ -21,14 +21,15 @@ constexpr int kNarrowSettle = 128;
 // qpsk carrier at the adc with awgn, samples in order from index 0
 class NarrowChannel {
   public:
-    NarrowChannel(std::mt19937_64& rng, double occupied, double rolloff, double esn0_db, long length)
-        : rng_(rng), rolloff_(rolloff), esn0_db_(esn0_db) {
+    NarrowChannel(std::mt19937_64& rng, double occupied, double rolloff, double esn0_db, long length,
+                  int span = kNarrowSpan)
+        : rng_(rng), rolloff_(rolloff), esn0_db_(esn0_db), span_(span) {
         std::uniform_real_distribution<double> unit(0.0, 1.0);
         sps_ = kNarrowPoints * (1.0 + rolloff) / occupied;
         offset_ = (200.0 + 400.0 * unit(rng)) / kNarrowPoints;
         tau_ = unit(rng);
         const auto points = cyc_points("QPSK");
-        symbols_.resize(size_t(length / sps_) + kNarrowSpan + 4);
+        symbols_.resize(size_t(length / sps_) + span_ + 4);
         for (auto& s : symbols_) s = points[rng() & 3];
 
         // symbol energy against the noise density of the adc, one sample per fs
@@ -36,26 +37,26 @@ class NarrowChannel {
         gain_ = std::sqrt(std::pow(10.0, esn0_db / 10.0) * noise_power / sps_);
 
         // pulse sampled at 1/512 symbol, interpolated linearly
-        pulse_.resize(size_t(kNarrowSpan * kNarrowSteps + 2));
-        for (size_t p = 0; p < pulse_.size(); ++p) pulse_[p] = rrc_pulse(rolloff, double(p) / kNarrowSteps - kNarrowSpan / 2.0);
+        pulse_.resize(size_t(span_ * kNarrowSteps + 2));
+        for (size_t p = 0; p < pulse_.size(); ++p) pulse_[p] = rrc_pulse(rolloff, double(p) / kNarrowSteps - span_ / 2.0);
     }
 
     // the same carrier later on, with symbols and noise from another generator
     NarrowChannel(const NarrowChannel& earlier, std::mt19937_64& rng, long length)
-        : rng_(rng), rolloff_(earlier.rolloff_), esn0_db_(earlier.esn0_db_), sps_(earlier.sps_),
+        : rng_(rng), rolloff_(earlier.rolloff_), esn0_db_(earlier.esn0_db_), span_(earlier.span_), sps_(earlier.sps_),
           offset_(earlier.offset_), gain_(earlier.gain_), pulse_(earlier.pulse_) {
         std::uniform_real_distribution<double> unit(0.0, 1.0);
         tau_ = unit(rng);
         const auto points = cyc_points("QPSK");
-        symbols_.resize(size_t(length / sps_) + kNarrowSpan + 4);
+        symbols_.resize(size_t(length / sps_) + span_ + 4);
         for (auto& s : symbols_) s = points[rng() & 3];
     }
 
     void next(int* i, int* q) {
-        const double t = double(index_++) / sps_ - tau_ + kNarrowSpan / 2.0;
-        const long first = long(std::floor(t - kNarrowSpan / 2.0));
+        const double t = double(index_++) / sps_ - tau_ + span_ / 2.0;
+        const long first = long(std::floor(t - span_ / 2.0));
         std::complex<double> acc = 0.0;
-        for (int d = 0; d <= kNarrowSpan; ++d) {
+        for (int d = 0; d <= span_; ++d) {
             const long k = first + d;
             if (k < 0 || k >= long(symbols_.size())) continue;
             acc += symbols_[size_t(k)] * shape(t - double(k));
@@ -73,7 +74,7 @@ class NarrowChannel {
 
   private:
     double shape(double t) const {
-        const double position = (t + kNarrowSpan / 2.0) * kNarrowSteps;
+        const double position = (t + span_ / 2.0) * kNarrowSteps;
         const int p = int(position);
         if (p < 0 || p + 1 >= int(pulse_.size())) return 0.0;
         return pulse_[size_t(p)] + (position - p) * (pulse_[size_t(p) + 1] - pulse_[size_t(p)]);
@@ -83,6 +84,7 @@ class NarrowChannel {
     std::normal_distribution<double> gauss_{0.0, 1.0};
     double rolloff_;
     double esn0_db_;
+    int span_;
     double sps_ = 0.0;
     double offset_ = 0.0;
     double tau_ = 0.0;
@@ -105,7 +107,8 @@ struct NarrowCarrier {
 inline TkdPsdThresholds narrow_thresholds() { return {0x080, 0x040, 0x040, 4}; }
 
 // two periods of frames, the table of the second is taken
-inline NarrowCarrier narrow_measure(NarrowChannel& channel, double occupied, unsigned fcode) {
+inline NarrowCarrier narrow_measure(NarrowChannel& channel, double occupied, unsigned fcode,
+                                    const TkdPsdThresholds& thresholds = narrow_thresholds()) {
     NarrowCarrier carrier;
     carrier.occupied = occupied;
     carrier.frames = 2u << fcode;
@@ -115,7 +118,7 @@ inline NarrowCarrier narrow_measure(NarrowChannel& channel, double occupied, uns
     for (unsigned f = 0; f < 2 * carrier.frames; ++f) {
         for (int n = 0; n < kNarrowPoints; ++n) channel.next(&i[size_t(n)], &q[size_t(n)]);
         if (!model.output_frame(model.frame_power(i, q), true, fcode)) continue;
-        model.start_pass(narrow_thresholds(), &pass);
+        model.start_pass(thresholds, &pass);
         model.update_floor(pass.floor_estimate);
     }
 
