@@ -589,6 +589,41 @@ its line at quality 240. Both tests also run the bit-true model on every
 capture scaled by 16, as a lane at GAIN 0x1000 would be, and its counts
 within 2.5e-4 and wrong were those of the RTL in all four rows.
 
+Roll-off bank accuracy
+----------------------
+
+``cyc_bank_rolloff`` of ``make -C dv/unit/cyc run`` measures the entry width
+with the tkd_psd model at 16 frames per period for QPSK carriers of 5 to 320
+bins of fs/4096 (the entries of D = 4 to 256), roll-off 0.05 to 0.35, two
+carriers per setting. Each carrier is taken at 25 dB and at the highest
+Es/N0 up to 40 dB that keeps it below clipping at the ADC (29 to 40 dB),
+with the edge settings after reset and with those of the eight-lane tests
+(off threshold 0x100). The pulse spans 64 symbols, because a roll-off 0.05
+pulse cut at 24 symbols has sidelobes that widened its entry by up to 19
+bins at 35 dB. At seed 1 the results were:
+
+=========================== ================== ============== ==============
+Carriers                    B - Rs (1 + alpha) bank, former   bank, present
+=========================== ================== ============== ==============
+5 to 28 bins, alpha 0.2     -3 to 0, mean -1.5 0 to 3         3 to 6
+5 to 28 bins, alpha 0.05    -2 to 0, mean -0.6 0              3 or 4
+40 bins, alpha 0.05 to 0.35 -4 to -1           0 to 4         0 to 5
+80 to 320 bins, alpha 0.05  -6 to 1            0              0 or 1
+80 to 320 bins, alpha 0.2   -15 to -2          1 to 3         2 or 3
+80 to 320 bins, alpha 0.35  -24 to -3          4 or 5         4 to 6
+=========================== ================== ============== ==============
+
+The banks are those of the rule with the true rate. Over all entries of 28
+bins or fewer the width was 4 bins narrower to 1 bin wider than
+Rs (1 + alpha), and 1.4 bins narrower on average. The test also analyses 20
+roll-off 0.2 carriers of 6 to 30 bins through the tkd_ddc model at the
+decimation of tkd_sch (D = 64 to 256). Every rate was within 2.5e-3, and
+the banks were 3 (18 analyses) and 6 (2), equal to the bit-true model.
+Of 48 roll-off 0.05 carriers of 100 to
+380 bins (D = 4 to 16), analysed with a rate threshold of 0, four gave a
+rate within 2.5e-3, all on bank 0. The others gave the rate of a background
+peak, as most roll-off 0.05 lines are too weak at C = 8,192.
+
 Cycles
 ------
 
@@ -732,6 +767,16 @@ first pair.
 
 Open numbers
 ------------
+
+The width of a wide carrier is measured where its raised-cosine skirt
+crosses the off level, so it falls short of Rs (1 + alpha) in proportion to
+alpha, the more the lower the level of the carrier above the off level. In
+``cyc_bank_rolloff`` roll-off 0.2 carriers of 80 to 320 bins got bank 2 in
+most settings, one below their roll-off, and roll-off 0.35 ones with the
+raised edges at 25 dB got bank 4. The gains of bank 2 are 1.3 times those of
+bank 3. A correction in proportion to the width would move roll-off 0.05
+carriers above bank 1 where the entry is a few bins too wide, and has not
+been made.
 
 The centroid bias from the coloured lane noise has not been measured. The
 argument under Centroid says it is small. The quality
