@@ -229,8 +229,11 @@ ModelMatch compare_with_model(TopBench& bench, const char* what, int lane, const
                               const LaneOutput& output) {
     ModelMatch match;
 
-    // decisions and requests of the model, to place a record difference in a reclassification
+    // analyses, decisions and requests of the model, to place a record difference in a reclassification
     for (const tkd_block::Attempt& attempt : model.attempts()) {
+        std::printf("  %s lane %d: model analysis epoch %u status %u rate 0x%08x quality %d bank %u\n", what, lane,
+                    attempt.epoch, attempt.analysis.status, attempt.analysis.rate, attempt.analysis.quality,
+                    attempt.analysis.bank);
         for (size_t k = 0; k < attempt.decisions.size(); ++k) {
             const tkd_demod::Decision& decision = attempt.decisions[k];
             std::printf("  %s lane %d: model decision epoch %u block %u to %u, %s status %u\n", what, lane,

@@ -106,6 +106,8 @@ int run_burst_step(TopBench& bench, const BurstStepCase& test) {
         if (!decided && !r.acquisition) decided = &r;
     }
     for (const tkd_block::Attempt& attempt : run.model().attempts()) {
+        std::printf("  model analysis epoch %u status %u rate 0x%08x quality %d bank %u\n", attempt.epoch,
+                    attempt.analysis.status, attempt.analysis.rate, attempt.analysis.quality, attempt.analysis.bank);
         for (const tkd_demod::Decision& decision : attempt.decisions) {
             std::printf("  model decision epoch %u block %u to %u: %s status %u\n", attempt.epoch,
                         decision.block_start, decision.block_end, tkd_block::class_name(decision.result.cls),
