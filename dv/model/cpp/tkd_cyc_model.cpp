@@ -274,11 +274,13 @@ Result analyse(const std::vector<Sample>& capture, const Job& job) {
     else if (result.quality < (job.rate_threshold & 0xFFFF)) result.status = kLowQuality;
     else result.status = kOk;
     if (result.status == kOk) {
-        const int64_t rate_bw = int64_t(job.bandwidth) << (job.dcode + 22);
+        // one bin wider than B, and bank 3 at least for B of 32 or fewer
+        const int64_t rate_bw = (int64_t(job.bandwidth) + 1) << (job.dcode + 22);
         unsigned bank = 0;
         for (int b = 0; b <= 5; ++b) {
             if (40 * rate_bw >= int64_t(result.rate) * (43 + 2 * b)) ++bank;
         }
+        if (job.bandwidth <= 32) bank = std::max(bank, 3u);
         result.bank = bank;
     }
     return result;
