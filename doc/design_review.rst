@@ -586,3 +586,14 @@ specified. They were worked through the same way as the review findings.
      - The interface states which buffers are closed at a stop, and the
        model follows it.
      - ``dma_stop_full_buffer`` (exists)
+   * - 55
+     - The roll-off bank of a narrow carrier was taken from a tkd_psd width
+       that reads one or two bins low, so roll-off 0.2 carriers at D = 64 to
+       256 got bank 0, whose timing gains are 4.6 times those of bank 3.
+       The timing loop jittered and, once the monitor judged every window,
+       a steady 40 dB BPSK lane was reclassified after every decision.
+     - High
+     - The bank is taken from the width one bin wider, and is at least 3 for
+       entries of 32 bins or fewer.
+     - ``cyc_bank_rolloff``, ``top_eight_auto``, ``top_eight_rolloff01``
+       (exist)

@@ -25,18 +25,21 @@ of them. A bit-true transaction model of the whole block
 (`dv/model/cpp/tkd_block_model.*` with the demodulation back end in
 `tkd_demod_model.*`) supplies expected values for the top-level tests, one
 lane or eight. Use case 1 passes at the top level on ten seeded carriers.
-Use case 2 passes in the eight-lane auto test at seeds 1 to 3, every lane in
-RUN with its carrier's class, and in the isolation test, but the analysis
+Use case 2 passes in the eight-lane auto test at seeds 1 and 2 on this tree
+(seed 3 was last run before the roll-off bank floor of tkd_cyc), every lane
+in RUN with its carrier's class, and in the isolation test, but the analysis
 shares with the engine saturated miss their 3%, because the anchor rule caps
 the load of every lane. Use case 3 passes for rising and falling modulation
-steps and for a shadow bank rewrite under traffic, and the retune, overflow
+steps, with bursts of one maximum-burst unit and with a step late in a
+burst, and for a shadow bank rewrite under traffic, and the retune, overflow
 and reset corner tests pass. The MER of use case 4 is measured on the
 bit-true model, which the top level equals on four points. One wrong
 decision remains at the top level: a 16QAM carrier without an x^4 line hint
 is decided 16APSK at acquisition and reclassified after its first burst, and
 the 16QAM and 64QAM split misses its margin rule. Every unit has a
-full-size synthesis figure on the current RTL with the port budgets of the
-handshakes between units, and the assembled block meets the clock before
+full-size synthesis figure with the port budgets of the handshakes between
+units, on the RTL of 7c4c335 (before this round's changes to tkd_sch,
+tkd_dma, tkd_llr and tkd_cyc, of which only tkd_dma was synthesized again), and the assembled block meets the clock before
 placement with +233 ps. Several long paths remain below the 20% slack rule,
 no layout has completed and
 `make coverage` has not been run over the whole suite. These are listed
@@ -149,6 +152,7 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | tkd_cyc cycles per analysis | at most 13,000 | 12,494 | `make test` (`cyc_cycles_per_analysis`) |
 | tkd_cyc on the BPSK carrier of `top_eight_auto` (25.4 Msym/s) with its neighbours through the tkd_ddc model at D = 4, 12 captures at C = 2,048 to 8,192 | hint PSK2, rate within 2.5e-4, offset within 1.62e-5 of the rate | 12 of 12, rate error at most 6.9e-5, offset error at most 1.0e-6 of the rate (the RTL before the centroid change gave PSK2 in 4 of 12) | `make test` (`cyc_bpsk_hint`) |
 | tkd_cyc on 32APSK carriers through the tkd_ddc model at D = 4, 80 captures at C = 4,096 and 2,048, 23 to 28 Msym/s, roll-off 0.2 to 0.35, 20 to 30 dB, tuned 0.4% to 1.5% of the rate off | hint NONE and the centroid offset | 80 of 80 at seed 1, highest x^8 quality 236 (the RTL before the c2 shift of 15 gave PSK8 at zero offset in 8 of 80) | `make test` (`cyc_apsk_hint`) |
+| tkd_cyc roll-off bank from the tkd_psd entry width, D = 4 to 256, roll-off 0.05 to 0.35, default and raised edge thresholds | narrow roll-off 0.2 carriers on bank 3 or above, wide roll-off 0.05 carriers on bank 0 or 1, every result equal to the model | met at seed 1 (the rule before gave bank 0 to the roll-off 0.2 carriers of 19 and 6 bins in `top_eight_auto`, whose timing loop then jittered) | `make test` (`cyc_bank_rolloff`) |
 | tkd_cyc offset error of the hint line, interpolated x^n peaks, 60 captures per row, C = 8,192, 95th percentile in units of Rs | within twice the prototype figure: BPSK 15 dB 4.4e-6, QPSK 15 dB 8.8e-6, 8PSK 15 dB 1.6e-5, QPSK 10 dB 1.46e-5 | 2.6e-6, 4.8e-6, 5.7e-6, 6.7e-6 | `make test` (`cyc_offset_interp`) |
 | tkd_cyc offset error, floating-point prototype, 95th percentile in units of Rs at 6, 10 and 15 dB | below 1e-5 (x^4) and 5e-6 (x^8), the limit for a harmless turn over a block | BPSK x^2 8.1e-6, 3.4e-6, 2.2e-6; QPSK x^4 1.3e-5, 7.3e-6, 4.4e-6; 16QAM x^4 2.2e-5, 1.5e-5, 1.0e-5; 8PSK x^8 8.0e-6 at 15 dB | `make -C dv/model/py hint` |
 | tkd_cum correct class, 100 bursts of 4,096 symbols per class at Es/N0 15 dB, and 100 acquisition blocks per class from the bit-true tkd_tim and tkd_car models at lane level 0.1 to 0.35 rms with a residual offset within 1e-5 of the rate | at least 95% per class | 100% for all seven classes in both sets | `make test` (`cum_classify`) |
