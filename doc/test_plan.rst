@@ -340,6 +340,13 @@ bandwidth known to 3% rms). The second pass starts three cycles after
        model
      - 
      - exists
+   * - ``cyc_bank_rolloff``
+     - tkd_psd entry widths against Rs (1 + alpha) over D = 4 to 256, roll-off
+       0.05 to 0.35, default and raised edge thresholds: roll-off 0.2
+       carriers with narrow entries get bank 3 or above, wide roll-off 0.05
+       carriers bank 0 or 1, every result equal to the model
+     - 
+     - exists
 
 Cover points: every result status, every hint, every roll-off bank. Their
 cover properties are ``c_cyc_status_<status>``, ``c_cyc_hint_<hint>`` and
