@@ -619,9 +619,9 @@ Rs (1 + alpha), and 1.4 bins narrower on average. The test also analyses 20
 roll-off 0.2 carriers of 6 to 30 bins through the tkd_ddc model at the
 decimation of tkd_sch (D = 64 to 256). Every rate was within 2.5e-3, and
 the banks were 3 (18 analyses) and 6 (2), equal to the bit-true model.
-Of 48 roll-off 0.05 carriers of 100 to
-380 bins (D = 4 to 16), analysed with a rate threshold of 0, four gave a
-rate within 2.5e-3, all on bank 0. The others gave the rate of a background
+The former rule gave the same carriers banks 0 (6), 1 (8), 2 (4) and 3 (2).
+Of 48 roll-off 0.05 carriers of 100 to 380 bins (D = 4 to 16), analysed
+with a rate threshold of 0, four gave a rate within 2.5e-3, all on bank 0. The others gave the rate of a background
 peak, as most roll-off 0.05 lines are too weak at C = 8,192.
 
 Cycles
