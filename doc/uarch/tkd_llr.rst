@@ -486,7 +486,8 @@ each. It does not cover the roll-off 0.05 and 0.1 banks or lane levels away
 from the nominal RMS of 0.25.
 
 The error rule assumes that the error of a steady carrier stays below
-Te N0f. The 40 dB BPSK lane at D = 64 of ``top_eight_auto`` does not, so it
-raises ERROR in the first judged window after every decision, its records
-carry RECLASS, and it ends the run in RECLASS instead of RUN
-(``make -C dv/unit/top run TESTS=top_eight_auto SEED=1``).
+Te N0f. A lane whose timing loop runs with the gains of too low a roll-off
+bank does not, because the timing jitter adds an in-phase error. The 40 dB
+BPSK lane at D = 64 of ``top_eight_auto`` did so with bank 0 and raised
+ERROR after every decision, and with the bank floor of tkd_cyc it gets bank
+3 and raises none.
