@@ -1822,13 +1822,16 @@ the carrier sent before the record's last sample.
      - exists
    * - ``top_dma_closing_burst_number``
      - one fixed lane at D = 8 with SCH_MAX_BURST.LENGTH 1 and buffers of one
-       LLR group. A GAIN retune and then ENABLE 0 are each written when the
-       writer is 21 lane samples before a maximum burst boundary, and the
-       test asserts that each stream went on past that boundary into a
-       closing burst of at most 64 samples. Every data completion carries
-       the BURST of the record after it, and the records and the LLRs of
-       each burst, grouped by the BURST of the data completions, equal the
-       block model ended at the same boundaries
+       LLR group. A GAIN retune and then ENABLE 0 are committed when the
+       writer is 36 and 6 lane samples before the second maximum burst
+       boundary after the class decision, which comes before the first
+       reclassification request of the quality monitor. The test asserts
+       that each stream went on past that boundary into a closing burst of
+       at most 64 samples. Every data completion carries the BURST of the
+       record after it, and the records and the LLRs of each burst, grouped
+       by the BURST of the data completions, equal the block model ended at
+       the same boundaries, with the epoch step of the lane reset before OFF
+       after an ENABLE 0 that missed
      - 
      - exists
 

@@ -213,6 +213,15 @@ double samples_written(const TopBench& bench, uint64_t t0, unsigned decimation) 
     return (double(bench.adc.beats_since_reset) - double(t0) - latency - 1 - (decimation - 1)) / decimation + 1;
 }
 
+// the lane in RUN with the first demodulated record of its epoch written
+bool decided(TopBench& bench, DmaRun& run, int lane, long limit, unsigned& epoch) {
+    return pump_until(bench, run.runs, {lane}, [&] {
+        const uint32_t status = run.runs[lane].trace.status;
+        epoch = epoch_of(status);
+        return state_of(status) == kRun && data_records(*run.runs[lane].ring, epoch) >= 1;
+    }, limit, "a demodulated record in RUN");
+}
+
 // one commit aimed at a maximum burst boundary
 struct Aim {
     unsigned epoch = 0;
@@ -220,20 +229,34 @@ struct Aim {
     uint32_t boundary = 0;
     double written = 0;
     uint32_t lead = 0;
+    uint32_t monitor_end = 0;
     uint32_t end = 0;
     bool hit = false;
 };
 
 // The shadow bank is written by the caller. The commit goes out when the writer is aim.lead lane samples
 // before the next maximum burst boundary, which tkd_sch has placed 64 samples ahead of the writer.
+// The tkd_llr monitor of this steady QPSK lane asks for a reclassification at the end of its first judged
+// window, 512 symbols after the decision, and tkd_sch places no maximum burst boundary inside the block that
+// follows. A retune in that block ends the stream at the next sample to be written, so the aim has to lie
+// before that window ends, with room for a closing burst of 64 samples.
 bool aimed_commit(TopBench& bench, DmaRun& run, int lane, Aim& aim) {
     const RingHost& ring = *run.runs[lane].ring;
     const Record* last = last_record(ring, aim.epoch);
-    if (!last) return false;
+    const Record* first = nullptr;
+    for (const Record& r : ring.record_log) {
+        if (r.epoch == aim.epoch && !r.acquisition && !first) first = &r;
+    }
+    if (!last || !first || !first->symbol_count) return false;
     const unsigned decimation = 4u << last->dcode;
     aim.t0 = t0_of(*last);
+    aim.monitor_end = first->first_seq + uint32_t(512.0 * first->sample_count / first->symbol_count);
     aim.boundary = last->first_seq + last->sample_count;
     while (double(aim.boundary - aim.lead) < samples_written(bench, aim.t0, decimation) + 300) aim.boundary += 1024;
+    if (aim.boundary + 64 > aim.monitor_end) {
+        std::printf("  epoch %u: boundary %u lies past the first judged monitor window, which ends near %u\n",
+                    aim.epoch, aim.boundary, aim.monitor_end);
+    }
 
     // refills are register writes, so they stop well before the aim point
     long refilled = bench.cycle;
@@ -304,11 +327,12 @@ struct Tuned {
     tkd_block::LaneBank bank;
     uint64_t t0 = 0;
     uint32_t end = 0;
+    bool after_off = false;
 };
 
 // A lane at D = 8 with SCH_MAX_BURST.LENGTH 1 and buffers of one LLR group. A GAIN retune and then ENABLE 0
-// are committed 36 and 6 lane samples before a maximum burst boundary, so the stream goes on past the
-// boundary into a closing burst of a group or two. Records and LLRs are compared with the block model per
+// are committed 36 and 6 lane samples before the second maximum burst boundary after the class decision, so
+// the stream goes on past the boundary into a closing burst of a group or two. Records and LLRs are compared with the block model per
 // burst as the data completions number them.
 int test_closing_burst_number(TopBench& bench) {
     Scenario scenario = load_scenario(bench, "top_stress_axi");
@@ -333,7 +357,7 @@ int test_closing_burst_number(TopBench& bench) {
     for (int attempt = 0; attempt < 6 && bench.alive() && !disable_hit; ++attempt) {
         const bool disable = gain_hit || attempt >= 3;
         unsigned epoch = 0;
-        if (!streaming(bench, run, lane, 1500000, epoch)) break;
+        if (!decided(bench, run, lane, 1500000, epoch)) break;
         if (!tunings.back().t0) tunings.back().t0 = t0_of(*last_record(ring, epoch));
         tkd_block::LaneBank next = tunings.back().bank;
         if (disable) {
@@ -367,7 +391,7 @@ int test_closing_burst_number(TopBench& bench) {
             bench.program(lane_addr(lane, kMode), 0x1);
             bench.program(lane_addr(lane, kCtrl), 0x1);
         }
-        if (!disable || !aim.hit) tunings.push_back(Tuned{next, 0, 0});
+        if (!disable || !aim.hit) tunings.push_back(Tuned{next, 0, 0, disable});
     }
     std::printf("  %zu aimed commits\n", aims.size());
     bench.result.check(gain_hit, "a GAIN retune committed 2 to 40 lane samples before a maximum burst boundary");
@@ -387,6 +411,9 @@ int test_closing_burst_number(TopBench& bench) {
             model.run(adc, tuning.t0);
             bursts.insert(bursts.end(), model.bursts().begin(), model.bursts().end());
         }
+
+        // ENABLE 0 resets the lane in tkd_cap with the next epoch before OFF, one step more than a retune
+        if (tuning.after_off) model.reset();
         model.tune(tuning.bank, tkd_block::tune_fixed(tuning.bank, 0), tuning.t0);
         model.run(adc, tuning.t0 + uint64_t(model.decimation()) * (tuning.end - 64));
         model.end_at(tuning.end, false);
