@@ -601,3 +601,11 @@ clocks and no wire load, so they say little about the routed design.
   level the closing burst of two groups, a closing burst that exactly fills
   a larger buffer, an error on one half of a record split at a 4 KB boundary
   and an error on a full buffer waiting for its burst end are not tested.
+- A fixed lane on the clean 12 Msym/s QPSK carrier of `top_stress_axi` (about
+  40 dB, D = 8, no noise floor latched) raises an ERROR reclassification
+  request at its first judged monitor window, about 512 symbols after every
+  decision, and is decided QPSK again. RTL and block model agree. Before the
+  monitor windows ran on across maximum-burst boundaries, its bursts of one
+  unit were never judged, so this did not show. `top_dma_closing_burst_number`
+  aims its commits at the second maximum-burst boundary after the decision,
+  before that window ends; the cause is not yet found.
