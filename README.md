@@ -602,10 +602,18 @@ clocks and no wire load, so they say little about the routed design.
   a larger buffer, an error on one half of a record split at a 4 KB boundary
   and an error on a full buffer waiting for its burst end are not tested.
 - A fixed lane on the clean 12 Msym/s QPSK carrier of `top_stress_axi` (about
-  40 dB, D = 8, no noise floor latched) raises an ERROR reclassification
-  request at its first judged monitor window, about 512 symbols after every
-  decision, and is decided QPSK again. RTL and block model agree. Before the
-  monitor windows ran on across maximum-burst boundaries, its bursts of one
-  unit were never judged, so this did not show. `top_dma_closing_burst_number`
-  aims its commits at the second maximum-burst boundary after the decision,
-  before that window ends; the cause is not yet found.
+  40 dB, D = 8) at unity GAIN runs at 0.0998 RMS, 8 dB below the design
+  level. The acquisition gain of tkd_cum (about 2.48) would take the centre
+  tap of the equalizer from about 4.03 to 10.0, which saturates at 8.0, so
+  the output stays at 0.80 of the unit level and LMS cannot raise it. Every
+  judged monitor window then sums about ten times the threshold, and the lane
+  raises an ERROR request about 512 symbols after every decision and is
+  decided QPSK again, in the RTL and the block model alike. In a block-model
+  run of the same lane, GAIN 0x200 or 0x280 gives no request. The interface
+  (Lane gain) says a lane more than 3 dB below the design level can request
+  reclassification of a steady carrier, but the tap ceiling below about
+  0.125 RMS is not on the tkd_car page. Before the monitor windows ran on
+  across maximum-burst boundaries, this lane's one-unit bursts were never
+  judged. `top_dma_closing_burst_number` keeps this GAIN and aims its commits
+  at the second maximum-burst boundary after the decision, before that
+  window ends.
