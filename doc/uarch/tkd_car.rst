@@ -808,6 +808,14 @@ for 16QAM and 64QAM, whose fourth power is mostly self-noise, stays near
 2e-5 cycles per symbol at 20 dB, and on a block longer than 1,024 symbols
 it is carried into the start phase over half the block.
 
+The decision gain can saturate the taps when the lane is below about 0.125
+RMS, 6 dB under the design level. CMA has then hardly moved the centre tap
+from 4.0, so the gain asks for a tap above 8.0, which saturates. The output
+stays below the unit level, LMS cannot raise it, and the quality monitor of
+tkd_llr reports ERROR on a steady carrier (a fixed lane at 0.0998 RMS gets a
+centre tap of 8.0 where 10.0 is asked and an output at 0.80 of the unit
+level).
+
 One part of the token pipeline still goes beyond one 32-bit add or one
 16 x 16 multiply in a stage. The slicer selects one of 17 products before
 its add and compares 35-bit distances in every level of the minimum tree. Another slicer stage
