@@ -135,7 +135,7 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
-| `.ci/run` on a clean clone with an empty HOME, eight cores shared with a unit synthesis, a layout and other runs | | ddc0db5: 50 min; lint, elab and ten proofs clean; 412 tests passed and 2 failed (`top_corner_retune_record` on the class check and `top_eight_rolloff01` on its expectation of an unknown rate, both listed since), 42 mutant rows with 37 killed, 2 proved equivalent, 2 waived and 1 error (m009, whose line is gone, removed since). The commits after it list those tests, make `top_eight_rolloff01` follow the model (rerun alone, passes), move three sch bench helpers into its header and update documents; `.ci/run` was not repeated on the last commit | `.ci/run` |
+| `.ci/run` on a clean clone with an empty HOME, eight cores shared with other runs | | 2f13db4: 27 min; lint, elab and ten proofs clean; 443 tests passed and the 6 listed tests failed as listed, 41 mutant rows with 37 killed, 2 proved equivalent and 2 waived. The commits after it change only README.md and the tkd_car page | `.ci/run` |
 | Reciprocal, every 24-bit input | exact floor(2^E/x) | all 16,777,216 inputs | `make test` (`recip_24`) |
 | DRR share over 64 jobs, every lane backlogged, fixed item cost | within 3% of weight | 0.00% | `make test` (`drr_8_share_fixed_cost`) |
 | DRR jobs of other lanes before a requesting lane starts | at most 7 | 7 | `make test` (`drr_8_share_fixed_cost`) |
