@@ -1918,6 +1918,17 @@ the carrier sent before the record's last sample.
      - D14
      - exist, ``top_corner_lane_reset_traffic`` fails (its 16QAM lane
        decides 16APSK at acquisition)
+   * - ``top_corner_overflow_read_boundary``
+     - one lane in RUN with SCH_MAX_BURST.LENGTH at 1 and its
+       reclassification decision starved until the ring overflows. The
+       boundaries accepted by tkd_cap, their locks and the overflow are taken
+       from the tkd_sch ports. The test requires a commit boundary pending at
+       the overflow and two locks between the overflow and the RESTART, the
+       records meeting at that boundary, ERROR on the cut burst alone, and
+       every record and LLR of the epoch equal to the block model
+     - 
+     - exists, fails (the overflow comes while the lane is paused at its
+       block end, where no commit boundary is pending)
    * - ``top_apsk_offset_lock``
      - 16APSK and 32APSK with offsets up to the coarse error lock and match
        the model

@@ -24,6 +24,8 @@ localparam int TRAFFIC_EPOCH_SPAN = 11;
 localparam int TRAFFIC_ORDER_ERROR = 12;
 localparam int TRAFFIC_OVERFLOW = 13;
 localparam int TRAFFIC_RING = 14;
+localparam int TRAFFIC_BOUNDARY = 15;
+localparam int TRAFFIC_BND = 16;
 
 module tkd_lane_traffic_chk (
     input logic         clk,
@@ -42,12 +44,15 @@ module tkd_lane_traffic_chk (
     input logic [ 55:0] cum_sch_result,
     input logic [  7:0] cap_sch_capture_done,
     input logic [  7:0] cap_sch_overflow,
+    input logic [  7:0] cap_sch_boundary,
+    input logic [255:0] cap_sch_wr_seq,
     input logic         sch_cap_cmd_valid,
     input logic [  2:0] sch_cap_cmd_op,
     input logic [  2:0] sch_cap_cmd_lane,
     input logic [  3:0] sch_cap_cmd_epoch,
     input logic [ 31:0] sch_cap_cmd_index,
     input logic [ 31:0] sch_cap_cmd_anchor,
+    input logic [  1:0] sch_cap_cmd_kind,
     input logic [  4:0] sch_cap_cmd_base,
     input logic [  5:0] sch_cap_cmd_quota,
     input logic         cap_sch_cmd_done,
@@ -59,6 +64,7 @@ module tkd_lane_traffic_chk (
   import "DPI-C" function void tkd_invariant_stop();
 
   localparam logic [2:0] OP_RESTART = 3'd0;
+  localparam logic [2:0] OP_BND = 3'd2;
   localparam logic [2:0] OP_RING = 3'd7;
 
   logic       cyc_running;
@@ -71,6 +77,10 @@ module tkd_lane_traffic_chk (
   logic         ring_due;
   logic [  2:0] ring_lane;
   logic [ 10:0] ring_span;
+  logic         bnd_due;
+  logic [  2:0] bnd_lane;
+  logic [ 31:0] bnd_index;
+  logic [  1:0] bnd_kind;
 
   wire cyc_take = sch_cyc_job_valid && cyc_sch_job_ready;
   wire cum_take = sch_cum_job_valid && cum_sch_job_ready;
@@ -116,6 +126,10 @@ module tkd_lane_traffic_chk (
       ring_due <= 1'b0;
       ring_lane <= 3'd0;
       ring_span <= 11'd0;
+      bnd_due <= 1'b0;
+      bnd_lane <= 3'd0;
+      bnd_index <= 32'd0;
+      bnd_kind <= 2'd0;
     end else begin
       replay_q <= sch_tim_replay;
       // capture rings as tkd_sch hands them to tkd_cap, with the answer of the next cycle
@@ -126,13 +140,26 @@ module tkd_lane_traffic_chk (
         tkd_traffic_note(TRAFFIC_RING, int'(ring_lane), int'(ring_span[4:0]), int'(ring_span[10:5]),
                          int'(cap_sch_cmd_accept));
       end
+      // boundaries with their kind and the answer of the next cycle
+      bnd_due <= sch_cap_cmd_valid && (sch_cap_cmd_op == OP_BND);
+      bnd_lane <= sch_cap_cmd_lane;
+      bnd_index <= sch_cap_cmd_index;
+      bnd_kind <= sch_cap_cmd_kind;
+      if (bnd_due && cap_sch_cmd_done) begin
+        tkd_traffic_note(TRAFFIC_BND, int'(bnd_lane), int'(bnd_index), int'(bnd_kind), int'(cap_sch_cmd_accept));
+      end
       if (sch_cap_cmd_valid && (sch_cap_cmd_op == OP_RESTART)) begin
         tkd_traffic_note(TRAFFIC_RESTART, int'(sch_cap_cmd_lane), int'(sch_cap_cmd_index), int'(sch_cap_cmd_anchor),
                          int'(sch_cap_cmd_epoch));
       end
       for (int l = 0; l < 8; l++) begin
         if (cap_sch_capture_done[l]) tkd_traffic_note(TRAFFIC_CAPTURE_DONE, l, 0, 0, 0);
-        if (cap_sch_overflow[l]) tkd_traffic_note(TRAFFIC_OVERFLOW, l, 0, 0, 0);
+        if (cap_sch_overflow[l]) begin
+          tkd_traffic_note(TRAFFIC_OVERFLOW, l, int'(cap_sch_wr_seq[l*32+:32]), int'(cap_sch_backlog[l*16+:16]), 0);
+        end
+        if (cap_sch_boundary[l]) begin
+          tkd_traffic_note(TRAFFIC_BOUNDARY, l, int'(cap_sch_wr_seq[l*32+:32]), int'(cap_sch_backlog[l*16+:16]), 0);
+        end
         // the catch-up of an episode is timed from its largest backlog
         since_peak[l*32+:32] <= since_peak[l*32+:32] + 32'd1;
         if (sch_tim_replay[l] && !replay_q[l]) begin
@@ -251,12 +278,15 @@ bind tkd_sch tkd_lane_traffic_chk u_tkd_lane_traffic_chk (
     .cum_sch_result      (cum_sch_result),
     .cap_sch_capture_done(cap_sch_capture_done),
     .cap_sch_overflow    (cap_sch_overflow),
+    .cap_sch_boundary    (cap_sch_boundary),
+    .cap_sch_wr_seq      (cap_sch_wr_seq),
     .sch_cap_cmd_valid   (sch_cap_cmd_valid),
     .sch_cap_cmd_op      (sch_cap_cmd_op),
     .sch_cap_cmd_lane    (sch_cap_cmd_lane),
     .sch_cap_cmd_epoch   (sch_cap_cmd_epoch),
     .sch_cap_cmd_index   (sch_cap_cmd_index),
     .sch_cap_cmd_anchor  (sch_cap_cmd_anchor),
+    .sch_cap_cmd_kind    (sch_cap_cmd_kind),
     .sch_cap_cmd_base    (sch_cap_cmd_base),
     .sch_cap_cmd_quota   (sch_cap_cmd_quota),
     .cap_sch_cmd_done    (cap_sch_cmd_done),

@@ -30,6 +30,8 @@ enum TrafficKind {
     kOrderError = 12,
     kOverflowPulse = 13,
     kRingCmd = 14,
+    kBoundaryLock = 15,
+    kBoundaryCmd = 16,
 };
 
 struct TrafficEvent {
