@@ -1919,13 +1919,15 @@ the carrier sent before the record's last sample.
      - exist, ``top_corner_lane_reset_traffic`` fails (its 16QAM lane
        decides 16APSK at acquisition)
    * - ``top_corner_overflow_read_boundary``
-     - one lane in RUN with SCH_MAX_BURST.LENGTH at 1 and its
-       reclassification decision starved until the ring overflows. The
-       boundaries accepted by tkd_cap, their locks and the overflow are taken
-       from the tkd_sch ports. The test requires a commit boundary pending at
-       the overflow and two locks between the overflow and the RESTART, the
-       records meeting at that boundary, ERROR on the cut burst alone, and
-       every record and LLR of the epoch equal to the block model
+     - one lane in RUN with SCH_MAX_BURST.LENGTH at 1. The AXI write
+       channel is first held for 40,000 cycles, which must drop LLR groups
+       and leave the ring without an overflow. The reclassification decision
+       is then starved until the ring overflows. The boundaries accepted by
+       tkd_cap, their locks and the overflow are taken from the tkd_sch
+       ports. The test requires a commit boundary pending at the overflow
+       and two locks between the overflow and the RESTART, the records
+       meeting at that boundary, ERROR on the cut burst alone, and every
+       record and LLR of the epoch equal to the block model
      - 
      - exists, fails (the overflow comes while the lane is paused at its
        block end, where no commit boundary is pending)

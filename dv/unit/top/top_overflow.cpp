@@ -18,6 +18,8 @@ constexpr uint16_t kCumQuantum = 0x084;
 constexpr uint32_t kEventOverflow = 1u << 4;
 constexpr unsigned kKindCommit = 0;
 constexpr unsigned kKindPause = 1;
+// more than twice the 17,000 cycles in which a stopped reader lets the ring of four regions fill at D = 4
+constexpr long kHeldCycles = 40000;
 
 const char* kind_name(unsigned kind) { return kind == kKindCommit ? "commit" : kind == kKindPause ? "pause" : "end"; }
 
@@ -48,10 +50,10 @@ std::vector<LaneBoundary> lane_boundaries(const TrafficLog& traffic, int lane, l
     return out;
 }
 
-// The cumulant scheduler is starved at a modulation step, so the lane pauses at its reclassification block end
-// until the ring overflows, with SCH_MAX_BURST at 1,024 lane samples. The outcome is judged by the boundary
-// that was pending in tkd_cap at the overflow. A commit boundary read but not popped gives two records, the first
-// with ERROR clear, and is told by a second lock between the overflow and the drain.
+// With SCH_MAX_BURST at 1,024 lane samples, the write channel is held first and then the cumulant scheduler is
+// starved at a modulation step until the ring overflows. The outcome is judged by the boundary that was pending
+// in tkd_cap at the overflow. A commit boundary read but not popped gives two records, the first with ERROR
+// clear, and is told by a second lock between the overflow and the drain.
 int test_overflow_read_boundary(TopBench& bench) {
     const char* name = "top_corner_overflow_read_boundary";
     TrafficLog traffic;
@@ -69,6 +71,17 @@ int test_overflow_read_boundary(TopBench& bench) {
         bench.result.fail("RUN after the first modulation step");
         return 0;
     }
+
+    // a held write channel makes tkd_dma drop LLR groups and never holds back tkd_cap, so the ring must not fill
+    const long held = bench.cycle;
+    bench.memory.knobs.awready = 0.0;
+    bench.memory.knobs.wready = 0.0;
+    while (bench.alive() && bench.cycle - held < kHeldCycles) serve_compared(bench, run.all);
+    bench.memory.knobs.awready = 1.0;
+    bench.memory.knobs.wready = 1.0;
+    bench.result.check(traffic.of(kOverflowPulse, 0).empty(), "no ring overflow while the write channel is held");
+    std::printf("  write channel held for %ld cycles from cycle %ld, %zu overflows\n", kHeldCycles, held,
+                traffic.of(kOverflowPulse, 0).size());
 
     // a base quantum of zero never covers the cost of a cumulant item
     while (bench.alive() && bench.adc.beats_since_reset < run.scenario.truth.steps[0].sample) serve_compared(bench, run.all);
@@ -194,8 +207,11 @@ int test_overflow_read_boundary(TopBench& bench) {
         expected.record.error = k + 1 == records.size();
         mismatched += compare_burst(bench, name, k, expected, *records[k]);
     }
-    std::printf("  %zu records of epoch %u compared with the model (%zu bursts), %u differ\n", records.size(), epoch,
-                want.size(), mismatched);
+    unsigned truncated = 0;
+    for (const BurstCollector::Seen* seen : records) truncated += seen->record.truncated;
+    bench.result.check(truncated > 0, "LLR groups dropped while the write channel was held");
+    std::printf("  %zu records of epoch %u compared with the model (%zu bursts), %u differ, %u TRUNCATED\n",
+                records.size(), epoch, want.size(), mismatched, truncated);
     check_sequence(bench, lane);
     return 0;
 }

@@ -185,7 +185,7 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | tkd_sch lane refused again after a failure on an unchanged calendar | refused and reported again | as specified (the RTL before never picked it again) | `make test` (`sch_refuse_again`) |
 | tkd_sch cancel of a cyclic item in the cycle of its grant | no stream for a stopped lane | 0 stale streams in 16 rounds | `make test` (`sch_cancel_grant`) |
 | tkd_sch overflow after tkd_cap has read a commit boundary | first burst without ERROR, the rest with ERROR | as specified | `make test` (`sch_overflow_read_boundary`) |
-| Top level overflow after tkd_cap has read a commit boundary, one lane in RUN with SCH_MAX_BURST.LENGTH at 1 and its reclassification decision starved | first burst without ERROR, the rest with ERROR | case not reached at SEED=1 and 2: the ring overflows while the lane is paused at its block end (DECIDE), where no commit boundary is pending. The cut burst has ERROR set and all 25 records of the epoch equal the block model | `make test` (`top_corner_overflow_read_boundary`) |
+| Top level overflow after tkd_cap has read a commit boundary, one lane in RUN with SCH_MAX_BURST.LENGTH at 1, the AXI write channel held for 40,000 cycles, then its reclassification decision starved | first burst without ERROR, the rest with ERROR | case not reached at SEED=1 and 2. The held channel drops LLR groups without an overflow, and the ring overflows only while the lane is paused at its block end (DECIDE), where no commit boundary is pending. The cut burst has ERROR set and every record of the epoch equals the block model | `make test` (`top_corner_overflow_read_boundary`) |
 | tkd_sch expired DRAIN wait | close token, EVENT.EXPIRED and CNT_EXPIRE, restart at 2^22 cycles | close token 4,194,302 cycles after DRAIN, expiry event at 4,194,310 | `make test` (`sch_drain_expire`) |
 | tkd_sch AXI error and retune ending the same stream, both orders | the retune is taken, closing record with ERROR, no failed attempt | as specified (the RTL before counted a failed attempt and did not tune) | `make test` (`sch_retune_axi_error`) |
 | tkd_sch record token in the cycle of a DRAIN expiry | no close token beyond the one owed | none (the RTL before sent an extra close) | `make test` (`sch_drain_expire_token`) |
