@@ -39,7 +39,7 @@ is decided 16APSK at acquisition and reclassified after its first burst, and
 the 16QAM and 64QAM split misses its margin rule. Every unit has a
 full-size synthesis figure with the port budgets of the handshakes between
 units, on the RTL of 7c4c335 (before this round's changes to tkd_sch,
-tkd_dma, tkd_llr and tkd_cyc, of which only tkd_dma was synthesized again), and the assembled block meets the clock before
+tkd_dma, tkd_llr and tkd_cyc, of which tkd_dma and tkd_sch were synthesized again), and the assembled block meets the clock before
 placement with +233 ps. Several long paths remain below the 20% slack rule,
 no layout has completed and
 `make coverage` has not been run over the whole suite. These are listed
@@ -262,7 +262,7 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | tkd_tim synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 328,073 cells, 44,384 um2, worst slack +115 ps from `cap_tim_ready` (input delay 0.18) to `tim_cap_lane` (output delay 0.56), below the rule, with the handshake budgets (RTL of 7c4c335) | `make synth TOP=tkd_tim`, then `make sta TOP=tkd_tim` |
 | tkd_car synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 684,248 cells (24 regfile macros), 93,388 um2, worst slack +233 ps from the APSK lane select `h3_lane` into the forward register of the accumulator RAM, below the rule; port check passed, no path between ports outside the budgets (RTL of 7c4c335, 90 min of synthesis on a loaded machine) | `make synth TOP=tkd_car`, then `make sta TOP=tkd_car` |
 | tkd_cap synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 91,941 cells (16 SRAM macros), 56,556 um2, worst slack +127 ps from the analysis buffer count to `cap_sch_ana_busy` (output delay 0.82), +137 ps from `tim_cap_lane` (input delay 0.44) into a lane's `out_seq`, both below the rule, with the handshake budgets (RTL of 7c4c335) | `make synth TOP=tkd_cap`, then `make sta TOP=tkd_cap` |
-| tkd_sch synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 169,687 cells, 22,902 um2, worst slack +70 ps from a lane's reciprocal request to `sch_recip_req` (output delay 0.85), below the rule, with the handshake budgets (RTL of 7c4c335) | `make synth TOP=tkd_sch`, then `make sta TOP=tkd_sch` |
+| tkd_sch synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 165,323 cells, 22,459 um2, worst slack +56 ps from a lane's reciprocal request to `sch_recip_req` (output delay 0.85), below the rule, with the handshake budgets (RTL of 0dbbb53, after this round's tkd_sch changes; +70 ps on the RTL of 7c4c335) | `make synth TOP=tkd_sch` |
 | tkd_cyc synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 567,035 cells (220 regfile macros, 60,500 of the 137,371 um2), worst slack +467 ps from `job_run` to `cyc_sch_job_ready` at its output delay 0.75 (RTL of 7c4c335, 65 min on a loaded machine) | `make synth TOP=tkd_cyc` |
 | Whole-block synthesis of `tkd_top`, bottom-up, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | worst slack +233 ps, inside tkd_car (its unit path). Worst paths across unit boundaries: tkd_cap through tkd_tim back to tkd_cap +392 ps (1,795 ps of arrival), tkd_sch through tkd_tim to tkd_cap from `sch_tim_replay` +552 ps, tkd_sch through the reciprocal pick of the glue back to its own request +1,536 ps (647 ps of arrival, the pick 275 ps of it), tkd_cap through tkd_sch back to tkd_cap +1,216 ps, tkd_cyc through tkd_sch to tkd_cap +1,421 ps, tkd_reg through tkd_sch to tkd_llr +1,331 ps, tkd_reg through tkd_dma back to tkd_reg +1,096 ps; the synchronized reset net is not timed. Unit netlists of the RTL of 7c4c335 (synthesized two at a time in 2 h 35 min on a loaded machine), glue of the same RTL, 14 min of timing | `make synth TOP=tkd_top` |
 | Gate-level reset from X in Icarus, ASAP7 cell models | every control output known after reset | tkd_reg (full-size synthesis netlist, 63 outputs, 2,348 bits) and tkd_cap (small build) known in all 64 cycles after reset; a copy with every flip-flop reset tied off is caught | `make netlist TOP=tkd_reg`, `make netlist TOP=tkd_cap` |
@@ -524,7 +524,7 @@ clocks and no wire load, so they say little about the routed design.
   size were split this round, and all of them are in the unit netlists of
   7c4c335.
 - Below 20% slack before placement (444 ps), from the unit rows: tkd_sch
-  +70 ps on `sch_recip_req`, tkd_tim +115 ps, tkd_cap +127 ps, tkd_reg +136
+  +56 ps on `sch_recip_req`, tkd_tim +115 ps, tkd_cap +127 ps, tkd_reg +136
   ps on its lane reset outputs, tkd_car +233 ps into the APSK accumulator
   RAM and tkd_cum +303 ps from `reg_cum_node` into the tree walk (all of the
   RTL of 7c4c335). In the assembled block the worst slack is the tkd_car
