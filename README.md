@@ -39,7 +39,7 @@ is decided 16APSK at acquisition and reclassified after its first burst, and
 the 16QAM and 64QAM split misses its margin rule. Every unit has a
 full-size synthesis figure with the port budgets of the handshakes between
 units, on the RTL of 7c4c335 (before this round's changes to tkd_sch,
-tkd_dma, tkd_llr and tkd_cyc, of which tkd_dma and tkd_sch were synthesized again), and the assembled block meets the clock before
+tkd_dma, tkd_llr and tkd_cyc, of which tkd_dma, tkd_sch and tkd_llr were synthesized again), and the assembled block meets the clock before
 placement with +233 ps. Several long paths remain below the 20% slack rule,
 no layout has completed and
 `make coverage` has not been run over the whole suite. These are listed
@@ -255,7 +255,7 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | `tkd_top` at two lanes and a 256-sample pool (TKD_BUILD_LANES, TKD_BUILD_POOL) | lint and elaboration clean | 0 failures in Verilator, slang and Yosys | `make lint`, `make elab` (item `build rtl/tkd_top.f small`) |
 | tkd_psd synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 140,714 cells (95 regfile macros), 45,529 um2, worst slack +691 ps on an FFT twiddle product half; +917 ps from `adc_tvalid` at the input delay 0.40 of the port timing table (RTL of 7c4c335) | `make synth TOP=tkd_psd` |
 | tkd_ddc synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 446,952 cells, 60,912 um2, worst slack +462 ps from `adc_tvalid` at the input delay 0.40 of the port timing table into `ddc_count_lo` (RTL of 7c4c335) | `make synth TOP=tkd_ddc` |
-| tkd_llr synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 258,717 cells (27 regfile macros), 39,052 um2, worst slack +611 ps from the lane of a stage-0 entry into the side word of stage 1; +848 ps from `sch_llr_close_valid` at its input delay 0.50 (RTL of 7c4c335) | `make synth TOP=tkd_llr` |
+| tkd_llr synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 259,002 cells, 39,033 um2, worst slack +571 ps from a demapper output register into a scale product of stage 1 (RTL of 0dbbb53, with this round's monitor; +611 ps on the RTL of 7c4c335) | `make synth TOP=tkd_llr` |
 | tkd_dma synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 145,463 cells (17 regfile macros), 23,455 um2, worst slack +467 ps from `m_axi_wready` at the input delay 0.60 of the port timing table into a lane's input FIFO pointer, with the handshake budgets (RTL of 7c4c335) | `make synth TOP=tkd_dma`, then `make sta TOP=tkd_dma` |
 | tkd_reg synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 65,822 cells, 9,153 um2, worst slack +136 ps from a lane reset flip-flop to `reg_dma_lane_reset` (output delay 0.85), below the rule; +681 ps from `s_axil_wvalid` at the input delay 0.60 of the port timing table (RTL of 7c4c335) | `make synth TOP=tkd_reg`, then `make sta TOP=tkd_reg` |
 | tkd_cum synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 113,323 cells, 13,510 um2, worst slack +303 ps from the `reg_cum_node` port at the input delay 0.25 into the tree walk, below the rule; port check passed, no path between ports outside the budgets (RTL of 7c4c335) | `make synth TOP=tkd_cum`, then `make sta TOP=tkd_cum` |
