@@ -135,7 +135,7 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
-| `.ci/run` on a clean clone with an empty HOME, eight cores shared with other runs | | 2f13db4: 27 min; lint, elab and ten proofs clean; 443 tests passed and the 6 listed tests failed as listed, 41 mutant rows with 37 killed, 2 proved equivalent and 2 waived. The commits after it change only README.md and the tkd_car page | `.ci/run` |
+| `.ci/run` on a clean clone with an empty HOME, eight cores shared with other runs | | 7faefe5: 29 min; lint, elab and ten proofs clean; 443 tests passed and the 7 listed tests failed as listed, 41 mutant rows with 37 killed, 2 proved equivalent and 2 waived. The commit after it changes only README.md | `.ci/run` |
 | Reciprocal, every 24-bit input | exact floor(2^E/x) | all 16,777,216 inputs | `make test` (`recip_24`) |
 | DRR share over 64 jobs, every lane backlogged, fixed item cost | within 3% of weight | 0.00% | `make test` (`drr_8_share_fixed_cost`) |
 | DRR jobs of other lanes before a requesting lane starts | at most 7 | 7 | `make test` (`drr_8_share_fixed_cost`) |
