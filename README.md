@@ -25,9 +25,10 @@ of them. A bit-true transaction model of the whole block
 (`dv/model/cpp/tkd_block_model.*` with the demodulation back end in
 `tkd_demod_model.*`) supplies expected values for the top-level tests, one
 lane or eight. Use case 1 passes at the top level on ten seeded carriers.
-Use case 2 passes in the eight-lane auto test at seeds 1 and 2 on this tree
-(seed 3 was last run before the roll-off bank floor of tkd_cyc), every lane
-in RUN with its carrier's class, and in the isolation test, but the analysis
+Use case 2 passes in the eight-lane auto test at seed 1 on this tree and at
+seed 2 on a merge of this round's tkd_cyc and tkd_llr changes alone (seed 3
+was last run before the roll-off bank floor of tkd_cyc), every lane in RUN
+with its carrier's class, and in the isolation test, but the analysis
 shares with the engine saturated miss their 3%, because the anchor rule caps
 the load of every lane. Use case 3 passes for rising and falling modulation
 steps, with bursts of one maximum-burst unit and with a step late in a
