@@ -1120,7 +1120,10 @@ relative to the lane's page.
      - 9
      - W1C
      - 0
-     - the quality monitor requested reclassification
+     - tkd_sch placed a reclassification block for a request of the
+       quality monitor. A request that comes while the lane's stream is
+       ending places none and sets no event, although the burst's record
+       shows RECLASS.
    * -
      -
      - EXPIRED
