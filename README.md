@@ -557,8 +557,9 @@ clocks and no wire load, so they say little about the routed design.
 - Code written twice and left so: the sch lane bench repeats checks of
   `tb_sch.cpp`, and the cover checkers write one property per value, because
   Verilator merges cover points that share a source line. The tkd_sch lane
-  files are still 939 and 879 lines long with their port lists, of which 564
-  and 463 are logic.
+  files `tkd_sch_lane_ctl.v` and `tkd_sch_lane_run.v` are 886 and 845 lines
+  long with their port lists, of which 552 and 577 are logic (`python3
+  scripts/logic_lines.py`), close to the split limit of about 600.
 - The ddc and psd mutant rows run every test of their bench, because those
   benches take no `+test`.
 - A planted-fault probe of the common, FFT, tkd_ddc and tkd_psd tests caught
