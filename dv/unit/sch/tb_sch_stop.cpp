@@ -110,6 +110,22 @@ CapCommand error_fails(Bench& b, const ErrorCase& e, const Bank& bank, const cha
     return restart;
 }
 
+// a lane whose first cyclic job reports an unknown rate and whose later jobs find a strong line
+Bank commit_first_unknown(Bench& b, int lane, uint32_t backoff_base) {
+    b.reset();
+    b.config.retry_period = 0x1000;
+    b.config.backoff_base = backoff_base;
+    b.cyc_answer = [lane, jobs = 0](const CycJob& job) mutable {
+        CycAnswer a;
+        a.quality = 400;
+        if (job.lane == unsigned(lane) && jobs++ == 0) a.status = 1;
+        return a;
+    };
+    const Bank bank = lane_bank(lane, 300);
+    b.commit(lane, bank);
+    return bank;
+}
+
 // the attempt after an error reaches RUN in its own epoch, with its acquisition record
 void next_attempt_runs(Bench& b, int lane, const CapCommand& restart, uint64_t limit) {
     TbResult& r = b.result();
@@ -281,19 +297,8 @@ int test_error_admit(uint64_t seed, int argc, char** argv) {
 int test_error_backoff(uint64_t seed, int argc, char** argv) {
     Bench b("sch_error_backoff", seed, argc, argv);
     TbResult& r = b.result();
-    b.reset();
-    b.config.retry_period = 0x1000;
-    b.config.backoff_base = 40000;
     const int lane = 3;
-    int jobs = 0;
-    b.cyc_answer = [&](const CycJob& job) {
-        CycAnswer a;
-        a.quality = 400;
-        if (job.lane == unsigned(lane) && jobs++ == 0) a.status = 1;
-        return a;
-    };
-    const Bank bank = lane_bank(lane, 300);
-    b.commit(lane, bank);
+    const Bank bank = commit_first_unknown(b, lane, 40000);
     b.wait_for([&] { return b.state(lane) == kBackoff && !b.records.empty(); }, 200000, "failure record in BACKOFF");
     b.run(300);
     r.check(b.state(lane) == kBackoff && b.records.size() == 1, "lane waits in BACKOFF after its failure record");
@@ -392,19 +397,8 @@ int test_error_refused(uint64_t seed, int argc, char** argv) {
 int test_error_fail_end(uint64_t seed, int argc, char** argv) {
     Bench b("sch_error_fail_end", seed, argc, argv);
     TbResult& r = b.result();
-    b.reset();
-    b.config.retry_period = 0x1000;
-    b.config.backoff_base = 8000;
     const int lane = 7;
-    int jobs = 0;
-    b.cyc_answer = [&](const CycJob& job) {
-        CycAnswer a;
-        a.quality = 400;
-        if (job.lane == unsigned(lane) && jobs++ == 0) a.status = 1;
-        return a;
-    };
-    const Bank bank = lane_bank(lane, 300);
-    b.commit(lane, bank);
+    commit_first_unknown(b, lane, 8000);
     b.wait_for([&] { return find_after(b, unsigned(lane), kOpEnd, 0) != nullptr; }, 200000, "END of the failure");
     const CapCommand* end = find_after(b, unsigned(lane), kOpEnd, 0);
     if (!end) return finish(b, 6);
