@@ -85,13 +85,8 @@ struct ControlRun {
     bool start(const tkd_block::GlobalSettings& global) {
         scenario = load_scenario(bench, kScenario);
         if (!scenario.loaded) return false;
-        bench.reset();
-        bench.adc.stream = &scenario.stream;
-        bench.adc.valid_probability = 0.95;
-        bench.adc.running = true;
-        bench.memory.knobs = {0.7, 0.7, 0.7, 0.8, 8, 8};
         settings = global;
-        program_settings(bench, settings);
+        program_block(bench, scenario, settings);
         block.reset(new tkd_block::BlockModel(tkd_block::AdcSource{&scenario.stream.i, &scenario.stream.q, 0}, settings));
         lane.lane = kLane;
         lane.ring_base = 0x80F0000000ull + 0x100000ull * kLane;
@@ -174,15 +169,7 @@ struct ControlRun {
         return bursts;
     }
 
-    // every epoch that the lane wrote against the model's bursts of the same epoch
-    void compare(const std::vector<tkd_block::Burst>& bursts) {
-        std::vector<unsigned> epochs;
-        for (const BurstCollector::Seen& seen : lane.collector->bursts) {
-            if (std::find(epochs.begin(), epochs.end(), seen.record.epoch) == epochs.end()) epochs.push_back(seen.record.epoch);
-        }
-        for (unsigned epoch : epochs) compare_lane(bench, name, lane, 0, bursts, epoch);
-        check_sequence(bench, lane);
-    }
+    void compare(const std::vector<tkd_block::Burst>& bursts) { compare_epochs(bench, name, lane, bursts); }
 };
 
 // the model's bursts of one epoch
@@ -380,6 +367,42 @@ bool check_restart(ControlRun& run, const Injected& injected, unsigned epoch, un
     return fetch >= 0;
 }
 
+// the model's bursts of the run, replayed with the tuning and the error
+struct ErrorReplay {
+    bool streamed = false;
+    uint64_t t0 = 0;
+    uint32_t error_seq = 0;
+    std::vector<tkd_block::Burst> bursts;
+};
+
+// The attempt after the error streams two data records, then the counters are read and the model replays the run
+// from T0 of that epoch with the error at the beat it was injected. Steps of the caller are replayed with them.
+ErrorReplay stream_after_error(ControlRun& run, const Tuned& tuned, const Injected& injected, unsigned epoch,
+                               unsigned retries) {
+    TopBench& bench = run.bench;
+    ErrorReplay result;
+    if (!run.until([&] { return run.data_records(epoch) >= 2; }, 2000000, "two data records after the error")) {
+        return result;
+    }
+    const uint64_t end = bench.adc.beats_since_reset;
+    bench.expect_read(lane_addr(kLane, kCntRetry), retries, 0xFFFFFFFF, "CNT_RETRY after the next attempt streams");
+    bench.expect_read(lane_addr(kLane, kCntError), 1, 0xFFFFFFFF, "CNT_ERROR after the next attempt streams");
+
+    const uint64_t t0 = epoch_t0(bench, run.lane, epoch, tuned.written);
+    uint32_t error_seq = 0;
+    run.steps.push_back({t0, true, [&](tkd_block::LaneModel& model) { model.tune(tuned.bank, tuned.tuning, t0); }});
+    run.steps.push_back({injected.beat, false, [&](tkd_block::LaneModel& model) {
+        error_seq = model.next_seq();
+        model.error_at(error_seq);
+    }});
+    result.bursts = run.replay(end);
+    run.steps.clear();
+    result.streamed = true;
+    result.t0 = t0;
+    result.error_seq = error_seq;
+    return result;
+}
+
 // the first descriptor fetch of a lane in CAPTURE is answered SLVERR: the attempt fails without a record, and the
 // next attempt streams in the next epoch
 int test_error_fetch_capture(TopBench& bench) {
@@ -399,21 +422,11 @@ int test_error_fetch_capture(TopBench& bench) {
     run.open_ring();
     const unsigned next_epoch = (epoch + 1) & 15;
     if (!check_restart(run, injected, next_epoch, 1)) return 0;
-    if (!run.until([&] { return run.data_records(next_epoch) >= 2; }, 2000000, "two data records after the error")) return 0;
-    const uint64_t end = bench.adc.beats_since_reset;
-    bench.expect_read(lane_addr(kLane, kCntRetry), 1, 0xFFFFFFFF, "CNT_RETRY after the next attempt streams");
-    bench.expect_read(lane_addr(kLane, kCntError), 1, 0xFFFFFFFF, "CNT_ERROR after the next attempt streams");
-
-    const uint64_t t0 = epoch_t0(bench, run.lane, next_epoch, tuned.written);
-    uint32_t known_at = 0;
-    run.steps.push_back({t0, true, [&](tkd_block::LaneModel& model) { model.tune(tuned.bank, tuned.tuning, t0); }});
-    run.steps.push_back({injected.beat, false, [&](tkd_block::LaneModel& model) {
-        known_at = model.next_seq();
-        model.error_at(known_at);
-    }});
-    const std::vector<tkd_block::Burst> bursts = run.replay(end);
-    std::printf("  T0 %" PRIu64 ", error at lane sample %u, model epochs %u to %u\n", t0, known_at, epoch,
-                run.model().epoch());
+    const ErrorReplay replayed = stream_after_error(run, tuned, injected, next_epoch, 1);
+    if (!replayed.streamed) return 0;
+    const std::vector<tkd_block::Burst>& bursts = replayed.bursts;
+    std::printf("  T0 %" PRIu64 ", error at lane sample %u, model epochs %u to %u\n", replayed.t0, replayed.error_seq,
+                epoch, run.model().epoch());
     bench.result.count_check();
     if (model_records(bursts, epoch) != 0 || model_records(bursts, next_epoch) == 0) {
         bench.result.fail("the model has %u records of epoch %u and %u of epoch %u", model_records(bursts, epoch), epoch,
@@ -461,28 +474,17 @@ int test_error_record_backoff(TopBench& bench) {
     settings.cyc_rate_threshold = tkd_block::GlobalSettings().cyc_rate_threshold;
     const uint64_t restored = bench.adc.beats_since_reset;
     bench.program(kCycThreshold, uint32_t(settings.cyc_rate_threshold) | uint32_t(settings.cyc_hint_threshold) << 16);
-    if (!run.until([&] { return run.data_records(next_epoch) >= 2; }, 2000000, "two data records after the error")) return 0;
-    const uint64_t end = bench.adc.beats_since_reset;
-    bench.expect_read(lane_addr(kLane, kCntRetry), 2, 0xFFFFFFFF, "CNT_RETRY after the next attempt streams");
-    bench.expect_read(lane_addr(kLane, kCntError), 1, 0xFFFFFFFF, "CNT_ERROR after the next attempt streams");
-
-    const uint64_t t0 = epoch_t0(bench, run.lane, next_epoch, tuned.written);
-    uint32_t known_at = 0;
-    run.steps.push_back({t0, true, [&](tkd_block::LaneModel& model) { model.tune(tuned.bank, tuned.tuning, t0); }});
-    run.steps.push_back({injected.beat, false, [&](tkd_block::LaneModel& model) {
-        known_at = model.next_seq();
-        model.error_at(known_at);
-    }});
-    run.steps.push_back({restored, false, [&](tkd_block::LaneModel& model) {
-        model.update(settings);
-    }});
-    const std::vector<tkd_block::Burst> bursts = run.replay(end);
+    run.steps.push_back({restored, false, [&](tkd_block::LaneModel& model) { model.update(settings); }});
+    const ErrorReplay replayed = stream_after_error(run, tuned, injected, next_epoch, 2);
+    if (!replayed.streamed) return 0;
+    const std::vector<tkd_block::Burst>& bursts = replayed.bursts;
     uint32_t capture = 0;
     for (const BurstCollector::Seen& seen : run.lane.collector->bursts) {
         if (seen.record.epoch == next_epoch && seen.record.acquisition) capture = seen.record.first_seq;
     }
     std::printf("  T0 %" PRIu64 ", error at lane sample %u, threshold restored at beat %" PRIu64 " (lane sample %" PRIu64
-                "), the next attempt captures from %u\n", t0, known_at, restored, (restored - t0) / 16, capture);
+                "), the next attempt captures from %u\n", replayed.t0, replayed.error_seq, restored,
+                (restored - replayed.t0) / 16, capture);
     bench.result.count_check();
     if (restored >= run.model().timestamp(capture)) {
         bench.result.fail("threshold restored at beat %" PRIu64 ", after the capture start of the next attempt",

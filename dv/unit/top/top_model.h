@@ -239,6 +239,20 @@ inline void check_sequence(TopBench& bench, const ComparedLane& lane, size_t fir
     std::printf("  lane %d: %u breaks in the sequence tags\n", lane.lane, breaks);
 }
 
+// every epoch the lane wrote against the model's bursts of the same epoch, then the sequence tags; returns the
+// records that differ
+inline unsigned compare_epochs(TopBench& bench, const char* name, const ComparedLane& lane,
+                               const std::vector<tkd_block::Burst>& bursts) {
+    std::vector<unsigned> epochs;
+    for (const BurstCollector::Seen& seen : lane.collector->bursts) {
+        if (std::find(epochs.begin(), epochs.end(), seen.record.epoch) == epochs.end()) epochs.push_back(seen.record.epoch);
+    }
+    unsigned mismatched = 0;
+    for (unsigned epoch : epochs) mismatched += compare_lane(bench, name, lane, 0, bursts, epoch);
+    check_sequence(bench, lane);
+    return mismatched;
+}
+
 // the scenario carrier nearest a tuned NCO word, or nullptr when none lies within half its width and two bins
 inline const Carrier* tuned_carrier(const Truth& truth, uint32_t word) {
     const double centre = double(int32_t(word)) / 4294967296.0 * kFs;

@@ -140,14 +140,7 @@ bool run_lane_model(TopBench& bench, NarrowRun& run, const ComparedLane& lane, u
 
 // records of every epoch against the model's bursts, the sequence tags, and the classes against the scenario
 unsigned compare_narrow_records(TopBench& bench, NarrowRun& run, const ComparedLane& lane) {
-    tkd_block::LaneModel& model = run.block->lane(unsigned(lane.lane));
-    std::vector<unsigned> epochs;
-    for (const BurstCollector::Seen& seen : lane.collector->bursts) {
-        if (std::find(epochs.begin(), epochs.end(), seen.record.epoch) == epochs.end()) epochs.push_back(seen.record.epoch);
-    }
-    unsigned mismatched = 0;
-    for (unsigned epoch : epochs) mismatched += compare_lane(bench, run.name, lane, 0, model.bursts(), epoch);
-    check_sequence(bench, lane);
+    const unsigned mismatched = compare_epochs(bench, run.name, lane, run.block->lane(unsigned(lane.lane)).bursts());
     bench.result.count_check();
     if (mismatched) bench.result.fail("%s lane %d: %u records differ from the model", run.name, lane.lane, mismatched);
     const uint32_t word = run.tunings[lane.lane].word;
