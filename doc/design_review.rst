@@ -56,7 +56,9 @@ Architecture review
      - High
      - The Farrow runs at four samples per symbol and the RRC decimates by two.
        The floating-point model filters before it resamples.
-     - ``top_mer_apsk32_qam64`` (planned)
+     - ``mer_32apsk_*``, ``mer_64qam_*``, ``top_mer_32apsk``,
+       ``top_mer_64qam``, ``top_mer_32apsk_low_sps``,
+       ``top_mer_64qam_low_sps`` (exist)
    * - 5
      - Above about 42 Msym/s no decimation satisfies fs/D >= 2 x occupied
        bandwidth (67.5 MHz at 50 Msym/s and roll-off 0.35 against 112.5 MHz).
@@ -98,7 +100,9 @@ Architecture review
      - High
      - tkd_sch computes 1/W through the reciprocal at commit, and tkd_tim uses
        the residue times 1/W.
-     - ``tim_farrow_instant`` (exists), ``top_mer_apsk32_qam64`` (planned)
+     - ``tim_farrow_instant``, ``mer_32apsk_timing_drift``,
+       ``mer_64qam_timing_drift``, ``top_mer_32apsk``, ``top_mer_64qam``
+       (exist)
    * - 10
      - A lane reset or an AXI error response could hang the shared master.
        Dropping a reset lane's data strands the rest of an accepted burst,
@@ -172,7 +176,10 @@ the design now carries a fix for each.
      - ``llr_close``, ``llr_close_crowd``, ``sch_lane_reset_close``,
        ``sch_drain_epoch``, ``cap_boundary_end``, ``cap_overflow_demod``,
        ``top_corner_retune_record``, ``top_corner_overflow_record``,
-       ``top_corner_lane_reset_traffic`` (exist)
+       ``top_corner_lane_reset_traffic`` (exist). Every record and LLR of
+       the three corner tests equals the block model, but
+       ``top_corner_retune_record`` and ``top_corner_lane_reset_traffic``
+       fail the class check of their 16QAM lane (case 44) and are listed.
    * - 15
      - A step down from 8PSK to QPSK or from QPSK to BPSK is never noticed,
        because the smaller constellation's points coincide with points of
@@ -201,7 +208,11 @@ the design now carries a fix for each.
      - A searching lane's retry spacing is a common period in cycles divided
        by its weight, expressed in lane samples, so its request rate follows
        its weight whatever the traffic.
-     - ``sch_retry_weight_share``, ``top_share_weights`` (exist)
+     - ``sch_retry_weight_share``, ``top_share_weights`` (exist).
+       With the engine saturated the shares miss the 3% rule, because each
+       searching lane captures at most once per anchor distance:
+       ``top_share_busy``, ``top_share_saturated`` and ``make -C
+       dv/unit/top share-long`` (exist, the two tests fail and are listed)
    * - 18
      - Calendar fragmentation locks out a fast carrier. Seven lanes at D = 8
        of which three end leave four lanes in residues 0 to 3 modulo 8. A
@@ -383,7 +394,9 @@ specified. They were worked through the same way as the review findings.
        of 2,048 or at once, so a pending boundary delays the end by at most
        that much.
      - ``sch_retune_run``, ``sch_retune_reclass``, ``sch_retune_acquire``,
-       ``sch_retune_decide``, ``top_corner_carrier_during_retune`` (exist)
+       ``sch_retune_decide``, ``top_corner_carrier_during_retune``,
+       ``top_corner_retune_run_pending``, ``top_corner_retune_reclass``,
+       ``top_corner_retune_decide`` (exist). ACQUIRE has no top-level test.
    * - 32
      - The lane wait assertion ``a_cum_wait`` stops the overflow corner
        test. The test sets SCH_CUM_QUANTUM to 0 on purpose to starve the
@@ -404,7 +417,7 @@ specified. They were worked through the same way as the review findings.
      - The grant takes the cancel of its own cycle, and the job is handed
        over and aborted without a stream. Two assertions check that a stream
        never starts with the lane's RESTART or RESET or for a stale epoch.
-     - ``sch_cancel_grant`` (exists)
+     - ``sch_cancel_grant``, ``sch_ana_restart_cycle`` (exist)
    * - 34
      - An overflow after tkd_cap has read a commit boundary that tkd_tim has
        not popped gives two records with ERROR set, although the first burst
@@ -412,7 +425,14 @@ specified. They were worked through the same way as the review findings.
      - Low
      - tkd_sch holds the record of the first burst until a second lock or
        the drain shows whether the boundary was the end.
-     - ``sch_overflow_read_boundary``, ``sch_overflow_count`` (exist)
+     - ``sch_overflow_read_boundary``, ``sch_overflow_count`` (exist).
+       The case is not reached in the assembled block, because tkd_tim pops
+       every lane in its own slots and tkd_dma drops LLR groups rather than
+       hold back tkd_llr. A ring therefore overflows only while its lane is
+       paused at a block end, and by then tkd_tim has popped every flagged
+       sample that tkd_cap has read.
+       ``top_corner_overflow_read_boundary`` aims at it, fails and is
+       listed.
    * - 35
      - An expired DRAIN or RING wait showed only as a failed attempt, and
        after a DRAIN expiry tkd_dma kept the fields of the burst whose token
@@ -424,7 +444,8 @@ specified. They were worked through the same way as the review findings.
        follows CNT_REFUSE. A DRAIN that expires with a token owed sends a
        close token to tkd_llr first, so the held fields are joined.
      - ``sch_drain_expire``, ``sch_halt_expire``, ``sch_ring_expire``,
-       ``reg_w1c_race`` (exist)
+       ``reg_w1c_race``, ``sch_refuse_again``, ``top_admission_again``
+       (exist)
    * - 36
      - A retune written while a lane drains after an overflow was taken at
        the lock of the overflow end, and the drain then went on to BACKOFF as
@@ -501,7 +522,8 @@ specified. They were worked through the same way as the review findings.
        is decided 16APSK, then reclassified after its first data burst.
      - High
      - None yet. The acquisition block is not derotated.
-     - ``top_corner_lane_reset_traffic`` (exists, fails)
+     - ``top_corner_lane_reset_traffic``, ``top_corner_retune_record``
+       (exist, fail, listed)
    * - 45
      - Carriers below the block's 500 ksym/s minimum were reported OK, and a
        background peak at low k could pass the rate threshold.

@@ -1702,7 +1702,7 @@ the carrier sent before the record's last sample.
        together so that requests queue. Cyclic engine shares within 3% of
        the weights over 64 jobs per lane, every job started within seven job
        budgets, every capture at c' = max(c + R, x). The run stops at 4
-       million cycles (``+share_cycles=N`` changes it), which gives about 10
+       million cycles (``+share_cycles=N`` changes it), which gives 9 to 33
        jobs per lane, so the 64-job check fails
      - D6
      - exists, fails
@@ -1916,8 +1916,9 @@ the carrier sent before the record's last sample.
        buffer with ERROR and writes no record of its epoch, every record
        and LLR equal to the block model and the lane back in RUN
      - D14
-     - exist, ``top_corner_lane_reset_traffic`` fails (its 16QAM lane
-       decides 16APSK at acquisition)
+     - exist, ``top_corner_retune_record`` and
+       ``top_corner_lane_reset_traffic`` fail (their 16QAM lane decides
+       16APSK at acquisition)
    * - ``top_corner_overflow_read_boundary``
      - one lane in RUN with SCH_MAX_BURST.LENGTH at 1. The AXI write
        channel is first held for 40,000 cycles, which must drop LLR groups
@@ -2023,6 +2024,39 @@ proofs below. In the comparisons with the one-lane block model the record of
 an attempt whose rate is unknown is expected with RATE and OFFSET 0, because
 tkd_sch takes both only from a result with status OK, while the model writes
 the values of the analysis into it.
+
+Every top-level test also runs the bound checkers of the record path
+(``dv/checkers/tkd_record_path_chk.sv``) and of the lane waits
+(``tkd_lane_wait_chk`` in ``dv/checkers/tkd_lane_flow_chk.sv``):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Assertion
+     - Bound to
+     - Rule
+   * - ``a_record_rate``
+     - tkd_sch record fields, tkd_llr record tokens
+     - the record rule of the tkd_dma page (Records), three back to back
+       and then one per drain period
+   * - ``a_token_delay``, ``a_token_order``, ``a_fields_order``,
+       ``a_same_cycle``
+     - tkd_dma
+     - a record token follows its fields within the join delay of the
+       tkd_dma page (Records), and tokens and fields of a lane pair up in
+       burst order
+   * - ``a_record_latency``, ``a_record_order``, ``a_record_owed``,
+       ``a_record_late``
+     - tkd_llr
+     - the record beat of a boundary or close token leaves within the
+       tkd_llr part of the join delay of the tkd_dma page (Records), in
+       token order, and no record beat comes without a token
+   * - ``a_cyc_wait``, ``a_cum_wait``
+     - tkd_top
+     - a queued cyclic or cumulant item is taken within the wait bounds of
+       the microarchitecture page (Analysis scheduling), counted from the
+       last cycle in which the base quantum was below the item's cost
 
 Gate-level netlist
 ------------------
