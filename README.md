@@ -32,8 +32,11 @@ with its carrier's class, and in the isolation test, but the analysis
 shares with the engine saturated miss their 3%, because the anchor rule caps
 the load of every lane. Use case 3 passes for rising and falling modulation
 steps, with bursts of one maximum-burst unit and with a step late in a
-burst, and for a shadow bank rewrite under traffic, and the retune, overflow
-and reset corner tests pass. The MER of use case 4 is measured on the
+burst, and for a shadow bank rewrite under traffic. The retune, overflow
+and reset corner tests give records and LLRs equal to the block model, but
+two of them fail the class check of their 16QAM lane, and the overflow that
+meets a commit boundary read by tkd_cap is not reached at the top level
+(all three listed). The MER of use case 4 is measured on the
 bit-true model, which the top level equals on four points. One wrong
 decision remains at the top level: a 16QAM carrier without an x^4 line hint
 is decided 16APSK at acquisition and reclassified after its first burst, and
@@ -207,10 +210,10 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | Use case 2 isolation: six carriers (D = 4 to 32) alone and beside a pure-noise lane and a lane whose ring stalls for 14 bursts | the six rings bit-identical to the run without the two lanes | identical, every lane of both runs equal to the block model, every cyclic job of the noise lane (the first capture of a confirming pair included) matched to the model's list (seed 1) | `make test` (`top_eight_isolation`) |
 | Analysis shares through `tkd_top`, weights 3, 1, 2, 2, 1, 1, 4, 2, D = 4 to 16, five lanes on noise, the first 64 cyclic jobs of all lanes | within 3% of weight | 0.00% for every lane (the retry spacing is exactly periodic, so the engine is not saturated) | `make test` (`top_share_weights`) |
 | Wait of a requesting lane for its cyclic job through `tkd_top` | within seven job budgets (91,000 cycles here) | 66,235 cycles | `make test` (`top_share_weights`) |
-| Analysis shares through `tkd_top` with requests queued: weights 3, 1, 2, 2, 1, 1, 4, 2, D = 4 to 16, five lanes on noise, SCH_RETRY.PERIOD 453,632 cycles, all lanes starting together | within 3% of weight over 64 jobs per lane | 9 to 33 jobs per lane in 4 million cycles (64 need about 29 million, not run), worst error 1.98%, 133 retry captures at c' (missed for the 64 jobs) | `make test` (`top_share_busy`); 64 jobs: `make -C dv/unit/top share-long`, not run |
-| Analysis shares at the highest load the anchor rule allows: eight noise lanes, SCH_RETRY.PERIOD 4,096, weights 3, 1, 2, 2, 1, 1, 4, 2, 16 jobs per weight-1 lane | within 3% of weight, start within seven job budgets | load 0.80 and engine busy 81%, shares 11.4% to 13.6% whatever the weight, worst error 11.43% (missed), worst wait 79,195 of 91,000 cycles | `make test` (`top_share_saturated`) |
+| Analysis shares through `tkd_top` with requests queued: weights 3, 1, 2, 2, 1, 1, 4, 2, D = 4 to 16, five lanes on noise, SCH_RETRY.PERIOD 453,632 cycles, all lanes starting together | within 3% of weight over 64 jobs per lane | 9 to 33 jobs per lane in 4 million cycles (64 need about 29 million, not run), worst error 1.98%, 133 retry captures at c' (missed for the 64 jobs) | `make test` (`top_share_busy`) |
+| Analysis shares at the highest load the anchor rule allows: eight noise lanes, SCH_RETRY.PERIOD 4,096, weights 3, 1, 2, 2, 1, 1, 4, 2, 16 jobs per weight-1 lane | within 3% of weight, start within seven job budgets | load 0.80 and engine busy 81%, shares 11.4% to 13.6% whatever the weight, worst error 11.43% (missed), worst wait 79,335 of 91,000 cycles (seed 1) | `make test` (`top_share_saturated`) |
 | Analysis shares over 64 jobs of the weight-1 lanes, eight noise lanes, weights 3, 1, 2, 2, 1, 1, 4, 2, D = 4 to 16 | within 3% of weight, start within seven job budgets | 8,734,618 cycles, engine busy 80.2%, shares 11.25% to 13.75% whatever the weight, worst error 11.25% (missed), worst wait 83,761 of 91,000 cycles | `make -C dv/unit/top share-long` |
-| Wait of a requesting lane for its cyclic job with up to six lanes queued | within seven job budgets (91,000 cycles here) | 66,779 cycles | `make test` (`top_share_busy`) |
+| Wait of a requesting lane for its cyclic job with up to six lanes queued | within seven job budgets (91,000 cycles here) | 66,899 cycles (seed 1) | `make test` (`top_share_busy`) |
 | tkd_sch retry spacing with the low 16 bits of SCH_RETRY.PERIOD set | R = (PERIOD x RW) >> (18 + dcode) | every retry at c' (the RTL before the fix came 4,096 samples early) | `make test` (`sch_retry_period_bits`) |
 | Retry captures of six lanes with a neighbour's weight changed and another lane off | unchanged | unchanged, every capture at c' = max(c + R, x) | `make test` (`top_share_weights`) |
 | A fifth lane at 56 of 64 reserved slots | refused and reported | waits in ADMIT with CNT_REFUSE 1, its overflow ends the attempt, admitted after a lane leaves | `make test` (`top_admission`) |
