@@ -212,7 +212,7 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | Wait of a requesting lane for its cyclic job through `tkd_top` | within seven job budgets (91,000 cycles here) | 66,235 cycles | `make test` (`top_share_weights`) |
 | Analysis shares through `tkd_top` with requests queued: weights 3, 1, 2, 2, 1, 1, 4, 2, D = 4 to 16, five lanes on noise, SCH_RETRY.PERIOD 453,632 cycles, all lanes starting together | within 3% of weight over 64 jobs per lane | 9 to 33 jobs per lane in 4 million cycles (64 need about 29 million, not run), worst error 1.98%, 133 retry captures at c' (missed for the 64 jobs) | `make test` (`top_share_busy`) |
 | Analysis shares at the highest load the anchor rule allows: eight noise lanes, SCH_RETRY.PERIOD 4,096, weights 3, 1, 2, 2, 1, 1, 4, 2, 16 jobs per weight-1 lane | within 3% of weight, start within seven job budgets | load 0.80 and engine busy 81%, shares 11.4% to 13.6% whatever the weight, worst error 11.43% (missed), worst wait 79,335 of 91,000 cycles (seed 1) | `make test` (`top_share_saturated`) |
-| Analysis shares over 64 jobs of the weight-1 lanes, eight noise lanes, weights 3, 1, 2, 2, 1, 1, 4, 2, D = 4 to 16 | within 3% of weight, start within seven job budgets | 8,734,618 cycles, engine busy 80.2%, shares 11.25% to 13.75% whatever the weight, worst error 11.25% (missed), worst wait 83,761 of 91,000 cycles | `make -C dv/unit/top share-long` |
+| Analysis shares over 64 jobs of the weight-1 lanes, eight noise lanes, weights 3, 1, 2, 2, 1, 1, 4, 2, D = 4 to 16 | within 3% of weight, start within seven job budgets | 8,734,612 cycles, engine busy 80.2%, shares 11.25% to 13.75% whatever the weight, worst error 11.25% (missed), worst wait 83,761 of 91,000 cycles (seed 1) | `make -C dv/unit/top share-long` |
 | Wait of a requesting lane for its cyclic job with up to six lanes queued | within seven job budgets (91,000 cycles here) | 66,899 cycles (seed 1) | `make test` (`top_share_busy`) |
 | tkd_sch retry spacing with the low 16 bits of SCH_RETRY.PERIOD set | R = (PERIOD x RW) >> (18 + dcode) | every retry at c' (the RTL before the fix came 4,096 samples early) | `make test` (`sch_retry_period_bits`) |
 | Retry captures of six lanes with a neighbour's weight changed and another lane off | unchanged | unchanged, every capture at c' = max(c + R, x) | `make test` (`top_share_weights`) |
