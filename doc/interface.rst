@@ -1867,7 +1867,12 @@ Requests that meet
    * - Ring overflow after tkd_cap has read a commit boundary and before the
        demodulator has taken its flagged sample
      - two records, the burst up to the boundary with ERROR clear and the
-       burst from it to the overflow end with ERROR set (Records)
+       burst from it to the overflow end with ERROR set (Records). The case
+       needs a lane that tkd_tim does not pop while its reader runs. In the
+       assembled block tkd_tim pops every lane in its own slots and tkd_dma
+       never holds back tkd_llr, so a ring overflows only while its lane is
+       paused at a block end, when every flagged sample that tkd_cap has read
+       has been popped, and the case does not arise there.
    * - Retuning commit while a boundary of the lane is pending in tkd_cap
      - the stream ends at a pending block end, or after the next lane sample
        to be written when a pending commit boundary is locked (Commits)
