@@ -326,9 +326,19 @@ bool lane_t0(TopBench& bench, const char* what, const LaneState& state, uint64_t
     return true;
 }
 
-// every analysis starts after its capture and ends before its anchor is written, the smallest margin returned.
-// The model lists every cyclic job, the first capture of a confirming pair included, and only the last one can
-// still be waiting for its result when the run stops.
+unsigned analysis_of(uint32_t status) { return field(status, 28, 3); }
+
+// STATUS.ANALYSIS that the model's outcome of a cyclic job gives
+unsigned model_analysis(const tkd_block::Analysis& analysis) {
+    if (analysis.result.status != tkd_cyc::kOk) return analysis.result.status;
+    if (analysis.candidate) return tkd_sch::kAnCandidate;
+    return analysis.rate_known ? tkd_sch::kAnConfirmed : tkd_sch::kAnMismatch;
+}
+
+// every analysis starts after its capture, ends before its anchor is written and leaves the model's code in
+// STATUS.ANALYSIS at the first poll after it, the smallest margin returned. The model lists every cyclic job, the
+// first capture of a confirming pair included, and only the last one can still be waiting for its result when
+// the run stops.
 int64_t check_analyses(TopBench& bench, const char* what, const LaneState& state, const tkd_block::LaneModel& model) {
     const std::vector<tkd_block::Analysis>& analyses = model.analyses();
     const size_t seen = state.trace.analyses.size();
@@ -339,6 +349,7 @@ int64_t check_analyses(TopBench& bench, const char* what, const LaneState& state
                           state.plan.lane, seen, open, analyses.size());
     }
     int64_t margin = INT64_MAX;
+    std::string codes;
     for (size_t k = 0; k < seen && k < analyses.size(); ++k) {
         const AnalysePolls& polls = state.trace.analyses[k];
         const uint64_t capture_end = model.timestamp(analyses[k].capture_start +
@@ -351,7 +362,20 @@ int64_t check_analyses(TopBench& bench, const char* what, const LaneState& state
                               polls.first_after, polls.last_before, capture_end, anchor);
         }
         margin = std::min(margin, int64_t(anchor) - int64_t(polls.leave_after));
+
+        const unsigned want = model_analysis(analyses[k]);
+        const unsigned code = analysis_of(polls.status_after);
+        codes += "  " + std::to_string(code) + "/" + std::to_string(want);
+        bench.result.count_check();
+        if (code != want) {
+            bench.result.fail("%s lane %d analysis %zu: STATUS 0x%08x after ANALYSE, ANALYSIS %u, the model %u "
+                              "(status %u, quality %d, capture at lane sample %u)", what, state.plan.lane, k,
+                              polls.status_after, code, want, analyses[k].result.status, analyses[k].result.quality,
+                              analyses[k].capture_start);
+        }
     }
+    std::printf("  %s lane %d: ANALYSIS after each analysis, seen/model:%s\n", what, state.plan.lane,
+                codes.empty() ? " none" : codes.c_str());
     return margin;
 }
 
@@ -653,8 +677,6 @@ int test_eight_auto(TopBench& bench) {
 constexpr int kNarrowLane = 7;
 constexpr unsigned kNarrowDcode = 6;
 constexpr unsigned kNarrowFailures = 3;
-
-unsigned analysis_of(uint32_t status) { return field(status, 28, 3); }
 
 int test_eight_rolloff01(TopBench& bench) {
     const char* what = "top_eight_rolloff01";
@@ -978,6 +1000,19 @@ void isolation_model(TopBench& bench, const char* what, const Scenario& scenario
                     state.trace.analyses.size(), margin);
         bench.result.count_check();
         if (match.mismatched) bench.result.fail("%s lane %d: %u records differ from the model", what, lane, match.mismatched);
+
+        // every carrier lane ends in RUN with its carrier's class
+        if (state.plan.automatic) {
+            const uint32_t status = state.trace.status;
+            const unsigned cls = data_class(*state.output);
+            bench.result.count_check();
+            if (state_of(status) != kRun || class_of(status) != state.plan.expected_class ||
+                cls != state.plan.expected_class) {
+                bench.result.fail("%s lane %d: STATUS 0x%08x at the last poll and class %s in the last data record, "
+                                  "RUN with class %s expected", what, lane, status, tkd_block::class_name(cls),
+                                  tkd_block::class_name(state.plan.expected_class));
+            }
+        }
 
         // bursts and records of the stall
         if (lane == kStallLane && run.stall_end) {

@@ -107,6 +107,7 @@ struct AnalysePolls {
     uint64_t first_after = 0;
     uint64_t last_before = 0;
     uint64_t leave_after = 0;
+    uint32_t status_after = 0;
 };
 
 // states seen by polling STATUS, each with the cycle of its first sample
@@ -136,6 +137,7 @@ struct StateTrace {
         } else if (in_analyse) {
             in_analyse = false;
             analysing.leave_after = after;
+            analysing.status_after = value;
             analyses.push_back(analysing);
         }
         if (started_beat == 0 && state != kOff && state != kTune) started_beat = after;
