@@ -666,6 +666,14 @@ Expected indices, slot classes and record fields come from
        after a change to 200 a lane at QUAL 254 needs one job
      - 
      - exists
+   * - ``sch_confirm_latch``
+     - CYC_THRESHOLD.RATE changed in the cycle after a cyclic job handshake:
+       a job latched at 234 and answered at QUAL 288 is taken with one job
+       although the register reads 300 by then, and a job latched at 300 and
+       answered at QUAL 353 takes the confirming capture although the
+       register is back at 234
+     - 
+     - exists
    * - ``sch_confirm_level``
      - run by ``make -C dv/unit/sch level``, not by ``run``. The confirm rule
        on the bit-true tkd_cyc model for levels 234 to 320 on the selection
@@ -1646,8 +1654,9 @@ the carrier sent before the record's last sample.
        table and its claim flags equal the block model, T0 of each lane lies
        between the end of the first period and the first poll past TUNE,
        every ANALYSE seen in STATUS is the next cyclic job of the block model
-       (the first capture of a confirming pair included) and lies between its
-       capture end and its anchor, and every record field and LLR of every
+       (the first capture of a confirming pair included), lies between its
+       capture end and its anchor and leaves the model's code in ANALYSIS at
+       the first poll after it, and every record field and LLR of every
        lane equals the block model. Every lane reaches RUN with a data burst,
        RATE within 2e-3 of its carrier, the carrier's class and no overflow
      - D1
@@ -1676,8 +1685,11 @@ the carrier sent before the record's last sample.
        and none is lost, and its bursts after the stall are whole. Every
        completion and buffer byte of the six lanes is the same in both runs,
        and every lane of both runs equals the block model. The analyses of
-       every lane are counted as in ``top_eight_auto``, so the first capture
-       of a confirming pair of the noise lane counts as one analysis
+       every lane are counted and their ANALYSIS codes checked as in
+       ``top_eight_auto``, so the first capture of a confirming pair of the
+       noise lane counts as one analysis. Every carrier lane of both runs
+       shows RUN with its carrier's class at its last poll, and its last
+       data record carries that class
      - 
      - exists
    * - ``top_isolation_retry``
@@ -1992,6 +2004,20 @@ the carrier sent before the record's last sample.
        block model
      - D10
      - exist
+   * - ``top_confirm_threshold``
+     - the fixed QPSK lane of ``top_error_fetch_capture`` in two runs from
+       reset. A block model of the lane tuned at the commit gives the line
+       quality Q of the first capture, and CYC_THRESHOLD.RATE is written as
+       Q - 27 in the first run and Q - 81 in the second, so that the confirm
+       level RATE + 54 lies above Q in the first run and below it in the
+       second. The block model with the written threshold must take the
+       confirming capture in the first run and the single capture in the
+       second. In both runs the ANALYSE periods seen in STATUS match the
+       model's cyclic jobs one for one, each leaves the model's code in
+       ANALYSIS (CANDIDATE, then CONFIRMED, or CONFIRMED), the lane ends in
+       RUN, and records and LLRs equal the block model
+     - 
+     - exists
 
 The 8PSK carrier of lane 7 in ``top_eight_auto`` (0.62 Msym/s, D = 256,
 C = 2,048) has roll-off 0.2. The rate accuracy of tkd_cyc is specified for

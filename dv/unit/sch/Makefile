@@ -9,7 +9,7 @@ TESTS := sch_model sch_lifecycle sch_admission_limit sch_admission_repack sch_re
 	sch_anchor sch_budget_abort sch_retry_reject sch_max_burst sch_max_burst_zero sch_handover sch_retry_share_dcode sch_reclass \
 	sch_drain_epoch sch_commit_lock sch_admission_buddy sch_axi_error sch_cum_abort sch_overflow_refused \
 	sch_overflow_count sch_overflow_class sch_drain_expire sch_halt_expire sch_ring_expire sch_rate_confirm sch_rate_mismatch sch_rate_certain \
-	sch_fixed_floor_late sch_fixed_floor_psd_off sch_merged_carriers sch_confirm_threshold sch_auto_gain sch_retune_run sch_retune_reclass \
+	sch_fixed_floor_late sch_fixed_floor_psd_off sch_merged_carriers sch_confirm_threshold sch_confirm_latch sch_auto_gain sch_retune_run sch_retune_reclass \
 	sch_retune_decide sch_retune_acquire sch_cancel_grant sch_ana_restart_cycle sch_overflow_read_boundary sch_overflow_retune \
 	sch_retune_axi_error sch_drain_expire_token sch_drain_expire_two_owed sch_retune_anchor sch_error_capture \
 	sch_error_admit sch_error_backoff sch_refuse_again sch_drain_restart sch_commit_capture_done \

@@ -1718,6 +1718,7 @@ int main(int argc, char** argv) {
     tests["sch_fixed_floor_late"] = [&]() { return test_floor_late(seed, argc, argv); };
     tests["sch_fixed_floor_psd_off"] = [&]() { return test_floor_psd_off(seed, argc, argv); };
     tests["sch_confirm_threshold"] = [&]() { return test_confirm_threshold(seed, argc, argv); };
+    tests["sch_confirm_latch"] = [&]() { return test_confirm_latch(seed, argc, argv); };
     tests["sch_auto_gain"] = [&]() { return test_auto_gain(seed, argc, argv); };
     tests["sch_merged_carriers"] = [&]() { return test_merged_carriers(seed, argc, argv); };
     tests["sch_claim_near"] = [&]() { return test_claim_near(seed, argc, argv); };

@@ -679,6 +679,52 @@ int test_confirm_threshold(uint64_t seed, int argc, char** argv) {
     return finish(b, 9);
 }
 
+// the confirm level is latched with RATE at the cyclic job handshake, so a change in the next cycle waits for the
+// next job
+int test_confirm_latch(uint64_t seed, int argc, char** argv) {
+    Bench b("sch_confirm_latch", seed, argc, argv);
+    TbResult& r = b.result();
+    b.config.rate_threshold = 234;
+    b.reset();
+    const uint32_t rate = 0x44000000u;
+
+    // job at 234 answered at its level, the register raised to 300 right after the handshake
+    const int lane = 1;
+    const int at_level = model::confirm_level(234);
+    b.cyc_answer = [&](const CycJob& job) {
+        CycAnswer answer;
+        answer.rate = rate + job.lane;
+        answer.quality = at_level;
+        b.config.rate_threshold = 300;
+        return answer;
+    };
+    b.commit(lane, lane_bank(lane, 300));
+    b.wait_for([&] { return b.state(lane) == kRun; }, 600000, "lane 1 in RUN");
+    const size_t first_jobs = b.cyc_jobs.size();
+    std::printf("  threshold 234 at the handshake, 300 after it, quality %d: %zu cyclic jobs\n", at_level, first_jobs);
+    r.check(first_jobs == 1, "one capture at the level latched with the job");
+    r.check(b.analysis(lane) == model::kAnConfirmed, "STATUS.ANALYSIS CONFIRMED");
+
+    // job at 300 answered one step below its level, the register lowered to 234 right after the handshake
+    const int other = 4;
+    const int below = model::confirm_level(300) - 1;
+    b.cyc_answer = [&](const CycJob& job) {
+        CycAnswer answer;
+        answer.rate = rate + job.lane;
+        answer.quality = below;
+        b.config.rate_threshold = 234;
+        return answer;
+    };
+    b.commit(other, lane_bank(other, 60));
+    b.wait_for([&] { return b.state(other) == kRun; }, 600000, "lane 4 in RUN");
+    const size_t second_jobs = b.cyc_jobs.size() - first_jobs;
+    std::printf("  threshold 300 at the handshake, 234 after it, quality %d: %zu cyclic jobs\n", below, second_jobs);
+    r.check(second_jobs == 2, "confirming capture below the level latched with the job");
+    r.check(b.analysis(other) == model::kAnConfirmed, "STATUS.ANALYSIS CONFIRMED after the confirming capture");
+    r.check(b.reg_rate(other) == rate + unsigned(other), "RATE taken");
+    return finish(b, 5);
+}
+
 // an auto lane shifts GAIN by whole octaves from the claimed band power, a fixed lane keeps GAIN
 int test_auto_gain(uint64_t seed, int argc, char** argv) {
     Bench b("sch_auto_gain", seed, argc, argv);

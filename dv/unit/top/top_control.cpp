@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <cinttypes>
+#include <climits>
 #include <cmath>
 #include <cstdio>
 #include <functional>
@@ -498,8 +499,125 @@ int test_error_record_backoff(TopBench& bench) {
     return 0;
 }
 
+// STATUS.ANALYSIS that the model's outcome of a cyclic job gives
+unsigned model_analysis(const tkd_block::Analysis& analysis) {
+    if (analysis.result.status != tkd_cyc::kOk) return analysis.result.status;
+    if (analysis.candidate) return tkd_sch::kAnCandidate;
+    return analysis.rate_known ? tkd_sch::kAnConfirmed : tkd_sch::kAnMismatch;
+}
+
+// line quality of the first capture of a model lane tuned at the given beat
+int first_quality(const ControlRun& run, const tkd_block::LaneBank& bank, const tkd_block::Tuning& tuning,
+                  uint64_t beat) {
+    tkd_block::BlockModel probe(tkd_block::AdcSource{&run.scenario.stream.i, &run.scenario.stream.q, 0}, run.settings);
+    tkd_block::LaneModel& model = probe.lane(unsigned(kLane));
+    model.tune(bank, tuning, beat);
+    for (uint64_t end = beat + 65536; model.analyses().empty() && end < beat + 4000000; end += 65536) {
+        probe.run_lane(unsigned(kLane), end);
+    }
+    return model.analyses().empty() ? INT_MIN : model.analyses()[0].result.quality;
+}
+
+// One run of the fixed lane with CYC_THRESHOLD.RATE placed so that the line quality of the first capture lies
+// 27 steps below the confirm level RATE + 54, or 27 steps above it. The quality is taken from a model of the
+// lane tuned at the commit, and the run then checks the model's own outcome.
+void confirm_case(TopBench& bench, bool below) {
+    const char* what = below ? "quality below the level" : "quality above the level";
+    ControlRun run(bench, "top_confirm_threshold");
+    if (!run.start(control_settings())) return;
+    run.open_ring();
+    const tkd_block::LaneBank bank = carrier_bank(run.scenario.truth.carriers.at(kLane));
+    const uint32_t floor = field(bench.read(kPsdFloor), 0, 12);
+    const int quality = first_quality(run, bank, run.block->tune_fixed_lane(bank, true, true, floor),
+                                      bench.adc.beats_since_reset);
+    bench.result.count_check();
+    if (quality < 300) {
+        bench.result.fail("%s: first capture quality %d in the model, too low to place the threshold", what, quality);
+        return;
+    }
+
+    run.settings.cyc_rate_threshold = quality - (below ? 27 : 81);
+    const int level = tkd_sch::confirm_level(uint32_t(run.settings.cyc_rate_threshold));
+    run.block.reset(new tkd_block::BlockModel(tkd_block::AdcSource{&run.scenario.stream.i, &run.scenario.stream.q, 0},
+                                              run.settings));
+    bench.program(kCycThreshold,
+                  uint32_t(run.settings.cyc_rate_threshold) | uint32_t(run.settings.cyc_hint_threshold) << 16);
+    bench.expect_read(kCycThreshold,
+                      uint32_t(run.settings.cyc_rate_threshold) | uint32_t(run.settings.cyc_hint_threshold) << 16,
+                      0xFFFFFFFF, "CYC_THRESHOLD as written");
+    const Tuned tuned = run.commit(bank);
+
+    auto data = [&] {
+        unsigned count = 0;
+        for (const BurstCollector::Seen& seen : run.lane.collector->bursts) count += !seen.record.acquisition;
+        return count;
+    };
+    if (!run.until([&] { return data() >= 2; }, 3000000, "two data records")) return;
+    const uint64_t end = bench.adc.beats_since_reset;
+    const unsigned epoch = epoch_of(run.lane.trace.status);
+    const uint64_t t0 = epoch_t0(bench, run.lane, epoch, tuned.written);
+    run.steps.push_back({t0, true, [&](tkd_block::LaneModel& model) { model.tune(tuned.bank, tuned.tuning, t0); }});
+    const std::vector<tkd_block::Burst> bursts = run.replay(end);
+
+    // the model takes the path the threshold was placed for
+    const std::vector<tkd_block::Analysis>& analyses = run.model().analyses();
+    std::printf("  %s: probe quality %d, RATE %d, confirm level %d, T0 %" PRIu64 ", epoch %u\n", what, quality,
+                run.settings.cyc_rate_threshold, level, t0, epoch);
+    for (const tkd_block::Analysis& analysis : analyses) {
+        std::printf("  %s: model capture at lane sample %u epoch %u status %u quality %d rate 0x%08x, candidate %d, "
+                    "rate known %d\n", what, analysis.capture_start, analysis.epoch, analysis.result.status,
+                    analysis.result.quality, analysis.result.rate, analysis.candidate, analysis.rate_known);
+    }
+    bench.result.count_check();
+    if (below ? (analyses.size() != 2 || !analyses[0].candidate || !analyses[1].rate_known)
+              : (analyses.size() != 1 || analyses[0].candidate || !analyses[0].rate_known)) {
+        bench.result.fail("%s: the model has %zu cyclic jobs and does not take the %s path", what, analyses.size(),
+                          below ? "confirming" : "single capture");
+    }
+
+    // the lane's analyses and their codes against the model
+    const std::vector<AnalysePolls>& seen = run.lane.trace.analyses;
+    bench.result.count_check();
+    if (seen.size() != analyses.size()) {
+        bench.result.fail("%s: %zu analyses seen in STATUS, the model has %zu cyclic jobs", what, seen.size(),
+                          analyses.size());
+    }
+    for (size_t k = 0; k < seen.size() && k < analyses.size(); ++k) {
+        const unsigned code = field(seen[k].status_after, 28, 3);
+        std::printf("  %s: analysis %zu, STATUS 0x%08x after it, ANALYSIS %u, model %u\n", what, k,
+                    seen[k].status_after, code, model_analysis(analyses[k]));
+        bench.result.count_check();
+        if (code != model_analysis(analyses[k])) {
+            bench.result.fail("%s: analysis %zu shows ANALYSIS %u, the model %u", what, k, code,
+                              model_analysis(analyses[k]));
+        }
+    }
+    bench.result.count_check();
+    if (state_of(run.lane.trace.status) != kRun || field(run.lane.trace.status, 28, 3) != tkd_sch::kAnConfirmed) {
+        bench.result.fail("%s: STATUS 0x%08x at the end, RUN with ANALYSIS CONFIRMED expected", what,
+                          run.lane.trace.status);
+    }
+    run.compare(bursts);
+}
+
+// The confirm level follows CYC_THRESHOLD.RATE: the same first capture is confirmed by a second one at one
+// threshold and taken at once at a threshold 54 steps lower.
+int test_confirm_threshold(TopBench& bench) {
+    const auto checks = bench.memory.on_write;
+    confirm_case(bench, true);
+
+    // the collector of the first run is gone, so its write hook and ring host must go too
+    bench.adc.running = false;
+    bench.rings.clear();
+    bench.memory.on_write = checks;
+    bench.adc.position = 0;
+    confirm_case(bench, false);
+    return 0;
+}
+
 const TopTestAdd kRetuneAdmitted("top_corner_retune_admitted", test_retune_admitted, 3000000, 40);
 const TopTestAdd kErrorFetchCapture("top_error_fetch_capture", test_error_fetch_capture, 3000000, 40);
 const TopTestAdd kErrorRecordBackoff("top_error_record_backoff", test_error_record_backoff, 3000000, 40);
+const TopTestAdd kConfirmThreshold("top_confirm_threshold", test_confirm_threshold, 8000000, 40);
 
 }  // namespace
