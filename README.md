@@ -25,10 +25,9 @@ of them. A bit-true transaction model of the whole block
 (`dv/model/cpp/tkd_block_model.*` with the demodulation back end in
 `tkd_demod_model.*`) supplies expected values for the top-level tests, one
 lane or eight. Use case 1 passes at the top level on ten seeded carriers.
-Use case 2 passes in the eight-lane auto test at seed 1 on this tree and at
-seed 2 on a merge of this round's tkd_cyc and tkd_llr changes alone (seed 3
-was last run before the roll-off bank floor of tkd_cyc), every lane in RUN
-with its carrier's class, and in the isolation test, but the analysis
+Use case 2 passes in the eight-lane auto test at seeds 1, 2 and 3, every
+lane in RUN with its carrier's class and every ANALYSIS code equal to the
+model, and in the isolation test, but the analysis
 shares with the engine saturated miss their 3%, because the anchor rule caps
 the load of every lane. Use case 3 passes for rising and falling modulation
 steps, with bursts of one maximum-burst unit and with a step late in a
@@ -144,11 +143,11 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | tkd_llr reclassification request after QPSK to 8PSK, 8PSK to QPSK and QPSK to BPSK | within 512 symbols | 255 to 511 symbols | `make test` (`llr_monitor_*`) |
 | tkd_llr reclassification request with bursts of 262 to 291 symbols, steps 300 symbols after the decision, and with steps in the last 100 symbols of 790- and 1,100-symbol bursts | within 512 symbols (except a 32APSK change in the first 1,280 symbols after its decision, see Known issues) | 13 to 273 symbols at seeds 1 to 3, the 32APSK lane at symbol 1,791 as the tkd_llr page gives (the RTL before gave no request with short bursts and 516 to 601 symbols with late steps) | `make test` (`llr_monitor_short_bursts`, `llr_monitor_late_step`) |
 | Capture ring models, cut-down sizes | no error within 5 minutes each | no error, 77,949 to 14,096,460 states | `make model` |
-| tkd_cyc rate within 2.5e-4, 300 captures, Es/N0 6 dB, roll-off 0.2 to 0.35, C = 8,192 | at least 95% | 98.0% (294), 6 reported unknown | `make test` (`cyc_rate_accuracy`) |
-| tkd_cyc rate within 2.5e-4, as above at C = 4,096 and 2,048 | reported | 87.3% and 51.3% | `make test` (`cyc_rate_accuracy`) |
+| tkd_cyc rate within 2.5e-4, 300 captures, Es/N0 6 dB, roll-off 0.2 to 0.35, C = 8,192 | at least 95% | 98.0% (294), 6 reported unknown (RTL of f7c68f3, seed 1) | `make test` (`cyc_rate_accuracy`) |
+| tkd_cyc rate within 2.5e-4, as above at C = 4,096 and 2,048 | reported | 87.3% and 51.3% (RTL of f7c68f3, seed 1) | `make test` (`cyc_rate_accuracy`) |
 | tkd_cyc at roll-off 0.05, 300 captures at 15 dB | unknown, never a wrong rate | 222 unknown, 77 within 2.5e-4, 1 wrong at line quality 240 (missed; 299 unknown and 1 wrong before the search tilt) | `make test` (`cyc_unknown_rate`) |
 | tkd_psd width of QPSK carriers of 2 to 16 bins against Rs (1 + alpha), 16 frames, Es/N0 6 and 15 dB | rate inside the tkd_cyc window (margin 4 bins) | -4 to +2 bins at 6 dB, -2 to +1 at 15 dB, every rate inside its window | `make test` (`cyc_narrow_rate`) |
-| tkd_cyc on QPSK carriers of 2 to 16 bins through the tkd_ddc model at unity GAIN, D = 128 and 256, C = 8,192, seeds 1 and 2, with the 500 ksym/s window floor and the search tilt | no wrong rate from tkd_cyc or in the rate tkd_sch takes, nothing below 495 ksym/s reported OK; 95% within 2.5e-4 at 6 dB for roll-off 0.2 and 0.35 from 500 ksym/s | no wrong rate and no carrier below the range reported OK at 6 and 15 dB; roll-off 0.2 and 0.35 inside the range 18 of 18 within 2.5e-4 at 6 dB and at 15 dB (the RTL before the tilt 16 of 18); roll-off 0.1 9 and 10 of 10, not checked for 95% | `make test` (`cyc_narrow_rate`, `cyc_narrow_accuracy`) |
+| tkd_cyc on QPSK carriers of 2 to 16 bins through the tkd_ddc model at unity GAIN, D = 128 and 256, C = 8,192, seeds 1 and 2, with the 500 ksym/s window floor and the search tilt | no wrong rate from tkd_cyc or in the rate tkd_sch takes, nothing below 495 ksym/s reported OK; 95% within 2.5e-4 at 6 dB for roll-off 0.2 and 0.35 from 500 ksym/s | no wrong rate and no carrier below the range reported OK at 6 and 15 dB; roll-off 0.2 and 0.35 inside the range 18 of 18 within 2.5e-4 at 6 dB and at 15 dB (the RTL before the tilt 16 of 18); roll-off 0.1 from tkd_cyc alone 7 of 10 at 6 dB and 8 of 10 at 15 dB, in the rate tkd_sch takes 5 and 8 of 10, not checked for 95% (RTL of f7c68f3, seed 1) | `make test` (`cyc_narrow_rate`, `cyc_narrow_accuracy`) |
 | tkd_cyc on two merged carriers, 50 captures | unknown | 50 unknown | `make test` (`cyc_merged_carriers`) |
 | tkd_cyc cycles per analysis | at most 13,000 | 12,494 | `make test` (`cyc_cycles_per_analysis`) |
 | tkd_cyc on the BPSK carrier of `top_eight_auto` (25.4 Msym/s) with its neighbours through the tkd_ddc model at D = 4, 12 captures at C = 2,048 to 8,192 | hint PSK2, rate within 2.5e-4, offset within 1.62e-5 of the rate | 12 of 12, rate error at most 6.9e-5, offset error at most 1.0e-6 of the rate (the RTL before the centroid change gave PSK2 in 4 of 12) | `make test` (`cyc_bpsk_hint`) |
@@ -172,13 +171,15 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | tkd_car APSK start check after the decision, residual offset of the front rotator (1e-3 to 1e-2 of the rate), eight lanes | every lane within 5 degrees of its quarter turn | within 0.1 degrees on every lane (7 of 8 lanes 23 to 45 degrees off before the check) | `make test` (`car_apsk_start_centroid`) |
 | Block model back end, 16APSK and 32APSK at 20 dB with a residual offset, seeds 1 to 8 | lock on the right quarter turn, no request | within 3.1 degrees, no request | `make test` (`demod_apsk_start_residual`) |
 | Block model back end, steady carriers at 20 dB, every class, carrier phase 0 to 45 degrees | no reclassification request | none at seeds 1 to 5 (8 to 10 16APSK requests a seed before) | `make test` (`demod_steady_no_reclass`) |
-| tkd_sch rate confirmation on the RTL, held-out pairs, confirm level CYC_THRESHOLD.RATE + 54 (288 at reset) | no wrong rate at roll-off 0.05, 95% within 2.5e-4 at 6 dB | 0 wrong of 300 at roll-off 0.05 and 15 dB, 97.0% of 300 at 6 dB (35 confirming captures) | `make test` (`sch_rate_confirm`) |
+| tkd_sch rate confirmation on the RTL, held-out pairs, confirm level CYC_THRESHOLD.RATE + 54 (288 at reset) | no wrong rate at roll-off 0.05, 95% within 2.5e-4 at 6 dB | 0 wrong of 300 at roll-off 0.05 and 15 dB, 97.0% of 300 at 6 dB (35 confirming captures), RTL of f7c68f3 | `make test` (`sch_rate_confirm`) |
 | tkd_sch confirm level on bit-true tkd_cyc model pairs | as above | selection (seeds 101, 102): 0 wrong of 3,000, 96.2% of 1,000 at 6 dB; held out (seeds 201 to 203): 0 wrong of 3,000, 95.7% of 1,000 at 6 dB, 100% of 300 at 15 dB with no confirming capture | `make -C dv/unit/sch level` |
 | tkd_sch jobs over 64, weights 3 and 1, unknown rates only | within 3% of weight | 48 and 16 | `make test` (`sch_retry_weight_share`) |
 | tkd_sch wait of a requesting lane for its job | within seven job budgets (8,024 cycles here) | 6,719 cycles | `make test` (`sch_drr_wait`) |
 | tkd_sch DRAIN and paused lane whose record token never comes | restart at 2^22 cycles | failed attempt, new epoch and RESTART 4,194,304 cycles after DRAIN | `make test` (`sch_drain_expire`, `sch_halt_expire`) |
 | tkd_sch refused RING | restart after 1,024 refusals | failed attempt 35,807 cycles after the first RING | `make test` (`sch_ring_expire`) |
 | tkd_sch confirm level after a change of CYC_THRESHOLD.RATE to 250 and 200 | level RATE + 54 | one or two jobs as the rule gives at both (the RTL before used 288) | `make test` (`sch_confirm_threshold`) |
+| tkd_sch confirm level with CYC_THRESHOLD.RATE changed in the cycle after the job handshake (234 to 300 and back) | the level of the RATE latched with the job | one job at QUAL 288 latched at 234, two at QUAL 353 latched at 300 (RTL of f7c68f3) | `make test` (`sch_confirm_latch`) |
+| Confirm level through `tkd_top`: CYC_THRESHOLD.RATE written 27 below and 81 below the line quality of the first capture (from the block model), fixed QPSK lane at D = 16 | confirming capture, then a single capture, ANALYSIS codes, records and LLRs equal to the block model | quality 450 at RATE 424 (level 478): CANDIDATE then CONFIRMED, two jobs; quality 451 at RATE 368 (level 422): CONFIRMED after one job; every record equal (RTL of f7c68f3, seed 1) | `make test` (`top_confirm_threshold`) |
 | tkd_sch automatic lane gain of an auto lane from DET_POWER | G = GAIN shifted by floor((1893 - P) / 128), saturating | as specified (the RTL before kept GAIN) | `make test` (`sch_auto_gain`) |
 | tkd_sch retune in ACQUIRE, RUN (maximum burst pending) and RECLASS | stream ends after the writer's sample w, at w + 1 | w + 1 in all three (the RTL before ended at a pending boundary or the block end); DECIDE takes it at once | `make test` (`sch_retune_*`) |
 | tkd_sch retune after the slot grant, before the anchor | new tuning, epoch, T0 and NCO word, the acquisition stream ended | as specified (the RTL before took the bank and kept the old tuning) | `make test` (`sch_retune_anchor`, `sch_retune_anchor_error`) |
@@ -186,7 +187,7 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | tkd_sch lane refused again after a failure on an unchanged calendar | refused and reported again | as specified (the RTL before never picked it again) | `make test` (`sch_refuse_again`) |
 | tkd_sch cancel of a cyclic item in the cycle of its grant | no stream for a stopped lane | 0 stale streams in 16 rounds | `make test` (`sch_cancel_grant`) |
 | tkd_sch overflow after tkd_cap has read a commit boundary | first burst without ERROR, the rest with ERROR | as specified | `make test` (`sch_overflow_read_boundary`) |
-| Top level overflow after tkd_cap has read a commit boundary, one lane in RUN with SCH_MAX_BURST.LENGTH at 1, the AXI write channel held for 40,000 cycles, then its reclassification decision starved | first burst without ERROR, the rest with ERROR | case not reached at SEED=1 and 2. The held channel drops LLR groups without an overflow, and the ring overflows only while the lane is paused at its block end (DECIDE), where no commit boundary is pending. The cut burst has ERROR set and every record of the epoch equals the block model | `make test` (`top_corner_overflow_read_boundary`) |
+| Top level overflow after tkd_cap has read a commit boundary, one lane in RUN with SCH_MAX_BURST.LENGTH at 1, the AXI write channel held for 40,000 cycles, then its reclassification decision starved | first burst without ERROR, the rest with ERROR | case not reached at SEED=1 and 2. The held channel drops LLR groups without an overflow, and the ring overflows only while the lane is paused at its block end (DECIDE), where no commit boundary is pending. The cut burst has ERROR set and every record of the epoch equals the block model (again at seed 1 on the RTL of f7c68f3, pause at lane sample 78,004) | `make test` (`top_corner_overflow_read_boundary`) |
 | tkd_sch expired DRAIN wait | close token, EVENT.EXPIRED and CNT_EXPIRE, restart at 2^22 cycles | close token 4,194,302 cycles after DRAIN, expiry event at 4,194,310 | `make test` (`sch_drain_expire`) |
 | tkd_sch AXI error and retune ending the same stream, both orders | the retune is taken, closing record with ERROR, no failed attempt | as specified (the RTL before counted a failed attempt and did not tune) | `make test` (`sch_retune_axi_error`) |
 | tkd_sch record token in the cycle of a DRAIN expiry | no close token beyond the one owed | none (the RTL before sent an extra close) | `make test` (`sch_drain_expire_token`) |
@@ -200,17 +201,17 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | Delay from a record's fields at tkd_dma to its token, every top-level test | at most 222 cycles (tkd_dma page, Record path) | 77 to 78 cycles in `top_one_lane_smoke`, `top_corner_retune_record` and `top_axi_stress`; asserted in every top-level test | `make test` (`a_token_delay` of `tkd_record_path_chk`) |
 | Delay from a boundary or close token at tkd_llr to its record beat, every top-level test | 24 to 172 cycles (tkd_dma page, Records), in token order with the lane, epoch and burst of the token | 24 to 27 cycles in `top_one_lane_smoke`, 24 to 28 in `top_axi_stress`, 24 to 30 in `top_eight_auto` (seed 1); asserted in every top-level test | `make test` (`a_record_latency` and `a_record_order` of `tkd_record_path_chk`) |
 | One lane in auto mode on a QPSK carrier through `tkd_top`, default tree | RUN with QPSK | QPSK in RUN with LOCK, RATE off by 2.2e-6 relative, two demodulated records | `make test` (`top_one_lane_smoke`) |
-| Use case 1 through `tkd_top`: one lane in auto mode per scenario, one seeded carrier per class and two low-rate carriers (3.3 to 31 Msym/s, D = 4 to 32, about 39 to 49 dB), three data bursts of 1,024 lane samples each | records and LLRs equal to the block model, the scenario's class committed | records and LLRs equal in all ten, class right in all ten (seed 1), and in the four that failed at SCH_SETTLE 256 also at SEED=3 | `make test` (`top_blind_lock_*`) |
-| Use case 2 through `tkd_top`: eight lanes in auto mode, one carrier each at 0.62 to 31 Msym/s (D = 4 to 256, all seven decimations), roll-off 0.2 to 0.29, unequal weights, 4K quotas filling the 32K pool | every lane in RUN with data and its carrier's class, records and LLRs equal to the block model, no overflow | met at seeds 1, 2 and 3 on the tree before the 500 ksym/s window floor and the search tilt of tkd_cyc, and at seed 1 on the final tree: every lane in RUN with its class, RATE at most 5.4e-5 off, every record and LLR equal to the block model. The D = 256 8PSK carrier is at roll-off 0.2, inside the range where a rate is specified; at roll-off 0.1 see `top_eight_rolloff01` | `make test` (`top_eight_auto`), `make -C dv/unit/top run TESTS=top_eight_auto SEED=2` |
+| Use case 1 through `tkd_top`: one lane in auto mode per scenario, one seeded carrier per class and two low-rate carriers (3.3 to 31 Msym/s, D = 4 to 32, about 39 to 49 dB), three data bursts of 1,024 lane samples each | records and LLRs equal to the block model, the scenario's class committed | records and LLRs equal in all ten, class right in all ten (seed 1), and in the four that failed at SCH_SETTLE 256 also at SEED=3; all ten pass at SEED=2 on the RTL of f7c68f3 | `make test` (`top_blind_lock_*`) |
+| Use case 2 through `tkd_top`: eight lanes in auto mode, one carrier each at 0.62 to 31 Msym/s (D = 4 to 256, all seven decimations), roll-off 0.2 to 0.29, unequal weights, 4K quotas filling the 32K pool | every lane in RUN with data and its carrier's class, records and LLRs equal to the block model, no overflow | met at seeds 1, 2 and 3 on the RTL of f7c68f3: every lane in RUN with its class, RATE at most 5.4e-5 off, every record and LLR equal to the block model, and the one analysis of every lane CONFIRMED as in the model; 9 to 10 minutes a seed with two top-level tests at once. The D = 256 8PSK carrier is at roll-off 0.2, inside the range where a rate is specified; at roll-off 0.1 see `top_eight_rolloff01` | `make test` (`top_eight_auto`), `make -C dv/unit/top run TESTS=top_eight_auto SEED=2` |
 | Commit with QUOTA one unit below the quota rule, CLEN 0, 1 and 2 | refused with code QUOTA | refused, lane stays OFF, for all three | `make test` (`top_eight_auto`) |
-| The D = 256 8PSK carrier of roll-off 0.1 in the eight-lane setting (C = 2,048) | rate unknown or within 2.5e-4, never wrong, records equal to the block model | found at the first capture (line quality 373 in the model), RATE 1.7e-6 from the scenario rate, 8PSK in every data record, every lane equal to the block model (seed 1); before the search tilt LOW_QUALITY in all 3 captures (quality 183, 209 and 167 against 234) | `make test` (`top_eight_rolloff01`) |
-| Use case 2 isolation: six carriers (D = 4 to 32) alone and beside a pure-noise lane and a lane whose ring stalls for 14 bursts | the six rings bit-identical to the run without the two lanes | identical, every lane of both runs equal to the block model, every cyclic job of the noise lane (the first capture of a confirming pair included) matched to the model's list (seed 1) | `make test` (`top_eight_isolation`) |
+| The D = 256 8PSK carrier of roll-off 0.1 in the eight-lane setting (C = 2,048) | rate unknown or within 2.5e-4, never wrong, records equal to the block model | found at the first capture (line quality 373 in the model), RATE 1.7e-6 from the scenario rate, 8PSK in every data record, every lane equal to the block model and every ANALYSIS code as in the model (RTL of f7c68f3, seed 1); before the search tilt LOW_QUALITY in all 3 captures (quality 183, 209 and 167 against 234) | `make test` (`top_eight_rolloff01`) |
+| Use case 2 isolation: six carriers (D = 4 to 32) alone and beside a pure-noise lane and a lane whose ring stalls for 14 bursts | the six rings bit-identical to the run without the two lanes | identical, every lane of both runs equal to the block model, every carrier lane in RUN with its class at the end, every cyclic job of the noise lane (the first capture of a confirming pair included) matched to the model's list with its ANALYSIS code, LOW_QUALITY four times and then CANDIDATE (RTL of f7c68f3, seed 1) | `make test` (`top_eight_isolation`) |
 | Analysis shares through `tkd_top`, weights 3, 1, 2, 2, 1, 1, 4, 2, D = 4 to 16, five lanes on noise, the first 64 cyclic jobs of all lanes | within 3% of weight | 0.00% for every lane (the retry spacing is exactly periodic, so the engine is not saturated) | `make test` (`top_share_weights`) |
 | Wait of a requesting lane for its cyclic job through `tkd_top` | within seven job budgets (91,000 cycles here) | 66,235 cycles | `make test` (`top_share_weights`) |
-| Analysis shares through `tkd_top` with requests queued: weights 3, 1, 2, 2, 1, 1, 4, 2, D = 4 to 16, five lanes on noise, SCH_RETRY.PERIOD 453,632 cycles, all lanes starting together | within 3% of weight over 64 jobs per lane | 9 to 33 jobs per lane in 4 million cycles (64 need about 29 million, not run), worst error 1.98%, 133 retry captures at c' (missed for the 64 jobs) | `make test` (`top_share_busy`); 64 jobs: `make -C dv/unit/top share-long`, not run |
-| Analysis shares at the highest load the anchor rule allows: eight noise lanes, SCH_RETRY.PERIOD 4,096, weights 3, 1, 2, 2, 1, 1, 4, 2, 16 jobs per weight-1 lane | within 3% of weight, start within seven job budgets | load 0.80 and engine busy 81%, shares 11.4% to 13.6% whatever the weight, worst error 11.43% (missed), worst wait 79,195 of 91,000 cycles | `make test` (`top_share_saturated`) |
+| Analysis shares through `tkd_top` with requests queued: weights 3, 1, 2, 2, 1, 1, 4, 2, D = 4 to 16, five lanes on noise, SCH_RETRY.PERIOD 453,632 cycles, all lanes starting together | within 3% of weight over 64 jobs per lane | 9 to 33 jobs per lane in 4 million cycles (64 need about 29 million, not run), worst error 1.98%, worst wait 66,899 cycles, 133 retry captures at c' (missed for the 64 jobs; RTL of f7c68f3, seed 1) | `make test` (`top_share_busy`); 64 jobs: `make -C dv/unit/top share-long`, not run |
+| Analysis shares at the highest load the anchor rule allows: eight noise lanes, SCH_RETRY.PERIOD 4,096, weights 3, 1, 2, 2, 1, 1, 4, 2, 16 jobs per weight-1 lane | within 3% of weight, start within seven job budgets | load 0.80 and engine busy 81%, shares 11.4% to 13.6% whatever the weight, worst error 11.43% (missed), worst wait 79,335 of 91,000 cycles (RTL of f7c68f3, seed 1) | `make test` (`top_share_saturated`) |
 | Analysis shares over 64 jobs of the weight-1 lanes, eight noise lanes, weights 3, 1, 2, 2, 1, 1, 4, 2, D = 4 to 16 | within 3% of weight, start within seven job budgets | 8,734,618 cycles, engine busy 80.2%, shares 11.25% to 13.75% whatever the weight, worst error 11.25% (missed), worst wait 83,761 of 91,000 cycles | `make -C dv/unit/top share-long` |
-| Wait of a requesting lane for its cyclic job with up to six lanes queued | within seven job budgets (91,000 cycles here) | 66,779 cycles | `make test` (`top_share_busy`) |
+| Wait of a requesting lane for its cyclic job with up to six lanes queued | within seven job budgets (91,000 cycles here) | 66,899 cycles (RTL of f7c68f3, seed 1) | `make test` (`top_share_busy`) |
 | tkd_sch retry spacing with the low 16 bits of SCH_RETRY.PERIOD set | R = (PERIOD x RW) >> (18 + dcode) | every retry at c' (the RTL before the fix came 4,096 samples early) | `make test` (`sch_retry_period_bits`) |
 | Retry captures of six lanes with a neighbour's weight changed and another lane off | unchanged | unchanged, every capture at c' = max(c + R, x) | `make test` (`top_share_weights`) |
 | A fifth lane at 56 of 64 reserved slots | refused and reported | waits in ADMIT with CNT_REFUSE 1, its overflow ends the attempt, admitted after a lane leaves | `make test` (`top_admission`) |
@@ -234,8 +235,8 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | tkd_psd from its reset values, two carriers of 180 and 260 bins, through `tkd_top` | one entry per carrier | 2 entries | `make test` (`top_detect_reset_values`, `psd_reset_values`) |
 | One 874-bin carrier at 37 dB, dip 8 dB, 4 and 16 frames per period | one entry in every table | one at 4 frames and one at 16 | `make test` (`top_detect_wide_4`, `top_detect_wide_16`, `psd_wide_4`, `psd_wide_16`) |
 | Roll-off 0.05, three carriers at 15, 20 and 25 dB, 9 captures through `tkd_top` | no wrong rate in RATE or a record | all 9 unknown, RATE 0 in the register and every record | `make test` (`top_detect_rolloff005`) |
-| Narrow carriers through `tkd_top`: 0.7 Msym/s and 0.38 Msym/s, both at D = 256 by the dcode rule, C = 8,192, SCH_SETTLE 512 | RATE within 2.5e-4 or unknown, never wrong, records and STATUS equal to the block model | 0.7 Msym/s: RATE 1.01e-5 off, QPSK, 6 records within; 0.38 Msym/s, below the block's 500 ksym/s range: unknown in both attempts (line quality 129 and 191), RATE 0; every record equal to the block model (seed 1) | `make test` (`top_narrow_rates`) |
-| 8PSK (0.5 Msym/s) and 16QAM (0.55 Msym/s) at D = 256, about 26 dB, auto lanes | class right, RATE within 2.5e-4, records and LLRs equal to the block model | 8PSK and 16QAM committed, RATE errors 5.6e-7 and 6.1e-6, SNR 26.35 and 25.50 dB, records and LLRs equal to the block model (seed 1) | `make test` (`top_narrow_classes`) |
+| Narrow carriers through `tkd_top`: 0.7 Msym/s and 0.38 Msym/s, both at D = 256 by the dcode rule, C = 8,192, SCH_SETTLE 512 | RATE within 2.5e-4 or unknown, never wrong, records and STATUS equal to the block model | 0.7 Msym/s: RATE 1.01e-5 off, QPSK, 6 records within; 0.38 Msym/s, below the block's 500 ksym/s range: unknown in both attempts (line quality 129 and 191), RATE 0; every record equal to the block model (RTL of f7c68f3, seed 1) | `make test` (`top_narrow_rates`) |
+| 8PSK (0.5 Msym/s) and 16QAM (0.55 Msym/s) at D = 256, about 26 dB, auto lanes | class right, RATE within 2.5e-4, records and LLRs equal to the block model | 8PSK and 16QAM committed, RATE errors 5.6e-7 and 6.1e-6, SNR 26.4 and 25.6 dB in the first data records, records and LLRs equal to the block model (RTL of f7c68f3, seed 1) | `make test` (`top_narrow_classes`) |
 | 16APSK (four carriers) and 32APSK at Es/N0 20 dB, 3.1 to 4.2 samples per symbol, 20,000 symbols after the decision | no reclassification request, records and LLRs equal to the block model | no request on any lane, records equal (seed 1); before the start check lane 2 of the 16APSK run raised one | `make test` (`top_apsk_steady_*`) |
 | Fixed lane committed before PSD_FLOOR.VALID | waits for the first floor, SNR of the carrier | takes the first table's floor (0x3b4), SNR 15.01 dB on a 15 dB carrier, records equal to the block model | `make test` (`top_fixed_before_floor`) |
 | 50 Msym/s QPSK, roll-off 0.35, Es/N0 28 dB, auto mode | DCODE by the dcode rule, RATE within 2.5e-4, QPSK in RUN | width 602 bins, DCODE 0, RATE off by 5.0e-7, QPSK in RUN, the first data burst carries RECLASS | `make test` (`top_acq_50msym`) |
@@ -279,11 +280,13 @@ clocks and no wire load, so they say little about the routed design.
   roll-off 0.2. The same carrier at roll-off 0.1 (C = 2,048) got LOW_QUALITY
   in every capture before the search tilt of tkd_cyc and is now found at the
   first capture (`top_eight_rolloff01`, which accepts an unknown or a right
-  rate and was run at one seed only). The eight-lane tests compare the count
-  and windows of the analyses but not each ANALYSIS code against the model,
-  except lane 7 of `top_eight_rolloff01`. Lane 7 of `top_eight_auto` closes
-  its first data burst near beat 4.04 million of its 4.3 million, and the
-  test takes 16 to 24 minutes on a loaded machine.
+  rate and was run at one seed only). The eight-lane tests compare the count,
+  windows and ANALYSIS codes of the analyses with the model, but every lane
+  of `top_eight_auto` and `top_eight_rolloff01` takes its rate at the first
+  capture, so only the noise lane of `top_eight_isolation` shows LOW_QUALITY
+  and CANDIDATE, and no eight-lane test reaches MISMATCH or ABORT. Lane 7 of
+  `top_eight_auto` closes its first data burst near beat 4.04 million of its
+  4.3 million, and the test takes 9 to 24 minutes depending on the load.
 - The 16QAM and 64QAM split of the default tree misses the split rule of the
   tkd_cum page (`cum_split_margin`, listed): one 16QAM carrier lies 0.004 of
   the node gap from the C42 threshold of -0.6512 against 0.1, because C42
