@@ -499,13 +499,6 @@ int test_error_record_backoff(TopBench& bench) {
     return 0;
 }
 
-// STATUS.ANALYSIS that the model's outcome of a cyclic job gives
-unsigned model_analysis(const tkd_block::Analysis& analysis) {
-    if (analysis.result.status != tkd_cyc::kOk) return analysis.result.status;
-    if (analysis.candidate) return tkd_sch::kAnCandidate;
-    return analysis.rate_known ? tkd_sch::kAnConfirmed : tkd_sch::kAnMismatch;
-}
-
 // line quality of the first capture of a model lane tuned at the given beat
 int first_quality(const ControlRun& run, const tkd_block::LaneBank& bank, const tkd_block::Tuning& tuning,
                   uint64_t beat) {

@@ -328,13 +328,6 @@ bool lane_t0(TopBench& bench, const char* what, const LaneState& state, uint64_t
 
 unsigned analysis_of(uint32_t status) { return field(status, 28, 3); }
 
-// STATUS.ANALYSIS that the model's outcome of a cyclic job gives
-unsigned model_analysis(const tkd_block::Analysis& analysis) {
-    if (analysis.result.status != tkd_cyc::kOk) return analysis.result.status;
-    if (analysis.candidate) return tkd_sch::kAnCandidate;
-    return analysis.rate_known ? tkd_sch::kAnConfirmed : tkd_sch::kAnMismatch;
-}
-
 // every analysis starts after its capture, ends before its anchor is written and leaves the model's code in
 // STATUS.ANALYSIS at the first poll after it, the smallest margin returned. The model lists every cyclic job, the
 // first capture of a confirming pair included, and only the last one can still be waiting for its result when

@@ -173,6 +173,13 @@ inline uint64_t epoch_t0(TopBench& bench, const ComparedLane& lane, unsigned epo
     return 0;
 }
 
+// STATUS.ANALYSIS that the model's outcome of a cyclic job gives
+inline unsigned model_analysis(const tkd_block::Analysis& analysis) {
+    if (analysis.result.status != tkd_cyc::kOk) return analysis.result.status;
+    if (analysis.candidate) return tkd_sch::kAnCandidate;
+    return analysis.rate_known ? tkd_sch::kAnConfirmed : tkd_sch::kAnMismatch;
+}
+
 // the lane's records from index first on against the model's bursts of the same epochs, in order
 inline unsigned compare_lane(TopBench& bench, const char* name, const ComparedLane& lane, size_t first,
                              const std::vector<tkd_block::Burst>& bursts, unsigned epoch) {
