@@ -179,7 +179,7 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | tkd_sch refused RING | restart after 1,024 refusals | failed attempt 35,807 cycles after the first RING | `make test` (`sch_ring_expire`) |
 | tkd_sch confirm level after a change of CYC_THRESHOLD.RATE to 250 and 200 | level RATE + 54 | one or two jobs as the rule gives at both (the RTL before used 288) | `make test` (`sch_confirm_threshold`) |
 | tkd_sch confirm level with CYC_THRESHOLD.RATE changed in the cycle after the job handshake (234 to 300 and back) | the level of the RATE latched with the job | one job at QUAL 288 latched at 234, two at QUAL 353 latched at 300 (RTL of f7c68f3) | `make test` (`sch_confirm_latch`) |
-| Confirm level through `tkd_top`: CYC_THRESHOLD.RATE written 27 below and 81 below the line quality of the first capture (from the block model), fixed QPSK lane at D = 16 | confirming capture, then a single capture, ANALYSIS codes, records and LLRs equal to the block model | quality 450 at RATE 424 (level 478): CANDIDATE then CONFIRMED, two jobs; quality 451 at RATE 368 (level 422): CONFIRMED after one job; every record equal (RTL of f7c68f3, seed 1) | `make test` (`top_confirm_threshold`) |
+| Confirm level through `tkd_top`: CYC_THRESHOLD.RATE written 27 below and 81 below the line quality of the first capture (from the block model), fixed QPSK lane at D = 16 | confirming capture, then a single capture, ANALYSIS codes, records and LLRs equal to the block model | quality 450 at RATE 424 (level 478): CANDIDATE then CONFIRMED, two jobs; quality 451 at RATE 368 (level 422): CONFIRMED after one job; every record equal (RTL of f7c68f3, seed 1). A copy of the RTL with SCH_CONFIRM_STEP at 0 fails it, and `sch_confirm_threshold` and `sch_confirm_latch` too | `make test` (`top_confirm_threshold`) |
 | tkd_sch automatic lane gain of an auto lane from DET_POWER | G = GAIN shifted by floor((1893 - P) / 128), saturating | as specified (the RTL before kept GAIN) | `make test` (`sch_auto_gain`) |
 | tkd_sch retune in ACQUIRE, RUN (maximum burst pending) and RECLASS | stream ends after the writer's sample w, at w + 1 | w + 1 in all three (the RTL before ended at a pending boundary or the block end); DECIDE takes it at once | `make test` (`sch_retune_*`) |
 | tkd_sch retune after the slot grant, before the anchor | new tuning, epoch, T0 and NCO word, the acquisition stream ended | as specified (the RTL before took the bank and kept the old tuning) | `make test` (`sch_retune_anchor`, `sch_retune_anchor_error`) |
