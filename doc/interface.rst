@@ -729,7 +729,9 @@ not been programmed rejects every carrier.
      - 19:16
      - RW
      - feature: 0 C20, 1 C40, 2 C41, 3 C42, 4 C60, 5 C63, 6 C80, 7 noise to
-       signal ratio, 8 the ratio 12 (-C42)^3 / C63^2, 9 to 15 the value 0
+       signal ratio, 8 the ratio 12 (-C42)^3 / C63^2, 9 L20, 10 L40 (C20
+       and C40 from lagged pairs of symbols, which hold with a residual
+       carrier offset), 11 to 15 the value 0
    * - FALSE
      - 25:20
      - RW
@@ -884,7 +886,10 @@ relative to the lane's page.
      - 1:0
      - RW
      - 0
-     - cumulant block length N = 1024 << NCODE symbols
+     - cumulant block length N = 1024 << NCODE symbols. A lane whose
+       carrier can be 16QAM or 64QAM needs 2 or more, and 3 to tell the two
+       apart with the margin of the tkd_cum page (16QAM against 64QAM). The reset
+       value suits the PSK and APSK classes
    * - 0x018
      - GAIN
      - VALUE

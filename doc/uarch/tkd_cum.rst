@@ -3,8 +3,9 @@ tkd_cum
 
 tkd_cum classifies a lane's carrier from the higher-order cumulants of its
 pre-slicer symbols. Each lane has moment accumulators that sum the powers of
-y over a block of N = 1024 << NCODE symbols, from the symbol token with the
-BLOCK flag to the boundary that ends the block. When the block is complete the
+y, and the products of each power with the same power of the four symbols
+before it, over a block of N = 1024 << NCODE symbols, from the symbol token
+with the BLOCK flag to the boundary that ends the block. When the block is complete the
 unit reports it to tkd_sch, which queues a cumulant job. One shared job
 engine converts the sums to block floating point, subtracts the noise at the
 symbol input from the second-order cumulant, normalizes the cumulants of
@@ -36,7 +37,27 @@ q2      q q                     Q5.11    real
 p6      p4 p2                   Q7.9     complex
 q3      q2 q                    Q7.9     real
 p8      p4 p4                   Q9.7     complex
+l2      lag term of p2          Q5.11    real
+l4      lag term of p4          Q7.9     real
 ======= ======================= ======== ============
+
+The lag terms compare each counted symbol j of the block with the four
+counted symbols before it in the same block. With p2(j) and p4(j) the terms
+of the table and a term of an index below the first symbol of the block
+taken as zero:
+
+::
+
+   h2(j) = p2(j-1) + p2(j-2) + p2(j-3) + p2(j-4)          exact, per part
+   h4(j) = p4(j-1) + p4(j-2) + p4(j-3) + p4(j-4)          exact, per part
+   l2(j) = sat(rnd(p2_re(j) h2_re(j) + p2_im(j) h2_im(j), 15), 16)
+   l4(j) = sat(rnd(p4_re(j) h4_re(j) + p4_im(j) h4_im(j), 13), 16)
+
+The products and their sum are exact before the rounding. MARK tokens and the
+symbols after the first N are not counted and do not enter h2 or h4. l4
+keeps two more fraction bits than p8, because a 64QAM block whose peak lies
+low in the shifted range gives it a mean of about 2^-8, below one LSB of the
+p8 format.
 
 The powers are formed from the symbol scaled by the block shift s, y 2^s
 saturated to 16 bits, so that their fixed formats keep their precision when
@@ -59,7 +80,7 @@ so that the largest component of the last 256 to 511 symbols lands in
 larger block peak. The shift holds for the whole block. A term saturates
 only when the scaled ``|y|`` exceeds 2.
 
-The thirteen sums are exact in 32 bits (at most 8,192 terms of 16 bits). When the lane's BOUNDARY token arrives the block is closed and
+The fifteen sums are exact in 32 bits (at most 8,192 terms of 16 bits). When the lane's BOUNDARY token arrives the block is closed and
 ``cum_sch_block_done`` pulses for the lane. The symbol of the BOUNDARY token
 is counted first, while fewer than N are counted. A BOUNDARY token of a lane
 without an open block is ignored and gives no pulse. A block that closed with
@@ -115,7 +136,9 @@ An exponent below -128 makes the value zero, and one above 127 is held at
 of such numbers, and a real times a complex value multiplies both parts. A
 sum becomes a moment by norm(sum, -f - 10 - NCODE - k s), where f is the
 fraction width of its term, k its order in y (2, 4, 6 or 8) and s the block
-shift, so that M21 is the mean of q and so on.
+shift, so that M21 is the mean of q and so on. The lag sums L2 (k = 4) and
+L4 (k = 8) take a further -2, because each symbol adds four products, so L2
+is the sum over the block divided by 4N.
 
 Noise at the symbol input
 -------------------------
@@ -179,6 +202,8 @@ The job evaluates, in this order:
    C80  = sub(M80, kmul(cmul(M40, M40), 35))
    N42  = sub(kmul(mul(M21, M21), 2), sub(M42, abs2(M20)))        -C42
    Q    = mul(kmul(mul(mul(N42, N42), N42), 12), rec(mul(C63, C63)))
+   L20  = mul(L2, r2)
+   L40  = mul(L4, r4)
 
 C63 and C80 are taken without their terms in M20, which vanish for every
 class except BPSK. The tree separates BPSK first. The noise affects only C21,
@@ -200,6 +225,9 @@ Code   Feature                  Expected value without noise
 7 NSR  mul(s2, r)               noise-to-signal ratio, 0
 8 RAT  Q, 12 (-C42)^3 / C63^2   BPSK 6, QPSK and 8PSK 0.750, 16APSK 0.893,
                                 32APSK 1.099, 16QAM 0.872, 64QAM 0.881
+9 L20  L20                      BPSK 1, others 0
+10 L40 L40                      BPSK and QPSK 1, 16QAM 0.462, 64QAM 0.383,
+                                others 0
 ====== ======================== ==================================================
 
 The APSK values are for the ring ratios of the default radii (2.85, and 2.84
@@ -207,6 +235,41 @@ with 5.27). Each feature is converted to Q4.12 as sat(m << (e + 12), 16), a
 right shift when e + 12 < 0. Squared magnitudes keep the unit free of a square
 root, and the thresholds are set in the same squared units. Feature 7 is
 labelled C84 in the register map and is the noise-to-signal ratio here.
+
+L20 and L40 estimate ``|M20|^2`` and ``|M40|^2`` from pairs of different
+symbols, so they equal C20 and C40 for every class except BPSK (whose C40
+is 4), and noise adds nothing to their expected values. Unlike C20 and C40
+they hardly move with the carrier offset left in the block. The acquisition
+block is held at theta = 0 in tkd_car, so it turns at the residual offset r
+(cycles per symbol) that the front rotator leaves. Over a block, y^M turns
+by M r N cycles, and C20 and C40 average out: ``|C40|^2`` falls by 8.5% over
+4,096 symbols at r = 1e-5, the line error of tkd_cyc for 16QAM at 15 dB. A
+lag term turns only by M r m over the lag m, so a residual r scales the
+expected L20 and L40 by g(2r) and g(4r), independent of N, with
+
+::
+
+   g(x) = (cos(2 pi x) + cos(4 pi x) + cos(6 pi x) + cos(8 pi x)) / 4
+
+L40 keeps 0.92 of its value at r = 6e-3 and 0.69 at r = 1.2e-2, and L20
+0.98 and 0.92. 1.2e-2 is the largest 95th percentile of the centroid error
+of tkd_cyc at 15 dB over the six classes (tkd_cyc page, Offset accuracy),
+and a carrier gets the centroid offset when no line reaches the hint
+threshold. That is the case for the APSK classes,
+and often for 16QAM and 64QAM at C = 2,048, whose x^4 line is weak in a short
+capture. The spread of the lag sum falls with the number of lags while the
+turn grows with it. Of two, three and four lags, tried on acquisition blocks
+of the bit-true models, four kept 64QAM and the APSK classes furthest apart.
+
+Two other ways were weighed. Derotating the block needs a frequency within
+about 1e-5 of the rate before the block starts, from an estimate that starts
+at the centroid error. The APSK offset estimate of tkd_car, a lag estimator
+of that kind, ends at 7.8e-5 or more at its 95th percentile (tkd_car page,
+APSK offset estimate). Features built from
+``|y|`` alone (C42, C63 and their ratios) do not turn at all, but the QAM
+and APSK classes differ there only in the absolute scale, which the
+interference of the acquiring equalizer moves: Q is 0.872 for 16QAM and
+0.893 for 16APSK.
 
 The ratio Q does not depend on the normalizer. Interference that the floor
 does not hold, such as the residual intersymbol interference of the blind
@@ -223,8 +286,8 @@ walk starts at node 0. A node whose feature is at or above its threshold goes
 to its TRUE target, otherwise to its FALSE target. A target with bit 5 set is
 a leaf whose bits 3:0 give the class (15 for reject). The walk is limited to
 32 nodes, after which the result is a reject. A leaf with a class code other
-than BPSK to 64QAM (1 to 7) is a reject as well. Feature codes 9 to 15 compare
-the value 0. The node format is the register
+than BPSK to 64QAM (1 to 7) is a reject as well. Feature codes 11 to 15
+compare the value 0. The node format is the register
 format of the TREE_NODE registers. Each step reads one node through
 ``cum_reg_node_addr`` and ``reg_cum_node`` and takes two cycles, so a walk
 takes at most 64 cycles.
@@ -232,22 +295,29 @@ takes at most 64 cycles.
 The default tree below is written by software (the register reset value
 rejects every carrier). Normalized features of a carrier that the equalizer
 has not yet fully cleaned move only towards zero, so the tree splits the PSK,
-APSK and QAM families on Q and on C40 and keeps C42 for the one split that
-needs the absolute scale, 16QAM against 64QAM.
+APSK and QAM families on Q and on L40 and keeps C42 for the one split that
+needs the absolute scale, 16QAM against 64QAM. No node uses C20 or C40,
+because they depend on the residual offset of the block.
 
 ==== ======= ========= ================= =================
 Node Feature Threshold FALSE (below)     TRUE (at or above)
 ==== ======= ========= ================= =================
 0    NSR     4.0       node 1            reject
-1    C20     0.5       node 2            BPSK
+1    L20     0.5       node 2            BPSK
 2    RAT     0.81      node 3            node 4
-3    C40     0.30      8PSK              QPSK
-4    C40     0.15      node 5            node 6
+3    L40     0.30      8PSK              QPSK
+4    L40     0.12      node 5            node 6
 5    RAT     0.98      16APSK            node 7
 6    C42     -0.6512   16QAM             node 8
 7    RAT     1.6       32APSK            reject
 8    C42     -0.40     64QAM             reject
 ==== ======= ========= ================= =================
+
+The threshold of node 4 lies between the largest L40 of the APSK classes and
+the smallest of 64QAM on acquisition blocks drawn with other seeds than the
+tests, at residual offsets within 1e-5 and within 1.2e-2 of the rate. L40
+spreads more than C40 for the APSK classes, so the threshold is lower than
+the 0.15 that served C40.
 
 Split rule
 ~~~~~~~~~~
@@ -255,17 +325,20 @@ Split rule
 A class must not rest on a threshold that an ordinary carrier of it reaches.
 The margin of a class at a node on its path is the smallest distance of its
 feature from the threshold, on the side the class must take, over 100
-equalized bursts and 100 acquisition blocks of the class at Es/N0 15 dB. The
+equalized bursts and two sets of 100 acquisition blocks of the class at
+Es/N0 15 dB. The
 gap of a node is the distance between the nearest class means on its two
 sides. Where one side ends in a reject leaf and no class takes it, the gap is
 twice the distance of the nearest class mean from the threshold. Every margin
 must be at least 0.1 of the gap of its node.
 
 The acquisition blocks come from the bit-true tkd_tim and tkd_car models:
-4,096 symbols after SCH_SETTLE symbols, residual offset within 1e-5 of the
-rate, the constellation turning over the block, CMA still adapting and the
-phase loop off, lane levels of 0.1 to 0.35 rms (equalizer output 0.4 to 1.1
-rms). The bursts are equalized symbols at the CMA scale with the floor known
+4,096 symbols after SCH_SETTLE symbols, the constellation turning over the
+block, CMA still adapting and the phase loop off, lane levels of 0.1 to 0.35
+rms (equalizer output 0.4 to 1.1 rms). The residual offset is drawn
+uniformly within 1e-5 of the rate in the first set, the line error of a
+hint, and within 1.2e-2 in the second, the centroid error of a carrier
+without one. The bursts are equalized symbols at the CMA scale with the floor known
 to within 0.25 dB rms.
 
 16QAM against 64QAM
@@ -312,19 +385,17 @@ lie 3.2 spreads from the threshold, and the selection set puts 2 of 400
 16QAM carriers above it. The split is the limit of the tree, and the figures
 of ``cum_classify`` and ``cum_split_margin`` are on the test plan page.
 
-Blocks of 8,192 symbols (NCODE 3) meet the rule with the same tree. On the
-selection set at 15 dB the gap between the class means grows from 3.19 to
-4.42 spreads, and the balanced point moves only from -0.6512 to -0.6516
+Blocks of 8,192 symbols (NCODE 3) give node 6 the margin of the rule. On
+the selection set at 15 dB the gap between the class means grows from 3.19
+to 4.42 spreads, and the balanced point moves only from -0.6512 to -0.6516
 (``make -C dv/unit/cum split SPLIT_ARGS="+burst_seed=7331 +acq_seed=5001
-+count=200 +ncode=3"``). Over the sets of ``cum_classify`` drawn at NCODE 3
-the smallest margin at node 6 is 0.215 of the gap for 16QAM and 0.219 for
-64QAM, and every other node keeps 0.30 or more (``make test``, test
-``cum_split_margin_ncode3``). The longer block turns the constellation twice
-as far at the same residual offset, which lowers C40, and the smallest QAM
-margin at node 4 (64QAM) falls from 0.386 to 0.305 of the gap. At 8 dB the spread is mostly
-noise, and the separation rises only from 1.49 to 1.79 spreads. A lane that
-must tell 16QAM from 64QAM within the split rule therefore needs NCODE 3,
-and at NCODE 2 that split stays below the rule.
++count=200 +ncode=3"``). The test ``cum_split_margin_ncode3`` checks the
+rule at every node with the sets of ``cum_classify`` drawn at NCODE 3. L40
+does not depend on the block length, so the longer block, which turns the
+constellation twice as far, leaves node 4 as it is. At 8 dB the spread is
+mostly noise, and the separation rises only from 1.49 to 1.79 spreads. A
+lane that must tell 16QAM from 64QAM within the split rule therefore needs
+NCODE 3, and at NCODE 2 that split stays below the rule.
 
 Block length
 ~~~~~~~~~~~~
@@ -374,24 +445,24 @@ interference of about -12 dB that the floor does not hold. The PSK and APSK
 classes still reach 97% or more there, while about 40% of the 16QAM blocks
 are taken for 64QAM.
 
-The split of QAM from APSK at node 4 needs the residual offset of a line
-hint. A QAM capture whose x^4 line stays below the hint threshold of tkd_cyc
-gets hint NONE and the centroid offset, which leaves the acquisition block
-turning, so C40 averages out and the carrier is taken for 16APSK. In
+The split of QAM from APSK at node 4 does not need a line hint. A QAM
+capture whose x^4 line stays below the hint threshold of tkd_cyc gets hint
+NONE and the centroid offset, which leaves the acquisition block turning. In
 ``top_blind_lock_64qam`` with the lane started at ADC beat 131,232
 (``make -C dv/unit/cum top-acq TOP_ACQ_ARGS=+t0=131232``) the x^4 line
 quality is 255 against the hint threshold of 298, and the centroid offset
-is about 1.1e-2 of the rate away from the line offset of the top-level run.
-All 48 blocks then give C40 of 0.003 on average and 16APSK, while C42
-stays at -0.622. Of 12 lane starts 2,048 beats apart from there (the same
-target with ``+blocks=1``), 4 gave hint NONE with x^4 qualities of 255 to
-284 at C = 2,048.
+is about 1.1e-2 of the rate away from the line offset of the top-level run,
+so C40 is near zero in every block while L40 keeps about 0.7 of its value.
+Of 12 lane starts 2,048 beats apart from there (the same target with
+``+blocks=1``), 4 gave hint NONE with x^4 qualities of 255 to 284 at
+C = 2,048.
 
 The floating-point prototype (``make -C dv/model/py cum``, ideal symbols at
 the CMA scale, floor known to within 0.25 dB rms, residual offset up to 1e-5
 of the rate for PSK and QAM and 3e-3 for APSK, 100 bursts of 4,096 symbols
-per class) classifies every burst of every class right at 15 dB with this
-tree. At 11 dB one 16QAM burst is taken for 64QAM and two 64QAM bursts for
+per class) does not form the lag features. It walks the tree with C20 and
+C40 in place of L20 and L40 and 0.15 at node 4, and with that tree it
+classifies every burst of every class right at 15 dB. At 11 dB one 16QAM burst is taken for 64QAM and two 64QAM bursts for
 16QAM, and at 8 dB three 16QAM bursts are taken for 64QAM and eight 64QAM
 bursts for 16QAM. The other classes are right at every level, and 100 bursts
 of pure noise are all rejected. These are prototype figures, not hardware
@@ -431,7 +502,7 @@ and returns its result at most 480 cycles later, inside the cumulant budget of
 stages) and one aligner and adder (three stages), and issues one operation
 per cycle when its operands are ready.
 
-The evaluation order above is a fixed program of 111 operations in a
+The evaluation order above is a fixed program of 115 operations in a
 generated ROM (``rtl/cum/tkd_cum_program.v``). Values are held in a register
 file of 57 flip-flop words of 24 bits, and the constants 2, 3, 9, 12, 15, 30
 and 35 are wired. An operation is issued in order when none of its operands
@@ -505,9 +576,10 @@ unit has at most one request in flight. The top level ties its tag input of
 Storage
 -------
 
-The sums take 8 x 13 x 33 bits and the block states with their latched
-settings and peak registers 8 x 157 bits. Both are flip-flops, because each is below the 4,096
-bits from which the RAM wrappers map to macros.
+The sums take 8 x 15 x 33 bits, the block states with their latched
+settings and peak registers 8 x 157 bits and the lag history (p2 and p4 of
+the last four symbols) 8 x 256 bits. All are flip-flops, because each is
+below the 4,096 bits from which the RAM wrappers map to macros.
 
 Reset
 -----
@@ -526,7 +598,9 @@ select, the priority encoder and the shift select to the token path of
 ``tkd_cum_block``. That path arrives at 1,067 ps at the shift registers, of
 which about 640 ps are the fanout buffers of the lane index. That is less
 than one 32-bit add at this corner, so the shift needs no pipeline stage. No
-layout has been run.
+layout has been run. These figures are of the unit before the lag terms,
+whose history select, products and rounding (three stages beside the power
+pipeline) have not been synthesized.
 
 The noise path from the tkd_psd floor (K0, B, LD, the floor quantization)
 has not been run in any prototype. The acquisition blocks of the tests come

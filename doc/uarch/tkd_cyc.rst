@@ -424,7 +424,13 @@ class and Es/N0, offset within one tkd_psd bin, all decimation codes) no
 spectrum without a line reached 12 dB, while the line that sets the hint
 was above 14 dB in at least 95% of the captures for BPSK from 6 dB, QPSK
 from 6 dB, 16QAM from 10 dB and 8PSK at 15 dB. 8PSK at 10 dB and 16QAM at
-6 dB mostly give NONE and fall back to the centroid.
+6 dB mostly give NONE and fall back to the centroid. These figures are for
+C = 8,192. At C = 2,048 the x^4 line of a QAM carrier is about 6 dB weaker,
+and a 64QAM carrier at about 40 dB gave NONE in 4 of 12 captures, with x^4
+qualities of 255 to 284 (tkd_cum page, Other splits). The classifier does
+not depend on the offset of the line, because its default tree uses the lag
+features of tkd_cum, which hold at the centroid error of 15 dB given
+below.
 
 The unit test ``cyc_apsk_hint`` (``make -C dv/unit/cyc run``) analyses 80
 captures of 32APSK carriers from the tkd_ddc model at D = 4, 60 at
@@ -475,7 +481,8 @@ model. It gave 2.6e-6, 4.8e-6, 5.7e-6 and 6.7e-6, with both neighbours held
 in every capture.
 
 The centroid error is 5.8e-3 to 2.8e-2 of the rate (95th percentile, 6 to
-15 dB, all six classes) with white noise at the lane. The raw factor of R1
+15 dB, all six classes), and 5.8e-3 to 1.2e-2 at 15 dB, with white noise at
+the lane (``make -C dv/model/py hint``). The raw factor of R1
 keeps the noise of the outer half of the band, so this is up to about 1.5
 times the figure of a centroid from the raw capture alone (3.5e-3 to
 1.8e-2), still well inside the x^8 window (a 24th of the occupied
