@@ -23,8 +23,9 @@ Moment accumulation
 Symbols come from the tkd_car symbol stream (``car_sym_*``), Q2.14. The lane
 latches NCODE at the BLOCK token and counts the first N symbols from it (the
 symbol of that token, or the next symbol when it is a MARK token). For each
-counted symbol it forms these powers, each complex product from 16 x 16
-products and each result rounded with rnd( , 15) and saturated to 16 bits:
+counted symbol it forms these terms, each complex product from 16 x 16
+products and each result rounded with rnd( , 15) and saturated to 16 bits
+(the lag terms l2 and l4 as given below the table):
 
 ======= ======================= ======== ============
 Term    Definition              Format   Accumulator
@@ -37,8 +38,8 @@ q2      q q                     Q5.11    real
 p6      p4 p2                   Q7.9     complex
 q3      q2 q                    Q7.9     real
 p8      p4 p4                   Q9.7     complex
-l2      lag term of p2          Q5.11    real
-l4      lag term of p4          Q7.9     real
+l2      lag term of p2          Q6.13    real
+l4      lag term of p4          Q9.10    real
 ======= ======================= ======== ============
 
 The lag terms compare each counted symbol j of the block with the four
@@ -50,14 +51,17 @@ taken as zero:
 
    h2(j) = p2(j-1) + p2(j-2) + p2(j-3) + p2(j-4)          exact, per part
    h4(j) = p4(j-1) + p4(j-2) + p4(j-3) + p4(j-4)          exact, per part
-   l2(j) = sat(rnd(p2_re(j) h2_re(j) + p2_im(j) h2_im(j), 15), 16)
-   l4(j) = sat(rnd(p4_re(j) h4_re(j) + p4_im(j) h4_im(j), 13), 16)
+   l2(j) = sat(rnd(p2_re(j) h2_re(j) + p2_im(j) h2_im(j), 13), 19)
+   l4(j) = sat(rnd(p4_re(j) h4_re(j) + p4_im(j) h4_im(j), 12), 19)
 
 The products and their sum are exact before the rounding. MARK tokens and the
-symbols after the first N are not counted and do not enter h2 or h4. l4
-keeps two more fraction bits than p8, because a 64QAM block whose peak lies
-low in the shifted range gives it a mean of about 2^-8, below one LSB of the
-p8 format.
+symbols after the first N are not counted and do not enter h2 or h4. The lag
+terms are 19 bits wide. The terms of a constant-modulus block are nearly
+equal, so rounding does not average out, and l4 must resolve a QPSK block at
+the bottom of the shifted range (a mean of 2^-6) as well as hold one at the
+top (64). With 16 bits either the small terms lose up to a third of their
+value or the large ones saturate. A lag term first saturates for a run of five equal
+symbols at a scaled ``|y|`` of about 1.7.
 
 The powers are formed from the symbol scaled by the block shift s, y 2^s
 saturated to 16 bits, so that their fixed formats keep their precision when
@@ -80,7 +84,8 @@ so that the largest component of the last 256 to 511 symbols lands in
 larger block peak. The shift holds for the whole block. A term saturates
 only when the scaled ``|y|`` exceeds 2.
 
-The fifteen sums are exact in 32 bits (at most 8,192 terms of 16 bits). When the lane's BOUNDARY token arrives the block is closed and
+The fifteen sums are exact in 32 bits (at most 8,192 terms of 16 bits, or 19
+bits for the lag terms). When the lane's BOUNDARY token arrives the block is closed and
 ``cum_sch_block_done`` pulses for the lane. The symbol of the BOUNDARY token
 is counted first, while fewer than N are counted. A BOUNDARY token of a lane
 without an open block is ignored and gives no pulse. A block that closed with
@@ -136,9 +141,9 @@ An exponent below -128 makes the value zero, and one above 127 is held at
 of such numbers, and a real times a complex value multiplies both parts. A
 sum becomes a moment by norm(sum, -f - 10 - NCODE - k s), where f is the
 fraction width of its term, k its order in y (2, 4, 6 or 8) and s the block
-shift, so that M21 is the mean of q and so on. The lag sums L2 (k = 4) and
-L4 (k = 8) take a further -2, because each symbol adds four products, so L2
-is the sum over the block divided by 4N.
+shift, so that M21 is the mean of q and so on. The lag sums L2 (k = 4, f = 13)
+and L4 (k = 8, f = 10) take a further -2, because each symbol adds four
+products, so L2 is the sum over the block divided by 4N.
 
 Noise at the symbol input
 -------------------------
@@ -306,18 +311,18 @@ Node Feature Threshold FALSE (below)     TRUE (at or above)
 1    L20     0.5       node 2            BPSK
 2    RAT     0.81      node 3            node 4
 3    L40     0.30      8PSK              QPSK
-4    L40     0.12      node 5            node 6
+4    L40     0.15      node 5            node 6
 5    RAT     0.98      16APSK            node 7
 6    C42     -0.6512   16QAM             node 8
 7    RAT     1.6       32APSK            reject
 8    C42     -0.40     64QAM             reject
 ==== ======= ========= ================= =================
 
-The threshold of node 4 lies between the largest L40 of the APSK classes and
-the smallest of 64QAM on acquisition blocks drawn with other seeds than the
-tests, at residual offsets within 1e-5 and within 1.2e-2 of the rate. L40
-spreads more than C40 for the APSK classes, so the threshold is lower than
-the 0.15 that served C40.
+The threshold of node 4 lies halfway between the largest L40 of the APSK
+classes and the smallest of 64QAM on acquisition blocks at 15 dB drawn with
+other seeds than the tests, with residual offsets within 1e-5 and within
+1.2e-2 of the rate (``make -C dv/unit/cum split SPLIT_ARGS="+acq_seed=901
++residual=1.2e-2"``, and ``+residual=1e-5``).
 
 Split rule
 ~~~~~~~~~~
