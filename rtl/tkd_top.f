@@ -102,6 +102,7 @@ cum/tkd_cum_norm.v
 cum/tkd_cum_mul.v
 cum/tkd_cum_add.v
 cum/tkd_cum_noise.v
+cum/tkd_cum_lag.v
 cum/tkd_cum_power.v
 cum/tkd_cum_block.v
 cum/tkd_cum_accum.v

@@ -50,9 +50,9 @@ raw m60i 9
 raw m63 10
 raw m80r 11
 raw m80i 12
-raw nl 13
-raw w 14
-raw g 15
+raw nl 16
+raw w 17
+raw g 18
 mul p20rr m20r m20r
 mul p20ii m20i m20i
 mul p20ri m20r m20i
@@ -145,15 +145,19 @@ mul f2 ab41 r4
 mul n12 n3 k12
 mul f4 ab60 r6
 mul f6 ab80 r8
+raw l2 13
+raw l4 14
+mul f9 l2 r2
+mul f10 l4 r4
 rr rt t63
 mul f8 n12 rt
 end
 """
 
 OPS = {"end": 0, "mul": 1, "add": 2, "sub": 3, "raw": 4, "chk": 5, "rq": 6, "rr": 7}
-FIXED = {"c21s": 47, "f0": 48, "f1": 49, "f2": 50, "f3": 51, "f4": 52, "f5": 53, "f6": 54,
-         "f7": 55, "f8": 56, "k2": 57, "k3": 58, "k9": 59, "k12": 60, "k15": 61, "k30": 62, "k35": 63}
-GENERAL = 47
+GENERAL = 45
+FIXED = {"c21s": GENERAL, **{f"f{i}": GENERAL + 1 + i for i in range(11)},
+         "k2": 57, "k3": 58, "k9": 59, "k12": 60, "k15": 61, "k30": 62, "k35": 63}
 
 
 def assemble():

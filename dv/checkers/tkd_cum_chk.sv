@@ -159,7 +159,7 @@ module tkd_cum_chk (
   else $error("tkd_cum: open block of an old epoch, lanes %b", open_stale);
 
   a_sum_term :
-  assert property (@(posedge clk) disable iff (!rst_n) sum_read |-> sum_term < 4'd13)
+  assert property (@(posedge clk) disable iff (!rst_n) sum_read |-> sum_term < 4'd15)
   else $error("tkd_cum: sum %0d read", sum_term);
 
   a_sum_closed :
@@ -208,7 +208,7 @@ bind tkd_cum tkd_cum_chk u_tkd_cum_chk (
     .recip_cum_valid(recip_cum_valid),
     .walk_read(u_engine.state == u_engine.ST_WALK_STEP),
     .sum_read(u_engine.issue_raw && u_engine.ir_op == u_engine.CUM_OP_RAW
-              && u_engine.ir_a < 6'd13),
+              && u_engine.ir_a < 6'd15),
     .sum_lane(u_engine.sum_lane),
     .sum_term(u_engine.sum_term),
     .blk_closed(u_block.blk_closed),

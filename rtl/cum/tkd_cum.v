@@ -132,9 +132,12 @@ module tkd_cum (
   wire term_valid;
   wire [SIDE_W-1:0] term_side;
   wire [CUM_TERMS*CUM_TERM_W-1:0] term_values;
+  wire [2*CUM_LAG_HIGH_W-1:0] term_lag_high;
 
   tkd_cum_power #(
-      .SIDE_W(SIDE_W)
+      .SIDE_W(SIDE_W),
+      .SIDE_ADD(SIDE_ADD),
+      .SIDE_FIRST(SIDE_FIRST)
   ) u_power (
       .clk(clk),
       .rst_n(rst_n),
@@ -144,7 +147,8 @@ module tkd_cum (
       .in_im(sym_im),
       .out_valid(term_valid),
       .out_side(term_side),
-      .out_terms(term_values)
+      .out_terms(term_values),
+      .out_lag_high(term_lag_high)
   );
 
   // moment sums
@@ -164,6 +168,7 @@ module tkd_cum (
       .in_first(term_side[SIDE_FIRST]),
       .in_close(term_side[SIDE_CLOSE]),
       .in_terms(term_values),
+      .in_lag_high(term_lag_high),
       .lane_epoch(sch_cum_epoch),
       .block_done(cum_sch_block_done),
       .rd_lane(sum_lane),

@@ -8,6 +8,7 @@ module tkd_cum_accum (
     in_first,
     in_close,
     in_terms,
+    in_lag_high,
     lane_epoch,
     block_done,
     rd_lane,
@@ -33,6 +34,7 @@ module tkd_cum_accum (
   input wire in_first;
   input wire in_close;
   input wire [CUM_TERMS*CUM_TERM_W-1:0] in_terms;
+  input wire [2*CUM_LAG_HIGH_W-1:0] in_lag_high;
   input wire [TKD_LANES*TKD_EPOCH_W-1:0] lane_epoch;
   output reg [TKD_LANES-1:0] block_done;
   input wire [TKD_LANE_W-1:0] rd_lane;
@@ -53,13 +55,24 @@ module tkd_cum_accum (
   reg [H:0] acc_low_sum[0:CUM_TERMS-1];
   reg [H-1:0] acc_high_sum[0:CUM_TERMS-1];
   reg [H-1:0] acc_term[0:CUM_TERMS-1];
+  reg [H-1:0] acc_upper[0:CUM_TERMS-1];
+  wire [CUM_LAG_HIGH_W-1:0] acc_l2_high = in_lag_high[0+:CUM_LAG_HIGH_W];
+  wire [CUM_LAG_HIGH_W-1:0] acc_l4_high = in_lag_high[CUM_LAG_HIGH_W+:CUM_LAG_HIGH_W];
 
-  // the high half adds the sign of the term and the carry left by the last one
+  // The high half adds the upper part of the term and the carry left by the last one. The upper part
+  // is the sign of a 16-bit term, or the top bits of a 19-bit lag term.
   always @(*) begin
     for (term = 0; term < CUM_TERMS; term = term + 1) begin
       acc_term[term] = in_terms[term*CUM_TERM_W+:CUM_TERM_W];
+      if (term == CUM_T_L2) begin
+        acc_upper[term] = {{H - CUM_LAG_HIGH_W{acc_l2_high[CUM_LAG_HIGH_W-1]}}, acc_l2_high};
+      end else if (term == CUM_T_L4) begin
+        acc_upper[term] = {{H - CUM_LAG_HIGH_W{acc_l4_high[CUM_LAG_HIGH_W-1]}}, acc_l4_high};
+      end else begin
+        acc_upper[term] = {H{acc_term[term][H-1]}};
+      end
       acc_low_sum[term] = {1'b0, acc_lo[acc_base+term[CELL_W-1:0]]} + {1'b0, acc_term[term]};
-      acc_high_sum[term] = acc_hi[acc_base+term[CELL_W-1:0]] + {H{acc_term[term][H-1]}}
+      acc_high_sum[term] = acc_hi[acc_base+term[CELL_W-1:0]] + acc_upper[term]
           + {{H - 1{1'b0}}, acc_carry[acc_base+term[CELL_W-1:0]]};
     end
   end
@@ -69,7 +82,7 @@ module tkd_cum_accum (
       for (term = 0; term < CUM_TERMS; term = term + 1) begin
         if (in_first) begin
           acc_lo[acc_base+term[CELL_W-1:0]] <= acc_term[term];
-          acc_hi[acc_base+term[CELL_W-1:0]] <= {H{acc_term[term][H-1]}};
+          acc_hi[acc_base+term[CELL_W-1:0]] <= acc_upper[term];
           acc_carry[acc_base+term[CELL_W-1:0]] <= 1'b0;
         end else begin
           acc_lo[acc_base+term[CELL_W-1:0]] <= acc_low_sum[term][H-1:0];

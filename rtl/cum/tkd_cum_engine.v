@@ -53,8 +53,8 @@ module tkd_cum_engine (
   localparam [STATE_W-1:0] ST_DRAIN = 3'd7;
 
   // fixed registers and constants
-  localparam [R-1:0] REG_C21S = 6'd47;
-  localparam [R-1:0] REG_FEATURE = 6'd48;
+  localparam [R-1:0] REG_C21S = 6'd45;
+  localparam [R-1:0] REG_FEATURE = 6'd46;
   localparam [R-1:0] REG_CONST = 6'd57;
   localparam NOISE_DELAY = 3'd6;
 
@@ -254,6 +254,15 @@ module tkd_cum_engine (
         moment_shift = 10'd17;
         block_scale  = {4'd0, job_shift, 3'b000};
       end
+      // four lag products a symbol
+      CUM_T_L2: begin
+        moment_shift = 10'd25;
+        block_scale  = {5'd0, job_shift, 2'b00};
+      end
+      CUM_T_L4: begin
+        moment_shift = 10'd22;
+        block_scale  = {4'd0, job_shift, 3'b000};
+      end
       default: begin
         moment_shift = 10'd21;
         block_scale  = {5'd0, job_shift, 2'b00};
@@ -263,13 +272,13 @@ module tkd_cum_engine (
       raw_value = {16'd0, recip_mant_q};
       raw_exp = -{{CUM_XEXP_W - CUM_EXP_W{value_a[V-1]}}, value_a[V-1:M]}
           - {4'd0, recip_exp_q};
-    end else if (ir_a[3:0] == CUM_SRC_NOISE[3:0]) begin
+    end else if (ir_a == {1'b0, CUM_SRC_NOISE}) begin
       raw_value = {16'd0, level_value};
       raw_exp = level_exp;
-    end else if (ir_a[3:0] == CUM_SRC_RATE[3:0]) begin
+    end else if (ir_a == {1'b0, CUM_SRC_RATE}) begin
       raw_value = {15'd0, step_value};
       raw_exp = -10'sd14;
-    end else if (ir_a[3:0] == CUM_SRC_EQG[3:0]) begin
+    end else if (ir_a == {1'b0, CUM_SRC_EQG}) begin
       raw_value = {16'd0, job_eqg_mant};
       raw_exp = {4'd0, job_eqg_exp} - 10'sd40;
     end else begin

@@ -7,12 +7,16 @@ module tkd_cum_power (
     in_im,
     out_valid,
     out_side,
-    out_terms
+    out_terms,
+    out_lag_high
 );
 
+  `include "tkd_defs.vh"
   `include "tkd_cum_defs.vh"
 
   parameter SIDE_W = 8;
+  parameter SIDE_ADD = 7;
+  parameter SIDE_FIRST = 6;
 
   localparam W = CUM_TERM_W;
   localparam PW = CUM_PROD_W;
@@ -28,6 +32,7 @@ module tkd_cum_power (
   output wire out_valid;
   output wire [SIDE_W-1:0] out_side;
   output wire [CUM_TERMS*W-1:0] out_terms;
+  output wire [2*CUM_LAG_HIGH_W-1:0] out_lag_high;
 
   function [W-1:0] rnd_sat;
     input [SW-1:0] value;
@@ -216,7 +221,25 @@ module tkd_cum_power (
     s8_low <= s7_low;
   end
 
-  reg [CUM_TERMS*W-1:0] s9_terms;
+  // lag terms against the four symbols before, aligned with the powers of stage 9
+  wire [CUM_LAG_TERM_W-1:0] s9_l2;
+  wire [CUM_LAG_TERM_W-1:0] s9_l4;
+
+  tkd_cum_lag u_lag (
+      .clk(clk),
+      .in_valid(pw_valid[5]),
+      .in_lane(pw_side[5][TKD_LANE_W-1:0]),
+      .in_add(pw_side[5][SIDE_ADD]),
+      .in_first(pw_side[5][SIDE_FIRST]),
+      .in_p2_re(s6_p2_re),
+      .in_p2_im(s6_p2_im),
+      .in_p4_re(s6_p4_re),
+      .in_p4_im(s6_p4_im),
+      .out_l2(s9_l2),
+      .out_l4(s9_l4)
+  );
+
+  reg [(CUM_TERMS-2)*W-1:0] s9_terms;
 
   always @(posedge clk) begin
     s9_terms[CUM_T_P2_RE*W+:W] <= s8_low[2*W+:W];
@@ -236,6 +259,7 @@ module tkd_cum_power (
 
   assign out_valid = pw_valid[STAGES-1];
   assign out_side  = pw_side[STAGES-1];
-  assign out_terms = s9_terms;
+  assign out_terms = {s9_l4[W-1:0], s9_l2[W-1:0], s9_terms};
+  assign out_lag_high = {s9_l4[CUM_LAG_TERM_W-1:W], s9_l2[CUM_LAG_TERM_W-1:W]};
 
 endmodule

@@ -13,7 +13,7 @@ localparam CUM_PEAK_W = 15;
 localparam CUM_PEAK_COUNT_W = 8;
 
 // symbol powers and sums
-localparam CUM_TERMS = 13;
+localparam CUM_TERMS = 15;
 localparam CUM_TERM_W = 16;
 localparam CUM_HALF_W = 16;
 localparam CUM_PROD_W = 32;
@@ -33,6 +33,16 @@ localparam CUM_T_P6_IM = 9;
 localparam CUM_T_Q3 = 10;
 localparam CUM_T_P8_RE = 11;
 localparam CUM_T_P8_IM = 12;
+localparam CUM_T_L2 = 13;
+localparam CUM_T_L4 = 14;
+
+// lag terms: each symbol against the four before it in its block
+localparam CUM_LAGS = 4;
+localparam CUM_LAG_SUM_W = 18;
+localparam CUM_LAG_TERM_W = 19;
+localparam CUM_LAG_HIGH_W = CUM_LAG_TERM_W - CUM_TERM_W;
+localparam CUM_LAG_L2_SHIFT = 13;
+localparam CUM_LAG_L4_SHIFT = 12;
 
 // block floating point
 localparam CUM_MANT_W = 16;
@@ -56,10 +66,10 @@ localparam CUM_OP_CHK = 3'd5;
 localparam CUM_OP_RQ = 3'd6;
 localparam CUM_OP_RR = 3'd7;
 
-// raw sources beyond the thirteen sums
-localparam CUM_SRC_NOISE = 5'd13;
-localparam CUM_SRC_RATE = 5'd14;
-localparam CUM_SRC_EQG = 5'd15;
+// raw sources beyond the fifteen sums
+localparam CUM_SRC_NOISE = 5'd16;
+localparam CUM_SRC_RATE = 5'd17;
+localparam CUM_SRC_EQG = 5'd18;
 
 // noise constants, Q.10 log2
 localparam CUM_K0 = 3497;

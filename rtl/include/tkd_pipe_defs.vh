@@ -153,7 +153,9 @@ localparam TKD_FEAT_C63 = 4'd5;
 localparam TKD_FEAT_C80 = 4'd6;
 localparam TKD_FEAT_NSR = 4'd7;
 localparam TKD_FEAT_RATIO = 4'd8;
-localparam TKD_FEAT_COUNT = 9;
+localparam TKD_FEAT_L20 = 4'd9;
+localparam TKD_FEAT_L40 = 4'd10;
+localparam TKD_FEAT_COUNT = 11;
 
 // cyclic job word, tkd_sch to tkd_cyc
 localparam TKD_CYJ_LANE_LSB = 0;

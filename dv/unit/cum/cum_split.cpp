@@ -43,7 +43,7 @@ Features acq_features(tkd_cum::LaneAccumulator& lane, const CumAcqBlock& block) 
 }
 
 std::vector<CumAcqBlock> make_blocks(unsigned cls, double esn0, int count, uint64_t seed, unsigned workers,
-                                     unsigned ncode) {
+                                     unsigned ncode, double residual) {
     std::vector<CumAcqBlock> blocks(static_cast<std::size_t>(count));
     const auto tree = tkd_cum::default_tree();
     std::vector<std::thread> threads;
@@ -51,7 +51,7 @@ std::vector<CumAcqBlock> make_blocks(unsigned cls, double esn0, int count, uint6
         threads.emplace_back([&, w]() {
             for (int b = int(w); b < count; b += int(workers)) {
                 std::mt19937_64 rng(seed * 1000003u + uint64_t(b));
-                blocks[std::size_t(b)] = cum_acq_block(rng, cls, esn0, 1e-5, tree, 0.1, 0.35, false, ncode);
+                blocks[std::size_t(b)] = cum_acq_block(rng, cls, esn0, residual, tree, 0.1, 0.35, false, ncode);
             }
         });
     }
@@ -61,7 +61,7 @@ std::vector<CumAcqBlock> make_blocks(unsigned cls, double esn0, int count, uint6
 
 // the draws of cum_classify in its order, lanes taken in turn
 std::vector<std::vector<ClassSet>> draw(int bursts, uint64_t burst_seed, uint64_t acq_seed, unsigned workers,
-                                        unsigned ncode) {
+                                        unsigned ncode, double residual) {
     const std::vector<double> levels = {8.0, 11.0, 15.0};
     std::vector<std::vector<ClassSet>> sets(levels.size(), std::vector<ClassSet>(cum_classes().size()));
     std::array<tkd_cum::LaneAccumulator, kLanes> lanes{};
@@ -85,7 +85,7 @@ std::vector<std::vector<ClassSet>> draw(int bursts, uint64_t burst_seed, uint64_
     }
     for (std::size_t l = 0; l < levels.size(); ++l) {
         for (const auto& cls : cum_classes()) {
-            for (const CumAcqBlock& block : make_blocks(cum_class_code(cls), levels[l], bursts, acq_seed++, workers, ncode)) {
+            for (const CumAcqBlock& block : make_blocks(cum_class_code(cls), levels[l], bursts, acq_seed++, workers, ncode, residual)) {
                 lane = (lane + 1) % kLanes;
                 if (block.tokens.empty()) continue;
                 sets[l][cum_class_code(cls) - 1].blocks.push_back(acq_features(lanes[lane], block));
@@ -164,6 +164,7 @@ int main(int argc, char** argv) {
     int count = 100;
     unsigned workers = 2;
     unsigned ncode = 2;
+    double residual = 1e-5;
     const char* dump = nullptr;
     for (int i = 1; i < argc; ++i) {
         if (std::strncmp(argv[i], "+burst_seed=", 12) == 0) burst_seed = std::strtoull(argv[i] + 12, nullptr, 10);
@@ -171,9 +172,10 @@ int main(int argc, char** argv) {
         if (std::strncmp(argv[i], "+count=", 7) == 0) count = std::atoi(argv[i] + 7);
         if (std::strncmp(argv[i], "+dump=", 6) == 0) dump = argv[i] + 6;
         if (std::strncmp(argv[i], "+ncode=", 7) == 0) ncode = unsigned(std::atoi(argv[i] + 7));
+        if (std::strncmp(argv[i], "+residual=", 10) == 0) residual = std::atof(argv[i] + 10);
         if (std::strncmp(argv[i], "+threads=", 9) == 0) workers = unsigned(std::max(1, std::atoi(argv[i] + 9)));
     }
-    const auto sets = draw(count, burst_seed, acq_seed, workers, ncode);
+    const auto sets = draw(count, burst_seed, acq_seed, workers, ncode, residual);
     if (dump) {
         FILE* out = std::fopen(dump, "w");
         for (int l = 0; l < 3; ++l)

@@ -1235,6 +1235,69 @@ int test_noise_step(const std::string& name, uint64_t seed, int argc, char** arg
     return bench.finish(long(trials) * 6);
 }
 
+// the default tree of the tkd_cum page, written here from its table
+Tree page_tree() {
+    auto q = [](double value) { return int(std::lround(value * 4096.0)); };
+    constexpr unsigned kL20 = 9;
+    constexpr unsigned kL40 = 10;
+    Tree tree;
+    tree.fill(0xBEF00000u);
+    tree[0] = tkd_cum::node_word(tkd_cum::kNsr, q(4.0), 1, tkd_cum::leaf_target(tkd_cum::kReject));
+    tree[1] = tkd_cum::node_word(kL20, q(0.5), 2, tkd_cum::leaf_target(tkd_cum::kBpsk));
+    tree[2] = tkd_cum::node_word(tkd_cum::kRatio, q(0.81), 3, 4);
+    tree[3] = tkd_cum::node_word(kL40, q(0.30), tkd_cum::leaf_target(tkd_cum::k8psk), tkd_cum::leaf_target(tkd_cum::kQpsk));
+    tree[4] = tkd_cum::node_word(kL40, q(0.15), 5, 6);
+    tree[5] = tkd_cum::node_word(tkd_cum::kRatio, q(0.98), tkd_cum::leaf_target(tkd_cum::k16apsk), 7);
+    tree[6] = tkd_cum::node_word(tkd_cum::kC42, q(-0.6512), tkd_cum::leaf_target(tkd_cum::k16qam), 8);
+    tree[7] = tkd_cum::node_word(tkd_cum::kRatio, q(1.6), tkd_cum::leaf_target(tkd_cum::k32apsk),
+                                 tkd_cum::leaf_target(tkd_cum::kReject));
+    tree[8] = tkd_cum::node_word(tkd_cum::kC42, q(-0.40), tkd_cum::leaf_target(tkd_cum::k64qam),
+                                 tkd_cum::leaf_target(tkd_cum::kReject));
+    return tree;
+}
+
+// acquisition blocks of carriers without a line hint: the front rotator leaves the centroid error of tkd_cyc,
+// drawn within 1.2e-2 of the rate, and every class must still be decided right
+int test_acq_no_hint(const std::string& name, uint64_t seed, int argc, char** argv, int count) {
+    Bench bench(name, seed, argc, argv);
+    bench.reset(8);
+    const Tree tree = page_tree();
+    bench.write_tree(0, tree);
+    print_header("acquisition blocks with a residual offset within 1.2e-2 of the rate", 15.0, count);
+    unsigned lane = 0;
+    uint64_t block_seed = 7100;
+    bool ok = true;
+    for (const auto& cls : cum_classes()) {
+        std::vector<CumAcqBlock> blocks(static_cast<std::size_t>(count));
+        std::vector<std::thread> threads;
+        for (unsigned w = 0; w < 3; ++w) {
+            threads.emplace_back([&, w]() {
+                for (int b = int(w); b < count; b += 3) {
+                    std::mt19937_64 rng(block_seed * 1000003u + uint64_t(b));
+                    blocks[std::size_t(b)] = cum_acq_block(rng, cum_class_code(cls), 15.0, 1.2e-2, tree, 0.1, 0.35);
+                }
+            });
+        }
+        for (auto& thread : threads) thread.join();
+        ++block_seed;
+        std::array<int, 9> row{};
+        for (const CumAcqBlock& block : blocks) {
+            lane = (lane + 1) % kLanes;
+            bench.result().check(!block.tokens.empty(), "acquisition block not closed");
+            std::array<int, tkd_cum::kFeatures> features{};
+            ++row[column(block.tokens.empty() ? 0 : classify_acq(bench, block, lane, cls, features))];
+        }
+        print_row(cls, row);
+        const int right = row[cum_class_code(cls) - 1];
+        if (right < 0.95 * count) {
+            std::printf("  %s: %d of %d acquisition blocks correct, target 95%%\n", cls.c_str(), right, count);
+            ok = false;
+        }
+    }
+    bench.result().check(ok, "a class below 95% of its acquisition blocks with the centroid offset");
+    return bench.finish(long(count) * 7 * 2);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1264,6 +1327,7 @@ int main(int argc, char** argv) {
     tests["cum_stale_epoch"] = [&]() { return test_stale_epoch("cum_stale_epoch", seed, argc, argv); };
     tests["cum_stale_block_token"] = [&]() { return test_stale_block_token("cum_stale_block_token", seed, argc, argv); };
     tests["cum_lane_isolation"] = [&]() { return test_lane_isolation("cum_lane_isolation", seed, argc, argv); };
+    tests["cum_acq_no_hint"] = [&]() { return test_acq_no_hint("cum_acq_no_hint", seed, argc, argv, 50); };
 
     auto found = tests.find(test);
     if (found == tests.end()) {
