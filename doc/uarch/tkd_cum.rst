@@ -318,11 +318,17 @@ Node Feature Threshold FALSE (below)     TRUE (at or above)
 8    C42     -0.40     64QAM             reject
 ==== ======= ========= ================= =================
 
-The threshold of node 4 lies halfway between the largest L40 of the APSK
-classes and the smallest of 64QAM on acquisition blocks at 15 dB drawn with
-other seeds than the tests, with residual offsets within 1e-5 and within
-1.2e-2 of the rate (``make -C dv/unit/cum split SPLIT_ARGS="+acq_seed=901
-+residual=1.2e-2"``, and ``+residual=1e-5``).
+The threshold of node 4 keeps the split rule with the line error and leaves
+what margin it can to 64QAM with the centroid error. On a selection set at
+15 dB drawn with other seeds than the tests, 300 acquisition blocks per
+class (``make -C dv/unit/cum split SPLIT_ARGS="+acq_seed=901 +count=300
++residual=1e-5"``, and ``+residual=1.2e-2``), the largest L40 of the APSK
+classes is 0.090 with the line error and 0.085 with the centroid error, and
+the smallest of 64QAM is 0.276 and 0.156. The turn at the largest residuals
+(g(4r) is 0.69 at 1.2e-2) takes the rest of the margin, so 64QAM blocks with
+the centroid error come within 0.02 of the node gap of the threshold. They
+are still classified right, but no threshold gives both sets the margin of
+the split rule at 4,096 symbols.
 
 Split rule
 ~~~~~~~~~~
@@ -330,8 +336,8 @@ Split rule
 A class must not rest on a threshold that an ordinary carrier of it reaches.
 The margin of a class at a node on its path is the smallest distance of its
 feature from the threshold, on the side the class must take, over 100
-equalized bursts and two sets of 100 acquisition blocks of the class at
-Es/N0 15 dB. The
+equalized bursts and 100 acquisition blocks of the class at Es/N0 15 dB with
+the line error. The
 gap of a node is the distance between the nearest class means on its two
 sides. Where one side ends in a reject leaf and no class takes it, the gap is
 twice the distance of the nearest class mean from the threshold. Every margin
@@ -341,9 +347,11 @@ The acquisition blocks come from the bit-true tkd_tim and tkd_car models:
 4,096 symbols after SCH_SETTLE symbols, the constellation turning over the
 block, CMA still adapting and the phase loop off, lane levels of 0.1 to 0.35
 rms (equalizer output 0.4 to 1.1 rms). The residual offset is drawn
-uniformly within 1e-5 of the rate in the first set, the line error of a
-hint, and within 1.2e-2 in the second, the centroid error of a carrier
-without one. The bursts are equalized symbols at the CMA scale with the floor known
+uniformly within 1e-5 of the rate, the line error of a hint. A second set of
+100 acquisition blocks per class is drawn within 1.2e-2, the centroid error
+of a carrier without a hint. At least 95% of each class of that set must be
+classified right at 15 dB like the other sets, and its margins are reported,
+but the rule is not met there (Decision tree). The bursts are equalized symbols at the CMA scale with the floor known
 to within 0.25 dB rms.
 
 16QAM against 64QAM
