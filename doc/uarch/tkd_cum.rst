@@ -465,7 +465,10 @@ NONE and the centroid offset, which leaves the acquisition block turning. In
 (``make -C dv/unit/cum top-acq TOP_ACQ_ARGS=+t0=131232``) the x^4 line
 quality is 255 against the hint threshold of 298, and the centroid offset
 is about 1.1e-2 of the rate away from the line offset of the top-level run,
-so C40 is near zero in every block while L40 keeps about 0.7 of its value.
+so C40 averages 0.003. The tree decides 64QAM in 47 of the 48 blocks of
+1,024 symbols (one 16APSK) and in 48 of 48 at NCODE 2. At a quarter of the
+lane level, where the interference of the acquiring equalizer lowers every
+normalized feature, 9 of 48 are taken for 16APSK.
 Of 12 lane starts 2,048 beats apart from there (the same target with
 ``+blocks=1``), 4 gave hint NONE with x^4 qualities of 255 to 284 at
 C = 2,048.
