@@ -1,0 +1,196 @@
+#include <cinttypes>
+#include <cmath>
+#include <cstdio>
+#include <vector>
+
+#include "tkd_block_model.h"
+#include "top_model.h"
+#include "top_tests.h"
+
+using namespace tkd;
+
+namespace {
+
+constexpr uint16_t kGain = 0x018;
+constexpr uint64_t kLevelSymbols = 1536;
+constexpr uint64_t kLevelBeats = 7500000;
+
+struct LevelLane {
+    const char* what;
+    size_t carrier;
+    uint32_t gain;
+    unsigned clen;
+    unsigned quota;
+    unsigned capture_base;
+};
+
+// The two narrow carriers of top_narrow_classes reach their lanes at D = 256 far below the design level at
+// unity GAIN, and carrier Q of top_stress_axi reaches its D = 8 lane 8 dB below it. The last lane takes the
+// same carrier at GAIN 4, about 4 dB above the design level.
+const LevelLane kLevelLanes[] = {
+    {"8PSK at D = 256, unity GAIN", 0, 0x100, 2, 10, 0},
+    {"16QAM at D = 256, unity GAIN", 1, 0x100, 2, 10, 10},
+    {"QPSK at D = 8, unity GAIN", 2, 0x100, 0, 4, 20},
+    {"QPSK at D = 8, GAIN 4", 2, 0x400, 0, 4, 24},
+};
+constexpr int kLevelCount = int(sizeof(kLevelLanes) / sizeof(kLevelLanes[0]));
+
+// fixed lane on the carrier, committed at once
+void start_level_lane(TopBench& bench, TrafficRun& run, int index) {
+    const LevelLane& plan = kLevelLanes[index];
+    const Carrier& carrier = run.scenario.truth.carriers.at(plan.carrier);
+    run.lanes.emplace_back(new ComparedLane);
+    ComparedLane& lane = *run.lanes.back();
+    run.all.push_back(&lane);
+    lane.lane = index;
+    lane.ring_base = 0x80F0000000ull + 0x100000ull * unsigned(index);
+    lane.buffers = 0x8100000000ull + 0x10000000ull * unsigned(index);
+    lane.ring = &enable_ring(bench, index, lane.ring_base, 6, 63, lane.buffers, kComparedBufferLength);
+    lane.collector.reset(new BurstCollector(bench, unsigned(index), lane.ring_base, 6));
+    lane.bank.enable = true;
+    lane.bank.automatic = false;
+    lane.bank.clen = plan.clen;
+    lane.bank.centre = uint32_t(int64_t(std::llround(carrier.offset_hz / kFs * 4294967296.0)));
+    lane.bank.bandwidth = unsigned(std::lround(carrier.symbol_rate * (1 + carrier.rolloff) / kBinHz));
+    lane.bank.gain = plan.gain;
+    bench.program(lane_addr(index, kEventEnable), 0x3FF);
+    bench.program(lane_addr(index, kCentre), lane.bank.centre);
+    bench.program(lane_addr(index, kBandwidth), lane.bank.bandwidth);
+    bench.program(lane_addr(index, kGain), plan.gain);
+    bench.program(lane_addr(index, kRing), plan.capture_base | (plan.quota << 8));
+    bench.program(lane_addr(index, kMode), 0x1 | (plan.clen << 4));
+    lane.commit_beat = bench.adc.beats_since_reset;
+    bench.program(lane_addr(index, kCtrl), 0x1);
+    std::printf("  lane %d: %s, %s at %.1f MHz, centre 0x%08x, %u bins, D %u\n", index, plan.what,
+                carrier.modulation.c_str(), carrier.offset_hz / 1e6, lane.bank.centre, lane.bank.bandwidth,
+                4u << dcode_for(lane.bank.bandwidth));
+}
+
+// Fixed lanes far below, below and above the design level, each held on its steady carrier after the
+// decision: the class of the carrier, no reclassification request, every record and LLR equal to the model.
+int test_lane_levels(TopBench& bench) {
+    const char* name = "top_lane_levels";
+    tkd_block::GlobalSettings settings = compared_settings(2);
+    // a short settle brings the first data bursts of the D = 256 lanes within the run, as in top_narrow_classes
+    settings.settle = 512;
+
+    TrafficRun run(bench, name);
+    run.scenario = load_scenario(bench, name);
+    if (!run.scenario.loaded) return 1;
+    run.settings = settings;
+    program_block(bench, run.scenario, run.settings);
+    tkd_block::AdcSource adc{&run.scenario.stream.i, &run.scenario.stream.q, 0};
+    run.block.reset(new tkd_block::BlockModel(adc, run.settings));
+    const uint32_t floor = bench.read(0x04C);
+    for (int index = 0; index < kLevelCount; ++index) start_level_lane(bench, run, index);
+
+    // symbols in RUN of the first epoch that reached RUN, 16 until one did
+    std::vector<unsigned> epochs(kLevelCount, 16);
+    auto symbols = [&](int index) {
+        uint64_t total = 0;
+        for (const BurstCollector::Seen& seen : run.lane(index).collector->bursts) {
+            const Record& r = seen.record;
+            if (!r.acquisition && r.epoch == epochs[size_t(index)]) total += r.symbol_count;
+        }
+        return total;
+    };
+    run_compared(bench, run.all, name, [&] {
+        bool done = true;
+        for (int index = 0; index < kLevelCount; ++index) {
+            const ComparedLane& lane = run.lane(index);
+            unsigned& epoch = epochs[size_t(index)];
+            if (epoch == 16 && lane.trace.last() == kRun) epoch = epoch_of(lane.trace.status);
+            done &= epoch != 16 && (epoch_of(lane.trace.status) != epoch || symbols(index) >= kLevelSymbols);
+        }
+        return done;
+    }, 2000000, kLevelBeats);
+    const uint64_t end_beat = bench.adc.beats_since_reset;
+    std::printf("  run ended at beat %" PRIu64 "\n", end_beat);
+
+    std::vector<uint32_t> status;
+    std::vector<uint32_t> event;
+    for (int index = 0; index < kLevelCount; ++index) {
+        ComparedLane& lane = run.lane(index);
+        status.push_back(bench.read(lane_addr(index, kStatus)));
+        event.push_back(bench.read(lane_addr(index, kEvent)));
+        bench.result.count_check();
+        if (lane.collector->bursts.empty()) {
+            bench.result.fail("%s lane %d: no record", name, index);
+            return 1;
+        }
+        lane.tuning = run.block->tune_fixed_lane(lane.bank, true, field(floor, 16, 1), field(floor, 0, 12));
+        run.events.push_back({ModelEvent::kTune, index, 0, 0, lane.bank, lane.tuning, lane.commit_beat});
+        run.tuned(index, lane.collector->bursts.front().record.epoch);
+    }
+    const unsigned mismatched = run.compare(end_beat);
+    bench.result.count_check();
+    if (mismatched) bench.result.fail("%s: %u records differ from the block model", name, mismatched);
+
+    for (int index = 0; index < kLevelCount; ++index) {
+        const ComparedLane& lane = run.lane(index);
+        const unsigned cls = class_code(run.scenario.truth.carriers.at(kLevelLanes[index].carrier).modulation);
+        const unsigned epoch = epochs[size_t(index)];
+        unsigned requests = 0;
+        for (const tkd_block::Attempt& attempt : run.block->lane(unsigned(index)).attempts()) {
+            for (const tkd_demod::Decision& decision : attempt.decisions) {
+                std::printf("  lane %d model decision at %u: %s, C42 %.3f C63 %.3f\n", index, decision.block_end,
+                            tkd_block::class_name(decision.result.cls), decision.result.features[3] / 4096.0,
+                            decision.result.features[5] / 4096.0);
+            }
+            requests += unsigned(attempt.requests.size());
+        }
+        for (const BurstCollector::Seen& seen : lane.collector->bursts) {
+            const Record& r = seen.record;
+            std::printf("  lane %d record: epoch %u burst %u, %u symbols, ACQUISITION %d RECLASS %d ERROR %d, class %s, "
+                        "SNR %.2f dB\n", index, r.epoch, r.burst, r.symbol_count, r.acquisition, r.reclass, r.error,
+                        tkd_block::class_name(r.cls), r.snr / 256.0);
+        }
+        std::printf("  lane %d: model with %u reclassification requests, %llu symbols after the decision, STATUS "
+                    "0x%08x EVENT 0x%03x at the end\n", index, requests, (unsigned long long)symbols(index),
+                    status[size_t(index)], event[size_t(index)]);
+
+        // held in RUN with the class of its carrier and no request
+        bench.result.count_check();
+        if (epoch == 16 || symbols(index) < kLevelSymbols) {
+            bench.result.fail("%s lane %d: %llu symbols in RUN after the decision, %llu wanted", name, index,
+                              (unsigned long long)symbols(index), (unsigned long long)kLevelSymbols);
+        }
+        bool in_run = false;
+        for (const auto& entry : lane.trace.states) {
+            in_run |= entry.first == kRun;
+            bench.result.count_check();
+            if (in_run && entry.first != kRun) {
+                bench.result.fail("%s lane %d: left RUN for state %d at cycle %ld", name, index, entry.first,
+                                  entry.second);
+            }
+        }
+        const uint32_t now = status[size_t(index)];
+        bench.result.count_check();
+        if (state_of(now) != kRun || class_of(now) != cls || epoch_of(now) != epoch) {
+            bench.result.fail("%s lane %d: STATUS 0x%08x at the end, RUN with class %s in epoch %u expected", name,
+                              index, now, tkd_block::class_name(cls), epoch);
+        }
+        bench.result.count_check();
+        if (event[size_t(index)] & (kEventReclass | kEventRestart)) {
+            bench.result.fail("%s lane %d: EVENT 0x%03x has RECLASS or RESTART", name, index, event[size_t(index)]);
+        }
+        unsigned flagged = 0;
+        for (const BurstCollector::Seen& seen : lane.collector->bursts) {
+            const Record& r = seen.record;
+            if (r.acquisition || r.epoch != epoch) continue;
+            flagged += r.reclass;
+            bench.result.count_check();
+            if (r.cls != cls || r.reject || r.error) {
+                bench.result.fail("%s lane %d: record burst %u CLASS %u REJECT %d ERROR %d", name, index, r.burst,
+                                  r.cls, r.reject, r.error);
+            }
+        }
+        bench.result.count_check();
+        if (flagged) bench.result.fail("%s lane %d: %u data records with RECLASS", name, index, flagged);
+    }
+    return 0;
+}
+
+const TopTestAdd kLaneLevels("top_lane_levels", test_lane_levels, 8000000, 40);
+
+}  // namespace
