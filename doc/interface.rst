@@ -1513,13 +1513,18 @@ frame, tkd_psd page) of a carrier that reaches RMS 0.25 at unity gain, and
 G is set at every tuning and held to the end of the tuning.
 
 The active bank at 0x058 reads the GAIN value that software committed in
-both modes, not G. Records carry no gain. The timing loop pulls in more
-slowly at a lower lane level, so a lane more than 3 dB below the design
-level, or below it with SCH_SETTLE.COUNT under its reset value, can report a
-lower SNR in its first data bursts and can request reclassification of a
-steady carrier. The SNR and the class are ratios, and the noise correction of
-tkd_cum uses G. Software can form G from the entry that the lane claims
-(DET_FLAGS.LANE) and its DET_POWER in the table of the tuning.
+both modes, not G. Records carry no gain. Behind its matched filter, tkd_tim
+measures the level of every lane at the start of each epoch and shifts it
+by a power of two, from 2^-1 to 2^7, to within 3 dB of the design level. In
+both modes a lane whose RMS at the filter output lies between 0.0014 and
+0.71 of full scale is timed, equalized and decided at that level from
+symbol 160 of the epoch, before its first acquisition block. A lane whose
+shifted level lies below the design level pulls in its timing more slowly,
+so with SCH_SETTLE.COUNT under its reset value it can report a lower SNR in
+its first data bursts. The SNR and the class are ratios, and the noise
+correction of tkd_cum uses G and the shift. Software can form G from the
+entry that the lane claims (DET_FLAGS.LANE) and its DET_POWER in the table
+of the tuning.
 
 Interrupt
 ~~~~~~~~~

@@ -89,6 +89,15 @@ The taps are held as 32-bit Q4.28 values F(n) per part, and the filter uses
 f(n) = trn(F(n), 16) in Q4.12. Complex products are formed exactly (Q5.27)
 and the twelve are summed exactly before the rounding.
 
+The samples arrive at the level that the level shift of tkd_tim sets, an RMS
+of 0.177 to 0.354 for every lane of 0.0014 to 0.71 RMS at the filter output
+(tkd_tim page, Level shift). With the start taps y then has an RMS of 0.71
+to 1.41, CMA adapts at close to its design rate, and the decision gain asks
+for a centre tap of about 2.8 to 5.7, inside the range of f.
+``top_lane_levels`` holds fixed lanes on steady carriers from far below the
+design level (narrow carriers at unity GAIN and D = 256) to about 4 dB above
+it.
+
 Tap updates take effect 16 symbols late. The taps used for y(k) are the start
 taps plus every update from the errors of symbols 0 to k-16, applied in
 symbol order. An update from the error err(j) of symbol j is:
@@ -130,19 +139,23 @@ forms from the held taps:
            (f_re(m) f_re(m+l) + f_im(m) f_im(m+l))        exact
    G     = A(0) S(0) + 2 sum over l = 1 .. 11 of A(l) S(l) exact
    e     = max(0, bitlen(G) - 16)
-   mant  = G >> e,  exp = e                               G x 2^-40 is the gain
+   x     = e + 2 s                                        s = SHIFT of the BLOCK token
+   mant  = (G >> e) >> max(0, -x),  exp = max(0, x)       mant x 2^(exp - 40) is the gain
 
 G times 2^-40 is the factor by which the equalizer and the filter bank raise
 white noise of unit density per lane sample, not counting the factor W that
-the Farrow adds, which tkd_cum applies. A negative G (possible only for taps
-near zero) gives mant = 0 and exp = 0. The result goes to tkd_cum on the
-``car_cum_eqg`` port with the lane and epoch of the BLOCK token, using the
-bank latched for the lane.
+the Farrow adds, which tkd_cum applies. The level shift s of tkd_tim raises
+the noise by 4^s, so the reported gain is G 4^s. x is negative only for
+s = -1 and G below 2^17. A negative G (possible only for taps near zero)
+gives mant = 0 and exp = 0. The result goes to tkd_cum on the ``car_cum_eqg``
+port with the lane and epoch of the BLOCK token, using the bank latched for
+the lane and the SHIFT field of the BLOCK token.
 
 The BLOCK token that moves a lane into HOLD requests the computation once it
-has passed the tap write. One sequential engine serves the requests, lowest
-lane first, and takes 55 cycles per job, so a result leaves at most about
-450 cycles after its request. The engine reads the taps of the lane when its
+has passed the tap write, and its bank and shift are held with the request.
+One sequential engine serves the requests, lowest lane first, and takes 55
+cycles per job, so a result leaves at most about 450 cycles after its
+request. The engine reads the taps of the lane when its
 job starts, so the block must not end before that, which every block of
 1,024 symbols or more meets.
 
@@ -808,13 +821,12 @@ for 16QAM and 64QAM, whose fourth power is mostly self-noise, stays near
 2e-5 cycles per symbol at 20 dB, and on a block longer than 1,024 symbols
 it is carried into the start phase over half the block.
 
-The decision gain can saturate the taps when the lane is below about 0.125
-RMS, 6 dB under the design level. CMA has then hardly moved the centre tap
-from 4.0, so the gain asks for a tap above 8.0, which saturates. The output
-stays below the unit level, LMS cannot raise it, and the quality monitor of
-tkd_llr reports ERROR on a steady carrier (a fixed lane at 0.0998 RMS gets a
-centre tap of 8.0 where 10.0 is asked and an output at 0.80 of the unit
-level).
+The decision gain saturates the taps when the samples reach tkd_car below
+about 0.125 RMS, which after the level shift of tkd_tim happens only for a
+lane below about 0.001 RMS at the filter output. CMA has then hardly moved
+the centre tap from 4.0, so the gain asks for a tap above 8.0, which
+saturates. The output stays below the unit level, LMS cannot raise it, and
+the quality monitor of tkd_llr reports ERROR on a steady carrier.
 
 One part of the token pipeline still goes beyond one 32-bit add or one
 16 x 16 multiply in a stage. The slicer selects one of 17 products before
