@@ -76,6 +76,7 @@ tim/tkd_tim_nco.v
 tim/tkd_tim_horner.v
 tim/tkd_tim_farrow.v
 tim/tkd_tim_rrc.v
+tim/tkd_tim_level.v
 tim/tkd_tim_gardner.v
 tim/tkd_tim.v
 car/tkd_car_point_rom.v

@@ -22,7 +22,7 @@ module tkd_lane_flow_chk (
     input logic           sch_tim_cal_valid,
     input logic [    2:0] sch_tim_cal_lane,
     input logic           tim_car_valid,
-    input logic [   74:0] tim_car_token
+    input logic [   78:0] tim_car_token
 );
 
   import "DPI-C" function void tkd_invariant_stop();

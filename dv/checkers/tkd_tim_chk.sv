@@ -17,12 +17,13 @@ module tkd_tim_chk (
     input logic [  2:0] cal_entry_lane,
     input logic [  2:0] cal_spare_last,
     input logic         tim_car_valid,
-    input logic [ 74:0] tim_car_token
+    input logic [ 78:0] tim_car_token
 );
 
   localparam int LATENCY = 26;
   localparam int SEQ_LSB = 32;
   localparam int LANE_LSB = 68;
+  localparam int SHIFT_LSB = 75;
   localparam int FLAG_LSB = 71;
   localparam int STROBE = 0;
   localparam int MARK = 3;
@@ -149,6 +150,11 @@ module tkd_tim_chk (
       tim_car_valid && tim_car_token[FLAG_LSB+MARK] |->
       tim_car_token[31:0] == '0 && !tim_car_token[FLAG_LSB+STROBE] && (|tim_car_token[FLAG_LSB+1+:2]))
   else $error("tkd_tim: mark token with data, strobe or no flag");
+
+  a_shift_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tim_car_valid |-> $signed(tim_car_token[SHIFT_LSB+:4]) >= -1 && $signed(tim_car_token[SHIFT_LSB+:4]) <= 7)
+  else $error("tkd_tim: level shift %0d outside -1 to 7", $signed(tim_car_token[SHIFT_LSB+:4]));
 
 endmodule
 

@@ -670,11 +670,14 @@ module tkd_car (
   // noise gain of the held taps, requested when a block token has passed the tap write
   wire noise_request = pipe_valid[6] && pipe_side[6][SD_HOLD];
   reg [TKD_BANK_W-1:0] bank_pipe[2:6];
+  reg [TKD_HS_SHIFT_W-1:0] shift_pipe[2:6];
 
   always @(posedge clk) begin
     bank_pipe[2] <= c1_bank;
+    shift_pipe[2] <= in_token_s1[TKD_HS_SHIFT_LSB+:TKD_HS_SHIFT_W];
     for (i = 3; i <= 6; i = i + 1) begin
       bank_pipe[i] <= bank_pipe[i-1];
+      shift_pipe[i] <= shift_pipe[i-1];
     end
   end
 
@@ -685,6 +688,7 @@ module tkd_car (
       .req_lane(pipe_side[6][SD_LANE+:TKD_LANE_W]),
       .req_epoch(pipe_side[6][SD_EPOCH+:TKD_EPOCH_W]),
       .req_bank(bank_pipe[6]),
+      .req_shift(shift_pipe[6]),
       .tap_lane(noise_tap_lane),
       .tap_coef(noise_coef),
       .out_valid(car_cum_eqg_valid),

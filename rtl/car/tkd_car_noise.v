@@ -5,6 +5,7 @@ module tkd_car_noise (
     req_lane,
     req_epoch,
     req_bank,
+    req_shift,
     tap_lane,
     tap_coef,
     out_valid,
@@ -32,6 +33,7 @@ module tkd_car_noise (
   input wire [TKD_LANE_W-1:0] req_lane;
   input wire [TKD_EPOCH_W-1:0] req_epoch;
   input wire [TKD_BANK_W-1:0] req_bank;
+  input wire [TKD_HS_SHIFT_W-1:0] req_shift;
   output wire [TKD_LANE_W-1:0] tap_lane;
   input wire [CAR_TAPS*2*CAR_COEF_W-1:0] tap_coef;
   output reg out_valid;
@@ -46,10 +48,12 @@ module tkd_car_noise (
   reg [TKD_LANES-1:0] noise_pending;
   reg [TKD_EPOCH_W-1:0] noise_req_epoch[0:TKD_LANES-1];
   reg [TKD_BANK_W-1:0] noise_req_bank[0:TKD_LANES-1];
+  reg [TKD_HS_SHIFT_W-1:0] noise_req_shift[0:TKD_LANES-1];
   reg [1:0] noise_state;
   reg [TKD_LANE_W-1:0] noise_lane;
   reg [TKD_EPOCH_W-1:0] noise_epoch;
   reg [TKD_BANK_W-1:0] noise_bank;
+  reg [TKD_HS_SHIFT_W-1:0] noise_shift;
   reg [TKD_LANE_W-1:0] noise_next;
   reg noise_any;
   reg [3:0] noise_drain;
@@ -125,11 +129,13 @@ module tkd_car_noise (
     if (req_set) begin
       noise_req_epoch[req_lane] <= req_epoch;
       noise_req_bank[req_lane] <= req_bank;
+      noise_req_shift[req_lane] <= req_shift;
     end
     if (noise_state == STATE_LOAD) begin
       noise_taps <= tap_coef;
       noise_epoch <= noise_req_epoch[noise_lane];
       noise_bank <= noise_req_bank[noise_lane];
+      noise_shift <= noise_req_shift[noise_lane];
     end
   end
 
@@ -389,9 +395,15 @@ module tkd_car_noise (
     end
   end
 
+  // exponent with the level shift of tkd_tim, 4^s
+  localparam LEVEL_W = TKD_EQG_EXP_W + 2;
+  wire signed [LEVEL_W-1:0] nz_level = $signed({2'b00, nz_shift})
+      + $signed({{LEVEL_W - TKD_HS_SHIFT_W - 1{noise_shift[TKD_HS_SHIFT_W-1]}}, noise_shift, 1'b0});
+
   reg nz_done_s9;
   reg nz_negative_s9;
   reg [TKD_EQG_EXP_W-1:0] nz_shift_s9;
+  reg signed [LEVEL_W-1:0] nz_level_s9;
   reg [CAR_G_W-2:0] nz_gain_s9;
 
   always @(posedge clk or negedge rst_n) begin
@@ -405,13 +417,21 @@ module tkd_car_noise (
   always @(posedge clk) begin
     nz_negative_s9 <= nz_gain[CAR_G_W-1];
     nz_shift_s9 <= nz_shift;
+    nz_level_s9 <= nz_level;
     nz_gain_s9 <= nz_gain[CAR_G_W-2:0];
   end
 
   reg [CAR_G_W-2:0] nz_shifted;
+  reg [TKD_EQG_EXP_W-1:0] nz_exp;
 
+  // a negative exponent is taken from the mantissa
   always @(*) begin
     nz_shifted = nz_gain_s9 >> nz_shift_s9;
+    nz_exp = nz_level_s9[TKD_EQG_EXP_W-1:0];
+    if (nz_level_s9 < 0) begin
+      nz_shifted = nz_shifted >> (-nz_level_s9);
+      nz_exp = {TKD_EQG_EXP_W{1'b0}};
+    end
   end
 
   wire noise_unused = ^nz_shifted[CAR_G_W-2:TKD_EQG_MANT_W];
@@ -432,7 +452,7 @@ module tkd_car_noise (
       out_exp <= {TKD_EQG_EXP_W{1'b0}};
     end else begin
       out_mant <= nz_shifted[TKD_EQG_MANT_W-1:0];
-      out_exp <= nz_shift_s9;
+      out_exp <= nz_exp;
     end
   end
 

@@ -6,7 +6,9 @@ localparam TKD_HS_EPOCH_LSB = 64;
 localparam TKD_HS_LANE_LSB = 68;
 localparam TKD_HS_FLAG_LSB = TKD_HS_LANE_LSB + TKD_LANE_W;
 localparam TKD_HS_FLAG_W = 4;
-localparam TKD_HS_W = TKD_HS_FLAG_LSB + TKD_HS_FLAG_W;
+localparam TKD_HS_SHIFT_LSB = TKD_HS_FLAG_LSB + TKD_HS_FLAG_W;
+localparam TKD_HS_SHIFT_W = 4;
+localparam TKD_HS_W = TKD_HS_SHIFT_LSB + TKD_HS_SHIFT_W;
 localparam TKD_HS_DATA_W = 16;
 localparam TKD_HS_FRAC = 15;
 

@@ -31,6 +31,17 @@ localparam TIM_PRE_W = 17;
 localparam TIM_PROD_W = 33;
 localparam TIM_SUM_W = 40;
 
+// level shift, measured over z(32) .. z(287) and applied from z(320)
+localparam TIM_COUNT_W = 9;
+localparam TIM_WINDOW_FIRST = 9'd32;
+localparam TIM_WINDOW_LAST = 9'd287;
+localparam TIM_SHIFT_FROM = 9'd320;
+localparam TIM_POWER_W = 24;
+localparam TIM_LEVEL_W = 32;
+localparam TIM_LEVEL_TARGET = 27;
+localparam TIM_SHIFT_MIN = -1;
+localparam TIM_SHIFT_MAX = 7;
+
 // gardner loop
 localparam TIM_W16_W = 17;
 localparam TIM_GAIN_W = 17;

@@ -278,8 +278,11 @@ module tkd_tim (
   wire [TKD_SMP_W-1:0] far_a_im_s14;
   wire [TKD_SMP_W-1:0] far_b_re_s14;
   wire [TKD_SMP_W-1:0] far_b_im_s14;
+  wire rrc_out_s22;
   wire rrc_out_s24;
   wire rrc_strobe_s24;
+  wire [TKD_HS_SHIFT_W-1:0] lev_shift_s23;
+  wire [TKD_HS_SHIFT_W-1:0] lev_shift_s24;
   wire [TKD_SMP_W-1:0] rrc_re_s24;
   wire [TKD_SMP_W-1:0] rrc_im_s24;
   wire gar_queue_we;
@@ -353,10 +356,24 @@ module tkd_tim (
       .rrc_a_im_s14(far_a_im_s14),
       .rrc_b_re_s14(far_b_re_s14),
       .rrc_b_im_s14(far_b_im_s14),
+      .rrc_shift_s23(lev_shift_s23),
+      .rrc_out_s22(rrc_out_s22),
       .rrc_out_s24(rrc_out_s24),
       .rrc_strobe_s24(rrc_strobe_s24),
       .rrc_re_s24(rrc_re_s24),
       .rrc_im_s24(rrc_im_s24)
+  );
+
+  tkd_tim_level u_level (
+      .clk(clk),
+      .lev_valid_s22(tag_valid[22]),
+      .lev_first_s22(tag_first[22]),
+      .lev_lane_s22(tag_lane[22]),
+      .lev_out_s22(rrc_out_s22),
+      .lev_re_s24(rrc_re_s24),
+      .lev_im_s24(rrc_im_s24),
+      .lev_shift_s23(lev_shift_s23),
+      .lev_shift_s24(lev_shift_s24)
   );
 
   tkd_tim_gardner u_gardner (
@@ -404,6 +421,7 @@ module tkd_tim (
     tim_car_token[TKD_HS_EPOCH_LSB+:TKD_EPOCH_W] <= tag_epoch[24];
     tim_car_token[TKD_HS_LANE_LSB+:TKD_LANE_W] <= tag_lane[24];
     tim_car_token[TKD_HS_FLAG_LSB+:TKD_HS_FLAG_W] <= out_flags;
+    tim_car_token[TKD_HS_SHIFT_LSB+:TKD_HS_SHIFT_W] <= lev_shift_s24;
   end
 
 endmodule

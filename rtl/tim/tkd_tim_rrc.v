@@ -10,6 +10,8 @@ module tkd_tim_rrc (
     rrc_a_im_s14,
     rrc_b_re_s14,
     rrc_b_im_s14,
+    rrc_shift_s23,
+    rrc_out_s22,
     rrc_out_s24,
     rrc_strobe_s24,
     rrc_re_s24,
@@ -31,6 +33,8 @@ module tkd_tim_rrc (
   input wire [TKD_SMP_W-1:0] rrc_a_im_s14;
   input wire [TKD_SMP_W-1:0] rrc_b_re_s14;
   input wire [TKD_SMP_W-1:0] rrc_b_im_s14;
+  input wire [TKD_HS_SHIFT_W-1:0] rrc_shift_s23;
+  output wire rrc_out_s22;
   output wire rrc_out_s24;
   output wire rrc_strobe_s24;
   output reg [TKD_SMP_W-1:0] rrc_re_s24;
@@ -208,29 +212,30 @@ module tkd_tim_rrc (
     rrc_sum_im_s23 <= rrc_l5_im_s22[0] + rrc_l5_im_s22[1];
   end
 
-  // sat(rnd(acc, 15), 16)
-  function automatic [TKD_SMP_W-1:0] round15;
-    input [TIM_SUM_W-1:14] value;
-    reg signed [TIM_SUM_W-15:0] rounded;
+  // sat(rnd(acc, 15 - shift), 16), with rnd(x, k) taken as (trn(x, k - 1) + 1) >> 1
+  function automatic [TKD_SMP_W-1:0] round_shifted;
+    input [TIM_SUM_W-1:0] value;
+    input [TKD_HS_SHIFT_W-1:0] shift;
+    reg [3:0] drop;
+    reg signed [TIM_SUM_W-1:0] kept;
+    reg signed [TIM_SUM_W-1:0] rounded;
     begin
-      rounded = $signed({value[TIM_SUM_W-1], value[TIM_SUM_W-1:15]}) + $signed({{TIM_SUM_W - 15{1'b0}}, value[14]});
-      if (rounded > 26'sd32767) begin
-        round15 = 16'h7fff;
-      end else if (rounded < -26'sd32768) begin
-        round15 = 16'h8000;
+      drop = 4'd14 - shift;
+      kept = $signed(value) >>> drop;
+      rounded = (kept + 1) >>> 1;
+      if (rounded > 40'sd32767) begin
+        round_shifted = 16'h7fff;
+      end else if (rounded < -40'sd32768) begin
+        round_shifted = 16'h8000;
       end else begin
-        round15 = rounded[TKD_SMP_W-1:0];
+        round_shifted = rounded[TKD_SMP_W-1:0];
       end
     end
   endfunction
 
-  wire rrc_unused_fraction;
-
-  assign rrc_unused_fraction = ^{rrc_sum_re_s23[13:0], rrc_sum_im_s23[13:0]};
-
   always @(posedge clk) begin
-    rrc_re_s24 <= round15(rrc_sum_re_s23[TIM_SUM_W-1:14]);
-    rrc_im_s24 <= round15(rrc_sum_im_s23[TIM_SUM_W-1:14]);
+    rrc_re_s24 <= round_shifted(rrc_sum_re_s23, rrc_shift_s23);
+    rrc_im_s24 <= round_shifted(rrc_sum_im_s23, rrc_shift_s23);
   end
 
   // output and strobe flags
@@ -246,6 +251,7 @@ module tkd_tim_rrc (
     end
   end
 
+  assign rrc_out_s22 = rrc_out_delay[22];
   assign rrc_out_s24 = rrc_out_delay[24];
   assign rrc_strobe_s24 = rrc_strobe_delay[24];
 

@@ -8,6 +8,7 @@ constexpr int kHsSeq = 32;
 constexpr int kHsEpoch = 64;
 constexpr int kHsLane = 68;
 constexpr int kHsFlag = 71;
+constexpr int kHsShift = 75;
 constexpr int kSyDec = 32;
 constexpr int kSyCls = 38;
 constexpr int kSySeq = 42;
@@ -153,6 +154,8 @@ void Bench::step() {
         port_set_field(top_->tim_car_token, kHsEpoch, 4, token.epoch);
         port_set_field(top_->tim_car_token, kHsLane, 3, token.lane);
         port_set_field(top_->tim_car_token, kHsFlag, 4, token.flags);
+        // the stimulus is at the design level, where tkd_tim shifts by zero
+        port_set_field(top_->tim_car_token, kHsShift, 4, 0);
         Symbol symbol;
         const std::size_t gains_before = model_.gains.size();
         if (model_.token(token, settings[token.lane], globals, symbol)) {
