@@ -1877,6 +1877,16 @@ the carrier sent before the record's last sample.
        which a rate is reported unknown by design
      - 
      - exists
+   * - ``top_lane_levels``
+     - four fixed lanes: the 8PSK and 16QAM carriers of ``top_narrow_classes``
+       at unity GAIN and D = 256, C = 8,192, far below the design level,
+       carrier Q of ``top_stress_axi`` (QPSK, 12 Msym/s) at unity GAIN and
+       D = 8, 8 dB below it, and the same carrier at GAIN 4 above it. Each
+       lane holds RUN for 1,536 symbols after its decision with the class of
+       its carrier, no reclassification request, no RECLASS or ERROR record,
+       and records and LLRs equal to the block model
+     - 
+     - exists
    * - ``top_lane_reset_in_flight``
      - lane reset with a buffer write held in flight while another lane
        streams: the open buffer completed with ERROR, nothing of the lane
