@@ -1878,10 +1878,11 @@ the carrier sent before the record's last sample.
      - 
      - exists
    * - ``top_lane_levels``
-     - four fixed lanes: the 8PSK and 16QAM carriers of ``top_narrow_classes``
-       at unity GAIN and D = 256, C = 8,192, far below the design level,
-       carrier Q of ``top_stress_axi`` (QPSK, 12 Msym/s) at unity GAIN and
-       D = 8, 8 dB below it, and the same carrier at GAIN 4 above it. Each
+     - five fixed lanes: the 8PSK and 16QAM carriers of ``top_narrow_classes``
+       at unity GAIN and D = 256, C = 8,192, about 37 dB below the design
+       level, carrier Q of ``top_stress_axi`` (QPSK, 12 Msym/s) at unity GAIN
+       and D = 8, 8 dB below it, and the same carrier at GAIN 4 (4 dB above)
+       and at GAIN 1/64 (44 dB below, the largest shift of tkd_tim). Each
        lane holds RUN for 1,536 symbols after its decision with the class of
        its carrier, no reclassification request, no RECLASS or ERROR record,
        and records and LLRs equal to the block model

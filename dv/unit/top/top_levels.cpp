@@ -24,14 +24,16 @@ struct LevelLane {
     unsigned capture_base;
 };
 
-// The two narrow carriers of top_narrow_classes reach their lanes at D = 256 far below the design level at
-// unity GAIN, and carrier Q of top_stress_axi reaches its D = 8 lane 8 dB below it. The last lane takes the
-// same carrier at GAIN 4, about 4 dB above the design level.
+// The two narrow carriers of top_narrow_classes reach their lanes at D = 256 about 37 dB below the design
+// level at unity GAIN, and carrier Q of top_stress_axi reaches its D = 8 lane 8 dB below it. The last two
+// lanes take the same carrier at GAIN 4, about 4 dB above the design level, and at GAIN 1/64, about 44 dB
+// below it, where tkd_tim takes its largest shift.
 const LevelLane kLevelLanes[] = {
     {"8PSK at D = 256, unity GAIN", 0, 0x100, 2, 10, 0},
     {"16QAM at D = 256, unity GAIN", 1, 0x100, 2, 10, 10},
     {"QPSK at D = 8, unity GAIN", 2, 0x100, 0, 4, 20},
     {"QPSK at D = 8, GAIN 4", 2, 0x400, 0, 4, 24},
+    {"QPSK at D = 8, GAIN 1/64", 2, 0x004, 0, 4, 28},
 };
 constexpr int kLevelCount = int(sizeof(kLevelLanes) / sizeof(kLevelLanes[0]));
 
