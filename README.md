@@ -166,6 +166,7 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | tkd_cum split rule as above with bursts and acquisition blocks of 8,192 symbols (NCODE 3) | met at every node | node 6 16QAM 0.215 and 64QAM 0.219 of the gap, every other node 0.305 or more (seed 1) | `make test` (`cum_split_margin_ncode3`) |
 | Block-model replay of the top-level QAM acquisitions, 48 lane starts per scenario at about 40 dB | printed | BLOCK.NCODE 0 (1,024 symbols, the reset value): 16QAM right in 43 of 48, 64QAM in 48 with its lowest block 0.0001 from the threshold; NCODE 2: 48 of 48 for both | `make -C dv/unit/cum top-acq` |
 | tkd_tim Farrow instant against the exact instant (1/W rule) | within 6 LSBs of mu | 3.1 LSBs | `make test` (`tim_farrow_instant`) |
+| Fixed lanes at unity GAIN on the 8PSK and 16QAM carriers of `top_narrow_classes` at D = 256 (about 37 dB below the design level), on a QPSK carrier at D = 8 8 dB below it, and on the same carrier at GAIN 4 and GAIN 1/64 (about 0.4 and 0.0016 RMS) | class of the carrier, no reclassification request over 1,536 symbols after the decision, records and LLRs equal to the block model | met at SEED=1 (acquisition C42 -0.976 for 8PSK and -0.692 for 16QAM). The RTL before the level shift decided 32APSK and 64QAM on the D = 256 lanes and the D = 8 lane at unity GAIN requested reclassification after every other burst | `make test` (`top_lane_levels`) |
 | tkd_car MER at Es/N0 20 dB from 2,500 symbols after the decision, every class | test threshold 19 dB | 19.15 dB or more on seeds 1 to 5 (64QAM 19.44 dB), lock within 500 symbols except 32APSK at 1,750 to 2,000 symbols, after the start check at symbol 1,536 | `make test` (`car_lock_*`) |
 | tkd_car frequency of the block, 1,024-symbol blocks, residual within the tkd_cyc line error, BPSK to 64QAM | omega error below 6e-5 at 10 dB and 4e-5 at 20 dB cycles per symbol | at most 2.6e-5 at 10 dB and 1.4e-5 at 20 dB, seeds 1 to 5 | `make test` (`car_frequency_10db`, `car_frequency_20db`) |
 | tkd_car APSK start phase, 16APSK and 32APSK at 20 dB, eight lanes with carrier phases spread over a quarter turn, residual 1e-5 cycles a symbol | lock within 5 degrees | within 0.1 degrees on all eight lanes at seeds 1 to 3 (6 of 8 lanes 23 to 45 degrees off before) | `make test` (`car_apsk_start_phase`) |
@@ -393,16 +394,21 @@ clocks and no wire load, so they say little about the routed design.
   in the prototype for QPSK at 6 dB (1.3e-5), 16QAM below 15 dB (1.5e-5 to
   2.2e-5) and 8PSK at 15 dB (8.0e-6). 8PSK below about 13 dB and 16QAM at
   6 dB give no line.
-- The automatic gain of an auto lane is a power of two, so the lane level
-  lies anywhere within 3 dB of its target and the detector gain of the
+- The automatic gain of an auto lane and the level shift of tkd_tim are
+  powers of two, so every lane reaches the Gardner loop and tkd_car
+  anywhere within 3 dB of the design level and the detector gain of the
   Gardner loop varies by a factor of up to two either way. The gain applied
   to an auto lane cannot be read back (ACTIVE GAIN shows the committed
   GAIN), so software works it out from DET_POWER of the claimed entry. A
-  fixed lane at unity GAIN on a narrow carrier still reaches tkd_car at a
-  low level, where the acquisition blocks are noise-like (8PSK at 0.024 rms
-  gives C42 -0.47 and Q 1.07 in the model). A fixed lane committed with
-  PSD_CTRL.ENABLE at 0 tunes at once on the floor in force (0 before the
-  first table), so its decisions have no noise correction and its SNR is
+  lane below about 0.0014 RMS at the filter output stays below that band
+  after the largest shift, and below about 0.001 RMS the decision gain
+  saturates the taps of tkd_car, which no test reaches. tkd_tim has
+  not been synthesized with the level shift (two squarers, a 32-bit sum per
+  lane and a shift of the filter rounding), and the shifts the lanes of
+  `top_lane_levels` take are worked out from their levels, not read out. A
+  fixed lane committed with PSD_CTRL.ENABLE at 0 tunes at once on the floor
+  in force (0 before the first table), so its decisions have no noise
+  correction and its SNR is
   reported against that floor. The top-level tests of fixed lanes without
   tkd_psd show the unchanged behaviour; the wait itself is shown by
   `sch_fixed_floor_late` and `top_fixed_before_floor`.
