@@ -405,11 +405,15 @@ clocks and no wire load, so they say little about the routed design.
   saturates the taps of tkd_car, which no test reaches. tkd_tim has
   not been synthesized with the level shift (two squarers, a 32-bit sum per
   lane and a shift of the filter rounding), and the shifts the lanes of
-  `top_lane_levels` take are worked out from their levels, not read out. A
-  fixed lane committed with PSD_CTRL.ENABLE at 0 tunes at once on the floor
-  in force (0 before the first table), so its decisions have no noise
-  correction and its SNR is
-  reported against that floor. The top-level tests of fixed lanes without
+  `top_lane_levels` take are worked out from their levels, not read out.
+  The top of the band (0.354 RMS) gives an equalizer output of 1.41 RMS
+  with the start taps, where 64QAM clips before CMA has moved: on a merge
+  with the shift in the models and in the acquisition-block bench of
+  `cum_classify`, 64QAM acquisition blocks at 8 dB were right in 79 of 100
+  (91 before the shift), printed and not checked. A fixed lane committed
+  with PSD_CTRL.ENABLE at 0 tunes at once on the floor in force (0 before
+  the first table), so its decisions have no noise correction and its SNR
+  is reported against that floor. The top-level tests of fixed lanes without
   tkd_psd show the unchanged behaviour; the wait itself is shown by
   `sch_fixed_floor_late` and `top_fixed_before_floor`.
 - The MER of use case 4 is measured on the bit-true model (`mer_*`). The
