@@ -166,7 +166,7 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | tkd_cum split rule as above with bursts and acquisition blocks of 8,192 symbols (NCODE 3) | met at every node | node 6 16QAM 0.215 and 64QAM 0.219 of the gap, every other node 0.305 or more (seed 1) | `make test` (`cum_split_margin_ncode3`) |
 | Block-model replay of the top-level QAM acquisitions, 48 lane starts per scenario at about 40 dB | printed | BLOCK.NCODE 0 (1,024 symbols, the reset value): 16QAM right in 43 of 48, 64QAM in 48 with its lowest block 0.0001 from the threshold; NCODE 2: 48 of 48 for both | `make -C dv/unit/cum top-acq` |
 | tkd_tim Farrow instant against the exact instant (1/W rule) | within 6 LSBs of mu | 3.1 LSBs | `make test` (`tim_farrow_instant`) |
-| Fixed lanes at unity GAIN on the 8PSK and 16QAM carriers of `top_narrow_classes` at D = 256 (about 37 dB below the design level), on a QPSK carrier at D = 8 8 dB below it, and on the same carrier at GAIN 4 and GAIN 1/64 (about 0.4 and 0.0016 RMS) | class of the carrier, no reclassification request over 1,536 symbols after the decision, records and LLRs equal to the block model | met at SEED=1 (acquisition C42 -0.976 for 8PSK and -0.692 for 16QAM). The RTL before the level shift decided 32APSK and 64QAM on the D = 256 lanes and the D = 8 lane at unity GAIN requested reclassification after every other burst | `make test` (`top_lane_levels`) |
+| Fixed lanes at unity GAIN on the 8PSK and 16QAM carriers of `top_narrow_classes` at D = 256 (about 37 dB below the design level), on a QPSK carrier at D = 8 8 dB below it, and on the same carrier at GAIN 4 and GAIN 1/64 (about 0.4 and 0.0016 RMS) | class of the carrier, no reclassification request over 1,536 symbols after the decision, records and LLRs equal to the block model | met at SEED=1 (acquisition C42 -0.976 for 8PSK and -0.692 for 16QAM). The RTL before the level shift decided 32APSK and 64QAM on the D = 256 lanes and the D = 8 lane at unity GAIN requested reclassification 34 times, and the lane at GAIN 1/64 drifted through 16QAM, 64QAM and reject decisions over seven epochs | `make test` (`top_lane_levels`) |
 | tkd_car MER at Es/N0 20 dB from 2,500 symbols after the decision, every class | test threshold 19 dB | 19.15 dB or more on seeds 1 to 5 (64QAM 19.44 dB), lock within 500 symbols except 32APSK at 1,750 to 2,000 symbols, after the start check at symbol 1,536 | `make test` (`car_lock_*`) |
 | tkd_car frequency of the block, 1,024-symbol blocks, residual within the tkd_cyc line error, BPSK to 64QAM | omega error below 6e-5 at 10 dB and 4e-5 at 20 dB cycles per symbol | at most 2.6e-5 at 10 dB and 1.4e-5 at 20 dB, seeds 1 to 5 | `make test` (`car_frequency_10db`, `car_frequency_20db`) |
 | tkd_car APSK start phase, 16APSK and 32APSK at 20 dB, eight lanes with carrier phases spread over a quarter turn, residual 1e-5 cycles a symbol | lock within 5 degrees | within 0.1 degrees on all eight lanes at seeds 1 to 3 (6 of 8 lanes 23 to 45 degrees off before) | `make test` (`car_apsk_start_phase`) |
