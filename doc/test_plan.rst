@@ -1090,6 +1090,27 @@ and the last equalizer gain that tkd_car sent.
        dB, on the RTL against the model
      - 
      - exists
+   * - ``cum_classify_cyc_offset``
+     - 100 acquisition blocks of the tkd_tim and tkd_car models per carrier
+       at 8, 11 and 15 dB, each turned by the offset that tkd_cyc leaves. The
+       offset is drawn from a normal law whose 95th percentile of the
+       magnitude is the figure of the line of its hint in the offset table
+       of the tkd_cyc page (x^2 for BPSK, x^4 for QPSK and both QAM classes,
+       the 16QAM figures serving for 64QAM, x^8 for 8PSK at 15 dB), or 1e-2
+       of the rate for a carrier without a line (the APSK classes, 8PSK
+       below 15 dB, and the rows 16QAM/c and 64QAM/c of QAM carriers whose
+       x^4 line stays below the hint threshold). At least 95% per row at 15
+       dB, confusion matrices printed at every level
+     - 
+     - exists
+   * - ``cum_class_margin``
+     - every node of the default tree at 15 dB: the smallest distance of
+       each carrier from the threshold, on the side its class must take, as a
+       share of the gap of the node, at least 0.1. The gaps come from the
+       class means of the bursts and blocks of ``cum_split_margin``, and the
+       carriers are those and the blocks of ``cum_classify_cyc_offset``
+     - 
+     - exists
 
 Cover points: every feature selector, every leaf class, walk limit reached,
 block shifts 0 to 7. The cover properties are ``c_cum_feature_0`` to
@@ -1138,6 +1159,21 @@ blocks at 6 dB and all 20 32APSK blocks at 16 dB after the step were
 classified right. With the equalizer gain of the 6 dB state the model also
 classifies all 20 32APSK blocks right, because the APSK split uses Q, which
 does not depend on the noise correction.
+
+With the offset that tkd_cyc leaves (``cum_classify_cyc_offset``, seed 1)
+every carrier with a line hint and both APSK classes keep 99 or more of 100
+blocks at 15 dB (16QAM 99, one taken for 64QAM). The QAM carriers without
+a line miss the target: at 15 dB 99 of 100 16QAM/c blocks and 99 of 100
+64QAM/c blocks are taken for 16APSK, because C40 averages out over a block
+that turns about 41 times and node 4 sends them to the APSK branch. At 11
+dB every one of them is taken for 16APSK, and at 8 dB 94 of the 64QAM/c
+blocks for 16APSK and 5 for 32APSK. The test fails and is listed as a known
+issue. In ``cum_class_margin`` the QAM carriers without a line lie 0.406 of
+the gap on the wrong side of node 4 (C40 0 against 0.15), the 16QAM blocks
+with the x^4 offset reach -0.135 of the gap at node 6 (one block taken for
+64QAM), and the 16QAM/c blocks would keep only 0.045 there. Every other
+share is at least 0.151 (64QAM with the x^4 offset at node 6). The test
+fails and is listed as a known issue.
 
 tkd_llr
 -------

@@ -1099,6 +1099,201 @@ int test_split_margin(const std::string& name, uint64_t seed, int argc, char** a
     return bench.finish(long(bursts) * 7 * 3 * 3 * 2);
 }
 
+// offsets that tkd_cyc leaves: the 95th percentile of the line that sets the hint, in cycles per symbol, from the
+// Offset accuracy table of the tkd_cyc page at the nearest tabulated level at or below (8PSK and 64QAM take the
+// figures of their line), and the centroid error where a class gives no line at that level
+constexpr double kCentroidResidual = 1e-2;
+
+struct CycRow {
+    std::string name;
+    unsigned cls;
+    bool line;
+};
+
+const std::vector<CycRow>& cyc_rows() {
+    static const std::vector<CycRow> rows = {
+        {"BPSK", tkd_cum::kBpsk, true},      {"QPSK", tkd_cum::kQpsk, true},         {"8PSK", tkd_cum::k8psk, true},
+        {"16APSK", tkd_cum::k16apsk, false}, {"32APSK", tkd_cum::k32apsk, false},   {"16QAM", tkd_cum::k16qam, true},
+        {"64QAM", tkd_cum::k64qam, true},    {"16QAM/c", tkd_cum::k16qam, false},   {"64QAM/c", tkd_cum::k64qam, false},
+    };
+    return rows;
+}
+
+// level index 0 to 2 for 8, 11 and 15 dB. 8PSK gives no x^8 line below 15 dB and takes the centroid there
+double cyc_residual(unsigned cls, bool line, int level) {
+    static const double psk2[] = {8.1e-6, 3.4e-6, 2.2e-6};
+    static const double psk4[] = {1.3e-5, 7.3e-6, 4.4e-6};
+    static const double qam4[] = {2.2e-5, 1.5e-5, 1.0e-5};
+    if (!line) return kCentroidResidual;
+    switch (cls) {
+    case tkd_cum::kBpsk: return psk2[level];
+    case tkd_cum::kQpsk: return psk4[level];
+    case tkd_cum::k8psk: return level == 2 ? 8.0e-6 : kCentroidResidual;
+    case tkd_cum::k16qam:
+    case tkd_cum::k64qam: return qam4[level];
+    default: return kCentroidResidual;
+    }
+}
+
+std::vector<CumAcqBlock> cyc_blocks(const CycRow& row, int level, int count, uint64_t seed) {
+    std::vector<CumAcqBlock> blocks(static_cast<std::size_t>(count));
+    const auto tree = tkd_cum::default_tree();
+    const double residual = cyc_residual(row.cls, row.line, level);
+    const unsigned workers = 3;
+    std::vector<std::thread> threads;
+    for (unsigned w = 0; w < workers; ++w) {
+        threads.emplace_back([&, w]() {
+            for (int b = int(w); b < count; b += int(workers)) {
+                std::mt19937_64 rng(seed * 1000003u + uint64_t(b));
+                blocks[std::size_t(b)] =
+                    cum_acq_block(rng, row.cls, kLevels[level], residual, tree, 0.1, 0.35, false, 2, true);
+            }
+        });
+    }
+    for (auto& thread : threads) thread.join();
+    return blocks;
+}
+
+// acquisition blocks with the offset of tkd_cyc, one set per row and level; rows marked /c are QAM carriers whose
+// x^4 line stayed below the hint threshold
+struct CycSets {
+    std::vector<std::vector<FeatureSet>> seen;
+    bool ok = true;
+};
+
+CycSets cyc_sets(Bench& bench, int count, bool print, int first_level) {
+    CycSets sets;
+    sets.seen.assign(3, std::vector<FeatureSet>(cyc_rows().size()));
+    unsigned lane = 0;
+    for (int level = first_level; level < 3; ++level) {
+        if (print) print_header("acquisition blocks with the tkd_cyc offset", kLevels[level], count);
+        for (std::size_t r = 0; r < cyc_rows().size(); ++r) {
+            const CycRow& row = cyc_rows()[r];
+            std::array<int, 9> counts{};
+            const uint64_t seed = 301 + 16 * uint64_t(level) + r;
+            for (const CumAcqBlock& block : cyc_blocks(row, level, count, seed)) {
+                lane = (lane + 1) % kLanes;
+                std::array<int, tkd_cum::kFeatures> features{};
+                ++counts[column(block.tokens.empty() ? 0 : classify_acq(bench, block, lane, row.name, features))];
+                if (!block.tokens.empty()) sets.seen[level][r].push_back(features);
+                bench.result().check(!block.tokens.empty(), "acquisition block not closed");
+            }
+            if (print) print_row(row.name, counts);
+            const int right = counts[row.cls - 1];
+            if (kLevels[level] == 15.0 && right < 0.95 * count) {
+                std::printf("  %s: %d of %d acquisition blocks correct at 15 dB, target 95%%\n", row.name.c_str(),
+                            right, count);
+                sets.ok = false;
+            }
+        }
+    }
+    return sets;
+}
+
+int test_classify_cyc_offset(const std::string& name, uint64_t seed, int argc, char** argv, int count) {
+    Bench bench(name, seed, argc, argv);
+    bench.reset(8);
+    bench.write_tree(0, tkd_cum::default_tree());
+    std::printf("  95th percentile of the residual offset in units of the rate: line of the hint as on the tkd_cyc "
+                "page, centroid %.0e\n", kCentroidResidual);
+    const CycSets sets = cyc_sets(bench, count, true, 0);
+    bench.result().check(sets.ok, "a carrier below 95% of its acquisition blocks at 15 dB");
+    return bench.finish(long(count) * 9 * 3 * 2);
+}
+
+// Margin of every carrier at every node of its class path, as a share of the gap of the node. The class means that
+// set the gaps come from the populations of the split rule (equalized bursts and acquisition blocks within 1e-5 of
+// the rate), and every carrier is measured against them, those with the tkd_cyc offset included.
+int test_class_margin(const std::string& name, uint64_t seed, int argc, char** argv, int count) {
+    Bench bench(name, seed, argc, argv);
+    bench.reset(8);
+    const Tree tree = tkd_cum::default_tree();
+    bench.write_tree(0, tree);
+    const ClassifySets rule_sets = classify_sets(bench, tree, count, false);
+    const CycSets offset_sets = cyc_sets(bench, count, false, 2);
+    const std::vector<FeatureSet>& rule_seen = rule_sets.seen[2];
+
+    std::vector<std::vector<std::pair<unsigned, bool>>> paths(rule_seen.size());
+    bool ok = true;
+    for (unsigned c = 0; c < rule_seen.size(); ++c) {
+        if (class_path(tree, 0, c + 1, paths[c])) continue;
+        std::printf("  %-7s no path to its leaf\n", cum_classes()[c].c_str());
+        ok = false;
+    }
+
+    struct Population {
+        std::string name;
+        unsigned cls;
+        const FeatureSet* features;
+    };
+    std::vector<Population> populations;
+    for (unsigned c = 0; c < rule_seen.size(); ++c) populations.push_back({cum_classes()[c], c + 1, &rule_seen[c]});
+    for (std::size_t r = 0; r < cyc_rows().size(); ++r) {
+        const CycRow& row = cyc_rows()[r];
+        const bool marked = row.name.find('/') != std::string::npos;
+        populations.push_back({marked ? row.name : row.name + (row.line ? "/l" : "/c"), row.cls, &offset_sets.seen[2][r]});
+    }
+
+    std::printf("  margins at 15 dB as a share of the node gap, rule %.2f; plain names are the bursts and blocks of "
+                "the split rule, /l the blocks with the offset of a line hint, /c with the centroid offset\n",
+                kSplitRule);
+    for (unsigned node = 0; node < unsigned(tkd_cum::kNodes); ++node) {
+        const uint32_t word = tree[node];
+        const unsigned feature = (word >> 16) & 0xFu;
+        const int threshold = int16_t(word & 0xFFFFu);
+        auto value = [feature](const std::array<int, tkd_cum::kFeatures>& f) {
+            return feature < unsigned(tkd_cum::kFeatures) ? f[feature] : 0;
+        };
+        auto side_of = [&](unsigned cls, bool& side) {
+            for (const auto& [n, s] : paths[cls - 1]) {
+                if (n == node) {
+                    side = s;
+                    return true;
+                }
+            }
+            return false;
+        };
+
+        // gap from the class means of the rule populations
+        double below = -1e9, above = 1e9;
+        bool used = false;
+        for (unsigned c = 0; c < rule_seen.size(); ++c) {
+            bool side = false;
+            if (!side_of(c + 1, side) || rule_seen[c].empty()) continue;
+            double sum = 0.0;
+            for (const auto& f : rule_seen[c]) sum += value(f);
+            const double mean = sum / double(rule_seen[c].size());
+            if (side) above = std::min(above, mean);
+            else below = std::max(below, mean);
+            used = true;
+        }
+        if (!used) continue;
+        if (below < -1e8) below = 2.0 * threshold - above;
+        if (above > 1e8) above = 2.0 * threshold - below;
+        const double gap = above - below;
+
+        for (const Population& population : populations) {
+            bool side = false;
+            if (!side_of(population.cls, side) || population.features->empty()) continue;
+            int worst = INT32_MAX, wrong = 0;
+            for (const auto& f : *population.features) {
+                const int margin = side ? value(f) - threshold : threshold - value(f);
+                worst = std::min(worst, margin);
+                wrong += margin < 0;
+            }
+            const double share = gap > 0.0 ? worst / gap : -1.0;
+            const bool met = share >= kSplitRule;
+            ok = ok && met;
+            std::printf("  node %2u %-5s %s %7.4f  %-8s smallest %+7.4f  gap %7.4f  share %+6.3f  wrong side %3d%s\n",
+                        node, feature < unsigned(tkd_cum::kFeatures) ? kFeatureNames[feature] : "zero",
+                        side ? ">=" : "< ", threshold / 4096.0, population.name.c_str(), worst / 4096.0, gap / 4096.0,
+                        share, wrong, met ? "" : "  below the rule");
+        }
+    }
+    bench.result().check(ok, "a carrier nearer a threshold of its class path than the split rule allows at 15 dB");
+    return bench.finish(long(count) * 7 * 3 * 3 * 2);
+}
+
 // acquisition blocks at lane levels of 0.05 to 0.1 rms, where the blind equalizer leaves interference of
 // about -12 dB that the floor does not hold. The PSK and APSK classes must keep 95%. 16QAM and 64QAM need the
 // absolute scale, which that interference takes away, so their rows are printed and not checked.
@@ -1253,6 +1448,10 @@ int main(int argc, char** argv) {
     tests["cum_split_margin_ncode3"] = [&]() {
         return test_split_margin("cum_split_margin_ncode3", seed, argc, argv, 100, 3);
     };
+    tests["cum_classify_cyc_offset"] = [&]() {
+        return test_classify_cyc_offset("cum_classify_cyc_offset", seed, argc, argv, 100);
+    };
+    tests["cum_class_margin"] = [&]() { return test_class_margin("cum_class_margin", seed, argc, argv, 100); };
     tests["cum_classify_low_level"] = [&]() {
         return test_classify_low_level("cum_classify_low_level", seed, argc, argv, 100);
     };

@@ -80,16 +80,23 @@ inline ChannelOut cum_acq_channel(std::mt19937_64& rng, const ChannelSpec& spec)
 }
 
 // settle is the SCH_SETTLE reset value and the block 1,024 << ncode symbols (4,096 by default). The residual is drawn within
-// +-residual_limit cycles per symbol, the rate from 2.4 to 4.6 samples per symbol, roll-off 0.2 to 0.35,
-// timing drift within 20 ppm and the lane level (signal rms at the lane input) log-uniform between its limits
+// +-residual_limit cycles per symbol, or with residual_normal from a normal law whose 95th percentile of the magnitude
+// is residual_limit. The rate is drawn from 2.4 to 4.6 samples per symbol, roll-off 0.2 to 0.35, timing drift within
+// 20 ppm and the lane level (signal rms at the lane input) log-uniform between its limits
 inline CumAcqBlock cum_acq_block(std::mt19937_64& rng, unsigned cls, double esn0_db, double residual_limit,
                                  const std::array<uint32_t, tkd_cum::kNodes>& tree, double level_low,
-                                 double level_high, bool noise_only = false, unsigned ncode = 2) {
+                                 double level_high, bool noise_only = false, unsigned ncode = 2,
+                                 bool residual_normal = false) {
     const unsigned settle = 3072;
     std::uniform_real_distribution<double> unit(0.0, 1.0);
     CumAcqBlock block;
     block.sps = 2.4 + 2.2 * unit(rng);
-    block.residual = residual_limit * (2.0 * unit(rng) - 1.0);
+    if (residual_normal) {
+        std::normal_distribution<double> normal(0.0, residual_limit / 1.96);
+        block.residual = normal(rng);
+    } else {
+        block.residual = residual_limit * (2.0 * unit(rng) - 1.0);
+    }
     const unsigned bank = 3 + unsigned(rng() % 4);
     const unsigned dcode = 2;
     const uint32_t anchor = 2048;
