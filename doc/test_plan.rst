@@ -1954,6 +1954,15 @@ the carrier sent before the record's last sample.
      - D14
      - exist, ``top_corner_lane_reset_traffic`` fails (its 16QAM lane
        decides 16APSK at acquisition)
+   * - ``top_acq_16qam_no_line``
+     - lane 2 of three streaming lanes of ``top_mod_traffic`` holds the
+       16QAM carrier at D = 16 and C = 2,048, with the stimulus seed of
+       ``top_corner_lane_reset_traffic``. The model's analysis of the
+       admitted attempt must have hint NONE (the aimed case), the first
+       data burst after acquisition must carry 16QAM, and every record and
+       LLR must equal the block model
+     - 
+     - exists, fails (x^4 quality 292 against 298, C40 0.107, 16APSK)
    * - ``top_corner_overflow_read_boundary``
      - one lane in RUN with SCH_MAX_BURST.LENGTH at 1. The AXI write
        channel is first held for 40,000 cycles, which must drop LLR groups
