@@ -978,8 +978,9 @@ page. The model latches the lane settings at the BLOCK token and takes the
 last equalizer gain of the lane's epoch, as the unit does. Acquisition
 blocks (``tb_cum_acq.h``) are the symbol tokens of the bit-true tkd_tim and
 tkd_car models fed by an RRC-shaped lane at 2.4 to 4.6 samples per symbol,
-roll-off 0.2 to 0.35, timing drift within 20 ppm and a residual offset within
-1e-5 of the rate, with SCH_SETTLE 3072 and NCODE 2. The floor word comes from
+roll-off 0.2 to 0.35, timing drift within 20 ppm and a residual offset drawn
+uniformly within 1e-5 of the rate or, in a second set, within 1.2e-2, with
+SCH_SETTLE 3072 and NCODE 2. The floor word comes from
 the true lane noise, and the unit gets the block, the 600 tokens before it
 and the last equalizer gain that tkd_car sent.
 
@@ -1055,10 +1056,11 @@ and the last equalizer gain that tkd_car sent.
      - at least 95% of 100 bursts per class of 4,096 symbols at Es/N0 15 dB
        with the default tree, confusion matrices printed at 8, 11 and 15 dB,
        100 bursts of pure noise all rejected, first for equalized symbols
-       and then for acquisition blocks of the tkd_tim and tkd_car models
-       (lane level 0.1 to 0.35 rms, residual offset within 1e-5 of the
-       rate, 600 symbols before the block), whose distances from every
-       threshold on the path of their class are printed at 15 dB
+       and then for the two sets of acquisition blocks of the tkd_tim and
+       tkd_car models of the split rule (lane level 0.1 to 0.35 rms,
+       residual offset within 1e-5 and within 1.2e-2 of the rate, 600
+       symbols before the block), whose distances from every threshold on
+       the path of their class are printed at 15 dB
      - 
      - exists
    * - ``cum_split_margin``
@@ -1096,8 +1098,9 @@ and the last equalizer gain that tkd_car sent.
        offset is drawn from a normal law whose 95th percentile of the
        magnitude is the figure of the line of its hint in the offset table
        of the tkd_cyc page (x^2 for BPSK, x^4 for QPSK and both QAM classes,
-       the 16QAM figures serving for 64QAM, x^8 for 8PSK at 15 dB), or 1e-2
-       of the rate for a carrier without a line (the APSK classes, 8PSK
+       the 16QAM figures serving for 64QAM, x^8 for 8PSK at 15 dB), or 1.2e-2
+       of the rate, the largest centroid error at 15 dB, for a carrier
+       without a line at every level (the APSK classes, 8PSK
        below 15 dB, and the rows 16QAM/c and 64QAM/c of QAM carriers whose
        x^4 line stays below the hint threshold). At least 95% per row at 15
        dB, confusion matrices printed at every level

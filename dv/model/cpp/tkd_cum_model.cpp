@@ -186,6 +186,27 @@ void accumulate(Sums& sums, int16_t re, int16_t im) {
     sums.q3 += q3;
     sums.p8_re += p8.re;
     sums.p8_im += p8.im;
+
+    // lag terms against the four counted symbols before this one
+    int64_t h2_re = 0, h2_im = 0, h4_re = 0, h4_im = 0;
+    for (int k = 0; k < kLags; ++k) {
+        h2_re += sums.h2_re[k];
+        h2_im += sums.h2_im[k];
+        h4_re += sums.h4_re[k];
+        h4_im += sums.h4_im[k];
+    }
+    sums.l2 += sat(rnd(p2.re * h2_re + p2.im * h2_im, 15), 16);
+    sums.l4 += sat(rnd(p4.re * h4_re + p4.im * h4_im, 13), 16);
+    for (int k = kLags - 1; k > 0; --k) {
+        sums.h2_re[k] = sums.h2_re[k - 1];
+        sums.h2_im[k] = sums.h2_im[k - 1];
+        sums.h4_re[k] = sums.h4_re[k - 1];
+        sums.h4_im[k] = sums.h4_im[k - 1];
+    }
+    sums.h2_re[0] = p2.re;
+    sums.h2_im[0] = p2.im;
+    sums.h4_re[0] = p4.re;
+    sums.h4_im[0] = p4.im;
 }
 
 uint32_t node_word(unsigned feature, int threshold, unsigned below, unsigned at_or_above) {
@@ -200,10 +221,10 @@ std::array<uint32_t, kNodes> default_tree() {
     std::array<uint32_t, kNodes> tree;
     tree.fill(0xBEF00000u);
     tree[0] = node_word(kNsr, q(4.0), 1, leaf_target(kReject));
-    tree[1] = node_word(kC20, q(0.5), 2, leaf_target(kBpsk));
+    tree[1] = node_word(kL20, q(0.5), 2, leaf_target(kBpsk));
     tree[2] = node_word(kRatio, q(0.81), 3, 4);
-    tree[3] = node_word(kC40, q(0.30), leaf_target(k8psk), leaf_target(kQpsk));
-    tree[4] = node_word(kC40, q(0.15), 5, 6);
+    tree[3] = node_word(kL40, q(0.30), leaf_target(k8psk), leaf_target(kQpsk));
+    tree[4] = node_word(kL40, q(0.12), 5, 6);
     tree[5] = node_word(kRatio, q(0.98), leaf_target(k16apsk), 7);
     tree[6] = node_word(kC42, q(-0.6512), leaf_target(k16qam), 8);
     tree[7] = node_word(kRatio, q(1.6), leaf_target(k32apsk), leaf_target(kReject));
@@ -275,6 +296,10 @@ Result evaluate(const Sums& sums, unsigned ncode, bool is_short, const LaneSetti
     const TkdBfp m63 = moment(sums.q3, 9, ncode, 6, shift);
     const TkdBfpComplex m80 = cmoment(sums.p8_re, sums.p8_im, 7, ncode, 8, shift);
 
+    // four products per symbol, so the lag sums are divided by 4N
+    const TkdBfp l2 = tkd_bfp_norm(sums.l2, -11 - 10 - int64_t(ncode) - 4 * int64_t(shift) - 2);
+    const TkdBfp l4 = tkd_bfp_norm(sums.l4, -9 - 10 - int64_t(ncode) - 8 * int64_t(shift) - 2);
+
     // noise and normalizer
     result.s2 = noise_at_input(lane);
     result.c21s = tkd_bfp_sub(m21, result.s2);
@@ -319,6 +344,8 @@ Result evaluate(const Sums& sums, unsigned ncode, bool is_short, const LaneSetti
     result.features[kC80] = to_q412(tkd_bfp_mul(tkd_bfp_abs2(c80), r8));
     result.features[kNsr] = to_q412(nsr);
     result.features[kRatio] = to_q412(ratio);
+    result.features[kL20] = to_q412(tkd_bfp_mul(l2, r2));
+    result.features[kL40] = to_q412(tkd_bfp_mul(l4, r4));
 
     // decision
     // a leaf code outside the classes is a reject

@@ -38,7 +38,7 @@ namespace tkd_cum {
 
 constexpr int kLanes = 8;
 constexpr int kNodes = 32;
-constexpr int kFeatures = 9;
+constexpr int kFeatures = 11;
 constexpr int kMaxWalk = 32;
 
 enum Class : unsigned {
@@ -55,7 +55,7 @@ enum Class : unsigned {
 
 enum Status : unsigned { kOk = 0, kStatusReject = 1, kShort = 2, kAbort = 3 };
 
-enum Feature : unsigned { kC20 = 0, kC40, kC41, kC42, kC60, kC63, kC80, kNsr, kRatio };
+enum Feature : unsigned { kC20 = 0, kC40, kC41, kC42, kC60, kC63, kC80, kNsr, kRatio, kL20, kL40 };
 
 // symbol token flags
 constexpr unsigned kFlagAcq = 1u << 0;
@@ -71,13 +71,18 @@ struct Symbol {
     unsigned flags = 0;
 };
 
-// the thirteen block sums of the scaled symbols y 2^shift
+constexpr int kLags = 4;
+
+// the fifteen block sums of the scaled symbols y 2^shift, with p2 and p4 of the last four counted symbols of the
+// block for the lag terms (newest first)
 struct Sums {
     unsigned shift = 0;
     int64_t p2_re = 0, p2_im = 0, q = 0;
     int64_t p4_re = 0, p4_im = 0, m41_re = 0, m41_im = 0, q2 = 0;
     int64_t p6_re = 0, p6_im = 0, q3 = 0;
     int64_t p8_re = 0, p8_im = 0;
+    int64_t l2 = 0, l4 = 0;
+    std::array<int64_t, kLags> h2_re{}, h2_im{}, h4_re{}, h4_im{};
 };
 
 void accumulate(Sums& sums, int16_t re, int16_t im);
