@@ -195,8 +195,8 @@ void accumulate(Sums& sums, int16_t re, int16_t im) {
         h4_re += sums.h4_re[k];
         h4_im += sums.h4_im[k];
     }
-    sums.l2 += sat(rnd(p2.re * h2_re + p2.im * h2_im, 15), 16);
-    sums.l4 += sat(rnd(p4.re * h4_re + p4.im * h4_im, 13), 16);
+    sums.l2 += sat(rnd(p2.re * h2_re + p2.im * h2_im, 13), 19);
+    sums.l4 += sat(rnd(p4.re * h4_re + p4.im * h4_im, 12), 19);
     for (int k = kLags - 1; k > 0; --k) {
         sums.h2_re[k] = sums.h2_re[k - 1];
         sums.h2_im[k] = sums.h2_im[k - 1];
@@ -224,7 +224,7 @@ std::array<uint32_t, kNodes> default_tree() {
     tree[1] = node_word(kL20, q(0.5), 2, leaf_target(kBpsk));
     tree[2] = node_word(kRatio, q(0.81), 3, 4);
     tree[3] = node_word(kL40, q(0.30), leaf_target(k8psk), leaf_target(kQpsk));
-    tree[4] = node_word(kL40, q(0.12), 5, 6);
+    tree[4] = node_word(kL40, q(0.15), 5, 6);
     tree[5] = node_word(kRatio, q(0.98), leaf_target(k16apsk), 7);
     tree[6] = node_word(kC42, q(-0.6512), leaf_target(k16qam), 8);
     tree[7] = node_word(kRatio, q(1.6), leaf_target(k32apsk), leaf_target(kReject));
@@ -297,8 +297,8 @@ Result evaluate(const Sums& sums, unsigned ncode, bool is_short, const LaneSetti
     const TkdBfpComplex m80 = cmoment(sums.p8_re, sums.p8_im, 7, ncode, 8, shift);
 
     // four products per symbol, so the lag sums are divided by 4N
-    const TkdBfp l2 = tkd_bfp_norm(sums.l2, -11 - 10 - int64_t(ncode) - 4 * int64_t(shift) - 2);
-    const TkdBfp l4 = tkd_bfp_norm(sums.l4, -9 - 10 - int64_t(ncode) - 8 * int64_t(shift) - 2);
+    const TkdBfp l2 = tkd_bfp_norm(sums.l2, -13 - 10 - int64_t(ncode) - 4 * int64_t(shift) - 2);
+    const TkdBfp l4 = tkd_bfp_norm(sums.l4, -10 - 10 - int64_t(ncode) - 8 * int64_t(shift) - 2);
 
     // noise and normalizer
     result.s2 = noise_at_input(lane);
