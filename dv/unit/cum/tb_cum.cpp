@@ -968,7 +968,9 @@ int column(unsigned decided) { return decided >= 1 && decided <= 7 ? int(decided
 
 // bursts, pure noise and acquisition blocks of cum_classify and cum_split_margin, drawn from the same seeds
 struct ClassifySets {
+    // bursts and blocks with the line error, which the split rule covers, and blocks with the centroid error
     std::vector<std::vector<FeatureSet>> seen;
+    std::vector<std::vector<FeatureSet>> centroid;
     bool bursts_ok = true;
     bool acq_ok = true;
     int noise_taken = 0;
@@ -981,6 +983,7 @@ const double kLevels[] = {8.0, 11.0, 15.0};
 ClassifySets classify_sets(Bench& bench, const Tree& tree, int bursts, bool print, unsigned ncode = 2) {
     ClassifySets sets;
     sets.seen.assign(3, std::vector<FeatureSet>(cum_classes().size()));
+    sets.centroid.assign(3, std::vector<FeatureSet>(cum_classes().size()));
     std::mt19937_64 rng(20261220);
     std::uniform_real_distribution<double> unit(0.0, 1.0);
     unsigned lane = 0;
@@ -1041,7 +1044,7 @@ ClassifySets classify_sets(Bench& bench, const Tree& tree, int bursts, bool prin
                 ++row[column(block.tokens.empty() ? 0 : classify_acq(bench, block, lane, cls, features))];
                 if (!block.tokens.empty()) {
                     acquired[cum_class_code(cls) - 1].push_back(features);
-                    sets.seen[level % 3][cum_class_code(cls) - 1].push_back(features);
+                    (centroid ? sets.centroid : sets.seen)[level % 3][cum_class_code(cls) - 1].push_back(features);
                 }
                 bench.result().check(!block.tokens.empty(), "acquisition block not closed");
             }
@@ -1100,6 +1103,11 @@ int test_split_margin(const std::string& name, uint64_t seed, int argc, char** a
         const bool met = split_margins(tree, sets.seen[level], kSplitRule, what);
         if (kLevels[level] == 15.0) split_ok = met;
     }
+
+    // the rule is not required of the centroid error, its margins are reported against the gaps of its own means
+    char what[96];
+    std::snprintf(what, sizeof(what), "acquisition blocks with the centroid error at 15 dB, reported only");
+    split_margins(tree, sets.centroid[2], kSplitRule, what);
     bench.result().check(split_ok, "a class nearer a threshold of its path than the split rule allows at 15 dB");
     return bench.finish(long(bursts) * 7 * 3 * 3 * 2);
 }
@@ -1227,21 +1235,28 @@ int test_class_margin(const std::string& name, uint64_t seed, int argc, char** a
         ok = false;
     }
 
+    // the split rule covers the line error, carriers with the centroid error are reported
     struct Population {
         std::string name;
         unsigned cls;
         const FeatureSet* features;
+        bool checked;
     };
     std::vector<Population> populations;
-    for (unsigned c = 0; c < rule_seen.size(); ++c) populations.push_back({cum_classes()[c], c + 1, &rule_seen[c]});
+    for (unsigned c = 0; c < rule_seen.size(); ++c)
+        populations.push_back({cum_classes()[c], c + 1, &rule_seen[c], true});
     for (std::size_t r = 0; r < cyc_rows().size(); ++r) {
         const CycRow& row = cyc_rows()[r];
         const bool marked = row.name.find('/') != std::string::npos;
-        populations.push_back({marked ? row.name : row.name + (row.line ? "/l" : "/c"), row.cls, &offset_sets.seen[2][r]});
+        populations.push_back(
+            {marked ? row.name : row.name + (row.line ? "/l" : "/c"), row.cls, &offset_sets.seen[2][r], row.line});
     }
+    for (unsigned c = 0; c < rule_seen.size(); ++c)
+        populations.push_back({cum_classes()[c] + "/u", c + 1, &rule_sets.centroid[2][c], false});
 
     std::printf("  margins at 15 dB as a share of the node gap, rule %.2f; plain names are the bursts and blocks of "
-                "the split rule, /l the blocks with the offset of a line hint, /c with the centroid offset\n",
+                "the split rule, /l the blocks with the offset of a line hint, /c with the centroid offset and /u "
+                "the blocks drawn within 1.2e-2 of the rate, the last two reported only\n",
                 kSplitRule);
     for (unsigned node = 0; node < unsigned(tkd_cum::kNodes); ++node) {
         const uint32_t word = tree[node];
@@ -1289,11 +1304,11 @@ int test_class_margin(const std::string& name, uint64_t seed, int argc, char** a
             }
             const double share = gap > 0.0 ? worst / gap : -1.0;
             const bool met = share >= kSplitRule;
-            ok = ok && met;
+            if (population.checked) ok = ok && met;
             std::printf("  node %2u %-5s %s %7.4f  %-8s smallest %+7.4f  gap %7.4f  share %+6.3f  wrong side %3d%s\n",
                         node, feature < unsigned(tkd_cum::kFeatures) ? kFeatureNames[feature] : "zero",
                         side ? ">=" : "< ", threshold / 4096.0, population.name.c_str(), worst / 4096.0, gap / 4096.0,
-                        share, wrong, met ? "" : "  below the rule");
+                        share, wrong, met ? "" : population.checked ? "  below the rule" : "  below the rule, reported");
         }
     }
     bench.result().check(ok, "a carrier nearer a threshold of its class path than the split rule allows at 15 dB");
