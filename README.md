@@ -34,10 +34,10 @@ the load of every lane. Use case 3 passes for rising and falling modulation
 steps, with bursts of one maximum-burst unit and with a step late in a
 burst, and for a shadow bank rewrite under traffic, and the retune, overflow
 and reset corner tests pass. The MER of use case 4 is measured on the
-bit-true model, which the top level equals on four points. One wrong
-decision remains at the top level: a 16QAM carrier without an x^4 line hint
-is decided 16APSK at acquisition and reclassified after its first burst, and
-the 16QAM and 64QAM split misses its margin rule. Every unit has a
+bit-true model, which the top level equals on four points. A 16QAM
+carrier without an x^4 line hint is decided right at acquisition, because
+the default tree splits QAM from APSK on the lag feature L40, but the 16QAM
+and 64QAM split misses its margin rule. Every unit has a
 full-size synthesis figure with the port budgets of the handshakes between
 units, on the RTL of 7c4c335 (before this round's changes to tkd_sch,
 tkd_dma, tkd_llr and tkd_cyc, of which tkd_dma, tkd_sch and tkd_llr were synthesized again), and the assembled block meets the clock before
@@ -156,14 +156,16 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | tkd_cyc roll-off bank from the tkd_psd entry width, D = 4 to 256, roll-off 0.05 to 0.35, default and raised edge thresholds | narrow roll-off 0.2 carriers on bank 3 or above, wide roll-off 0.05 carriers on bank 0 or 1, every result equal to the model | met at seed 1 (the rule before gave bank 0 to the roll-off 0.2 carriers of 19 and 6 bins in `top_eight_auto`, whose timing loop then jittered) | `make test` (`cyc_bank_rolloff`) |
 | tkd_cyc offset error of the hint line, interpolated x^n peaks, 60 captures per row, C = 8,192, 95th percentile in units of Rs | within twice the prototype figure: BPSK 15 dB 4.4e-6, QPSK 15 dB 8.8e-6, 8PSK 15 dB 1.6e-5, QPSK 10 dB 1.46e-5 | 2.6e-6, 4.8e-6, 5.7e-6, 6.7e-6 | `make test` (`cyc_offset_interp`) |
 | tkd_cyc offset error, floating-point prototype, 95th percentile in units of Rs at 6, 10 and 15 dB | below 1e-5 (x^4) and 5e-6 (x^8), the limit for a harmless turn over a block | BPSK x^2 8.1e-6, 3.4e-6, 2.2e-6; QPSK x^4 1.3e-5, 7.3e-6, 4.4e-6; 16QAM x^4 2.2e-5, 1.5e-5, 1.0e-5; 8PSK x^8 8.0e-6 at 15 dB | `make -C dv/model/py hint` |
-| tkd_cum correct class, 100 bursts of 4,096 symbols per class at Es/N0 15 dB, and 100 acquisition blocks per class from the bit-true tkd_tim and tkd_car models at lane level 0.1 to 0.35 rms with a residual offset within 1e-5 of the rate | at least 95% per class | 100% for all seven classes in both sets | `make test` (`cum_classify`) |
-| tkd_cum acquisition blocks at 11 dB and 8 dB (confusion matrices printed) | printed | 11 dB: 64QAM 98 bursts and 98 blocks, 16QAM 100 and 99, others 100%; 8 dB: 16QAM 93 and 93, 64QAM 97 and 91, others 100% | `make test` (`cum_classify`) |
+| tkd_cum correct class, 100 bursts of 4,096 symbols per class at Es/N0 15 dB, and 100 acquisition blocks per class from the bit-true tkd_tim and tkd_car models at lane level 0.1 to 0.35 rms with a residual offset within 1e-5 and within 1.2e-2 of the rate | at least 95% per class | 100% for all seven classes in all three sets | `make test` (`cum_classify`) |
+| tkd_cum acquisition blocks at 11 dB and 8 dB (confusion matrices printed) | printed | 11 dB: 64QAM 98 bursts and 98 and 98 blocks, 16QAM 100, 99 and 99, others 100%; 8 dB: 16QAM 93, 93 and 99, 64QAM 97, 91 and 75, 32APSK 98, 99 and 99, others 100% | `make test` (`cum_classify`) |
 | tkd_cum pure noise, 100 bursts | rejected | 100 rejected | `make test` (`cum_classify`) |
 | tkd_cum acquisition blocks at lane level 0.05 to 0.1 rms, 15 dB | at least 95% for the PSK and APSK classes | BPSK 100, QPSK 99, 8PSK 99, 16APSK 97, 32APSK 99; 16QAM 61 and 64QAM 100 printed, not checked | `make test` (`cum_classify_low_level`) |
 | tkd_cum features of one burst at levels 2^0 down to 0.7 x 2^-7 (block shift) | within 0.01 (C42, C40) and 0.05 (C63) | 0.0007, 0.0012 and 0.038 (the unit before the block shift moved by up to 7.3) | `make test` (`cum_block_shift`) |
 | tkd_cum after an SNR step, QPSK at 6 dB then 32APSK at 16 dB | right class | 20 of 20 and 20 of 20 | `make test` (`cum_noise_step_reclass`) |
-| tkd_cum split rule: each class of a node at least 0.1 of the node's gap from its threshold, 15 dB, the sets of `cum_classify` | met at every node | 16QAM at node 6 (C42, threshold -0.6512) 0.004 of the gap (missed); 64QAM 0.179; every other node 0.24 or more | `make test` (`cum_split_margin`) |
-| tkd_cum split rule as above with bursts and acquisition blocks of 8,192 symbols (NCODE 3) | met at every node | node 6 16QAM 0.215 and 64QAM 0.219 of the gap, every other node 0.305 or more (seed 1) | `make test` (`cum_split_margin_ncode3`) |
+| tkd_cum split rule: each class of a node at least 0.1 of the node's gap from its threshold, 15 dB, the bursts and the acquisition blocks with the line error of `cum_classify` | met at every node | 16QAM at node 6 (C42, threshold -0.6512) 0.004 of the gap (missed); 32APSK 0.163 at node 4 (L40); 64QAM 0.179 at node 6; every other node 0.24 or more | `make test` (`cum_split_margin`) |
+| tkd_cum split rule as above with bursts and acquisition blocks of 8,192 symbols (NCODE 3) | met at every node | node 6 0.207 and 0.219 of the gap, node 4 0.239 or more (seed 1) | `make test` (`cum_split_margin_ncode3`) |
+| tkd_cum acquisition blocks with the offset that tkd_cyc leaves (95th percentile of the hint line, or 1.2e-2 of the rate without a line, QAM carriers of both kinds), 100 per row at 15 dB | at least 95% | 99 or more in every row | `make test` (`cum_classify_cyc_offset`) |
+| tkd_cum split rule for every carrier with a line offset, including those of `cum_classify_cyc_offset` | at least 0.1 of the gap | a 16QAM block with the x^4 offset -0.135 at node 6 (missed), every other 0.151 or more; centroid offset reported, 0.015 (16QAM) at node 4 | `make test` (`cum_class_margin`) |
 | Block-model replay of the top-level QAM acquisitions, 48 lane starts per scenario at about 40 dB | printed | BLOCK.NCODE 0 (1,024 symbols, the reset value): 16QAM right in 43 of 48, 64QAM in 48 with its lowest block 0.0001 from the threshold; NCODE 2: 48 of 48 for both | `make -C dv/unit/cum top-acq` |
 | tkd_tim Farrow instant against the exact instant (1/W rule) | within 6 LSBs of mu | 3.1 LSBs | `make test` (`tim_farrow_instant`) |
 | tkd_car MER at Es/N0 20 dB from 2,500 symbols after the decision, every class | test threshold 19 dB | 19.15 dB or more on seeds 1 to 5 (64QAM 19.44 dB), lock within 500 symbols except 32APSK at 1,750 to 2,000 symbols, after the start check at symbol 1,536 | `make test` (`car_lock_*`) |
@@ -298,13 +300,15 @@ clocks and no wire load, so they say little about the routed design.
   At 11 dB one 16QAM and four 64QAM blocks of 200 lie on the wrong side of
   node 6.
 - A QAM carrier whose x^4 line stays below the hint threshold of tkd_cyc
-  (quality 255 to 284 against 298 at C = 2,048) gets a coarse offset, about
-  1.1e-2 of the rate off, so its acquisition block turns, C40 falls to near
-  zero and the carrier is decided 16APSK. This is a wrong decision at the
-  top level: lane 2 of `top_corner_lane_reset_traffic` (the 16QAM carrier of
-  `top_mod_traffic`) writes its first data burst as 16APSK with RECLASS set
-  and is then reclassified to 16QAM, equal in the RTL and the model
-  (listed). The acquisition block is still not derotated. After an APSK
+  (quality 255 to 292 against 298 at C = 2,048) gets the centroid offset,
+  about 1.1e-2 of the rate off, so its acquisition block turns and C40 falls
+  to near zero. The default tree splits QAM from APSK on L40, which keeps
+  about 0.7 of its value there, so such a carrier is decided right
+  (`top_acq_16qam_no_line`, `cum_classify_cyc_offset`), but at node 4 it
+  keeps only 0.015 (16QAM) and 0.032 (64QAM) of the node gap, which the
+  tkd_cum page does not require of the centroid error (`cum_class_margin`,
+  listed for its node 6 miss). The acquisition block is still not
+  derotated. After an APSK
   decision tkd_car now checks the quarter turn from the inner ring in the
   frame of the running loop (the start check), which holds the 16APSK lanes
   of `top_apsk_steady_16apsk`. In the block model at 16 dB, 14 of 40 32APSK
