@@ -397,14 +397,14 @@ int64_t Model::block_omega(const Lane& lane, unsigned cls) const {
     return int64_t(half_delta(lane, power)) * (int64_t(1) << (10 - power));
 }
 
-void Model::block_start(Lane& lane, unsigned lane_index, const LaneSettings& port) {
+void Model::block_start(Lane& lane, unsigned lane_index, const LaneSettings& port, int shift) {
     lane.mode = kHold;
     lane.pending.clear();
     lane.pending_phase.clear();
     lane.r16 = unsigned_radii(port.r16);
     lane.r32 = unsigned_radii(port.r32);
 
-    // noise gain of the held taps
+    // noise gain of the held taps, raised by 4^s for the level shift of tkd_tim
     std::array<int64_t, kTaps> f_re{};
     std::array<int64_t, kTaps> f_im{};
     for (int n = 0; n < kTaps; ++n) {
@@ -420,11 +420,12 @@ void Model::block_start(Lane& lane, unsigned lane_index, const LaneSettings& por
     int bits = 0;
     for (int64_t value = total > 0 ? total : 0; value; value >>= 1) ++bits;
     const int exp = bits > 16 ? bits - 16 : 0;
+    const int scaled = exp + 2 * shift;
     NoiseGain gain;
     gain.lane = lane_index;
     gain.epoch = lane.epoch;
-    gain.mant = total > 0 ? unsigned((total >> exp) & 0xFFFF) : 0;
-    gain.exp = unsigned(exp);
+    gain.mant = total > 0 ? unsigned(((total >> exp) >> (scaled < 0 ? -scaled : 0)) & 0xFFFF) : 0;
+    gain.exp = total >= 0 ? unsigned(scaled > 0 ? scaled : 0) : 0;
     gains.push_back(gain);
 
     // apsk gates from the last complete power window
@@ -589,7 +590,7 @@ bool Model::token(const HalfToken& in, const LaneSettings& port, const Globals& 
         lane.decision_next = false;
     }
 
-    if ((in.flags & kFlagBlock) && lane.mode != kHold) block_start(lane, in.lane, port);
+    if ((in.flags & kFlagBlock) && lane.mode != kHold) block_start(lane, in.lane, port, in.shift);
 
     out = Symbol();
     out.seq = in.seq;

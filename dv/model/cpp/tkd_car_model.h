@@ -67,6 +67,7 @@ struct HalfToken {
     unsigned epoch = 0;
     unsigned lane = 0;
     unsigned flags = 0;
+    int shift = 0;
 };
 
 struct Symbol {
@@ -199,7 +200,7 @@ class Model {
 
   private:
     void start(Lane& lane, unsigned epoch, const LaneSettings& port, const Globals& globals);
-    void block_start(Lane& lane, unsigned lane_index, const LaneSettings& port);
+    void block_start(Lane& lane, unsigned lane_index, const LaneSettings& port, int shift);
     void decide(Lane& lane, unsigned lane_index, unsigned gain);
     void apply_updates(Lane& lane, uint64_t k);
     uint32_t theta_for(Lane& lane, uint64_t k);

@@ -125,6 +125,7 @@ void LaneDemod::push(int16_t re, int16_t im, uint32_t seq) {
         half.epoch = token.epoch;
         half.lane = token.lane;
         half.flags = token.flags;
+        half.shift = token.shift;
         tkd_car::Symbol symbol;
         if (car_.token(half, car_settings_, car_globals_, symbol)) {
             if (keep_symbols) symbols.push_back(symbol);

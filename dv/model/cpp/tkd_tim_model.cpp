@@ -107,8 +107,17 @@ void Model::start(Lane& lane, unsigned epoch, const LaneSettings& port) {
     lane.settings = port;
 }
 
+int level_shift(uint64_t power) {
+    int length = 0;
+    for (uint64_t value = power; value; value >>= 1) ++length;
+    const int twice = 27 - length;
+    const int shift = twice >= 0 ? twice / 2 : -((1 - twice) / 2);
+    return int(clamp(shift, -1, 7));
+}
+
 // filter output for the newest farrow output, which must have an even index
-void Model::filter(Lane& lane, unsigned lane_index, bool& have, int32_t& out_re, int32_t& out_im, bool& strobe) {
+void Model::filter(Lane& lane, unsigned lane_index, bool& have, int32_t& out_re, int32_t& out_im, bool& strobe,
+                   int& shift) {
     const auto& g = rrc_taps(lane.settings.bank);
     int64_t sum_re = 0;
     int64_t sum_im = 0;
@@ -116,9 +125,18 @@ void Model::filter(Lane& lane, unsigned lane_index, bool& have, int32_t& out_re,
         sum_re += int64_t(g[n]) * lane.farrow_re[n];
         sum_im += int64_t(g[n]) * lane.farrow_im[n];
     }
-    const int32_t z_re = int32_t(sat(rnd(sum_re, 15), 16));
-    const int32_t z_im = int32_t(sat(rnd(sum_im, 15), 16));
     const uint64_t t = lane.filtered++;
+
+    // level of the lane at s = 0, then the shift in the rounding
+    if (t >= kLevelFrom && t < kLevelTo) {
+        const int64_t level_re = sat(rnd(sum_re, 15), 16);
+        const int64_t level_im = sat(rnd(sum_im, 15), 16);
+        lane.level += uint64_t(trn(level_re * level_re + level_im * level_im, 8));
+        if (t == kLevelTo - 1) lane.shift = level_shift(lane.level);
+    }
+    shift = t >= kShiftFrom ? lane.shift : 0;
+    const int32_t z_re = int32_t(sat(rnd(sum_re, 15 - shift), 16));
+    const int32_t z_im = int32_t(sat(rnd(sum_im, 15 - shift), 16));
     have = true;
     out_re = z_re;
     out_im = z_im;
@@ -182,6 +200,7 @@ bool Model::sample(unsigned lane_index, const Sample& in, unsigned port_epoch, c
 
     bool have = false;
     bool strobe = false;
+    int shift = 0;
     int32_t z_re = 0;
     int32_t z_im = 0;
     for (int j = 1; j <= count; ++j) {
@@ -200,7 +219,7 @@ bool Model::sample(unsigned lane_index, const Sample& in, unsigned port_epoch, c
         lane.farrow_re[0] = u_re;
         lane.farrow_im[0] = u_im;
         const uint64_t index = lane.outputs++;
-        if (index % 2 == 0) filter(lane, lane_index, have, z_re, z_im, strobe);
+        if (index % 2 == 0) filter(lane, lane_index, have, z_re, z_im, strobe, shift);
     }
 
     out = Token();
@@ -215,7 +234,9 @@ bool Model::sample(unsigned lane_index, const Sample& in, unsigned port_epoch, c
         if (strobe) out.flags |= kFlagStrobe;
     } else {
         out.flags |= kFlagMark;
+        shift = lane.filtered >= kShiftFrom ? lane.shift : 0;
     }
+    out.shift = shift;
 
     // settings are loaded when the next sample arrives
     if (in.flags & kSampleBoundary) lane.reload = true;

@@ -66,9 +66,10 @@ struct Token {
     unsigned epoch = 0;
     unsigned lane = 0;
     unsigned flags = 0;
+    int shift = 0;
     bool operator==(const Token& other) const {
         return re == other.re && im == other.im && seq == other.seq && epoch == other.epoch && lane == other.lane &&
-               flags == other.flags;
+               flags == other.flags && shift == other.shift;
     }
     bool operator!=(const Token& other) const { return !(*this == other); }
 };
@@ -100,10 +101,18 @@ struct Lane {
     std::array<int32_t, kTaps> farrow_re{};
     std::array<int32_t, kTaps> farrow_im{};
     uint64_t filtered = 0;
+    uint64_t level = 0;
+    int shift = 0;
     std::array<int32_t, 2> z_re{};
     std::array<int32_t, 2> z_im{};
     std::size_t most_pending = 0;
 };
+
+// level shift: power summed over filter outputs 32 to 287, shift in force from output 320
+constexpr uint64_t kLevelFrom = 32;
+constexpr uint64_t kLevelTo = 288;
+constexpr uint64_t kShiftFrom = 320;
+int level_shift(uint64_t power);
 
 class Model {
   public:
@@ -129,7 +138,7 @@ class Model {
 
   private:
     void start(Lane& lane, unsigned epoch, const LaneSettings& port);
-    void filter(Lane& lane, unsigned lane_index, bool& have, int32_t& out_re, int32_t& out_im, bool& strobe);
+    void filter(Lane& lane, unsigned lane_index, bool& have, int32_t& out_re, int32_t& out_im, bool& strobe, int& shift);
     std::array<Lane, kLanes> lanes_;
 };
 
