@@ -730,19 +730,14 @@ double inner_lock(const Run& run, std::size_t from, std::size_t to) {
     return degrees;
 }
 
-// APSK carriers whose acquisition block keeps the residual offset of a front rotator set from the spectral
-// centroid, so that the start phase of the block is arbitrary: the start check must bring every lane to a
-// quarter turn without a request at 20 dB. The same at 16 dB is printed.
-int test_apsk_start_residual(uint64_t seed) {
-    Result r("demod_apsk_start_residual");
-    std::mt19937_64 rng(seed);
-    struct Row {
-        double esn0_db;
-        double residual;
-        bool checked;
-    };
-    const Row rows[] = {{20.0, 1e-3, true}, {20.0, -1e-2, true}, {16.0, 3e-3, false}};
-    for (const Row& row : rows) {
+struct StartRow {
+    double esn0_db;
+    double residual;
+};
+
+// APSK lanes at five carrier phases per row, each checked for a quarter-turn lock and, if asked, for no request
+void apsk_start_rows(Result& r, std::mt19937_64& rng, const std::vector<StartRow>& rows, bool requests_fail) {
+    for (const StartRow& row : rows) {
         int wrong[2] = {0, 0};
         int lanes[2] = {0, 0};
         for (double phase : {0.0, 10.0, 20.0, 30.0, 40.0}) {
@@ -761,9 +756,10 @@ int test_apsk_start_residual(uint64_t seed) {
                 if (std::fabs(lock) >= 5.0 || requests) ++wrong[index];
                 std::printf("  %-6s %.0f dB residual %8.1e phase %2.0f: %u requests, lock %.1f degrees from a quarter "
                             "turn\n", class_name(spec.cls), row.esn0_db, row.residual, phase, requests, lock);
-                if (!row.checked) continue;
-                r.check(requests == 0, "%s at %.0f dB, residual %.1e, phase %.0f: %u requests", class_name(spec.cls),
-                        row.esn0_db, row.residual, phase, requests);
+                if (requests_fail) {
+                    r.check(requests == 0, "%s at %.0f dB, residual %.1e, phase %.0f: %u requests",
+                            class_name(spec.cls), row.esn0_db, row.residual, phase, requests);
+                }
                 r.check(std::fabs(lock) < 5.0, "%s at %.0f dB, residual %.1e, phase %.0f: lock %.1f degrees off",
                         class_name(spec.cls), row.esn0_db, row.residual, phase, lock);
             }
@@ -771,7 +767,25 @@ int test_apsk_start_residual(uint64_t seed) {
         std::printf("  %.0f dB residual %.1e: 16APSK %d of %d and 32APSK %d of %d lanes off a quarter turn or with a "
                     "request\n", row.esn0_db, row.residual, wrong[0], lanes[0], wrong[1], lanes[1]);
     }
+}
+
+// APSK carriers whose acquisition block keeps the residual offset of a front rotator set from the spectral
+// centroid, so that the start phase of the block is arbitrary: the start check must bring every lane to a
+// quarter turn without a request at 20 dB
+int test_apsk_start_residual(uint64_t seed) {
+    Result r("demod_apsk_start_residual");
+    std::mt19937_64 rng(seed);
+    apsk_start_rows(r, rng, {{20.0, 1e-3}, {20.0, -1e-2}}, true);
     return r.finish(40);
+}
+
+// The same at 16 dB, where 32APSK is still usable. A lane locked off a quarter turn delivers wrong labels on its
+// outer rings, so only the lock is judged here; a request is printed.
+int test_apsk_start_16db(uint64_t seed) {
+    Result r("demod_apsk_start_16db");
+    std::mt19937_64 rng(seed);
+    apsk_start_rows(r, rng, {{16.0, 3e-3}}, false);
+    return r.finish(10);
 }
 
 // a step from 8PSK to QPSK is caught by the point count and decided again
@@ -1090,6 +1104,7 @@ int main(int argc, char** argv) {
         {"demod_reclass_down", [&] { return test_reclass_down(seed); }},
         {"demod_steady_no_reclass", [&] { return test_steady(seed); }},
         {"demod_apsk_start_residual", [&] { return test_apsk_start_residual(seed); }},
+        {"demod_apsk_start_16db", [&] { return test_apsk_start_16db(seed); }},
         {"demod_end_before_block", [&] { return test_end_before_block(seed); }},
         {"demod_commit_end", [&] { return test_commit_end(seed); }},
     };
