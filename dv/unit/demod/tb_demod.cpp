@@ -104,6 +104,8 @@ struct RunSpec {
     unsigned cls = kChannelQpsk;
     double esn0_db = 15.0;
     double sps = 3.1;
+    // RMS of the lane samples, 0.25 at the design level
+    double level = 0.25;
     unsigned bank = 4;
     int symbols = 12000;
     unsigned ncode = 2;
@@ -152,6 +154,7 @@ void make_run(std::mt19937_64& rng, const RunSpec& spec, Run& run) {
     channel.sps = spec.sps;
     channel.alpha = 0.05 * (spec.bank + 1);
     channel.esn0_db = spec.esn0_db;
+    channel.level = spec.level;
     channel.tau = std::uniform_real_distribution<double>(0.0, 1.0)(rng);
     channel.offset = spec.offset;
     run.channel = make_channel(rng, channel);
@@ -712,6 +715,45 @@ int test_steady(uint64_t seed) {
     return r.finish(56);
 }
 
+// Lanes from 22 dB below to 1.6 dB above the design level, which the level shift of tkd_tim brings to within
+// 3 dB of it: the class decided right, no request on the steady carrier, and for QPSK the record SNR within the
+// bounds of demod_snr_20db
+int test_lane_levels(uint64_t seed) {
+    Result r("demod_lane_levels");
+    std::mt19937_64 rng(seed);
+    for (double level : {0.25 / 12.0, 0.25 / 5.0, 0.25 / 2.0, 0.3}) {
+        for (RunSpec spec : class_specs(20.0)) {
+            if (spec.cls != kChannelQpsk && spec.cls != kChannel32apsk && spec.cls != kChannel64qam) continue;
+            spec.level = level;
+            spec.symbols = 16000;
+            spec.max_burst = 8;
+            Run run;
+            make_run(rng, spec, run);
+            unsigned requests = 0;
+            for (const Attempt& attempt : run.attempts) requests += unsigned(attempt.requests.size());
+            const bool committed = run.demod.committed();
+            std::printf("  %-6s level %.4f: decided %s, %u requests, %zu bursts\n", class_name(spec.cls), level,
+                        committed ? class_name(run.demod.cls()) : "none", requests, run.bursts.size());
+            r.check(committed && run.demod.cls() == spec.cls, "%s at level %.4f: decided %s", class_name(spec.cls),
+                    level, committed ? class_name(run.demod.cls()) : "none");
+            r.check(requests == 0, "%s at level %.4f: %u requests on a steady carrier", class_name(spec.cls), level,
+                    requests);
+            if (spec.cls != kChannelQpsk) continue;
+            long judged = 0;
+            for (std::size_t i = 1; i < run.bursts.size(); ++i) {
+                const auto& burst = run.bursts[i];
+                if (burst.flags & tkd_demod::kLlrFlagShort) continue;
+                ++judged;
+                const double snr = burst.snr / 256.0;
+                r.check(snr > spec.esn0_db - 1.5 && snr < spec.esn0_db + 1.0, "QPSK at level %.4f: burst %zu SNR "
+                        "%.2f dB at %.1f dB", level, i, snr, spec.esn0_db);
+            }
+            r.check(judged > 0, "QPSK at level %.4f: no burst with a window SNR", level);
+        }
+    }
+    return r.finish(30);
+}
+
 // lock of the inner ring over run symbols [from, to) after the commit, degrees from the nearest quarter turn
 double inner_lock(const Run& run, std::size_t from, std::size_t to) {
     std::vector<std::complex<double>> values;
@@ -1105,6 +1147,7 @@ int main(int argc, char** argv) {
         {"demod_steady_no_reclass", [&] { return test_steady(seed); }},
         {"demod_apsk_start_residual", [&] { return test_apsk_start_residual(seed); }},
         {"demod_apsk_start_16db", [&] { return test_apsk_start_16db(seed); }},
+        {"demod_lane_levels", [&] { return test_lane_levels(seed); }},
         {"demod_end_before_block", [&] { return test_end_before_block(seed); }},
         {"demod_commit_end", [&] { return test_commit_end(seed); }},
     };
