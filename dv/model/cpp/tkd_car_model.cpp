@@ -349,8 +349,10 @@ uint32_t Model::inner_phase(const Lane& lane, unsigned cls) const {
 void Model::start_check(Lane& lane, unsigned n, int32_t d_re, int32_t d_im, int64_t q) {
     if (lane.mode != kRun || (lane.cls != k16apsk && lane.cls != k32apsk)) return;
     const int ring = lane.cls == k16apsk ? 0 : 1;
-    if (n < kStartFrom[ring] || n >= kStartTo[ring]) return;
-    if (n == kStartFrom[ring]) {
+    const bool first = n >= kStartFirst[0] && n < kStartFirst[1];
+    const bool repeat = n >= kStartRepeat[0] && n < kStartRepeat[1];
+    if (!first && !repeat) return;
+    if (n == kStartFirst[0] || n == kStartRepeat[0]) {
         lane.start_re.fill(0);
         lane.start_im.fill(0);
     }
@@ -370,7 +372,7 @@ void Model::start_check(Lane& lane, unsigned n, int32_t d_re, int32_t d_im, int6
         lane.start_re[o] = wrap(lane.start_re[o] + p_re, 27);
         lane.start_im[o] = wrap(lane.start_im[o] + p_im, 27);
     }
-    if (n != kStartTo[ring] - 1) return;
+    if (n != kStartFirst[1] - 1 && n != kStartRepeat[1] - 1) return;
 
     // the sector of the negated sum gives the outer point the loop settled on, as a multiple of the outer
     // point spacing (30 or 22.5 degrees) within the quarter turn
@@ -495,9 +497,9 @@ void Model::symbol(Lane& lane, uint64_t k, Symbol& out) {
 
     // symbols since the decision, and the loop step that takes the start correction
     const unsigned n = lane.run_count;
-    if (n < kRunCountMax) ++lane.run_count;
+    lane.run_count = n + 1 == kRunCountWrap ? kStartApply : n + 1;
     const bool apsk_run = lane.mode == kRun && (lane.cls == k16apsk || lane.cls == k32apsk);
-    if (apsk_run && n == kStartApply[lane.cls == k16apsk ? 0 : 1]) {
+    if (apsk_run && n == kStartApply) {
         lane.start_armed = true;
         lane.start_index = k - kUpdateDelay;
     }

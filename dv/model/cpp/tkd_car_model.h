@@ -18,11 +18,12 @@ constexpr int kWindow = 256;
 constexpr uint32_t kHalf = 512;
 constexpr uint32_t kBlockCountMax = (1u << 14) - 1;
 constexpr uint32_t kInnerWindow = 1024;
-// start check windows after a decision, 16APSK then 32APSK
-constexpr unsigned kStartFrom[2] = {64, 768};
-constexpr unsigned kStartTo[2] = {224, 1280};
-constexpr unsigned kStartApply[2] = {256, 1536};
-constexpr unsigned kRunCountMax = 2047;
+// start check windows after an APSK decision, the first one and then one in every 512 symbols; the count
+// since the decision runs from 0 to 767 and then again from 256
+constexpr unsigned kStartFirst[2] = {64, 224};
+constexpr unsigned kStartRepeat[2] = {288, 736};
+constexpr unsigned kStartApply = 256;
+constexpr unsigned kRunCountWrap = 768;
 
 enum Class : unsigned {
     kNone = 0,

@@ -387,8 +387,7 @@ void Model::monitor(Lane& lane, const Symbol& symbol) {
 
     // window w since the restart, judged with the settings latched by the burst it ends in
     const uint64_t window = lane.monitor_symbols / kMonitorWindow - 1;
-    const uint64_t lead = symbol.cls == k32apsk ? kMonitorLead32apsk : kMonitorLead;
-    const bool judged = window >= lead && !lane.skip_window;
+    const bool judged = window >= kMonitorLead && !lane.skip_window;
     lane.skip_window = false;
     if (judged) {
         const int shift = 18 - int(lane.settings.noise_exp);

@@ -14,9 +14,8 @@ constexpr int kM2m4Window = 1024;
 constexpr int kMonitorWindow = 256;
 constexpr int64_t kMonitorNoiseFloor = 32;
 constexpr unsigned kMonitorLabels = 8;
-// windows after a restart that are not judged, six when the window ends on a 32APSK symbol
+// windows after a restart that are not judged
 constexpr uint64_t kMonitorLead = 1;
-constexpr uint64_t kMonitorLead32apsk = 6;
 
 enum Class : unsigned {
     kNone = 0,
