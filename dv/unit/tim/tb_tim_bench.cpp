@@ -12,6 +12,7 @@ constexpr int kHsSeq = 32;
 constexpr int kHsEpoch = 64;
 constexpr int kHsLane = 68;
 constexpr int kHsFlag = 71;
+constexpr int kHsShift = 75;
 constexpr int kDsSeq = 32;
 constexpr int kDsEpoch = 64;
 constexpr int kDsFlag = 68;
@@ -193,6 +194,7 @@ void Bench::step() {
             seen.token.epoch = unsigned(port_get_field(top_->tim_car_token, kHsEpoch, 4));
             seen.token.lane = unsigned(port_get_field(top_->tim_car_token, kHsLane, 3));
             seen.token.flags = unsigned(port_get_field(top_->tim_car_token, kHsFlag, 4));
+            seen.token.shift = int(port_get_field(top_->tim_car_token, kHsShift, 4) ^ 8) - 8;
             rtl[seen.token.lane].push_back(seen);
             last_activity_ = cycle_;
         }
@@ -266,9 +268,9 @@ void Bench::compare(const char* label) {
             const Token& b = want[i].token;
             result_->count_check();
             if (a != b) {
-                result_->fail("%s lane %d token %zu: seen %d %d seq %u ep %u fl %x, expected %d %d seq %u ep %u fl %x",
-                              label, lane, i, a.re, a.im, a.seq, a.epoch, a.flags, b.re, b.im, b.seq, b.epoch,
-                              b.flags);
+                result_->fail("%s lane %d token %zu: seen %d %d seq %u ep %u fl %x shift %d, expected %d %d seq %u ep "
+                              "%u fl %x shift %d", label, lane, i, a.re, a.im, a.seq, a.epoch, a.flags, a.shift, b.re,
+                              b.im, b.seq, b.epoch, b.flags, b.shift);
             }
             result_->count_check();
             const long latency = got[i].cycle - want[i].cycle;
