@@ -307,12 +307,22 @@ clocks and no wire load, so they say little about the routed design.
   (listed). The acquisition block is still not derotated. After an APSK
   decision tkd_car now checks the quarter turn from the inner ring in the
   frame of the running loop (the start check), which holds the 16APSK lanes
-  of `top_apsk_steady_16apsk`. In the block model at 16 dB, 14 of 40 32APSK
-  lanes still end off a quarter turn with no request, 32APSK now locks after
-  1,750 to 2,000 symbols, and with eight lanes queued the tkd_car estimate
-  engine can need about 590 cycles after its boundary token, more than the
-  512 cycles that tkd_sch allows for it. No test has eight APSK blocks
+  of `top_apsk_steady_16apsk`. 32APSK locks after 1,750 to 2,000 symbols,
+  and with eight lanes queued the tkd_car estimate engine can need about 590
+  cycles after its boundary token, more than the 512 cycles that tkd_sch
+  allows for it. No test has eight APSK blocks
   ending together.
+- The quality monitor of tkd_llr leaves the first six windows after a
+  32APSK decision unjudged, so a 32APSK lane that changes class 449 to 1,049
+  symbols after its decision asks only 1,791 symbols after the decision, 742
+  to 1,342 symbols after the change against the bound of 512
+  (`top_apsk_change_burst1`, `_burst2` and `_burst5`, listed). Under the same
+  settings (fixed lanes at D = 4, SCH_SETTLE.COUNT 800) a steady 32APSK
+  carrier at 20 dB asks at the end of its first judged window and is decided
+  32APSK again (`top_apsk_steady_pair`, listed). In both tests every record
+  equals the block model. At 16 dB the block model leaves 11 of 40 32APSK
+  lanes off a quarter turn without a request (`demod_apsk_start_16db`,
+  listed).
 - A retune ends the old stream after the writer's sample of the cycle in which
   it is seen, in ACQUIRE, RUN and RECLASS, and block ends and maximum burst
   boundaries are sent 64 lane samples ahead of the writer, so a pending
