@@ -1479,7 +1479,17 @@ these are model figures.
      - 16APSK and 32APSK at 20 dB with a residual of 1e-3 and 1e-2 cycles per
        symbol in the acquisition block and carrier phases of 0 to 40 degrees:
        no request and the inner ring of run symbols 2,500 to 8,000 within 5
-       degrees of a quarter turn. The same at 16 dB and 3e-3 is printed
+       degrees of a quarter turn
+     - 
+     - exists
+   * - ``demod_apsk_start_16db``
+     - the same at 16 dB with a residual of 3e-3: every lane within 5 degrees
+       of a quarter turn, requests printed only
+     - 
+     - exists, fails (32APSK lanes locked off a quarter turn, listed)
+   * - ``demod_lane_levels``
+     - QPSK, 32APSK and 64QAM at 20 dB with lane levels of 0.021 to 0.3 RMS:
+       the class decided right, no request, the QPSK record SNR within 1.5 dB
      - 
      - exists
    * - ``demod_commit_end``
@@ -1748,6 +1758,24 @@ the carrier sent before the record's last sample.
        without a restart, and every record and LLR equal to the block model
      - D15
      - exist
+   * - ``top_apsk_change_burst1``, ``top_apsk_change_burst2``,
+       ``top_apsk_change_burst5``
+     - three fixed lanes at D = 4 on 32APSK carriers of 28.2 to 30.9 Msym/s at
+       about 39 dB, default tree, SCH_SETTLE.COUNT 800 and
+       SCH_MAX_BURST.LENGTH 1, 2 and 5. The carriers step to 8PSK, QPSK and
+       8PSK 449, 749 and 1,049 symbols after their decisions. Each lane must
+       ask within 512 symbols of its step with no request before it, end in
+       the new class with LOCK and without a restart, and every record and
+       LLR must equal the block model
+     - D15
+     - exist, fail (requests 1,791 symbols after the decision, listed)
+   * - ``top_apsk_steady_pair``
+     - a 16APSK and a 32APSK carrier at 20 dB under the settings of
+       ``top_apsk_change_burst2``: both lanes in RUN for 20,000 symbols after
+       the decision with no request in the RTL or the model, records and
+       LLRs equal to the block model
+     - 
+     - exists, fails (the 32APSK lane asks once, listed)
    * - ``top_reprogram_traffic``
      - LLR_SCALE of one of three streaming lanes set to zero and committed
        after a burst boundary: records and LLRs of every lane equal to the
