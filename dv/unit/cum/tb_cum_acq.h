@@ -160,6 +160,7 @@ inline CumAcqBlock cum_acq_block(std::mt19937_64& rng, unsigned cls, double esn0
         half.epoch = token.epoch;
         half.lane = token.lane;
         half.flags = token.flags;
+        half.shift = token.shift;
         tkd_car::Symbol symbol;
         if (!car.token(half, car_settings, car_globals, symbol)) continue;
 
