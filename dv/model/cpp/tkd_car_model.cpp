@@ -374,18 +374,22 @@ void Model::start_check(Lane& lane, unsigned n, int32_t d_re, int32_t d_im, int6
     }
     if (n != kStartFirst[1] - 1 && n != kStartRepeat[1] - 1) return;
 
-    // the sector of the negated sum gives the outer point the loop settled on, as a multiple of the outer
-    // point spacing (30 or 22.5 degrees) within the quarter turn
+    // The sector of the negated sum gives the outer point the loop settled on, as a multiple of the outer
+    // point spacing (30 or 22.5 degrees) within the quarter turn. After a repeated window the lane is
+    // normally locked, so its sector of no correction spans three quarters of the spacing instead of half.
+    const bool repeated = n == kStartRepeat[1] - 1;
     const int64_t re = -lane.start_re[ring];
     const int64_t im = -lane.start_im[ring];
     const int64_t mag_re = re < 0 ? -re : re;
     const int64_t mag_im = im < 0 ? -im : im;
     int steps = 0;
     if (ring == 0) {
-        if (4 * mag_im >= 7 * re) steps = im >= 0 ? 1 : -1;
+        const bool locked = repeated ? re > 0 : 4 * mag_im < 7 * re;
+        if (!locked) steps = im >= 0 ? 1 : -1;
         lane.start_correction = steps * kThirtyDegrees;
     } else {
-        if (re > mag_im) steps = 0;
+        const bool locked = repeated ? 2 * mag_im < 5 * re : re > mag_im;
+        if (locked) steps = 0;
         else if (im > mag_re) steps = 1;
         else if (-im > mag_re) steps = -1;
         else steps = 2;
