@@ -320,7 +320,7 @@ clocks and no wire load, so they say little about the routed design.
   settings (fixed lanes at D = 4, SCH_SETTLE.COUNT 800) a steady 32APSK
   carrier at 20 dB asks at the end of its first judged window and is decided
   32APSK again (`top_apsk_steady_pair`, listed). In both tests every record
-  equals the block model. At 16 dB the block model leaves 13 of 40 32APSK
+  equals the block model. At 16 dB the block model leaves 8 of 40 32APSK
   lanes off a quarter turn without a request (`demod_apsk_start_16db`,
   listed).
 - A retune ends the old stream after the writer's sample of the cycle in which
