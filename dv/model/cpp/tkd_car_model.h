@@ -18,11 +18,12 @@ constexpr int kWindow = 256;
 constexpr uint32_t kHalf = 512;
 constexpr uint32_t kBlockCountMax = (1u << 14) - 1;
 constexpr uint32_t kInnerWindow = 1024;
-// start check windows after a decision, 16APSK then 32APSK
-constexpr unsigned kStartFrom[2] = {64, 768};
-constexpr unsigned kStartTo[2] = {224, 1280};
-constexpr unsigned kStartApply[2] = {256, 1536};
-constexpr unsigned kRunCountMax = 2047;
+// start check windows after an APSK decision, the first one and then one in every 512 symbols; the count
+// since the decision runs from 0 to 767 and then again from 256
+constexpr unsigned kStartFirst[2] = {64, 224};
+constexpr unsigned kStartRepeat[2] = {288, 736};
+constexpr unsigned kStartApply = 256;
+constexpr unsigned kRunCountWrap = 768;
 
 enum Class : unsigned {
     kNone = 0,
@@ -67,6 +68,7 @@ struct HalfToken {
     unsigned epoch = 0;
     unsigned lane = 0;
     unsigned flags = 0;
+    int shift = 0;
 };
 
 struct Symbol {
@@ -199,7 +201,7 @@ class Model {
 
   private:
     void start(Lane& lane, unsigned epoch, const LaneSettings& port, const Globals& globals);
-    void block_start(Lane& lane, unsigned lane_index, const LaneSettings& port);
+    void block_start(Lane& lane, unsigned lane_index, const LaneSettings& port, int shift);
     void decide(Lane& lane, unsigned lane_index, unsigned gain);
     void apply_updates(Lane& lane, uint64_t k);
     uint32_t theta_for(Lane& lane, uint64_t k);
