@@ -518,29 +518,39 @@ cycles per symbol, so the fourth power of the inner ring turns many times
 over each window and its sum is noise. The decision then starts the loop
 from an arbitrary phase, and the loop settles on whichever outer point is
 nearest, which is a multiple of 30 degrees (16APSK) or 22.5 degrees
-(32APSK) away from a quarter turn in most cases. A 16APSK lane locked that
-way raises ERROR requests, and a 32APSK lane keeps wrong labels on its outer
-ring without any request.
+(32APSK) away from a quarter turn in most cases. A lane locked that way
+raises ERROR requests at high SNR, and at low SNR it can keep wrong labels
+without any request.
 
-Every lane therefore checks its lock once after an APSK decision, in the
-rotating frame of the running loop, where the offset is tracked. With n the
-number of symbols the lane has completed since its decision (n = 0 for the
-first symbol after it, held at 2,047), the check window is:
+Every lane therefore checks its lock after an APSK decision, in the
+rotating frame of the running loop, where the offset is tracked, and it
+repeats the check as long as it stays in RUN. With n the symbol count of the
+lane since its decision (n = 0 for the first symbol after it), n runs from 0
+to 767 and then continues from 256, so n = 256 recurs every 512 symbols.
+Both classes use the same windows:
 
-======== ============= ============= ==============
-Class    First n       Last n        Correction n
-======== ============= ============= ==============
-16APSK   64            223           256
-32APSK   768           1,279         1,536
-======== ============= ============= ==============
+============== ============= ============= ==============
+Window         First n       Last n        Correction n
+============== ============= ============= ==============
+first          64            223           256
+repeated       288           735           256
+============== ============= ============= ==============
 
-The 16APSK check ends before the first window that the quality monitor of
-tkd_llr judges (symbols 256 to 511 of the burst). The 32APSK check starts
-later because the loop needs several hundred symbols to pull in the error of
-the APSK offset estimate (up to 4e-4 cycles per symbol), and a wrong 32APSK
-lock raises no request that could come first.
+The first window covers symbols 64 to 223 after the decision, and the
+repeated windows cover symbols 288 + 512 m to 735 + 512 m for m = 0, 1, and
+so on. Each correction at n = 256 (symbols 256 + 512 m) takes the sector of
+the window that ends just before it. The first correction comes before the
+first window that the quality monitor of tkd_llr judges (symbols 256 to 511
+after the decision), so a lane that started one or more outer points away is
+on its quarter turn for every judged window. The repeated windows, of 448
+symbols each, hold about 56 inner ring symbols of 32APSK and 112 of 16APSK,
+and they bring a lane back to its quarter turn when the first window was
+too noisy or the loop slipped by an outer point later. The first window is
+short, so a lane whose loop is still pulling in from an arbitrary start
+phase during it can be corrected to the wrong point, and it then stays there
+until the correction at symbol 768.
 
-Every symbol of the window in RUN adds the fourth power p4(k) of y'(k), as
+Every symbol of a window in RUN adds the fourth power p4(k) of y'(k), as
 formed for the phase of the block, to the inner ring sum V of its class
 when it lies below the inner gate at unit energy:
 
@@ -569,19 +579,11 @@ a transient, and a lane whose inner ring shows a small error keeps its lock
 untouched (s = 0). The boundary 4 |Y| = 7 X lies at 60.3 degrees instead of
 60 degrees. The symbol with the correction n takes c into its loop step, so
 theta(k) includes c from that symbol on. A BLOCK token, a new epoch or a
-decision before that symbol cancels the check. The sector is written to
-the lane about 37 cycles after the T/2 token of the last window symbol, and
-the symbol of the correction lies at least 33 symbols, that is 66 cycles,
-later. The bound checker reports a correction without the sector of its
-own window.
-
-With residual offsets of 1e-3 and 1e-2 cycles per symbol in the acquisition
-block and carrier phases of 0 to 40 degrees at Es/N0 20 dB, every 16APSK
-and 32APSK lane of the block model ends within 3.1 degrees of a quarter turn
-and none raises a request (80 lanes of each class over seeds 1 to 8). At
-16 dB and 3e-3, 14 of 40 32APSK lanes end off a quarter turn, against none
-of 40 16APSK lanes (``make -C dv/unit/demod run SEED=1`` to ``SEED=8``,
-``demod_apsk_start_residual``).
+decision before that symbol cancels the correction, and a symbol outside RUN
+adds nothing to V. The sector is written to the lane about 37 cycles after
+the T/2 token of the last window symbol, and the symbol of the correction
+lies 33 symbols, that is at least 66 cycles, later. The bound checker
+reports a correction without the sector of the window just before it.
 
 Pipeline
 --------
@@ -706,12 +708,12 @@ taps                            768     F(n), 12 complex, 32 bits per part
 correction queue                832     16 entries of err, e, generation, valid
 phase loop                      101     phi, omega, omegam, settle count
 settings                        129     class, shifts, gains, bank, radii
-control                         37      epoch, mode, flags, counts, generation
+control                         36      epoch, mode, flags, counts, generation
 block estimates                 802     APSK lag history, thresholds, window
                                         power, block count, power sums S2 to
                                         S8, results, start check sector and
                                         flags
-total                           4,045
+total                           4,044
 =============================== ======= ==========================================
 
 The generation counts the entries into HOLD. An update is applied only when
@@ -787,12 +789,10 @@ The APSK start phase needs a block that turns by well under a quarter of a
 cycle of the fourth power over the last 2,048 symbols, that is a residual
 offset below about 3e-5 cycles per symbol, which an acquisition block with
 the front rotator set from the spectral centroid does not meet. The start
-check covers those lanes at 20 dB. 32APSK at 16 dB still ends off a
-quarter turn in about a third of the lanes of the block model, silently,
-because the loop still hunts during the check window or slips after it, and
-no test covers that case at the top level. The 32APSK lanes of
-``car_lock_32apsk`` reach the MER threshold only 1,750 to 2,000 symbols
-after the decision, after the correction at n = 1,536.
+check brings those lanes to their quarter turn at symbol 256 after the
+decision. At 16 dB the 160 symbols of the first window are often too few for
+32APSK, and such a lane runs on the wrong outer point, silently, until a
+repeated window corrects it. No test covers that case at the top level.
 
 The block itself is not derotated. With the residual offset that tkd_cyc
 leaves without interpolated peaks (6e-5 of the rate for QPSK and the QAMs,

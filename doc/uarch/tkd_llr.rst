@@ -245,11 +245,9 @@ therefore hold symbols of several bursts, and it is judged with the latched
 settings of the burst in which it ends.
 
 After a restart the first window is not judged, so that the loops can
-settle. For 32APSK, taken from the last symbol of the window, the first six
-windows (symbols 0 to 1,535 after the decision) are not judged, because
-tkd_car checks the lock of a 32APSK lane and corrects it only at symbol
-1,536 (tkd_car page, APSK start check), and until then the error of a
-steady carrier at 20 dB can exceed the threshold.
+settle. This holds for every class. The start check of tkd_car corrects the
+lock of a 16APSK or 32APSK lane at symbol 256 after the decision (tkd_car
+page, APSK start check), before the first judged window.
 
 Over a window it keeps:
 
@@ -294,12 +292,10 @@ symbol of the window, the lane, the epoch and the reason. The window after a
 request is not judged. This matters only when tkd_sch places no block for the
 request, because a block restarts the monitor.
 
-A change inside a window w past the unjudged windows after a decision is
-therefore judged at the end of window w + 1 at the latest, which is within
-512 symbols of the change whatever the burst length. A change inside the
-unjudged windows is judged at the end of the first judged window. That is
-within 512 symbols too, except for a 32APSK change in the first 1,280
-symbols after the decision.
+A change inside a window w after the first is therefore judged at the end
+of window w + 1 at the latest, and a change inside the first window at the
+end of the second. Every change is judged within 512 symbols, whatever the
+burst length and the class.
 
 Pipeline
 --------
