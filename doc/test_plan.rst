@@ -897,6 +897,21 @@ meets the threshold with that gain.
        bring every lane to within 5 degrees of a quarter turn
      - 
      - exists
+   * - ``car_apsk_step_request``
+     - eight 32APSK lanes at 39 dB after 1,024-symbol blocks, centroid
+       residuals, carrier stepping to 8PSK or QPSK 300 to 1,200 symbols after
+       the decision. The error rule of the tkd_llr quality monitor, applied
+       to the symbols, gives no request before the step and one within 512
+       symbols of it
+     - 
+     - exists
+   * - ``car_apsk_steady_request``
+     - eight steady 32APSK lanes at 20, 24, 30 and 39 dB after 1,024-symbol
+       blocks, centroid residuals, 20,000 symbols after the decision: no
+       request by the same error rule, lock within 5 degrees of a quarter
+       turn at the end
+     - 
+     - exists
    * - ``car_block_cut``
      - 64QAM, 16QAM, QPSK and 8PSK lanes in RUN whose second block starts on
        the token after a boundary and is cut by a boundary eight lane samples
@@ -1206,9 +1221,9 @@ tkd_llr
      - D15
      - exists
    * - ``llr_monitor_late_step``
-     - steps in the last 100 symbols of bursts of 790 and 1,100 symbols, each
-       requested within 512 symbols, and a 32APSK lane that requests at
-       symbol 1,791 after its decision
+     - steps in the last 100 symbols of bursts of 790 and 1,100 symbols and a
+       32APSK step 300 symbols after its decision, each requested within 512
+       symbols
      - D15
      - exists
 

@@ -190,14 +190,15 @@ module tkd_car_chk (
   assert property (@(posedge clk) disable iff (!rst_n) apsk_decide |-> apsk_ready[apsk_lane])
   else $error("tkd_car: block estimates of lane %0d not ready at its class decision", apsk_lane);
 
-  // the start correction must come from the check window of the lane's own decision
+  // every start correction must come from a check window of the lane's own decision that ended after the
+  // correction before it
   logic [7:0] start_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       start_done <= '0;
     end else begin
-      if (start_reset) start_done[apsk_lane] <= 1'b0;
+      if (start_reset || start_correct) start_done[apsk_lane] <= 1'b0;
       if (start_write) start_done[start_lane] <= 1'b1;
     end
   end

@@ -190,9 +190,8 @@ module tkd_car (
   reg [CAR_RUN_W-1:0] c1_run;
   reg c1_check_on;
   reg c1_check_ring;
-  reg [CAR_RUN_W-1:0] c1_check_from;
-  reg [CAR_RUN_W-1:0] c1_check_to;
-  reg [CAR_RUN_W-1:0] c1_check_apply;
+  reg c1_window_first;
+  reg c1_window_repeat;
   reg c1_check;
   reg c1_check_first;
   reg c1_check_last;
@@ -249,13 +248,12 @@ module tkd_car (
     c1_run = (c1_first || c1_decide) ? {CAR_RUN_W{1'b0}} : ctx_run[c1_lane];
     c1_check_ring = (c1_cls == TKD_CLS_32APSK);
     c1_check_on = c1_symbol && (c1_mode == CAR_MODE_RUN) && (c1_cls == TKD_CLS_16APSK || c1_check_ring);
-    c1_check_from = c1_check_ring ? CAR_START_FROM32 : CAR_START_FROM16;
-    c1_check_to = c1_check_ring ? CAR_START_TO32 : CAR_START_TO16;
-    c1_check_apply = c1_check_ring ? CAR_START_APPLY32 : CAR_START_APPLY16;
-    c1_check = c1_check_on && (c1_run >= c1_check_from) && (c1_run < c1_check_to);
-    c1_check_first = c1_run == c1_check_from;
-    c1_check_last = c1_run == c1_check_to - 11'd1;
-    c1_correct = c1_check_on && (c1_run == c1_check_apply);
+    c1_window_first = (c1_run >= CAR_START_FROM) && (c1_run <= CAR_START_LAST);
+    c1_window_repeat = (c1_run >= CAR_REPEAT_FROM) && (c1_run <= CAR_REPEAT_LAST);
+    c1_check = c1_check_on && (c1_window_first || c1_window_repeat);
+    c1_check_first = (c1_run == CAR_START_FROM) || (c1_run == CAR_REPEAT_FROM);
+    c1_check_last = (c1_run == CAR_START_LAST) || (c1_run == CAR_REPEAT_LAST);
+    c1_correct = c1_check_on && (c1_run == CAR_START_APPLY);
 
     case (c1_cls)
       TKD_CLS_16APSK: c1_radii = {16'd0, c1_r16};
@@ -303,7 +301,9 @@ module tkd_car (
         end else begin
           ctx_symbol[c1_lane] <= c1_index;
         end
-        if (c1_symbol && c1_run != {CAR_RUN_W{1'b1}}) begin
+        if (c1_symbol && c1_run == CAR_RUN_LAST) begin
+          ctx_run[c1_lane] <= CAR_START_APPLY;
+        end else if (c1_symbol) begin
           ctx_run[c1_lane] <= c1_run + {{CAR_RUN_W - 1{1'b0}}, 1'b1};
         end else begin
           ctx_run[c1_lane] <= c1_run;

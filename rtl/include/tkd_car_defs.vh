@@ -78,14 +78,16 @@ localparam CAR_APSK_WORD_W = CAR_ACC_WORD_W + CAR_HALF_WORD_W + CAR_INNER_WORD_W
 localparam CAR_VECTORS = CAR_ACCS + 3 * CAR_POWERS + CAR_RINGS;
 localparam CAR_HALF_TURN = 16'h8000;
 
-// start check of an APSK decision, windows in symbols since the decision
-localparam CAR_RUN_W = 11;
-localparam CAR_START_FROM16 = 11'd64;
-localparam CAR_START_TO16 = 11'd224;
-localparam CAR_START_APPLY16 = 11'd256;
-localparam CAR_START_FROM32 = 11'd768;
-localparam CAR_START_TO32 = 11'd1280;
-localparam CAR_START_APPLY32 = 11'd1536;
+// start check of an APSK decision, counted in symbols since the decision. the count runs to
+// CAR_RUN_LAST and goes on from CAR_START_APPLY, so the repeated window and the correction recur
+// every 512 symbols
+localparam CAR_RUN_W = 10;
+localparam CAR_START_FROM = 10'd64;
+localparam CAR_START_LAST = 10'd223;
+localparam CAR_START_APPLY = 10'd256;
+localparam CAR_REPEAT_FROM = 10'd288;
+localparam CAR_REPEAT_LAST = 10'd735;
+localparam CAR_RUN_LAST = 10'd767;
 localparam CAR_STEPS_W = 3;
 localparam CAR_START_SUM_W = CAR_INNER_RECENT_W + 1;
 // round(2^32 / 12), 30 degrees

@@ -26,7 +26,6 @@ module tkd_llr_monitor (
   localparam [3:0] USED_8PSK = 4'd4;
   localparam [LLR_CNT_W-1:0] HITS_QPSK = 9'd32;
   localparam [LLR_CNT_W-1:0] HITS_8PSK = 9'd16;
-  localparam [2:0] LEAD_32APSK = 3'd6;
 
   input wire clk;
   input wire rst_n;
@@ -51,13 +50,13 @@ module tkd_llr_monitor (
   reg [LLR_MON_SUM_W-1:0] mon_sum[0:TKD_LANES-1];
   reg [CNT_ALL_W-1:0] mon_count[0:TKD_LANES-1];
   reg [LLR_MON_LOG2-1:0] mon_position[0:TKD_LANES-1];
-  reg [2:0] mon_windows[0:TKD_LANES-1];
+  reg [TKD_LANES-1:0] mon_open;
   reg [TKD_LANES-1:0] mon_skip;
 
   reg [LLR_MON_SUM_W-1:0] mon_sum_next;
   reg [CNT_ALL_W-1:0] mon_count_next;
   reg [LLR_MON_LOG2-1:0] mon_position_base;
-  reg [2:0] mon_windows_base;
+  reg mon_open_base;
   reg mon_skip_base;
   reg mon_update;
   reg mon_window_end;
@@ -67,12 +66,11 @@ module tkd_llr_monitor (
     mon_sum_next = in_restart ? {LLR_MON_SUM_W{1'b0}} : mon_sum[in_lane];
     mon_count_next = in_restart ? {CNT_ALL_W{1'b0}} : mon_count[in_lane];
     mon_position_base = in_restart ? {LLR_MON_LOG2{1'b0}} : mon_position[in_lane];
-    mon_windows_base = in_restart ? 3'd0 : mon_windows[in_lane];
+    mon_open_base = !in_restart && mon_open[in_lane];
     mon_skip_base = !in_restart && mon_skip[in_lane];
     mon_update = in_valid && in_active;
     mon_window_end = mon_update && (mon_position_base == WINDOW_LAST);
-    mon_judged = mon_window_end && !mon_skip_base
-        && (mon_windows_base == LEAD_32APSK || (mon_windows_base != 3'd0 && in_cls != TKD_CLS_32APSK));
+    mon_judged = mon_window_end && !mon_skip_base && mon_open_base;
     mon_sum_next = mon_sum_next + {{LLR_MON_SUM_W - LLR_MON_ERR_W{1'b0}}, in_err};
     for (label = 0; label < LLR_CNT_LABELS; label = label + 1) begin
       if (in_label == label[TKD_SY_DEC_W-1:0]) begin
@@ -99,14 +97,13 @@ module tkd_llr_monitor (
     if (!rst_n) begin
       for (lane = 0; lane < TKD_LANES; lane = lane + 1) begin
         mon_position[lane] <= {LLR_MON_LOG2{1'b0}};
-        mon_windows[lane] <= 3'd0;
       end
+      mon_open <= {TKD_LANES{1'b0}};
       mon_skip <= {TKD_LANES{1'b0}};
     end else begin
       if (in_valid && (in_restart || mon_update)) begin
         mon_position[in_lane] <= mon_position_base + {{LLR_MON_LOG2 - 1{1'b0}}, mon_update};
-        mon_windows[in_lane] <= mon_windows_base
-            + {2'b00, mon_window_end && mon_windows_base != LEAD_32APSK};
+        mon_open[in_lane] <= mon_open_base || mon_window_end;
         mon_skip[in_lane] <= mon_skip_base && !mon_window_end;
       end
       if (judge_request) begin

@@ -175,6 +175,148 @@ int run_start_phase(Bench& bench, bool centroid) {
 int test_apsk_start_phase(Bench& bench) { return run_start_phase(bench, false); }
 int test_apsk_start_centroid(Bench& bench) { return run_start_phase(bench, true); }
 
+// lag of the run symbols [from, from + count) against the sent symbols, values[i] carrying sent[i + lag]
+int sent_lag(const std::vector<std::complex<double>>& values, const std::vector<std::complex<double>>& sent, long from,
+             long count) {
+    const std::vector<std::complex<double>> part(values.begin() + from, values.begin() + from + count);
+    int lag = 0;
+    mer_db(part, sent, int(values.size()) + 200, &lag);
+    return lag - int(from);
+}
+
+// last run symbol of every 256-symbol window whose error would raise a request, by the error rule of the tkd_llr
+// quality monitor: windows counted from the first symbol after the decision, the first not judged, nor the one
+// after a request, threshold 16 N0f Te at Te = 2.0 with the decision noise of the carrier's Es/N0
+std::vector<long> monitor_requests(const Bench& bench, int lane, double esn0_db, long* run_count) {
+    const auto points = tkd_car::class_points(tkd_car::k32apsk, bench.settings[lane].r16, bench.settings[lane].r32);
+    const int64_t noise = std::max<int64_t>(int64_t(std::floor(16384.0 * std::pow(10.0, -esn0_db / 10.0))), 32);
+    const int64_t threshold = (256 * noise * 32 + 8) >> 4;
+    std::vector<long> requests;
+    long index = 0;
+    int64_t error = 0;
+    bool skip = false;
+    for (const auto& timed : bench.rtl[lane]) {
+        const Symbol& symbol = timed.symbol;
+        if (symbol.flags & (kFlagMark | kFlagAcq)) continue;
+        const auto& d = points[symbol.dec % points.size()];
+        const int64_t er = int64_t(symbol.re) - d.first;
+        const int64_t ei = int64_t(symbol.im) - d.second;
+        error += (er * er + ei * ei + 8192) >> 14;
+        if (++index % 256 != 0) continue;
+        const long window = index / 256 - 1;
+        if (window > 0 && !skip && error > threshold) {
+            requests.push_back(index - 1);
+            skip = true;
+        } else {
+            skip = false;
+        }
+        error = 0;
+    }
+    if (run_count) *run_count = index;
+    return requests;
+}
+
+LaneSpec request_spec(Bench& bench, int lane, double esn0_db) {
+    const double sign = lane % 2 ? -1.0 : 1.0;
+    LaneSpec spec;
+    spec.cls = tkd_car::k32apsk;
+    spec.bank = unsigned(4 + lane % 3);
+    spec.residual = sign * (0.002 + 0.009 * double(bench.rng() % 1000) / 1000.0);
+    spec.channel.sps = 3.1 + 0.12 * double(lane);
+    spec.channel.tau = double(bench.rng() % 1000) / 1000.0 - 0.5;
+    spec.channel.drift = 2e-5 * sign;
+    spec.channel.offset = 0.003 + 0.0071 * double(bench.rng() % 1000) / 1000.0;
+    spec.channel.esn0_db = esn0_db;
+    spec.phase = 11.25 * double(lane) + double(bench.rng() % 1000) / 100.0;
+    spec.block_at = 1500;
+    spec.block_symbols = 1024;
+    return spec;
+}
+
+// 32APSK lanes at 39 dB whose carrier steps to 8PSK or QPSK 300 to 1,200 symbols after the decision: no request
+// before the step and one within 512 symbols of it
+int test_apsk_step_request(Bench& bench) {
+    const double esn0_db = 39.0;
+    std::array<LaneStream, kLanes> streams;
+    std::array<int, kLanes> delta{};
+    std::array<LaneSpec, kLanes> specs;
+    for (int lane = 0; lane < kLanes; ++lane) {
+        LaneSpec spec = request_spec(bench, lane, esn0_db);
+        delta[lane] = 300 + (900 * lane) / (kLanes - 1);
+        spec.step_at = spec.block_at + spec.block_symbols + delta[lane];
+        spec.step_cls = lane % 2 ? kChannelQpsk : kChannel8psk;
+        spec.channel.symbols = spec.step_at + 1400;
+        specs[lane] = spec;
+        streams[lane] = make_lane_stream(bench.rng, spec, unsigned(lane));
+        bench.settings[lane].bank = spec.bank;
+        bench.add(unsigned(lane), streams[lane], tkd_car::k32apsk);
+    }
+    bench.run(kWatchdog);
+    bench.compare("apsk step request");
+    for (int lane = 0; lane < kLanes; ++lane) {
+        long first = -1;
+        const auto values = run_symbols(bench.rtl[lane], &first);
+        const bool enough = first >= 0 && values.size() > std::size_t(first) + std::size_t(delta[lane]) + 1000;
+        bench.result().check(enough, "run symbols after the step");
+        if (!enough) continue;
+        const int lag = sent_lag(values, streams[lane].sent, first + 32, delta[lane] - 64);
+        const long change = specs[lane].step_at - lag - first;
+        const auto requests = monitor_requests(bench, lane, esn0_db, nullptr);
+        long seen = -1;
+        for (long request : requests) {
+            bench.result().check(request >= change, "no request before the step");
+            if (seen < 0 && request >= change) seen = request;
+        }
+        std::printf("  lane %d: step to %s at run symbol %ld (%d after the decision), request at %ld, %ld after the step\n",
+                    lane, specs[lane].step_cls == kChannelQpsk ? "QPSK" : "8PSK", change, delta[lane], seen,
+                    seen < 0 ? -1 : seen - change);
+        bench.result().check(seen >= change && seen - change < 512, "request within 512 symbols of the step");
+    }
+    return 0;
+}
+
+// steady 32APSK lanes at 20 to 39 dB held for 20,000 symbols after the decision: no request and the lock on a
+// quarter turn
+int test_apsk_steady_request(Bench& bench) {
+    const double levels[4] = {20.0, 24.0, 30.0, 39.0};
+    std::array<LaneStream, kLanes> streams;
+    for (int lane = 0; lane < kLanes; ++lane) {
+        LaneSpec spec = request_spec(bench, lane, levels[lane / 2]);
+        spec.channel.symbols = spec.block_at + spec.block_symbols + 20300;
+        streams[lane] = make_lane_stream(bench.rng, spec, unsigned(lane));
+        bench.settings[lane].bank = spec.bank;
+        bench.add(unsigned(lane), streams[lane], tkd_car::k32apsk);
+    }
+    bench.run(4 * kWatchdog);
+    bench.compare("apsk steady request");
+    for (int lane = 0; lane < kLanes; ++lane) {
+        long count = 0;
+        const auto requests = monitor_requests(bench, lane, levels[lane / 2], &count);
+        bench.result().check(count >= 20000, "20,000 symbols after the decision");
+        for (long request : requests)
+            std::printf("  lane %d %.0f dB: request at run symbol %ld\n", lane, levels[lane / 2], request);
+        bench.result().check(requests.empty(), "no request on a steady carrier");
+
+        long first = -1;
+        const auto values = run_symbols(bench.rtl[lane], &first);
+        if (first < 0 || values.size() < 2000) continue;
+        const std::vector<std::complex<double>> tail(values.end() - 2000, values.end());
+        int lag = 0;
+        mer_db(tail, streams[lane].sent, int(values.size()) + 200, &lag);
+        std::complex<double> sum = 0.0;
+        for (std::size_t i = 0; i < tail.size(); ++i) {
+            const long k = long(i) + lag;
+            if (k >= 0 && k < long(streams[lane].sent.size())) sum += std::conj(streams[lane].sent[std::size_t(k)]) * tail[i];
+        }
+        const double degrees = std::arg(sum) * 180.0 / M_PI;
+        const double folded = degrees - 90.0 * std::floor((degrees + 45.0) / 90.0);
+        std::printf("  lane %d %.0f dB: %zu requests, lock %.1f degrees from the nearest quarter turn\n", lane,
+                    levels[lane / 2], requests.size(), folded);
+        bench.result().check(std::fabs(folded) < 5.0, "lock within 5 degrees of a quarter turn");
+    }
+    return 0;
+}
+
 // a reclassification block that starts on the first sample after a maximum burst boundary, cut eight lane
 // samples later by the end boundary of a retune, as a retuning commit places it
 int test_block_cut(Bench& bench) {
@@ -705,6 +847,8 @@ int main(int argc, char** argv) {
         {"car_apsk_offset", test_apsk_estimate, 20000},
         {"car_apsk_start_phase", test_apsk_start_phase, 20000},
         {"car_apsk_start_centroid", test_apsk_start_centroid, 20000},
+        {"car_apsk_step_request", test_apsk_step_request, 20000},
+        {"car_apsk_steady_request", test_apsk_steady_request, 20000},
         {"car_block_cut", test_block_cut, 2000},
         {"car_frequency_10db", test_frequency_10db, 20000},
         {"car_frequency_20db", test_frequency_20db, 20000},

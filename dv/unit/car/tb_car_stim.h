@@ -24,6 +24,9 @@ struct LaneSpec {
     int commit_every = 0;
     // carrier phase added to the channel, degrees
     double phase = 0.0;
+    // the carrier changes to step_cls from channel symbol step_at on, 0 for none
+    int step_at = 0;
+    unsigned step_cls = kChannelQpsk;
 };
 
 struct LaneStream {
@@ -56,6 +59,19 @@ inline LaneStream make_lane_stream(std::mt19937_64& rng, const LaneSpec& spec, u
     // the front rotator removes all but the residual, given in cycles per symbol
     const double removed = channel.offset - spec.residual / sps;
     ChannelOut out = make_channel(rng, channel);
+
+    // a class change keeps the level and the noise, so the new carrier is generated alike and spliced in
+    if (spec.step_at > 0) {
+        ChannelSpec next = channel;
+        next.cls = spec.step_cls;
+        std::mt19937_64 other(rng());
+        const ChannelOut tail = make_channel(other, next);
+        for (std::size_t n = std::size_t(spec.step_at * sps); n < out.re.size() && n < tail.re.size(); ++n) {
+            out.re[n] = tail.re[n];
+            out.im[n] = tail.im[n];
+        }
+        for (std::size_t k = std::size_t(spec.step_at); k < out.symbols.size(); ++k) out.symbols[k] = tail.symbols[k];
+    }
     stream.sent = out.symbols;
     if (spec.phase != 0.0) {
         const double c = std::cos(spec.phase * M_PI / 180.0);

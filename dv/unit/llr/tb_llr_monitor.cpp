@@ -14,8 +14,6 @@ struct StepLane {
     int burst_symbols = 280;
     int change_at = 300;
     int symbols = 1400;
-    // symbol after the decision whose window raises the first request, when the 512 symbol bound does not apply
-    int request_at = -1;
 };
 
 // an acquisition burst opened by a BLOCK token, so that the lane's first llr symbol follows a decision, then
@@ -84,10 +82,7 @@ int run_steps(const std::string& name, const StepLane* lanes, int count, uint64_
         const long latency = symbol - lanes[lane].change_at;
         std::printf("  %s lane %d: request at symbol %ld after the decision, %ld symbols after the change, reason %u\n",
                     name.c_str(), lane, symbol, latency, requests[0].reason);
-        if (lanes[lane].request_at >= 0)
-            bench.result().check(symbol == lanes[lane].request_at, "request at the end of the first judged window");
-        else
-            bench.result().check(latency >= 0 && latency < 512, "request within 512 symbols of the change");
+        bench.result().check(latency >= 0 && latency < 512, "request within 512 symbols of the change");
     }
     bench.check_no_minus_32();
     return bench.result().finish(30);
@@ -108,14 +103,14 @@ int test_monitor_short_bursts(uint64_t seed, int argc, char** argv) {
     return run_steps("llr_monitor_short_bursts", lanes, 8, seed, argc, argv);
 }
 
-// a change in the last 100 symbols of bursts of 790 to 1,100 symbols, and a 32APSK lane whose first judged
-// window ends at symbol 1,791 after the decision
+// a change in the last 100 symbols of bursts of 790 to 1,100 symbols, and a 32APSK lane that changes 300 symbols
+// after its decision
 int test_monitor_late_step(uint64_t seed, int argc, char** argv) {
     const StepLane lanes[8] = {
         {k16apsk, k32apsk, 0.01, 790, 700, 2400}, {kQpsk, k8psk, 0.03, 790, 780, 2400},
         {k8psk, kQpsk, 0.1, 790, 1560, 2400},     {kQpsk, kBpsk, 0.1, 790, 750, 2400},
         {kBpsk, kQpsk, 0.05, 790, 1575, 2400},    {k8psk, k32apsk, 0.01, 1100, 1010, 2400},
-        {k32apsk, k8psk, 0.01, 790, 2300, 3000},  {k32apsk, k8psk, 0.01, 790, 300, 2400, 1791},
+        {k32apsk, k8psk, 0.01, 790, 2300, 3000},  {k32apsk, k8psk, 0.01, 790, 300, 2400},
     };
     return run_steps("llr_monitor_late_step", lanes, 8, seed, argc, argv);
 }
