@@ -573,6 +573,17 @@ number s of outer point spacings by which the lock is off:
            otherwise s = 2
            c = s x 2^28
 
+After a repeated window the lane is on its quarter turn in most cases, so
+the sector of s = 0 is widened to three quarters of the outer point spacing
+(22.5 degrees for 16APSK, 17.0 degrees for 32APSK) to avoid correcting a
+locked lane on the noise of the sum:
+
+::
+
+   16APSK: s = 0 when X > 0, otherwise s = +1 for Y >= 0 and -1 for Y < 0
+   32APSK: s = 0 when 2 |Y| < 5 X, else +1 when Y > |X|, else -1 when -Y > |X|,
+           otherwise s = 2
+
 The correction is a whole number of outer point spacings because the outer
 rings stay on their points under such a step, so the loop carries on without
 a transient, and a lane whose inner ring shows a small error keeps its lock
