@@ -77,7 +77,8 @@ module tkd_car (
   localparam SD_CHECK_FIRST = SD_CHECK + 1;
   localparam SD_CHECK_LAST = SD_CHECK_FIRST + 1;
   localparam SD_CHECK_RING = SD_CHECK_LAST + 1;
-  localparam SD_CORRECT = SD_CHECK_RING + 1;
+  localparam SD_CHECK_REPEAT = SD_CHECK_RING + 1;
+  localparam SD_CORRECT = SD_CHECK_REPEAT + 1;
   localparam SIDE_W = SD_CORRECT + 1;
   localparam LAST = 30;
 
@@ -367,6 +368,7 @@ module tkd_car (
     c1_side[SD_CHECK_FIRST] = c1_check_first;
     c1_side[SD_CHECK_LAST] = c1_check_last;
     c1_side[SD_CHECK_RING] = c1_check_ring;
+    c1_side[SD_CHECK_REPEAT] = c1_window_repeat;
     c1_side[SD_CORRECT] = c1_correct;
   end
 
@@ -720,6 +722,7 @@ module tkd_car (
       .in_check_first(c29_side[SD_CHECK_FIRST]),
       .in_check_last(c29_side[SD_CHECK_LAST]),
       .in_check_ring(c29_side[SD_CHECK_RING]),
+      .in_check_repeat(c29_side[SD_CHECK_REPEAT]),
       .in_r16(c1_r16),
       .in_r32(c1_r32),
       .est_ready(apsk_ready),

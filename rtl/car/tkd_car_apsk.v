@@ -15,6 +15,7 @@ module tkd_car_apsk (
     in_check_first,
     in_check_last,
     in_check_ring,
+    in_check_repeat,
     in_r16,
     in_r32,
     est_ready,
@@ -47,6 +48,7 @@ module tkd_car_apsk (
   input wire in_check_first;
   input wire in_check_last;
   input wire in_check_ring;
+  input wire in_check_repeat;
   input wire [2*CAR_RADIUS_W-1:0] in_r16;
   input wire [3*CAR_RADIUS_W-1:0] in_r32;
   output wire [TKD_LANES-1:0] est_ready;
@@ -215,6 +217,7 @@ module tkd_car_apsk (
   reg h2_check_first;
   reg h2_check_last;
   reg h2_check_ring;
+  reg h2_check_repeat;
   reg [CAR_Q_W-1:0] h2_q;
   reg [CAR_Q_W-1:0] h2_power;
   reg [CAR_RING_SQ_W-1:0] h2_ring12;
@@ -240,6 +243,7 @@ module tkd_car_apsk (
     h2_check_first <= in_check_first;
     h2_check_last <= in_check_last;
     h2_check_ring <= in_check_ring;
+    h2_check_repeat <= in_check_repeat;
     h2_q <= pow_q[29];
     h2_power <= h1_power;
     h2_ring12 <= ring_pipe[29][0+:CAR_RING_SQ_W];
@@ -259,6 +263,7 @@ module tkd_car_apsk (
   reg h3_check_first;
   reg h3_check_last;
   reg h3_check_ring;
+  reg h3_check_repeat;
   reg [CAR_RING_SQ_W-1:0] h3_unit12;
   reg [CAR_RING_SQ_W-1:0] h3_unit4;
   reg [CAR_Q_W-1:0] h3_q;
@@ -285,6 +290,7 @@ module tkd_car_apsk (
     h3_check_first <= h2_check_first;
     h3_check_last <= h2_check_last;
     h3_check_ring <= h2_check_ring;
+    h3_check_repeat <= h2_check_repeat;
     h3_unit12 <= h2_ring12;
     h3_unit4 <= h2_ring4;
     h3_q <= h2_q;
@@ -446,6 +452,7 @@ module tkd_car_apsk (
       .in_terms(h3_pow_terms),
       .in_check_last(h3_checking && h3_check_last),
       .in_check_ring(h3_check_ring),
+      .in_check_repeat(h3_check_repeat),
       .end_valid(acc_end_valid),
       .end_lane(acc_end_lane),
       .start_valid(start_write),

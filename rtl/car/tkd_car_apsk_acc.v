@@ -14,6 +14,7 @@ module tkd_car_apsk_acc (
     in_terms,
     in_check_last,
     in_check_ring,
+    in_check_repeat,
     end_valid,
     end_lane,
     start_valid,
@@ -43,6 +44,7 @@ module tkd_car_apsk_acc (
   input wire [CAR_POWERS*TKD_CPX_W-1:0] in_terms;
   input wire in_check_last;
   input wire in_check_ring;
+  input wire in_check_repeat;
   output wire end_valid;
   output wire [TKD_LANE_W-1:0] end_lane;
   output reg start_valid;
@@ -74,6 +76,7 @@ module tkd_car_apsk_acc (
   reg [CAR_POWERS*TKD_CPX_W-1:0] h4_terms;
   reg h4_check_last;
   reg h4_check_ring;
+  reg h4_check_repeat;
   integer q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -97,6 +100,7 @@ module tkd_car_apsk_acc (
     h4_roll <= in_roll;
     h4_terms <= in_terms;
     h4_check_ring <= in_check_ring;
+    h4_check_repeat <= in_check_repeat;
     for (q = 0; q < CAR_ACCS; q = q + 1) begin
       h4_upper[q] <= in_phase[CAR_ANGLE_W*q+13];
       h4_lower[9*q+:9] <= in_phase[CAR_ANGLE_W*q+13] ? ~in_phase[CAR_ANGLE_W*q+4+:9] : in_phase[CAR_ANGLE_W*q+4+:9];
@@ -184,6 +188,7 @@ module tkd_car_apsk_acc (
   reg [CAR_POWERS*TKD_CPX_W-1:0] h5_terms;
   reg h5_check_last;
   reg h5_check_ring;
+  reg h5_check_repeat;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -205,6 +210,7 @@ module tkd_car_apsk_acc (
     h5_roll <= h4_roll;
     h5_terms <= h4_terms;
     h5_check_ring <= h4_check_ring;
+    h5_check_repeat <= h4_check_repeat;
   end
 
   // h5: accumulate and write back, the unit vectors and the half sums of the powers
@@ -304,6 +310,9 @@ module tkd_car_apsk_acc (
   reg h6_ring;
   reg h7_ring;
   reg h8_ring;
+  reg h6_repeat;
+  reg h7_repeat;
+  reg h8_repeat;
   reg signed [CAR_INNER_RECENT_W-1:0] h6_sum_re;
   reg signed [CAR_INNER_RECENT_W-1:0] h6_sum_im;
   reg signed [SECTOR_W-1:0] h7_re;
@@ -313,6 +322,7 @@ module tkd_car_apsk_acc (
   reg signed [SECTOR_W-1:0] h8_mag_re;
   reg signed [SECTOR_W-1:0] h8_mag_im;
   reg signed [SECTOR_W-1:0] h8_seven_re;
+  reg signed [SECTOR_W-1:0] h8_five_re;
   wire [CAR_INNER_RECENT_W-1:0] check_re = h5_check_ring
       ? acc_next[CAR_INNER_BASE+CAR_INNER_ENTRY_W+:CAR_INNER_RECENT_W]
       : acc_next[CAR_INNER_BASE+:CAR_INNER_RECENT_W];
@@ -321,14 +331,15 @@ module tkd_car_apsk_acc (
       : acc_next[CAR_INNER_BASE+CAR_INNER_RECENT_W+:CAR_INNER_RECENT_W];
   reg [CAR_STEPS_W-1:0] check_steps;
 
+  // a repeated window leaves a wider sector at s = 0, three quarters of the outer point spacing
   always @(*) begin
     if (!h8_ring) begin
-      if (h8_mag_im <<< 2 >= h8_seven_re) begin
+      if (h8_repeat ? h8_re <= 0 : h8_mag_im <<< 2 >= h8_seven_re) begin
         check_steps = h8_im[SECTOR_W-1] ? 3'b111 : 3'b001;
       end else begin
         check_steps = 3'b000;
       end
-    end else if (h8_re > h8_mag_im) begin
+    end else if (h8_repeat ? h8_five_re > h8_mag_im <<< 1 : h8_re > h8_mag_im) begin
       check_steps = 3'b000;
     end else if (h8_im > h8_mag_re) begin
       check_steps = 3'b001;
@@ -356,19 +367,23 @@ module tkd_car_apsk_acc (
   always @(posedge clk) begin
     h6_lane <= h5_lane;
     h6_ring <= h5_check_ring;
+    h6_repeat <= h5_check_repeat;
     h6_sum_re <= check_re;
     h6_sum_im <= check_im;
     h7_lane <= h6_lane;
     h7_ring <= h6_ring;
+    h7_repeat <= h6_repeat;
     h7_re <= -{{SECTOR_W - CAR_INNER_RECENT_W{h6_sum_re[CAR_INNER_RECENT_W-1]}}, h6_sum_re};
     h7_im <= -{{SECTOR_W - CAR_INNER_RECENT_W{h6_sum_im[CAR_INNER_RECENT_W-1]}}, h6_sum_im};
     h8_lane <= h7_lane;
     h8_ring <= h7_ring;
+    h8_repeat <= h7_repeat;
     h8_re <= h7_re;
     h8_im <= h7_im;
     h8_mag_re <= h7_re[SECTOR_W-1] ? -h7_re : h7_re;
     h8_mag_im <= h7_im[SECTOR_W-1] ? -h7_im : h7_im;
     h8_seven_re <= (h7_re <<< 3) - h7_re;
+    h8_five_re <= (h7_re <<< 2) + h7_re;
     start_lane <= h8_lane;
     start_steps <= check_steps;
   end
