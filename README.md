@@ -142,7 +142,9 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | DRR jobs of other lanes before a requesting lane starts | at most 7 | 7 | `make test` (`drr_8_share_fixed_cost`) |
 | tkd_ddc passband tone level, D = 4 to 256 | | within 0.002 dB, largest spur -79.0 dBc | `make test` (`ddc_spectral`) |
 | tkd_llr reclassification request after QPSK to 8PSK, 8PSK to QPSK and QPSK to BPSK | within 512 symbols | 255 to 511 symbols | `make test` (`llr_monitor_*`) |
-| tkd_llr reclassification request with bursts of 262 to 291 symbols, steps 300 symbols after the decision, and with steps in the last 100 symbols of 790- and 1,100-symbol bursts | within 512 symbols (except a 32APSK change in the first 1,280 symbols after its decision, see Known issues) | 13 to 273 symbols at seeds 1 to 3, the 32APSK lane at symbol 1,791 as the tkd_llr page gives (the RTL before gave no request with short bursts and 516 to 601 symbols with late steps) | `make test` (`llr_monitor_short_bursts`, `llr_monitor_late_step`) |
+| tkd_llr reclassification request with bursts of 262 to 291 symbols, steps 300 symbols after the decision, and with steps in the last 100 symbols of 790- and 1,100-symbol bursts, a 32APSK step 300 symbols after its decision among them | within 512 symbols | 13 to 273 symbols at SEED=1, the 32APSK step 211 symbols (the RTL with six unjudged 32APSK windows 1,491) | `make test` (`llr_monitor_short_bursts`, `llr_monitor_late_step`) |
+| tkd_car 32APSK lanes at 39 dB after 1,024-symbol blocks stepping to 8PSK or QPSK 300 to 1,200 symbols after the decision, judged by the error rule of the tkd_llr monitor | no request before the step, one within 512 symbols of it | 68 to 201 symbols after the step on all eight lanes, none before (the RTL with the start check at symbol 1,536 gave requests before the step on 6 of 8 lanes) | `make test` (`car_apsk_step_request`) |
+| tkd_car steady 32APSK lanes at 20, 24, 30 and 39 dB after 1,024-symbol blocks, 20,000 symbols after the decision, same rule | no request | none on all eight lanes, lock within 0.1 degrees of a quarter turn (the RTL before: requests at symbols 511 to 1,535 on lanes at 30 and 39 dB) | `make test` (`car_apsk_steady_request`) |
 | Capture ring models, cut-down sizes | no error within 5 minutes each | no error, 77,949 to 14,096,460 states | `make model` |
 | tkd_cyc rate within 2.5e-4, 300 captures, Es/N0 6 dB, roll-off 0.2 to 0.35, C = 8,192 | at least 95% | 98.0% (294), 6 reported unknown | `make test` (`cyc_rate_accuracy`) |
 | tkd_cyc rate within 2.5e-4, as above at C = 4,096 and 2,048 | reported | 87.3% and 51.3% | `make test` (`cyc_rate_accuracy`) |
@@ -166,7 +168,7 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | tkd_cum split rule as above with bursts and acquisition blocks of 8,192 symbols (NCODE 3) | met at every node | node 6 16QAM 0.215 and 64QAM 0.219 of the gap, every other node 0.305 or more (seed 1) | `make test` (`cum_split_margin_ncode3`) |
 | Block-model replay of the top-level QAM acquisitions, 48 lane starts per scenario at about 40 dB | printed | BLOCK.NCODE 0 (1,024 symbols, the reset value): 16QAM right in 43 of 48, 64QAM in 48 with its lowest block 0.0001 from the threshold; NCODE 2: 48 of 48 for both | `make -C dv/unit/cum top-acq` |
 | tkd_tim Farrow instant against the exact instant (1/W rule) | within 6 LSBs of mu | 3.1 LSBs | `make test` (`tim_farrow_instant`) |
-| tkd_car MER at Es/N0 20 dB from 2,500 symbols after the decision, every class | test threshold 19 dB | 19.15 dB or more on seeds 1 to 5 (64QAM 19.44 dB), lock within 500 symbols except 32APSK at 1,750 to 2,000 symbols, after the start check at symbol 1,536 | `make test` (`car_lock_*`) |
+| tkd_car MER at Es/N0 20 dB from 2,500 symbols after the decision, every class | test threshold 19 dB | 19.15 dB or more on seeds 1 to 5 (64QAM 19.44 dB), lock within 500 symbols (32APSK at SEED=1 with the start check at symbol 256; 1,750 to 2,000 symbols with the check at 1,536) | `make test` (`car_lock_*`) |
 | tkd_car frequency of the block, 1,024-symbol blocks, residual within the tkd_cyc line error, BPSK to 64QAM | omega error below 6e-5 at 10 dB and 4e-5 at 20 dB cycles per symbol | at most 2.6e-5 at 10 dB and 1.4e-5 at 20 dB, seeds 1 to 5 | `make test` (`car_frequency_10db`, `car_frequency_20db`) |
 | tkd_car APSK start phase, 16APSK and 32APSK at 20 dB, eight lanes with carrier phases spread over a quarter turn, residual 1e-5 cycles a symbol | lock within 5 degrees | within 0.1 degrees on all eight lanes at seeds 1 to 3 (6 of 8 lanes 23 to 45 degrees off before) | `make test` (`car_apsk_start_phase`) |
 | tkd_car APSK start check after the decision, residual offset of the front rotator (1e-3 to 1e-2 of the rate), eight lanes | every lane within 5 degrees of its quarter turn | within 0.1 degrees on every lane (7 of 8 lanes 23 to 45 degrees off before the check) | `make test` (`car_apsk_start_centroid`) |
@@ -307,9 +309,10 @@ clocks and no wire load, so they say little about the routed design.
   (listed). The acquisition block is still not derotated. After an APSK
   decision tkd_car now checks the quarter turn from the inner ring in the
   frame of the running loop (the start check), which holds the 16APSK lanes
-  of `top_apsk_steady_16apsk`. In the block model at 16 dB, 14 of 40 32APSK
-  lanes still end off a quarter turn with no request, 32APSK now locks after
-  1,750 to 2,000 symbols, and with eight lanes queued the tkd_car estimate
+  of `top_apsk_steady_16apsk`, corrects a 32APSK lane at symbol 256 after
+  the decision and repeats every 512 symbols. At 16 dB 32APSK lanes of the
+  block model still run off a quarter turn with no request (listed,
+  `demod_apsk_start_16db`), and with eight lanes queued the tkd_car estimate
   engine can need about 590 cycles after its boundary token, more than the
   512 cycles that tkd_sch allows for it. No test has eight APSK blocks
   ending together.
@@ -581,14 +584,8 @@ clocks and no wire load, so they say little about the routed design.
 - The Verilator waiver for unused parameters applies to the whole design,
   because Verilator reports an include file's localparams against the
   module that includes it.
-- The tkd_llr monitor leaves the first six windows after a 32APSK decision
-  unjudged, because tkd_car checks the start phase of a 32APSK lane only at
-  symbol 1,536 and a steady carrier at 20 dB can exceed the error threshold
-  before that. A modulation change in the first 1,280 symbols after a
-  32APSK decision is therefore requested at symbol 1,791 at the earliest,
-  later than 512 symbols after the change (`llr_monitor_late_step`). The
-  request-against-token case of the same cycle is covered only by random
-  back-to-back traffic.
+- The tkd_llr monitor case of a request and a token write of the same lane
+  in one cycle is covered only by random back-to-back traffic.
 - An attempt that an AXI error ends sends no failure record. A failure
   record of an attempt without an error can still be lost if an AXI error of
   the next attempt arrives within about three cycles after its epoch step,
