@@ -38,9 +38,10 @@ carrier without an x^4 line hint is decided right at acquisition, because
 the default tree splits QAM from APSK on the lag feature L40, but the 16QAM
 and 64QAM split misses its margin rule. Every unit has a
 full-size synthesis figure with the port budgets of the handshakes between
-units, on the RTL of 7c4c335 (before this round's changes to tkd_sch,
-tkd_dma, tkd_llr and tkd_cyc, of which tkd_dma, tkd_sch and tkd_llr were synthesized again), and the assembled block meets the clock before
-placement with +233 ps. Several long paths remain below the 20% slack rule,
+units. The assembled block of e28030d meets the clock before placement with
++233 ps. Since then tkd_cum, tkd_tim and tkd_llr were synthesized again,
+and the changes to tkd_car (level shift noise gain, APSK start check) were
+not. Several long paths remain below the 20% slack rule,
 no layout has completed and
 `make coverage` has not been run over the whole suite. These are listed
 under Known issues.
@@ -263,16 +264,16 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | `tkd_top` at two lanes and a 256-sample pool (TKD_BUILD_LANES, TKD_BUILD_POOL) | lint and elaboration clean | 0 failures in Verilator, slang and Yosys | `make lint`, `make elab` (item `build rtl/tkd_top.f small`) |
 | tkd_psd synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 140,714 cells (95 regfile macros), 45,529 um2, worst slack +691 ps on an FFT twiddle product half; +917 ps from `adc_tvalid` at the input delay 0.40 of the port timing table (RTL of 7c4c335) | `make synth TOP=tkd_psd` |
 | tkd_ddc synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 446,952 cells, 60,912 um2, worst slack +462 ps from `adc_tvalid` at the input delay 0.40 of the port timing table into `ddc_count_lo` (RTL of 7c4c335) | `make synth TOP=tkd_ddc` |
-| tkd_llr synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 259,002 cells, 39,033 um2, worst slack +571 ps from a demapper output register into a scale product of stage 1 (RTL of 0dbbb53, with this round's monitor; +611 ps on the RTL of 7c4c335) | `make synth TOP=tkd_llr` |
+| tkd_llr synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 259,382 cells, 39,078 um2, worst slack +506 ps from a demapper output register into a scale product of stage 1 (RTL of 5755883, with one unjudged monitor window for every class; +571 ps on the RTL of e28030d) | `make synth TOP=tkd_llr` |
 | tkd_dma synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 145,463 cells (17 regfile macros), 23,455 um2, worst slack +467 ps from `m_axi_wready` at the input delay 0.60 of the port timing table into a lane's input FIFO pointer, with the handshake budgets (RTL of 7c4c335) | `make synth TOP=tkd_dma`, then `make sta TOP=tkd_dma` |
 | tkd_reg synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 65,822 cells, 9,153 um2, worst slack +136 ps from a lane reset flip-flop to `reg_dma_lane_reset` (output delay 0.85), below the rule; +681 ps from `s_axil_wvalid` at the input delay 0.60 of the port timing table (RTL of 7c4c335) | `make synth TOP=tkd_reg`, then `make sta TOP=tkd_reg` |
-| tkd_cum synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 113,323 cells, 13,510 um2, worst slack +303 ps from the `reg_cum_node` port at the input delay 0.25 into the tree walk, below the rule; port check passed, no path between ports outside the budgets (RTL of 7c4c335) | `make synth TOP=tkd_cum`, then `make sta TOP=tkd_cum` |
-| tkd_tim synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 328,073 cells, 44,384 um2, worst slack +115 ps from `cap_tim_ready` (input delay 0.18) to `tim_cap_lane` (output delay 0.56), below the rule, with the handshake budgets (RTL of 7c4c335) | `make synth TOP=tkd_tim`, then `make sta TOP=tkd_tim` |
+| tkd_cum synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 129,270 cells, 15,974 um2, worst slack +348 ps from the `reg_cum_node` port at the input delay 0.25 into the tree walk, below the rule; port check passed, no path between ports outside the budgets (RTL of 53a16fc, with the lag sums; 113,323 cells, 13,510 um2 and +303 ps before them) | `make synth TOP=tkd_cum`, then `make sta TOP=tkd_cum` |
+| tkd_tim synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 335,039 cells, 45,153 um2, worst slack +115 ps from `cap_tim_ready` (input delay 0.18) to `tim_cap_lane` (output delay 0.56), below the rule, with the handshake budgets (RTL of 53a16fc, with the level shift; 328,073 cells and 44,384 um2 before it) | `make synth TOP=tkd_tim`, then `make sta TOP=tkd_tim` |
 | tkd_car synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 684,248 cells (24 regfile macros), 93,388 um2, worst slack +233 ps from the APSK lane select `h3_lane` into the forward register of the accumulator RAM, below the rule; port check passed, no path between ports outside the budgets (RTL of 7c4c335, 90 min of synthesis on a loaded machine) | `make synth TOP=tkd_car`, then `make sta TOP=tkd_car` |
 | tkd_cap synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 91,941 cells (16 SRAM macros), 56,556 um2, worst slack +127 ps from the analysis buffer count to `cap_sch_ana_busy` (output delay 0.82), +137 ps from `tim_cap_lane` (input delay 0.44) into a lane's `out_seq`, both below the rule, with the handshake budgets (RTL of 7c4c335) | `make synth TOP=tkd_cap`, then `make sta TOP=tkd_cap` |
 | tkd_sch synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 165,323 cells, 22,459 um2, worst slack +56 ps from a lane's reciprocal request to `sch_recip_req` (output delay 0.85), below the rule, with the handshake budgets (RTL of 0dbbb53, after this round's tkd_sch changes; +70 ps on the RTL of 7c4c335) | `make synth TOP=tkd_sch` |
-| tkd_cyc synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 567,035 cells (220 regfile macros, 60,500 of the 137,371 um2), worst slack +467 ps from `job_run` to `cyc_sch_job_ready` at its output delay 0.75 (RTL of 7c4c335, 65 min on a loaded machine) | `make synth TOP=tkd_cyc` |
-| Whole-block synthesis of `tkd_top`, bottom-up, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | worst slack +233 ps, inside tkd_car (its unit path). Worst paths across unit boundaries: tkd_cap through tkd_tim back to tkd_cap +392 ps (1,795 ps of arrival), tkd_sch through tkd_tim to tkd_cap from `sch_tim_replay` +552 ps, tkd_sch through the reciprocal pick of the glue back to its own request +1,536 ps (647 ps of arrival, the pick 275 ps of it), tkd_cap through tkd_sch back to tkd_cap +1,216 ps, tkd_cyc through tkd_sch to tkd_cap +1,421 ps, tkd_reg through tkd_sch to tkd_llr +1,331 ps, tkd_reg through tkd_dma back to tkd_reg +1,096 ps; the synchronized reset net is not timed. Unit netlists of the RTL of 7c4c335 (synthesized two at a time in 2 h 35 min on a loaded machine), glue of the same RTL, 14 min of timing | `make synth TOP=tkd_top` |
+| tkd_cyc synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 568,136 cells (220 regfile macros), 137,514 um2, worst slack +480 ps from `job_run` to `cyc_sch_job_ready` at its output delay 0.75 (RTL of e28030d, 40 min on a loaded machine) | `make synth TOP=tkd_cyc` |
+| Whole-block synthesis of `tkd_top`, bottom-up, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | worst slack +233 ps, inside tkd_car (its unit path). Worst paths across unit boundaries: tkd_cap through tkd_tim back to tkd_cap +392 ps (1,795 ps of arrival), tkd_sch through tkd_tim to tkd_cap from `sch_tim_replay` +552 ps, tkd_sch through the reciprocal pick of the glue back to its own request +1,539 ps, tkd_cap through tkd_sch back to tkd_cap +1,221 ps, tkd_cyc through tkd_sch to tkd_cap +1,438 ps, tkd_cap into tkd_cyc +1,483 ps, tkd_reg through tkd_sch to tkd_llr +1,354 ps, tkd_reg through tkd_dma back to tkd_reg +1,161 ps; the synchronized reset net is not timed. Unit netlists and glue of the RTL of e28030d (all eleven units synthesized two at a time, 2 h 7 min in all on a loaded machine); this round's changes to tkd_cum, tkd_tim, tkd_llr and tkd_car are not in it | `make synth TOP=tkd_top` |
 | Gate-level reset from X in Icarus, ASAP7 cell models | every control output known after reset | tkd_reg (full-size synthesis netlist, 63 outputs, 2,348 bits) and tkd_cap (small build) known in all 64 cycles after reset; a copy with every flip-flop reset tied off is caught | `make netlist TOP=tkd_reg`, `make netlist TOP=tkd_cap` |
 | Layout of tkd_cap at the small build (two lanes, 256-sample pool, 23,030 cells), stock flow | every net routed, no DRC, no negative setup or hold slack at both corners | not finished: global routing 18 min at 1 GB, detailed routing at 4,180 violations in its second iteration (8.2 GB) when it stopped (missed) | `make pnr TOP=tkd_cap` |
 
