@@ -330,9 +330,15 @@ which is zero for a lane that held from ACQ. The decision loads, in units of
 ======================== ======================================== ========================
 Class                    phi0                                     omega
 ======================== ======================================== ========================
-BPSK                     phic + (u2 << 15)                        sat(omegac + (h2 << 10))
-QPSK, 16QAM, 64QAM       phic + (((u4 - 2^15) mod 2^16) << 14)    sat(omegac + (h4 << 9))
-8PSK                     phic + (u8 << 13)                        sat(omegac + (h8 << 8))
+BPSK                     phic + (u2 << 15)                        sat(omegac + (h2 << 10)),
+                                                                  or sat(omegac + f4) when
+                                                                  far with T = 2^24
+QPSK, 16QAM, 64QAM       phic + (((u4 - 2^15) mod 2^16) << 14)    sat(omegac + (h4 << 9)),
+                                                                  or sat(omegac + f4) when
+                                                                  far with T = 2^23
+8PSK                     phic + (u8 << 13)                        sat(omegac + (h8 << 8)),
+                                                                  or sat(omegac + f8) when
+                                                                  far with T = 2^22
 16APSK                   phic + (((u16 - 2^15) mod 2^16) << 14)   w12
 32APSK                   phic + (((u32 - 2^15) mod 2^16) << 14)   w16
 any other                0                                        0
@@ -349,13 +355,79 @@ k0 + 15 from which theta follows phi. Both are correct only up to the
 M-fold symmetry of the constellation, which the decision-directed loop has
 as well.
 
-The frequency is unambiguous while the offset left by the held loop stays
+The frequency h is unambiguous while the offset left by the held loop stays
 below 1/(1,024 M) of the symbol rate, which is 4.9e-4 for BPSK, 2.4e-4 for the
 M = 4 classes and 1.2e-4 for 8PSK, so it covers the line offsets of
 tkd_cyc. It uses the first 1,024 symbols of a block of any length. With a
 residual offset within the line error of tkd_cyc, the error of omega must
 stay below 6e-5 cycles per symbol at an Es/N0 of 10 dB and below 4e-5 at
 20 dB for every class from BPSK to 64QAM.
+
+A lane whose x^M line stays below the hint threshold of tkd_cyc has its
+front rotator set from the spectral centroid, up to about 1.2e-2 of the rate
+off. The M-th power then turns many times within 512 symbols, the half sums
+average out, and h is noise. Every block therefore also measures the
+frequency from lag products of the fourth power, whose mean does not depend
+on how far the constellation turns, and the decision takes this lag
+frequency f in place of h when it lies beyond half the range of h:
+
+::
+
+   r2(k)    = y'(k) y'(k)            each part sat(rnd(exact, 16), 16), units 2^-12
+   r4(k)    = r2(k) r2(k)            each part sat(rnd(exact, 14), 16), units 2^-10
+   D4(k, L) = r4(k) conj(r4(k - L))  each part sat(rnd(exact, 12), 16), units 2^-8
+   D8(k, L) = D4(k, L) D4(k, L)      each part sat(rnd(exact, 8), 16),  units 2^-8
+   for L = 1, 4, 16, 64, 256, over the block symbols k with L <= j < 16,383:
+       E4(L) = sum of D4(k, L),  E8(L) = sum of D8(k, L)       exact, 30 bits per part
+
+   after the boundary that ends the block, for M = 4 and 8, m = log2 M:
+       w = 0
+       for L = 1, 4, 16, 64, 256, with s = 20 - m - log2 L:
+           v = cordic angle of E_M(L), normalized as the other sums
+           p = (w >> s) mod 2^16                               predicted angle
+           d = (v - p) as a signed 16-bit value
+           w = w + (d << s)
+       fM = sat(w, 32)                                         units 2^-36 cycles per symbol
+
+Here j and the block symbols are as for the phase of the block, D8 is the
+lag product of the eighth power, and w is exact (36 bits are enough, and
+w is always a multiple of 2^s, so the shift that forms p is exact). The lag
+frequency is far when the block count n (held at 16,383) is at least 4,096
+and fM >= T or fM <= -T, with fM and T of the class in the table above: f4
+for BPSK, QPSK, 16QAM and 64QAM, f8 for 8PSK. T is half the range of h. A
+far lag frequency replaces h << s in omega, and phi0 is formed from u as
+before. Every lane whose front rotator was set from a line has fM well below
+T, so its start values are those of h alone. Shorter blocks (a
+reclassification after RUN, whose held loop carries no more than the loop
+error) always use h, because over 1,024 symbols the lag chain of 16QAM and
+64QAM can still slip a turn at 15 to 20 dB.
+
+Lag 1 of the fourth power is unambiguous below 1/8 of the rate and that of
+the eighth power below 1/16, far beyond the centroid error. Each longer lag
+must be predicted by the one before it to within half a turn, so the chain
+is limited by noise, and the eighth power of 8PSK needs an Es/N0 of about
+13 dB. With a residual offset of up to 1.2e-2 of the rate and a block of
+4,096 symbols, the error of a far lag frequency must stay below 4e-5 cycles
+per symbol at 20 dB for every class from BPSK to 64QAM, and below 6e-5 at
+10 dB for BPSK, QPSK and 16QAM and at 13 dB for 8PSK.
+
+The start phase of a far lane is not covered. v and u come from sums that
+the offset has averaged out, so the loop starts from an arbitrary phase at
+the right frequency, and the decision-directed detector pulls the phase in.
+
+The lag frequency is formed in ``tkd_car_lag`` from y'(k) at t + 18, with
+one add or product per stage: r2 at t + 21, r4 at t + 24, D4 at t + 27 and
+D8 at t + 30. The lagged r4 comes from flip-flops for lags 1 and 4 and from
+one ``tkd_ram_1r1w`` per longer lag, addressed by lane and j mod L, read
+from t + 22 and written with r4(k) at t + 24. E4 is added at t + 28 and E8
+at t + 31, and a token with the BLOCK flag that moves the lane into HOLD
+clears both in the same stages. The sums (600 bits per lane), the lag
+histories of lags 1 and 4 and the block count are held in flip-flops
+outside the lane context. From t + 32 of the boundary token that ends the
+block, ``tkd_car_lag_est`` serves the lanes lowest first in 30 cycles each,
+with one CORDIC for the ten vectors of a lane and both chains stepping
+together, so the last of eight lanes is ready about 280 cycles after its
+boundary token, within the 512 cycles before the decision.
 
 APSK offset estimate
 --------------------
@@ -698,6 +770,8 @@ Module                 Contents
                        sector of the start check
 ``tkd_car_apsk_est``   estimate engine for w12, w16, u and h
 ``tkd_car_cordic``     CORDIC angle, used by the APSK front and the engine
+``tkd_car_lag``        fourth power, lag histories, lag products and sums E
+``tkd_car_lag_est``    lag chains for f4 and f8
 ====================== ========================================================
 
 The constant tables ``tkd_car_point_rom`` and ``tkd_car_noise_rom`` are
@@ -789,12 +863,11 @@ token of an epoch or block and need no reset.
 Open numbers
 ------------
 
-The APSK estimate has been run only at symbol level. 8PSK below about 13 dB
-and 16QAM at 6 dB get no line from tkd_cyc and start from the centroid
-offset, whose error (about 1e-2 of the rate) is beyond the lock-in range of
-the phase loop and far beyond the range of the frequency of the block, which
-then aliases. Lag differences of the M-th power over short lags, as in the
-APSK estimate, would cover them, and are not specified yet.
+The APSK estimate has been run only at symbol level. A lane without a line
+hint starts its loop at the lag frequency but from an arbitrary phase, and
+how long a 16QAM or 64QAM lane takes to pull that phase in has not been
+measured. 8PSK below about 13 dB gets neither a line nor a reliable lag
+frequency.
 
 The APSK start phase needs a block that turns by well under a quarter of a
 cycle of the fourth power over the last 2,048 symbols, that is a residual
