@@ -95,6 +95,8 @@ car/tkd_car_cordic.v
 car/tkd_car_apsk_acc.v
 car/tkd_car_apsk_est.v
 car/tkd_car_apsk.v
+car/tkd_car_lag_est.v
+car/tkd_car_lag.v
 car/tkd_car.v
 cum/tkd_cum_exp_rom.v
 cum/tkd_cum_rsqrt_rom.v

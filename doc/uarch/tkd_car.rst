@@ -427,7 +427,8 @@ outside the lane context. From t + 32 of the boundary token that ends the
 block, ``tkd_car_lag_est`` serves the lanes lowest first in 30 cycles each,
 with one CORDIC for the ten vectors of a lane and both chains stepping
 together, so the last of eight lanes is ready about 280 cycles after its
-boundary token, within the 512 cycles before the decision.
+boundary token, within the 512 cycles before the decision. The bound
+checker reports a lag frequency that is not ready at the decision.
 
 APSK offset estimate
 --------------------

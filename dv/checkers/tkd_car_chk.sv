@@ -29,6 +29,7 @@ module tkd_car_chk (
     input logic [ 2:0] apsk_lane,
     input logic [ 2:0] phase_lane,
     input logic [ 7:0] apsk_ready,
+    input logic [ 7:0] lag_ready,
     input logic        phase_step,
     input logic [31:0] phase_base,
     input logic [31:0] phase_phi,
@@ -190,6 +191,10 @@ module tkd_car_chk (
   assert property (@(posedge clk) disable iff (!rst_n) apsk_decide |-> apsk_ready[apsk_lane])
   else $error("tkd_car: block estimates of lane %0d not ready at its class decision", apsk_lane);
 
+  a_lag_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) apsk_decide |-> lag_ready[apsk_lane])
+  else $error("tkd_car: lag frequency of lane %0d not ready at its class decision", apsk_lane);
+
   // the start correction must come from the check window of the lane's own decision
   logic [7:0] start_done;
 
@@ -256,6 +261,7 @@ bind tkd_car tkd_car_chk u_tkd_car_chk (
     .apsk_lane(c2_lane),
     .phase_lane(c3_lane),
     .apsk_ready(apsk_ready),
+    .lag_ready(lag_ready),
     .phase_step(pipe_valid[3] && pipe_side[3][SD_SYMBOL] && pipe_side[3][SD_PHASE]
                 && !pipe_side[3][SD_FIRST] && !pipe_side[3][SD_DECIDE] && u_phase.ph_settle[c3_lane] == 5'd0),
     .phase_base(u_phase.c3_base),

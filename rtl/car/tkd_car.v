@@ -25,6 +25,7 @@ module tkd_car (
   `include "tkd_defs.vh"
   `include "tkd_pipe_defs.vh"
   `include "tkd_car_defs.vh"
+  `include "tkd_car_freq_defs.vh"
 
   input wire clk;
   input wire rst_n;
@@ -737,6 +738,31 @@ module tkd_car (
 
   wire car_unused = ^{c18_valid, apsk_ready};
 
+  // lag frequency of the fourth and eighth power
+  wire [TKD_LANES*CAR_PHASE_W-1:0] lag_f4;
+  wire [TKD_LANES*CAR_PHASE_W-1:0] lag_f8;
+  wire [TKD_LANES*CAR_FREQ_FAR_W-1:0] lag_far;
+  wire [TKD_LANES-1:0] lag_ready;
+  wire [SIDE_W-1:0] c18_side = pipe_side[18];
+
+  tkd_car_lag u_lag (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(pipe_valid[18]),
+      .in_lane(c18_side[SD_LANE+:TKD_LANE_W]),
+      .in_symbol(c18_side[SD_SYMBOL]),
+      .in_hold(c18_side[SD_MODE+:CAR_MODE_W] == CAR_MODE_HOLD),
+      .in_enter(c18_side[SD_HOLD]),
+      .in_end(c18_side[SD_BOUNDARY] && c18_side[SD_MODE+:CAR_MODE_W] == CAR_MODE_HOLD),
+      .in_y(c18_y),
+      .est_f4(lag_f4),
+      .est_f8(lag_f8),
+      .est_far(lag_far),
+      .est_ready(lag_ready)
+  );
+
+  wire lag_unused = ^lag_ready;
+
   // start values of a decision, selected a stage ahead of the loop step
   wire [TKD_LANE_W-1:0] c2_lane = pipe_side[2][SD_LANE+:TKD_LANE_W];
   wire [TKD_CLS_W-1:0] c2_cls = pipe_side[2][SD_CLS+:TKD_CLS_W];
@@ -747,14 +773,20 @@ module tkd_car (
   wire [CAR_POWERS*CAR_ANGLE_W-1:0] c2_theta_lane = apsk_theta[CAR_POWERS*CAR_ANGLE_W*c2_lane+:CAR_POWERS*CAR_ANGLE_W];
   wire [CAR_RINGS*CAR_ANGLE_W-1:0] c2_inner_lane = apsk_inner[CAR_RINGS*CAR_ANGLE_W*c2_lane+:CAR_RINGS*CAR_ANGLE_W];
   wire c2_square = (c2_cls == TKD_CLS_QPSK) || (c2_cls == TKD_CLS_16QAM) || (c2_cls == TKD_CLS_64QAM);
+  wire [CAR_FREQ_FAR_W-1:0] c2_far = lag_far[CAR_FREQ_FAR_W*c2_lane+:CAR_FREQ_FAR_W];
+  wire [CAR_PHASE_W-1:0] c2_lag4 = lag_f4[CAR_PHASE_W*c2_lane+:CAR_PHASE_W];
+  wire [CAR_PHASE_W-1:0] c2_lag8 = lag_f8[CAR_PHASE_W*c2_lane+:CAR_PHASE_W];
+  wire [CAR_PHASE_W-1:0] c2_rate2 = c2_far[CAR_FREQ_FAR_BPSK] ? c2_lag4 : {{6{c2_delta2[CAR_ANGLE_W-1]}}, c2_delta2, 10'd0};
+  wire [CAR_PHASE_W-1:0] c2_rate4 = c2_far[CAR_FREQ_FAR_SQUARE] ? c2_lag4 : {{7{c2_delta4[CAR_ANGLE_W-1]}}, c2_delta4, 9'd0};
+  wire [CAR_PHASE_W-1:0] c2_rate8 = c2_far[CAR_FREQ_FAR_8PSK] ? c2_lag8 : {{8{c2_delta8[CAR_ANGLE_W-1]}}, c2_delta8, 8'd0};
 
   always @(posedge clk) begin
-    // omega from the estimate of the committed class
+    // omega from the estimate of the committed class, the lag frequency beyond the range of h
     c3_apsk_omega <= (c2_cls == TKD_CLS_16APSK) ? apsk_omega12[CAR_PHASE_W*c2_lane+:CAR_PHASE_W]
                    : (c2_cls == TKD_CLS_32APSK) ? apsk_omega16[CAR_PHASE_W*c2_lane+:CAR_PHASE_W]
-                   : (c2_cls == TKD_CLS_BPSK) ? {{6{c2_delta2[CAR_ANGLE_W-1]}}, c2_delta2, 10'd0}
-                   : (c2_cls == TKD_CLS_8PSK) ? {{8{c2_delta8[CAR_ANGLE_W-1]}}, c2_delta8, 8'd0}
-                   : c2_square ? {{7{c2_delta4[CAR_ANGLE_W-1]}}, c2_delta4, 9'd0}
+                   : (c2_cls == TKD_CLS_BPSK) ? c2_rate2
+                   : (c2_cls == TKD_CLS_8PSK) ? c2_rate8
+                   : c2_square ? c2_rate4
                    : {CAR_PHASE_W{1'b0}};
 
     // phase of y'^M over the block divided by M, for APSK that of the inner ring's fourth power

@@ -248,6 +248,51 @@ int run_frequency(Bench& bench, double esn0_db, double bound) {
 int test_frequency_10db(Bench& bench) { return run_frequency(bench, 10.0, 6e-5); }
 int test_frequency_20db(Bench& bench) { return run_frequency(bench, 20.0, 4e-5); }
 
+// lag frequency of an acquisition block after a front rotator set from the spectral centroid, residual up to
+// 1.2e-2 of the rate, against the bounds of the tkd_car page (Phase and frequency of the block)
+int run_frequency_centroid(Bench& bench, const unsigned (&classes)[kLanes], const double (&esn0_db)[kLanes],
+                           double bound) {
+    const char* names[8] = {"", "bpsk", "qpsk", "8psk", "16apsk", "32apsk", "16qam", "64qam"};
+    std::array<double, kLanes> residual{};
+    for (int lane = 0; lane < kLanes; ++lane) {
+        const unsigned cls = classes[lane];
+        LaneSpec spec = lock_spec(cls, lane % 4);
+        spec.residual = -0.012 + 0.024 * double(bench.rng() % 10001) / 10000.0;
+        spec.channel.esn0_db = esn0_db[lane];
+        spec.block_symbols = 4096;
+        spec.channel.symbols = spec.block_at + spec.block_symbols + 600;
+        residual[lane] = spec.residual;
+        bench.settings[lane].bank = spec.bank;
+        bench.add(unsigned(lane), make_lane_stream(bench.rng, spec, unsigned(lane)), cls);
+    }
+    bench.run(kWatchdog);
+    bench.compare("lag frequency");
+    for (int lane = 0; lane < kLanes; ++lane) {
+        const auto& loaded = bench.model().omega_loaded[lane];
+        bench.result().check(loaded.size() == 1, "one estimate per lane");
+        if (loaded.empty()) continue;
+        const double error = std::fabs(double(loaded[0]) / 68719476736.0 - residual[lane]);
+        std::printf("  lane %d %-5s %.0f dB: residual %9.2e, error %.2e cycles per symbol\n", lane,
+                    names[classes[lane]], esn0_db[lane], residual[lane], error);
+        bench.result().check(error < bound, "lag frequency within the bound");
+    }
+    return 0;
+}
+
+int test_frequency_centroid_10db(Bench& bench) {
+    const unsigned classes[kLanes] = {tkd_car::kBpsk, tkd_car::kQpsk,  tkd_car::k16qam, tkd_car::k8psk,
+                                      tkd_car::kBpsk, tkd_car::k16qam, tkd_car::kQpsk,  tkd_car::k8psk};
+    const double esn0_db[kLanes] = {10.0, 10.0, 10.0, 13.0, 10.0, 10.0, 10.0, 13.0};
+    return run_frequency_centroid(bench, classes, esn0_db, 6e-5);
+}
+
+int test_frequency_centroid_20db(Bench& bench) {
+    const unsigned classes[kLanes] = {tkd_car::kBpsk,  tkd_car::kQpsk,  tkd_car::k8psk, tkd_car::k16qam,
+                                      tkd_car::k64qam, tkd_car::k8psk, tkd_car::k16qam, tkd_car::k64qam};
+    const double esn0_db[kLanes] = {20.0, 20.0, 20.0, 20.0, 20.0, 20.0, 20.0, 20.0};
+    return run_frequency_centroid(bench, classes, esn0_db, 4e-5);
+}
+
 // cma until the decision, then decision-directed for a class, acquisition again for none and reject
 int test_cma_to_dd(Bench& bench) {
     const unsigned first[4] = {tkd_car::kQpsk, tkd_car::kNone, tkd_car::kReject, tkd_car::kNone};
@@ -708,6 +753,8 @@ int main(int argc, char** argv) {
         {"car_block_cut", test_block_cut, 2000},
         {"car_frequency_10db", test_frequency_10db, 20000},
         {"car_frequency_20db", test_frequency_20db, 20000},
+        {"car_frequency_centroid_10db", test_frequency_centroid_10db, 20000},
+        {"car_frequency_centroid_20db", test_frequency_centroid_20db, 20000},
         {"car_cma_to_dd", test_cma_to_dd, 20000},
         {"car_hold", test_hold, 20000},
         {"car_noise_gain", test_noise_gain, 20000},

@@ -1,0 +1,21 @@
+// lag frequency of the block, lags 4^l for l = 0 .. 4
+localparam CAR_FREQ_LAGS = 5;
+localparam CAR_FREQ_VECTORS = 2 * CAR_FREQ_LAGS;
+localparam CAR_FREQ_POW_W = 16;
+localparam CAR_FREQ_SUM_W = 30;
+localparam CAR_FREQ_VECTOR_W = 2 * CAR_FREQ_SUM_W;
+localparam CAR_FREQ_WORD_W = CAR_FREQ_LAGS * CAR_FREQ_VECTOR_W;
+localparam CAR_FREQ_COUNT_W = 14;
+localparam CAR_FREQ_CHAIN_W = 36;
+localparam CAR_FREQ_HIST = 4;
+
+// far flags per lane, one per start value of h
+localparam CAR_FREQ_FAR_W = 3;
+localparam CAR_FREQ_FAR_BPSK = 0;
+localparam CAR_FREQ_FAR_SQUARE = 1;
+localparam CAR_FREQ_FAR_8PSK = 2;
+
+// half the range of h, in 2^-36 cycles per symbol
+localparam [CAR_FREQ_CHAIN_W-1:0] CAR_FREQ_LIMIT_BPSK = 36'h0_0100_0000;
+localparam [CAR_FREQ_CHAIN_W-1:0] CAR_FREQ_LIMIT_SQUARE = 36'h0_0080_0000;
+localparam [CAR_FREQ_CHAIN_W-1:0] CAR_FREQ_LIMIT_8PSK = 36'h0_0040_0000;
