@@ -18,7 +18,8 @@ MACRO_MODULES := tkd_ram_sp_macro tkd_ram_sp_cell tkd_ram_1r1w_macro tkd_ram_rf_
 # wrapper sizes checked in the macro build: top width depth
 MACRO_SIZES := tkd_ram_sp:256:4096 tkd_ram_sp:36:3000 tkd_ram_sp:8:1024 \
 	tkd_ram_1r1w:128:64 tkd_ram_1r1w:36:1024 tkd_ram_1r1w:138:32 \
-	tkd_ram_1r1w:128:512 tkd_ram_1r1w:384:32 tkd_ram_1r1w:48:4096 tkd_ram_1r1w:1632:8
+	tkd_ram_1r1w:128:512 tkd_ram_1r1w:384:32 tkd_ram_1r1w:48:4096 tkd_ram_1r1w:1632:8 \
+	tkd_ram_1r1w:32:512 tkd_ram_1r1w:32:2048 tkd_ram_1r1w:32:4096
 MACRO_LIBS := $(ASAP7_LIB)/fakeram7_256x256.lib $(ASAP7_LIB)/fakeram7_64x256.lib \
 	$(ASAP7_LIB)/fakeram_256x128.lib $(ASAP7_LIB)/fakeram_256x64.lib \
 	$(ASAP7_LIB)/fakeram7_256x32.lib $(ASAP7_LIB)/fakeram7_2048x39.lib \

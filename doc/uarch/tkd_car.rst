@@ -377,12 +377,12 @@ frequency f in place of h when it lies beyond half the range of h:
    r4(k)    = r2(k) r2(k)            each part sat(rnd(exact, 14), 16), units 2^-10
    D4(k, L) = r4(k) conj(r4(k - L))  each part sat(rnd(exact, 12), 16), units 2^-8
    D8(k, L) = D4(k, L) D4(k, L)      each part sat(rnd(exact, 8), 16),  units 2^-8
-   for L = 1, 4, 16, 64, 256, over the block symbols k with L <= j < 16,383:
+   for L = 1, 4, 16, 64, 256, 512, over the block symbols k with L <= j < 16,383:
        E4(L) = sum of D4(k, L),  E8(L) = sum of D8(k, L)       exact, 30 bits per part
 
    after the boundary that ends the block, for M = 4 and 8, m = log2 M:
        w = 0
-       for L = 1, 4, 16, 64, 256, with s = 20 - m - log2 L:
+       for L = 1, 4, 16, 64, 256, 512, with s = 20 - m - log2 L:
            v = cordic angle of E_M(L), normalized as the other sums
            p = (w >> s) mod 2^16                               predicted angle
            d = (v - p) as a signed 16-bit value
@@ -409,7 +409,11 @@ is limited by noise, and the eighth power of 8PSK needs an Es/N0 of about
 13 dB. With a residual offset of up to 1.2e-2 of the rate and a block of
 4,096 symbols, the error of a far lag frequency must stay below 4e-5 cycles
 per symbol at 20 dB for every class from BPSK to 64QAM, and below 6e-5 at
-10 dB for BPSK, QPSK and 16QAM and at 13 dB for 8PSK.
+10 dB for BPSK, QPSK and 16QAM and at 13 dB for 8PSK. The unit tests
+``car_frequency_centroid_10db`` and ``car_frequency_centroid_20db``
+(``make -C dv/unit/car run``) check these bounds on eight lanes each. At
+SEED=1 to 4 the largest error was 1.7e-5 cycles per symbol (16QAM at
+10 dB) and 1.1e-5 at 20 dB (64QAM).
 
 The start phase of a far lane is not covered. v and u come from sums that
 the offset has averaged out, so the loop starts from an arbitrary phase at
@@ -418,15 +422,16 @@ the right frequency, and the decision-directed detector pulls the phase in.
 The lag frequency is formed in ``tkd_car_lag`` from y'(k) at t + 18, with
 one add or product per stage: r2 at t + 21, r4 at t + 24, D4 at t + 27 and
 D8 at t + 30. The lagged r4 comes from flip-flops for lags 1 and 4 and from
-one ``tkd_ram_1r1w`` per longer lag, addressed by lane and j mod L, read
-from t + 22 and written with r4(k) at t + 24. E4 is added at t + 28 and E8
+one ``tkd_ram_1r1w`` per longer lag (8 lanes x L words of 32 bits),
+addressed by lane and j mod L, read from t + 22 and written with r4(k) at
+t + 24. E4 is added at t + 28 and E8
 at t + 31, and a token with the BLOCK flag that moves the lane into HOLD
-clears both in the same stages. The sums (600 bits per lane), the lag
+clears both in the same stages. The sums (720 bits per lane), the lag
 histories of lags 1 and 4 and the block count are held in flip-flops
 outside the lane context. From t + 32 of the boundary token that ends the
-block, ``tkd_car_lag_est`` serves the lanes lowest first in 30 cycles each,
-with one CORDIC for the ten vectors of a lane and both chains stepping
-together, so the last of eight lanes is ready about 280 cycles after its
+block, ``tkd_car_lag_est`` serves the lanes lowest first in 32 cycles each,
+with one CORDIC for the twelve vectors of a lane and both chains stepping
+together, so the last of eight lanes is ready about 290 cycles after its
 boundary token, within the 512 cycles before the decision. The bound
 checker reports a lag frequency that is not ready at the decision.
 
@@ -866,9 +871,17 @@ Open numbers
 
 The APSK estimate has been run only at symbol level. A lane without a line
 hint starts its loop at the lag frequency but from an arbitrary phase, and
-how long a 16QAM or 64QAM lane takes to pull that phase in has not been
-measured. 8PSK below about 13 dB gets neither a line nor a reliable lag
-frequency.
+its decisions are wrong until the decision-directed detector has pulled the
+phase in, during which the LMS update adapts the taps to wrong decisions.
+In ``car_lock_centroid`` (``make -C dv/unit/car run`` at SEED=1 to 4, 20 dB,
+residual offsets of 2e-3 to 1.2e-2 of the rate, every start frequency within
+1e-5 of the residual) the BPSK, QPSK and 8PSK lanes reached the MER
+threshold within 250 to 500 symbols of the decision, the 64QAM lanes within
+250 to 3,250 and the 16QAM lanes within 500 to 2,500, and one 16QAM lane
+(SEED=3) stayed at an MER of 10.6 dB. A start phase for these lanes, for
+example from the last r4 of the block turned back at the lag frequency, is
+not specified. 8PSK below about 13 dB gets neither a line nor a reliable
+lag frequency.
 
 The APSK start phase needs a block that turns by well under a quarter of a
 cycle of the fourth power over the last 2,048 symbols, that is a residual

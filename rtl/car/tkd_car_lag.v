@@ -66,7 +66,7 @@ module tkd_car_lag (
 
   always @(*) begin
     for (l = 0; l < CAR_FREQ_LAGS; l = l + 1) begin
-      lag_pair[l] = lag_take && lag_open && (lag_base >= (14'd1 << (2 * l)));
+      lag_pair[l] = lag_take && lag_open && (lag_base >= (14'd1 << CAR_FREQ_LAG_BITS[4*l+:4]));
     end
   end
 
@@ -162,7 +162,7 @@ module tkd_car_lag (
 
   generate
     for (g = 2; g < CAR_FREQ_LAGS; g = g + 1) begin : g_ram
-      localparam SLOT_W = 2 * g;
+      localparam SLOT_W = CAR_FREQ_LAG_BITS[4*g+:4];
 
       tkd_ram_1r1w #(
           .WIDTH(POW2_W),

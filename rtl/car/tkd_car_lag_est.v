@@ -19,7 +19,7 @@ module tkd_car_lag_est (
 
   localparam STEP_W = 5;
   localparam FIRST_ANGLE = 17;
-  localparam LAST_STEP = 28;
+  localparam LAST_STEP = 30;
   localparam SHIFT_MAX = CAR_FREQ_SUM_W - TKD_SMP_W;
 
   input wire clk;
@@ -84,7 +84,7 @@ module tkd_car_lag_est (
   assign read_lane = est_lane;
 
   // vector select, fourth and eighth power of one lag in turn
-  wire [2:0] issue_lag = (est_step[3:1] < CAR_FREQ_LAGS) ? est_step[3:1] : 3'd0;
+  wire [3:0] issue_lag = (est_step[4:1] < CAR_FREQ_LAGS) ? est_step[4:1] : 4'd0;
   reg [CAR_FREQ_VECTOR_W-1:0] norm_vec_s1;
 
   always @(posedge clk) begin
@@ -136,8 +136,8 @@ module tkd_car_lag_est (
   reg signed [CAR_FREQ_CHAIN_W-1:0] chain_w8;
   reg [CAR_ANGLE_W-1:0] chain_d4;
   reg [CAR_ANGLE_W-1:0] chain_d8;
-  wire [4:0] shift4 = 5'd18 - {1'b0, chain_l4, 1'b0};
-  wire [4:0] shift8 = 5'd17 - {1'b0, chain_l8, 1'b0};
+  wire [4:0] shift4 = 5'd18 - {1'b0, CAR_FREQ_LAG_BITS[4*chain_l4+:4]};
+  wire [4:0] shift8 = 5'd17 - {1'b0, CAR_FREQ_LAG_BITS[4*chain_l8+:4]};
   wire signed [CAR_FREQ_CHAIN_W-1:0] predict4 = chain_w4 >>> shift4;
   wire signed [CAR_FREQ_CHAIN_W-1:0] predict8 = chain_w8 >>> shift8;
   wire signed [CAR_FREQ_CHAIN_W-1:0] step4 = {{CAR_FREQ_CHAIN_W - CAR_ANGLE_W{chain_d4[CAR_ANGLE_W-1]}}, chain_d4} <<< shift4;

@@ -1,5 +1,6 @@
-// lag frequency of the block, lags 4^l for l = 0 .. 4
-localparam CAR_FREQ_LAGS = 5;
+// lag frequency of the block, lags 1, 4, 16, 64, 256 and 512
+localparam CAR_FREQ_LAGS = 6;
+localparam [4*CAR_FREQ_LAGS-1:0] CAR_FREQ_LAG_BITS = {4'd9, 4'd8, 4'd6, 4'd4, 4'd2, 4'd0};
 localparam CAR_FREQ_VECTORS = 2 * CAR_FREQ_LAGS;
 localparam CAR_FREQ_POW_W = 16;
 localparam CAR_FREQ_SUM_W = 30;

@@ -279,6 +279,34 @@ int run_frequency_centroid(Bench& bench, const unsigned (&classes)[kLanes], cons
     return 0;
 }
 
+// lanes after a front rotator set from the spectral centroid lock at the lag frequency from an arbitrary phase
+int test_lock_centroid(Bench& bench) {
+    const unsigned classes[kLanes] = {tkd_car::kBpsk,  tkd_car::kQpsk, tkd_car::k8psk,  tkd_car::k16qam,
+                                      tkd_car::k64qam, tkd_car::kQpsk, tkd_car::k16qam, tkd_car::k64qam};
+    const char* names[8] = {"", "bpsk", "qpsk", "8psk", "16apsk", "32apsk", "16qam", "64qam"};
+    std::array<LaneStream, kLanes> streams;
+    for (int lane = 0; lane < kLanes; ++lane) {
+        LaneSpec spec = lock_spec(classes[lane], lane % 4);
+        spec.residual = (lane % 2 ? -1.0 : 1.0) * (0.002 + 0.01 * double(bench.rng() % 1001) / 1000.0);
+        spec.phase = double(bench.rng() % 36000) / 100.0;
+        spec.block_symbols = 4096;
+        spec.channel.symbols = spec.block_at + spec.block_symbols + 5200;
+        streams[lane] = make_lane_stream(bench.rng, spec, unsigned(lane));
+        bench.settings[lane].bank = spec.bank;
+        bench.add(unsigned(lane), streams[lane], classes[lane]);
+        std::printf("  lane %d %s: residual %.2e cycles per symbol, carrier phase %.1f degrees\n", lane,
+                    names[classes[lane]], spec.residual, spec.phase);
+    }
+    bench.run(kWatchdog);
+    bench.compare("lock centroid");
+    for (int lane = 0; lane < kLanes; ++lane) {
+        for (int64_t omega : bench.model().omega_loaded[lane])
+            std::printf("  lane %d: start frequency %.6f cycles per symbol\n", lane, double(omega) / 68719476736.0);
+        measure_lock(bench, lane, streams[lane], kEsN0 - 1.0, names[classes[lane]]);
+    }
+    return 0;
+}
+
 int test_frequency_centroid_10db(Bench& bench) {
     const unsigned classes[kLanes] = {tkd_car::kBpsk, tkd_car::kQpsk,  tkd_car::k16qam, tkd_car::k8psk,
                                       tkd_car::kBpsk, tkd_car::k16qam, tkd_car::kQpsk,  tkd_car::k8psk};
@@ -755,6 +783,7 @@ int main(int argc, char** argv) {
         {"car_frequency_20db", test_frequency_20db, 20000},
         {"car_frequency_centroid_10db", test_frequency_centroid_10db, 20000},
         {"car_frequency_centroid_20db", test_frequency_centroid_20db, 20000},
+        {"car_lock_centroid", test_lock_centroid, 20000},
         {"car_cma_to_dd", test_cma_to_dd, 20000},
         {"car_hold", test_hold, 20000},
         {"car_noise_gain", test_noise_gain, 20000},
