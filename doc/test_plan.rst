@@ -918,6 +918,20 @@ meets the threshold with that gain.
        within 6e-5 cycles per symbol at 10 dB and 4e-5 at 20 dB
      - 
      - exists
+   * - ``car_frequency_centroid_10db``, ``car_frequency_centroid_20db``
+     - lag frequency over 4,096-symbol blocks with the residual of a front
+       rotator set from the spectral centroid, uniform within +-1.2e-2 of
+       the rate, omega within 6e-5 cycles per symbol for BPSK, QPSK and
+       16QAM at 10 dB and 8PSK at 13 dB, and within 4e-5 for every class
+       from BPSK to 64QAM at 20 dB
+     - 
+     - exists
+   * - ``car_lock_centroid``
+     - BPSK to 64QAM lanes at 20 dB started from the lag frequency and an
+       arbitrary carrier phase, residual 2e-3 to 1.2e-2 cycles per symbol,
+       MER and lock time as ``car_lock_<class>``
+     - 
+     - exists
    * - ``car_cma_to_dd``
      - ACQ flag, label and class across decisions to a class, NONE and REJECT
      - 
