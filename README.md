@@ -173,6 +173,7 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | Fixed lanes at unity GAIN on the 8PSK and 16QAM carriers of `top_narrow_classes` at D = 256 (about 37 dB below the design level), on a QPSK carrier at D = 8 8 dB below it, and on the same carrier at GAIN 4 and GAIN 1/64 (about 0.4 and 0.0016 RMS) | class of the carrier, no reclassification request over 1,536 symbols after the decision, records and LLRs equal to the block model | met at SEED=1 (acquisition C42 -0.976 for 8PSK and -0.692 for 16QAM). The RTL before the level shift decided 32APSK and 64QAM on the D = 256 lanes and the D = 8 lane at unity GAIN requested reclassification 34 times, and the lane at GAIN 1/64 drifted through 16QAM, 64QAM and reject decisions over seven epochs | `make test` (`top_lane_levels`) |
 | tkd_car MER at Es/N0 20 dB from 2,500 symbols after the decision, every class | test threshold 19 dB | 19.15 dB or more on seeds 1 to 5 (64QAM 19.44 dB), lock within 500 symbols (32APSK at SEED=1 with the start check at symbol 256; 1,750 to 2,000 symbols with the check at 1,536) | `make test` (`car_lock_*`) |
 | tkd_car frequency of the block, 1,024-symbol blocks, residual within the tkd_cyc line error, BPSK to 64QAM | omega error below 6e-5 at 10 dB and 4e-5 at 20 dB cycles per symbol | at most 2.6e-5 at 10 dB and 1.4e-5 at 20 dB, seeds 1 to 5 | `make test` (`car_frequency_10db`, `car_frequency_20db`) |
+| tkd_car lag frequency over 4,096-symbol blocks with the residual of a front rotator set from the spectral centroid (uniform within 1.2e-2 of the rate), BPSK, QPSK and 16QAM at 10 dB and 8PSK at 13 dB, BPSK to 64QAM at 20 dB | omega error below 6e-5 (10 and 13 dB) and 4e-5 (20 dB) cycles per symbol | at most 1.7e-5 and 1.1e-5 at SEED=1 to 4 (the RTL before: 2e-3 to 1.2e-2) | `make test` (`car_frequency_centroid_10db`, `car_frequency_centroid_20db`) |
 | tkd_car APSK start phase, 16APSK and 32APSK at 20 dB, eight lanes with carrier phases spread over a quarter turn, residual 1e-5 cycles a symbol | lock within 5 degrees | within 0.1 degrees on all eight lanes at seeds 1 to 3 (6 of 8 lanes 23 to 45 degrees off before) | `make test` (`car_apsk_start_phase`) |
 | tkd_car APSK start check after the decision, residual offset of the front rotator (1e-3 to 1e-2 of the rate), eight lanes | every lane within 5 degrees of its quarter turn | within 0.1 degrees on every lane (7 of 8 lanes 23 to 45 degrees off before the check) | `make test` (`car_apsk_start_centroid`) |
 | Block model back end, 16APSK and 32APSK at 20 dB with a residual offset, seeds 1 to 8 | lock on the right quarter turn, no request | within 3.1 degrees, no request | `make test` (`demod_apsk_start_residual`) |
@@ -315,11 +316,12 @@ clocks and no wire load, so they say little about the routed design.
   keeps only 0.015 (16QAM) and 0.032 (64QAM) of the node gap, which the
   tkd_cum page does not require of the centroid error (`cum_class_margin`,
   listed for its node 6 miss). The acquisition block is still not
-  derotated. The start frequency that tkd_car loads for the M = 4 classes
-  is unambiguous only below 2.4e-4 of the rate (tkd_car page, Phase and
-  frequency of the block), so such a lane starts its phase loop with a
-  wrong frequency. No test has measured that start, although lane 2 of
-  `top_corner_lane_reset_traffic` stays 16QAM over its eight data bursts.
+  derotated. After an acquisition block of 4,096 symbols or more tkd_car
+  starts such a lane at the lag frequency of the fourth power (tkd_car
+  page, Phase and frequency of the block), within 1.7e-5 cycles per symbol
+  of residual offsets of up to 1.2e-2 of the rate in
+  `car_frequency_centroid_10db` and `car_frequency_centroid_20db`, but from
+  an arbitrary phase (next item).
   After an APSK
   decision tkd_car now checks the quarter turn from the inner ring in the
   frame of the running loop (the start check), which holds the 16APSK lanes
@@ -330,6 +332,17 @@ clocks and no wire load, so they say little about the routed design.
   engine can need about 590 cycles after its boundary token, more than the
   512 cycles that tkd_sch allows for it. No test has eight APSK blocks
   ending together.
+- A PSK or QAM lane started at the lag frequency of tkd_car begins its
+  phase loop at an arbitrary phase. Its decisions are wrong until the
+  decision-directed detector has pulled the phase in, and LMS adapts the
+  taps to them meanwhile. In `car_lock_centroid` (listed, 20 dB, SEED=1 to
+  4) the PSK lanes lock within 500 symbols of the decision, the QAM lanes
+  within 3,250, and one 16QAM lane at SEED=3 stays at an MER of 10.6 dB. A
+  lane with a line offset also takes the lag frequency when its lag chain
+  slips, which is likely for 8PSK below about 13 dB and for a block whose
+  equalizer has not converged, and then starts far off the frequency h
+  would have given. Blocks shorter than 4,096 symbols never take the lag
+  frequency.
 - A retune ends the old stream after the writer's sample of the cycle in which
   it is seen, in ACQUIRE, RUN and RECLASS, and block ends and maximum burst
   boundaries are sent 64 lane samples ahead of the writer, so a pending
