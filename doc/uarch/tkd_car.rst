@@ -396,11 +396,13 @@ frequency is far when the block count n (held at 16,383) is at least 4,096
 and fM >= T or fM <= -T, with fM and T of the class in the table above: f4
 for BPSK, QPSK, 16QAM and 64QAM, f8 for 8PSK. T is half the range of h. A
 far lag frequency replaces h << s in omega, and phi0 is formed from u as
-before. Every lane whose front rotator was set from a line has fM well below
-T, so its start values are those of h alone. Shorter blocks (a
+before. A lane whose front rotator was set from a line normally has fM well
+below T and keeps the start values of h. A slip of the chain (8PSK below
+about 13 dB, or a block whose equalizer has not converged) can make such a
+lane far, and it then starts far off the frequency of h. Shorter blocks (a
 reclassification after RUN, whose held loop carries no more than the loop
-error) always use h, because over 1,024 symbols the lag chain of 16QAM and
-64QAM can still slip a turn at 15 to 20 dB.
+error) always use h, because the lag chain of 16QAM and 64QAM slips more
+often over 1,024 symbols.
 
 Lag 1 of the fourth power is unambiguous below 1/8 of the rate and that of
 the eighth power below 1/16, far beyond the centroid error. Each longer lag
@@ -424,8 +426,7 @@ one add or product per stage: r2 at t + 21, r4 at t + 24, D4 at t + 27 and
 D8 at t + 30. The lagged r4 comes from flip-flops for lags 1 and 4 and from
 one ``tkd_ram_1r1w`` per longer lag (8 lanes x L words of 32 bits),
 addressed by lane and j mod L, read from t + 22 and written with r4(k) at
-t + 24. E4 is added at t + 28 and E8
-at t + 31, and a token with the BLOCK flag that moves the lane into HOLD
+t + 24. E4 is added at t + 28 and E8 at t + 31, and a token with the BLOCK flag that moves the lane into HOLD
 clears both in the same stages. The sums (720 bits per lane), the lag
 histories of lags 1 and 4 and the block count are held in flip-flops
 outside the lane context. From t + 32 of the boundary token that ends the
