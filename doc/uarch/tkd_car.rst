@@ -888,8 +888,7 @@ hint starts its loop at the lag frequency but from an arbitrary phase, and
 its decisions are wrong until the decision-directed detector has pulled the
 phase in, during which the LMS update adapts the taps to wrong decisions.
 In ``car_lock_centroid`` (``make -C dv/unit/car run`` at SEED=1 to 4, 20 dB,
-residual offsets of 2e-3 to 1.2e-2 of the rate, every start frequency within
-1e-5 of the residual) the BPSK, QPSK and 8PSK lanes reached the MER
+residual offsets of 2e-3 to 1.2e-2 of the rate, every lane far) the BPSK, QPSK and 8PSK lanes reached the MER
 threshold within 250 to 500 symbols of the decision, the 64QAM lanes within
 250 to 3,250 and the 16QAM lanes within 500 to 2,500, and one 16QAM lane
 (SEED=3) stayed at an MER of 10.6 dB. A start phase for these lanes, for
