@@ -349,8 +349,10 @@ uint32_t Model::inner_phase(const Lane& lane, unsigned cls) const {
 void Model::start_check(Lane& lane, unsigned n, int32_t d_re, int32_t d_im, int64_t q) {
     if (lane.mode != kRun || (lane.cls != k16apsk && lane.cls != k32apsk)) return;
     const int ring = lane.cls == k16apsk ? 0 : 1;
-    if (n < kStartFrom[ring] || n >= kStartTo[ring]) return;
-    if (n == kStartFrom[ring]) {
+    const bool first = n >= kStartFirst[0] && n < kStartFirst[1];
+    const bool repeat = n >= kStartRepeat[0] && n < kStartRepeat[1];
+    if (!first && !repeat) return;
+    if (n == kStartFirst[0] || n == kStartRepeat[0]) {
         lane.start_re.fill(0);
         lane.start_im.fill(0);
     }
@@ -370,20 +372,24 @@ void Model::start_check(Lane& lane, unsigned n, int32_t d_re, int32_t d_im, int6
         lane.start_re[o] = wrap(lane.start_re[o] + p_re, 27);
         lane.start_im[o] = wrap(lane.start_im[o] + p_im, 27);
     }
-    if (n != kStartTo[ring] - 1) return;
+    if (n != kStartFirst[1] - 1 && n != kStartRepeat[1] - 1) return;
 
-    // the sector of the negated sum gives the outer point the loop settled on, as a multiple of the outer
-    // point spacing (30 or 22.5 degrees) within the quarter turn
+    // The sector of the negated sum gives the outer point the loop settled on, as a multiple of the outer
+    // point spacing (30 or 22.5 degrees) within the quarter turn. After a repeated window the lane is
+    // normally locked, so its sector of no correction spans three quarters of the spacing instead of half.
+    const bool repeated = n == kStartRepeat[1] - 1;
     const int64_t re = -lane.start_re[ring];
     const int64_t im = -lane.start_im[ring];
     const int64_t mag_re = re < 0 ? -re : re;
     const int64_t mag_im = im < 0 ? -im : im;
     int steps = 0;
     if (ring == 0) {
-        if (4 * mag_im >= 7 * re) steps = im >= 0 ? 1 : -1;
+        const bool locked = repeated ? re > 0 : 4 * mag_im < 7 * re;
+        if (!locked) steps = im >= 0 ? 1 : -1;
         lane.start_correction = steps * kThirtyDegrees;
     } else {
-        if (re > mag_im) steps = 0;
+        const bool locked = repeated ? 2 * mag_im < 5 * re : re > mag_im;
+        if (locked) steps = 0;
         else if (im > mag_re) steps = 1;
         else if (-im > mag_re) steps = -1;
         else steps = 2;
@@ -397,14 +403,14 @@ int64_t Model::block_omega(const Lane& lane, unsigned cls) const {
     return int64_t(half_delta(lane, power)) * (int64_t(1) << (10 - power));
 }
 
-void Model::block_start(Lane& lane, unsigned lane_index, const LaneSettings& port) {
+void Model::block_start(Lane& lane, unsigned lane_index, const LaneSettings& port, int shift) {
     lane.mode = kHold;
     lane.pending.clear();
     lane.pending_phase.clear();
     lane.r16 = unsigned_radii(port.r16);
     lane.r32 = unsigned_radii(port.r32);
 
-    // noise gain of the held taps
+    // noise gain of the held taps, raised by 4^s for the level shift of tkd_tim
     std::array<int64_t, kTaps> f_re{};
     std::array<int64_t, kTaps> f_im{};
     for (int n = 0; n < kTaps; ++n) {
@@ -420,11 +426,12 @@ void Model::block_start(Lane& lane, unsigned lane_index, const LaneSettings& por
     int bits = 0;
     for (int64_t value = total > 0 ? total : 0; value; value >>= 1) ++bits;
     const int exp = bits > 16 ? bits - 16 : 0;
+    const int scaled = exp + 2 * shift;
     NoiseGain gain;
     gain.lane = lane_index;
     gain.epoch = lane.epoch;
-    gain.mant = total > 0 ? unsigned((total >> exp) & 0xFFFF) : 0;
-    gain.exp = unsigned(exp);
+    gain.mant = total > 0 ? unsigned(((total >> exp) >> (scaled < 0 ? -scaled : 0)) & 0xFFFF) : 0;
+    gain.exp = total >= 0 ? unsigned(scaled > 0 ? scaled : 0) : 0;
     gains.push_back(gain);
 
     // apsk gates from the last complete power window
@@ -494,9 +501,9 @@ void Model::symbol(Lane& lane, uint64_t k, Symbol& out) {
 
     // symbols since the decision, and the loop step that takes the start correction
     const unsigned n = lane.run_count;
-    if (n < kRunCountMax) ++lane.run_count;
+    lane.run_count = n + 1 == kRunCountWrap ? kStartApply : n + 1;
     const bool apsk_run = lane.mode == kRun && (lane.cls == k16apsk || lane.cls == k32apsk);
-    if (apsk_run && n == kStartApply[lane.cls == k16apsk ? 0 : 1]) {
+    if (apsk_run && n == kStartApply) {
         lane.start_armed = true;
         lane.start_index = k - kUpdateDelay;
     }
@@ -589,7 +596,7 @@ bool Model::token(const HalfToken& in, const LaneSettings& port, const Globals& 
         lane.decision_next = false;
     }
 
-    if ((in.flags & kFlagBlock) && lane.mode != kHold) block_start(lane, in.lane, port);
+    if ((in.flags & kFlagBlock) && lane.mode != kHold) block_start(lane, in.lane, port, in.shift);
 
     out = Symbol();
     out.seq = in.seq;
