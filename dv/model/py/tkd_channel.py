@@ -64,8 +64,9 @@ def rrc_pulse(t, rolloff):
     return out
 
 
-# mean power 10^(power_db/10) at the adc rate, a power step of null switches the carrier off
-def carrier(spec, count, fs, rng):
+# mean power 10^(power_db/10) at the adc rate, a power step of null switches the carrier off.
+# sent, when given, gets the index of the first symbol and the unit-energy symbols as sent
+def carrier(spec, count, fs, rng, sent=None):
     n = np.arange(count)
     power = 10 ** (spec.get("power_db", 0.0) / 10)
     offset = spec.get("offset_hz", 0.0)
@@ -80,6 +81,8 @@ def carrier(spec, count, fs, rng):
     rotation = np.exp(1j * (2 * np.pi * offset / fs * n + phase))
 
     if modulation == "tone":
+        if sent is not None:
+            sent.append((0, np.zeros(0, dtype=complex)))
         return level * rotation
 
     rate = spec["symbol_rate"]
@@ -103,6 +106,9 @@ def carrier(spec, count, fs, rng):
             start = max(0, int(step["symbol"]) - first)
             step_points = constellation(step["modulation"])
             symbols[start:] = step_points[rng.integers(0, len(step_points), len(symbols) - start)]
+
+    if sent is not None:
+        sent.append((first, symbols.copy()))
 
     base = np.floor(position).astype(np.int64)
     waveform = np.zeros(count, dtype=complex)
@@ -154,7 +160,7 @@ def occupied(spec):
     return spec.get("offset_hz", 0.0), spec["symbol_rate"] * (1 + spec.get("rolloff", 0.25))
 
 
-def generate(scenario):
+def generate(scenario, sent=None):
     rng = np.random.default_rng(scenario.get("seed", 0))
     count = int(scenario["samples"])
     fs = scenario.get("fs", FS)
@@ -162,7 +168,7 @@ def generate(scenario):
     x = np.zeros(count, dtype=complex)
     truth = []
     for spec in scenario.get("carriers", []):
-        x += carrier(spec, count, fs, rng)
+        x += carrier(spec, count, fs, rng, sent)
         centre, bandwidth = occupied(spec)
         truth.append({"offset_hz": centre, "bandwidth_hz": bandwidth,
                       "power_db": spec.get("power_db", 0.0)})
@@ -216,12 +222,27 @@ def write_truth_text(path, scenario):
                 handle.write(f"step {index} {symbol} {sample:.3f} {step['modulation'].lower()}\n")
 
 
+# per carrier: int64 index of the first symbol, uint32 count, then float32 (re, im) pairs, little-endian.
+# symbol m peaks at adc sample (m + timing_phase) fs / (rate (1 + drift))
+def write_symbols(path, sent):
+    with open(path, "wb") as handle:
+        np.array([len(sent)], dtype="<u4").tofile(handle)
+        for first, symbols in sent:
+            np.array([first], dtype="<i8").tofile(handle)
+            np.array([len(symbols)], dtype="<u4").tofile(handle)
+            pairs = np.empty(2 * len(symbols), dtype="<f4")
+            pairs[0::2] = symbols.real
+            pairs[1::2] = symbols.imag
+            pairs.tofile(handle)
+
+
 def main(argv=None):
     parser = argparse.ArgumentParser(description="generate a 12-bit i/q adc stream from a scenario")
     parser.add_argument("scenario", help="scenario json")
     parser.add_argument("output", help="int16 i/q stream")
     parser.add_argument("--truth", help="carrier list json")
     parser.add_argument("--truth-text", help="carrier list as plain lines for c++ testbenches")
+    parser.add_argument("--symbols", help="sent symbols of every carrier, see write_symbols")
     parser.add_argument("--samples", type=int, help="override the sample count")
     args = parser.parse_args(argv)
 
@@ -230,8 +251,11 @@ def main(argv=None):
     if args.samples:
         scenario["samples"] = args.samples
 
-    codes_i, codes_q, truth = generate(scenario)
+    sent = []
+    codes_i, codes_q, truth = generate(scenario, sent)
     write_stream(args.output, codes_i, codes_q)
+    if args.symbols:
+        write_symbols(args.symbols, sent)
     if args.truth:
         with open(args.truth, "w") as handle:
             json.dump({"fs": scenario.get("fs", FS), "samples": len(codes_i), "carriers": truth},

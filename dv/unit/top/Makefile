@@ -29,7 +29,7 @@ $(BUILD)/Vtkd_top: $(wildcard $(TKD_RTL)/*/*.v $(TKD_RTL)/*.v $(TKD_RTL)/include
 
 $(BUILD)/cases/%.bin: $(CASES)/%.json $(CHANNEL)
 	@mkdir -p $(BUILD)/cases
-	@$(PYTHON) $(CHANNEL) $< $@ --truth-text $(BUILD)/cases/$*.txt
+	@$(PYTHON) $(CHANNEL) $< $@ --truth-text $(BUILD)/cases/$*.txt --symbols $(BUILD)/cases/$*.sym
 
 .PHONY: run build cases share-long
 build: $(BUILD)/Vtkd_top

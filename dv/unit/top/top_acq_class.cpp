@@ -6,6 +6,7 @@
 #include "tkd_cyc_model.h"
 #include "top_lanes.h"
 #include "top_model.h"
+#include "top_sent.h"
 #include "top_tests.h"
 
 using namespace tkd;
@@ -25,7 +26,7 @@ const Record* first_data_record(const ComparedLane& lane) {
 int test_acq_16qam_no_line(TopBench& bench) {
     TrafficRun run(bench, "top_acq_16qam_no_line");
     if (!run.start("top_mod_traffic", 3, 2)) return 1;
-    if (!run.stream_records({1, 1, 1}, 2500000)) return 0;
+    if (!run.stream_records({1, 1, 3}, 2500000)) return 0;
 
     std::vector<unsigned> epochs;
     for (ComparedLane* lane : run.all) {
@@ -68,6 +69,9 @@ int test_acq_16qam_no_line(TopBench& bench) {
         bench.result.fail("lane 2: first data burst %u of epoch %u carries %s, the carrier is 16QAM", first->burst,
                           first->epoch, tkd_block::class_name(first->cls));
     }
+
+    // the data of the epoch against the sent symbols, after a pull-in of 256 symbols from the decision
+    check_sent(bench, "lane 2", target, epochs[2], run.scenario, 256, 1e-3);
     return 0;
 }
 

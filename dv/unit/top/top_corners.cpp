@@ -9,6 +9,7 @@
 #include "top_lanes.h"
 #include "top_model.h"
 #include "top_regs.h"
+#include "top_sent.h"
 #include "top_tests.h"
 
 using namespace tkd;
@@ -336,6 +337,9 @@ int test_lane_reset_traffic(TopBench& bench) {
     run.compare(bench.adc.beats_since_reset);
     run.check_epochs(status, 1);
     for (ComparedLane* lane : run.all) check_sequence(bench, *lane);
+
+    // lane 2 streams on through the reset of lane 1
+    check_sent(bench, "lane 2", run.lane(2), last_data_epoch(run.lane(2)), run.scenario, 256, 1e-3);
     return 0;
 }
 
