@@ -1551,6 +1551,28 @@ these are model figures.
        the following bursts, an end boundary closes the lane with ERROR at b
      - 
      - exists
+   * - ``demod_start_frequency_20db``
+     - QPSK, 8PSK, 16QAM and 64QAM at 20 dB, decided by a tree that holds
+       only their class, with residual offsets of 1e-5, -2e-3, 5e-3, -8e-3,
+       1.2e-2 and -1.2e-2 cycles per symbol in the 4,096-symbol acquisition
+       block: the loaded omega within 4e-5 of the residual, the lag
+       frequency taken beyond 1.5 times half the range of h and not below
+       half of it
+     - 
+     - exists
+   * - ``demod_start_frequency_low``
+     - the same for QPSK and 16QAM at 10 dB and 8PSK at 13 dB with residuals
+       of -1.2e-2, 7e-3 and 1.2e-2, omega within 6e-5
+     - 
+     - exists
+   * - ``demod_start_lock_20db``, ``demod_start_lock_low``
+     - the lanes of the two tests above after their decision: no request,
+       MER against the sent symbols within 1 dB of Es/N0 from 3,000 symbols
+       after the decision, and at 20 dB the bit errors of
+       ``demod_ber_20db``
+     - 
+     - exist, ``demod_start_lock_20db`` fails (far lanes that raise ERROR
+       while the loop pulls in its start phase, listed)
    * - ``demod_end_before_block``
      - an end boundary that becomes known after a reclassification request
        and before its block starts leaves no block: the request is not
@@ -2020,7 +2042,11 @@ the carrier sent before the record's last sample.
        ``top_corner_lane_reset_traffic``. The model's analysis of the
        admitted attempt must have hint NONE (the aimed case), the first
        data burst after acquisition must carry 16QAM, and every record and
-       LLR must equal the block model
+       LLR must equal the block model. The hard decisions of the first three
+       data bursts, from 256 symbols after the decision, must match the sent
+       symbols under one lag and rotation per burst with at most 1e-3 of
+       them wrong. ``top_corner_lane_reset_traffic`` checks the data of its
+       lane 2 in the same way
      - 
      - exists
    * - ``top_corner_overflow_read_boundary``

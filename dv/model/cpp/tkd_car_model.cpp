@@ -157,6 +157,7 @@ void Model::reset() {
     for (auto& lane : lanes_) lane = Lane();
     gains.clear();
     for (auto& list : omega_loaded) list.clear();
+    for (auto& list : lag_loaded) list.clear();
 }
 
 void Model::start(Lane& lane, unsigned epoch, const LaneSettings& port, const Globals& globals) {
@@ -214,7 +215,31 @@ uint32_t Model::theta_for(Lane& lane, uint64_t k) {
     return lane.phi;
 }
 
+// lag products of the fourth power at lags 1, 4, 16, 64 and 256, and of the eighth power as their squares
+void Model::lag_accumulate(Lane& lane, int32_t d_re, int32_t d_im) {
+    const uint32_t j = lane.block_count;
+    const int64_t r2_re = sat(rnd(int64_t(d_re) * d_re - int64_t(d_im) * d_im, 16), 16);
+    const int64_t r2_im = sat(rnd(2 * int64_t(d_re) * d_im, 16), 16);
+    const int64_t r4_re = sat(rnd(r2_re * r2_re - r2_im * r2_im, 14), 16);
+    const int64_t r4_im = sat(rnd(2 * r2_re * r2_im, 14), 16);
+    if (j >= kBlockCountMax) return;
+
+    for (int l = 0; l < kLagCount; ++l) {
+        const uint32_t lag = 1u << (2 * l);
+        if (j < lag) continue;
+        const auto& earlier = lane.lag_r4[(j - lag) % kLagHistory];
+        const int64_t x = sat(rnd(r4_re * earlier.first + r4_im * earlier.second, 12), 16);
+        const int64_t y = sat(rnd(r4_im * earlier.first - r4_re * earlier.second, 12), 16);
+        lane.lag_re[0][l] += x;
+        lane.lag_im[0][l] += y;
+        lane.lag_re[1][l] += sat(rnd(x * x - y * y, 8), 16);
+        lane.lag_im[1][l] += sat(rnd(2 * x * y, 8), 16);
+    }
+    lane.lag_r4[j % kLagHistory] = {int32_t(r4_re), int32_t(r4_im)};
+}
+
 void Model::apsk_accumulate(Lane& lane, int32_t y_re, int32_t y_im, int64_t q, int32_t d_re, int32_t d_im) {
+    lag_accumulate(lane, d_re, d_im);
     int64_t p_re = d_re;
     int64_t p_im = d_im;
     int64_t fourth_re = 0;
@@ -403,6 +428,22 @@ int64_t Model::block_omega(const Lane& lane, unsigned cls) const {
     return int64_t(half_delta(lane, power)) * (int64_t(1) << (10 - power));
 }
 
+// Each lag predicts the angle of the next, four times longer, to within half a turn. w is in 2^-36 cycles per
+// symbol and always a multiple of 2^s, so the shift that forms the prediction is exact.
+int64_t Model::lag_frequency(const Lane& lane, unsigned cls) const {
+    const int order = cls == k8psk ? 1 : 0;
+    const int m = order ? 3 : 2;
+    int64_t w = 0;
+    for (int l = 0; l < kLagCount; ++l) {
+        const int s = 20 - m - 2 * l;
+        const int64_t v = sum_angle(lane.lag_re[order][l], lane.lag_im[order][l]);
+        const int64_t p = (w >> s) & 0xFFFF;
+        const int64_t d = wrap(v - p, 16);
+        w += d * (int64_t(1) << s);
+    }
+    return sat(w, 32);
+}
+
 void Model::block_start(Lane& lane, unsigned lane_index, const LaneSettings& port, int shift) {
     lane.mode = kHold;
     lane.pending.clear();
@@ -454,6 +495,8 @@ void Model::block_start(Lane& lane, unsigned lane_index, const LaneSettings& por
     lane.inner_window_im.fill(0);
     lane.inner_recent_re.fill(0);
     lane.inner_recent_im.fill(0);
+    for (auto& order : lane.lag_re) order.fill(0);
+    for (auto& order : lane.lag_im) order.fill(0);
 }
 
 void Model::decide(Lane& lane, unsigned lane_index, unsigned gain) {
@@ -479,8 +522,13 @@ void Model::decide(Lane& lane, unsigned lane_index, unsigned gain) {
         lane.phi_start = held_phi + inner_phase(lane, lane.cls);
         lane.omega = sat(apsk_estimate(lane, lane.cls), 32);
     } else if (power_of(lane.cls) >= 0) {
+        // a far lag frequency, beyond half the range of h, takes the place of h
+        const int64_t lag = lag_frequency(lane, lane.cls);
+        const int64_t threshold = int64_t(1) << (lane.cls == kBpsk ? 24 : lane.cls == k8psk ? 22 : 23);
+        const bool far = lane.block_count >= kLagBlockMin && (lag >= threshold || lag <= -threshold);
         lane.phi_start = held_phi + block_phase(lane, lane.cls);
-        lane.omega = sat(held_omega + block_omega(lane, lane.cls), 32);
+        lane.omega = sat(held_omega + (far ? lag : block_omega(lane, lane.cls)), 32);
+        lag_loaded[lane_index].push_back({lag, far});
     } else {
         lane.phi_start = 0;
         lane.omega = 0;

@@ -18,6 +18,10 @@ constexpr int kWindow = 256;
 constexpr uint32_t kHalf = 512;
 constexpr uint32_t kBlockCountMax = (1u << 14) - 1;
 constexpr uint32_t kInnerWindow = 1024;
+// lag frequency of the fourth and eighth power, taken in place of h from blocks this long
+constexpr int kLagCount = 5;
+constexpr uint32_t kLagHistory = 256;
+constexpr uint32_t kLagBlockMin = 4096;
 // start check windows after an APSK decision, the first one and then one in every 512 symbols; the count
 // since the decision runs from 0 to 767 and then again from 256
 constexpr unsigned kStartFirst[2] = {64, 224};
@@ -160,6 +164,11 @@ struct Lane {
     std::array<int64_t, 2> inner_recent_re{};
     std::array<int64_t, 2> inner_recent_im{};
 
+    // fourth power r4 of the last block symbols by j mod 256, and the lag sums E4 and E8 at lags 1 to 256
+    std::array<std::pair<int32_t, int32_t>, kLagHistory> lag_r4{};
+    std::array<std::array<int64_t, kLagCount>, 2> lag_re{};
+    std::array<std::array<int64_t, kLagCount>, 2> lag_im{};
+
     // start check after an APSK decision: symbols since the decision, the inner ring sums over the check
     // window and the phase correction they give
     unsigned run_count = 0;
@@ -198,6 +207,8 @@ class Model {
     const Lane& lane(unsigned index) const { return lanes_[index]; }
     std::deque<NoiseGain> gains;
     std::array<std::vector<int64_t>, kLanes> omega_loaded;
+    // per decision of a PSK or QAM class: the lag frequency fM and whether it was far
+    std::array<std::vector<std::pair<int64_t, bool>>, kLanes> lag_loaded;
 
   private:
     void start(Lane& lane, unsigned epoch, const LaneSettings& port, const Globals& globals);
@@ -212,6 +223,8 @@ class Model {
     uint32_t inner_phase(const Lane& lane, unsigned cls) const;
     void start_check(Lane& lane, unsigned n, int32_t d_re, int32_t d_im, int64_t q);
     int64_t block_omega(const Lane& lane, unsigned cls) const;
+    void lag_accumulate(Lane& lane, int32_t d_re, int32_t d_im);
+    int64_t lag_frequency(const Lane& lane, unsigned cls) const;
     std::array<Lane, kLanes> lanes_;
 };
 

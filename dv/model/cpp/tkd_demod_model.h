@@ -150,6 +150,7 @@ class LaneDemod {
 
     std::vector<DemodBurst> take_bursts();
     const std::vector<Decision>& decisions() const { return decisions_; }
+    const tkd_car::Model& car() const { return car_; }
     const std::vector<ReclassRequest>& requests() const { return requests_; }
 
     // symbol tokens from tkd_car, kept while set and cleared by start

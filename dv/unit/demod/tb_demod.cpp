@@ -123,6 +123,8 @@ struct RunSpec {
     // a second class sent from this symbol on, 0 for none
     int switch_at = 0;
     unsigned switch_cls = 0;
+    // a tree whose root is a leaf of this class, 0 for the default tree
+    unsigned forced = 0;
 };
 
 // one acquisition attempt of the lane
@@ -211,6 +213,10 @@ void make_run(std::mt19937_64& rng, const RunSpec& spec, Run& run) {
     config.settle = spec.settle;
     config.max_burst = spec.max_burst;
     config.tree = tkd_cum::default_tree();
+    if (spec.forced) {
+        config.tree = {};
+        config.tree[0] = ((0x20u | spec.forced) << 26) | ((0x20u | spec.forced) << 20);
+    }
     config.floor = floor_word(n0, spec.dcode, 0);
     config.fcode = 0;
 
@@ -830,6 +836,205 @@ int test_apsk_start_16db(uint64_t seed) {
     return r.finish(10);
 }
 
+// symbols of the lane in symbol order, with the first one after the first decision
+struct LaneSymbols {
+    std::vector<std::complex<double>> values;
+    std::vector<unsigned> labels;
+    std::size_t decision = 0;
+    bool decided = false;
+};
+
+LaneSymbols lane_symbols(const Run& run) {
+    LaneSymbols out;
+    for (const auto& symbol : run.demod.symbols) {
+        if (symbol.flags & tkd_car::kFlagMark) continue;
+        if (!out.decided && !(symbol.flags & tkd_car::kFlagAcq)) {
+            out.decided = true;
+            out.decision = out.values.size();
+        }
+        out.values.push_back(std::complex<double>(symbol.re, symbol.im) / 16384.0);
+        out.labels.push_back(symbol.dec);
+    }
+    return out;
+}
+
+struct LockMeasure {
+    double mer_db = -99.0;
+    long lock = -1;
+    int lag = 0;
+    unsigned rotation = 0;
+};
+
+// MER against the sent symbols from settle symbols after the decision, with the lag and rotation fitted on the
+// first 512 of them, and the first 250-symbol window after the decision whose MER reaches the threshold
+LockMeasure lock_measure(const Run& run, const LaneSymbols& lane, std::size_t settle, double threshold_db) {
+    LockMeasure out;
+    const auto points = class_points(run.spec.cls);
+    const unsigned symmetry = class_symmetry(run.spec.cls);
+    const std::size_t from = lane.decision + settle;
+    const std::size_t end = lane.values.size() > 40 ? lane.values.size() - 40 : 0;
+    if (!lane.decided || from + 512 > end) return out;
+    const int centre = int(std::lround(run.config.anchor / run.spec.sps));
+    long best = -1;
+    for (int lag = centre - 64; lag <= centre + 64; ++lag) {
+        for (unsigned rot = 0; rot < symmetry; ++rot) {
+            const std::complex<double> turn = std::polar(1.0, 2.0 * M_PI * rot / symmetry);
+            long match = 0;
+            for (std::size_t k = from; k < from + 512; ++k) {
+                const long sent = long(k) + lag;
+                if (sent < 0 || sent >= long(run.channel.symbols.size())) continue;
+                match += nearest_label(points, run.channel.symbols[std::size_t(sent)] * turn) == lane.labels[k];
+            }
+            if (match > best) {
+                best = match;
+                out.lag = lag;
+                out.rotation = rot;
+            }
+        }
+    }
+    const std::complex<double> turn = std::polar(1.0, 2.0 * M_PI * out.rotation / symmetry);
+    auto error_of = [&](std::size_t k) {
+        const long sent = long(k) + out.lag;
+        if (sent < 0 || sent >= long(run.channel.symbols.size())) return -1.0;
+        return std::norm(lane.values[k] - run.channel.symbols[std::size_t(sent)] * turn);
+    };
+    double signal = 0.0;
+    double error = 0.0;
+    for (std::size_t k = from; k < end; ++k) {
+        const double e = error_of(k);
+        if (e < 0) continue;
+        signal += std::norm(run.channel.symbols[std::size_t(long(k) + out.lag)]);
+        error += e;
+    }
+    out.mer_db = error > 0 ? 10.0 * std::log10(signal / error) : 99.0;
+    for (std::size_t start = lane.decision; start + 250 <= end && out.lock < 0; start += 250) {
+        double window = 0.0;
+        for (std::size_t k = start; k < start + 250; ++k) window += std::max(0.0, error_of(k));
+        if (window > 0 && 10.0 * std::log10(250.0 / window) >= threshold_db) out.lock = long(start - lane.decision);
+    }
+    return out;
+}
+
+struct FrequencyRow {
+    unsigned cls;
+    double esn0_db;
+    double bound;
+    std::vector<double> residuals;
+};
+
+// Carriers whose front rotator leaves the residual offset of the spectral centroid, decided by a tree that
+// holds only their class, so that a classification miss does not hide the start. With lock false the loaded
+// omega is checked against the residual and the choice between h and the lag frequency against the range of h.
+// With lock true the lane must lock after its decision: MER within 1 dB of Es/N0 from 3,000 symbols on, no
+// request, and at 20 dB the bit errors of demod_ber_20db.
+void frequency_rows(Result& r, std::mt19937_64& rng, const std::vector<FrequencyRow>& rows, bool lock) {
+    for (const FrequencyRow& row : rows) {
+        for (double residual : row.residuals) {
+            RunSpec spec;
+            for (const RunSpec& base : class_specs(row.esn0_db))
+                if (base.cls == row.cls) spec = base;
+            spec.residual = residual;
+            spec.symbols = 16000;
+            spec.attempts = 1;
+            spec.forced = row.cls;
+            Run run;
+            make_run(rng, spec, run);
+            const char* name = class_name(row.cls);
+            const auto& decisions = run.attempts.front().decisions;
+            const bool right = !decisions.empty() && decisions.front().result.cls == row.cls;
+            if (!r.check(right, "%s at %.0f dB, residual %.1e: decided %s", name, row.esn0_db, residual,
+                         decisions.empty() ? "none" : class_name(decisions.front().result.cls)))
+                continue;
+            const auto& loaded = run.demod.car().omega_loaded[run.config.lane];
+            const auto& lag = run.demod.car().lag_loaded[run.config.lane];
+            if (!r.check(!loaded.empty() && lag.size() == loaded.size(), "%s: no start frequency loaded", name)) continue;
+            const double omega = double(loaded.front()) / 68719476736.0;
+            const double error = omega - residual;
+            const bool far = lag.front().second;
+
+            if (!lock) {
+                // M = 4 except for 8PSK, where h covers half as much
+                const double half_range =
+                    (row.cls == kChannelBpsk ? 2.0 : row.cls == kChannel8psk ? 0.5 : 1.0) / 8192.0;
+                std::printf("  %-6s %2.0f dB residual %9.2e: omega %10.3e, error %9.2e from %s\n", name, row.esn0_db,
+                            residual, omega, error, far ? "the lag frequency" : "h");
+                r.check(std::fabs(error) < row.bound, "%s at %.0f dB, residual %.2e: omega %.6e, error %.2e against "
+                        "%.0e", name, row.esn0_db, residual, omega, error, row.bound);
+                if (std::fabs(residual) > 1.5 * half_range)
+                    r.check(far, "%s residual %.2e: lag frequency %.6e not taken", name, residual,
+                            double(lag.front().first) / 68719476736.0);
+                if (std::fabs(residual) < 0.5 * half_range)
+                    r.check(!far, "%s residual %.2e: lag frequency %.6e taken in place of h", name, residual,
+                            double(lag.front().first) / 68719476736.0);
+                continue;
+            }
+
+            unsigned requests = 0;
+            for (const Attempt& attempt : run.attempts) requests += unsigned(attempt.requests.size());
+            const LaneSymbols symbols = lane_symbols(run);
+            const LockMeasure measured = lock_measure(run, symbols, 3000, row.esn0_db - 1.0);
+            std::printf("  %-6s %2.0f dB residual %9.2e: omega error %9.2e (%s), MER %.2f dB from 3,000 symbols, "
+                        "first window at %.0f dB after %ld symbols, %u requests\n", name, row.esn0_db, residual, error,
+                        far ? "lag" : "h", measured.mer_db, row.esn0_db - 1.0, measured.lock, requests);
+            r.check(requests == 0, "%s at %.0f dB, residual %.2e: %u requests", name, row.esn0_db, residual, requests);
+            r.check(measured.mer_db >= row.esn0_db - 1.0, "%s at %.0f dB, residual %.2e: MER %.2f dB", name,
+                    row.esn0_db, residual, measured.mer_db);
+            if (row.esn0_db < 20.0) continue;
+            const BitErrors bits = hard_decisions(run, 3000);
+            const double bound = ideal_ber(row.cls, row.esn0_db - 1.0, 400000, row.cls);
+            r.check(bits.bits >= 4000L * long(class_bits(row.cls)) &&
+                        bits.errors <= long(std::ceil(bound * double(bits.bits))) + 3,
+                    "%s at %.0f dB, residual %.2e: %ld bit errors in %ld, bound %.2e", name, row.esn0_db, residual,
+                    bits.errors, bits.bits, bound);
+        }
+    }
+}
+
+std::vector<FrequencyRow> frequency_rows_20db() {
+    const std::vector<double> residuals = {1e-5, -2e-3, 5e-3, -8e-3, 1.2e-2, -1.2e-2};
+    std::vector<FrequencyRow> rows;
+    for (unsigned cls : {kChannelQpsk, kChannel8psk, kChannel16qam, kChannel64qam})
+        rows.push_back({cls, 20.0, 4e-5, residuals});
+    return rows;
+}
+
+std::vector<FrequencyRow> frequency_rows_low() {
+    const std::vector<double> residuals = {-1.2e-2, 7e-3, 1.2e-2};
+    return {{kChannelQpsk, 10.0, 6e-5, residuals}, {kChannel16qam, 10.0, 6e-5, residuals},
+            {kChannel8psk, 13.0, 6e-5, residuals}};
+}
+
+// the start frequency within 4e-5 cycles per symbol at 20 dB
+int test_start_frequency_20db(uint64_t seed) {
+    Result r("demod_start_frequency_20db");
+    std::mt19937_64 rng(seed);
+    frequency_rows(r, rng, frequency_rows_20db(), false);
+    return r.finish(4 * 6 * 3);
+}
+
+// within 6e-5 at 10 dB for QPSK and 16QAM and at 13 dB for 8PSK
+int test_start_frequency_low(uint64_t seed) {
+    Result r("demod_start_frequency_low");
+    std::mt19937_64 rng(seed);
+    frequency_rows(r, rng, frequency_rows_low(), false);
+    return r.finish(3 * 3 * 3);
+}
+
+// the same lanes, locked after the decision
+int test_start_lock_20db(uint64_t seed) {
+    Result r("demod_start_lock_20db");
+    std::mt19937_64 rng(seed);
+    frequency_rows(r, rng, frequency_rows_20db(), true);
+    return r.finish(4 * 6 * 4);
+}
+
+int test_start_lock_low(uint64_t seed) {
+    Result r("demod_start_lock_low");
+    std::mt19937_64 rng(seed);
+    frequency_rows(r, rng, frequency_rows_low(), true);
+    return r.finish(3 * 3 * 3);
+}
+
 // a step from 8PSK to QPSK is caught by the point count and decided again
 int test_reclass(uint64_t seed) {
     Result r("demod_reclass_step");
@@ -1150,6 +1355,10 @@ int main(int argc, char** argv) {
         {"demod_lane_levels", [&] { return test_lane_levels(seed); }},
         {"demod_end_before_block", [&] { return test_end_before_block(seed); }},
         {"demod_commit_end", [&] { return test_commit_end(seed); }},
+        {"demod_start_frequency_20db", [&] { return test_start_frequency_20db(seed); }},
+        {"demod_start_frequency_low", [&] { return test_start_frequency_low(seed); }},
+        {"demod_start_lock_20db", [&] { return test_start_lock_20db(seed); }},
+        {"demod_start_lock_low", [&] { return test_start_lock_low(seed); }},
     };
     if (name.empty()) {
         for (const auto& test : tests) std::printf("%s\n", test.first.c_str());
