@@ -215,7 +215,7 @@ uint32_t Model::theta_for(Lane& lane, uint64_t k) {
     return lane.phi;
 }
 
-// lag products of the fourth power at lags 1, 4, 16, 64 and 256, and of the eighth power as their squares
+// lag products of the fourth power at lags 1, 4, 16, 64, 256 and 512, and of the eighth power as their squares
 void Model::lag_accumulate(Lane& lane, int32_t d_re, int32_t d_im) {
     const uint32_t j = lane.block_count;
     const int64_t r2_re = sat(rnd(int64_t(d_re) * d_re - int64_t(d_im) * d_im, 16), 16);
@@ -225,7 +225,7 @@ void Model::lag_accumulate(Lane& lane, int32_t d_re, int32_t d_im) {
     if (j >= kBlockCountMax) return;
 
     for (int l = 0; l < kLagCount; ++l) {
-        const uint32_t lag = 1u << (2 * l);
+        const uint32_t lag = 1u << kLagLog2[l];
         if (j < lag) continue;
         const auto& earlier = lane.lag_r4[(j - lag) % kLagHistory];
         const int64_t x = sat(rnd(r4_re * earlier.first + r4_im * earlier.second, 12), 16);
@@ -428,14 +428,14 @@ int64_t Model::block_omega(const Lane& lane, unsigned cls) const {
     return int64_t(half_delta(lane, power)) * (int64_t(1) << (10 - power));
 }
 
-// Each lag predicts the angle of the next, four times longer, to within half a turn. w is in 2^-36 cycles per
-// symbol and always a multiple of 2^s, so the shift that forms the prediction is exact.
+// Each lag predicts the angle of the next to within half a turn. w is in 2^-36 cycles per symbol and always a
+// multiple of 2^s, so the shift that forms the prediction is exact.
 int64_t Model::lag_frequency(const Lane& lane, unsigned cls) const {
     const int order = cls == k8psk ? 1 : 0;
     const int m = order ? 3 : 2;
     int64_t w = 0;
     for (int l = 0; l < kLagCount; ++l) {
-        const int s = 20 - m - 2 * l;
+        const int s = 20 - m - kLagLog2[l];
         const int64_t v = sum_angle(lane.lag_re[order][l], lane.lag_im[order][l]);
         const int64_t p = (w >> s) & 0xFFFF;
         const int64_t d = wrap(v - p, 16);

@@ -18,9 +18,10 @@ constexpr int kWindow = 256;
 constexpr uint32_t kHalf = 512;
 constexpr uint32_t kBlockCountMax = (1u << 14) - 1;
 constexpr uint32_t kInnerWindow = 1024;
-// lag frequency of the fourth and eighth power, taken in place of h from blocks this long
-constexpr int kLagCount = 5;
-constexpr uint32_t kLagHistory = 256;
+// lag frequency of the fourth and eighth power at lags 1 to 512, taken in place of h from blocks this long
+constexpr int kLagCount = 6;
+constexpr int kLagLog2[kLagCount] = {0, 2, 4, 6, 8, 9};
+constexpr uint32_t kLagHistory = 512;
 constexpr uint32_t kLagBlockMin = 4096;
 // start check windows after an APSK decision, the first one and then one in every 512 symbols; the count
 // since the decision runs from 0 to 767 and then again from 256
@@ -164,7 +165,7 @@ struct Lane {
     std::array<int64_t, 2> inner_recent_re{};
     std::array<int64_t, 2> inner_recent_im{};
 
-    // fourth power r4 of the last block symbols by j mod 256, and the lag sums E4 and E8 at lags 1 to 256
+    // fourth power r4 of the last block symbols by j mod 512, and the lag sums E4 and E8 at every lag
     std::array<std::pair<int32_t, int32_t>, kLagHistory> lag_r4{};
     std::array<std::array<int64_t, kLagCount>, 2> lag_re{};
     std::array<std::array<int64_t, kLagCount>, 2> lag_im{};

@@ -250,8 +250,8 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | `tkd_top` simulation speed in Verilator, one lane streaming | | 9,800 to 12,200 cycles per second per test, five tests at once on eight cores | `make test` (each top test prints it) |
 | Block model back end, class of the first acquisition block, 4,096 symbols at 15 dB, seven classes, no residual offset | class sent | 7 of 7 | `make test` (`demod_classify_15db`) |
 | Block model back end, bit errors of the LLR signs at 20 dB from 3,000 symbols after the commit | ideal slicer at 19 dB plus 3 errors | none for BPSK, QPSK, 8PSK and 16APSK, 16QAM 9.7e-6, 32APSK 1.6e-3, 64QAM 8.8e-3 (seed 1) | `make test` (`demod_ber_20db`) |
-| Block model back end, start frequency of QPSK, 8PSK, 16QAM and 64QAM at 20 dB with residual offsets of 1e-5 to 1.2e-2 cycles per symbol, 4,096-symbol acquisition block | within 4e-5 cycles per symbol | largest error 3.2e-5 (64QAM), 2.8e-6 or less for QPSK and 8PSK (SEED=1); over seeds 1 to 8, 4.9e-5 for 64QAM and one 8PSK lane 9.3e-3 off after an acquisition block with a dispersion of about 0.6 | `make test` (`demod_start_frequency_20db`) |
-| The same for QPSK and 16QAM at 10 dB and 8PSK at 13 dB, residuals of -1.2e-2 to 1.2e-2 | within 6e-5 | largest error 4.5e-5 (16QAM, SEED=1); over seeds 1 to 8, 8.7e-5 for 16QAM and one 8PSK lane 9.4e-3 off | `make test` (`demod_start_frequency_low`) |
+| Block model back end, start frequency of QPSK, 8PSK, 16QAM and 64QAM at 20 dB with residual offsets of 1e-5 to 1.2e-2 cycles per symbol, 4,096-symbol acquisition block | within 4e-5 cycles per symbol | largest error 1.4e-5 (64QAM), 2.8e-6 or less for QPSK and 8PSK (SEED=1); over seeds 1 to 8, 3.1e-5 for 64QAM and one 8PSK lane 9.3e-3 off after an acquisition block with a dispersion of about 0.6 | `make test` (`demod_start_frequency_20db`) |
+| The same for QPSK and 16QAM at 10 dB and 8PSK at 13 dB, residuals of -1.2e-2 to 1.2e-2 | within 6e-5 | largest error 8.2e-6 (16QAM, SEED=1); over seeds 1 to 8, 2.2e-5 for 16QAM and one 8PSK lane 9.3e-3 off | `make test` (`demod_start_frequency_low`) |
 | Hard decisions of lane 2 (16QAM without a line hint, Es/N0 32.5 dB) through `tkd_top` against the sent symbols, from 256 symbols after the decision | at most 1e-3 of the symbols wrong, one lag and rotation per burst | 0 of 1,929 and 0 of 7,026 symbols wrong (SEED=1) | `make test` (`top_acq_16qam_no_line`, `top_corner_lane_reset_traffic`) |
 | Block model back end, steps from 32APSK to 8PSK, QPSK to BPSK and 8PSK to QPSK at 20 dB | request within 512 symbols, new class decided, no further request | met at seeds 1, 2, 3 and 7 | `make test` (`demod_reclass_down`) |
 | Block model back end, 8PSK to QPSK step at 20 dB | request within 512 symbols, QPSK decided | requests after 175 and 216 symbols, QPSK | `make test` (`demod_reclass_step`) |
@@ -323,14 +323,12 @@ clocks and no wire load, so they say little about the routed design.
   are still pulling in that phase in the first judged window of tkd_llr,
   raise ERROR and hold the reclassification block at a mean frequency
   that keeps the pull-in transient, so its LLRs are wrong
-  (`demod_start_lock_20db`, listed, SEED=1, and 4 to 8 of 15 at seeds 2
+  (`demod_start_lock_20db`, listed, SEED=1, and 3 to 8 of 15 at seeds 2
   to 8). 8PSK and the lanes at 10 and 13 dB locked without a request at
-  SEED=1. The start frequency met the page's bounds at SEED=1, but not everywhere at
-  seeds 2 to 8: 64QAM at 20 dB reached 4.9e-5 against 4e-5 (SEED=3), 16QAM
-  at 10 dB 8.7e-5 against 6e-5 (SEED=5), and at SEED=4 two 8PSK lanes at
-  4.0 samples per symbol, whose acquisition blocks kept a dispersion of
-  |y|^2 near 0.6, took a lag frequency 9.3e-3 off, one of them at a
-  residual of 1e-5
+  SEED=1. The start frequency met the page's bounds on every lane of
+  seeds 1 to 8 except two 8PSK lanes of SEED=4 at 4.0 samples per symbol,
+  whose acquisition blocks kept a dispersion of |y|^2 near 0.6 and which
+  took a lag frequency 9.3e-3 off, one of them at a residual of 1e-5
   (`demod_start_frequency_20db`, `demod_start_frequency_low`). Lane 2 of
   `top_acq_16qam_no_line` and `top_corner_lane_reset_traffic` has no line
   hint, but its centroid left only 1.6e-4 of the rate, and its data bursts
