@@ -335,6 +335,10 @@ int test_lane_reset_in_flight(TopBench& bench) {
     check_new_epoch(bench, *reset_lane.ring, records_before, second_a);
     tally_records(bench, *reset_lane.ring, second_a, kQpsk, records_before);
     tally_records(bench, *other_lane.ring, first_b, kQpsk);
+
+    // the stream wraps at its end, where both carriers jump in phase and timing and the quality monitor
+    // may request reclassification, so the run must end before it
+    bench.result.check(bench.adc.beats_since_reset < scenario.stream.size(), "run ends inside top_reset_two");
     bench.result.check(other_lane.trace.states.back().first == kRun || other_lane.trace.states.back().first == kReclass,
                        "lane 1 streaming at the end");
     bench.expect_read(lane_addr(1, kStatus), status_b, 0x0F0000F0, "lane 1 class and epoch unchanged");
