@@ -31,12 +31,18 @@ model, and in the isolation test, but the analysis
 shares with the engine saturated miss their 3%, because the anchor rule caps
 the load of every lane. Use case 3 passes for rising and falling modulation
 steps, with bursts of one maximum-burst unit and with a step late in a
-burst, and for a shadow bank rewrite under traffic, and the retune, overflow
-and reset corner tests pass. The MER of use case 4 is measured on the
+burst, for 32APSK lanes that change class 449 to 1,049 symbols after their
+decision (requested 62 to 274 symbols after the step), and for a shadow
+bank rewrite under traffic, and the retune, overflow and reset corner tests
+pass. tkd_tim brings every lane from about 0.0014 to 0.71 RMS to the level
+the equalizer is designed for, in fixed and auto mode (`top_lane_levels`). The MER of use case 4 is measured on the
 bit-true model, which the top level equals on four points. A 16QAM
 carrier without an x^4 line hint is decided right at acquisition, because
 the default tree splits QAM from APSK on the lag feature L40, but the 16QAM
-and 64QAM split misses its margin rule. Every unit has a
+and 64QAM split misses its margin rule. Such a lane starts its phase loop
+at the lag frequency of tkd_car but from an arbitrary phase, and a third of
+those lanes at 20 dB in the block model raise a reclassification request
+while they pull in. Every unit has a
 full-size synthesis figure with the port budgets of the handshakes between
 units. The assembled block of e28030d meets the clock before placement with
 +233 ps. Since then tkd_cum, tkd_tim and tkd_llr were synthesized again,
