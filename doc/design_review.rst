@@ -566,7 +566,7 @@ specified. They were worked through the same way as the review findings.
      - High
      - The monitor windows run on across boundaries that keep the class
        and restart only at an epoch start and in a block. The first window
-       after a decision is not judged (the first six for 32APSK).
+       after a decision is not judged.
      - ``llr_monitor_short_bursts``, ``llr_monitor_late_step``,
        ``top_mod_burst_one``, ``top_mod_burst_tail`` (exist)
    * - 50
@@ -619,3 +619,59 @@ specified. They were worked through the same way as the review findings.
        entries of 32 bins or fewer.
      - ``cyc_bank_rolloff``, ``top_eight_auto``, ``top_eight_rolloff01``
        (exist)
+   * - 56
+     - The monitor left the first six windows after a 32APSK decision
+       unjudged, because tkd_car corrected the start phase of 32APSK only at
+       symbol 1,536, so a change out of 32APSK 449 to 1,049 symbols after
+       the decision was requested only at symbol 1,791.
+     - High
+     - Both APSK classes check the start phase over symbols 64 to 223 and
+       correct at symbol 256, and repeat the check every 512 symbols. Every
+       class leaves only its first window unjudged. A steady 32APSK lane at
+       20 dB with a residual of -1e-2 in its block still raises one request
+       in the block model (listed).
+     - ``top_apsk_change_burst1``, ``top_apsk_change_burst2``,
+       ``top_apsk_change_burst5``, ``top_apsk_steady_pair``,
+       ``car_apsk_step_request``, ``car_apsk_steady_request``,
+       ``demod_apsk_start_residual`` (exist, the last fails)
+   * - 57
+     - A fixed lane at unity GAIN reached tkd_car 8 to 37 dB below the
+       design level. The taps saturated at the decision, 8PSK and 16QAM at
+       D = 256 were decided 32APSK and 64QAM, and a steady QPSK lane at D = 8
+       requested reclassification after every decision.
+     - High
+     - tkd_tim measures the level behind its matched filter over the first
+       256 filter outputs of every epoch and shifts the filter rounding by a
+       power of two from output 320 on. tkd_car raises its noise gain by 4^s,
+       so the noise correction of tkd_cum follows.
+     - ``top_lane_levels``, ``demod_lane_levels`` (exist)
+   * - 58
+     - Without an x^4 line hint the acquisition block turned at the centroid
+       error of tkd_cyc (up to 1.2e-2 of the rate), C40 averaged out and
+       16QAM and 64QAM were decided 16APSK.
+     - High
+     - tkd_cum forms lag features L20 and L40 from products with the four
+       symbols before, which keep most of their value at that residual, and
+       the default tree splits on them.
+     - ``cum_acq_no_hint``, ``cum_classify_cyc_offset``,
+       ``top_acq_16qam_no_line``, ``top_corner_lane_reset_traffic`` (exist)
+   * - 59
+     - The frequency of the block loaded at the decision aliases beyond
+       1/(1,024 M) of the rate, so a lane without a line started its phase
+       loop 2e-3 to 1.2e-2 cycles per symbol off.
+     - High
+     - tkd_car also measures the frequency from lag products of the fourth
+       power over lags 1 to 512 and loads it after a block of 4,096 symbols
+       or more when it lies beyond half the range of the 512-symbol
+       difference. The start phase of such a lane is not set (listed).
+     - ``car_frequency_centroid_10db``, ``car_frequency_centroid_20db``,
+       ``demod_start_frequency_20db``, ``demod_start_lock_20db`` (exist,
+       the last fails)
+   * - 60
+     - A lane reset test ran past the end of its scenario, whose replay
+       breaks both carriers, and read the resulting requests as a stopped
+       lane.
+     - Low
+     - The scenario is long enough for the run, and the test fails when the
+       stream wraps.
+     - ``top_lane_reset_in_flight`` (exists)
