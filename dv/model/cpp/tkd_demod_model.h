@@ -156,6 +156,10 @@ class LaneDemod {
     bool keep_symbols = false;
     std::vector<tkd_car::Symbol> symbols;
 
+    // Farrow instants of tkd_tim, kept while set and cleared by start, and its Gardner corrections
+    void keep_instants(bool keep) { tim_.keep_instants = keep; }
+    const tkd_tim::Model& timing() const { return tim_; }
+
   private:
     void place_reclass(const tkd_llr::Request& monitor);
     void lock_boundary(bool block_end);

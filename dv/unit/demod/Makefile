@@ -7,6 +7,8 @@ TESTS := demod_classify_15db demod_classify_residual demod_acq_block_length demo
 	demod_commit_end demod_end_before_block
 MODEL_SOURCES := $(addprefix $(MODEL)/,tkd_tim_model.cpp tkd_car_model.cpp tkd_cum_model.cpp tkd_llr_model.cpp tkd_sch_model.cpp \
 	tkd_demod_model.cpp)
+# DEMOD_ARGS=+timing prints the tkd_tim instants of every APSK start lane
+DEMOD_ARGS ?=
 CXX ?= g++
 CXXFLAGS := -std=c++17 -O2 -Wall -Wextra -I$(MODEL) -I$(TKD_ROOT)/dv/unit/tim
 
@@ -23,7 +25,7 @@ run:
 	@if $(MAKE) --no-print-directory build; then \
 		status=0; \
 		for test in $(TESTS); do \
-			timeout 120 $(BUILD)/tb_demod +seed=$(SEED) +test=$$test > $(BUILD)/$$test.log 2>&1; code=$$?; \
+			timeout 120 $(BUILD)/tb_demod +seed=$(SEED) +test=$$test $(DEMOD_ARGS) > $(BUILD)/$$test.log 2>&1; code=$$?; \
 			grep -E '^(PASS|FAIL) ' $(BUILD)/$$test.log | grep -q " $$test$$" || { echo "FAIL $$test"; code=1; }; \
 			grep -v -E '^(PASS|FAIL) ' $(BUILD)/$$test.log; \
 			grep -E '^(PASS|FAIL) ' $(BUILD)/$$test.log; \

@@ -100,6 +100,9 @@ unsigned floor_word(double n0, unsigned dcode, unsigned fcode) {
     return unsigned(std::max(0L, std::min(4095L, std::lround(fl))));
 }
 
+// set by +timing
+bool timing_report = false;
+
 struct RunSpec {
     unsigned cls = kChannelQpsk;
     double esn0_db = 15.0;
@@ -227,6 +230,7 @@ void make_run(std::mt19937_64& rng, const RunSpec& spec, Run& run) {
     for (int attempt = 0; attempt < spec.attempts; ++attempt) {
         run.config = config;
         run.demod.keep_symbols = true;
+        run.demod.keep_instants(timing_report);
         run.demod.start(config);
         for (std::size_t n = config.anchor; n < run.channel.re.size(); ++n) {
             if (run.demod.rejected()) break;
@@ -772,6 +776,53 @@ double inner_lock(const Run& run, std::size_t from, std::size_t to) {
     return degrees;
 }
 
+// Farrow instant about its nominal place over symbols 0 to 1,535 after the commit, in 64-symbol means, and the
+// mean Gardner correction with the movement it would give if it were in force for every lane sample
+void print_timing(const Run& run) {
+    const auto& timing = run.demod.timing();
+    const auto& instants = timing.instants;
+    const auto& made = timing.corrections[run.config.lane];
+    if (!run.demod.committed() || instants.empty()) {
+        std::printf("    timing: no commit\n");
+        return;
+    }
+    const double outputs_per_symbol = 4.0;
+    const double samples_per_output = 1073741824.0 / run.config.rate;
+    const double commit = double(run.demod.decisions().front().block_end - run.config.anchor);
+    const std::size_t first = std::size_t(commit / samples_per_output);
+    const std::size_t last = std::min(instants.size(), first + std::size_t(1536 * outputs_per_symbol));
+    if (last < first + 512) {
+        std::printf("    timing: fewer than 128 symbols after the commit\n");
+        return;
+    }
+
+    std::vector<double> means;
+    double sum = 0.0;
+    long near_wrap = 0;
+    for (std::size_t i = first; i < last; ++i) {
+        const tkd_tim::Instant& instant = instants[i];
+        sum += double(instant.sample) + instant.mu / 32768.0 - double(i) * samples_per_output;
+        if (instant.mu < 2048 || instant.mu >= 30720) ++near_wrap;
+        if ((i - first) % 256 == 255) {
+            means.push_back(sum / 256.0);
+            sum = 0.0;
+        }
+    }
+    double made_sum = 0.0;
+    long made_count = 0;
+    for (std::size_t k = std::size_t(first / outputs_per_symbol); k < std::size_t(last / outputs_per_symbol); ++k) {
+        if (k >= made.size()) break;
+        made_sum += double(made[k]);
+        ++made_count;
+    }
+    const double made_mean = made_count ? made_sum / made_count : 0.0;
+    const double span = double(last - first) * samples_per_output;
+    const auto range = std::minmax_element(means.begin(), means.end());
+    std::printf("    timing: instant spread %.3f, moved %.3f lane samples, %.0f%% near the wrap, correction made %.0f "
+                "(%.3f lane samples)\n", *range.second - *range.first, means.back() - means.front(),
+                100.0 * near_wrap / double(last - first), made_mean, -made_mean / 1073741824.0 * span);
+}
+
 struct StartRow {
     double esn0_db;
     double residual;
@@ -798,6 +849,7 @@ void apsk_start_rows(Result& r, std::mt19937_64& rng, const std::vector<StartRow
                 if (std::fabs(lock) >= 5.0 || requests) ++wrong[index];
                 std::printf("  %-6s %.0f dB residual %8.1e phase %2.0f: %u requests, lock %.1f degrees from a quarter "
                             "turn\n", class_name(spec.cls), row.esn0_db, row.residual, phase, requests, lock);
+                if (timing_report) print_timing(run);
                 if (requests_fail) {
                     r.check(requests == 0, "%s at %.0f dB, residual %.1e, phase %.0f: %u requests",
                             class_name(spec.cls), row.esn0_db, row.residual, phase, requests);
@@ -1133,6 +1185,7 @@ int main(int argc, char** argv) {
     for (int i = 1; i < argc; ++i) {
         if (std::strncmp(argv[i], "+seed=", 6) == 0) seed = std::strtoull(argv[i] + 6, nullptr, 10);
         else if (std::strncmp(argv[i], "+test=", 6) == 0) name = argv[i] + 6;
+        else if (std::strcmp(argv[i], "+timing") == 0) timing_report = true;
     }
     std::map<std::string, std::function<int()>> tests = {
         {"demod_classify_15db", [&] { return test_classify(seed); }},
