@@ -45,9 +45,8 @@ those lanes at 20 dB in the block model raise a reclassification request
 while they pull in. Every unit has a
 full-size synthesis figure with the port budgets of the handshakes between
 units. The assembled block of e28030d meets the clock before placement with
-+233 ps. Since then tkd_cum, tkd_tim and tkd_llr were synthesized again,
-and the changes to tkd_car (level shift noise gain, APSK start check) were
-not. Several long paths remain below the 20% slack rule,
++233 ps. Since then tkd_cum, tkd_tim, tkd_llr and tkd_car were synthesized
+again on their own, tkd_car with +46 ps, but the whole block was not. Several long paths remain below the 20% slack rule,
 no layout has completed and
 `make coverage` has not been run over the whole suite. These are listed
 under Known issues.
@@ -142,7 +141,7 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 
 | Figure | Target | Measured | Make target (test) |
 |---|---|---|---|
-| `.ci/run` on a clean clone with an empty HOME, eight cores shared with other runs | | 7faefe5: 29 min; lint, elab and ten proofs clean; 443 tests passed and the 7 listed tests failed as listed, 41 mutant rows with 37 killed, 2 proved equivalent and 2 waived. The commit after it changes only README.md | `.ci/run` |
+| `.ci/run` on a clean clone with an empty HOME, eight cores shared with other runs | | a2949c1: 41 min; lint, elab and ten proofs clean; 463 tests passed and the 9 listed tests failed as listed (`car_lock_centroid` is listed and passed at SEED=1), 41 mutant rows with 37 killed, 2 proved equivalent and 2 waived. The commits after it change only README.md | `.ci/run` |
 | Reciprocal, every 24-bit input | exact floor(2^E/x) | all 16,777,216 inputs | `make test` (`recip_24`) |
 | DRR share over 64 jobs, every lane backlogged, fixed item cost | within 3% of weight | 0.00% | `make test` (`drr_8_share_fixed_cost`) |
 | DRR jobs of other lanes before a requesting lane starts | at most 7 | 7 | `make test` (`drr_8_share_fixed_cost`) |
@@ -279,7 +278,7 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | tkd_reg synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 65,822 cells, 9,153 um2, worst slack +136 ps from a lane reset flip-flop to `reg_dma_lane_reset` (output delay 0.85), below the rule; +681 ps from `s_axil_wvalid` at the input delay 0.60 of the port timing table (RTL of 7c4c335) | `make synth TOP=tkd_reg`, then `make sta TOP=tkd_reg` |
 | tkd_cum synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 129,270 cells, 15,974 um2, worst slack +348 ps from the `reg_cum_node` port at the input delay 0.25 into the tree walk, below the rule; port check passed, no path between ports outside the budgets (RTL of 53a16fc, with the lag sums; 113,323 cells, 13,510 um2 and +303 ps before them) | `make synth TOP=tkd_cum`, then `make sta TOP=tkd_cum` |
 | tkd_tim synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 335,039 cells, 45,153 um2, worst slack +115 ps from `cap_tim_ready` (input delay 0.18) to `tim_cap_lane` (output delay 0.56), below the rule, with the handshake budgets (RTL of 53a16fc, with the level shift; 328,073 cells and 44,384 um2 before it) | `make synth TOP=tkd_tim`, then `make sta TOP=tkd_tim` |
-| tkd_car synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 684,248 cells (24 regfile macros), 93,388 um2, worst slack +233 ps from the APSK lane select `h3_lane` into the forward register of the accumulator RAM, below the rule; port check passed, no path between ports outside the budgets (RTL of 7c4c335, 90 min of synthesis on a loaded machine) | `make synth TOP=tkd_car`, then `make sta TOP=tkd_car` |
+| tkd_car synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 841,604 cells, 128,382 um2, worst slack +46 ps from the APSK lane select `h3_lane` into the forward register of the accumulator RAM, below the rule; port check passed, no path between ports outside the budgets (RTL of addb254, with the level-shift noise gain, the repeated APSK start check and the lag frequency; 684,248 cells, 93,388 um2 and +233 ps on the RTL of e28030d) | `make synth TOP=tkd_car`, then `make sta TOP=tkd_car` |
 | tkd_cap synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 91,941 cells (16 SRAM macros), 56,556 um2, worst slack +127 ps from the analysis buffer count to `cap_sch_ana_busy` (output delay 0.82), +137 ps from `tim_cap_lane` (input delay 0.44) into a lane's `out_seq`, both below the rule, with the handshake budgets (RTL of 7c4c335) | `make synth TOP=tkd_cap`, then `make sta TOP=tkd_cap` |
 | tkd_sch synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 165,323 cells, 22,459 um2, worst slack +56 ps from a lane's reciprocal request to `sch_recip_req` (output delay 0.85), below the rule, with the handshake budgets (RTL of 0dbbb53, after this round's tkd_sch changes; +70 ps on the RTL of 7c4c335) | `make synth TOP=tkd_sch` |
 | tkd_cyc synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 568,136 cells (220 regfile macros), 137,514 um2, worst slack +480 ps from `job_run` to `cyc_sch_job_ready` at its output delay 0.75 (RTL of e28030d, 40 min on a loaded machine) | `make synth TOP=tkd_cyc` |
@@ -601,11 +600,12 @@ clocks and no wire load, so they say little about the routed design.
   7c4c335.
 - Below 20% slack before placement (444 ps), from the unit rows: tkd_sch
   +56 ps on `sch_recip_req`, tkd_tim +115 ps, tkd_cap +127 ps, tkd_reg +136
-  ps on its lane reset outputs, tkd_car +233 ps into the APSK accumulator
-  RAM and tkd_cum +303 ps from `reg_cum_node` into the tree walk (all of the
-  RTL of 7c4c335). In the assembled block the worst slack is the tkd_car
-  path, +233 ps, and the loop from tkd_cap through tkd_tim back to tkd_cap
-  has +392 ps (`make synth TOP=tkd_top`, RTL of 7c4c335).
+  ps on its lane reset outputs (RTL of 7c4c335), tkd_car +46 ps into the
+  APSK accumulator RAM (RTL of addb254, +233 ps before this round's APSK
+  start check and lag frequency) and tkd_cum +348 ps from `reg_cum_node`
+  into the tree walk (RTL of 53a16fc). In the assembled block of e28030d the
+  worst slack is the tkd_car path, +233 ps, and the loop from tkd_cap
+  through tkd_tim back to tkd_cap has +392 ps (`make synth TOP=tkd_top`).
 - Handshakes that cross a unit boundary without a flip-flop on either side
   are timed by port budgets that add up to one period (microarchitecture
   page, Layout), not registered: tkd_cap to tkd_tim and back, tkd_cap to
@@ -622,7 +622,7 @@ clocks and no wire load, so they say little about the routed design.
   the whole-block run times this loop, because the port check sees no path
   through one unit there (`make synth TOP=tkd_top`, netlists of the RTL of
   7c4c335). None of these figures include wires or clock skew.
-- Every unit synthesis row is of the RTL of 7c4c335 with the handshake
+- Every unit synthesis row names the RTL it ran on, all with the handshake
   budgets. The five largest contributors of each unit are not listed.
   tkd_cyc uses 220 regfile macros (60,500 of its 137,371 um2), by the tiling
   rule of the RAM wrapper. The whole-block run before placement leaves the
