@@ -299,20 +299,22 @@ zero, it forms:
 
    p2(k) = y'(k) y'(k),  p4(k) = p2(k) p2(k),  p8(k) = p4(k) p4(k)
    each part of each product: sat(rnd(re or im of the exact product, 15), 16)
-   S2, S4, S8 = sums of p2, p4, p8 over the block, exact in 32 bits per part
+   S2, S4, S8 = recent sums of p2, p4, p8, for each part:
+                S = p at j = 0,  S = S - (S >> 8) + p at j > 0
    A2, A4, A8 = sums over the symbols with j < 512, exact in 25 bits per part
    B2, B4, B8 = sums over the symbols with 512 <= j < 1024, likewise
    n          = number of block symbols, held at 16,383
 
-After the boundary that ends the block, v, a and b are the CORDIC angles of
-S, A and B for each M, each vector shifted first by the least amount, zero
-or more, that puts both parts in the signed 16-bit range. A block without
-symbols gives zero sums. For each M:
+The shift of the recent sum is arithmetic, and every part of S stays in the
+signed 24-bit range. After the boundary that ends the block, v, a and b are
+the CORDIC angles of S, A and B for each M, each vector shifted first by the
+least amount, zero or more, that puts both parts in the signed 16-bit
+range. A block without symbols gives zero sums. For each M:
 
 ::
 
    h = (b - a) as a signed 16-bit value          turn of y'^M in 512 symbols
-   u = (v + rnd(h (n + 31), 10)) mod 2^16        phase of y'^M at symbol k0 + 15
+   u = (v + rnd(271 h, 9)) mod 2^16              phase of y'^M at symbol k0 + 15
 
 where k0 is the first symbol after the decision. The block is held at the
 phase theta of the loop, so u and h are measured against the held loop,
@@ -349,11 +351,24 @@ before the shift. The APSK estimate is taken from y, before the derotator,
 and is loaded as it is, because it covers offsets far beyond the range of
 the M-th power. The half turn for the M = 4 classes is
 the phase of the mean of s^4, which is negative and real for QPSK and the
-square QAMs. v is the phase at the middle of the block, and u carries it
-forward by (n + 31) / 2 symbols at the measured frequency, to the symbol
-k0 + 15 from which theta follows phi. Both are correct only up to the
-M-fold symmetry of the constellation, which the decision-directed loop has
-as well.
+square QAMs. Both u and h are correct only up to the M-fold symmetry of the
+constellation, which the decision-directed loop has as well.
+
+The recent sum weights the symbol i places before the last one by
+(1 - 2^-8)^i, so for a block of 2,048 symbols or more its angle v is the
+phase at 255 symbols before the last symbol of the block, and u carries it
+forward by 271 symbols at the measured frequency, to the symbol k0 + 15 from which
+theta follows phi. The error of u is the phase noise of S, about that of a
+plain sum over 512 symbols, and 271 times the error of h, which is below
+3.9 degrees of y' at the bound of 4e-5 cycles per symbol given below. The
+start phase does not depend on the block length, so a block of 4,096 or
+8,192 symbols starts as well as one of 2,048. In a shorter block the phase
+of v lies fewer symbols before the end (about 236 at 1,024 symbols and 175
+at 512), and u is carried 19 or 80 symbols too far at the offset of the
+held loop. With the residual offset of 6e-5 that tkd_cyc can leave for
+QPSK, that is 0.4 degrees at 1,024 symbols. For 16QAM and 64QAM at an Es/N0 of 20 dB or more, with a residual offset within the
+line error of tkd_cyc, phi0 must lie within 6 degrees of the carrier phase
+at symbol k0 + 15, up to the four-fold symmetry.
 
 The frequency h is unambiguous while the offset left by the held loop stays
 below 1/(1,024 M) of the symbol rate, which is 4.9e-4 for BPSK, 2.4e-4 for the
@@ -514,7 +529,7 @@ w12, w16, u2, u4, u8, h2, h4, h8, u16 and u32 are formed after the boundary toke
 ends the block, by one sequential engine that serves the lanes lowest first
 in 69 cycles each. It takes the angles of 21 vectors through one CORDIC,
 with the vector selected, its shift found and the shift applied in three
-stages ahead of it, and forms the three products h (n + 31) in the cycles
+stages ahead of it, and forms the three products 271 h in the cycles
 of the lag chain, which takes five cycles per lag. The
 decision token therefore must not reach tkd_car earlier than 512 cycles
 after the boundary token of its lane when it commits a class from BPSK to
@@ -739,7 +754,7 @@ t + 30      rounding, errors written to the queue entry k mod 16
 
 The APSK estimate takes y(k) at t + 13 into a 15-stage CORDIC and the
 power q(k) beside it, and the powers p2, p4 and p8 are formed in six stages
-from y'(k) at t + 18, added to the block sums at t + 31 and to the half sums
+from y'(k) at t + 18, added to the recent sums at t + 31 and to the half sums
 and the inner ring sums in the accumulator word at t + 33. At t + 29 the window power is updated and P latched,
 at t + 30 the gate products are formed, and at t + 31 the thresholds, the
 gates (T12, T16 and T4), the window change of R and C, the lag history (16 angles and gate pairs per lane, in flip-flops)
@@ -814,11 +829,11 @@ correction queue                832     16 entries of err, e, generation, valid
 phase loop                      101     phi, omega, omegam, settle count
 settings                        129     class, shifts, gains, bank, radii
 control                         36      epoch, mode, flags, counts, generation
-block estimates                 802     APSK lag history, thresholds, window
+block estimates                 754     APSK lag history, thresholds, window
                                         power, block count, power sums S2 to
                                         S8, results, start check sector and
                                         flags
-total                           4,044
+total                           3,996
 =============================== ======= ==========================================
 
 The generation counts the entries into HOLD. An update is applied only when
@@ -946,8 +961,9 @@ was not adopted.
 
 The frequency of the block uses only its first 1,024 symbols. Its error
 for 16QAM and 64QAM, whose fourth power is mostly self-noise, stays near
-2e-5 cycles per symbol at 20 dB, and on a block longer than 1,024 symbols
-it is carried into the start phase over half the block.
+2e-5 cycles per symbol at 20 dB. It reaches the start phase only over the
+271 symbols of the recent sum, and it is not refined over the length of the
+block.
 
 The decision gain saturates the taps when the samples reach tkd_car below
 about 0.125 RMS, which after the level shift of tkd_tim happens only for a
