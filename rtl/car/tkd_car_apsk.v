@@ -398,20 +398,27 @@ module tkd_car_apsk (
     end
   end
 
-  // block sums of y^2, y^4 and y^8, restarted by the first block symbol, and the same
-  // sums over block symbols 0 to 511 and 512 to 1023 in the accumulator word
+  // recent sums of y^2, y^4 and y^8 with a leak of 2^-8 per symbol, restarted by the first block
+  // symbol, and the sums over block symbols 0 to 511 and 512 to 1023 in the accumulator word
+  // A recent sum stays within the signed 24-bit range, so 24-bit adds keep it exact.
+  localparam RECENT_W = 24;
+  localparam RECENT_SHIFT = 8;
   integer p;
-  reg [2*CAR_POWERS*CAR_POW_W-1:0] pow_acc[0:TKD_LANES-1];
-  reg [2*CAR_POWERS*CAR_POW_W-1:0] h3_pow_base;
-  reg [2*CAR_POWERS*CAR_POW_W-1:0] h3_pow_next;
+  reg [2*CAR_POWERS*RECENT_W-1:0] pow_acc[0:TKD_LANES-1];
+  reg [2*CAR_POWERS*RECENT_W-1:0] h3_pow_base;
+  reg [2*CAR_POWERS*RECENT_W-1:0] h3_pow_next;
   reg [CAR_POWERS*TKD_CPX_W-1:0] h3_pow_terms;
+  reg signed [RECENT_W-1:0] h3_pow_part;
+  reg signed [RECENT_W-1:0] h3_pow_leak;
 
   always @(*) begin
-    h3_pow_base = (h3_count == {CAR_BLOCK_COUNT_W{1'b0}}) ? {2 * CAR_POWERS * CAR_POW_W{1'b0}} : pow_acc[h3_lane];
+    h3_pow_base = (h3_count == {CAR_BLOCK_COUNT_W{1'b0}}) ? {2 * CAR_POWERS * RECENT_W{1'b0}} : pow_acc[h3_lane];
     h3_pow_terms = {pw_y8[31], pw_y4[31], pw_y2[31]};
     for (p = 0; p < 2 * CAR_POWERS; p = p + 1) begin
-      h3_pow_next[CAR_POW_W*p+:CAR_POW_W] = h3_pow_base[CAR_POW_W*p+:CAR_POW_W]
-          + {{CAR_POW_W - TKD_SMP_W{h3_pow_terms[TKD_SMP_W*p+TKD_SMP_W-1]}}, h3_pow_terms[TKD_SMP_W*p+:TKD_SMP_W]};
+      h3_pow_part = h3_pow_base[RECENT_W*p+:RECENT_W];
+      h3_pow_leak = h3_pow_part >>> RECENT_SHIFT;
+      h3_pow_next[RECENT_W*p+:RECENT_W] = h3_pow_part - h3_pow_leak
+          + {{RECENT_W - TKD_SMP_W{h3_pow_terms[TKD_SMP_W*p+TKD_SMP_W-1]}}, h3_pow_terms[TKD_SMP_W*p+:TKD_SMP_W]};
     end
   end
 
@@ -477,6 +484,17 @@ module tkd_car_apsk (
     end
   endgenerate
 
+  wire [2*CAR_POWERS*RECENT_W-1:0] dump_recent = pow_acc[dump_lane];
+  wire [2*CAR_POWERS*CAR_POW_W-1:0] dump_powers;
+
+  genvar r;
+  generate
+    for (r = 0; r < 2 * CAR_POWERS; r = r + 1) begin : g_recent
+      assign dump_powers[CAR_POW_W*r+:CAR_POW_W] = {{CAR_POW_W - RECENT_W{dump_recent[RECENT_W*r+RECENT_W-1]}},
+                                                     dump_recent[RECENT_W*r+:RECENT_W]};
+    end
+  endgenerate
+
   // final estimates
   tkd_car_apsk_est u_est (
       .clk(clk),
@@ -490,8 +508,7 @@ module tkd_car_apsk (
       .dump_grant(dump_grant),
       .dump_word(dump_word),
       .dump_used(acc_used[dump_lane]),
-      .dump_powers(pow_acc[dump_lane]),
-      .dump_count(block_count[dump_lane]),
+      .dump_powers(dump_powers),
       .est_ready(est_ready),
       .est_omega12(est_omega12),
       .est_omega16(est_omega16),

@@ -11,7 +11,6 @@ module tkd_car_apsk_est (
     dump_word,
     dump_used,
     dump_powers,
-    dump_count,
     est_ready,
     est_omega12,
     est_omega16,
@@ -49,7 +48,6 @@ module tkd_car_apsk_est (
   input wire [CAR_APSK_WORD_W-1:0] dump_word;
   input wire dump_used;
   input wire [2*CAR_POWERS*CAR_POW_W-1:0] dump_powers;
-  input wire [CAR_BLOCK_COUNT_W-1:0] dump_count;
   output reg [TKD_LANES-1:0] est_ready;
   output wire [TKD_LANES*CAR_PHASE_W-1:0] est_omega12;
   output wire [TKD_LANES*CAR_PHASE_W-1:0] est_omega16;
@@ -69,7 +67,6 @@ module tkd_car_apsk_est (
   reg [CAR_APSK_WORD_W-1:0] est_word;
   reg [CAR_ANGLE_W-1:0] est_v[0:CAR_VECTORS-1];
   reg [2*CAR_POWERS*CAR_POW_W-1:0] est_pow;
-  reg [CAR_BLOCK_COUNT_W-1:0] est_count;
   reg [CAR_POWERS*CAR_ANGLE_W-1:0] est_out_phase[0:TKD_LANES-1];
   reg [CAR_POWERS*CAR_ANGLE_W-1:0] est_out_delta[0:TKD_LANES-1];
   reg [CAR_RINGS*CAR_ANGLE_W-1:0] est_out_inner[0:TKD_LANES-1];
@@ -96,7 +93,7 @@ module tkd_car_apsk_est (
   end
 
 
-  // normalized vector est_issue: ten APSK accumulators, the three block sums, the three
+  // normalized vector est_issue: ten APSK accumulators, the three recent sums, the three
   // first-half and the three second-half sums of the powers, then the two inner ring sums
   reg signed [CAR_POW_W-1:0] norm_re;
   reg signed [CAR_POW_W-1:0] norm_im;
@@ -173,12 +170,12 @@ module tkd_car_apsk_est (
   );
 
   // frequency of each power as the angle of the second half sum less that of the first, and the
-  // angle of the block sum taken forward by delta (n + 31) / 1024 to the phase loop start
+  // angle of the recent sum taken forward by delta 542 / 1024 to the phase loop start
   reg [CAR_POWERS*CAR_ANGLE_W-1:0] est_delta_v;
   reg [CAR_POWERS*CAR_ANGLE_W-1:0] est_ext;
   reg signed [31:0] ext_product;
   reg [CAR_ANGLE_W:0] ext_round;
-  wire [CAR_ANGLE_W-2:0] ext_span = {1'b0, est_count} + 15'd31;
+  localparam [CAR_ANGLE_W-2:0] CARRY_SPAN = 15'd542;
 
   always @(*) begin
     for (i = 0; i < CAR_POWERS; i = i + 1) begin
@@ -299,7 +296,6 @@ module tkd_car_apsk_est (
     if (est_state == ST_WAIT && est_wait == 2'd1) begin
       est_word <= dump_used ? dump_word : {CAR_APSK_WORD_W{1'b0}};
       est_pow <= dump_used ? dump_powers : {2 * CAR_POWERS * CAR_POW_W{1'b0}};
-      est_count <= dump_count;
     end
     if (est_issued[ISSUE_DEPTH]) begin
       est_v[est_collect] <= est_angle;
@@ -311,7 +307,7 @@ module tkd_car_apsk_est (
     if (est_state == ST_CHAIN && est_step < CAR_POWERS) begin
       case (est_phase)
         3'd0: begin
-          ext_product <= $signed(est_delta_v[CAR_ANGLE_W*est_step+:CAR_ANGLE_W]) * $signed({1'b0, ext_span});
+          ext_product <= $signed(est_delta_v[CAR_ANGLE_W*est_step+:CAR_ANGLE_W]) * $signed({1'b0, CARRY_SPAN});
         end
         3'd1: begin
           ext_round <= ext_product[25:9] + 17'd1;
