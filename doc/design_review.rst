@@ -675,3 +675,14 @@ specified. They were worked through the same way as the review findings.
      - The scenario is long enough for the run, and the test fails when the
        stream wraps.
      - ``top_lane_reset_in_flight`` (exists)
+   * - 61
+     - A 16QAM or 64QAM lane decided from a block of 4,096 or 8,192 symbols
+       started its phase loop 12 to 30 degrees off, because the start phase
+       carried the frequency of the first 1,024 symbols, mostly self-noise
+       of the fourth power, over half the block. The 64QAM loop settled
+       about 16 degrees off and streamed wrong labels.
+     - High
+     - The block power sums leak 2^-8 per symbol, so their angle is the
+       phase 255 symbols before the end of the block, and the start phase
+       carries it 271 symbols at the block frequency at every block length.
+     - ``car_start_phase_long`` (exists)

@@ -1,4 +1,6 @@
+#include <algorithm>
 #include <cmath>
+#include <complex>
 #include <cstdio>
 #include <cstring>
 
@@ -417,6 +419,104 @@ int run_frequency_centroid(Bench& bench, const unsigned (&classes)[kLanes], cons
         std::printf("  lane %d %-5s %.0f dB: residual %9.2e, error %.2e cycles per symbol\n", lane,
                     names[classes[lane]], esn0_db[lane], residual[lane], error);
         bench.result().check(error < bound, "lag frequency within the bound");
+    }
+    return 0;
+}
+
+// nearest point of a square qam grid at unit mean energy
+std::complex<double> slice_qam(std::complex<double> y, int levels) {
+    const double scale = std::sqrt(2.0 * (double(levels) * double(levels) - 1.0) / 3.0);
+    auto axis = [&](double value) {
+        const double index = std::floor((value * scale + double(levels)) / 2.0);
+        const double clipped = std::min(std::max(index, 0.0), double(levels - 1));
+        return (2.0 * clipped - double(levels - 1)) / scale;
+    };
+    return {axis(y.real()), axis(y.imag())};
+}
+
+// square qam lanes with long acquisition blocks and a line residual: the loop must start within 6 degrees of
+// a quarter turn, and from symbol 300 after the decision the decisions must be the sent points up to it
+int test_start_phase_long(Bench& bench) {
+    const double esn0_db[kLanes] = {20.0, 20.0, 26.0, 26.0, 26.0, 26.0, 30.0, 30.0};
+    std::array<LaneStream, kLanes> streams;
+    std::array<unsigned, kLanes> classes{};
+    for (int lane = 0; lane < kLanes; ++lane) {
+        classes[lane] = lane < 4 ? tkd_car::k16qam : tkd_car::k64qam;
+        LaneSpec spec = lock_spec(classes[lane], lane % 4);
+        spec.channel.esn0_db = esn0_db[lane];
+        spec.phase = double(bench.rng() % 36000) / 100.0;
+        spec.block_symbols = lane % 2 ? 8192 : 4096;
+        spec.channel.symbols = spec.block_at + spec.block_symbols + 5200;
+        streams[lane] = make_lane_stream(bench.rng, spec, unsigned(lane));
+        bench.settings[lane].bank = spec.bank;
+        bench.add(unsigned(lane), streams[lane], classes[lane]);
+        std::printf("  lane %d %s %.0f dB: block %d, residual %.2e cycles per symbol, carrier phase %.1f degrees\n",
+                    lane, lane < 4 ? "16qam" : "64qam", esn0_db[lane], spec.block_symbols, spec.residual,
+                    spec.phase);
+    }
+    bench.run(kWatchdog);
+    bench.compare("start phase long");
+
+    constexpr long kWindow = 250;
+    constexpr long kFrom = 300;
+    for (int lane = 0; lane < kLanes; ++lane) {
+        const int levels = lane < 4 ? 4 : 8;
+        long first = -1;
+        const auto values = run_symbols(bench.rtl[lane], &first);
+        const auto& sent = streams[lane].sent;
+        bench.result().check(first >= 0 && values.size() > std::size_t(first) + 4000, "run symbols after the decision");
+        if (first < 0 || values.size() <= std::size_t(first) + 4000) continue;
+        const std::vector<std::complex<double>> tail(values.end() - 1000, values.end());
+        int lag = 0;
+        mer_db(tail, sent, int(values.size()) + 200, &lag);
+        lag -= int(values.size()) - 1000;
+
+        // best lag near the tail lag for each window, because the channel drifts
+        auto window_lag = [&](long start) {
+            double best = -1.0;
+            int best_lag = lag;
+            for (int candidate = lag - 3; candidate <= lag + 3; ++candidate) {
+                std::complex<double> sum = 0.0;
+                for (long i = start; i < start + kWindow && i < long(values.size()); ++i) {
+                    const long k = i + candidate;
+                    if (k >= 0 && k < long(sent.size())) sum += values[std::size_t(i)] * std::conj(sent[std::size_t(k)]);
+                }
+                if (std::abs(sum) > best) {
+                    best = std::abs(sum);
+                    best_lag = candidate;
+                }
+            }
+            return best_lag;
+        };
+
+        // start phase over the 16 symbols that the loaded phase alone derotates
+        const int start_lag = window_lag(first);
+        std::complex<double> start_sum = 0.0;
+        for (long i = first; i < first + 16; ++i) {
+            const long k = i + start_lag;
+            if (k >= 0 && k < long(sent.size())) start_sum += values[std::size_t(i)] * std::conj(sent[std::size_t(k)]);
+        }
+        const double start_degrees = std::arg(start_sum) * 180.0 / M_PI;
+        const double quarters = std::round(start_degrees / 90.0);
+        const double start_error = start_degrees - 90.0 * quarters;
+        const std::complex<double> turn = std::polar(1.0, quarters * M_PI / 2.0);
+
+        long errors = 0;
+        long count = 0;
+        for (long start = first + kFrom; start + kWindow <= long(values.size()); start += kWindow) {
+            const int current = window_lag(start);
+            for (long i = start; i < start + kWindow; ++i) {
+                const long k = i + current;
+                if (k < 0 || k >= long(sent.size())) continue;
+                ++count;
+                if (std::abs(slice_qam(values[std::size_t(i)], levels) - sent[std::size_t(k)] * turn) > 1e-6) ++errors;
+            }
+        }
+        std::printf("  lane %d: start phase %.2f degrees off a quarter turn, %ld symbol errors in %ld from symbol %ld\n",
+                    lane, start_error, errors, count, kFrom);
+        bench.result().check(std::fabs(start_error) <= 6.0, "start phase within 6 degrees of a quarter turn");
+        bench.result().check(count >= 4000, "symbols compared after the decision");
+        bench.result().check(errors * 1000 <= count, "symbol error rate at most 1e-3 from symbol 300");
     }
     return 0;
 }
@@ -928,6 +1028,7 @@ int main(int argc, char** argv) {
         {"car_frequency_centroid_10db", test_frequency_centroid_10db, 20000},
         {"car_frequency_centroid_20db", test_frequency_centroid_20db, 20000},
         {"car_lock_centroid", test_lock_centroid, 20000},
+        {"car_start_phase_long", test_start_phase_long, 20000},
         {"car_cma_to_dd", test_cma_to_dd, 20000},
         {"car_hold", test_hold, 20000},
         {"car_noise_gain", test_noise_gain, 20000},
