@@ -947,6 +947,15 @@ meets the threshold with that gain.
        MER and lock time as ``car_lock_<class>``
      - 
      - exists
+   * - ``car_start_phase_long``
+     - 16QAM and 64QAM lanes at 20 to 30 dB decided from blocks of 4,096 and
+       8,192 symbols, residual 3e-5 and 6e-5 cycles per symbol and a random
+       carrier phase. The start phase must lie within 6 degrees of a quarter
+       turn, every 250-symbol window from symbol 300 after the decision
+       within 3 degrees of it, and the sliced symbols from symbol 300 must
+       equal the sent ones under that turn at an error rate of at most 1e-2
+     - 
+     - exists
    * - ``car_cma_to_dd``
      - ACQ flag, label and class across decisions to a class, NONE and REJECT
      - 

@@ -435,7 +435,9 @@ std::complex<double> slice_qam(std::complex<double> y, int levels) {
 }
 
 // square qam lanes with long acquisition blocks and a line residual: the loop must start within 6 degrees of
-// a quarter turn, and from symbol 300 after the decision the decisions must be the sent points up to it
+// a quarter turn and stay within 3 degrees of it from symbol 300 after the decision, where the decisions must
+// be the sent points up to that turn. The error rate bound of 1e-2 lies far below that of a 64QAM lane
+// locked 15 degrees off and above the noise errors of a 64QAM lane at 26 dB.
 int test_start_phase_long(Bench& bench) {
     const double esn0_db[kLanes] = {20.0, 20.0, 26.0, 26.0, 26.0, 26.0, 30.0, 30.0};
     std::array<LaneStream, kLanes> streams;
@@ -503,20 +505,26 @@ int test_start_phase_long(Bench& bench) {
 
         long errors = 0;
         long count = 0;
+        double worst = 0.0;
         for (long start = first + kFrom; start + kWindow <= long(values.size()); start += kWindow) {
             const int current = window_lag(start);
+            std::complex<double> window_sum = 0.0;
             for (long i = start; i < start + kWindow; ++i) {
                 const long k = i + current;
                 if (k < 0 || k >= long(sent.size())) continue;
                 ++count;
+                window_sum += values[std::size_t(i)] * std::conj(sent[std::size_t(k)] * turn);
                 if (std::abs(slice_qam(values[std::size_t(i)], levels) - sent[std::size_t(k)] * turn) > 1e-6) ++errors;
             }
+            worst = std::max(worst, std::fabs(std::arg(window_sum) * 180.0 / M_PI));
         }
-        std::printf("  lane %d: start phase %.2f degrees off a quarter turn, %ld symbol errors in %ld from symbol %ld\n",
-                    lane, start_error, errors, count, kFrom);
+        std::printf("  lane %d: start phase %.2f degrees off a quarter turn, run phase within %.2f degrees of it, "
+                    "%ld symbol errors in %ld from symbol %ld\n",
+                    lane, start_error, worst, errors, count, kFrom);
         bench.result().check(std::fabs(start_error) <= 6.0, "start phase within 6 degrees of a quarter turn");
+        bench.result().check(worst <= 3.0, "run phase within 3 degrees of the start quarter turn");
         bench.result().check(count >= 4000, "symbols compared after the decision");
-        bench.result().check(errors * 1000 <= count, "symbol error rate at most 1e-3 from symbol 300");
+        bench.result().check(errors * 100 <= count, "symbol error rate at most 1e-2 from symbol 300");
     }
     return 0;
 }
