@@ -685,4 +685,5 @@ specified. They were worked through the same way as the review findings.
      - The block power sums leak 2^-8 per symbol, so their angle is the
        phase 255 symbols before the end of the block, and the start phase
        carries it 271 symbols at the block frequency at every block length.
-     - ``car_start_phase_long`` (exists)
+     - ``car_start_phase_long``, ``demod_qam_start_block``,
+       ``top_qam_start_block`` (exist)
