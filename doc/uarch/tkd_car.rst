@@ -800,7 +800,7 @@ Module                 Contents
 ``tkd_car_slicer``     distances, minimum tree, label and decision point
 ``tkd_car_error``      LMS error and phase detector
 ``tkd_car_noise``      noise gain engine
-``tkd_car_apsk``       APSK power, window power, gates, lag history, power sums
+``tkd_car_apsk``       APSK power, window power, gates, lag history, recent sums
 ``tkd_car_apsk_acc``   unit vectors, half and inner ring sums, accumulator RAM,
                        sector of the start check
 ``tkd_car_apsk_est``   estimate engine for w12, w16, u and h
@@ -830,7 +830,7 @@ phase loop                      101     phi, omega, omegam, settle count
 settings                        129     class, shifts, gains, bank, radii
 control                         36      epoch, mode, flags, counts, generation
 block estimates                 754     APSK lag history, thresholds, window
-                                        power, block count, power sums S2 to
+                                        power, block count, recent sums S2 to
                                         S8, results, start check sector and
                                         flags
 total                           3,996
