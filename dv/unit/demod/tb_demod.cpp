@@ -500,6 +500,8 @@ struct BitErrors {
     long zeros = 0;
     int lag = 0;
     long bursts = 0;
+    // bursts whose fitted rotation differs from that of the burst before
+    unsigned turns = 0;
 };
 
 // hard decisions from the LLR signs against the sent symbols. The lag is fitted once. The rotation is fitted
@@ -565,6 +567,7 @@ BitErrors hard_decisions(const Run& run, uint32_t settle) {
         }
     }
 
+    unsigned last_rotation = 0;
     for (const Counted& part : counted) {
         unsigned rotation = 0;
         long most = -1;
@@ -575,6 +578,8 @@ BitErrors hard_decisions(const Run& run, uint32_t settle) {
                 rotation = rot;
             }
         }
+        if (out.bursts > 0 && rotation != last_rotation) ++out.turns;
+        last_rotation = rotation;
         const std::complex<double> turn = std::polar(1.0, 2.0 * M_PI * rotation / symmetry);
         for (std::size_t i = 0; i < part.labels.size(); ++i) {
             const long k = long(part.symbol) + long(i) + out.lag;
@@ -1087,6 +1092,84 @@ int test_start_lock_low(uint64_t seed) {
     return r.finish(3 * 3 * 3);
 }
 
+// Square QAM lanes with 4,096- and 8,192-symbol acquisition blocks and a residual offset within the tkd_cyc line
+// error, decided by a tree that holds only their class. The loop must start within 6 degrees of the carrier, and
+// from symbol 300 after the decision the LLR signs must equal the sent symbols up to the symmetry of the class,
+// with no more bit errors than the ideal slicer 1 dB below the Es/N0 of the lane.
+int test_qam_start_block(uint64_t seed) {
+    Result r("demod_qam_start_block");
+    std::mt19937_64 rng(seed);
+    long lanes = 0;
+    for (unsigned cls : {kChannel16qam, kChannel64qam}) {
+        for (unsigned ncode : {2u, 3u}) {
+            for (double esn0_db : {20.0, 26.0, 32.0, 37.0}) {
+                for (double residual : {-1e-5, 1e-5}) {
+                    RunSpec spec;
+                    for (const RunSpec& base : class_specs(esn0_db))
+                        if (base.cls == cls) spec = base;
+                    spec.ncode = ncode;
+                    spec.residual = residual;
+                    spec.symbols = ncode == 3 ? 17000 : 13000;
+                    spec.attempts = 1;
+                    spec.forced = cls;
+                    Run run;
+                    make_run(rng, spec, run);
+                    const char* name = class_name(cls);
+                    const auto& decisions = run.attempts.front().decisions;
+                    const bool right = !decisions.empty() && decisions.front().result.cls == cls;
+                    if (!r.check(right, "%s N %u at %.0f dB, residual %.1e: decided %s", name, 1024u << ncode, esn0_db,
+                                 residual, decisions.empty() ? "none" : class_name(decisions.front().result.cls)))
+                        continue;
+                    ++lanes;
+
+                    // Phase of the derotated symbols against the sent ones, up to a quarter turn, over the 16
+                    // symbols after the decision that are turned by phi0 alone and over symbols 300 to 811
+                    const LaneSymbols symbols = lane_symbols(run);
+                    const LockMeasure measured = lock_measure(run, symbols, 300, esn0_db - 1.0);
+                    auto phase_over = [&](std::size_t from, std::size_t to) {
+                        std::complex<double> sum = 0.0;
+                        for (std::size_t k = symbols.decision + from; k < symbols.decision + to && k < symbols.values.size(); ++k) {
+                            const long sent = long(k) + measured.lag;
+                            if (sent >= 0 && sent < long(run.channel.symbols.size()))
+                                sum += symbols.values[k] * std::conj(run.channel.symbols[std::size_t(sent)]);
+                        }
+                        double degrees = std::arg(sum) * 180.0 / M_PI;
+                        return degrees - 90.0 * std::floor((degrees + 45.0) / 90.0);
+                    };
+                    const double start = phase_over(0, 16);
+                    const double degrees = phase_over(300, 812);
+
+                    unsigned requests = 0;
+                    for (const Attempt& attempt : run.attempts) requests += unsigned(attempt.requests.size());
+                    const BitErrors bits = hard_decisions(run, 300);
+                    const double bound = ideal_ber(cls, esn0_db - 1.0, 400000, cls);
+                    const double omega = run.demod.car().omega_loaded[run.config.lane].empty()
+                                             ? 0.0
+                                             : double(run.demod.car().omega_loaded[run.config.lane].front()) /
+                                                   68719476736.0;
+                    std::printf("  %-6s N %5u %2.0f dB residual %8.1e: omega error %9.2e, start phase %6.1f degrees, "
+                                "phase %6.1f degrees and MER %.2f dB from symbol 300, %ld bit errors in %ld (bound "
+                                "%.2e), %ld bursts, %u rotation changes, %u requests\n",
+                                name, 1024u << ncode, esn0_db, residual, omega - residual, start, degrees, measured.mer_db,
+                                bits.errors, bits.bits, bound, bits.bursts, bits.turns, requests);
+                    r.check(bits.bits >= 2500L * long(class_bits(cls)) &&
+                                bits.errors <= long(std::ceil(bound * double(bits.bits))) + 3,
+                            "%s N %u at %.0f dB, residual %.1e: %ld bit errors in %ld from symbol 300, bound %.2e",
+                            name, 1024u << ncode, esn0_db, residual, bits.errors, bits.bits, bound);
+                    r.check(std::fabs(start) < 6.0, "%s N %u at %.0f dB, residual %.1e: start phase %.1f degrees off",
+                            name, 1024u << ncode, esn0_db, residual, start);
+                    r.check(bits.turns == 0, "%s N %u at %.0f dB, residual %.1e: rotation changes %u times", name,
+                            1024u << ncode, esn0_db, residual, bits.turns);
+                    r.check(requests == 0, "%s N %u at %.0f dB, residual %.1e: %u requests", name, 1024u << ncode,
+                            esn0_db, residual, requests);
+                }
+            }
+        }
+    }
+    r.check(lanes == 32, "%ld of 32 lanes decided", lanes);
+    return r.finish(32 * 5 + 1);
+}
+
 // a step from 8PSK to QPSK is caught by the point count and decided again
 int test_reclass(uint64_t seed) {
     Result r("demod_reclass_step");
@@ -1412,6 +1495,7 @@ int main(int argc, char** argv) {
         {"demod_start_frequency_low", [&] { return test_start_frequency_low(seed); }},
         {"demod_start_lock_20db", [&] { return test_start_lock_20db(seed); }},
         {"demod_start_lock_low", [&] { return test_start_lock_low(seed); }},
+        {"demod_qam_start_block", [&] { return test_qam_start_block(seed); }},
     };
     if (name.empty()) {
         for (const auto& test : tests) std::printf("%s\n", test.first.c_str());

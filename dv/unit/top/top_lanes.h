@@ -22,6 +22,7 @@ constexpr uint16_t kMode = 0x000;
 constexpr uint16_t kCentre = 0x004;
 constexpr uint16_t kBandwidth = 0x008;
 constexpr uint16_t kRing = 0x00C;
+constexpr uint16_t kBlock = 0x014;
 constexpr uint16_t kCtrl = 0x080;
 constexpr uint16_t kStatus = 0x084;
 constexpr uint16_t kRate = 0x088;

@@ -132,6 +132,7 @@ inline void start_compared_lane(TopBench& bench, ComparedLane& lane, unsigned cl
     lane.bank.clen = clen;
     const unsigned base = capture_base >= 0 ? unsigned(capture_base) : 4u * unsigned(lane.lane);
     if (events) bench.program(lane_addr(lane.lane, kEventEnable), 0x3FF);
+    if (lane.bank.ncode) bench.program(lane_addr(lane.lane, kBlock), lane.bank.ncode);
     bench.program(lane_addr(lane.lane, kRing), base | (quota << 8));
     bench.program(lane_addr(lane.lane, kMode), 0x3 | (clen << 4));
     lane.commit_beat = bench.adc.beats_since_reset;
@@ -336,6 +337,8 @@ struct TrafficRun {
     std::vector<ComparedLane*> all;
     std::vector<ModelEvent> events;
     unsigned publish = 0;
+    // BLOCK.NCODE by lane index, 0 for lanes beyond the list
+    std::vector<unsigned> ncodes;
 
     TrafficRun(TopBench& bench, const char* name) : bench(bench), name(name) {}
 
@@ -360,6 +363,7 @@ struct TrafficRun {
             ComparedLane& added = *lanes.back();
             added.lane = index;
             added.tuning = block->claim(unsigned(index), publish);
+            if (size_t(index) < ncodes.size()) added.bank.ncode = ncodes[size_t(index)];
             all.push_back(&added);
         }
         for (auto& added : lanes) {

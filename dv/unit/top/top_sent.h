@@ -67,11 +67,12 @@ struct SentTally {
 // the burst, which is a cycle slip or a lost symbol. The first pull_in symbols after a decision are not
 // counted. A chunk that spans the wrap of the stream is skipped, because the sent sequence starts again there.
 inline SentTally check_sent(TopBench& bench, const char* what, const ComparedLane& lane, unsigned epoch,
-                            const Scenario& scenario, unsigned pull_in, double max_ser) {
+                            const Scenario& scenario, unsigned pull_in, double max_ser,
+                            const std::string& scenario_name = "top_mod_traffic") {
     SentTally tally;
     std::vector<SentCarrier> sent;
     bench.result.count_check();
-    if (!load_sent(tb_case_dir() + "/top_mod_traffic.sym", sent) || sent.size() != scenario.truth.carriers.size()) {
+    if (!load_sent(tb_case_dir() + "/" + scenario_name + ".sym", sent) || sent.size() != scenario.truth.carriers.size()) {
         bench.result.fail("%s: sent symbols of the scenario not generated", what);
         return tally;
     }
