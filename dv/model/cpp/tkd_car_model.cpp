@@ -254,8 +254,8 @@ void Model::apsk_accumulate(Lane& lane, int32_t y_re, int32_t y_im, int64_t q, i
             fourth_re = p_re;
             fourth_im = p_im;
         }
-        lane.power_re[power] = wrap(lane.power_re[power] + p_re, 32);
-        lane.power_im[power] = wrap(lane.power_im[power] + p_im, 32);
+        lane.power_re[power] = lane.power_re[power] - (lane.power_re[power] >> 8) + p_re;
+        lane.power_im[power] = lane.power_im[power] - (lane.power_im[power] >> 8) + p_im;
         if (index < 2 * kHalf) {
             const int half = index < kHalf ? 0 : 1;
             lane.half_re[half][power] += p_re;
@@ -353,10 +353,9 @@ uint32_t Model::block_phase(const Lane& lane, unsigned cls) const {
     const int power = power_of(cls);
     if (power < 0) return 0;
 
-    // the angle over the block, taken forward from its centre to symbol k0 + 15
-    const int64_t centre = sum_angle(lane.power_re[power], lane.power_im[power]);
-    const int64_t span = int64_t(lane.block_count) + 31;
-    const uint32_t v = uint32_t(centre + rnd(int64_t(half_delta(lane, power)) * span, 10)) & 0xFFFFu;
+    // the recent sum gives the phase 255 symbols before the block end, taken on 271 symbols to symbol k0 + 15
+    const int64_t recent = sum_angle(lane.power_re[power], lane.power_im[power]);
+    const uint32_t v = uint32_t(recent + rnd(int64_t(half_delta(lane, power)) * 271, 9)) & 0xFFFFu;
     if (power == 0) return v << 15;
     if (power == 1) return ((v - 32768u) & 0xFFFFu) << 14;
     return v << 13;

@@ -149,7 +149,7 @@ struct Lane {
     std::array<std::array<int64_t, 5>, 2> acc_re{};
     std::array<std::array<int64_t, 5>, 2> acc_im{};
 
-    // phase of the block from the second, fourth and eighth powers
+    // recent sums of the second, fourth and eighth powers for the phase of the block
     std::array<int64_t, 3> power_re{};
     std::array<int64_t, 3> power_im{};
 
