@@ -339,6 +339,9 @@ struct TrafficRun {
     unsigned publish = 0;
     // BLOCK.NCODE by lane index, 0 for lanes beyond the list
     std::vector<unsigned> ncodes;
+    // capture length and ring size of every lane, whose ring starts at quota x lane
+    unsigned clen = 0;
+    unsigned quota = 4;
 
     TrafficRun(TopBench& bench, const char* name) : bench(bench), name(name) {}
 
@@ -367,7 +370,7 @@ struct TrafficRun {
             all.push_back(&added);
         }
         for (auto& added : lanes) {
-            start_compared_lane(bench, *added);
+            start_compared_lane(bench, *added, clen, quota, int(quota) * added->lane);
             events.push_back({ModelEvent::kTune, added->lane, 0, 0, added->bank, added->tuning, added->commit_beat});
         }
         bench.result.count_check();

@@ -2,6 +2,7 @@
 #include <vector>
 
 #include "tkd_block_model.h"
+#include "tkd_cyc_model.h"
 #include "top_model.h"
 #include "top_sent.h"
 #include "top_tests.h"
@@ -20,21 +21,25 @@ struct StartLane {
 
 const StartLane kLanes[] = {
     {k64qam, 3},
+    {k64qam, 3},
     {k16qam, 2},
     {k64qam, 2},
     {k16qam, 3},
 };
 
-// Four auto lanes on 16QAM and 64QAM carriers at Es/N0 20 to 37 dB, each lane with the block length of its row and
+// Five auto lanes on 16QAM and 64QAM carriers at Es/N0 20 to 37 dB, each lane with the block length of its row and
 // the residual offset of its tkd_cyc line. Records and LLRs must equal the block model, and from symbol 300 after
-// the decision the LLR signs must equal the sent symbols up to a quarter turn. The error threshold at its maximum
-// keeps a lane that locks off its points in RUN, so that its decisions are judged.
+// the decision the LLR signs must equal the sent symbols up to a quarter turn. The captures of 4,096 samples give
+// every carrier its x^4 line. The error threshold at its maximum keeps a lane that locks off its points in RUN, so
+// that its decisions are judged.
 int test_qam_start_block(TopBench& bench) {
     tkd_block::GlobalSettings settings = compared_settings(4);
     settings.llr_monitor = 0x060000FF;
 
     TrafficRun run(bench, kScenario);
     for (const StartLane& lane : kLanes) run.ncodes.push_back(lane.ncode);
+    run.clen = 1;
+    run.quota = 6;
     const int count = int(sizeof(kLanes) / sizeof(kLanes[0]));
     if (!run.start(kScenario, count, settings)) return 1;
     run.stream_records(std::vector<size_t>(size_t(count), 3), 2500000);
@@ -63,11 +68,18 @@ int test_qam_start_block(TopBench& bench) {
     for (int index = 0; index < count; ++index) {
         const ComparedLane& lane = run.lane(index);
         const StartLane& aimed = kLanes[index];
+        const tkd_block::Attempt* admitted = nullptr;
         for (const tkd_block::Attempt& attempt : run.block->lane(unsigned(index)).attempts()) {
             for (const tkd_demod::Decision& decision : attempt.decisions) {
-                std::printf("  lane %d epoch %u: model decision at %u, %s over %u symbols\n", index, attempt.epoch,
-                            decision.block_end, tkd_block::class_name(decision.result.cls), decision.symbols);
+                std::printf("  lane %d epoch %u: model decision at %u, %s over %u symbols, hint %u\n", index,
+                            attempt.epoch, decision.block_end, tkd_block::class_name(decision.result.cls),
+                            decision.symbols, attempt.analysis.hint);
+                if (attempt.epoch == epochs[size_t(index)]) admitted = &attempt;
             }
+        }
+        bench.result.count_check();
+        if (!admitted || admitted->analysis.hint == tkd_cyc::kNone) {
+            bench.result.fail("lane %d: the aimed case is not reached, the lane acquired without a line hint", index);
         }
 
         // the aimed pairing of class and block length
