@@ -1602,6 +1602,17 @@ these are model figures.
      - 
      - exist, ``demod_start_lock_20db`` fails (far lanes that raise ERROR
        while the loop pulls in its start phase, listed)
+   * - ``demod_qam_start_block``
+     - 16QAM and 64QAM at 20, 26, 32 and 37 dB with acquisition blocks of
+       4,096 and 8,192 symbols and residual offsets of 1e-5 and -1e-5
+       cycles per symbol, decided by a tree that holds only their class.
+       The derotated symbols of the 16 symbols after the decision lie within
+       6 degrees of the sent ones, up to a quarter turn. From symbol 300
+       after the decision the LLR signs match the sent symbols under one
+       rotation for every burst, with no more bit errors than the ideal
+       slicer 1 dB below the Es/N0, and no request is raised
+     -
+     - exists
    * - ``demod_end_before_block``
      - an end boundary that becomes known after a reclassification request
        and before its block starts leaves no block: the request is not
@@ -2077,6 +2088,16 @@ the carrier sent before the record's last sample.
        them wrong. ``top_corner_lane_reset_traffic`` checks the data of its
        lane 2 in the same way
      - 
+     - exists
+   * - ``top_qam_start_block``
+     - five auto lanes with CLEN 1 on 64QAM carriers at 37 and 32 dB
+       (BLOCK.NCODE 3) and 26 dB (NCODE 2) and 16QAM carriers at 30 dB
+       (NCODE 2) and 20 dB (NCODE 3), with the error threshold of the
+       quality monitor at its maximum. Every lane must have acquired on a
+       line hint (the aimed case), every record and LLR must equal the block
+       model, and from symbol 300 after the decision the hard decisions must
+       match the sent symbols as in ``top_acq_16qam_no_line``
+     -
      - exists
    * - ``top_corner_overflow_read_boundary``
      - one lane in RUN with SCH_MAX_BURST.LENGTH at 1. The AXI write
