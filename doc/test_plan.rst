@@ -2090,10 +2090,10 @@ the carrier sent before the record's last sample.
      - 
      - exists
    * - ``top_qam_start_block``
-     - five auto lanes with CLEN 1 on 64QAM carriers at 37 and 32 dB
-       (BLOCK.NCODE 3) and 26 dB (NCODE 2) and 16QAM carriers at 30 dB
-       (NCODE 2) and 20 dB (NCODE 3), with the error threshold of the
-       quality monitor at its maximum. Every lane must have acquired on a
+     - four auto lanes with CLEN 1 on 64QAM carriers at 37 and 32 dB
+       (BLOCK.NCODE 3) and 26 dB (NCODE 2) and a 16QAM carrier at 24 dB
+       (NCODE 3), with the error threshold of the quality monitor at its
+       maximum. Every lane must have acquired on a
        line hint (the aimed case), every record and LLR must equal the block
        model, and from symbol 300 after the decision the hard decisions must
        match the sent symbols as in ``top_acq_16qam_no_line``

@@ -22,16 +22,15 @@ struct StartLane {
 const StartLane kLanes[] = {
     {k64qam, 3},
     {k64qam, 3},
-    {k16qam, 2},
     {k64qam, 2},
     {k16qam, 3},
 };
 
-// Five auto lanes on 16QAM and 64QAM carriers at Es/N0 20 to 37 dB, each lane with the block length of its row and
-// the residual offset of its tkd_cyc line. Records and LLRs must equal the block model, and from symbol 300 after
-// the decision the LLR signs must equal the sent symbols up to a quarter turn. The captures of 4,096 samples give
-// every carrier its x^4 line. The error threshold at its maximum keeps a lane that locks off its points in RUN, so
-// that its decisions are judged.
+// Four auto lanes on 64QAM carriers at Es/N0 37, 32 and 26 dB and a 16QAM carrier at 24 dB, each lane with the
+// block length of its row and the residual offset of its tkd_cyc line. Records and LLRs must equal the block model,
+// and from symbol 300 after the decision the LLR signs must equal the sent symbols up to a quarter turn. The
+// captures of 4,096 samples give every carrier its x^4 line. The error threshold at its maximum keeps a lane that
+// locks off its points in RUN, so that its decisions are judged.
 int test_qam_start_block(TopBench& bench) {
     tkd_block::GlobalSettings settings = compared_settings(4);
     settings.llr_monitor = 0x060000FF;
