@@ -905,36 +905,6 @@ decision. At 16 dB the 160 symbols of the first window are often too few for
 32APSK, and such a lane runs on the wrong outer point, silently, until a
 repeated window corrects it. No test covers that case at the top level.
 
-A 32APSK lane can lose its timing after the start check, although the check
-holds it on its quarter turn. The cause lies in the Gardner loop of tkd_tim
-and not in this unit. At exactly 4.0 samples per symbol the Farrow instant
-keeps its place within the lane sample. When it sits within about 1/16 of a
-lane sample of the NCO wrap, a correction that raises ``weff`` brings
-u(4(k + 17)) one lane sample earlier and so is replaced one lane sample
-sooner, while a correction that lowers ``weff`` stays one lane sample
-longer. Most of the mean correction is then not in force, and the integrator
-of the loop winds up without moving the instant. When noise takes the
-instant off the wrap, that correction takes effect and the instant runs
-away by up to a tenth of a symbol before the loop pulls it back, which at
-roll-off 0.2 raises the error of the lane above the threshold of the quality
-monitor of tkd_llr.
-
-``make -C dv/unit/demod run TESTS=demod_apsk_start_residual
-DEMOD_ARGS=+timing`` prints the instants over symbols 0 to 1,535 after the
-decision. Over seeds 1 to 5, seven of the 50 32APSK lanes have 41% or more
-of their instants near the wrap and a mean correction of 119,017 to 289,112
-(units of 2^-30), and the four of them that leave the wrap spread by 0.246
-to 0.376 lane samples. The other 43 lanes hold at most 15,840 and spread by
-at most 0.100 lane samples. The failing lane at SEED=1 (carrier phase 0,
-residual -1e-2 cycles per symbol) has 57% of its instants near the wrap and
-a mean correction of 289,112, which would move the instant by 1.654 lane
-samples but moves it by 0.158, and its instant spreads by 0.376 lane
-samples. Lanes at the wrap come from both residual rows of the test, because
-the place of the instant follows from the timing phase of the channel. A
-mend holds each correction for a number of lane samples that does not
-depend on the correction itself. It changes the timing of every lane and is
-not specified yet.
-
 The block itself is not derotated. With the residual offset that tkd_cyc
 leaves without interpolated peaks (6e-5 of the rate for QPSK and the QAMs,
 1.3e-4 for BPSK) a 4,096-symbol block turns far enough to average C20 and
