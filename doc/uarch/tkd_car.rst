@@ -69,7 +69,7 @@ but the latched settings, so timing, taps and phase stay locked. The symbol
 of the boundary token itself belongs to the old burst and uses the old
 settings.
 
-The start state is: all taps zero except F5 = 2^30 (f5 = 4.0) in the real
+The start state is: all taps zero except F5 = 3 x 2^28 (f5 = 3.0) in the real
 part, phase and omega zero, class NONE, symbol and sample counts zero, T/2
 history zero, no pending update.
 
@@ -79,7 +79,7 @@ Equalizer
 T/2 samples z(t) are numbered per epoch from zero, as in tkd_tim, counting
 every token without MARK, and z(t) of negative index is zero. The STROBE flag
 is not used. The output for symbol k is formed when z(2k+5)
-arrives, so that with the start taps y(k) = 4 z(2k):
+arrives, so that with the start taps y(k) = 3 z(2k):
 
 ::
 
@@ -91,9 +91,12 @@ and the twelve are summed exactly before the rounding.
 
 The samples arrive at the level that the level shift of tkd_tim sets, an RMS
 of 0.177 to 0.354 for every lane of 0.0014 to 0.71 RMS at the filter output
-(tkd_tim page, Level shift). With the start taps y then has an RMS of 0.71
-to 1.41, CMA adapts at close to its design rate, and the decision gain asks
-for a centre tap of about 2.8 to 5.7, inside the range of f.
+(tkd_tim page, Level shift). With the start taps y then has an RMS of 0.53
+to 1.06. The start tap is below 4.0 because at the top of that band a centre
+tap of 4.0 gives 1.41 RMS, where the outer points of 64QAM leave the Q2.14
+range at about half of the carrier phases before CMA has moved the taps and C42 moves
+towards 16QAM. The decision gain asks for a centre tap of about 2.8 to 5.7,
+inside the range of f.
 ``top_lane_levels`` holds fixed lanes on steady carriers from far below the
 design level (narrow carriers at unity GAIN and D = 256) to about 4 dB above
 it.
@@ -922,7 +925,7 @@ it is carried into the start phase over half the block.
 The decision gain saturates the taps when the samples reach tkd_car below
 about 0.125 RMS, which after the level shift of tkd_tim happens only for a
 lane below about 0.001 RMS at the filter output. CMA has then hardly moved
-the centre tap from 4.0, so the gain asks for a tap above 8.0, which
+the centre tap from 3.0, so the gain asks for a tap above 8.0, which
 saturates. The output stays below the unit level, LMS cannot raise it, and
 the quality monitor of tkd_llr reports ERROR on a steady carrier.
 
