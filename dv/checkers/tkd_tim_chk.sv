@@ -168,13 +168,9 @@ module tkd_tim_context_chk (
     input logic        first_s4,
     input logic [ 2:0] lane_s4,
     input logic        pop_s4,
-    input logic        forward_s4,
     input logic [ 4:0] read_s4,
-    input logic [31:0] corr_read_s3,
-    input logic [31:0] corr_now_s4,
     input logic [31:0] head_read_s3,
     input logic [31:0] head_now_s4,
-    input logic [31:0] head_s4,
     input logic        queue_we,
     input logic [ 2:0] queue_lane,
     input logic [ 4:0] queue_index,
@@ -227,14 +223,12 @@ module tkd_tim_context_chk (
   end
 
   logic [31:0] filled_q[8];
-  logic [31:0] corr_read_q;
   logic [31:0] head_read_q;
   logic        next_same_lane;
   logic        filled_at_read;
 
   always_ff @(posedge clk) begin
     filled_q <= filled;
-    corr_read_q <= corr_read_s3;
     head_read_q <= head_read_s3;
   end
 
@@ -257,15 +251,9 @@ module tkd_tim_context_chk (
     else $error("tkd_tim: lane %0d holds more than %0d corrections", lane, QUEUE_MAX);
   end
 
-  // read in s3, used in s4: the value must still be current unless forwarded
-  a_corr_current :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      valid_s4 && !first_s4 && !forward_s4 |-> corr_now_s4 == corr_read_q)
-  else $error("tkd_tim: lane %0d correction changed between read and use", lane_s4);
-
+  // read in s2, used in s4: the head must still be the entry at the read pointer
   a_head_current :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pop_s4 || forward_s4 |-> head_read_q == head_s4 && (pop_s4 ? head_now_s4 : corr_now_s4) == head_s4)
+  assert property (@(posedge clk) disable iff (!rst_n) pop_s4 |-> head_read_q == head_now_s4)
   else $error("tkd_tim: lane %0d queue head changed between read and use", lane_s4);
 
   // every context read finds what the previous sample of the lane wrote,
@@ -323,7 +311,7 @@ module tkd_tim_context_chk (
   else $error("tkd_tim: lane %0d filter delay line does not follow its previous sample", lane_s14);
 
   // two samples of a lane in a row never both take a correction, which the
-  // forward from s4 to s3 relies on
+  // head read of the second sample relies on
   a_single_take :
   assert property (@(posedge clk) disable iff (!rst_n) pop_s4 && next_same_lane |=> !pop_s4)
   else $error("tkd_tim: lane %0d took corrections in two consecutive samples", lane_s4);
@@ -362,19 +350,15 @@ bind tkd_tim tkd_tim_context_chk u_tkd_tim_context_chk (
     .first_s4    (tag_first[4]),
     .lane_s4     (tag_lane[4]),
     .pop_s4      (u_nco.nco_pop_s4),
-    .forward_s4  (u_nco.nco_forward_s4),
     .read_s4     (u_nco.nco_read_s4),
-    .corr_read_s3(u_nco.nco_corr_s3),
-    .corr_now_s4 (u_nco.nco_corr_s4),
     .head_read_s3(u_nco.nco_head_s3),
     .head_now_s4 (u_nco.nco_queue[{tag_lane[4], u_nco.nco_read_s4}*32+:32]),
-    .head_s4     (u_nco.nco_head_s4),
     .queue_we    (gar_queue_we),
     .queue_lane  (gar_queue_lane),
     .queue_index (gar_queue_index),
-    .loop_valid  (u_gardner.gar_valid[33]),
-    .loop_first  (u_gardner.gar_first[33]),
-    .loop_lane   (u_gardner.gar_lane[33]),
+    .loop_valid  (u_gardner.gar_valid[31]),
+    .loop_first  (u_gardner.gar_first[31]),
+    .loop_lane   (u_gardner.gar_lane[31]),
     .valid_s0    (tag_valid[0]),
     .first_s0    (tag_first[0]),
     .lane_s0     (tag_lane[0]),

@@ -43,6 +43,5 @@ localparam TIM_SHIFT_MIN = -1;
 localparam TIM_SHIFT_MAX = 7;
 
 // gardner loop
-localparam TIM_W16_W = 17;
 localparam TIM_GAIN_W = 17;
 localparam TIM_INT_W = 32;

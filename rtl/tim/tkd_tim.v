@@ -91,19 +91,19 @@ module tkd_tim (
       cal_slot <= cal_slot_next;
       if (sch_tim_cal_we && sch_tim_cal_slot == cal_slot_next) begin
         cal_entry_valid <= sch_tim_cal_valid;
-        cal_entry_lane <= sch_tim_cal_lane;
+        cal_entry_lane  <= sch_tim_cal_lane;
       end else begin
         cal_entry_valid <= cal_valid[cal_slot_next];
-        cal_entry_lane <= cal_lane[cal_slot_next];
+        cal_entry_lane  <= cal_lane[cal_slot_next];
       end
     end
   end
 
   // slot owner first, then replay lanes round robin
   always @(*) begin
-    cal_owner_pop = cal_entry_valid && cap_tim_ready[cal_entry_lane];
-    cal_spare_req = sch_tim_replay & cap_tim_ready;
-    cal_spare_pop = |cal_spare_req;
+    cal_owner_pop  = cal_entry_valid && cap_tim_ready[cal_entry_lane];
+    cal_spare_req  = sch_tim_replay & cap_tim_ready;
+    cal_spare_pop  = |cal_spare_req;
     cal_spare_lane = cal_spare_last;
     for (offset = TKD_LANES; offset >= 1; offset = offset - 1) begin
       cal_candidate = cal_spare_last + offset[TKD_LANE_W-1:0];
@@ -111,7 +111,7 @@ module tkd_tim (
         cal_spare_lane = cal_candidate;
       end
     end
-    tim_cap_pop = cal_owner_pop || cal_spare_pop;
+    tim_cap_pop  = cal_owner_pop || cal_spare_pop;
     tim_cap_lane = cal_owner_pop ? cal_entry_lane : cal_spare_lane;
   end
 
@@ -161,15 +161,15 @@ module tkd_tim (
     in_first = !ctx_valid[cap_tim_lane] || ctx_epoch[cap_tim_lane] != in_epoch || ctx_epoch_moved[cap_tim_lane];
     in_load = in_first || ctx_load[cap_tim_lane];
     if (in_load) begin
-      in_rot = sch_tim_rot[cap_tim_lane*TKD_NCO_W+:TKD_NCO_W];
-      in_rate = sch_tim_rate[cap_tim_lane*TIM_STEP_W+:TIM_STEP_W];
+      in_rot   = sch_tim_rot[cap_tim_lane*TKD_NCO_W+:TKD_NCO_W];
+      in_rate  = sch_tim_rate[cap_tim_lane*TIM_STEP_W+:TIM_STEP_W];
       in_recip = sch_tim_recip[cap_tim_lane*TIM_RECIP_W+:TIM_RECIP_W];
-      in_bank = sch_tim_bank[cap_tim_lane*TKD_BANK_W+:TKD_BANK_W];
+      in_bank  = sch_tim_bank[cap_tim_lane*TKD_BANK_W+:TKD_BANK_W];
     end else begin
-      in_rot = set_rot[cap_tim_lane];
-      in_rate = set_rate[cap_tim_lane];
+      in_rot   = set_rot[cap_tim_lane];
+      in_rate  = set_rate[cap_tim_lane];
       in_recip = set_recip[cap_tim_lane];
-      in_bank = set_bank[cap_tim_lane];
+      in_bank  = set_bank[cap_tim_lane];
     end
   end
 
@@ -187,17 +187,17 @@ module tkd_tim (
       if (in_keep) begin
         ctx_valid[cap_tim_lane] <= 1'b1;
         ctx_epoch[cap_tim_lane] <= in_epoch;
-        ctx_load[cap_tim_lane] <= in_flags[TKD_DS_FLAG_BOUNDARY];
+        ctx_load[cap_tim_lane]  <= in_flags[TKD_DS_FLAG_BOUNDARY];
       end
     end
   end
 
   always @(posedge clk) begin
     if (in_keep && in_load) begin
-      set_rot[cap_tim_lane] <= in_rot;
-      set_rate[cap_tim_lane] <= in_rate;
+      set_rot[cap_tim_lane]   <= in_rot;
+      set_rate[cap_tim_lane]  <= in_rate;
       set_recip[cap_tim_lane] <= in_recip;
-      set_bank[cap_tim_lane] <= in_bank;
+      set_bank[cap_tim_lane]  <= in_bank;
     end
   end
 
@@ -209,13 +209,11 @@ module tkd_tim (
   reg [TKD_EPOCH_W-1:0] tag_epoch[0:TIM_TAG_STAGES-1];
   reg [TKD_DS_FLAG_W-1:0] tag_flags[0:TIM_TAG_STAGES-1];
   reg [TKD_BANK_W-1:0] tag_bank[0:TIM_TAG_STAGES-1];
-  reg [TIM_W16_W-1:0] tag_w16[1:TIM_TAG_STAGES-1];
   reg [TIM_STEP_W-1:0] tag_rate[0:3];
   reg [TIM_RECIP_W-1:0] tag_recip[0:5];
   reg [TKD_NCO_W-1:0] tim_rot_s0;
   reg [TKD_SMP_W-1:0] tim_re_s0;
   reg [TKD_SMP_W-1:0] tim_im_s0;
-  wire [TIM_W16_W-1:0] tim_w16_s0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -242,17 +240,15 @@ module tkd_tim (
     tim_rot_s0 <= in_rot;
     tim_re_s0 <= cap_tim_sample[TKD_LS_I_LSB+:TKD_SMP_W];
     tim_im_s0 <= cap_tim_sample[TKD_LS_Q_LSB+:TKD_SMP_W];
-    tag_w16[1] <= tim_w16_s0;
     for (stage = 1; stage < TIM_TAG_STAGES; stage = stage + 1) begin
       tag_first[stage] <= tag_first[stage-1];
-      tag_lane[stage] <= tag_lane[stage-1];
-      tag_seq[stage] <= tag_seq[stage-1];
+      tag_lane[stage]  <= tag_lane[stage-1];
+      tag_seq[stage]   <= tag_seq[stage-1];
       tag_epoch[stage] <= tag_epoch[stage-1];
       tag_flags[stage] <= tag_flags[stage-1];
-      tag_bank[stage] <= tag_bank[stage-1];
+      tag_bank[stage]  <= tag_bank[stage-1];
     end
     for (stage = 2; stage < TIM_TAG_STAGES; stage = stage + 1) begin
-      tag_w16[stage] <= tag_w16[stage-1];
     end
     for (stage = 1; stage < 4; stage = stage + 1) begin
       tag_rate[stage] <= tag_rate[stage-1];
@@ -261,9 +257,6 @@ module tkd_tim (
       tag_recip[stage] <= tag_recip[stage-1];
     end
   end
-
-  // w16 = rnd(rate, 16)
-  assign tim_w16_s0 = {1'b0, tag_rate[0][31:16]} + {{TIM_W16_W - 1{1'b0}}, tag_rate[0][15]};
 
   // datapath
   wire [TKD_SMP_W-1:0] rot_re_s5;
@@ -383,7 +376,6 @@ module tkd_tim (
       .gar_first_s24(tag_first[24]),
       .gar_lane_s24(tag_lane[24]),
       .gar_bank_s24(tag_bank[24]),
-      .gar_w16_s24(tag_w16[24]),
       .gar_out_s24(rrc_out_s24),
       .gar_strobe_s24(rrc_strobe_s24),
       .gar_re_s24(rrc_re_s24),

@@ -5,7 +5,6 @@ module tkd_tim_gardner (
     gar_first_s24,
     gar_lane_s24,
     gar_bank_s24,
-    gar_w16_s24,
     gar_out_s24,
     gar_strobe_s24,
     gar_re_s24,
@@ -26,7 +25,6 @@ module tkd_tim_gardner (
   input wire gar_first_s24;
   input wire [TKD_LANE_W-1:0] gar_lane_s24;
   input wire [TKD_BANK_W-1:0] gar_bank_s24;
-  input wire [TIM_W16_W-1:0] gar_w16_s24;
   input wire gar_out_s24;
   input wire gar_strobe_s24;
   input wire [TKD_SMP_W-1:0] gar_re_s24;
@@ -56,12 +54,11 @@ module tkd_tim_gardner (
   endfunction
 
   // token state along the loop
-  reg gar_valid[25:33];
-  reg gar_first[25:33];
-  reg gar_symbol[25:33];
-  reg [TKD_LANE_W-1:0] gar_lane[25:33];
-  reg [TKD_BANK_W-1:0] gar_bank[25:31];
-  reg [TIM_W16_W-1:0] gar_w16[25:29];
+  reg gar_valid[25:31];
+  reg gar_first[25:31];
+  reg gar_symbol[25:31];
+  reg [TKD_LANE_W-1:0] gar_lane[25:31];
+  reg [TKD_BANK_W-1:0] gar_bank[25:29];
 
   // last on-time and mid-point samples per lane, read and written in s24
   reg [TKD_LANES-1:0] gar_started;
@@ -94,15 +91,15 @@ module tkd_tim_gardner (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (stage = 25; stage <= 33; stage = stage + 1) begin
-        gar_valid[stage] <= 1'b0;
+      for (stage = 25; stage <= 31; stage = stage + 1) begin
+        gar_valid[stage]  <= 1'b0;
         gar_symbol[stage] <= 1'b0;
       end
     end else begin
-      gar_valid[25] <= gar_valid_s24;
+      gar_valid[25]  <= gar_valid_s24;
       gar_symbol[25] <= gar_symbol_s24;
-      for (stage = 26; stage <= 33; stage = stage + 1) begin
-        gar_valid[stage] <= gar_valid[stage-1];
+      for (stage = 26; stage <= 31; stage = stage + 1) begin
+        gar_valid[stage]  <= gar_valid[stage-1];
         gar_symbol[stage] <= gar_symbol[stage-1];
       end
     end
@@ -110,18 +107,14 @@ module tkd_tim_gardner (
 
   always @(posedge clk) begin
     gar_first[25] <= gar_first_s24;
-    gar_lane[25] <= gar_lane_s24;
-    gar_bank[25] <= gar_bank_s24;
-    gar_w16[25] <= gar_w16_s24;
-    for (stage = 26; stage <= 33; stage = stage + 1) begin
-      gar_first[stage] <= gar_first[stage-1];
-      gar_lane[stage] <= gar_lane[stage-1];
-    end
+    gar_lane[25]  <= gar_lane_s24;
+    gar_bank[25]  <= gar_bank_s24;
     for (stage = 26; stage <= 31; stage = stage + 1) begin
-      gar_bank[stage] <= gar_bank[stage-1];
+      gar_first[stage] <= gar_first[stage-1];
+      gar_lane[stage]  <= gar_lane[stage-1];
     end
     for (stage = 26; stage <= 29; stage = stage + 1) begin
-      gar_w16[stage] <= gar_w16[stage-1];
+      gar_bank[stage] <= gar_bank[stage-1];
     end
   end
 
@@ -131,10 +124,16 @@ module tkd_tim_gardner (
   reg [TKD_CPX_W-1:0] gar_mid_s25;
 
   always @(posedge clk) begin
-    gar_diff_re_s25 <= $signed({gar_strobe_z_s24[TKD_SMP_W-1], gar_strobe_z_s24[TKD_SMP_W-1:0]})
-        - $signed({gar_re_s24[TKD_SMP_W-1], gar_re_s24});
-    gar_diff_im_s25 <= $signed({gar_strobe_z_s24[TKD_CPX_W-1], gar_strobe_z_s24[TKD_CPX_W-1:TKD_SMP_W]})
-        - $signed({gar_im_s24[TKD_SMP_W-1], gar_im_s24});
+    gar_diff_re_s25 <= $signed(
+        {gar_strobe_z_s24[TKD_SMP_W-1], gar_strobe_z_s24[TKD_SMP_W-1:0]}
+    ) - $signed(
+        {gar_re_s24[TKD_SMP_W-1], gar_re_s24}
+    );
+    gar_diff_im_s25 <= $signed(
+        {gar_strobe_z_s24[TKD_CPX_W-1], gar_strobe_z_s24[TKD_CPX_W-1:TKD_SMP_W]}
+    ) - $signed(
+        {gar_im_s24[TKD_SMP_W-1], gar_im_s24}
+    );
     gar_mid_s25 <= gar_mid_z_s24;
   end
 
@@ -159,7 +158,7 @@ module tkd_tim_gardner (
   always @(posedge clk) begin
     gar_a_re_s26 <= half_round(gar_diff_re_s25);
     gar_a_im_s26 <= half_round(gar_diff_im_s25);
-    gar_mid_s26 <= gar_mid_s25;
+    gar_mid_s26  <= gar_mid_s25;
   end
 
   // a z(2k-1)
@@ -183,71 +182,46 @@ module tkd_tim_gardner (
     gar_sum_s28 <= gar_sum_s27[2*TKD_SMP_W:14];
   end
 
-  // e = sat(rnd(sum, 15), 16)
+  // e = sat(rnd(sum, 15), 16) and v = sat(-e, 16)
   reg signed [2*TKD_SMP_W-14:0] gar_e_round;
-  reg signed [TKD_SMP_W-1:0] gar_e_s29;
+  reg signed [TKD_SMP_W-1:0] gar_v_s29;
 
   always @(*) begin
-    gar_e_round = $signed(gar_sum_s28[2*TKD_SMP_W:15])
-        + $signed({{2 * TKD_SMP_W - 14{1'b0}}, gar_sum_s28[14]});
+    gar_e_round = $signed(gar_sum_s28[2*TKD_SMP_W:15]) +
+        $signed({{2 * TKD_SMP_W - 14{1'b0}}, gar_sum_s28[14]});
   end
 
   always @(posedge clk) begin
-    if (gar_e_round > 19'sd32767) begin
-      gar_e_s29 <= 16'sh7fff;
-    end else if (gar_e_round < -19'sd32768) begin
-      gar_e_s29 <= -16'sh8000;
+    if (gar_e_round >= 19'sd32767) begin
+      gar_v_s29 <= -16'sh7fff;
+    end else if (gar_e_round <= -19'sd32767) begin
+      gar_v_s29 <= 16'sh7fff;
     end else begin
-      gar_e_s29 <= gar_e_round[TKD_SMP_W-1:0];
-    end
-  end
-
-  // e w16
-  reg signed [TKD_SMP_W+TIM_W16_W:0] gar_ew_s30;
-
-  always @(posedge clk) begin
-    gar_ew_s30 <= gar_e_s29 * $signed({1'b0, gar_w16[29]});
-  end
-
-  // v = sat(rnd(-e w16, 14), 16), with -p = ~p + 1
-  reg signed [TKD_SMP_W+TIM_W16_W+1:0] gar_v_round;
-  reg signed [TKD_SMP_W-1:0] gar_v_s31;
-
-  always @(*) begin
-    gar_v_round = ($signed({~gar_ew_s30[TKD_SMP_W+TIM_W16_W], ~gar_ew_s30}) + 35'sd8193) >>> 14;
-  end
-
-  always @(posedge clk) begin
-    if (gar_v_round > 35'sd32767) begin
-      gar_v_s31 <= 16'sh7fff;
-    end else if (gar_v_round < -35'sd32768) begin
-      gar_v_s31 <= -16'sh8000;
-    end else begin
-      gar_v_s31 <= gar_v_round[TKD_SMP_W-1:0];
+      gar_v_s29 <= -gar_e_round[TKD_SMP_W-1:0];
     end
   end
 
   // v KP and v KI
-  wire [2*TIM_GAIN_W-1:0] gar_gains_s31;
-  reg signed [TKD_SMP_W+TIM_GAIN_W:0] gar_vkp_s32;
-  reg signed [TKD_SMP_W+TIM_GAIN_W:0] gar_vki_s32;
+  wire [2*TIM_GAIN_W-1:0] gar_gains_s29;
+  reg signed [TKD_SMP_W+TIM_GAIN_W:0] gar_vkp_s30;
+  reg signed [TKD_SMP_W+TIM_GAIN_W:0] gar_vki_s30;
 
-  assign gar_gains_s31 = gains(gar_bank[31]);
+  assign gar_gains_s29 = gains(gar_bank[29]);
 
   always @(posedge clk) begin
-    gar_vkp_s32 <= gar_v_s31 * $signed({1'b0, gar_gains_s31[TIM_GAIN_W+:TIM_GAIN_W]});
-    gar_vki_s32 <= gar_v_s31 * $signed({1'b0, gar_gains_s31[0+:TIM_GAIN_W]});
+    gar_vkp_s30 <= gar_v_s29 * $signed({1'b0, gar_gains_s29[TIM_GAIN_W+:TIM_GAIN_W]});
+    gar_vki_s30 <= gar_v_s29 * $signed({1'b0, gar_gains_s29[0+:TIM_GAIN_W]});
   end
 
-  // integrator per lane, read and written in s32
+  // integrator per lane, read and written in s30
   reg [TIM_INT_W-1:0] gar_integ[0:TKD_LANES-1];
-  wire signed [TIM_INT_W-1:0] gar_integ_s32;
+  wire signed [TIM_INT_W-1:0] gar_integ_s30;
   reg signed [TIM_INT_W+1:0] gar_integ_sum;
   reg signed [TIM_INT_W-1:0] gar_integ_next;
-  reg signed [TIM_INT_W-1:0] gar_integ_s33;
-  reg signed [TKD_SMP_W+TIM_GAIN_W:0] gar_vkp_s33;
+  reg signed [TIM_INT_W-1:0] gar_integ_s31;
+  reg signed [TKD_SMP_W+TIM_GAIN_W:0] gar_vkp_s31;
 
-  assign gar_integ_s32 = gar_first[32] ? {TIM_INT_W{1'b0}} : gar_integ[gar_lane[32]];
+  assign gar_integ_s30 = gar_first[30] ? {TIM_INT_W{1'b0}} : gar_integ[gar_lane[30]];
 
   function automatic signed [TIM_INT_W-1:0] sat32;
     input signed [TIM_INT_W+1:0] value;
@@ -263,52 +237,51 @@ module tkd_tim_gardner (
   endfunction
 
   always @(*) begin
-    gar_integ_sum = $signed({{2{gar_integ_s32[TIM_INT_W-1]}}, gar_integ_s32})
-        + (gar_vki_s32 >>> 4) + $signed({{TIM_INT_W + 1{1'b0}}, gar_vki_s32[3]});
-    gar_integ_next = gar_symbol[32] ? sat32(gar_integ_sum) : gar_integ_s32;
+    gar_integ_sum = $signed({{2{gar_integ_s30[TIM_INT_W-1]}}, gar_integ_s30}) +
+        (gar_vki_s30 >>> 4) + $signed({{TIM_INT_W + 1{1'b0}}, gar_vki_s30[3]});
+    gar_integ_next = gar_symbol[30] ? sat32(gar_integ_sum) : gar_integ_s30;
   end
 
   always @(posedge clk) begin
-    if (gar_valid[32]) begin
-      gar_integ[gar_lane[32]] <= gar_integ_next;
+    if (gar_valid[30]) begin
+      gar_integ[gar_lane[30]] <= gar_integ_next;
     end
-    gar_integ_s33 <= gar_integ_next;
-    gar_vkp_s33 <= gar_vkp_s32;
+    gar_integ_s31 <= gar_integ_next;
+    gar_vkp_s31   <= gar_vkp_s30;
   end
 
   // corr = sat(rnd(I, 4) + v KP, 32)
   reg signed [TIM_INT_W+1:0] gar_corr_sum;
 
   always @(*) begin
-    gar_corr_sum = $signed({{6{gar_integ_s33[TIM_INT_W-1]}}, gar_integ_s33[TIM_INT_W-1:4]})
-        + gar_vkp_s33
-        + $signed({{TIM_INT_W + 1{1'b0}}, gar_integ_s33[3]});
+    gar_corr_sum = $signed({{6{gar_integ_s31[TIM_INT_W-1]}}, gar_integ_s31[TIM_INT_W-1:4]}) +
+        gar_vkp_s31 + $signed({{TIM_INT_W + 1{1'b0}}, gar_integ_s31[3]});
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gar_queue_we <= 1'b0;
     end else begin
-      gar_queue_we <= gar_symbol[33];
+      gar_queue_we <= gar_symbol[31];
     end
   end
 
   always @(posedge clk) begin
-    gar_queue_lane <= gar_lane[33];
+    gar_queue_lane <= gar_lane[31];
     gar_queue_corr <= sat32(gar_corr_sum);
   end
 
-  // queue write index per lane, read and written in s33
+  // queue write index per lane, read and written in s31
   reg [TIM_QUEUE_W-1:0] gar_write[0:TKD_LANES-1];
-  wire [TIM_QUEUE_W-1:0] gar_write_s33;
+  wire [TIM_QUEUE_W-1:0] gar_write_s31;
 
-  assign gar_write_s33 = gar_first[33] ? {TIM_QUEUE_W{1'b0}} : gar_write[gar_lane[33]];
+  assign gar_write_s31 = gar_first[31] ? {TIM_QUEUE_W{1'b0}} : gar_write[gar_lane[31]];
 
   always @(posedge clk) begin
-    if (gar_valid[33]) begin
-      gar_write[gar_lane[33]] <= gar_write_s33 + {{TIM_QUEUE_W - 1{1'b0}}, gar_symbol[33]};
+    if (gar_valid[31]) begin
+      gar_write[gar_lane[31]] <= gar_write_s31 + {{TIM_QUEUE_W - 1{1'b0}}, gar_symbol[31]};
     end
-    gar_queue_index <= gar_write_s33;
+    gar_queue_index <= gar_write_s31;
   end
 
 endmodule

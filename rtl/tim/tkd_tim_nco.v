@@ -53,7 +53,6 @@ module tkd_tim_nco (
   reg [TIM_ACC_W-1:0] nco_acc[0:TKD_LANES-1];
   reg [TIM_DUE_W-1:0] nco_due[0:TKD_LANES-1];
   reg [TIM_QUEUE_W-1:0] nco_read[0:TKD_LANES-1];
-  reg [TIM_CORR_W-1:0] nco_corr[0:TKD_LANES-1];
   reg [1:0] nco_index[0:TKD_LANES-1];
   // the queue is a flat vector, not an array, so that synthesis keeps the head register
   // after the read instead of moving it to the address as for a memory read port
@@ -66,16 +65,16 @@ module tkd_tim_nco (
     end
   end
 
-  // weff = clamp(rate + corr, 2^29, 2^31 - 1)
+  // weff = clamp(rate + 4 corr, 2^29, 2^31 - 1)
   function automatic [TIM_STEP_W-1:0] step_clamp;
     input [TIM_STEP_W-1:0] rate;
     input [TIM_CORR_W-1:0] corr;
-    reg signed [TIM_STEP_W+1:0] sum;
+    reg signed [TIM_STEP_W+3:0] sum;
     begin
-      sum = $signed({2'b00, rate}) + $signed({{2{corr[TIM_CORR_W-1]}}, corr});
-      if (sum < $signed({2'b00, TIM_WEFF_MIN})) begin
+      sum = $signed({4'b0000, rate}) + $signed({{2{corr[TIM_CORR_W-1]}}, corr, 2'b00});
+      if (sum < $signed({4'b0000, TIM_WEFF_MIN})) begin
         step_clamp = TIM_WEFF_MIN;
-      end else if (sum > $signed({2'b00, TIM_WEFF_MAX})) begin
+      end else if (sum > $signed({4'b0000, TIM_WEFF_MAX})) begin
         step_clamp = TIM_WEFF_MAX;
       end else begin
         step_clamp = sum[TIM_STEP_W-1:0];
@@ -83,50 +82,38 @@ module tkd_tim_nco (
     end
   endfunction
 
-  // queue head and correction in force, read in s2. The sample in s4 writes the lane state
-  // at the end of this cycle and a restart in s3 clears it, as seen by an s3 read, so both
-  // are forwarded, and so is the queue write of this cycle.
+  // queue head, read in s2. The sample in s4 writes the read pointer at the end of this
+  // cycle and a restart in s3 clears it, as seen by an s3 read, so both are forwarded, and
+  // so is the queue write of this cycle. A pop in s3 never leaves the head for the sample
+  // behind it, because corrections fall due four farrow outputs apart.
   wire nco_pop_s4;
   wire nco_ahead_s4;
   wire nco_restart_s2;
   wire [TIM_QUEUE_W-1:0] nco_read_after_s4;
-  wire [TIM_CORR_W-1:0] nco_corr_after_s4;
   wire [TIM_QUEUE_W-1:0] nco_read_s2;
   wire [TIM_CORR_W-1:0] nco_head_s2;
-  wire [TIM_CORR_W-1:0] nco_corr_s2;
   reg [TIM_CORR_W-1:0] nco_head_s3;
-  reg [TIM_CORR_W-1:0] nco_corr_s3;
-  reg [TIM_CORR_W-1:0] nco_head_s4;
   wire [TIM_QUEUE_W-1:0] nco_read_s4;
-  wire [TIM_CORR_W-1:0] nco_corr_s4;
 
   assign nco_ahead_s4 = nco_valid_s4 && nco_lane_s4 == nco_lane_s2;
   assign nco_read_after_s4 = nco_ahead_s4 ? nco_read_s4 + {{TIM_QUEUE_W - 1{1'b0}}, nco_pop_s4}
       : nco_read[nco_lane_s2];
-  assign nco_corr_after_s4 = nco_ahead_s4 ? (nco_pop_s4 ? nco_head_s4 : nco_corr_s4) : nco_corr[nco_lane_s2];
   assign nco_restart_s2 = nco_first_s2 || (nco_valid_s3 && nco_first_s3 && nco_lane_s3 == nco_lane_s2);
   assign nco_read_s2 = nco_restart_s2 ? {TIM_QUEUE_W{1'b0}} : nco_read_after_s4;
   assign nco_head_s2 = (gar_queue_we && {gar_queue_lane, gar_queue_index} == {nco_lane_s2, nco_read_s2})
       ? gar_queue_corr : nco_queue[{nco_lane_s2, nco_read_s2}*TIM_CORR_W+:TIM_CORR_W];
-  assign nco_corr_s2 = nco_restart_s2 ? {TIM_CORR_W{1'b0}} : nco_corr_after_s4;
 
   always @(posedge clk) begin
     nco_head_s3 <= nco_head_s2;
-    nco_corr_s3 <= nco_corr_s2;
   end
 
-  // step candidates for the queue head and the correction in force
+  // step candidates with the queue head and without a correction
   reg [TIM_STEP_W-1:0] nco_step_head_s4;
-  reg [TIM_STEP_W-1:0] nco_step_corr_s4;
-  reg nco_forward_s4;
+  reg [TIM_STEP_W-1:0] nco_step_rate_s4;
 
-  // a pop in s4 by the previous sample of the lane changes the correction
-  // after s3 has read it, so that sample's head is taken instead
   always @(posedge clk) begin
     nco_step_head_s4 <= step_clamp(nco_rate_s3, nco_head_s3);
-    nco_step_corr_s4 <= step_clamp(nco_rate_s3, nco_corr_s3);
-    nco_head_s4 <= nco_head_s3;
-    nco_forward_s4 <= nco_pop_s4 && nco_lane_s4 == nco_lane_s3 && !nco_first_s3;
+    nco_step_rate_s4 <= step_clamp(nco_rate_s3, {TIM_CORR_W{1'b0}});
   end
 
   // nco step, t = acc + weff
@@ -142,10 +129,9 @@ module tkd_tim_nco (
   assign nco_due_s4 = nco_first_s4 ? DUE_START : nco_due[nco_lane_s4];
   assign nco_acc_s4 = nco_first_s4 ? {TIM_ACC_W{1'b0}} : nco_acc[nco_lane_s4];
   assign nco_read_s4 = nco_first_s4 ? {TIM_QUEUE_W{1'b0}} : nco_read[nco_lane_s4];
-  assign nco_corr_s4 = nco_first_s4 ? {TIM_CORR_W{1'b0}} : nco_corr[nco_lane_s4];
   assign nco_index_s4 = nco_first_s4 ? 2'd0 : nco_index[nco_lane_s4];
   assign nco_pop_s4 = nco_valid_s4 && !nco_due_s4[TIM_DUE_W-1];
-  assign nco_weff_s4 = (nco_pop_s4 || nco_forward_s4) ? nco_step_head_s4 : nco_step_corr_s4;
+  assign nco_weff_s4 = nco_pop_s4 ? nco_step_head_s4 : nco_step_rate_s4;
   assign nco_sum_s4 = {2'b00, nco_acc_s4} + nco_weff_s4;
   assign nco_count_s4 = nco_sum_s4[TIM_STEP_W-1:TIM_ACC_W];
   assign nco_due_base_s4 = nco_pop_s4 ? nco_due_s4 - DUE_STEP : nco_due_s4;
@@ -164,7 +150,6 @@ module tkd_tim_nco (
       nco_acc[nco_lane_s4]   <= nco_sum_s4[TIM_ACC_W-1:0];
       nco_due[nco_lane_s4]   <= nco_due_next_s4;
       nco_read[nco_lane_s4]  <= nco_read_s4 + {{TIM_QUEUE_W - 1{1'b0}}, nco_pop_s4};
-      nco_corr[nco_lane_s4]  <= nco_pop_s4 ? nco_head_s4 : nco_corr_s4;
       nco_index[nco_lane_s4] <= nco_index_s4 + nco_count_s4;
     end
   end
