@@ -93,10 +93,10 @@ The samples arrive at the level that the level shift of tkd_tim sets, an RMS
 of 0.177 to 0.354 for every lane of 0.0014 to 0.71 RMS at the filter output
 (tkd_tim page, Level shift). With the start taps y then has an RMS of 0.53
 to 1.06. The start tap is below 4.0 because at the top of that band a centre
-tap of 4.0 gives 1.41 RMS, where the outer points of 64QAM leave the Q2.14
-range at about half of the carrier phases before CMA has moved the taps and C42 moves
-towards 16QAM. The decision gain asks for a centre tap of about 2.8 to 5.7,
-inside the range of f.
+tap of 4.0 gives 1.41 RMS, where the corner points of 64QAM leave the Q2.14
+range at about half of the carrier phases before CMA has moved the taps, and
+C42 moves towards 16QAM. The decision gain asks for a centre tap of about 2.8
+to 5.7, inside the range of f.
 ``top_lane_levels`` holds fixed lanes on steady carriers from far below the
 design level (narrow carriers at unity GAIN and D = 256) to about 4 dB above
 it.

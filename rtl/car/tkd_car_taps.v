@@ -48,7 +48,7 @@ module tkd_car_taps (
     c4_taps = tap_value[scale_lane];
     if (write_valid && write_first && write_lane == scale_lane) begin
       c4_taps = {TAPS_W{1'b0}};
-      c4_taps[2*CAR_TAP_W*CAR_TAP_CENTER+:CAR_TAP_W] = CAR_TAP_ONE;
+      c4_taps[2*CAR_TAP_W*CAR_TAP_CENTER+:CAR_TAP_W] = CAR_TAP_START;
     end
   end
 
@@ -76,7 +76,7 @@ module tkd_car_taps (
     scaled_coef = {CAR_COEF_W{1'b0}};
     if (write_first) begin
       c5_taps = {TAPS_W{1'b0}};
-      c5_taps[2*CAR_TAP_W*CAR_TAP_CENTER+:CAR_TAP_W] = CAR_TAP_ONE;
+      c5_taps[2*CAR_TAP_W*CAR_TAP_CENTER+:CAR_TAP_W] = CAR_TAP_START;
       tap_write = 1'b1;
     end else if (write_decide) begin
       for (n = 0; n < 2 * CAR_TAPS; n = n + 1) begin

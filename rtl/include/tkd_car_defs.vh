@@ -7,7 +7,7 @@ localparam CAR_FIR_W = 37;
 localparam CAR_HIST = 43;
 localparam CAR_UPD_LAG = 32;
 localparam CAR_SHIFT_W = 5;
-localparam CAR_TAP_ONE = 32'h4000_0000;
+localparam CAR_TAP_START = 32'h3000_0000;
 localparam CAR_TAP_CENTER = 5;
 localparam CAR_FIRST_SYMBOL_T = 5;
 
