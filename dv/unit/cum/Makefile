@@ -5,7 +5,7 @@ BUILD ?= $(TKD_ROOT)/build/unit/cum
 MODEL := $(TKD_ROOT)/dv/model/cpp
 COMMON_TB := $(TKD_ROOT)/dv/unit/common
 TESTS := cum_bitexact cum_moments_exact cum_noise_path cum_features_exact cum_tree_banks cum_short_block \
-	cum_abort cum_stale_epoch cum_stale_block_token cum_lane_isolation cum_block_shift cum_classify cum_split_margin cum_split_margin_ncode3 cum_classify_cyc_offset cum_class_margin cum_classify_low_level cum_noise_step_reclass \
+	cum_abort cum_stale_epoch cum_stale_block_token cum_lane_isolation cum_block_shift cum_classify cum_split_margin cum_split_margin_ncode3 cum_split_band_edges cum_classify_cyc_offset cum_class_margin cum_classify_low_level cum_noise_step_reclass \
 	cum_acq_no_hint
 SOURCES := tb_cum.cpp
 # acquisition blocks come from the bit-true tkd_tim and tkd_car models
@@ -67,10 +67,10 @@ run:
 	@if $(MAKE) --no-print-directory build; then \
 		status=0; \
 		for test in $(TESTS); do \
-			case $$test in cum_classify|cum_split_margin|cum_split_margin_ncode3|cum_classify_cyc_offset|cum_class_margin|cum_classify_low_level|cum_acq_no_hint) limit=900;; *) limit=300;; esac; \
+			case $$test in cum_classify|cum_split_margin|cum_split_margin_ncode3|cum_split_band_edges|cum_classify_cyc_offset|cum_class_margin|cum_classify_low_level|cum_acq_no_hint) limit=900;; *) limit=300;; esac; \
 			timeout $$limit $(BUILD)/Vtb_cum_top $(TKD_RUN_ARGS) +test=$$test > $(BUILD)/$$test.log 2>&1; code=$$?; \
 			grep -E '^(PASS|FAIL) ' $(BUILD)/$$test.log | grep -q " $$test$$" || { echo "FAIL $$test"; code=1; }; \
-			case $$test in cum_block_shift|cum_classify|cum_split_margin|cum_split_margin_ncode3|cum_classify_cyc_offset|cum_class_margin|cum_classify_low_level|cum_noise_step_reclass|cum_acq_no_hint) grep -v -E '^(PASS|FAIL) |^    ' $(BUILD)/$$test.log;; esac; \
+			case $$test in cum_block_shift|cum_classify|cum_split_margin|cum_split_margin_ncode3|cum_split_band_edges|cum_classify_cyc_offset|cum_class_margin|cum_classify_low_level|cum_noise_step_reclass|cum_acq_no_hint) grep -v -E '^(PASS|FAIL) |^    ' $(BUILD)/$$test.log;; esac; \
 			grep -E '^(PASS|FAIL) ' $(BUILD)/$$test.log; \
 			if [ $$code -ne 0 ]; then status=1; grep -v -E '^(PASS|FAIL) ' $(BUILD)/$$test.log | head -20; fi; \
 		done; \

@@ -1112,6 +1112,55 @@ int test_split_margin(const std::string& name, uint64_t seed, int argc, char** a
     return bench.finish(long(bursts) * 7 * 3 * 3 * 2);
 }
 
+// acquisition blocks with the line error whose lane level lies about the edge of the level shift, at the NCODE that
+// separates 16QAM from 64QAM. Blocks that take s = 1 sit at the top of the band and blocks that take s = 0 at its
+// bottom. The split rule is checked for every class at each edge against the means of that edge, at 15 dB and at
+// 30 dB, where clipping in the equalizer rather than noise sets the margin
+int test_split_band_edges(const std::string& name, uint64_t seed, int argc, char** argv, int count, unsigned ncode) {
+    Bench bench(name, seed, argc, argv);
+    bench.reset(8);
+    const Tree tree = tkd_cum::default_tree();
+    bench.write_tree(0, tree);
+    const int kEdges = 2;
+    const char* edge_names[kEdges] = {"top of the band (s = 1)", "bottom of the band (s = 0)"};
+    const double esn0_levels[] = {15.0, 30.0};
+    bool met = true;
+    unsigned lane = 0;
+    uint64_t acq_seed = 701 + 16 * seed;
+    for (const double esn0 : esn0_levels) {
+        std::vector<std::vector<FeatureSet>> seen(kEdges, std::vector<FeatureSet>(cum_classes().size()));
+        for (const auto& cls : cum_classes()) {
+            int other = 0;
+            for (const CumAcqBlock& block : acq_blocks(cum_class_code(cls), esn0, count, acq_seed++, false, 0.164,
+                                                       0.188, ncode, 1e-5)) {
+                bench.result().check(!block.tokens.empty(), "acquisition block not closed");
+                if (block.tokens.empty()) continue;
+                lane = (lane + 1) % kLanes;
+                std::array<int, tkd_cum::kFeatures> features{};
+                classify_acq(bench, block, lane, cls, features);
+                if (block.shift == 1) seen[0][cum_class_code(cls) - 1].push_back(features);
+                else if (block.shift == 0) seen[1][cum_class_code(cls) - 1].push_back(features);
+                else ++other;
+            }
+            std::printf("  %.0f dB %-7s %zu blocks at the top, %zu at the bottom, %d at another shift\n", esn0,
+                        cls.c_str(), seen[0][cum_class_code(cls) - 1].size(), seen[1][cum_class_code(cls) - 1].size(),
+                        other);
+            for (int edge = 0; edge < kEdges; ++edge) {
+                bench.result().check(seen[edge][cum_class_code(cls) - 1].size() >= std::size_t(count / 8),
+                                     "too few blocks at one edge of the band");
+            }
+        }
+        for (int edge = 0; edge < kEdges; ++edge) {
+            char what[128];
+            std::snprintf(what, sizeof(what), "acquisition blocks of %u symbols at %.0f dB, %s", 1024u << ncode, esn0,
+                          edge_names[edge]);
+            met = split_margins(tree, seen[edge], kSplitRule, what) && met;
+        }
+    }
+    bench.result().check(met, "a class nearer a threshold of its path than the split rule allows at an edge of the band");
+    return bench.finish(long(count) * long(cum_classes().size()) * 2);
+}
+
 // offsets that tkd_cyc leaves: the 95th percentile of the line that sets the hint, in cycles per symbol, from the
 // Offset accuracy table of the tkd_cyc page at the nearest tabulated level at or below (8PSK and 64QAM take the
 // figures of their line), and where a class gives no line at that level the largest centroid error at 15 dB, which
@@ -1531,6 +1580,9 @@ int main(int argc, char** argv) {
     tests["cum_split_margin"] = [&]() { return test_split_margin("cum_split_margin", seed, argc, argv, 100, 2); };
     tests["cum_split_margin_ncode3"] = [&]() {
         return test_split_margin("cum_split_margin_ncode3", seed, argc, argv, 100, 3);
+    };
+    tests["cum_split_band_edges"] = [&]() {
+        return test_split_band_edges("cum_split_band_edges", seed, argc, argv, 120, 3);
     };
     tests["cum_classify_cyc_offset"] = [&]() {
         return test_classify_cyc_offset("cum_classify_cyc_offset", seed, argc, argv, 100);

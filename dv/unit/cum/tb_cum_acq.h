@@ -20,6 +20,8 @@ struct CumAcqBlock {
     tkd_cum::Result result;
     double sps = 0.0;
     double residual = 0.0;
+    // level shift of tkd_tim in force at the end of the block
+    int shift = 0;
 };
 
 constexpr std::size_t kCumAcqHistory = 600;
@@ -168,6 +170,7 @@ inline CumAcqBlock cum_acq_block(std::mt19937_64& rng, unsigned cls, double esn0
         half.lane = token.lane;
         half.flags = token.flags;
         half.shift = token.shift;
+        block.shift = token.shift;
         tkd_car::Symbol symbol;
         if (!car.token(half, car_settings, car_globals, symbol)) continue;
 
