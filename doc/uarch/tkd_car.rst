@@ -69,7 +69,7 @@ but the latched settings, so timing, taps and phase stay locked. The symbol
 of the boundary token itself belongs to the old burst and uses the old
 settings.
 
-The start state is: all taps zero except F5 = 2^30 (f5 = 4.0) in the real
+The start state is: all taps zero except F5 = 3 x 2^28 (f5 = 3.0) in the real
 part, phase and omega zero, class NONE, symbol and sample counts zero, T/2
 history zero, no pending update.
 
@@ -79,7 +79,7 @@ Equalizer
 T/2 samples z(t) are numbered per epoch from zero, as in tkd_tim, counting
 every token without MARK, and z(t) of negative index is zero. The STROBE flag
 is not used. The output for symbol k is formed when z(2k+5)
-arrives, so that with the start taps y(k) = 4 z(2k):
+arrives, so that with the start taps y(k) = 3 z(2k):
 
 ::
 
@@ -91,9 +91,12 @@ and the twelve are summed exactly before the rounding.
 
 The samples arrive at the level that the level shift of tkd_tim sets, an RMS
 of 0.177 to 0.354 for every lane of 0.0014 to 0.71 RMS at the filter output
-(tkd_tim page, Level shift). With the start taps y then has an RMS of 0.71
-to 1.41, CMA adapts at close to its design rate, and the decision gain asks
-for a centre tap of about 2.8 to 5.7, inside the range of f.
+(tkd_tim page, Level shift). With the start taps y then has an RMS of 0.53
+to 1.06. The start tap is below 4.0 because at the top of that band a centre
+tap of 4.0 gives 1.41 RMS, where the corner points of 64QAM leave the Q2.14
+range at about half of the carrier phases before CMA has moved the taps, and
+C42 moves towards 16QAM. The decision gain asks for a centre tap of about 2.8
+to 5.7, inside the range of f.
 ``top_lane_levels`` holds fixed lanes on steady carriers from far below the
 design level (narrow carriers at unity GAIN and D = 256) to about 4 dB above
 it.
@@ -923,36 +926,6 @@ decision. At 16 dB the 160 symbols of the first window are often too few for
 32APSK, and such a lane runs on the wrong outer point, silently, until a
 repeated window corrects it. No test covers that case at the top level.
 
-A 32APSK lane can lose its timing after the start check, although the check
-holds it on its quarter turn. The cause lies in the Gardner loop of tkd_tim
-and not in this unit. At exactly 4.0 samples per symbol the Farrow instant
-keeps its place within the lane sample. When it sits within about 1/16 of a
-lane sample of the NCO wrap, a correction that raises ``weff`` brings
-u(4(k + 17)) one lane sample earlier and so is replaced one lane sample
-sooner, while a correction that lowers ``weff`` stays one lane sample
-longer. Most of the mean correction is then not in force, and the integrator
-of the loop winds up without moving the instant. When noise takes the
-instant off the wrap, that correction takes effect and the instant runs
-away by up to a tenth of a symbol before the loop pulls it back, which at
-roll-off 0.2 raises the error of the lane above the threshold of the quality
-monitor of tkd_llr.
-
-``make -C dv/unit/demod run TESTS=demod_apsk_start_residual
-DEMOD_ARGS=+timing`` prints the instants over symbols 0 to 1,535 after the
-decision. Over seeds 1 to 5, seven of the 50 32APSK lanes have 41% or more
-of their instants near the wrap and a mean correction of 119,017 to 289,112
-(units of 2^-30), and the four of them that leave the wrap spread by 0.246
-to 0.376 lane samples. The other 43 lanes hold at most 15,840 and spread by
-at most 0.100 lane samples. The failing lane at SEED=1 (carrier phase 0,
-residual -1e-2 cycles per symbol) has 57% of its instants near the wrap and
-a mean correction of 289,112, which would move the instant by 1.654 lane
-samples but moves it by 0.158, and its instant spreads by 0.376 lane
-samples. Lanes at the wrap come from both residual rows of the test, because
-the place of the instant follows from the timing phase of the channel. A
-mend holds each correction for a number of lane samples that does not
-depend on the correction itself. It changes the timing of every lane and is
-not specified yet.
-
 The block itself is not derotated. With the residual offset that tkd_cyc
 leaves without interpolated peaks (6e-5 of the rate for QPSK and the QAMs,
 1.3e-4 for BPSK) a 4,096-symbol block turns far enough to average C20 and
@@ -971,7 +944,7 @@ block.
 The decision gain saturates the taps when the samples reach tkd_car below
 about 0.125 RMS, which after the level shift of tkd_tim happens only for a
 lane below about 0.001 RMS at the filter output. CMA has then hardly moved
-the centre tap from 4.0, so the gain asks for a tap above 8.0, which
+the centre tap from 3.0, so the gain asks for a tap above 8.0, which
 saturates. The output stays below the unit level, LMS cannot raise it, and
 the quality monitor of tkd_llr reports ERROR on a steady carrier.
 
