@@ -207,7 +207,6 @@ bool Model::sample(unsigned lane_index, const Sample& in, unsigned port_epoch, c
         const int64_t r = t - (int64_t(j) << 30);
         const int64_t m = trn(trn(r, 15) * int64_t(lane.settings.recip), 15);
         const int64_t mu = clamp(32768 - m, 0, 32767);
-        if (keep_instants) instants.push_back(Instant{n, r, weff, lane.settings.rate, 32768 - m, unsigned(mu)});
         const auto& h_re = lane.history_re;
         const auto& h_im = lane.history_im;
         const int32_t u_re = farrow(h_re[0], h_re[1], h_re[2], h_re[3], mu);
@@ -219,6 +218,8 @@ bool Model::sample(unsigned lane_index, const Sample& in, unsigned port_epoch, c
         lane.farrow_re[0] = u_re;
         lane.farrow_im[0] = u_im;
         const uint64_t index = lane.outputs++;
+        if (keep_instants)
+            instants.push_back(Instant{n, r, weff, lane.settings.rate, 32768 - m, unsigned(mu), lane_index, index});
         if (index % 2 == 0) filter(lane, lane_index, have, z_re, z_im, strobe, shift);
     }
 

@@ -82,6 +82,8 @@ struct Instant {
     uint32_t rate = 0;
     int64_t raw = 0;
     unsigned mu = 0;
+    unsigned lane = 0;
+    uint64_t output = 0;
 };
 
 struct Lane {

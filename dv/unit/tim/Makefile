@@ -4,7 +4,7 @@ BUILD ?= $(TKD_ROOT)/build/unit/tim
 
 MODEL := $(TKD_ROOT)/dv/model/cpp
 COMMON_TB := $(TKD_ROOT)/dv/unit/common
-TESTS := tim_rates tim_steps tim_banks tim_farrow_instant tim_mu_clamp tim_gardner_lock tim_back_to_back tim_one_lane tim_one_lane_rotated tim_replay \
+TESTS := tim_rates tim_steps tim_banks tim_farrow_instant tim_mu_clamp tim_gardner_lock tim_gardner_wrap tim_back_to_back tim_one_lane tim_one_lane_rotated tim_replay \
 	tim_calendar_writes tim_epoch tim_epoch_back_to_back tim_boundary tim_settings_scrambled tim_reset_mid_traffic \
 	tim_reset_first_cycle tim_random tim_random_2
 SOURCES := tb_tim.cpp tb_tim_bench.cpp

@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
 #include <cstring>
@@ -234,6 +235,58 @@ int test_gardner(Bench& bench) {
                     cases[lane].sps, cases[lane].bank, cases[lane].tau, cases[lane].drift, mer, lock);
         bench.result().check(mer >= threshold, "locked mer within 1 dB of Es/N0");
         bench.result().check(lock >= 0 && lock < 3000, "lock before symbol 3,000");
+    }
+    return 0;
+}
+
+// exactly 4.0 samples per symbol with timing phases that put the instant at and near the nco wrap, and two
+// lanes well off it; every on-time instant is measured against the symbol instant of the channel
+int test_gardner_wrap(Bench& bench) {
+    const double taus[kLanes] = {0.0, -0.004, -0.008, -0.015, 0.25, 0.5, 0.06, 0.125};
+    const double sps = 4.0;
+    const int symbols = 6000;
+    const uint64_t judged_from = 1500;
+    const double peak_bound = 0.05;
+    bench.model().keep_instants = true;
+    for (int lane = 0; lane < kLanes; ++lane) {
+        ChannelSpec spec;
+        spec.cls = kChannel32apsk;
+        spec.sps = sps;
+        spec.symbols = symbols;
+        spec.alpha = 0.2;
+        spec.tau = taus[lane];
+        spec.esn0_db = 20.0;
+        bench.settings[lane] = lane_settings(1u << 30, 0, 3);
+        bench.ready_percent[lane] = 85;
+        load_lane(bench, unsigned(lane), channel_samples(bench.rng, spec, 0));
+    }
+    bench.set_calendar(spread_calendar());
+    bench.run(4 * kWatchdog);
+    bench.compare("gardner wrap");
+
+    // on-time instants are the farrow outputs 4k, whose filter output is the strobe of symbol k + 8
+    std::array<double, kLanes> worst{};
+    std::array<double, kLanes> squares{};
+    std::array<long, kLanes> counted{};
+    std::array<long, kLanes> near_wrap{};
+    for (const auto& instant : bench.model().instants) {
+        if (instant.output % 4 != 0 || instant.output / 4 < judged_from) continue;
+        const unsigned lane = instant.lane;
+        const double place = double(instant.sample) - 2.0 + instant.mu / 32768.0;
+        const double time = place / sps - taus[lane];
+        const double error = time - std::round(time);
+        worst[lane] = std::max(worst[lane], std::fabs(error));
+        squares[lane] += error * error;
+        ++counted[lane];
+        if (instant.mu < 2048 || instant.mu >= 30720) ++near_wrap[lane];
+    }
+    for (int lane = 0; lane < kLanes; ++lane) {
+        const long count = std::max(counted[lane], 1L);
+        std::printf("  lane %d tau %6.3f: instants timing error %.4f peak, %.4f rms symbols, %.0f%% near the wrap\n",
+                    lane, taus[lane], worst[lane], std::sqrt(squares[lane] / double(count)),
+                    100.0 * double(near_wrap[lane]) / double(count));
+        bench.result().check(counted[lane] > 4000, "enough on-time instants");
+        bench.result().check(worst[lane] <= peak_bound, "on-time instant within 0.05 symbols of the channel");
     }
     return 0;
 }
@@ -602,6 +655,7 @@ int main(int argc, char** argv) {
         {"tim_farrow_instant", test_instant, 5000, true},
         {"tim_mu_clamp", test_mu_clamp, 5000, true},
         {"tim_gardner_lock", test_gardner, 50000, true},
+        {"tim_gardner_wrap", test_gardner_wrap, 50000, true},
         {"tim_back_to_back", test_back_to_back, 10000, true},
         {"tim_one_lane", test_one_lane, 1000, true},
         {"tim_one_lane_rotated", test_one_lane_rotated, 1000, true},
