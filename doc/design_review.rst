@@ -675,3 +675,14 @@ specified. They were worked through the same way as the review findings.
      - The scenario is long enough for the run, and the test fails when the
        stream wraps.
      - ``top_lane_reset_in_flight`` (exists)
+   * - 61
+     - At exactly 4.0 samples per symbol a Farrow instant near the NCO wrap
+       kept a Gardner correction that raised the step for one lane sample
+       less and one that lowered it for one more, so the integrator wound up
+       and the instant ran off by up to a tenth of a symbol when it left the
+       wrap. A 32APSK lane at 20 dB then raised ERROR after its decision.
+     - High
+     - Each correction moves the NCO once, on the lane sample that takes it,
+       by four times its value, and the error is no longer scaled by the
+       rate.
+     - ``tim_gardner_wrap``, ``demod_apsk_start_residual`` (exist)

@@ -1571,7 +1571,7 @@ these are model figures.
        no request and the inner ring of run symbols 2,500 to 8,000 within 5
        degrees of a quarter turn
      - 
-     - exists, fails at SEED=1 (a 32APSK lane whose timing runs off, listed)
+     - exists, fails at SEED=7 (a 16APSK lane 24 degrees off)
    * - ``demod_apsk_start_16db``
      - the same at 16 dB with a residual of 3e-3: every lane within 5 degrees
        of a quarter turn, requests printed only

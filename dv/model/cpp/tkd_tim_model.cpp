@@ -148,8 +148,7 @@ void Model::filter(Lane& lane, unsigned lane_index, bool& have, int32_t& out_re,
         const int64_t a_re = sat(rnd(int64_t(lane.z_re[1]) - z_re, 1), 16);
         const int64_t a_im = sat(rnd(int64_t(lane.z_im[1]) - z_im, 1), 16);
         const int64_t e = sat(rnd(a_re * lane.z_re[0] + a_im * lane.z_im[0], 15), 16);
-        const int64_t w16 = rnd(int64_t(lane.settings.rate), 16);
-        const int64_t v = sat(rnd(-e * w16, 14), 16);
+        const int64_t v = sat(-e, 16);
         const unsigned bank = lane.settings.bank < kBanks ? lane.settings.bank : kBanks - 1;
         lane.integ = sat(lane.integ + rnd(v * kKi[bank], 4), 32);
         const int64_t correction = sat(rnd(lane.integ, 4) + v * kKp[bank], 32);
@@ -186,14 +185,16 @@ bool Model::sample(unsigned lane_index, const Sample& in, unsigned port_epoch, c
     lane.history_re[3] = x_re;
     lane.history_im[3] = x_im;
 
-    // corrections whose farrow output has been produced
+    // a correction whose farrow output has been produced moves this sample's step alone
+    int64_t step_correction = 0;
     while (!lane.pending.empty() && lane.pending.front().first < lane.outputs) {
-        lane.corr = lane.pending.front().second;
+        step_correction += 4 * lane.pending.front().second;
         lane.pending.pop_front();
     }
 
     // timing nco
-    const int64_t weff = clamp(int64_t(lane.settings.rate) + lane.corr, int64_t(1) << 29, (int64_t(1) << 31) - 1);
+    const int64_t weff =
+        clamp(int64_t(lane.settings.rate) + step_correction, int64_t(1) << 29, (int64_t(1) << 31) - 1);
     const int64_t t = lane.acc + weff;
     const int count = int(t >> 30);
     lane.acc = t & ((int64_t(1) << 30) - 1);

@@ -95,7 +95,6 @@ struct Lane {
     uint32_t phase = 0;
     int64_t acc = 0;
     int64_t integ = 0;
-    int64_t corr = 0;
     std::deque<std::pair<uint64_t, int64_t>> pending;
     std::array<int32_t, 4> history_re{};
     std::array<int32_t, 4> history_im{};

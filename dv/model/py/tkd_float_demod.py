@@ -66,7 +66,6 @@ class Tim:
         self.rot = rot & 0xFFFFFFFF
         self.rate = rate
         self.recip = int(round(2 ** 15 * 2 ** 30 / rate))
-        self.w16 = rnd(rate, 16)
         self.g = pc.rrc_taps_int(bank)
         self.kp = kp
         self.ki = ki
@@ -83,7 +82,6 @@ class Tim:
         hist_r = [0, 0, 0, 0]
         hist_i = [0, 0, 0, 0]
         acc = 0
-        corr = 0
         integ = 0
         pend = []
         u_r = []
@@ -93,8 +91,9 @@ class Tim:
         for n in range(n_in):
             hist_r = hist_r[1:] + [int(rr[n])]
             hist_i = hist_i[1:] + [int(ri[n])]
+            corr = 0
             while pend and pend[0][0] <= len(u_r) - 1:
-                corr = pend.pop(0)[1]
+                corr += 4 * pend.pop(0)[1]
             weff = min(max(self.rate + corr, 1 << 29), (1 << 31) - 1)
             t = acc + weff
             k = t >> 30
@@ -123,7 +122,7 @@ class Tim:
                         a_r = sat(rnd(z[tz - 2][0] - zr, 1), 16)
                         a_i = sat(rnd(z[tz - 2][1] - zi, 1), 16)
                         e = sat(rnd(a_r * z[tz - 1][0] + a_i * z[tz - 1][1], 15), 16)
-                        v = sat(rnd(-e * self.w16, 14), 16)
+                        v = sat(-e, 16)
                         integ = sat(integ + rnd(v * self.ki, 4), 32)
                         cnew = sat(rnd(integ, 4) + v * self.kp, 32)
                         pend.append((4 * (ksym + DELAY_TIM), cnew))
@@ -511,9 +510,10 @@ class FloatLane:
             phase = (phase + self.rot) % 1.0
             h0, h1, h2, h3 = h1, h2, h3, sample
 
-            # gardner corrections whose farrow output has been produced
+            # a gardner correction whose farrow output has been produced moves this sample alone
+            corr = 0.0
             while pending_timing and pending_timing[0][0] < outputs:
-                corr = pending_timing.popleft()[1]
+                corr += 4 * pending_timing.popleft()[1]
 
             # timing nco and cubic farrow
             weff = min(max(w + corr, 0.5), 2.0)
@@ -542,7 +542,7 @@ class FloatLane:
                     k = tz // 2
                     a = (z_before - z) / 2
                     e = a.real * z_last.real + a.imag * z_last.imag
-                    v = -e * w
+                    v = -e
                     integ += v * self.ki
                     pending_timing.append((4 * (k + 16), integ + v * self.kp))
                 z_before = z_last

@@ -182,7 +182,7 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | tkd_car lag frequency over 4,096-symbol blocks with the residual of a front rotator set from the spectral centroid (uniform within 1.2e-2 of the rate), BPSK, QPSK and 16QAM at 10 dB and 8PSK at 13 dB, BPSK to 64QAM at 20 dB | omega error below 6e-5 (10 and 13 dB) and 4e-5 (20 dB) cycles per symbol | at most 1.7e-5 and 1.1e-5 at SEED=1 to 4 (the RTL before: 2e-3 to 1.2e-2) | `make test` (`car_frequency_centroid_10db`, `car_frequency_centroid_20db`) |
 | tkd_car APSK start phase, 16APSK and 32APSK at 20 dB, eight lanes with carrier phases spread over a quarter turn, residual 1e-5 cycles a symbol | lock within 5 degrees | within 0.1 degrees on all eight lanes at seeds 1 to 3 (6 of 8 lanes 23 to 45 degrees off before) | `make test` (`car_apsk_start_phase`) |
 | tkd_car APSK start check after the decision, residual offset of the front rotator (1e-3 to 1e-2 of the rate), eight lanes | every lane within 5 degrees of its quarter turn | within 0.1 degrees on every lane (7 of 8 lanes 23 to 45 degrees off before the check) | `make test` (`car_apsk_start_centroid`) |
-| Block model back end, 16APSK and 32APSK at 20 dB with a residual offset, seeds 1 to 8 | lock on the right quarter turn, no request | not met at SEED=1 (one 32APSK lane requests reclassification, see Known issues), within 3.1 degrees and no request at seeds 2 to 8 | `make test` (`demod_apsk_start_residual`) |
+| Block model back end, 16APSK and 32APSK at 20 dB with a residual offset, seeds 1 to 8 | lock on the right quarter turn, no request | met at seeds 1 to 6 and 8, not met at SEED=7 (one 16APSK lane 24.2 degrees off with a request, see Known issues) | `make test` (`demod_apsk_start_residual`) |
 | Block model back end, steady carriers at 20 dB, every class, carrier phase 0 to 45 degrees | no reclassification request | none at seeds 1 to 5 (8 to 10 16APSK requests a seed before) | `make test` (`demod_steady_no_reclass`) |
 | tkd_sch rate confirmation on the RTL, held-out pairs, confirm level CYC_THRESHOLD.RATE + 54 (288 at reset) | no wrong rate at roll-off 0.05, 95% within 2.5e-4 at 6 dB | 0 wrong of 300 at roll-off 0.05 and 15 dB, 97.0% of 300 at 6 dB (35 confirming captures), RTL of f7c68f3 | `make test` (`sch_rate_confirm`) |
 | tkd_sch confirm level on bit-true tkd_cyc model pairs | as above | selection (seeds 101, 102): 0 wrong of 3,000, 96.2% of 1,000 at 6 dB; held out (seeds 201 to 203): 0 wrong of 3,000, 95.7% of 1,000 at 6 dB, 100% of 300 at 15 dB with no confirming capture | `make -C dv/unit/sch level` |
@@ -354,19 +354,10 @@ clocks and no wire load, so they say little about the routed design.
   engine can need about 590 cycles after its boundary token, more than the
   512 cycles that tkd_sch allows for it. No test has eight APSK blocks
   ending together.
-- A steady 32APSK lane at 20 dB whose acquisition block had a residual
-  offset of -1e-2 cycles per symbol (block model, carrier phase 0) is on
-  its quarter turn from symbol 256, but its error rises over symbols 960 to
-  1,400 after the decision, and window 4 reaches 1.03 times the error
-  threshold, so the lane requests reclassification with ERROR at symbol
-  1,279 and is decided 32APSK again (`demod_apsk_start_residual`, listed).
-  The timing of tkd_tim moves, not the carrier loop. At 4.0 samples per
-  symbol the Farrow instant of this lane sits at the wrap of the NCO, where a
-  Gardner correction stays in force for one lane sample less when it raises
-  the step and one more when it lowers it, so the integrator winds up and
-  the instant runs off when it leaves the wrap (tkd_car page, Open numbers).
-  The mend belongs in the Gardner loop and would change the timing of every
-  lane, and it has not been made.
+- One 16APSK lane of `demod_apsk_start_residual` at SEED=7 (residual 1e-3
+  cycles per symbol, carrier phase 10 degrees) ends 24.2 degrees off a
+  quarter turn and requests reclassification, while its timing holds within
+  0.033 lane samples. The test passes at seeds 1 to 6 and 8.
 - A PSK or QAM lane started at the lag frequency of tkd_car begins its
   phase loop at an arbitrary phase. Its decisions are wrong until the
   decision-directed detector has pulled the phase in, and LMS adapts the
