@@ -215,6 +215,8 @@ class LaneModel {
     const std::vector<Attempt>& attempts() const { return attempts_; }
     const std::vector<Analysis>& analyses() const { return analyses_; }
     const std::vector<Burst>& bursts() const { return bursts_; }
+    // demodulator of the last attempt, null before the first
+    const tkd_demod::LaneDemod* demod() const { return demod_.get(); }
 
     // timestamp of lane sample n
     uint64_t timestamp(uint32_t seq) const { return t0_ + uint64_t(decimation()) * seq; }

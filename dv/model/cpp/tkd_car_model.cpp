@@ -168,7 +168,7 @@ void Model::start(Lane& lane, unsigned epoch, const LaneSettings& port, const Gl
     lane.bank = port.bank;
     lane.r16 = unsigned_radii(port.r16);
     lane.r32 = unsigned_radii(port.r32);
-    lane.taps_re[5] = int64_t(4) << 28;
+    lane.taps_re[5] = int64_t(3) << 28;
 }
 
 void Model::apply_updates(Lane& lane, uint64_t k) {

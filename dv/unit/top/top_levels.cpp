@@ -1,6 +1,8 @@
 #include <cinttypes>
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <functional>
 #include <vector>
 
 #include "tkd_block_model.h"
@@ -11,6 +13,7 @@ using namespace tkd;
 
 namespace {
 
+constexpr uint16_t kBlock = 0x014;
 constexpr uint16_t kGain = 0x018;
 constexpr uint64_t kLevelSymbols = 1536;
 constexpr uint64_t kLevelBeats = 7500000;
@@ -22,24 +25,35 @@ struct LevelLane {
     unsigned clen;
     unsigned quota;
     unsigned capture_base;
+    unsigned ncode = 0;
 };
 
 // The two narrow carriers of top_narrow_classes reach their lanes at D = 256 about 37 dB below the design
 // level at unity GAIN, and carrier Q of top_stress_axi reaches its D = 8 lane 8 dB below it. The last two
 // lanes take the same carrier at GAIN 4, about 4 dB above the design level, and at GAIN 1/64, about 44 dB
 // below it, where tkd_tim takes its largest shift.
-const LevelLane kLevelLanes[] = {
+const std::vector<LevelLane> kLevelLanes = {
     {"8PSK at D = 256, unity GAIN", 0, 0x100, 2, 10, 0},
     {"16QAM at D = 256, unity GAIN", 1, 0x100, 2, 10, 10},
     {"QPSK at D = 8, unity GAIN", 2, 0x100, 0, 4, 20},
     {"QPSK at D = 8, GAIN 4", 2, 0x400, 0, 4, 24},
     {"QPSK at D = 8, GAIN 1/64", 2, 0x004, 0, 4, 28},
 };
-constexpr int kLevelCount = int(sizeof(kLevelLanes) / sizeof(kLevelLanes[0]));
+
+tkd_block::LaneBank level_bank(const Carrier& carrier, const LevelLane& plan) {
+    tkd_block::LaneBank bank;
+    bank.enable = true;
+    bank.automatic = false;
+    bank.clen = plan.clen;
+    bank.centre = uint32_t(int64_t(std::llround(carrier.offset_hz / kFs * 4294967296.0)));
+    bank.bandwidth = unsigned(std::lround(carrier.symbol_rate * (1 + carrier.rolloff) / kBinHz));
+    bank.gain = plan.gain;
+    bank.ncode = plan.ncode;
+    return bank;
+}
 
 // fixed lane on the carrier, committed at once
-void start_level_lane(TopBench& bench, TrafficRun& run, int index) {
-    const LevelLane& plan = kLevelLanes[index];
+void start_level_lane(TopBench& bench, TrafficRun& run, int index, const LevelLane& plan) {
     const Carrier& carrier = run.scenario.truth.carriers.at(plan.carrier);
     run.lanes.emplace_back(new ComparedLane);
     ComparedLane& lane = *run.lanes.back();
@@ -49,42 +63,43 @@ void start_level_lane(TopBench& bench, TrafficRun& run, int index) {
     lane.buffers = 0x8100000000ull + 0x10000000ull * unsigned(index);
     lane.ring = &enable_ring(bench, index, lane.ring_base, 6, 63, lane.buffers, kComparedBufferLength);
     lane.collector.reset(new BurstCollector(bench, unsigned(index), lane.ring_base, 6));
-    lane.bank.enable = true;
-    lane.bank.automatic = false;
-    lane.bank.clen = plan.clen;
-    lane.bank.centre = uint32_t(int64_t(std::llround(carrier.offset_hz / kFs * 4294967296.0)));
-    lane.bank.bandwidth = unsigned(std::lround(carrier.symbol_rate * (1 + carrier.rolloff) / kBinHz));
-    lane.bank.gain = plan.gain;
+    lane.bank = level_bank(carrier, plan);
     bench.program(lane_addr(index, kEventEnable), 0x3FF);
     bench.program(lane_addr(index, kCentre), lane.bank.centre);
     bench.program(lane_addr(index, kBandwidth), lane.bank.bandwidth);
     bench.program(lane_addr(index, kGain), plan.gain);
+    if (plan.ncode) bench.program(lane_addr(index, kBlock), plan.ncode);
     bench.program(lane_addr(index, kRing), plan.capture_base | (plan.quota << 8));
     bench.program(lane_addr(index, kMode), 0x1 | (plan.clen << 4));
     lane.commit_beat = bench.adc.beats_since_reset;
     bench.program(lane_addr(index, kCtrl), 0x1);
-    std::printf("  lane %d: %s, %s at %.1f MHz, centre 0x%08x, %u bins, D %u\n", index, plan.what,
-                carrier.modulation.c_str(), carrier.offset_hz / 1e6, lane.bank.centre, lane.bank.bandwidth,
-                4u << dcode_for(lane.bank.bandwidth));
+    std::printf("  lane %d: %s, %s at %.1f MHz, centre 0x%08x, %u bins, D %u, GAIN 0x%03x, NCODE %u\n", index,
+                plan.what, carrier.modulation.c_str(), carrier.offset_hz / 1e6, lane.bank.centre,
+                lane.bank.bandwidth, 4u << dcode_for(lane.bank.bandwidth), plan.gain, plan.ncode);
 }
 
-// Fixed lanes far below, below and above the design level, each held on its steady carrier after the
-// decision: the class of the carrier, no reclassification request, every record and LLR equal to the model.
-int test_lane_levels(TopBench& bench) {
-    const char* name = "top_lane_levels";
+using PlanLanes = std::function<void(TrafficRun&, uint32_t, std::vector<LevelLane>&)>;
+using CheckLanes = std::function<void(TrafficRun&)>;
+
+// Fixed lanes, each held on its steady carrier after the decision: the class of the carrier, no reclassification
+// request, every record and LLR equal to the model. plan may set the lanes from the model before they start.
+int run_level_lanes(TopBench& bench, const char* name, const char* scenario_name, std::vector<LevelLane> plans,
+                    const PlanLanes& plan, const CheckLanes& check) {
+    const int kLevelCount = int(plans.size());
     tkd_block::GlobalSettings settings = compared_settings(2);
     // a short settle brings the first data bursts of the D = 256 lanes within the run, as in top_narrow_classes
     settings.settle = 512;
 
     TrafficRun run(bench, name);
-    run.scenario = load_scenario(bench, name);
+    run.scenario = load_scenario(bench, scenario_name);
     if (!run.scenario.loaded) return 1;
     run.settings = settings;
     program_block(bench, run.scenario, run.settings);
     tkd_block::AdcSource adc{&run.scenario.stream.i, &run.scenario.stream.q, 0};
     run.block.reset(new tkd_block::BlockModel(adc, run.settings));
     const uint32_t floor = bench.read(0x04C);
-    for (int index = 0; index < kLevelCount; ++index) start_level_lane(bench, run, index);
+    if (plan) plan(run, floor, plans);
+    for (int index = 0; index < kLevelCount; ++index) start_level_lane(bench, run, index, plans[size_t(index)]);
 
     // symbols in RUN of the first epoch that reached RUN, 16 until one did
     std::vector<unsigned> epochs(kLevelCount, 16);
@@ -130,7 +145,7 @@ int test_lane_levels(TopBench& bench) {
 
     for (int index = 0; index < kLevelCount; ++index) {
         const ComparedLane& lane = run.lane(index);
-        const unsigned cls = class_code(run.scenario.truth.carriers.at(kLevelLanes[index].carrier).modulation);
+        const unsigned cls = class_code(run.scenario.truth.carriers.at(plans[size_t(index)].carrier).modulation);
         const unsigned epoch = epochs[size_t(index)];
         unsigned requests = 0;
         for (const tkd_block::Attempt& attempt : run.block->lane(unsigned(index)).attempts()) {
@@ -190,9 +205,124 @@ int test_lane_levels(TopBench& bench) {
         bench.result.count_check();
         if (flagged) bench.result.fail("%s lane %d: %u data records with RECLASS", name, index, flagged);
     }
+    if (check) check(run);
     return 0;
 }
 
+// fixed lanes far below, below and above the design level
+int test_lane_levels(TopBench& bench) {
+    return run_level_lanes(bench, "top_lane_levels", "top_lane_levels", kLevelLanes, nullptr, nullptr);
+}
+
 const TopTestAdd kLaneLevels("top_lane_levels", test_lane_levels, 8000000, 40);
+
+// S of tkd_tim in the lane's first epoch, 0 until its level has been measured
+uint64_t model_level(const tkd_block::LaneModel& lane) {
+    const tkd_demod::LaneDemod* demod = lane.demod();
+    if (!demod) return 0;
+    const tkd_tim::Lane& timing = demod->timing().lane(lane.lane());
+    return timing.filtered >= tkd_tim::kLevelTo ? timing.level : 0;
+}
+
+// S of every planned lane on a model of its own, each lane tuned at beat t0
+std::vector<uint64_t> planned_levels(const TrafficRun& run, const std::vector<LevelLane>& plans, uint32_t floor,
+                                     uint64_t t0) {
+    tkd_block::AdcSource adc{&run.scenario.stream.i, &run.scenario.stream.q, 0};
+    tkd_block::BlockModel block(adc, run.settings);
+    for (size_t index = 0; index < plans.size(); ++index) {
+        const tkd_block::LaneBank bank = level_bank(run.scenario.truth.carriers.at(plans[index].carrier), plans[index]);
+        const tkd_block::Tuning tuning = block.tune_fixed_lane(bank, true, field(floor, 16, 1), field(floor, 0, 12));
+        block.lane(unsigned(index)).tune(bank, tuning, t0);
+    }
+    std::vector<uint64_t> levels(plans.size(), 0);
+    for (uint64_t end = t0 + 4096; end < t0 + 400000; end += 4096) {
+        block.run(end);
+        bool measured = true;
+        for (size_t index = 0; index < plans.size(); ++index) {
+            levels[index] = model_level(block.lane(unsigned(index)));
+            measured &= levels[index] != 0;
+        }
+        if (measured) break;
+    }
+    return levels;
+}
+
+// a 64QAM and a 16QAM lane at each edge of the level band of tkd_tim. S just below 2^25 gives the shift that
+// puts the lane at the top of the band, S just above 2^25 leaves it at the bottom.
+constexpr uint64_t kBandEdge = uint64_t(1) << 25;
+const double kBandTarget[2] = {0.975, 1.025};
+const double kBandLow[2] = {0.955, 1.005};
+const double kBandHigh[2] = {0.995, 1.045};
+
+// The GAIN of each lane is found on the model of the lane at the commit beat, raised or lowered by one LSB
+// until S lies in its window. T0 of the run differs from that beat by the tuning latency, so the S of the run
+// is checked again after it.
+void plan_band(TopBench& bench, TrafficRun& run, uint32_t floor, std::vector<LevelLane>& plans) {
+    const uint64_t t0 = bench.adc.beats_since_reset;
+    std::vector<uint64_t> levels = planned_levels(run, plans, floor, t0);
+    for (size_t index = 0; index < plans.size(); ++index) {
+        if (levels[index] == 0) continue;
+        const double target = kBandTarget[index % 2] * double(kBandEdge);
+        const double gain = double(plans[index].gain) * std::sqrt(target / double(levels[index]));
+        plans[index].gain = uint32_t(std::max(1L, std::min(0xFFFFL, std::lround(gain))));
+    }
+    for (int round = 0; round < 6; ++round) {
+        levels = planned_levels(run, plans, floor, t0);
+        bool settled = true;
+        for (size_t index = 0; index < plans.size(); ++index) {
+            const double level = double(levels[index]) / double(kBandEdge);
+            if (level < kBandLow[index % 2]) {
+                ++plans[index].gain;
+                settled = false;
+            } else if (level >= kBandHigh[index % 2]) {
+                --plans[index].gain;
+                settled = false;
+            }
+        }
+        if (settled) break;
+    }
+    for (size_t index = 0; index < plans.size(); ++index) {
+        std::printf("  lane %zu planned: GAIN 0x%03x, S %.4f x 2^25 on the model tuned at beat %" PRIu64 "\n", index,
+                    plans[index].gain, double(levels[index]) / double(kBandEdge), t0);
+    }
+}
+
+// the lanes of the run at their edges: S of the decided epoch on its side of 2^25 and within 6% of it
+void check_band(TopBench& bench, const char* name, TrafficRun& run) {
+    for (size_t index = 0; index < run.lanes.size(); ++index) {
+        const tkd_block::LaneModel& lane = run.block->lane(unsigned(index));
+        const uint64_t level = model_level(lane);
+        const tkd_demod::LaneDemod* demod = lane.demod();
+        const int shift = demod ? demod->timing().lane(unsigned(index)).shift : 99;
+        const double ratio = double(level) / double(kBandEdge);
+        const bool top = index % 2 == 0;
+        std::printf("  lane %zu run: S %.4f x 2^25, shift %d, %s of the band\n", index, ratio, shift,
+                    top ? "top" : "bottom");
+        bench.result.count_check();
+        if (top ? !(ratio >= 0.94 && ratio < 1.0) : !(ratio >= 1.0 && ratio < 1.06)) {
+            bench.result.fail("%s lane %zu: the aimed level is not reached, S %.4f x 2^25", name, index, ratio);
+        }
+    }
+}
+
+// 64QAM and 16QAM lanes at D = 4 at the top and the bottom of the level band, acquired and decided right
+int run_level_band(TopBench& bench, const char* name, unsigned ncode) {
+    std::vector<LevelLane> plans = {
+        {"64QAM, top of the band", 0, 0x100, 1, 6, 0, ncode},
+        {"64QAM, bottom of the band", 0, 0x100, 1, 6, 6, ncode},
+        {"16QAM, top of the band", 1, 0x100, 1, 6, 12, ncode},
+        {"16QAM, bottom of the band", 1, 0x100, 1, 6, 18, ncode},
+    };
+    return run_level_lanes(
+        bench, name, "top_level_band", plans,
+        [&bench](TrafficRun& run, uint32_t floor, std::vector<LevelLane>& lanes) { plan_band(bench, run, floor, lanes); },
+        [&bench, name](TrafficRun& run) { check_band(bench, name, run); });
+}
+
+int test_level_band_ncode2(TopBench& bench) { return run_level_band(bench, "top_level_band_ncode2", 2); }
+int test_level_band_ncode3(TopBench& bench) { return run_level_band(bench, "top_level_band_ncode3", 3); }
+
+const TopTestAdd kLevelBandNcode2("top_level_band_ncode2", test_level_band_ncode2, 3000000, 40);
+const TopTestAdd kLevelBandNcode3("top_level_band_ncode3", test_level_band_ncode3, 3000000, 40);
 
 }  // namespace
