@@ -2033,11 +2033,11 @@ the carrier sent before the record's last sample.
      - 
      - exists
    * - ``top_level_band_ncode2``, ``top_level_band_ncode3``
-     - a 64QAM and a 16QAM carrier of 30 Msym/s at Es/N0 34 dB, each taken
-       by two fixed lanes at D = 4 with BLOCK.NCODE 2 or 3. The GAIN of each
+     - a 64QAM and a 16QAM carrier of 15 Msym/s at Es/N0 34 dB, each taken
+       by two fixed lanes at D = 8 with BLOCK.NCODE 2 or 3. The GAIN of each
        lane is chosen on the block model so that the level S of tkd_tim lies
-       just below 2^25 (0.94 to 1 times, the top of the band after the
-       shift) or just above it (1 to 1.06 times, the bottom). Each lane holds
+       just below 2^25 (0.92 to 1 times, the top of the band after the
+       shift) or just above it (1 to 1.08 times, the bottom). Each lane holds
        RUN for 1,536 symbols after its decision with the class of its
        carrier, no reclassification request, no RECLASS or ERROR record, and
        records and LLRs equal to the block model

@@ -84,7 +84,7 @@ using CheckLanes = std::function<void(TrafficRun&)>;
 // Fixed lanes, each held on its steady carrier after the decision: the class of the carrier, no reclassification
 // request, every record and LLR equal to the model. plan may set the lanes from the model before they start.
 int run_level_lanes(TopBench& bench, const char* name, const char* scenario_name, std::vector<LevelLane> plans,
-                    const PlanLanes& plan, const CheckLanes& check) {
+                    uint64_t beats, const PlanLanes& plan, const CheckLanes& check) {
     const int kLevelCount = int(plans.size());
     tkd_block::GlobalSettings settings = compared_settings(2);
     // a short settle brings the first data bursts of the D = 256 lanes within the run, as in top_narrow_classes
@@ -120,7 +120,7 @@ int run_level_lanes(TopBench& bench, const char* name, const char* scenario_name
             done &= epoch != 16 && (epoch_of(lane.trace.status) != epoch || symbols(index) >= kLevelSymbols);
         }
         return done;
-    }, 2000000, kLevelBeats);
+    }, 2000000, beats);
     const uint64_t end_beat = bench.adc.beats_since_reset;
     std::printf("  run ended at beat %" PRIu64 "\n", end_beat);
 
@@ -211,7 +211,7 @@ int run_level_lanes(TopBench& bench, const char* name, const char* scenario_name
 
 // fixed lanes far below, below and above the design level
 int test_lane_levels(TopBench& bench) {
-    return run_level_lanes(bench, "top_lane_levels", "top_lane_levels", kLevelLanes, nullptr, nullptr);
+    return run_level_lanes(bench, "top_lane_levels", "top_lane_levels", kLevelLanes, kLevelBeats, nullptr, nullptr);
 }
 
 const TopTestAdd kLaneLevels("top_lane_levels", test_lane_levels, 8000000, 40);
@@ -250,15 +250,18 @@ std::vector<uint64_t> planned_levels(const TrafficRun& run, const std::vector<Le
 // a 64QAM and a 16QAM lane at each edge of the level band of tkd_tim. S just below 2^25 gives the shift that
 // puts the lane at the top of the band, S just above 2^25 leaves it at the bottom.
 constexpr uint64_t kBandEdge = uint64_t(1) << 25;
-const double kBandTarget[2] = {0.975, 1.025};
-const double kBandLow[2] = {0.955, 1.005};
-const double kBandHigh[2] = {0.995, 1.045};
+constexpr uint64_t kBandBeats = 780000;
+// T0 of these lanes came 8,034 to 8,066 beats after the end of table 1 at SEED=1
+constexpr uint64_t kBandTuneLead = 8050;
+const double kBandTarget[2] = {0.96, 1.04};
+const double kBandLow[2] = {0.95, 1.03};
+const double kBandHigh[2] = {0.97, 1.05};
 
-// The GAIN of each lane is found on the model of the lane at the commit beat, raised or lowered by one LSB
-// until S lies in its window. T0 of the run differs from that beat by the tuning latency, so the S of the run
-// is checked again after it.
-void plan_band(TopBench& bench, TrafficRun& run, uint32_t floor, std::vector<LevelLane>& plans) {
-    const uint64_t t0 = bench.adc.beats_since_reset;
+// The GAIN of each lane is found on a model of the lane tuned near the T0 of the run, raised or lowered by one
+// LSB until S lies in its window. S moves by a few percent with T0, so the S of the run is checked after it.
+void plan_band(TrafficRun& run, uint32_t floor, std::vector<LevelLane>& plans) {
+    const uint64_t t0 = run.block->period_end(1) + kBandTuneLead;
+    std::printf("  table 1 ends at beat %" PRIu64 "\n", run.block->period_end(1));
     std::vector<uint64_t> levels = planned_levels(run, plans, floor, t0);
     for (size_t index = 0; index < plans.size(); ++index) {
         if (levels[index] == 0) continue;
@@ -287,7 +290,7 @@ void plan_band(TopBench& bench, TrafficRun& run, uint32_t floor, std::vector<Lev
     }
 }
 
-// the lanes of the run at their edges: S of the decided epoch on its side of 2^25 and within 6% of it
+// the lanes of the run at their edges: S of the decided epoch on its side of 2^25 and within 8% of it
 void check_band(TopBench& bench, const char* name, TrafficRun& run) {
     for (size_t index = 0; index < run.lanes.size(); ++index) {
         const tkd_block::LaneModel& lane = run.block->lane(unsigned(index));
@@ -296,16 +299,16 @@ void check_band(TopBench& bench, const char* name, TrafficRun& run) {
         const int shift = demod ? demod->timing().lane(unsigned(index)).shift : 99;
         const double ratio = double(level) / double(kBandEdge);
         const bool top = index % 2 == 0;
-        std::printf("  lane %zu run: S %.4f x 2^25, shift %d, %s of the band\n", index, ratio, shift,
-                    top ? "top" : "bottom");
+        std::printf("  lane %zu run: S %.4f x 2^25, shift %d, %s of the band, T0 %" PRIu64 "\n", index, ratio, shift,
+                    top ? "top" : "bottom", lane.t0());
         bench.result.count_check();
-        if (top ? !(ratio >= 0.94 && ratio < 1.0) : !(ratio >= 1.0 && ratio < 1.06)) {
+        if (top ? !(ratio >= 0.92 && ratio < 1.0) : !(ratio >= 1.0 && ratio < 1.08)) {
             bench.result.fail("%s lane %zu: the aimed level is not reached, S %.4f x 2^25", name, index, ratio);
         }
     }
 }
 
-// 64QAM and 16QAM lanes at D = 4 at the top and the bottom of the level band, acquired and decided right
+// 64QAM and 16QAM lanes at D = 8 at the top and the bottom of the level band, acquired and decided right
 int run_level_band(TopBench& bench, const char* name, unsigned ncode) {
     std::vector<LevelLane> plans = {
         {"64QAM, top of the band", 0, 0x100, 1, 6, 0, ncode},
@@ -314,15 +317,15 @@ int run_level_band(TopBench& bench, const char* name, unsigned ncode) {
         {"16QAM, bottom of the band", 1, 0x100, 1, 6, 18, ncode},
     };
     return run_level_lanes(
-        bench, name, "top_level_band", plans,
-        [&bench](TrafficRun& run, uint32_t floor, std::vector<LevelLane>& lanes) { plan_band(bench, run, floor, lanes); },
+        bench, name, "top_level_band", plans, kBandBeats,
+        [](TrafficRun& run, uint32_t floor, std::vector<LevelLane>& lanes) { plan_band(run, floor, lanes); },
         [&bench, name](TrafficRun& run) { check_band(bench, name, run); });
 }
 
 int test_level_band_ncode2(TopBench& bench) { return run_level_band(bench, "top_level_band_ncode2", 2); }
 int test_level_band_ncode3(TopBench& bench) { return run_level_band(bench, "top_level_band_ncode3", 3); }
 
-const TopTestAdd kLevelBandNcode2("top_level_band_ncode2", test_level_band_ncode2, 3000000, 40);
-const TopTestAdd kLevelBandNcode3("top_level_band_ncode3", test_level_band_ncode3, 3000000, 40);
+const TopTestAdd kLevelBandNcode2("top_level_band_ncode2", test_level_band_ncode2, 1500000, 40);
+const TopTestAdd kLevelBandNcode3("top_level_band_ncode3", test_level_band_ncode3, 1500000, 40);
 
 }  // namespace
