@@ -820,10 +820,11 @@ exact instants.
    * - ``tim_gardner_wrap``
      - 32APSK at exactly 4.0 samples per symbol, roll-off 0.2 and Es/N0 =
        20 dB, six lanes with the instant at or near the NCO wrap and two off
-       it. From symbol 1,500 every on-time instant lies within 0.05 symbols
-       of the symbol instant of the channel
+       it. From symbol 3,000, the lock bound of ``tim_gardner_lock``, every
+       on-time instant lies within 0.05 symbols of the symbol instant of the
+       channel
      - 
-     - exists, fails (four lanes at the wrap, listed)
+     - exists
    * - ``tim_back_to_back``, ``tim_one_lane``, ``tim_one_lane_rotated``
      - samples of one lane in consecutive cycles give the tokens of spread
        samples

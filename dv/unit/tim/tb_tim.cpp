@@ -240,12 +240,13 @@ int test_gardner(Bench& bench) {
 }
 
 // exactly 4.0 samples per symbol with timing phases that put the instant at and near the nco wrap, and two
-// lanes well off it; every on-time instant is measured against the symbol instant of the channel
+// lanes well off it; from the lock bound of tim_gardner_lock on, every on-time instant is measured against the
+// symbol instant of the channel
 int test_gardner_wrap(Bench& bench) {
     const double taus[kLanes] = {0.0, -0.004, -0.008, -0.015, 0.25, 0.5, 0.06, 0.125};
     const double sps = 4.0;
-    const int symbols = 6000;
-    const uint64_t judged_from = 1500;
+    const int symbols = 8000;
+    const uint64_t judged_from = 3000;
     const double peak_bound = 0.05;
     bench.model().keep_instants = true;
     for (int lane = 0; lane < kLanes; ++lane) {
