@@ -686,3 +686,13 @@ specified. They were worked through the same way as the review findings.
        by four times its value, and the error is no longer scaled by the
        rate.
      - ``tim_gardner_wrap``, ``demod_apsk_start_residual`` (exist)
+   * - 62
+     - A 64QAM lane whose level S fell just below 2^25 was raised by the
+       level shift to the top of the band. With the start tap of 4.0 its
+       equalizer output reached 1.41 RMS, the outer points clipped before
+       CMA moved the taps, and C42 of an 8,192-symbol block (-0.652)
+       crossed the node 6 threshold, so the lane was decided 16QAM.
+     - High
+     - The equalizer starts from a centre tap of 3.0, so its output lies
+       at 0.53 to 1.06 RMS over the band.
+     - ``top_level_band_ncode2``, ``top_level_band_ncode3`` (exist)

@@ -176,6 +176,8 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | tkd_cum split rule for every carrier with a line offset, including those of `cum_classify_cyc_offset` | at least 0.1 of the gap | a 16QAM block with the x^4 offset -0.135 at node 6 (missed), every other 0.151 or more; centroid offset reported, 0.015 (16QAM) at node 4 | `make test` (`cum_class_margin`) |
 | Block-model replay of the top-level QAM acquisitions, 48 lane starts per scenario at about 40 dB | printed | BLOCK.NCODE 0 (1,024 symbols, the reset value): 16QAM right in 43 of 48, 64QAM in 48 with its lowest block 0.0001 from the threshold; NCODE 2: 48 of 48 for both | `make -C dv/unit/cum top-acq` |
 | tkd_tim Farrow instant against the exact instant (1/W rule) | within 6 LSBs of mu | 3.1 LSBs | `make test` (`tim_farrow_instant`) |
+| 64QAM and 16QAM lanes at 15 Msym/s, D = 8, Es/N0 34 dB, with S of tkd_tim just below 2^25 (top of the level band) and just above it (bottom), BLOCK.NCODE 2 and 3 | class of the carrier, no reclassification request over 1,536 symbols after the decision, records and LLRs equal to the block model | met at SEED=1, acquisition C42 of the 64QAM lanes -0.615 to -0.625 and of the 16QAM lanes -0.676 to -0.678 against the node 6 threshold -0.6512 (with the start tap of 4.0 the 64QAM lane at the top gave -0.652 at NCODE 3 and was decided 16QAM) | `make test` (`top_level_band_ncode2`, `top_level_band_ncode3`) |
+| tkd_tim timing at exactly 4.0 samples per symbol, 32APSK at 20 dB, instants at and near the NCO wrap | every on-time instant within 0.05 symbols of the channel from symbol 3,000 | 0.024 to 0.030 symbols peak, 0.006 to 0.008 RMS on all eight lanes at SEED=1 (up to 0.068 peak at the wrap before the Gardner mend) | `make test` (`tim_gardner_wrap`) |
 | Fixed lanes at unity GAIN on the 8PSK and 16QAM carriers of `top_narrow_classes` at D = 256 (about 37 dB below the design level), on a QPSK carrier at D = 8 8 dB below it, and on the same carrier at GAIN 4 and GAIN 1/64 (about 0.4 and 0.0016 RMS) | class of the carrier, no reclassification request over 1,536 symbols after the decision, records and LLRs equal to the block model | met at SEED=1 (acquisition C42 -0.976 for 8PSK and -0.692 for 16QAM). The RTL before the level shift decided 32APSK and 64QAM on the D = 256 lanes and the D = 8 lane at unity GAIN requested reclassification 34 times, and the lane at GAIN 1/64 drifted through 16QAM, 64QAM and reject decisions over seven epochs | `make test` (`top_lane_levels`) |
 | tkd_car MER at Es/N0 20 dB from 2,500 symbols after the decision, every class | test threshold 19 dB | 19.15 dB or more on seeds 1 to 5 (64QAM 19.44 dB), lock within 500 symbols (32APSK at SEED=1 with the start check at symbol 256; 1,750 to 2,000 symbols with the check at 1,536) | `make test` (`car_lock_*`) |
 | tkd_car frequency of the block, 1,024-symbol blocks, residual within the tkd_cyc line error, BPSK to 64QAM | omega error below 6e-5 at 10 dB and 4e-5 at 20 dB cycles per symbol | at most 2.6e-5 at 10 dB and 1.4e-5 at 20 dB, seeds 1 to 5 | `make test` (`car_frequency_10db`, `car_frequency_20db`) |
