@@ -687,3 +687,24 @@ specified. They were worked through the same way as the review findings.
        carries it 271 symbols at the block frequency at every block length.
      - ``car_start_phase_long``, ``demod_qam_start_block``,
        ``top_qam_start_block`` (exist)
+   * - 62
+     - At exactly 4.0 samples per symbol a Farrow instant near the NCO wrap
+       kept a Gardner correction that raised the step for one lane sample
+       less and one that lowered it for one more, so the integrator wound up
+       and the instant ran off by up to a tenth of a symbol when it left the
+       wrap. A 32APSK lane at 20 dB then raised ERROR after its decision.
+     - High
+     - Each correction moves the NCO once, on the lane sample that takes it,
+       by four times its value, and the error is no longer scaled by the
+       rate.
+     - ``tim_gardner_wrap``, ``demod_apsk_start_residual`` (exist)
+   * - 63
+     - A 64QAM lane whose level S fell just below 2^25 was raised by the
+       level shift to the top of the band. With the start tap of 4.0 its
+       equalizer output reached 1.41 RMS, the outer points clipped before
+       CMA moved the taps, and C42 of an 8,192-symbol block (-0.652)
+       crossed the node 6 threshold, so the lane was decided 16QAM.
+     - High
+     - The equalizer starts from a centre tap of 3.0, so its output lies
+       at 0.53 to 1.06 RMS over the band.
+     - ``top_level_band_ncode2``, ``top_level_band_ncode3`` (exist)

@@ -817,6 +817,14 @@ exact instants.
        Es/N0 = 20 dB, on-time MER within 1 dB of Es/N0 from symbol 3,000
      - 
      - exists
+   * - ``tim_gardner_wrap``
+     - 32APSK at exactly 4.0 samples per symbol, roll-off 0.2 and Es/N0 =
+       20 dB, six lanes with the instant at or near the NCO wrap and two off
+       it. From symbol 3,000, the lock bound of ``tim_gardner_lock``, every
+       on-time instant lies within 0.05 symbols of the symbol instant of the
+       channel
+     - 
+     - exists
    * - ``tim_back_to_back``, ``tim_one_lane``, ``tim_one_lane_rotated``
      - samples of one lane in consecutive cycles give the tokens of spread
        samples
@@ -1573,7 +1581,7 @@ these are model figures.
        no request and the inner ring of run symbols 2,500 to 8,000 within 5
        degrees of a quarter turn
      - 
-     - exists, fails at SEED=1 (a 32APSK lane whose timing runs off, listed)
+     - exists, fails at SEED=7 (a 16APSK lane 24 degrees off)
    * - ``demod_apsk_start_16db``
      - the same at 16 dB with a residual of 3e-3: every lane within 5 degrees
        of a quarter turn, requests printed only
@@ -2043,6 +2051,17 @@ the carrier sent before the record's last sample.
        lane holds RUN for 1,536 symbols after its decision with the class of
        its carrier, no reclassification request, no RECLASS or ERROR record,
        and records and LLRs equal to the block model
+     - 
+     - exists
+   * - ``top_level_band_ncode2``, ``top_level_band_ncode3``
+     - a 64QAM and a 16QAM carrier of 15 Msym/s at Es/N0 34 dB, each taken
+       by two fixed lanes at D = 8 with BLOCK.NCODE 2 or 3. The GAIN of each
+       lane is chosen on the block model so that the level S of tkd_tim lies
+       just below 2^25 (0.92 to 1 times, the top of the band after the
+       shift) or just above it (1 to 1.08 times, the bottom). Each lane holds
+       RUN for 1,536 symbols after its decision with the class of its
+       carrier, no reclassification request, no RECLASS or ERROR record, and
+       records and LLRs equal to the block model
      - 
      - exists
    * - ``top_lane_reset_in_flight``

@@ -176,13 +176,15 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | tkd_cum split rule for every carrier with a line offset, including those of `cum_classify_cyc_offset` | at least 0.1 of the gap | a 16QAM block with the x^4 offset -0.135 at node 6 (missed), every other 0.151 or more; centroid offset reported, 0.015 (16QAM) at node 4 | `make test` (`cum_class_margin`) |
 | Block-model replay of the top-level QAM acquisitions, 48 lane starts per scenario at about 40 dB | printed | BLOCK.NCODE 0 (1,024 symbols, the reset value): 16QAM right in 43 of 48, 64QAM in 48 with its lowest block 0.0001 from the threshold; NCODE 2: 48 of 48 for both | `make -C dv/unit/cum top-acq` |
 | tkd_tim Farrow instant against the exact instant (1/W rule) | within 6 LSBs of mu | 3.1 LSBs | `make test` (`tim_farrow_instant`) |
+| 64QAM and 16QAM lanes at 15 Msym/s, D = 8, Es/N0 34 dB, with S of tkd_tim just below 2^25 (top of the level band) and just above it (bottom), BLOCK.NCODE 2 and 3 | class of the carrier, no reclassification request over 1,536 symbols after the decision, records and LLRs equal to the block model | met at SEED=1, acquisition C42 of the 64QAM lanes -0.615 to -0.625 and of the 16QAM lanes -0.676 to -0.678 against the node 6 threshold -0.6512 (with the start tap of 4.0 the 64QAM lane at the top gave -0.652 at NCODE 3 and was decided 16QAM) | `make test` (`top_level_band_ncode2`, `top_level_band_ncode3`) |
+| tkd_tim timing at exactly 4.0 samples per symbol, 32APSK at 20 dB, instants at and near the NCO wrap | every on-time instant within 0.05 symbols of the channel from symbol 3,000 | 0.024 to 0.030 symbols peak, 0.006 to 0.008 RMS on all eight lanes at SEED=1 (up to 0.068 peak at the wrap before the Gardner mend) | `make test` (`tim_gardner_wrap`) |
 | Fixed lanes at unity GAIN on the 8PSK and 16QAM carriers of `top_narrow_classes` at D = 256 (about 37 dB below the design level), on a QPSK carrier at D = 8 8 dB below it, and on the same carrier at GAIN 4 and GAIN 1/64 (about 0.4 and 0.0016 RMS) | class of the carrier, no reclassification request over 1,536 symbols after the decision, records and LLRs equal to the block model | met at SEED=1 (acquisition C42 -0.976 for 8PSK and -0.692 for 16QAM). The RTL before the level shift decided 32APSK and 64QAM on the D = 256 lanes and the D = 8 lane at unity GAIN requested reclassification 34 times, and the lane at GAIN 1/64 drifted through 16QAM, 64QAM and reject decisions over seven epochs | `make test` (`top_lane_levels`) |
 | tkd_car MER at Es/N0 20 dB from 2,500 symbols after the decision, every class | test threshold 19 dB | 19.15 dB or more on seeds 1 to 5 (64QAM 19.44 dB), lock within 500 symbols (32APSK at SEED=1 with the start check at symbol 256; 1,750 to 2,000 symbols with the check at 1,536) | `make test` (`car_lock_*`) |
 | tkd_car frequency of the block, 1,024-symbol blocks, residual within the tkd_cyc line error, BPSK to 64QAM | omega error below 6e-5 at 10 dB and 4e-5 at 20 dB cycles per symbol | at most 2.6e-5 at 10 dB and 1.4e-5 at 20 dB, seeds 1 to 5 | `make test` (`car_frequency_10db`, `car_frequency_20db`) |
 | tkd_car lag frequency over 4,096-symbol blocks with the residual of a front rotator set from the spectral centroid (uniform within 1.2e-2 of the rate), BPSK, QPSK and 16QAM at 10 dB and 8PSK at 13 dB, BPSK to 64QAM at 20 dB | omega error below 6e-5 (10 and 13 dB) and 4e-5 (20 dB) cycles per symbol | at most 1.7e-5 and 1.1e-5 at SEED=1 to 4 (the RTL before: 2e-3 to 1.2e-2) | `make test` (`car_frequency_centroid_10db`, `car_frequency_centroid_20db`) |
 | tkd_car APSK start phase, 16APSK and 32APSK at 20 dB, eight lanes with carrier phases spread over a quarter turn, residual 1e-5 cycles a symbol | lock within 5 degrees | within 0.1 degrees on all eight lanes at seeds 1 to 3 (6 of 8 lanes 23 to 45 degrees off before) | `make test` (`car_apsk_start_phase`) |
 | tkd_car APSK start check after the decision, residual offset of the front rotator (1e-3 to 1e-2 of the rate), eight lanes | every lane within 5 degrees of its quarter turn | within 0.1 degrees on every lane (7 of 8 lanes 23 to 45 degrees off before the check) | `make test` (`car_apsk_start_centroid`) |
-| Block model back end, 16APSK and 32APSK at 20 dB with a residual offset, seeds 1 to 8 | lock on the right quarter turn, no request | not met at SEED=1 (one 32APSK lane requests reclassification, see Known issues), within 3.1 degrees and no request at seeds 2 to 8 | `make test` (`demod_apsk_start_residual`) |
+| Block model back end, 16APSK and 32APSK at 20 dB with a residual offset, seeds 1 to 8 | lock on the right quarter turn, no request | met at seeds 1 to 6 and 8, not met at SEED=7 (one 16APSK lane 24.2 degrees off with a request, see Known issues) | `make test` (`demod_apsk_start_residual`) |
 | Block model back end, steady carriers at 20 dB, every class, carrier phase 0 to 45 degrees | no reclassification request | none at seeds 1 to 5 (8 to 10 16APSK requests a seed before) | `make test` (`demod_steady_no_reclass`) |
 | tkd_sch rate confirmation on the RTL, held-out pairs, confirm level CYC_THRESHOLD.RATE + 54 (288 at reset) | no wrong rate at roll-off 0.05, 95% within 2.5e-4 at 6 dB | 0 wrong of 300 at roll-off 0.05 and 15 dB, 97.0% of 300 at 6 dB (35 confirming captures), RTL of f7c68f3 | `make test` (`sch_rate_confirm`) |
 | tkd_sch confirm level on bit-true tkd_cyc model pairs | as above | selection (seeds 101, 102): 0 wrong of 3,000, 96.2% of 1,000 at 6 dB; held out (seeds 201 to 203): 0 wrong of 3,000, 95.7% of 1,000 at 6 dB, 100% of 300 at 15 dB with no confirming capture | `make -C dv/unit/sch level` |
@@ -354,19 +356,10 @@ clocks and no wire load, so they say little about the routed design.
   engine can need about 590 cycles after its boundary token, more than the
   512 cycles that tkd_sch allows for it. No test has eight APSK blocks
   ending together.
-- A steady 32APSK lane at 20 dB whose acquisition block had a residual
-  offset of -1e-2 cycles per symbol (block model, carrier phase 0) is on
-  its quarter turn from symbol 256, but its error rises over symbols 960 to
-  1,400 after the decision, and window 4 reaches 1.03 times the error
-  threshold, so the lane requests reclassification with ERROR at symbol
-  1,279 and is decided 32APSK again (`demod_apsk_start_residual`, listed).
-  The timing of tkd_tim moves, not the carrier loop. At 4.0 samples per
-  symbol the Farrow instant of this lane sits at the wrap of the NCO, where a
-  Gardner correction stays in force for one lane sample less when it raises
-  the step and one more when it lowers it, so the integrator winds up and
-  the instant runs off when it leaves the wrap (tkd_car page, Open numbers).
-  The mend belongs in the Gardner loop and would change the timing of every
-  lane, and it has not been made.
+- One 16APSK lane of `demod_apsk_start_residual` at SEED=7 (residual 1e-3
+  cycles per symbol, carrier phase 10 degrees) ends 24.2 degrees off a
+  quarter turn and requests reclassification, while its timing holds within
+  0.033 lane samples. The test passes at seeds 1 to 6 and 8.
 - A PSK or QAM lane started at the lag frequency of tkd_car begins its
   phase loop at an arbitrary phase. Its decisions are wrong until the
   decision-directed detector has pulled the phase in, and LMS adapts the
