@@ -618,44 +618,73 @@ Every lane therefore checks its lock after an APSK decision, in the
 rotating frame of the running loop, where the offset is tracked, and it
 repeats the check as long as it stays in RUN. With n the symbol count of the
 lane since its decision (n = 0 for the first symbol after it), n runs from 0
-to 767 and then continues from 256, so n = 256 recurs every 512 symbols.
+to 1,791 and then continues from 768, so n = 768 recurs every 1,024 symbols.
 Both classes use the same windows:
 
-============== ============= ============= ==============
-Window         First n       Last n        Correction n
-============== ============= ============= ==============
-first          64            223           256
-repeated       288           735           256
-============== ============= ============= ==============
+============== ============= ============= ============== ==========
+Window         First n       Last n        Correction n   Sector
+============== ============= ============= ============== ==========
+first          64            215           256            narrow
+second         288           727           768            narrow
+repeated       800           1,751         768            wide
+============== ============= ============= ============== ==========
 
-The first window covers symbols 64 to 223 after the decision, and the
-repeated windows cover symbols 288 + 512 m to 735 + 512 m for m = 0, 1, and
-so on. Each correction at n = 256 (symbols 256 + 512 m) takes the sector of
-the window that ends just before it. The first correction comes before the
-first window that the quality monitor of tkd_llr judges (symbols 256 to 511
-after the decision), so a lane that started one or more outer points away is
-on its quarter turn for every judged window. The repeated windows, of 448
-symbols each, hold about 56 inner ring symbols of 32APSK and 112 of 16APSK,
-and they bring a lane back to its quarter turn when the first window was
-too noisy or the loop slipped by an outer point later. The first window is
-short, so a lane whose loop is still pulling in from an arbitrary start
-phase during it can be corrected to the wrong point, and it then stays there
-until the correction at symbol 768.
+The repeated windows cover symbols 800 + 1,024 m to 1,751 + 1,024 m for
+m = 0, 1, and so on, and each correction takes the sector of the window that
+ends just before it. The first correction comes before the first window that
+the quality monitor of tkd_llr judges (symbols 256 to 511 after the
+decision), so a lane at high SNR that started one or more outer points away
+is on its quarter turn for every judged window. The second window corrects a
+lane whose first window was too short at low SNR, and the repeated windows
+bring a lane back when the loop has slipped by an outer point later.
 
-Every symbol of a window in RUN adds the fourth power p4(k) of y'(k), as
-formed for the phase of the block, to the inner ring sum V of its class
-when it lies below the inner gate at unit energy:
+The loop is held by the outer points, so a lane that settled on the wrong
+one keeps them on their places and is off only by the fine phase delta that
+the other rings pull it by (up to about 4 degrees). The check therefore
+measures delta on the ring that has no ambiguity under an outer step and
+removes it before the rings that carry the step are judged. Every symbol of
+a window in RUN adds a unit vector of the M-th power of y'(k) to the sum of
+its ring:
 
 ::
 
-   16APSK: q(k) < rnd((r1 + r2)^2, 16),  r1, r2 of the latched r16
-   32APSK: q(k) < rnd((r1 + r2)^2, 16),  r1, r2 of the latched r32
-   V = p4 at the first n of the window, V + p4 after it, 27 bits per part
+   a'(k) = cordic angle of y'(k), 16 bits, as a(k) of the offset estimate
+   G1    = rnd((r1 + r2)^2, 16),  G2 = rnd((r2 + r3)^2, 16)
+   16APSK (r16):  inner when q(k) < G1 (M = 4), otherwise outer (M = 12)
+   32APSK (r32):  inner when q(k) < G1 (M = 4), middle when q(k) < G2
+                  (M = 12), otherwise outer (M = 16)
+   b = (M a'(k)) mod 2^16
+   (c, s) from the rotator table at the phase b << 16
+   ring sum  = (c >> 4, s >> 4) at the first n of the window,
+               ring sum + (c >> 4, s >> 4) after it,  24 bits per part
 
-The gate is that of the block with P = 2^14, because the taps carry the
-signal gain of the decision. After the last symbol of the window, with
-(X, Y) = -V formed exactly, the unit takes the sector of (X, Y) as the
-number s of outer point spacings by which the lock is off:
+The ring sums are I (inner), J (middle, 32APSK only) and O (outer), and a
+symbol adds to exactly one of them. The gates are those of the block with
+P = 2^14, because the taps carry the signal gain of the decision, and they
+compare q(k) as unsigned values. After the last symbol of the window the
+unit forms, with Rot(v, p) = v exp(-j 2 pi p / 2^16) formed with the table
+and rounding of the tkd_tim rotator at the phase p << 16:
+
+::
+
+   shift I, J and O as the other sums (the least shift, zero or more, that
+   puts both parts of the vector in the signed 16-bit range), each on its
+   own for O and with one common shift for I and J
+   phi = cordic angle of O
+   16APSK: e  = (phi - 2^15) as a signed 16-bit value          12 delta
+           t4 = rnd(e 21845, 16)                               4 delta
+           (X, Y) = Rot(I, (2^15 + t4) mod 2^16)
+   32APSK: e  = phi as a signed 16-bit value                   16 delta
+           t4 = rnd(e, 2),  t12 = rnd(3 e, 2)                  4 and 12 delta
+           (U, W) = Rot(J, (2^15 + t12) mod 2^16)
+           (X, Y) = Rot(I, (2^15 + t4) mod 2^16) + (U, -W)     17 bits per part
+
+The fourth power of the inner ring turns by 120 degrees (16APSK) or 90
+degrees (32APSK) for each outer step, and the twelfth power of the middle
+ring of 32APSK by 270 degrees, so its conjugate adds to the inner vector.
+With delta removed the unit takes the sector of (X, Y) as the number s of
+outer point spacings by which the lock is off. The narrow sectors, used
+after the first and the second window, are:
 
 ::
 
@@ -668,7 +697,7 @@ number s of outer point spacings by which the lock is off:
 After a repeated window the lane is on its quarter turn in most cases, so
 the sector of s = 0 is widened to three quarters of the outer point spacing
 (22.5 degrees for 16APSK, 17.0 degrees for 32APSK) to avoid correcting a
-locked lane on the noise of the sum:
+locked lane on the noise of the sums:
 
 ::
 
@@ -678,15 +707,39 @@ locked lane on the noise of the sum:
 
 The correction is a whole number of outer point spacings because the outer
 rings stay on their points under such a step, so the loop carries on without
-a transient, and a lane whose inner ring shows a small error keeps its lock
+a transient, and a lane whose rings show a small error keeps its lock
 untouched (s = 0). The boundary 4 |Y| = 7 X lies at 60.3 degrees instead of
 60 degrees. The symbol with the correction n takes c into its loop step, so
 theta(k) includes c from that symbol on. A BLOCK token, a new epoch or a
 decision before that symbol cancels the correction, and a symbol outside RUN
-adds nothing to V. The sector is written to the lane about 37 cycles after
-the T/2 token of the last window symbol, and the symbol of the correction
-lies 33 symbols, that is at least 66 cycles, later. The bound checker
-reports a correction without the sector of the window just before it.
+adds nothing to the sums. The sector is written to the lane within 64 cycles
+of the T/2 token of the last window symbol, and the symbol of the correction
+lies at least 40 symbols, that is at least 80 cycles, later. The bound
+checker reports a correction without the sector of the window just before
+it.
+
+The sector rule was chosen with a symbol-level prototype
+(``make -C dv/model/py check``, 4,000 windows per case, white noise, fine
+phase delta of -1 to 3.5 degrees). The table gives the largest rate of a
+wrong sector over the cases of a locked lane (s = 0) and of a lane off by one
+or two outer steps. These are prototype figures, not hardware results:
+
+====== ======= ========== ======= ============ ==========
+Class  Es/N0   Window     Sector  Locked lane  Off lane
+====== ======= ========== ======= ============ ==========
+32APSK 16 dB   152        narrow  17%          18%
+32APSK 16 dB   440        narrow  2.4%         2.3%
+32APSK 16 dB   952        wide    0 of 8,000   4.1%
+32APSK 17 dB   152        narrow  5.2%         5.4%
+32APSK 17 dB   440        narrow  0.1%         0.1%
+32APSK 17 dB   952        wide    0 of 8,000   0.7%
+32APSK 20 dB   any        any     0 of 8,000   0 of 16,000
+16APSK 16 dB   any        any     0 of 8,000   0 of 12,000
+====== ======= ========== ======= ============ ==========
+
+At 16 dB a 32APSK lane is therefore on its quarter turn from symbol 768 in
+about 98% of cases and from symbol 256 in about 83%, and a locked lane is
+not moved by a repeated window.
 
 Pipeline
 --------
@@ -901,9 +954,10 @@ cycle of the fourth power over the last 2,048 symbols, that is a residual
 offset below about 3e-5 cycles per symbol, which an acquisition block with
 the front rotator set from the spectral centroid does not meet. The start
 check brings those lanes to their quarter turn at symbol 256 after the
-decision. At 16 dB the 160 symbols of the first window are often too few for
-32APSK, and such a lane runs on the wrong outer point, silently, until a
-repeated window corrects it. No test covers that case at the top level.
+decision. At 16 dB the 152 symbols of the first window give the wrong sector
+for about one 32APSK lane in six, and such a lane runs on the wrong outer
+point until the correction at symbol 768. The quality monitor of tkd_llr
+does not see such a lane at 16 dB.
 
 A 32APSK lane can lose its timing after the start check, although the check
 holds it on its quarter turn. The cause lies in the Gardner loop of tkd_tim

@@ -1,8 +1,8 @@
 PYTHON ?= python3
 
-.PHONY: all rrc gardner farrow mer apsk cum chain tables cyc hint
+.PHONY: all rrc gardner farrow mer apsk cum chain tables cyc hint check
 
-all: rrc gardner farrow tables cum chain cyc hint apsk mer
+all: rrc gardner farrow tables cum chain cyc hint apsk mer check
 
 rrc:
 	$(PYTHON) tkd_float_demod.py rrc
@@ -34,3 +34,6 @@ cyc:
 
 hint:
 	$(PYTHON) tkd_float_cyc.py hint 60
+
+check:
+	$(PYTHON) tkd_float_check.py 4000
