@@ -648,7 +648,7 @@ its ring:
 
 ::
 
-   a'(k) = cordic angle of y'(k), 16 bits, as a(k) of the offset estimate
+   a'(k) = (a(k) - rnd(theta(k), 16)) mod 2^16      a(k) of the offset estimate
    G1    = rnd((r1 + r2)^2, 16),  G2 = rnd((r2 + r3)^2, 16)
    16APSK (r16):  inner when q(k) < G1 (M = 4), otherwise outer (M = 12)
    32APSK (r32):  inner when q(k) < G1 (M = 4), middle when q(k) < G2
@@ -658,8 +658,10 @@ its ring:
    ring sum  = (c >> 4, s >> 4) at the first n of the window,
                ring sum + (c >> 4, s >> 4) after it,  24 bits per part
 
-The ring sums are I (inner), J (middle, 32APSK only) and O (outer), and a
-symbol adds to exactly one of them. The gates are those of the block with
+a'(k) is the angle of y'(k) taken from the angle of y(k) and the phase of
+the derotator, so no second CORDIC is needed. The ring sums are I (inner), J
+(middle, 32APSK only) and O (outer), and a symbol adds to exactly one of
+them. The gates are those of the block with
 P = 2^14, because the taps carry the signal gain of the decision, and they
 compare q(k) as unsigned values. After the last symbol of the window the
 unit forms, with Rot(v, p) = v exp(-j 2 pi p / 2^16) formed with the table
