@@ -93,6 +93,7 @@ car/tkd_car_error.v
 car/tkd_car_noise.v
 car/tkd_car_cordic.v
 car/tkd_car_apsk_acc.v
+car/tkd_car_apsk_check.v
 car/tkd_car_apsk_est.v
 car/tkd_car_apsk.v
 car/tkd_car_lag_est.v

@@ -192,7 +192,7 @@ module tkd_car (
   reg [CAR_RUN_W-1:0] c1_run;
   reg c1_check_on;
   reg c1_check_ring;
-  reg c1_window_first;
+  reg c1_window_narrow;
   reg c1_window_repeat;
   reg c1_check;
   reg c1_check_first;
@@ -250,12 +250,13 @@ module tkd_car (
     c1_run = (c1_first || c1_decide) ? {CAR_RUN_W{1'b0}} : ctx_run[c1_lane];
     c1_check_ring = (c1_cls == TKD_CLS_32APSK);
     c1_check_on = c1_symbol && (c1_mode == CAR_MODE_RUN) && (c1_cls == TKD_CLS_16APSK || c1_check_ring);
-    c1_window_first = (c1_run >= CAR_START_FROM) && (c1_run <= CAR_START_LAST);
+    c1_window_narrow = (c1_run >= CAR_START_FROM) && (c1_run <= CAR_SECOND_LAST)
+                   && !(c1_run > CAR_START_LAST && c1_run < CAR_SECOND_FROM);
     c1_window_repeat = (c1_run >= CAR_REPEAT_FROM) && (c1_run <= CAR_REPEAT_LAST);
-    c1_check = c1_check_on && (c1_window_first || c1_window_repeat);
-    c1_check_first = (c1_run == CAR_START_FROM) || (c1_run == CAR_REPEAT_FROM);
-    c1_check_last = (c1_run == CAR_START_LAST) || (c1_run == CAR_REPEAT_LAST);
-    c1_correct = c1_check_on && (c1_run == CAR_START_APPLY);
+    c1_check = c1_check_on && (c1_window_narrow || c1_window_repeat);
+    c1_check_first = (c1_run == CAR_START_FROM) || (c1_run == CAR_SECOND_FROM) || (c1_run == CAR_REPEAT_FROM);
+    c1_check_last = (c1_run == CAR_START_LAST) || (c1_run == CAR_SECOND_LAST) || (c1_run == CAR_REPEAT_LAST);
+    c1_correct = c1_check_on && ((c1_run == CAR_START_APPLY) || (c1_run == CAR_LATER_APPLY));
 
     case (c1_cls)
       TKD_CLS_16APSK: c1_radii = {16'd0, c1_r16};
@@ -304,7 +305,7 @@ module tkd_car (
           ctx_symbol[c1_lane] <= c1_index;
         end
         if (c1_symbol && c1_run == CAR_RUN_LAST) begin
-          ctx_run[c1_lane] <= CAR_START_APPLY;
+          ctx_run[c1_lane] <= CAR_LATER_APPLY;
         end else if (c1_symbol) begin
           ctx_run[c1_lane] <= c1_run + {{CAR_RUN_W - 1{1'b0}}, 1'b1};
         end else begin
@@ -715,6 +716,7 @@ module tkd_car (
       .rst_n(rst_n),
       .in_y(c13_y),
       .in_yd(c18_y),
+      .in_theta(theta_pipe[13]),
       .in_valid(pipe_valid[29]),
       .in_lane(c29_side[SD_LANE+:TKD_LANE_W]),
       .in_symbol(c29_side[SD_SYMBOL]),

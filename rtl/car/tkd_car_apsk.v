@@ -3,6 +3,7 @@ module tkd_car_apsk (
     rst_n,
     in_y,
     in_yd,
+    in_theta,
     in_valid,
     in_lane,
     in_symbol,
@@ -36,6 +37,7 @@ module tkd_car_apsk (
   input wire rst_n;
   input wire [TKD_CPX_W-1:0] in_y;
   input wire [TKD_CPX_W-1:0] in_yd;
+  input wire [CAR_PHASE_W-1:0] in_theta;
   input wire in_valid;
   input wire [TKD_LANE_W-1:0] in_lane;
   input wire in_symbol;
@@ -76,12 +78,16 @@ module tkd_car_apsk (
   reg [CAR_Q_W-1:0] pow_q[15:29];
   reg [2*TKD_SMP_W:0] pow_sum;
   reg [CAR_ANGLE_W-1:0] sym_angle[29:31];
+  reg [CAR_ANGLE_W-1:0] theta_angle[14:31];
+  reg [CAR_PHASE_W-CAR_ANGLE_W+1:0] theta_round;
 
   always @(*) begin
     pow_sum = {1'b0, pow_re2} + {1'b0, pow_im2} + (1 << 13);
+    theta_round = {1'b0, in_theta[CAR_PHASE_W-1:CAR_ANGLE_W-1]} + 1'b1;
   end
 
-  wire apsk_power_unused = ^{pow_sum[2*TKD_SMP_W:CAR_Q_W+14], pow_sum[13:0]};
+  wire apsk_power_unused = ^{pow_sum[2*TKD_SMP_W:CAR_Q_W+14], pow_sum[13:0], in_theta[CAR_ANGLE_W-2:0],
+                           theta_round[CAR_PHASE_W-CAR_ANGLE_W+1], theta_round[0]};
 
   always @(posedge clk) begin
     pow_re2 <= $signed(in_y[TKD_SMP_W-1:0]) * $signed(in_y[TKD_SMP_W-1:0]);
@@ -89,6 +95,10 @@ module tkd_car_apsk (
     pow_q[15] <= pow_sum[CAR_Q_W+13:14];
     for (i = 16; i <= 29; i = i + 1) begin
       pow_q[i] <= pow_q[i-1];
+    end
+    theta_angle[14] <= theta_round[CAR_PHASE_W-CAR_ANGLE_W:1];
+    for (i = 15; i <= 31; i = i + 1) begin
+      theta_angle[i] <= theta_angle[i-1];
     end
     sym_angle[29] <= sym_angle_s28;
     sym_angle[30] <= sym_angle[29];
@@ -265,6 +275,7 @@ module tkd_car_apsk (
   reg h3_check_ring;
   reg h3_check_repeat;
   reg [CAR_RING_SQ_W-1:0] h3_unit12;
+  reg [CAR_RING_SQ_W-1:0] h3_unit16;
   reg [CAR_RING_SQ_W-1:0] h3_unit4;
   reg [CAR_Q_W-1:0] h3_q;
   reg [CAR_Q_W+CAR_RING_SQ_W-1:0] h3_gate12;
@@ -292,6 +303,7 @@ module tkd_car_apsk (
     h3_check_ring <= h2_check_ring;
     h3_check_repeat <= h2_check_repeat;
     h3_unit12 <= h2_ring12;
+    h3_unit16 <= h2_ring16;
     h3_unit4 <= h2_ring4;
     h3_q <= h2_q;
     h3_gate12 <= h2_power * h2_ring12;
@@ -315,7 +327,9 @@ module tkd_car_apsk (
   reg [CAR_LAG_HIST*HIST_ENTRY_W-1:0] h3_hist;
   reg h3_accumulate;
   reg h3_checking;
-  reg [CAR_RINGS-1:0] h3_unit_inner;
+  reg [CAR_ACCS-1:0] h3_check_pair;
+  reg [CAR_ACCS*CAR_ANGLE_W-1:0] h3_check_phase;
+  reg [CAR_ANGLE_W-1:0] check_angle;
   reg h3_g12;
   reg h3_g16;
   reg [CAR_RINGS-1:0] h3_inner;
@@ -343,7 +357,28 @@ module tkd_car_apsk (
     h3_hist = lag_hist[h3_lane];
     h3_accumulate = h3_valid && h3_symbol && h3_hold;
     h3_checking = h3_valid && h3_check;
-    h3_unit_inner = {h3_q < h3_unit4, h3_q < h3_unit12};
+    check_angle = sym_angle[31] - theta_angle[31];
+    h3_check_pair = {CAR_ACCS{1'b0}};
+    h3_check_phase = {CAR_ACCS * CAR_ANGLE_W{1'b0}};
+    h3_check_phase[0+:CAR_ANGLE_W] = check_angle << 2;
+    h3_check_phase[CAR_ANGLE_W+:CAR_ANGLE_W] = (check_angle << 3) + (check_angle << 2);
+    if (h3_check_ring) begin
+      h3_check_phase[2*CAR_ANGLE_W+:CAR_ANGLE_W] = check_angle << 4;
+      if (h3_q < h3_unit4) begin
+        h3_check_pair[0] = 1'b1;
+      end else if (h3_q < h3_unit16) begin
+        h3_check_pair[1] = 1'b1;
+      end else begin
+        h3_check_pair[2] = 1'b1;
+      end
+    end else begin
+      h3_check_phase[2*CAR_ANGLE_W+:CAR_ANGLE_W] = (check_angle << 3) + (check_angle << 2);
+      if (h3_q < h3_unit12) begin
+        h3_check_pair[0] = 1'b1;
+      end else begin
+        h3_check_pair[2] = 1'b1;
+      end
+    end
     h3_g12 = {4'd0, h3_q} >= h3_thr12;
     h3_g16 = {4'd0, h3_q} >= h3_thr16;
     h3_inner = {{4'd0, h3_q} < h3_thr4, !h3_g12};
@@ -429,8 +464,9 @@ module tkd_car_apsk (
   wire dump_grant;
   wire [CAR_APSK_WORD_W-1:0] dump_word;
 
-  // the start check window of a lane in RUN uses the accumulator word of its block, with the inner
-  // ring sums only and gates at unit energy, because the taps carry the decision gain
+  // the start check window of a lane in RUN uses the accumulator word of its block, with one ring
+  // sum in each of the first three unit vector accumulators and gates at unit energy, because the
+  // taps carry the decision gain
   wire start_write;
   wire [TKD_LANE_W-1:0] start_lane;
   wire [CAR_STEPS_W-1:0] start_steps;
@@ -444,10 +480,10 @@ module tkd_car_apsk (
       .in_accumulate(h3_accumulate || h3_checking),
       .in_start(h3_checking ? h3_check_first : h3_count == {CAR_BLOCK_COUNT_W{1'b0}}),
       .in_end(h3_end),
-      .in_pair(h3_checking ? {CAR_ACCS{1'b0}} : h3_pair),
-      .in_phase(h3_phase),
+      .in_pair(h3_checking ? h3_check_pair : h3_pair),
+      .in_phase(h3_checking ? h3_check_phase : h3_phase),
       .in_half(h3_checking ? 2'b00 : h3_half),
-      .in_inner(h3_checking ? h3_unit_inner : h3_inner),
+      .in_inner(h3_checking ? {CAR_RINGS{1'b0}} : h3_inner),
       .in_roll(h3_roll && !h3_checking),
       .in_terms(h3_pow_terms),
       .in_check_last(h3_checking && h3_check_last),

@@ -56,7 +56,6 @@ module tkd_car_apsk_acc (
   output wire [CAR_APSK_WORD_W-1:0] dump_word;
 
   localparam CAR_INNER_BASE = CAR_ACC_WORD_W + CAR_HALF_WORD_W;
-  localparam SECTOR_W = CAR_START_SUM_W + 3;
 
   integer m;
 
@@ -300,92 +299,30 @@ module tkd_car_apsk_acc (
     bypass_word_d2 <= bypass_word_d1;
   end
 
-  // start check: sector of the negated inner ring sum at the last symbol of the check window
-  reg h6_valid;
-  reg h7_valid;
-  reg h8_valid;
-  reg [TKD_LANE_W-1:0] h6_lane;
-  reg [TKD_LANE_W-1:0] h7_lane;
-  reg [TKD_LANE_W-1:0] h8_lane;
-  reg h6_ring;
-  reg h7_ring;
-  reg h8_ring;
-  reg h6_repeat;
-  reg h7_repeat;
-  reg h8_repeat;
-  reg signed [CAR_INNER_RECENT_W-1:0] h6_sum_re;
-  reg signed [CAR_INNER_RECENT_W-1:0] h6_sum_im;
-  reg signed [SECTOR_W-1:0] h7_re;
-  reg signed [SECTOR_W-1:0] h7_im;
-  reg signed [SECTOR_W-1:0] h8_re;
-  reg signed [SECTOR_W-1:0] h8_im;
-  reg signed [SECTOR_W-1:0] h8_mag_re;
-  reg signed [SECTOR_W-1:0] h8_mag_im;
-  reg signed [SECTOR_W-1:0] h8_seven_re;
-  reg signed [SECTOR_W-1:0] h8_five_re;
-  wire [CAR_INNER_RECENT_W-1:0] check_re = h5_check_ring
-      ? acc_next[CAR_INNER_BASE+CAR_INNER_ENTRY_W+:CAR_INNER_RECENT_W]
-      : acc_next[CAR_INNER_BASE+:CAR_INNER_RECENT_W];
-  wire [CAR_INNER_RECENT_W-1:0] check_im = h5_check_ring
-      ? acc_next[CAR_INNER_BASE+CAR_INNER_ENTRY_W+CAR_INNER_RECENT_W+:CAR_INNER_RECENT_W]
-      : acc_next[CAR_INNER_BASE+CAR_INNER_RECENT_W+:CAR_INNER_RECENT_W];
-  reg [CAR_STEPS_W-1:0] check_steps;
+  // start check: ring sums of the window in accumulators 0 (inner), 1 (middle) and 2 (outer)
+  wire check_valid;
+  wire [TKD_LANE_W-1:0] check_lane;
+  wire [CAR_STEPS_W-1:0] check_steps;
 
-  // a repeated window leaves a wider sector at s = 0, three quarters of the outer point spacing
+  tkd_car_apsk_check u_check (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(h5_check_last),
+      .in_lane(h5_lane),
+      .in_ring(h5_check_ring),
+      .in_repeat(h5_check_repeat),
+      .in_inner(acc_next[0+:2*CAR_ACC_W]),
+      .in_middle(acc_next[2*CAR_ACC_W+:2*CAR_ACC_W]),
+      .in_outer(acc_next[4*CAR_ACC_W+:2*CAR_ACC_W]),
+      .out_valid(check_valid),
+      .out_lane(check_lane),
+      .out_steps(check_steps)
+  );
+
   always @(*) begin
-    if (!h8_ring) begin
-      if (h8_repeat ? h8_re <= 0 : h8_mag_im <<< 2 >= h8_seven_re) begin
-        check_steps = h8_im[SECTOR_W-1] ? 3'b111 : 3'b001;
-      end else begin
-        check_steps = 3'b000;
-      end
-    end else if (h8_repeat ? h8_five_re > h8_mag_im <<< 1 : h8_re > h8_mag_im) begin
-      check_steps = 3'b000;
-    end else if (h8_im > h8_mag_re) begin
-      check_steps = 3'b001;
-    end else if (-h8_im > h8_mag_re) begin
-      check_steps = 3'b111;
-    end else begin
-      check_steps = 3'b010;
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      h6_valid <= 1'b0;
-      h7_valid <= 1'b0;
-      h8_valid <= 1'b0;
-      start_valid <= 1'b0;
-    end else begin
-      h6_valid <= h5_check_last;
-      h7_valid <= h6_valid;
-      h8_valid <= h7_valid;
-      start_valid <= h8_valid;
-    end
-  end
-
-  always @(posedge clk) begin
-    h6_lane <= h5_lane;
-    h6_ring <= h5_check_ring;
-    h6_repeat <= h5_check_repeat;
-    h6_sum_re <= check_re;
-    h6_sum_im <= check_im;
-    h7_lane <= h6_lane;
-    h7_ring <= h6_ring;
-    h7_repeat <= h6_repeat;
-    h7_re <= -{{SECTOR_W - CAR_INNER_RECENT_W{h6_sum_re[CAR_INNER_RECENT_W-1]}}, h6_sum_re};
-    h7_im <= -{{SECTOR_W - CAR_INNER_RECENT_W{h6_sum_im[CAR_INNER_RECENT_W-1]}}, h6_sum_im};
-    h8_lane <= h7_lane;
-    h8_ring <= h7_ring;
-    h8_repeat <= h7_repeat;
-    h8_re <= h7_re;
-    h8_im <= h7_im;
-    h8_mag_re <= h7_re[SECTOR_W-1] ? -h7_re : h7_re;
-    h8_mag_im <= h7_im[SECTOR_W-1] ? -h7_im : h7_im;
-    h8_seven_re <= (h7_re <<< 3) - h7_re;
-    h8_five_re <= (h7_re <<< 2) + h7_re;
-    start_lane <= h8_lane;
-    start_steps <= check_steps;
+    start_valid = check_valid;
+    start_lane = check_lane;
+    start_steps = check_steps;
   end
 
   // the estimate engine reads a word when no symbol does

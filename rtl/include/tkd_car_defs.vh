@@ -79,17 +79,21 @@ localparam CAR_VECTORS = CAR_ACCS + 3 * CAR_POWERS + CAR_RINGS;
 localparam CAR_HALF_TURN = 16'h8000;
 
 // start check of an APSK decision, counted in symbols since the decision. the count runs to
-// CAR_RUN_LAST and goes on from CAR_START_APPLY, so the repeated window and the correction recur
-// every 512 symbols
-localparam CAR_RUN_W = 10;
-localparam CAR_START_FROM = 10'd64;
-localparam CAR_START_LAST = 10'd223;
-localparam CAR_START_APPLY = 10'd256;
-localparam CAR_REPEAT_FROM = 10'd288;
-localparam CAR_REPEAT_LAST = 10'd735;
-localparam CAR_RUN_LAST = 10'd767;
+// CAR_RUN_LAST and goes on from CAR_LATER_APPLY, so the repeated window and its correction recur
+// every 1,024 symbols
+localparam CAR_RUN_W = 11;
+localparam CAR_START_FROM = 11'd64;
+localparam CAR_START_LAST = 11'd215;
+localparam CAR_START_APPLY = 11'd256;
+localparam CAR_SECOND_FROM = 11'd288;
+localparam CAR_SECOND_LAST = 11'd727;
+localparam CAR_LATER_APPLY = 11'd768;
+localparam CAR_REPEAT_FROM = 11'd800;
+localparam CAR_REPEAT_LAST = 11'd1751;
+localparam CAR_RUN_LAST = 11'd1791;
 localparam CAR_STEPS_W = 3;
-localparam CAR_START_SUM_W = CAR_INNER_RECENT_W + 1;
+// round(2^16 / 3), a third of the 16APSK fine phase
+localparam CAR_THIRD = 15'd21845;
 // round(2^32 / 12), 30 degrees
 localparam CAR_THIRTY_DEGREES = 32'h1555_5555;
 
