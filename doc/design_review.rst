@@ -675,3 +675,21 @@ specified. They were worked through the same way as the review findings.
      - The scenario is long enough for the run, and the test fails when the
        stream wraps.
      - ``top_lane_reset_in_flight`` (exists)
+   * - 63
+     - At Es/N0 16 dB the APSK start check took its sector from the fourth
+       power of the 32APSK inner ring alone, about 20 symbols of the first
+       window and 56 of a repeated one. It often put a lane on a wrong outer
+       point and later moved locked lanes off their points, and the phase loop
+       held them there without a request.
+     - High
+     - The check sums unit vectors of the M-th power of every ring, removes
+       the fine phase measured on the outer ring and judges the inner and
+       middle rings together. A second window corrects at symbol 768, and
+       the repeated windows are 952 symbols long. The 152-symbol first
+       window still picks the wrong sector for about one 32APSK lane in six
+       at 16 dB, and a start frequency far off after a 1,024-symbol block
+       still lets a lane slip (listed).
+     - ``car_apsk_start_centroid`` (RTL against the block model),
+       ``demod_apsk_start_16db``, ``demod_apsk_hold_16db``,
+       ``top_apsk_hold_ncode0``, ``top_apsk_hold_ncode2`` (exist, the last
+       four fail at some seeds, listed)

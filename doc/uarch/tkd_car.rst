@@ -806,12 +806,17 @@ one copy of the lower half and one of the upper half. The derotator does
 the same. The read at t + 31 does not see the write of a token of the same
 lane two cycles earlier, so that word is bypassed from a register.
 
-A symbol of the start check window takes the same path with the pairs and
-the half sums switched off and the inner gates at unit energy, and the last
-one of the window forms -V at t + 35, its magnitudes and 7X at t + 36 and
-the sector at t + 37, where it is written to the lane. The symbol that takes
-the correction selects c from the sector at t + 2 in place of the
-proportional product.
+A symbol of the start check window takes the same path with the half sums
+and the inner ring sums switched off. Its ring, found from the gates at unit
+energy, selects one of the first three accumulators, whose angle is M a'(k)
+with a'(k) formed at t + 31 from a(k) and the rounded theta carried from
+t + 13. The last symbol of the window passes the three ring sums to
+``tkd_car_apsk_check``, which finds the shifts at t + 35, shifts at t + 36,
+takes the CORDIC angle of O over 15 stages, forms t4 and t12 at t + 52 and
+t + 53, rotates I and J in the five stages of two rotators, adds them at
+t + 59, forms the magnitudes and 7X at t + 60 and the sector at t + 61, and
+writes it to the lane at t + 62. The symbol that takes the correction
+selects c from the sector at t + 2 in place of the proportional product.
 
 The latency from a T/2 token to its symbol token is 27 cycles. The errors
 of symbol j are written in cycle t + 30 and read by the token of symbol
@@ -841,8 +846,9 @@ Module                 Contents
 ``tkd_car_error``      LMS error and phase detector
 ``tkd_car_noise``      noise gain engine
 ``tkd_car_apsk``       APSK power, window power, gates, lag history, power sums
-``tkd_car_apsk_acc``   unit vectors, half and inner ring sums, accumulator RAM,
-                       sector of the start check
+``tkd_car_apsk_acc``   unit vectors, half and inner ring sums, accumulator RAM
+``tkd_car_apsk_check`` fine phase, turned ring sums and sector of the start
+                       check
 ``tkd_car_apsk_est``   estimate engine for w12, w16, u and h
 ``tkd_car_cordic``     CORDIC angle, used by the APSK front and the engine
 ``tkd_car_lag``        fourth power, lag histories, lag products and sums E
@@ -868,12 +874,12 @@ taps                            768     F(n), 12 complex, 32 bits per part
 correction queue                832     16 entries of err, e, generation, valid
 phase loop                      101     phi, omega, omegam, settle count
 settings                        129     class, shifts, gains, bank, radii
-control                         36      epoch, mode, flags, counts, generation
+control                         37      epoch, mode, flags, counts, generation
 block estimates                 802     APSK lag history, thresholds, window
                                         power, block count, power sums S2 to
                                         S8, results, start check sector and
                                         flags
-total                           4,044
+total                           4,045
 =============================== ======= ==========================================
 
 The generation counts the entries into HOLD. An update is applied only when

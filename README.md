@@ -345,13 +345,16 @@ clocks and no wire load, so they say little about the routed design.
   match the sent symbols without an error, so no top-level test has a lane
   far beyond the range of h.
   After an APSK
-  decision tkd_car now checks the quarter turn from the inner ring in the
-  frame of the running loop (the start check), which holds the 16APSK lanes
-  of `top_apsk_steady_16apsk`, corrects a 32APSK lane at symbol 256 after
-  the decision and repeats every 512 symbols. At 16 dB 32APSK lanes of the
-  block model still run off a quarter turn with no request (listed,
-  `demod_apsk_start_16db`), and with eight lanes queued the tkd_car estimate
-  engine can need about 590 cycles after its boundary token, more than the
+  decision tkd_car checks the quarter turn in the frame of the running loop
+  (the start check) from the inner and middle rings, with the fine phase of
+  the outer ring removed. It holds the 16APSK lanes of
+  `top_apsk_steady_16apsk`, corrects a lane at symbols 256 and 768 after the
+  decision and repeats every 1,024 symbols. At 16 dB the first window still
+  puts about one 32APSK lane in six on a wrong outer point until symbol 768,
+  and after a 1,024-symbol block a start frequency far off lets 32APSK lanes
+  slip with no request (listed, `demod_apsk_hold_16db`,
+  `top_apsk_hold_ncode0`, `top_apsk_hold_ncode2`). With eight lanes queued
+  the tkd_car estimate engine can need about 590 cycles after its boundary token, more than the
   512 cycles that tkd_sch allows for it. No test has eight APSK blocks
   ending together.
 - A steady 32APSK lane at 20 dB whose acquisition block had a residual
