@@ -546,8 +546,7 @@ With N = 4,096 or more at the Es/N0 where the class is usable (16 dB for
 32APSK, 13 dB for 16APSK) the error stays below 6e-4 cycles per symbol
 (3.8e-3 rad), inside the lock-in range of the phase loop (about
 2 zeta omega_n = 0.013 rad per symbol). Shorter blocks and 32APSK below
-16 dB fail on some blocks, and the lane then relies on the monitor of
-tkd_llr to ask for a new decision. The residual of +-0.015 covers the 95th
+16 dB fail on some blocks (see Open numbers). The residual of +-0.015 covers the 95th
 percentile of the centroid error that the tkd_cyc prototype gives with white
 noise at the lane (up to 1.8e-2 of the rate at 6 dB, below 1.3e-2 from
 10 dB).
@@ -966,6 +965,14 @@ decision. At 16 dB the 152 symbols of the first window give the wrong sector
 for about one 32APSK lane in six, and such a lane runs on the wrong outer
 point until the correction at symbol 768. The quality monitor of tkd_llr
 does not see such a lane at 16 dB.
+
+After a block of 1,024 symbols the APSK offset estimate of a 32APSK lane at
+16 dB can be far beyond the lock-in range of the phase loop. In
+``demod_apsk_hold_16db`` (``make -C dv/unit/demod run``, NCODE 0) the start
+frequency was 7.3e-3 cycles per symbol off at SEED=5 and 9.3e-4 at SEED=6,
+and those lanes turned through their points for the whole run (17,999 and
+14,474 of 20,224 symbols wrong). The start check cannot hold such a lane,
+and the quality monitor of tkd_llr raises no request for it at 16 dB.
 
 A 32APSK lane can lose its timing after the start check, although the check
 holds it on its quarter turn. The cause lies in the Gardner loop of tkd_tim
