@@ -692,4 +692,6 @@ specified. They were worked through the same way as the review findings.
      - ``car_apsk_start_centroid`` (RTL against the block model),
        ``demod_apsk_start_16db``, ``demod_apsk_hold_16db``,
        ``top_apsk_hold_ncode0``, ``top_apsk_hold_ncode2`` (exist, the last
-       four fail at some seeds, listed)
+       four fail at some seeds, listed). In the top tests the 32APSK lane
+       at 16.0 dB now holds its points after symbol 768, and the lane at
+       16.5 dB fails because its front rotator is 4e-2 of the rate off.
