@@ -660,9 +660,9 @@ its ring:
 a'(k) is the angle of y'(k) taken from the angle of y(k) and the phase of
 the derotator, so no second CORDIC is needed. The ring sums are I (inner), J
 (middle, 32APSK only) and O (outer), and a symbol adds to exactly one of
-them. The gates are those of the block with
-P = 2^14, because the taps carry the signal gain of the decision, and they
-compare q(k) as unsigned values. After the last symbol of the window the
+them. The gates are those of the block with P = 2^14, because the taps
+carry the signal gain of the decision, and they compare q(k) as unsigned
+values. After the last symbol of the window the
 unit forms, with Rot(v, p) = v exp(-j 2 pi p / 2^16) formed with the table
 and rounding of the tkd_tim rotator at the phase p << 16:
 
@@ -739,8 +739,8 @@ Class  Es/N0   Window     Sector  Locked lane  Off lane
 ====== ======= ========== ======= ============ ==========
 
 At 16 dB a 32APSK lane is therefore on its quarter turn from symbol 768 in
-about 98% of cases and from symbol 256 in about 83%, and a locked lane is
-not moved by a repeated window.
+about 98% of cases and from symbol 256 in about 83%, and the prototype never
+moved a locked lane after a repeated window.
 
 Pipeline
 --------
