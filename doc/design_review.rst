@@ -708,3 +708,23 @@ specified. They were worked through the same way as the review findings.
      - The equalizer starts from a centre tap of 3.0, so its output lies
        at 0.53 to 1.06 RMS over the band.
      - ``top_level_band_ncode2``, ``top_level_band_ncode3`` (exist)
+   * - 64
+     - At Es/N0 16 dB the APSK start check took its sector from the fourth
+       power of the 32APSK inner ring alone, about 20 symbols of the first
+       window and 56 of a repeated one. It often put a lane on a wrong outer
+       point and later moved locked lanes off their points, and the phase loop
+       held them there without a request.
+     - High
+     - The check sums unit vectors of the M-th power of every ring, removes
+       the fine phase measured on the outer ring and judges the inner and
+       middle rings together. A second window corrects at symbol 768, and
+       the repeated windows are 952 symbols long. The 152-symbol first
+       window still picks the wrong sector for about one 32APSK lane in six
+       at 16 dB, and a start frequency far off after a 1,024-symbol block
+       still lets a lane slip (listed).
+     - ``car_apsk_start_centroid`` (RTL against the block model),
+       ``demod_apsk_start_16db``, ``demod_apsk_hold_16db``,
+       ``top_apsk_hold_ncode0``, ``top_apsk_hold_ncode2`` (exist, the last
+       four fail at some seeds, listed). In the top tests the 32APSK lane
+       at 16.0 dB now holds its points after symbol 768, and the lane at
+       16.5 dB fails because its front rotator is 4e-2 of the rate off.

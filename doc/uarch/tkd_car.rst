@@ -567,8 +567,7 @@ With N = 4,096 or more at the Es/N0 where the class is usable (16 dB for
 32APSK, 13 dB for 16APSK) the error stays below 6e-4 cycles per symbol
 (3.8e-3 rad), inside the lock-in range of the phase loop (about
 2 zeta omega_n = 0.013 rad per symbol). Shorter blocks and 32APSK below
-16 dB fail on some blocks, and the lane then relies on the monitor of
-tkd_llr to ask for a new decision. The residual of +-0.015 covers the 95th
+16 dB fail on some blocks (see Open numbers). The residual of +-0.015 covers the 95th
 percentile of the centroid error that the tkd_cyc prototype gives with white
 noise at the lane (up to 1.8e-2 of the rate at 6 dB, below 1.3e-2 from
 10 dB).
@@ -639,44 +638,75 @@ Every lane therefore checks its lock after an APSK decision, in the
 rotating frame of the running loop, where the offset is tracked, and it
 repeats the check as long as it stays in RUN. With n the symbol count of the
 lane since its decision (n = 0 for the first symbol after it), n runs from 0
-to 767 and then continues from 256, so n = 256 recurs every 512 symbols.
+to 1,791 and then continues from 768, so n = 768 recurs every 1,024 symbols.
 Both classes use the same windows:
 
-============== ============= ============= ==============
-Window         First n       Last n        Correction n
-============== ============= ============= ==============
-first          64            223           256
-repeated       288           735           256
-============== ============= ============= ==============
+============== ============= ============= ============== ==========
+Window         First n       Last n        Correction n   Sector
+============== ============= ============= ============== ==========
+first          64            215           256            narrow
+second         288           727           768            narrow
+repeated       800           1,751         768            wide
+============== ============= ============= ============== ==========
 
-The first window covers symbols 64 to 223 after the decision, and the
-repeated windows cover symbols 288 + 512 m to 735 + 512 m for m = 0, 1, and
-so on. Each correction at n = 256 (symbols 256 + 512 m) takes the sector of
-the window that ends just before it. The first correction comes before the
-first window that the quality monitor of tkd_llr judges (symbols 256 to 511
-after the decision), so a lane that started one or more outer points away is
-on its quarter turn for every judged window. The repeated windows, of 448
-symbols each, hold about 56 inner ring symbols of 32APSK and 112 of 16APSK,
-and they bring a lane back to its quarter turn when the first window was
-too noisy or the loop slipped by an outer point later. The first window is
-short, so a lane whose loop is still pulling in from an arbitrary start
-phase during it can be corrected to the wrong point, and it then stays there
-until the correction at symbol 768.
+The repeated windows cover symbols 800 + 1,024 m to 1,751 + 1,024 m for
+m = 0, 1, and so on, and each correction takes the sector of the window that
+ends just before it. The first correction comes before the first window that
+the quality monitor of tkd_llr judges (symbols 256 to 511 after the
+decision), so a lane at high SNR that started one or more outer points away
+is on its quarter turn for every judged window. The second window corrects a
+lane whose first window was too short at low SNR, and the repeated windows
+bring a lane back when the loop has slipped by an outer point later.
 
-Every symbol of a window in RUN adds the fourth power p4(k) of y'(k), as
-formed for the phase of the block, to the inner ring sum V of its class
-when it lies below the inner gate at unit energy:
+The loop is held by the outer points, so a lane that settled on the wrong
+one keeps them on their places and is off only by the fine phase delta that
+the other rings pull it by (up to about 4 degrees). The check therefore
+measures delta on the ring that has no ambiguity under an outer step and
+removes it before the rings that carry the step are judged. Every symbol of
+a window in RUN adds a unit vector of the M-th power of y'(k) to the sum of
+its ring:
 
 ::
 
-   16APSK: q(k) < rnd((r1 + r2)^2, 16),  r1, r2 of the latched r16
-   32APSK: q(k) < rnd((r1 + r2)^2, 16),  r1, r2 of the latched r32
-   V = p4 at the first n of the window, V + p4 after it, 27 bits per part
+   a'(k) = (a(k) - rnd(theta(k), 16)) mod 2^16      a(k) of the offset estimate
+   G1    = rnd((r1 + r2)^2, 16),  G2 = rnd((r2 + r3)^2, 16)
+   16APSK (r16):  inner when q(k) < G1 (M = 4), otherwise outer (M = 12)
+   32APSK (r32):  inner when q(k) < G1 (M = 4), middle when q(k) < G2
+                  (M = 12), otherwise outer (M = 16)
+   b = (M a'(k)) mod 2^16
+   (c, s) from the rotator table at the phase b << 16
+   ring sum  = (c >> 4, s >> 4) at the first n of the window,
+               ring sum + (c >> 4, s >> 4) after it,  24 bits per part
 
-The gate is that of the block with P = 2^14, because the taps carry the
-signal gain of the decision. After the last symbol of the window, with
-(X, Y) = -V formed exactly, the unit takes the sector of (X, Y) as the
-number s of outer point spacings by which the lock is off:
+a'(k) is the angle of y'(k) taken from the angle of y(k) and the phase of
+the derotator, so no second CORDIC is needed. The ring sums are I (inner), J
+(middle, 32APSK only) and O (outer), and a symbol adds to exactly one of
+them. The gates are those of the block with P = 2^14, because the taps
+carry the signal gain of the decision, and they compare q(k) as unsigned
+values. After the last symbol of the window the
+unit forms, with Rot(v, p) = v exp(-j 2 pi p / 2^16) formed with the table
+and rounding of the tkd_tim rotator at the phase p << 16:
+
+::
+
+   shift I, J and O as the other sums (the least shift, zero or more, that
+   puts both parts of the vector in the signed 16-bit range), each on its
+   own for O and with one common shift for I and J
+   phi = cordic angle of O
+   16APSK: e  = (phi - 2^15) as a signed 16-bit value          12 delta
+           t4 = rnd(e 21845, 16)                               4 delta
+           (X, Y) = Rot(I, (2^15 + t4) mod 2^16)
+   32APSK: e  = phi as a signed 16-bit value                   16 delta
+           t4 = rnd(e, 2),  t12 = rnd(3 e, 2)                  4 and 12 delta
+           (U, W) = Rot(J, (2^15 + t12) mod 2^16)
+           (X, Y) = Rot(I, (2^15 + t4) mod 2^16) + (U, -W)     17 bits per part
+
+The fourth power of the inner ring turns by 120 degrees (16APSK) or 90
+degrees (32APSK) for each outer step, and the twelfth power of the middle
+ring of 32APSK by 270 degrees, so its conjugate adds to the inner vector.
+With delta removed the unit takes the sector of (X, Y) as the number s of
+outer point spacings by which the lock is off. The narrow sectors, used
+after the first and the second window, are:
 
 ::
 
@@ -689,7 +719,7 @@ number s of outer point spacings by which the lock is off:
 After a repeated window the lane is on its quarter turn in most cases, so
 the sector of s = 0 is widened to three quarters of the outer point spacing
 (22.5 degrees for 16APSK, 17.0 degrees for 32APSK) to avoid correcting a
-locked lane on the noise of the sum:
+locked lane on the noise of the sums:
 
 ::
 
@@ -699,15 +729,39 @@ locked lane on the noise of the sum:
 
 The correction is a whole number of outer point spacings because the outer
 rings stay on their points under such a step, so the loop carries on without
-a transient, and a lane whose inner ring shows a small error keeps its lock
+a transient, and a lane whose rings show a small error keeps its lock
 untouched (s = 0). The boundary 4 |Y| = 7 X lies at 60.3 degrees instead of
 60 degrees. The symbol with the correction n takes c into its loop step, so
 theta(k) includes c from that symbol on. A BLOCK token, a new epoch or a
 decision before that symbol cancels the correction, and a symbol outside RUN
-adds nothing to V. The sector is written to the lane about 37 cycles after
-the T/2 token of the last window symbol, and the symbol of the correction
-lies 33 symbols, that is at least 66 cycles, later. The bound checker
-reports a correction without the sector of the window just before it.
+adds nothing to the sums. The sector is written to the lane within 64 cycles
+of the T/2 token of the last window symbol, and the symbol of the correction
+lies at least 40 symbols, that is at least 80 cycles, later. The bound
+checker reports a correction without the sector of the window just before
+it.
+
+The sector rule was chosen with a symbol-level prototype
+(``make -C dv/model/py check``, 4,000 windows per case, white noise, fine
+phase delta of -1 to 3.5 degrees). The table gives the largest rate of a
+wrong sector over the cases of a locked lane (s = 0) and of a lane off by one
+or two outer steps. These are prototype figures, not hardware results:
+
+====== ======= ========== ======= ============ ==========
+Class  Es/N0   Window     Sector  Locked lane  Off lane
+====== ======= ========== ======= ============ ==========
+32APSK 16 dB   152        narrow  17%          18%
+32APSK 16 dB   440        narrow  2.4%         2.3%
+32APSK 16 dB   952        wide    0 of 8,000   4.1%
+32APSK 17 dB   152        narrow  5.2%         5.4%
+32APSK 17 dB   440        narrow  0.1%         0.1%
+32APSK 17 dB   952        wide    0 of 8,000   0.7%
+32APSK 20 dB   any        any     0 of 8,000   0 of 16,000
+16APSK 16 dB   any        any     0 of 8,000   0 of 12,000
+====== ======= ========== ======= ============ ==========
+
+At 16 dB a 32APSK lane is therefore on its quarter turn from symbol 768 in
+about 98% of cases and from symbol 256 in about 83%, and the prototype never
+moved a locked lane after a repeated window.
 
 Pipeline
 --------
@@ -772,12 +826,17 @@ one copy of the lower half and one of the upper half. The derotator does
 the same. The read at t + 31 does not see the write of a token of the same
 lane two cycles earlier, so that word is bypassed from a register.
 
-A symbol of the start check window takes the same path with the pairs and
-the half sums switched off and the inner gates at unit energy, and the last
-one of the window forms -V at t + 35, its magnitudes and 7X at t + 36 and
-the sector at t + 37, where it is written to the lane. The symbol that takes
-the correction selects c from the sector at t + 2 in place of the
-proportional product.
+A symbol of the start check window takes the same path with the half sums
+and the inner ring sums switched off. Its ring, found from the gates at unit
+energy, selects one of the first three accumulators, whose angle is M a'(k)
+with a'(k) formed at t + 31 from a(k) and the rounded theta carried from
+t + 13. The last symbol of the window passes the three ring sums to
+``tkd_car_apsk_check``, which finds the shifts at t + 35, shifts at t + 36,
+takes the CORDIC angle of O over 15 stages, forms t4 and t12 at t + 52 and
+t + 53, rotates I and J in the five stages of two rotators, adds them at
+t + 59, forms the magnitudes and 7X at t + 60 and the sector at t + 61, and
+writes it to the lane at t + 62. The symbol that takes the correction
+selects c from the sector at t + 2 in place of the proportional product.
 
 The latency from a T/2 token to its symbol token is 27 cycles. The errors
 of symbol j are written in cycle t + 30 and read by the token of symbol
@@ -807,8 +866,9 @@ Module                 Contents
 ``tkd_car_error``      LMS error and phase detector
 ``tkd_car_noise``      noise gain engine
 ``tkd_car_apsk``       APSK power, window power, gates, lag history, recent sums
-``tkd_car_apsk_acc``   unit vectors, half and inner ring sums, accumulator RAM,
-                       sector of the start check
+``tkd_car_apsk_acc``   unit vectors, half and inner ring sums, accumulator RAM
+``tkd_car_apsk_check`` fine phase, turned ring sums and sector of the start
+                       check
 ``tkd_car_apsk_est``   estimate engine for w12, w16, u and h
 ``tkd_car_cordic``     CORDIC angle, used by the APSK front and the engine
 ``tkd_car_lag``        fourth power, lag histories, lag products and sums E
@@ -834,12 +894,12 @@ taps                            768     F(n), 12 complex, 32 bits per part
 correction queue                832     16 entries of err, e, generation, valid
 phase loop                      101     phi, omega, omegam, settle count
 settings                        129     class, shifts, gains, bank, radii
-control                         36      epoch, mode, flags, counts, generation
+control                         37      epoch, mode, flags, counts, generation
 block estimates                 754     APSK lag history, thresholds, window
                                         power, block count, recent sums S2 to
                                         S8, results, start check sector and
                                         flags
-total                           3,996
+total                           3,997
 =============================== ======= ==========================================
 
 The generation counts the entries into HOLD. An update is applied only when
@@ -922,9 +982,18 @@ cycle of the fourth power over the last 2,048 symbols, that is a residual
 offset below about 3e-5 cycles per symbol, which an acquisition block with
 the front rotator set from the spectral centroid does not meet. The start
 check brings those lanes to their quarter turn at symbol 256 after the
-decision. At 16 dB the 160 symbols of the first window are often too few for
-32APSK, and such a lane runs on the wrong outer point, silently, until a
-repeated window corrects it. No test covers that case at the top level.
+decision. At 16 dB the 152 symbols of the first window give the wrong sector
+for about one 32APSK lane in six, and such a lane runs on the wrong outer
+point until the correction at symbol 768. The quality monitor of tkd_llr
+does not see such a lane at 16 dB.
+
+After a block of 1,024 symbols the APSK offset estimate of a 32APSK lane at
+16 dB can be far beyond the lock-in range of the phase loop. In
+``demod_apsk_hold_16db`` (``make -C dv/unit/demod run``, NCODE 0) the start
+frequency was 7.3e-3 cycles per symbol off at SEED=5 and 9.3e-4 at SEED=6,
+and those lanes turned through their points for the whole run (17,999 and
+14,474 of 20,224 symbols wrong). The start check cannot hold such a lane,
+and the quality monitor of tkd_llr raises no request for it at 16 dB.
 
 The block itself is not derotated. With the residual offset that tkd_cyc
 leaves without interpolated peaks (6e-5 of the rate for QPSK and the QAMs,
