@@ -1570,6 +1570,18 @@ these are model figures.
        of a quarter turn, requests printed only
      - 
      - exists, fails (32APSK lanes locked off a quarter turn, listed)
+   * - ``demod_apsk_hold_16db``
+     - the lanes of ``top_apsk_hold_ncode0`` and ``top_apsk_hold_ncode2`` in
+       the block model: 16APSK and 32APSK at 16 dB, 4.0 samples per symbol,
+       roll-off 0.2, NCODE 0 and 2 with SCH_SETTLE.COUNT 800 and 3,072,
+       carrier phases of 0, 20 and 40 degrees, 20,000 symbols after the
+       decision. From symbol 256 after the decision the hard decisions of the
+       LLRs may have at most the symbol errors of an ideal slicer on the sent
+       symbols 1.5 dB below Es/N0, no 256-symbol chunk may be more than half
+       wrong, the quarter turn may not change, and no request is raised
+     - 
+     - exists, fails (32APSK lanes off their points after the start check,
+       listed)
    * - ``demod_lane_levels``
      - QPSK, 32APSK and 64QAM at 20 dB with lane levels of 0.021 to 0.3 RMS:
        the class decided right, no request, the QPSK record SNR within 1.5 dB
@@ -1885,6 +1897,21 @@ the carrier sent before the record's last sample.
        LLRs equal to the block model
      - 
      - exists
+   * - ``top_apsk_hold_ncode0``, ``top_apsk_hold_ncode2``
+     - three fixed lanes at D = 4 committed before the first floor, on two
+       32APSK carriers at 16.0 and 16.5 dB and a 16APSK carrier at 16.0 dB,
+       all at 28.125 Msym/s (4.0 samples per symbol), roll-off 0.2, timing
+       phases a third of a lane sample apart. Default tree, PSD_CTRL 0x01,
+       SCH_CYC_BUDGET 13,000, SCH_ANCHOR.SPACING 500, and NCODE 0 with
+       SCH_SETTLE.COUNT 800 and SCH_MAX_BURST.LENGTH 4, or NCODE 2 with 3,072
+       and 8. Every lane holds its class in RUN for 20,000 symbols after the
+       decision with records and LLRs equal to the block model. From symbol
+       256 after the decision every data burst is compared with the sent
+       symbols up to a quarter turn, in 256-symbol chunks, and may have at
+       most the symbol errors of an ideal slicer on the sent symbols 1.5 dB
+       below Es/N0 of its carrier, with no change of alignment
+     - 
+     - exist
    * - ``top_reprogram_traffic``
      - LLR_SCALE of one of three streaming lanes set to zero and committed
        after a burst boundary: records and LLRs of every lane equal to the

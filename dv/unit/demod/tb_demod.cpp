@@ -888,6 +888,147 @@ int test_apsk_start_16db(uint64_t seed) {
     return r.finish(10);
 }
 
+// symbol error rate of an ideal slicer on the sent symbols of a run with its own white noise
+double ideal_ser(const Run& run, double esn0_db, uint64_t seed) {
+    std::mt19937_64 rng(seed);
+    const auto points = class_points(run.spec.cls);
+    std::normal_distribution<double> normal(0.0, std::sqrt(std::pow(10.0, -esn0_db / 10.0) / 2.0));
+    long errors = 0;
+    for (const std::complex<double>& sent : run.channel.symbols) {
+        const std::complex<double> y = sent + std::complex<double>(normal(rng), normal(rng));
+        errors += nearest_label(points, y) != nearest_label(points, sent);
+    }
+    return run.channel.symbols.empty() ? 1.0 : double(errors) / double(run.channel.symbols.size());
+}
+
+struct HoldCount {
+    long symbols = 0;
+    long errors = 0;
+    long worst = 0;
+    unsigned rotations = 0;
+};
+
+// Hard decisions of the LLRs from `from` symbols after the decision against the sent symbols, in chunks of
+// 256 with the rotation fitted per chunk at the lag of the first one. A rotation change between chunks is a
+// cycle slip, and worst is the largest error count of any chunk.
+HoldCount hold_errors(const Run& run, uint32_t from) {
+    const unsigned bits = class_bits(run.spec.cls);
+    const auto points = class_points(run.spec.cls);
+    const unsigned symmetry = class_symmetry(run.spec.cls);
+    std::vector<std::pair<uint32_t, unsigned>> labels;
+    uint32_t decided = 0;
+    bool found = false;
+    for (const auto& burst : run.bursts) {
+        if (burst.acquisition) continue;
+        if (!found) decided = burst.first_symbol;
+        found = true;
+        const std::vector<int> values = unpack_llrs(burst.llr_bytes);
+        for (uint32_t k = 0; k < burst.symbol_count; ++k) {
+            if (burst.first_symbol + k < decided + from) continue;
+            unsigned label = 0;
+            for (unsigned b = 0; b < bits; ++b) label = (label << 1) | (values[std::size_t(k) * bits + b] < 0 ? 1u : 0u);
+            labels.push_back({burst.first_symbol + k, label});
+        }
+    }
+
+    HoldCount out;
+    const std::size_t kChunk = 256;
+    auto wrong = [&](std::size_t first, int lag, unsigned rot) {
+        const std::complex<double> turn = std::polar(1.0, 2.0 * M_PI * rot / symmetry);
+        long count = 0;
+        for (std::size_t i = first; i < first + kChunk && i < labels.size(); ++i) {
+            const long k = long(labels[i].first) + lag;
+            if (k < 0 || k >= long(run.channel.symbols.size())) {
+                ++count;
+                continue;
+            }
+            count += nearest_label(points, run.channel.symbols[std::size_t(k)] * turn) != labels[i].second;
+        }
+        return count;
+    };
+    if (labels.size() < kChunk) return out;
+
+    // symbol k of the lane is near sent symbol anchor / sps + k
+    const int centre = int(std::lround(run.config.anchor / run.spec.sps));
+    int lag = centre;
+    long least = long(kChunk) + 1;
+    for (int l = centre - 64; l <= centre + 64; ++l) {
+        for (unsigned rot = 0; rot < symmetry; ++rot) {
+            const long count = wrong(0, l, rot);
+            if (count < least) {
+                least = count;
+                lag = l;
+            }
+        }
+    }
+    unsigned last = symmetry;
+    for (std::size_t first = 0; first + kChunk <= labels.size(); first += kChunk) {
+        unsigned rotation = 0;
+        long fewest = long(kChunk) + 1;
+        for (unsigned rot = 0; rot < symmetry; ++rot) {
+            const long count = wrong(first, lag, rot);
+            if (count < fewest) {
+                fewest = count;
+                rotation = rot;
+            }
+        }
+        if (last != symmetry && rotation != last) ++out.rotations;
+        last = rotation;
+        out.symbols += long(kChunk);
+        out.errors += fewest;
+        out.worst = std::max(out.worst, fewest);
+    }
+    return out;
+}
+
+// The lanes of top_apsk_hold_ncode0 and top_apsk_hold_ncode2 in the block model: 16APSK and 32APSK at 16 dB,
+// exactly 4.0 samples per symbol and roll-off 0.2, NCODE 0 and 2, held for 20,000 symbols after the decision.
+// From the start check at symbol 256 on, the symbol errors must stay within those of an ideal slicer 1.5 dB
+// below Es/N0, no 256-symbol chunk may be more than half wrong, the rotation must not change, and no request
+// may be raised.
+int test_apsk_hold_16db(uint64_t seed) {
+    Result r("demod_apsk_hold_16db");
+    std::mt19937_64 rng(seed);
+    const double kLossDb = 1.5;
+    for (unsigned ncode : {0u, 2u}) {
+        for (double phase : {0.0, 20.0, 40.0}) {
+            for (unsigned cls : {kChannel16apsk, kChannel32apsk}) {
+                RunSpec spec;
+                spec.cls = cls;
+                spec.esn0_db = 16.0;
+                spec.sps = 4.0;
+                spec.bank = 3;
+                spec.ncode = ncode;
+                spec.settle = ncode ? 3072 : 800;
+                spec.max_burst = ncode ? 8 : 4;
+                spec.phase = phase;
+                spec.symbols = ncode ? 30500 : 23500;
+                spec.forced = cls;
+                spec.attempts = 1;
+                Run run;
+                make_run(rng, spec, run);
+                unsigned requests = 0;
+                for (const Attempt& attempt : run.attempts) requests += unsigned(attempt.requests.size());
+                const HoldCount count = hold_errors(run, 256);
+                const double budget = ideal_ser(run, spec.esn0_db - kLossDb, rng());
+                const long allowed = long(std::ceil(budget * double(count.symbols)));
+                std::printf("  %-6s NCODE %u phase %2.0f: %ld of %ld symbols wrong (budget %ld), worst chunk %ld, %u "
+                            "rotation changes, %u requests\n", class_name(cls), ncode, phase, count.errors,
+                            count.symbols, allowed, count.worst, count.rotations, requests);
+                r.check(count.symbols >= 19500, "%s NCODE %u phase %.0f: %ld symbols after the start check",
+                        class_name(cls), ncode, phase, count.symbols);
+                r.check(count.errors <= allowed, "%s NCODE %u phase %.0f: %ld of %ld symbols wrong, budget %ld",
+                        class_name(cls), ncode, phase, count.errors, count.symbols, allowed);
+                r.check(count.worst <= 128 && count.rotations == 0, "%s NCODE %u phase %.0f: worst chunk %ld of 256 "
+                        "wrong, %u rotation changes", class_name(cls), ncode, phase, count.worst, count.rotations);
+                r.check(requests == 0, "%s NCODE %u phase %.0f: %u requests", class_name(cls), ncode, phase,
+                        requests);
+            }
+        }
+    }
+    return r.finish(48);
+}
+
 // symbols of the lane in symbol order, with the first one after the first decision
 struct LaneSymbols {
     std::vector<std::complex<double>> values;
@@ -1405,6 +1546,7 @@ int main(int argc, char** argv) {
         {"demod_steady_no_reclass", [&] { return test_steady(seed); }},
         {"demod_apsk_start_residual", [&] { return test_apsk_start_residual(seed); }},
         {"demod_apsk_start_16db", [&] { return test_apsk_start_16db(seed); }},
+        {"demod_apsk_hold_16db", [&] { return test_apsk_hold_16db(seed); }},
         {"demod_lane_levels", [&] { return test_lane_levels(seed); }},
         {"demod_end_before_block", [&] { return test_end_before_block(seed); }},
         {"demod_commit_end", [&] { return test_commit_end(seed); }},

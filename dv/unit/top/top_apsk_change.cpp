@@ -9,6 +9,7 @@
 #include "tkd_sch_model.h"
 #include "top_lanes.h"
 #include "top_model.h"
+#include "top_sent.h"
 #include "top_tests.h"
 
 using namespace tkd;
@@ -44,7 +45,7 @@ tkd_block::GlobalSettings change_settings(uint32_t max_burst) {
 // Every lane is committed in fixed mode before the first table, so that its capture waits for the floor at a
 // beat set by the scenario, and lane k takes carrier k. GAIN brings the carrier to the design level.
 bool start_fixed_lanes(TrafficRun& run, const char* scenario, const tkd_block::GlobalSettings& settings,
-                       uint32_t gain) {
+                       uint32_t gain, unsigned ncode = 0) {
     TopBench& bench = run.bench;
     run.scenario = load_scenario(bench, scenario);
     if (!run.scenario.loaded) return false;
@@ -68,7 +69,9 @@ bool start_fixed_lanes(TrafficRun& run, const char* scenario, const tkd_block::G
         lane.bank.centre = uint32_t(int64_t(std::llround(carrier.offset_hz / kFs * 4294967296.0)));
         lane.bank.bandwidth = unsigned(std::ceil(carrier.symbol_rate * (1 + carrier.rolloff) / kBinHz));
         lane.bank.gain = gain;
+        lane.bank.ncode = ncode;
         bench.program(lane_addr(index, kEventEnable), 0x3FF);
+        if (ncode) bench.program(lane_addr(index, 0x014), ncode);
         bench.program(lane_addr(index, kCentre), lane.bank.centre);
         bench.program(lane_addr(index, kBandwidth), lane.bank.bandwidth);
         bench.program(lane_addr(index, kRing), (4u * k) | (4u << 8));
@@ -394,9 +397,118 @@ int test_steady_pair(TopBench& bench) {
     return 0;
 }
 
+// Implementation margin of the symbol error budget: a lane may lose up to this much Es/N0 against an ideal
+// slicer on the sent symbols before its burst fails.
+constexpr double kHoldLossDb = 1.5;
+
+// start check of the tkd_car page: the first correction at symbol 256 after the decision
+constexpr unsigned kHoldFrom = 256;
+
+// Two 32APSK carriers at 16.0 and 16.5 dB and a 16APSK carrier at 16.0 dB, exactly 4.0 samples per symbol with
+// timing phases a third of a lane sample apart, on fixed lanes committed before the first floor. Each lane must
+// hold its class for 20,000 symbols after the decision, with records and LLRs equal to the block model and
+// hard decisions on the sent symbols, up to a quarter turn, from the start check on.
+int run_hold(TopBench& bench, const char* name, unsigned ncode, uint32_t settle, uint32_t max_burst) {
+    tkd_block::GlobalSettings settings = compared_settings(max_burst);
+    settings.psd = tkd_block::GlobalSettings().psd;
+    settings.psd_fcode = 0;
+    settings.cyc_budget = 13000;
+    settings.anchor_spacing = 500;
+    settings.settle = settle;
+
+    TrafficRun run(bench, name);
+    if (!start_fixed_lanes(run, "top_apsk_hold", settings, 0x180, ncode)) return 1;
+    const size_t count = run.lanes.size();
+    std::vector<unsigned> classes;
+    for (const Carrier& carrier : run.scenario.truth.carriers) classes.push_back(class_of_name(carrier.modulation));
+    bench.result.count_check();
+    if (count != 3 || !run.scenario.truth.steps.empty()) {
+        bench.result.fail("%s: three steady carriers expected", name);
+        return 1;
+    }
+    std::printf("  BLOCK.NCODE %u, SCH_SETTLE.COUNT %u, SCH_MAX_BURST.LENGTH %u\n", ncode, settle, max_burst);
+
+    std::vector<unsigned> epochs(count, 16);
+    auto symbols = [&](size_t index) {
+        uint64_t total = 0;
+        for (const BurstCollector::Seen& seen : run.lanes[index]->collector->bursts) {
+            const Record& r = seen.record;
+            if (!r.acquisition && r.epoch == epochs[index]) total += r.symbol_count;
+        }
+        return total;
+    };
+    run_compared(bench, run.all, name, [&] {
+        bool done = true;
+        for (size_t index = 0; index < count; ++index) {
+            const ComparedLane& lane = *run.lanes[index];
+            unsigned& epoch = epochs[index];
+            if (epoch == 16 && lane.trace.last() == kRun) epoch = epoch_of(lane.trace.status);
+            done &= epoch != 16 && (epoch_of(lane.trace.status) != epoch || symbols(index) >= kSteadySymbols);
+        }
+        return done || bench.adc.exhausted;
+    }, 600000);
+    const uint64_t stop_beat = bench.adc.beats_since_reset;
+    std::vector<uint32_t> status;
+    std::vector<uint32_t> event;
+    for (size_t index = 0; index < count; ++index) {
+        status.push_back(bench.read(lane_addr(int(index), kStatus)));
+        event.push_back(bench.read(lane_addr(int(index), kEvent)));
+    }
+    const unsigned mismatched = compare_with_model(run, stop_beat);
+    bench.result.count_check();
+    if (mismatched) bench.result.fail("%s: %u records differ from the block model", name, mismatched);
+
+    std::vector<SentCarrier> sent;
+    bench.result.count_check();
+    if (!load_sent(tb_case_dir() + "/top_apsk_hold.sym", sent) || sent.size() != count) {
+        bench.result.fail("%s: sent symbols of the scenario not generated", name);
+        return 1;
+    }
+    for (size_t index = 0; index < count; ++index) {
+        const int lane_index = int(index);
+        const ComparedLane& lane = *run.lanes[index];
+        const unsigned cls = classes[index];
+        print_model(run, lane_index);
+        std::printf("  lane %d %s: %llu symbols after the decision, STATUS 0x%08x EVENT 0x%03x at the end\n",
+                    lane_index, tkd_block::class_name(cls), (unsigned long long)symbols(index), status[index],
+                    event[index]);
+        bench.result.count_check();
+        if (epochs[index] == 16 || symbols(index) < kSteadySymbols) {
+            bench.result.fail("%s lane %d: %llu symbols in RUN after the decision, %llu wanted", name, lane_index,
+                              (unsigned long long)symbols(index), (unsigned long long)kSteadySymbols);
+            continue;
+        }
+        bench.result.count_check();
+        if (state_of(status[index]) != kRun || class_of(status[index]) != cls ||
+            epoch_of(status[index]) != epochs[index]) {
+            bench.result.fail("%s lane %d: STATUS 0x%08x at the end, RUN with class %s in epoch %u expected", name,
+                              lane_index, status[index], tkd_block::class_name(cls), epochs[index]);
+        }
+
+        const size_t held = held_carrier(lane, run.scenario);
+        const double es_n0 = carrier_es_n0(run.scenario, held);
+        const double budget = ideal_ser(sent[held], es_n0 - kHoldLossDb, 1000 + index);
+        std::printf("  lane %d: ideal slicer at %.2f dB, %.2f dB below Es/N0, %.4f of the symbols wrong\n",
+                    lane_index, es_n0 - kHoldLossDb, kHoldLossDb, budget);
+        const std::string what = "lane " + std::to_string(index);
+        const SentTally tally = check_sent(bench, what.c_str(), lane, epochs[index], run.scenario, kHoldFrom, budget);
+        bench.result.count_check();
+        if (tally.checked + tally.skipped + kHoldFrom + 1024 < kSteadySymbols) {
+            bench.result.fail("%s lane %d: %" PRIu64 " symbols compared with the sent ones", name, lane_index,
+                              tally.checked);
+        }
+    }
+    return 0;
+}
+
+int test_hold_ncode0(TopBench& bench) { return run_hold(bench, "top_apsk_hold_ncode0", 0, 800, 4); }
+int test_hold_ncode2(TopBench& bench) { return run_hold(bench, "top_apsk_hold_ncode2", 2, 3072, 8); }
+
 const TopTestAdd kChangeOne("top_apsk_change_burst1", test_change_one, 3000000, 40);
 const TopTestAdd kChangeTwo("top_apsk_change_burst2", test_change_two, 3000000, 40);
 const TopTestAdd kChangeFive("top_apsk_change_burst5", test_change_five, 3000000, 40);
 const TopTestAdd kSteadyPair("top_apsk_steady_pair", test_steady_pair, 3000000, 40);
+const TopTestAdd kHoldZero("top_apsk_hold_ncode0", test_hold_ncode0, 3000000, 40);
+const TopTestAdd kHoldTwo("top_apsk_hold_ncode2", test_hold_ncode2, 3000000, 40);
 
 }  // namespace

@@ -7,6 +7,7 @@
 #include <cstdio>
 #include <fstream>
 #include <map>
+#include <random>
 #include <string>
 #include <vector>
 
@@ -51,6 +52,52 @@ inline unsigned symmetry_of(unsigned cls) {
     }
 }
 
+// the carrier nearest the lane's centre
+inline size_t held_carrier(const ComparedLane& lane, const Scenario& scenario) {
+    const double centre = double(int32_t(lane.tuning.word)) / 4294967296.0 * kFs;
+    size_t held = 0;
+    for (size_t c = 1; c < scenario.truth.carriers.size(); ++c) {
+        if (std::fabs(scenario.truth.carriers[c].offset_hz - centre) <
+            std::fabs(scenario.truth.carriers[held].offset_hz - centre)) {
+            held = c;
+        }
+    }
+    return held;
+}
+
+inline double carrier_es_n0(const Scenario& scenario, size_t index) {
+    const Carrier& carrier = scenario.truth.carriers.at(index);
+    return carrier.power_db - scenario.truth.noise_db - 10 * std::log10(carrier.symbol_rate / scenario.truth.fs);
+}
+
+// Symbol error rate of an ideal slicer on the sent symbols of a carrier with complex Gaussian noise at
+// es_n0_db. The slicer takes the distinct sent values as its points, so the rate owes nothing to the design.
+inline double ideal_ser(const SentCarrier& carrier, double es_n0_db, uint64_t seed) {
+    std::map<std::pair<float, float>, bool> distinct;
+    double energy = 0;
+    for (const std::complex<double>& s : carrier.symbols) {
+        distinct[{float(s.real()), float(s.imag())}] = true;
+        energy += std::norm(s);
+    }
+    if (carrier.symbols.empty()) return 1.0;
+    energy /= double(carrier.symbols.size());
+    std::vector<std::complex<double>> points;
+    for (const auto& point : distinct) points.push_back({point.first.first, point.first.second});
+
+    std::mt19937_64 rng(seed);
+    std::normal_distribution<double> normal(0.0, std::sqrt(energy * std::pow(10.0, -es_n0_db / 10) / 2));
+    uint64_t errors = 0;
+    for (const std::complex<double>& s : carrier.symbols) {
+        const std::complex<double> received = s + std::complex<double>(normal(rng), normal(rng));
+        size_t best = 0;
+        for (size_t i = 1; i < points.size(); ++i) {
+            if (std::norm(received - points[i]) < std::norm(received - points[best])) best = i;
+        }
+        errors += std::norm(points[best] - s) > 1e-9;
+    }
+    return double(errors) / double(carrier.symbols.size());
+}
+
 struct SentTally {
     unsigned bursts = 0;
     uint64_t checked = 0;
@@ -64,31 +111,24 @@ struct SentTally {
 // Hard decisions of the LLRs of every data burst of one epoch against the symbols of the carrier that the lane
 // holds. Each chunk of 256 symbols is aligned on its own over every lag and every rotation of the class's
 // symmetry. A burst fails when more than max_ser of its symbols are wrong or when its alignment changes inside
-// the burst, which is a cycle slip or a lost symbol. The first pull_in symbols after a decision are not
-// counted. A chunk that spans the wrap of the stream is skipped, because the sent sequence starts again there.
+// the burst, which is a cycle slip or a lost symbol. The probe of an alignment allows 2.5 times max_ser of
+// its symbols wrong, and at least six. The first pull_in symbols after a decision are not counted. A chunk that spans the wrap of the stream is skipped, because the sent sequence starts again there.
 inline SentTally check_sent(TopBench& bench, const char* what, const ComparedLane& lane, unsigned epoch,
                             const Scenario& scenario, unsigned pull_in, double max_ser) {
     SentTally tally;
     std::vector<SentCarrier> sent;
     bench.result.count_check();
-    if (!load_sent(tb_case_dir() + "/top_mod_traffic.sym", sent) || sent.size() != scenario.truth.carriers.size()) {
+    if (!load_sent(tb_case_dir() + "/" + scenario.name + ".sym", sent) || sent.size() != scenario.truth.carriers.size()) {
         bench.result.fail("%s: sent symbols of the scenario not generated", what);
         return tally;
     }
 
-    // the carrier nearest the lane's centre
     const double centre = double(int32_t(lane.tuning.word)) / 4294967296.0 * kFs;
-    size_t held = 0;
-    for (size_t c = 1; c < scenario.truth.carriers.size(); ++c) {
-        if (std::fabs(scenario.truth.carriers[c].offset_hz - centre) <
-            std::fabs(scenario.truth.carriers[held].offset_hz - centre)) {
-            held = c;
-        }
-    }
+    const size_t held = held_carrier(lane, scenario);
     const Carrier& carrier = scenario.truth.carriers[held];
     const SentCarrier& symbols = sent[held];
     const unsigned cls = class_code(carrier.modulation);
-    const double es_n0 = carrier.power_db - scenario.truth.noise_db - 10 * std::log10(carrier.symbol_rate / scenario.truth.fs);
+    const double es_n0 = carrier_es_n0(scenario, held);
     std::printf("  %s: lane %d at %.3f MHz holds carrier %zu (%s at %.3f MHz, Es/N0 %.1f dB), %zu symbols sent\n", what,
                 lane.lane, centre / 1e6, held, carrier.modulation.c_str(), carrier.offset_hz / 1e6, es_n0,
                 symbols.symbols.size());
@@ -125,6 +165,7 @@ inline SentTally check_sent(TopBench& bench, const char* what, const ComparedLan
     const size_t total = symbols.symbols.size();
     const size_t kChunk = 256;
     const size_t kProbe = 48;
+    const unsigned probe_wrong = std::max(6u, unsigned(std::ceil(2.5 * max_ser * kProbe)));
     bool after_decision = true;
     for (const BurstCollector::Seen& seen : lane.collector->bursts) {
         const Record& r = seen.record;
@@ -183,8 +224,8 @@ inline SentTally check_sent(TopBench& bench, const char* what, const ComparedLan
                 const std::vector<uint8_t>& want = sent_label[t];
                 for (size_t p = 0; p + length <= total; ++p) {
                     unsigned wrong = 0;
-                    for (size_t k = 0; k < kProbe && wrong <= 6; ++k) wrong += want[p + k] != label[start + k];
-                    if (wrong > 6) continue;
+                    for (size_t k = 0; k < kProbe && wrong <= probe_wrong; ++k) wrong += want[p + k] != label[start + k];
+                    if (wrong > probe_wrong) continue;
                     size_t chunk_errors = 0;
                     for (size_t k = 0; k < length; ++k) chunk_errors += want[p + k] != label[start + k];
                     if (chunk_errors < best_errors) {

@@ -58,11 +58,13 @@ inline RingHost& enable_ring(TopBench& bench, int lane, uint64_t ring_base, unsi
 struct Scenario {
     AdcStream stream;
     Truth truth;
+    std::string name;
     bool loaded = false;
 };
 
 inline Scenario load_scenario(TopBench& bench, const std::string& name) {
     Scenario scenario;
+    scenario.name = name;
     const std::string base = tb_case_dir() + "/" + name;
     scenario.loaded = load_stream(base + ".bin", scenario.stream) && load_truth(base + ".txt", scenario.truth);
     bench.result.count_check();
