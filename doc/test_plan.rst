@@ -1911,7 +1911,7 @@ the carrier sent before the record's last sample.
        most the symbol errors of an ideal slicer on the sent symbols 1.5 dB
        below Es/N0 of its carrier, with no change of alignment
      - 
-     - exist
+     - exist, both fail (32APSK lanes off their points, listed)
    * - ``top_reprogram_traffic``
      - LLR_SCALE of one of three streaming lanes set to zero and committed
        after a burst boundary: records and LLRs of every lane equal to the

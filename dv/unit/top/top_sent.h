@@ -1,6 +1,7 @@
 #pragma once
 
 #include <algorithm>
+#include <array>
 #include <cinttypes>
 #include <cmath>
 #include <complex>
@@ -133,7 +134,12 @@ inline SentTally check_sent(TopBench& bench, const char* what, const ComparedLan
                 lane.lane, centre / 1e6, held, carrier.modulation.c_str(), carrier.offset_hz / 1e6, es_n0,
                 symbols.symbols.size());
 
-    const std::vector<std::pair<int32_t, int32_t>> points = tkd_car::class_points(cls, {0, 0}, {0, 0, 0});
+    // ring radii of the lane's bank
+    const tkd_block::LaneBank& bank = lane.bank;
+    const std::array<int32_t, 2> r16 = {int32_t(bank.apsk16 & 0xFFFF), int32_t(bank.apsk16 >> 16)};
+    const std::array<int32_t, 3> r32 = {int32_t(bank.apsk32_a & 0xFFFF), int32_t(bank.apsk32_a >> 16),
+                                        int32_t(bank.apsk32_b & 0xFFFF)};
+    const std::vector<std::pair<int32_t, int32_t>> points = tkd_car::class_points(cls, r16, r32);
     const unsigned bits = bits_per_symbol(cls);
     const unsigned turns = symmetry_of(cls);
     bench.result.count_check();
