@@ -369,46 +369,96 @@ uint32_t Model::inner_phase(const Lane& lane, unsigned cls) const {
     return ((v - 32768u) & 0xFFFFu) << 14;
 }
 
-// inner ring of the derotated symbols over the check window after an APSK decision, gated at unit energy
-// because the taps carry the decision gain
-void Model::start_check(Lane& lane, unsigned n, int32_t d_re, int32_t d_im, int64_t q) {
+// Unit vectors of the M-th power of each ring of the derotated symbols over the check window after an APSK
+// decision, gated at unit energy because the taps carry the decision gain. The angle of y' is that of y less
+// the derotation phase.
+void Model::start_check(Lane& lane, unsigned n, int32_t y_re, int32_t y_im, uint32_t theta, int64_t q) {
     if (lane.mode != kRun || (lane.cls != k16apsk && lane.cls != k32apsk)) return;
-    const int ring = lane.cls == k16apsk ? 0 : 1;
+    const bool apsk16 = lane.cls == k16apsk;
     const bool first = n >= kStartFirst[0] && n < kStartFirst[1];
+    const bool second = n >= kStartSecond[0] && n < kStartSecond[1];
     const bool repeat = n >= kStartRepeat[0] && n < kStartRepeat[1];
-    if (!first && !repeat) return;
-    if (n == kStartFirst[0] || n == kStartRepeat[0]) {
+    if (!first && !second && !repeat) return;
+    if (n == kStartFirst[0] || n == kStartSecond[0] || n == kStartRepeat[0]) {
         lane.start_re.fill(0);
         lane.start_im.fill(0);
     }
-    int64_t p_re = d_re;
-    int64_t p_im = d_im;
-    for (int power = 0; power < 2; ++power) {
-        const int64_t next_re = sat(rnd(p_re * p_re - p_im * p_im, 15), 16);
-        const int64_t next_im = sat(rnd(2 * p_re * p_im, 15), 16);
-        p_re = next_re;
-        p_im = next_im;
-    }
-    const int64_t inner16 = int64_t(lane.r16[0]) + lane.r16[1];
-    const int64_t inner32 = int64_t(lane.r32[0]) + lane.r32[1];
-    const std::array<bool, 2> inner = {q < rnd(inner16 * inner16, 16), q < rnd(inner32 * inner32, 16)};
-    for (int o = 0; o < 2; ++o) {
-        if (!inner[o]) continue;
-        lane.start_re[o] = wrap(lane.start_re[o] + p_re, 27);
-        lane.start_im[o] = wrap(lane.start_im[o] + p_im, 27);
-    }
-    if (n != kStartFirst[1] - 1 && n != kStartRepeat[1] - 1) return;
 
-    // The sector of the negated sum gives the outer point the loop settled on, as a multiple of the outer
-    // point spacing (30 or 22.5 degrees) within the quarter turn. After a repeated window the lane is
-    // normally locked, so its sector of no correction spans three quarters of the spacing instead of half.
+    // ring and order of the symbol
+    const int64_t r1 = apsk16 ? lane.r16[0] : lane.r32[0];
+    const int64_t r2 = apsk16 ? lane.r16[1] : lane.r32[1];
+    const int64_t r3 = apsk16 ? 0 : lane.r32[2];
+    const int64_t gate1 = rnd((r1 + r2) * (r1 + r2), 16);
+    const int64_t gate2 = rnd((r2 + r3) * (r2 + r3), 16);
+    int ring = 2;
+    uint32_t order = apsk16 ? 12 : 16;
+    if (q < gate1) {
+        ring = 0;
+        order = 4;
+    } else if (!apsk16 && q < gate2) {
+        ring = 1;
+        order = 12;
+    }
+    const uint32_t angle = uint32_t(cordic_angle(y_re, y_im) - rnd(int64_t(theta), 16)) & 0xFFFFu;
+    int32_t c = 0;
+    int32_t s = 0;
+    tkd_tim::cos_sin(((order * angle) & 0xFFFFu) << 16, c, s);
+    lane.start_re[ring] = wrap(lane.start_re[ring] + (c >> 4), 24);
+    lane.start_im[ring] = wrap(lane.start_im[ring] + (s >> 4), 24);
+    if (n != kStartFirst[1] - 1 && n != kStartSecond[1] - 1 && n != kStartRepeat[1] - 1) return;
+
+    // the outer ring on its own, the inner and middle rings with one common shift
+    int64_t o_re = lane.start_re[2];
+    int64_t o_im = lane.start_im[2];
+    while (o_re < -32768 || o_re > 32767 || o_im < -32768 || o_im > 32767) {
+        o_re >>= 1;
+        o_im >>= 1;
+    }
+    int64_t i_re = lane.start_re[0];
+    int64_t i_im = lane.start_im[0];
+    int64_t j_re = lane.start_re[1];
+    int64_t j_im = lane.start_im[1];
+    auto wide = [](int64_t v) { return v < -32768 || v > 32767; };
+    while (wide(i_re) || wide(i_im) || wide(j_re) || wide(j_im)) {
+        i_re >>= 1;
+        i_im >>= 1;
+        j_re >>= 1;
+        j_im >>= 1;
+    }
+
+    // fine phase delta of the outer ring removed from the inner ring, and for 32APSK the conjugate of the
+    // middle ring added
+    const int64_t phi = cordic_angle(o_re, o_im);
+    int64_t re = 0;
+    int64_t im = 0;
+    int32_t u = 0;
+    int32_t v = 0;
+    if (apsk16) {
+        const int64_t e = wrap(phi - 32768, 16);
+        const int64_t t4 = rnd(e * 21845, 16);
+        tkd_tim::rotate(int32_t(i_re), int32_t(i_im), uint32_t((32768 + t4) & 0xFFFF) << 16, 1, u, v);
+        re = u;
+        im = v;
+    } else {
+        const int64_t e = wrap(phi, 16);
+        const int64_t t4 = rnd(e, 2);
+        const int64_t t12 = rnd(3 * e, 2);
+        int32_t w_re = 0;
+        int32_t w_im = 0;
+        tkd_tim::rotate(int32_t(j_re), int32_t(j_im), uint32_t((32768 + t12) & 0xFFFF) << 16, 1, w_re, w_im);
+        tkd_tim::rotate(int32_t(i_re), int32_t(i_im), uint32_t((32768 + t4) & 0xFFFF) << 16, 1, u, v);
+        re = int64_t(u) + w_re;
+        im = int64_t(v) - w_im;
+    }
+
+    // The sector gives the outer point the loop settled on, as a multiple of the outer point spacing (30 or
+    // 22.5 degrees) within the quarter turn. After a repeated window the lane is normally locked, so its
+    // sector of no correction spans three quarters of the spacing instead of half.
     const bool repeated = n == kStartRepeat[1] - 1;
-    const int64_t re = -lane.start_re[ring];
-    const int64_t im = -lane.start_im[ring];
     const int64_t mag_re = re < 0 ? -re : re;
     const int64_t mag_im = im < 0 ? -im : im;
     int steps = 0;
-    if (ring == 0) {
+    if (apsk16) {
         const bool locked = repeated ? re > 0 : 4 * mag_im < 7 * re;
         if (!locked) steps = im >= 0 ? 1 : -1;
         lane.start_correction = steps * kThirtyDegrees;
@@ -549,9 +599,9 @@ void Model::symbol(Lane& lane, uint64_t k, Symbol& out) {
 
     // symbols since the decision, and the loop step that takes the start correction
     const unsigned n = lane.run_count;
-    lane.run_count = n + 1 == kRunCountWrap ? kStartApply : n + 1;
+    lane.run_count = n + 1 == kRunCountWrap ? kStartApplyLater : n + 1;
     const bool apsk_run = lane.mode == kRun && (lane.cls == k16apsk || lane.cls == k32apsk);
-    if (apsk_run && n == kStartApply) {
+    if (apsk_run && (n == kStartApply || n == kStartApplyLater)) {
         lane.start_armed = true;
         lane.start_index = k - kUpdateDelay;
     }
@@ -617,7 +667,7 @@ void Model::symbol(Lane& lane, uint64_t k, Symbol& out) {
 
     // apsk power windows, block accumulation and start check
     if (lane.mode == kHold) apsk_accumulate(lane, y_re, y_im, q, d_re, d_im);
-    start_check(lane, n, d_re, d_im, q);
+    start_check(lane, n, y_re, y_im, theta, q);
     lane.window_sum += q;
     if (k % kWindow == kWindow - 1) {
         lane.last_window = lane.window_sum;

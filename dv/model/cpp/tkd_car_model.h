@@ -23,12 +23,14 @@ constexpr int kLagCount = 6;
 constexpr int kLagLog2[kLagCount] = {0, 2, 4, 6, 8, 9};
 constexpr uint32_t kLagHistory = 512;
 constexpr uint32_t kLagBlockMin = 4096;
-// start check windows after an APSK decision, the first one and then one in every 512 symbols; the count
-// since the decision runs from 0 to 767 and then again from 256
-constexpr unsigned kStartFirst[2] = {64, 224};
-constexpr unsigned kStartRepeat[2] = {288, 736};
+// start check windows after an APSK decision, first n and one past the last; the count since the decision
+// runs from 0 to 1,791 and then again from 768
+constexpr unsigned kStartFirst[2] = {64, 216};
+constexpr unsigned kStartSecond[2] = {288, 728};
+constexpr unsigned kStartRepeat[2] = {800, 1752};
 constexpr unsigned kStartApply = 256;
-constexpr unsigned kRunCountWrap = 768;
+constexpr unsigned kStartApplyLater = 768;
+constexpr unsigned kRunCountWrap = 1792;
 
 enum Class : unsigned {
     kNone = 0,
@@ -170,11 +172,11 @@ struct Lane {
     std::array<std::array<int64_t, kLagCount>, 2> lag_re{};
     std::array<std::array<int64_t, kLagCount>, 2> lag_im{};
 
-    // start check after an APSK decision: symbols since the decision, the inner ring sums over the check
-    // window and the phase correction they give
+    // start check after an APSK decision: symbols since the decision, the inner, middle and outer ring sums
+    // over the check window and the phase correction they give
     unsigned run_count = 0;
-    std::array<int64_t, 2> start_re{};
-    std::array<int64_t, 2> start_im{};
+    std::array<int64_t, 3> start_re{};
+    std::array<int64_t, 3> start_im{};
     int64_t start_correction = 0;
     bool start_armed = false;
     uint64_t start_index = 0;
@@ -222,7 +224,7 @@ class Model {
     int64_t apsk_estimate(const Lane& lane, unsigned cls) const;
     uint32_t block_phase(const Lane& lane, unsigned cls) const;
     uint32_t inner_phase(const Lane& lane, unsigned cls) const;
-    void start_check(Lane& lane, unsigned n, int32_t d_re, int32_t d_im, int64_t q);
+    void start_check(Lane& lane, unsigned n, int32_t y_re, int32_t y_im, uint32_t theta, int64_t q);
     int64_t block_omega(const Lane& lane, unsigned cls) const;
     void lag_accumulate(Lane& lane, int32_t d_re, int32_t d_im);
     int64_t lag_frequency(const Lane& lane, unsigned cls) const;

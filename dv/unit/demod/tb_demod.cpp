@@ -906,6 +906,10 @@ struct HoldCount {
     long errors = 0;
     long worst = 0;
     unsigned rotations = 0;
+    // chunks more than half wrong, and the first and last of them in symbols after the decision
+    unsigned bad = 0;
+    long first_bad = -1;
+    long last_bad = -1;
 };
 
 // Hard decisions of the LLRs from `from` symbols after the decision against the sent symbols, in chunks of
@@ -977,6 +981,11 @@ HoldCount hold_errors(const Run& run, uint32_t from) {
         out.symbols += long(kChunk);
         out.errors += fewest;
         out.worst = std::max(out.worst, fewest);
+        if (fewest > long(kChunk / 2)) {
+            const long at = long(labels[first].first) - long(decided);
+            if (!out.bad++) out.first_bad = at;
+            out.last_bad = at;
+        }
     }
     return out;
 }
@@ -1010,11 +1019,15 @@ int test_apsk_hold_16db(uint64_t seed) {
                 unsigned requests = 0;
                 for (const Attempt& attempt : run.attempts) requests += unsigned(attempt.requests.size());
                 const HoldCount count = hold_errors(run, 256);
+                const auto& loaded = run.demod.car().omega_loaded[run.config.lane];
+                const double omega = loaded.empty() ? 0.0 : double(loaded.front()) / 68719476736.0;
                 const double budget = ideal_ser(run, spec.esn0_db - kLossDb, rng());
                 const long allowed = long(std::ceil(budget * double(count.symbols)));
                 std::printf("  %-6s NCODE %u phase %2.0f: %ld of %ld symbols wrong (budget %ld), worst chunk %ld, %u "
-                            "rotation changes, %u requests\n", class_name(cls), ncode, phase, count.errors,
-                            count.symbols, allowed, count.worst, count.rotations, requests);
+                            "rotation changes, %u requests, %u chunks more than half wrong from symbol %ld to %ld, "
+                            "start frequency %.2e off\n", class_name(cls), ncode, phase, count.errors, count.symbols,
+                            allowed, count.worst, count.rotations, requests, count.bad, count.first_bad,
+                            count.last_bad, omega - spec.residual);
                 r.check(count.symbols >= 19500, "%s NCODE %u phase %.0f: %ld symbols after the start check",
                         class_name(cls), ncode, phase, count.symbols);
                 r.check(count.errors <= allowed, "%s NCODE %u phase %.0f: %ld of %ld symbols wrong, budget %ld",
