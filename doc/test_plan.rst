@@ -1580,8 +1580,9 @@ these are model figures.
        symbols 1.5 dB below Es/N0, no 256-symbol chunk may be more than half
        wrong, the quarter turn may not change, and no request is raised
      - 
-     - exists, fails (32APSK lanes off their points after the start check,
-       listed)
+     - exists, fails at most seeds (32APSK lanes off their points from
+       symbol 256 to 767, and at NCODE 0 lanes whose start frequency is far
+       off, listed)
    * - ``demod_lane_levels``
      - QPSK, 32APSK and 64QAM at 20 dB with lane levels of 0.021 to 0.3 RMS:
        the class decided right, no request, the QPSK record SNR within 1.5 dB
