@@ -485,6 +485,17 @@ int run_hold(TopBench& bench, const char* name, unsigned ncode, uint32_t settle,
                               lane_index, status[index], tkd_block::class_name(cls), epochs[index]);
         }
 
+        // start frequency that the model loaded at its last decision
+        const tkd_demod::LaneDemod* demod = run.block->lane(unsigned(index)).demod();
+        if (demod) {
+            for (int car_lane = 0; car_lane < tkd_car::kLanes; ++car_lane) {
+                for (const int64_t omega : demod->car().omega_loaded[car_lane]) {
+                    std::printf("  lane %d: model start frequency %.3e cycles per symbol\n", lane_index,
+                                double(omega) / 68719476736.0);
+                }
+            }
+        }
+
         const size_t held = held_carrier(lane, run.scenario);
         const double es_n0 = carrier_es_n0(run.scenario, held);
         const double budget = ideal_ser(sent[held], es_n0 - kHoldLossDb, 1000 + index);
