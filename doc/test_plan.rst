@@ -1912,7 +1912,9 @@ the carrier sent before the record's last sample.
        most the symbol errors of an ideal slicer on the sent symbols 1.5 dB
        below Es/N0 of its carrier, with no change of alignment
      - 
-     - exist, both fail (32APSK lanes off their points, listed)
+     - exist, both fail (the 32APSK lane at 16.5 dB starts 1/16 cycle per
+       symbol off its carrier, and at NCODE 0 the 32APSK lane at 16.0 dB
+       is off its points from symbol 256 to 1,023, listed)
    * - ``top_reprogram_traffic``
      - LLR_SCALE of one of three streaming lanes set to zero and committed
        after a burst boundary: records and LLRs of every lane equal to the
