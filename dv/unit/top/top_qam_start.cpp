@@ -91,7 +91,7 @@ int test_qam_start_block(TopBench& bench) {
         }
         char what[32];
         std::snprintf(what, sizeof(what), "lane %d NCODE %u", index, aimed.ncode);
-        check_sent(bench, what, lane, epochs[size_t(index)], run.scenario, 300, 1e-3, kScenario);
+        check_sent(bench, what, lane, epochs[size_t(index)], run.scenario, 300, 1e-3);
     }
     return 0;
 }
