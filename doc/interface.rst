@@ -1856,8 +1856,13 @@ when the lane stopped is completed with LAST clear. The open buffer, if
 any, is then completed with ERROR set. An ERROR completion has RECORD set
 if the buffer was taken for a record, and LAST and TRUNCATED clear. The
 lane ends its burst and restarts acquisition with a new epoch, as after a
-failed attempt. The burst that the error ends has no record in memory.
-Other lanes are not affected.
+failed attempt. The burst that the error ends has no record in memory, and
+neither has a burst whose data write was answered with an error, because a
+record is written only after every data write of the lane has its response.
+An error on a write of a stream that has already ended, such as the last
+writes of a stream that a retune ended, answered after the lane was tuned
+again, stops the lane's output in the same way but does not fail the lane's
+next attempt. Other lanes are not affected.
 
 Requests that meet
 ------------------

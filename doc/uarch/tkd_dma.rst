@@ -237,8 +237,8 @@ A lane can issue one of three kinds of write burst:
   are all in the FIFO and either k = 16 or k reaches the buffer end, the
   4 KB boundary or the end mark;
 * record: the three beats of the lane's oldest closed record entry, once the
-  writer has reached the record's end mark and the record descriptor is
-  held. Where the three beats would cross a 4 KB boundary they go out as two
+  writer has reached the record's end mark, the record descriptor is held and
+  every data write of the lane has its response. Where the three beats would cross a 4 KB boundary they go out as two
   bursts, split at the boundary, and the entry is free after the second;
 * completion: one beat at RING_BASE + 16 x index, once every write into that
   buffer has its response. Completions are issued in ring order.
@@ -274,7 +274,30 @@ Errors and lane reset
 
 A SLVERR or DECERR response on any transaction of lane l pulses
 ``dma_reg_error`` and ``dma_sch_error``, and puts the lane in its stopping
-state. The same state is entered while ``reg_dma_lane_reset`` is high. In it the
+state. ``dma_sch_error_epoch`` gives the epoch of the transaction with the
+pulse:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Transaction
+     - Epoch
+   * - data write
+     - the epoch of the burst of the data, found in the same order as the
+       BURST of a data completion
+   * - record write
+     - EPOCH of the record
+   * - completion write
+     - the epoch of the data or record part in the buffer, latched with its
+       BURST
+   * - descriptor read
+     - ``sch_dma_epoch`` of the lane in the cycle of the response
+
+Because a record write waits for the responses of the data writes before
+it, the record of a burst whose data write is answered with an error is
+still in the record store and is discarded, so that burst has no record in
+memory. The same state is entered while ``reg_dma_lane_reset`` is high. In it the
 lane issues no new data or record burst and no fetch, discards its FIFO
 data, its join buffers and its record store, and discards incoming beats.
 Every burst already issued finishes and every response is accepted. Buffers
@@ -292,7 +315,9 @@ above) and BYTES counting every burst issued into it, and the lane waits
 for that response. Descriptors held but not used are
 given back, the fetch index returning to the head index. ``dma_sch_idle`` is
 then high. After an error the lane leaves the stopping state when it is idle
-and tkd_sch has advanced its demodulator epoch, whichever comes last. After
+and ``sch_dma_epoch`` differs from the epoch of the last error response of
+the stopping state, whichever comes last. An error of a stream that tkd_sch
+has already ended therefore needs no epoch step. After
 a lane reset it leaves when the reset level falls. The shared channels are
 never reset by a lane.
 
@@ -375,6 +400,10 @@ Ports
      - out
      - TKD_LANES each
      - nothing outstanding, error pulse
+   * - ``dma_sch_error_epoch``
+     - out
+     - TKD_LANES x TKD_EPOCH_W
+     - epoch of the transaction of the error pulse
    * - ``reg_dma_lane_reset``
      - in
      - TKD_LANES

@@ -198,10 +198,19 @@ weights.
 AXI errors
 ----------
 
-After an error response of a lane (``dma_sch_error``) tkd_dma keeps the lane
-in its stopping state until tkd_sch has advanced the demodulator epoch
-(tkd_dma page, Errors and lane reset). tkd_sch therefore answers every error
-with an epoch step, by the lane's state when the error is seen:
+tkd_dma reports every error response of a lane (``dma_sch_error``) with the
+epoch of the transaction (``dma_sch_error_epoch``), which is the epoch of the
+burst that a write carries, and the demodulator epoch of the lane for a
+descriptor read (tkd_dma page, Errors and lane reset). An error whose epoch
+differs from the lane's demodulator view belongs to a stream that has already
+ended, and tkd_sch ignores it. The lane goes on unchanged, and tkd_dma leaves
+its stopping state without an epoch step, because the epoch has already
+moved on. This covers the last writes of a stream that a retune ended, which
+can be answered after the lane has been tuned again.
+
+An error of the demodulator view keeps tkd_dma in its stopping state until
+tkd_sch has advanced the demodulator epoch. tkd_sch therefore answers every
+such error with an epoch step, by the lane's state when the error is seen:
 
 .. list-table::
    :header-rows: 1
@@ -241,9 +250,13 @@ The fields of a stream that the error ends are sent before the epoch step
 that releases tkd_dma, so tkd_dma discards them. A failure record goes out
 only with that epoch step and would reach tkd_dma after the lane has left its
 stopping state, so tkd_sch sends none when an error of the lane was seen
-after the previous epoch step. Every error pulse counts. A second error
-response of the same stopping state, on a burst that was already issued,
-finds the lane in BACKOFF and counts one more failed attempt.
+after the previous epoch step. Every error pulse of the demodulator view
+counts. A second error response of the same stopping state, on a burst that
+was already issued, carries the epoch of the ended stream and is ignored.
+
+A stale error that comes after the next stream of the lane has reached
+tkd_dma is not covered. tkd_dma discards the data and fields of that stream
+while it stops, and tkd_sch does not end the stream.
 
 Rate confirmation
 -----------------
@@ -497,22 +510,37 @@ acquisition block start (BLOCK) and DEMOD. The reader is not enabled before
 DEMOD, so BLOCK is accepted, and a refusal is a failure with x the next
 sample to be written.
 
-Every block end and maximum burst boundary b is sent when
-``cap_sch_wr_seq`` reaches b - 64 (``SCH_BURST_LEAD``), or at once when the
-writer is already past that point. tkd_cap accepts it, because its reader
-never passes the writer. A refused block end ends the burst like an AXI
-error. A boundary of the lane is thus never pending more than 64 lane
-samples ahead of the writer, and a retune does not wait for a block end or a
-maximum burst boundary placed far ahead.
+Every block end b is sent when ``cap_sch_wr_seq`` reaches b - 64
+(``SCH_BURST_LEAD``), or at once when the writer is already past that point.
+tkd_cap accepts it, because its reader never passes the writer. A refused
+block end ends the burst like an AXI error. A maximum burst boundary b is
+sent when the read position of the lane, ``cap_sch_wr_seq`` minus
+``cap_sch_backlog``, reaches b - 64. The read position is used because a
+reclassification request must find every maximum boundary at or after its
+guard still unsent (below). A boundary of the lane is thus never pending
+more than 64 lane samples ahead of the writer, and a retune does not wait for
+a block end or a maximum burst boundary placed far ahead.
 
 With ``recip`` the 1/W value in U1.15 (so that 4 x recip / 2^15 is the number
 of lane samples per symbol), the acquisition block starts at
 s = a + ((SCH_SETTLE.COUNT x recip) >> 13) and ends at the boundary
 e = s + L + (L >> 9) + 8, with L = (N x recip) >> 13, a the anchor and
-N = 1024 << NCODE. A reclassification block starts at s = max(q + 512, b + 1),
-where q is the sample index carried by the request of tkd_llr and b the index
-of a boundary still pending in tkd_cap (none counts as zero), and ends at the
-same e = s + L + (L >> 9) + 8.
+N = 1024 << NCODE. A reclassification block for a request of tkd_llr that
+carries the sample index q starts at
+
+.. code-block:: none
+
+   s = max(q + 512, m + 1)   when m < q + 576
+   s = q + 512               otherwise, or without a maximum boundary
+
+where m is the next maximum burst boundary of the lane, whether it has been
+sent to tkd_cap or not. It ends at the same e = s + L + (L >> 9) + 8. A
+boundary m below q + 576 is placed and closes a burst before the block, and
+a later one is dropped, because the block end serves instead. The choice
+depends only on q and m. When the request arrives, the reader of tkd_cap is
+less than 512 samples past q (the guard below), so a maximum boundary at or
+after q + 576 has not been sent yet, and a boundary that has been sent lies
+below q + 576.
 
 L alone can hold one symbol less than N, because recip and the shift both
 truncate, and the symbol clock of the lane runs off the nominal rate by the
@@ -540,7 +568,8 @@ Other boundaries are:
 
 * max burst: in RUN the next boundary is b = the previous boundary plus
   SCH_MAX_BURST.LENGTH x 1,024. LENGTH is latched at the previous boundary,
-  so a new value takes effect at the next boundary of any kind. None is
+  so a new value takes effect at the next boundary of any kind. In RECLASS
+  the boundary is still sent when it lies before the block start. None is
   placed inside an open block (the block end serves instead);
 * retune: a commit that retunes a lane in ACQUIRE, RUN or RECLASS gets an end
   boundary at b = w + 1, where w is ``cap_sch_wr_seq`` in the first cycle in
@@ -930,6 +959,10 @@ Per-lane buses are packed with lane 0 in the least significant field.
      - in
      - TKD_LANES each
      - nothing of the lane outstanding, AXI error pulse
+   * - ``dma_sch_error_epoch``
+     - in
+     - TKD_LANES x TKD_EPOCH_W
+     - epoch of the transaction of the error pulse
    * - ``sch_recip_req``, ``sch_recip_x``, ``sch_recip_tag``
      - out
      - 1, 24, TKD_LANE_W
@@ -1158,8 +1191,10 @@ Decisions of the built design
      - When an AXI error and a retuning commit end the same stream, in
        either order, the lane goes on as for the retune. The record fields
        that tkd_sch sends for the burst keep ERROR. It tunes to the new
-       bank after the drain, or turns off for a disable, and no failed attempt is counted, because the
-       tuning clears the failure count in any case.
+       bank after the drain, or turns off for a disable, and no failed
+       attempt is counted, because the tuning clears the failure count in
+       any case. An error on a write of that stream that is answered after
+       the drain carries the old epoch and is ignored (section AXI errors).
    * - Item cancelled at its grant
      - A cancel of a lane's cyclic or cumulant item in the cycle of its DRR
        grant dooms the job like a cancel after the grant, so the job is
