@@ -353,6 +353,7 @@ module tkd_top (
   // tkd_dma outputs
   wire [TKD_LANES-1:0] dma_sch_idle;
   wire [TKD_LANES-1:0] dma_sch_error;
+  wire [TKD_LANES*TKD_EPOCH_W-1:0] dma_sch_error_epoch;
   wire [TKD_LANES*TKD_DMA_INDEX_W-1:0] dma_reg_head;
   wire [TKD_LANES-1:0] dma_reg_desc;
   wire [TKD_LANES-1:0] dma_reg_record;
@@ -785,6 +786,7 @@ module tkd_top (
       .sch_dma_rec(sch_dma_rec),
       .dma_sch_idle(dma_sch_idle),
       .dma_sch_error(dma_sch_error),
+      .dma_sch_error_epoch(dma_sch_error_epoch),
       .sch_recip_req(sch_recip_req),
       .sch_recip_x(sch_recip_x),
       .sch_recip_tag(sch_recip_tag),
@@ -909,6 +911,7 @@ module tkd_top (
       .sch_dma_rec(sch_dma_rec),
       .dma_sch_idle(dma_sch_idle),
       .dma_sch_error(dma_sch_error),
+      .dma_sch_error_epoch(dma_sch_error_epoch),
       .reg_dma_lane_reset(reg_dma_lane_reset),
       .reg_dma_ring_base(reg_dma_ring_base),
       .reg_dma_ring_log2_size(reg_dma_ring_log2_size),

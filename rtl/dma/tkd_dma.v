@@ -8,6 +8,7 @@ module tkd_dma (
     sch_dma_rec,
     dma_sch_idle,
     dma_sch_error,
+    dma_sch_error_epoch,
     reg_dma_lane_reset,
     reg_dma_ring_base,
     reg_dma_ring_log2_size,
@@ -88,6 +89,7 @@ module tkd_dma (
   input wire [TKD_DR_W-1:0] sch_dma_rec;
   output wire [LANES-1:0] dma_sch_idle;
   output wire [LANES-1:0] dma_sch_error;
+  output wire [LANES*TKD_EPOCH_W-1:0] dma_sch_error_epoch;
   input wire [LANES-1:0] reg_dma_lane_reset;
   input wire [LANES*AW-1:0] reg_dma_ring_base;
   input wire [LANES*LOG2_W-1:0] reg_dma_ring_log2_size;
@@ -206,6 +208,7 @@ module tkd_dma (
   wire [LANES*PW-1:0] lane_pend_mark;
   wire [LANES-1:0] lane_pend_truncated;
   wire [LANES*TKD_BURST_W-1:0] lane_pend_burst;
+  wire [LANES*TKD_EPOCH_W-1:0] lane_pend_epoch;
   wire [LANES-1:0] lane_stop;
   wire [LANES-1:0] join_req;
   wire [LANES-1:0] join_pop;
@@ -277,6 +280,7 @@ module tkd_dma (
           .pend_mark      (lane_pend_mark[lane*PW+:PW]),
           .pend_truncated (lane_pend_truncated[lane]),
           .pend_burst     (lane_pend_burst[lane*TKD_BURST_W+:TKD_BURST_W]),
+          .pend_epoch     (lane_pend_epoch[lane*TKD_EPOCH_W+:TKD_EPOCH_W]),
           .join_req       (join_req[lane]),
           .join_pop       (join_pop[lane]),
           .join_fields    (join_fields[lane*TKD_DR_W+:TKD_DR_W]),
@@ -306,6 +310,7 @@ module tkd_dma (
           .pend_mark       (lane_pend_mark[lane*PW+:PW]),
           .pend_truncated  (lane_pend_truncated[lane]),
           .pend_burst      (lane_pend_burst[lane*TKD_BURST_W+:TKD_BURST_W]),
+          .pend_epoch      (lane_pend_epoch[lane*TKD_EPOCH_W+:TKD_EPOCH_W]),
           .lane_stop       (lane_stop[lane]),
           .commit_valid    (commit_valid[lane]),
           .commit_merge    (commit_merge),
@@ -343,6 +348,7 @@ module tkd_dma (
           .desc_pulse      (dma_reg_desc[lane]),
           .record_pulse    (dma_reg_record[lane]),
           .error_pulse     (dma_reg_error[lane]),
+          .error_epoch     (dma_sch_error_epoch[lane*TKD_EPOCH_W+:TKD_EPOCH_W]),
           .idle            (dma_sch_idle[lane])
       );
     end

@@ -31,6 +31,7 @@ module tkd_dma_complete (
     out_empty,
     out_slot,
     b_done,
+    b_data,
     b_error,
     head,
     desc_pulse,
@@ -79,6 +80,7 @@ module tkd_dma_complete (
   output wire out_empty;
   output wire [SW-1:0] out_slot;
   output wire b_done;
+  output wire b_data;
   output wire b_error;
   output wire [IW-1:0] head;
   output wire desc_pulse;
@@ -101,6 +103,7 @@ module tkd_dma_complete (
   assign out_slot = out_head[SW-1:0];
   assign b_error = b_valid && b_resp[1];
   assign b_done = b_valid && out_kind == TKD_DMA_KIND_DONE;
+  assign b_data = b_valid && out_kind == TKD_DMA_KIND_DATA;
   assign head = head_index;
   assign desc_pulse = b_done && !slot_record[out_slot];
   assign record_pulse = b_done && slot_record[out_slot];

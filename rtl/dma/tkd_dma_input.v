@@ -20,6 +20,7 @@ module tkd_dma_input (
     pend_mark,
     pend_truncated,
     pend_burst,
+    pend_epoch,
     join_req,
     join_pop,
     join_fields,
@@ -59,6 +60,7 @@ module tkd_dma_input (
   output wire [TKD_DMA_FIFO_PTR_W-1:0] pend_mark;
   output wire pend_truncated;
   output wire [TKD_BURST_W-1:0] pend_burst;
+  output wire [TKD_EPOCH_W-1:0] pend_epoch;
   output wire join_req;
   input wire join_pop;
   output wire [TKD_DR_W-1:0] join_fields;
@@ -84,6 +86,7 @@ module tkd_dma_input (
   wire [COUNT_W-1:0] in_tok_drops;
   wire in_tok_truncated;
   wire [TKD_DMA_FIFO_PTR_W-1:0] in_tok_mark;
+  wire [TKD_EPOCH_W-1:0] in_tok_epoch;
   reg [TKD_DMA_FIFO_PTR_W-1:0] in_last_mark;
 
   wire in_kind = beat[TKD_LB_KIND_LSB];
@@ -110,6 +113,7 @@ module tkd_dma_input (
   assign pend_mark       = in_tok_mark;
   assign pend_truncated  = in_tok_truncated;
   assign pend_burst      = in_tok[TKD_RT_BURST_LSB+:TKD_BURST_W];
+  assign pend_epoch      = in_tok_epoch;
 
   // fifo pointers
   always @(posedge clk or negedge rst_n) begin
@@ -163,7 +167,7 @@ module tkd_dma_input (
   end
 
   // record tokens with the drop counts of their burst
-  localparam TOKEN_ENTRY_W = TOKEN_W + 2 * COUNT_W + 1 + TKD_DMA_FIFO_PTR_W;
+  localparam TOKEN_ENTRY_W = TOKEN_W + 2 * COUNT_W + 1 + TKD_DMA_FIFO_PTR_W + TKD_EPOCH_W;
   wire tok_empty;
   wire tok_full;
   wire [TKD_DMA_JOIN_LOG2:0] tok_count;
@@ -182,10 +186,13 @@ module tkd_dma_input (
         in_burst_drop ? in_first_drop : in_groups,
         in_drops,
         in_burst_drop,
-        in_wr_ptr
+        in_wr_ptr,
+        beat[TKD_LB_EPOCH_LSB+:TKD_EPOCH_W]
       }),
       .pop(tok_pop),
-      .pop_data({in_tok, in_tok_first_drop, in_tok_drops, in_tok_truncated, in_tok_mark}),
+      .pop_data({
+        in_tok, in_tok_first_drop, in_tok_drops, in_tok_truncated, in_tok_mark, in_tok_epoch
+      }),
       .empty(tok_empty),
       .full(tok_full),
       .count(tok_count)

@@ -14,6 +14,7 @@ module tkd_dma_lane (
     pend_mark,
     pend_truncated,
     pend_burst,
+    pend_epoch,
     lane_stop,
     commit_valid,
     commit_merge,
@@ -51,6 +52,7 @@ module tkd_dma_lane (
     desc_pulse,
     record_pulse,
     error_pulse,
+    error_epoch,
     idle
 );
   `include "tkd_defs.vh"
@@ -92,6 +94,7 @@ module tkd_dma_lane (
   input wire [PW-1:0] pend_mark;
   input wire pend_truncated;
   input wire [TKD_BURST_W-1:0] pend_burst;
+  input wire [TKD_EPOCH_W-1:0] pend_epoch;
   output wire lane_stop;
   input wire commit_valid;
   input wire commit_merge;
@@ -129,6 +132,7 @@ module tkd_dma_lane (
   output wire desc_pulse;
   output wire record_pulse;
   output wire error_pulse;
+  output wire [TKD_EPOCH_W-1:0] error_epoch;
   output wire idle;
 
   reg [SW-1:0] use_ptr;
@@ -230,7 +234,9 @@ module tkd_dma_lane (
   wire [PW-1:0] entry_head_mark;
   wire entry_head_trunc;
   wire [TKD_BURST_W-1:0] entry_head_burst;
+  wire [TKD_EPOCH_W-1:0] entry_head_epoch;
   wire [TKD_BURST_W-1:0] data_burst;
+  wire [TKD_EPOCH_W-1:0] data_epoch;
   wire step_short;
 
   tkd_dma_store u_store (
@@ -249,6 +255,7 @@ module tkd_dma_lane (
       .join_held       (join_held),
       .pend_valid      (pend_mark_valid),
       .pend_burst      (pend_burst),
+      .pend_epoch      (pend_epoch),
       .rec_read_done   (rec_read_done),
       .rec_issued      (grant_rec && cand_rec_final),
       .rec_dropped     (step_short),
@@ -262,7 +269,9 @@ module tkd_dma_lane (
       .head_mark       (entry_head_mark),
       .head_truncated  (entry_head_trunc),
       .head_burst      (entry_head_burst),
-      .data_burst      (data_burst)
+      .head_epoch      (entry_head_epoch),
+      .data_burst      (data_burst),
+      .data_epoch      (data_epoch)
   );
 
   // held descriptors
@@ -288,6 +297,8 @@ module tkd_dma_lane (
   wire [AW-1:0] comp_addr;
   wire out_empty;
   wire [SW-1:0] out_slot;
+  wire [TKD_EPOCH_W-1:0] out_epoch;
+  wire b_data;
   wire b_error;
 
   tkd_dma_complete u_complete (
@@ -323,6 +334,7 @@ module tkd_dma_lane (
       .out_empty     (out_empty),
       .out_slot      (out_slot),
       .b_done        (b_done),
+      .b_data        (b_data),
       .b_error       (b_error),
       .head          (head),
       .desc_pulse    (desc_pulse),
@@ -331,6 +343,23 @@ module tkd_dma_lane (
 
   wire grant_comp = wr_grant && cand_kind == TKD_DMA_KIND_DONE;
   wire err_event = b_error || r_bad;
+
+  // a write error carries the epoch of the buffer it writes, a read error the lane's epoch
+  wire [TKD_EPOCH_W-1:0] err_epoch = r_bad ? lane_epoch : out_epoch;
+
+  // a record waits for the responses of the data writes before it, so that the record of a
+  // burst whose data is answered with an error is still in the store when the lane stops
+  reg [TKD_DMA_OUT_W-1:0] data_out;
+  wire data_quiet = data_out == {TKD_DMA_OUT_W{1'b0}};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      data_out <= {TKD_DMA_OUT_W{1'b0}};
+    end else begin
+      data_out <= data_out + {{(TKD_DMA_OUT_W - 1) {1'b0}}, grant_data} -
+          {{(TKD_DMA_OUT_W - 1) {1'b0}}, b_data};
+    end
+  end
 
   // writer steps that need no bus
   wire cur_open = slot_valid[cur] && !slot_closed[cur];
@@ -364,6 +393,7 @@ module tkd_dma_lane (
       .lane_epoch  (lane_epoch),
       .lane_reset  (lane_reset),
       .err_event   (err_event),
+      .err_epoch   (err_epoch),
       .lane_quiet  (out_empty && !rd_pend),
       .comp_waiting(slot_valid[ci] && slot_closed[ci]),
       .wr_grant    (wr_grant),
@@ -380,7 +410,7 @@ module tkd_dma_lane (
   assign store_count = entry_count;
   assign store_open = entry_open;
   // a change reaches the candidate through the completion address two cycles later
-  assign wr_req = (cand_comp || (!stop_gate && (cand_data || cand_rec))) && !change_q && !change_q2;
+  assign wr_req = (cand_comp || (!stop_gate && (cand_data || (cand_rec && data_quiet)))) && !change_q && !change_q2;
   assign wr_kind = cand_kind;
   assign wr_addr = cand_addr;
   assign wr_beats = cand_beats;
@@ -388,6 +418,7 @@ module tkd_dma_lane (
   assign wr_rec_slot = entry_head;
   assign wr_rec_part = cand_part;
   assign error_pulse = err_event;
+  assign error_epoch = err_epoch;
 
   // buffer in use
   always @(posedge clk or negedge rst_n) begin
@@ -420,9 +451,11 @@ module tkd_dma_lane (
       .data_last      (cand_last),
       .data_truncated (mark_truncated),
       .data_burst     (data_burst),
+      .data_epoch     (data_epoch),
       .rec_final      (cand_rec_final),
       .rec_truncated  (entry_head_trunc),
       .rec_burst      (entry_head_burst),
+      .rec_epoch      (entry_head_epoch),
       .end_close      (end_close),
       .rec_short      (step_short),
       .fill_last      (fill_resolve && fill_is_last),
@@ -446,6 +479,7 @@ module tkd_dma_lane (
       .slot_used_flat (slot_used_flat),
       .slot_burst_flat(slot_burst_flat),
       .slot_addr_flat (slot_addr_flat),
+      .out_epoch      (out_epoch),
       .cur_addr       (cur_addr),
       .cur_len        (cur_len),
       .cur_left       (cur_left),

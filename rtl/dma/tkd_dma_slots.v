@@ -18,9 +18,11 @@ module tkd_dma_slots (
     data_last,
     data_truncated,
     data_burst,
+    data_epoch,
     rec_final,
     rec_truncated,
     rec_burst,
+    rec_epoch,
     end_close,
     rec_short,
     fill_last,
@@ -44,6 +46,7 @@ module tkd_dma_slots (
     slot_used_flat,
     slot_burst_flat,
     slot_addr_flat,
+    out_epoch,
     cur_addr,
     cur_len,
     cur_left,
@@ -79,9 +82,11 @@ module tkd_dma_slots (
   input wire data_last;
   input wire data_truncated;
   input wire [TKD_BURST_W-1:0] data_burst;
+  input wire [TKD_EPOCH_W-1:0] data_epoch;
   input wire rec_final;
   input wire rec_truncated;
   input wire [TKD_BURST_W-1:0] rec_burst;
+  input wire [TKD_EPOCH_W-1:0] rec_epoch;
   input wire end_close;
   input wire rec_short;
   input wire fill_last;
@@ -105,6 +110,7 @@ module tkd_dma_slots (
   output reg [NS*LW-1:0] slot_used_flat;
   output reg [NS*TKD_BURST_W-1:0] slot_burst_flat;
   output reg [NS*AW-1:0] slot_addr_flat;
+  output wire [TKD_EPOCH_W-1:0] out_epoch;
   output wire [AW-1:0] cur_addr;
   output wire [LW-1:0] cur_len;
   output wire [LW-1:0] cur_left;
@@ -115,13 +121,17 @@ module tkd_dma_slots (
   reg [LW-1:0] slot_used[0:NS-1];
   reg [LW-1:0] slot_left[0:NS-1];
   reg [TKD_BURST_W-1:0] slot_burst[0:NS-1];
+  reg [TKD_EPOCH_W-1:0] slot_epoch[0:NS-1];
   reg [TKD_DMA_OUT_W-1:0] slot_pend[0:NS-1];
   integer i;
 
-  assign cur_addr = slot_addr[cur];
-  assign cur_len  = slot_len[cur];
-  assign cur_left = slot_left[cur];
-  assign cur_used = slot_used[cur];
+  assign cur_addr  = slot_addr[cur];
+  assign cur_len   = slot_len[cur];
+  assign cur_left  = slot_left[cur];
+  assign cur_used  = slot_used[cur];
+
+  // epoch of the buffer that the oldest outstanding transaction writes
+  assign out_epoch = slot_epoch[out_slot];
 
   // Every write adds to the buffer in use, so its counts are formed once from registers. The
   // grant then only enables the load, which keeps the adder out of the arbiter path.
@@ -187,6 +197,7 @@ module tkd_dma_slots (
             if (grant_data) begin
               if (slot_used[i] == {LW{1'b0}}) begin
                 slot_burst[i] <= data_burst;
+                slot_epoch[i] <= data_epoch;
               end
               if (data_fill) begin
                 slot_closed[i] <= 1'b1;
@@ -198,6 +209,7 @@ module tkd_dma_slots (
               slot_record[i] <= 1'b1;
               slot_trunc[i]  <= rec_truncated;
               slot_burst[i]  <= rec_burst;
+              slot_epoch[i]  <= rec_epoch;
               if (rec_final) begin
                 slot_closed[i] <= 1'b1;
               end
@@ -212,6 +224,7 @@ module tkd_dma_slots (
               slot_record[i] <= 1'b1;
               slot_error[i]  <= 1'b1;
               slot_burst[i]  <= rec_burst;
+              slot_epoch[i]  <= rec_epoch;
             end
           end
           if (fill_last && fill_slot == i[SW-1:0]) begin

@@ -4,6 +4,7 @@ module tkd_dma_stop (
     lane_epoch,
     lane_reset,
     err_event,
+    err_epoch,
     lane_quiet,
     comp_waiting,
     wr_grant,
@@ -21,6 +22,7 @@ module tkd_dma_stop (
   input wire [TKD_EPOCH_W-1:0] lane_epoch;
   input wire lane_reset;
   input wire err_event;
+  input wire [TKD_EPOCH_W-1:0] err_epoch;
   input wire lane_quiet;
   input wire comp_waiting;
   input wire wr_grant;
@@ -50,10 +52,11 @@ module tkd_dma_stop (
       stop_epoch  <= {TKD_EPOCH_W{1'b0}};
       idle        <= 1'b0;
     end else begin
+      // the lane waits for an epoch other than that of its last error
       if (!stop && (err_event || lane_reset)) begin
         stop       <= 1'b1;
         stop_reset <= lane_reset;
-        stop_epoch <= lane_epoch;
+        stop_epoch <= err_event ? err_epoch : lane_epoch;
       end else if (stop_leave) begin
         stop        <= 1'b0;
         stop_reset  <= 1'b0;
@@ -62,6 +65,9 @@ module tkd_dma_stop (
       end else if (stop) begin
         if (lane_reset) begin
           stop_reset <= 1'b1;
+        end
+        if (err_event) begin
+          stop_epoch <= err_epoch;
         end
         if (stop_close) begin
           stop_closed <= 1'b1;

@@ -14,6 +14,7 @@ module tkd_dma_store (
     join_held,
     pend_valid,
     pend_burst,
+    pend_epoch,
     rec_read_done,
     rec_issued,
     rec_dropped,
@@ -27,7 +28,9 @@ module tkd_dma_store (
     head_mark,
     head_truncated,
     head_burst,
-    data_burst
+    head_epoch,
+    data_burst,
+    data_epoch
 );
   `include "tkd_defs.vh"
   `include "tkd_dma_defs.vh"
@@ -50,6 +53,7 @@ module tkd_dma_store (
   input wire join_held;
   input wire pend_valid;
   input wire [TKD_BURST_W-1:0] pend_burst;
+  input wire [TKD_EPOCH_W-1:0] pend_epoch;
   input wire rec_read_done;
   input wire rec_issued;
   input wire rec_dropped;
@@ -63,10 +67,13 @@ module tkd_dma_store (
   output wire [PW-1:0] head_mark;
   output wire head_truncated;
   output wire [TKD_BURST_W-1:0] head_burst;
+  output wire [TKD_EPOCH_W-1:0] head_epoch;
   output wire [TKD_BURST_W-1:0] data_burst;
+  output wire [TKD_EPOCH_W-1:0] data_epoch;
 
   reg [PW-1:0] entry_mark[0:NS-1];
   reg [TKD_BURST_W-1:0] entry_burst[0:NS-1];
+  reg [TKD_EPOCH_W-1:0] entry_epoch[0:NS-1];
   reg [NS-1:0] entry_trunc;
   reg [TKD_BURST_W-1:0] next_burst;
   reg [TKD_EPOCH_W-1:0] seen_epoch;
@@ -82,11 +89,14 @@ module tkd_dma_store (
   assign head_mark = entry_mark[store_head];
   assign head_truncated = entry_trunc[store_head];
   assign head_burst = entry_burst[store_head];
+  assign head_epoch = entry_epoch[store_head];
 
   // data being written belongs to the oldest record entry, else to the record in the join,
   // else to the oldest token waiting for its fields, else to the burst still arriving
   assign data_burst = store_count != 0 ? entry_burst[store_head] : join_held ? commit_burst :
       pend_valid ? pend_burst : next_burst;
+  assign data_epoch = store_count != 0 ? entry_epoch[store_head] : join_held ? commit_epoch :
+      pend_valid ? pend_epoch : lane_epoch;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -137,10 +147,12 @@ module tkd_dma_store (
   always @(posedge clk) begin
     if (store_commit) begin
       if (commit_merge) begin
-        entry_mark[store_tail-1'b1] <= commit_mark;
+        entry_mark[store_tail-1'b1]  <= commit_mark;
+        entry_epoch[store_tail-1'b1] <= commit_epoch;
       end else begin
         entry_mark[store_tail]  <= commit_mark;
         entry_burst[store_tail] <= commit_burst;
+        entry_epoch[store_tail] <= commit_epoch;
       end
     end
   end

@@ -124,6 +124,7 @@ module tkd_sch (
     sch_dma_rec,
     dma_sch_idle,
     dma_sch_error,
+    dma_sch_error_epoch,
     sch_recip_req,
     sch_recip_x,
     sch_recip_tag,
@@ -271,6 +272,7 @@ module tkd_sch (
   output wire [TKD_DR_W-1:0] sch_dma_rec;
   input wire [L-1:0] dma_sch_idle;
   input wire [L-1:0] dma_sch_error;
+  input wire [L*E-1:0] dma_sch_error_epoch;
   output wire sch_recip_req;
   output reg [SCH_RECIP_IN_W-1:0] sch_recip_x;
   output reg [SCH_RECIP_TAG_W-1:0] sch_recip_tag;
@@ -323,6 +325,7 @@ module tkd_sch (
   wire [L-1:0] lane_alloc_granted;
   wire [L-1:0] lane_llr_req;
   wire [L-1:0] lane_record_seen;
+  wire [L-1:0] lane_dma_error;
   wire [L-1:0] lane_rec_req;
   wire [L-1:0] lane_rec_ack;
   wire [L*TKD_DR_W-1:0] lane_rec_fields;
@@ -385,6 +388,8 @@ module tkd_sch (
       assign lane_llr_req[l] = llr_sch_req_valid && (llr_req_lane == ID)
                                && (llr_req_epoch == lane_epoch_dem[l*E+:E]);
       assign lane_record_seen[l] = beat_record && (beat_lane == ID) && (beat_epoch == lane_epoch_dem[l*E+:E]);
+      // an error of another epoch belongs to a stream that has already ended
+      assign lane_dma_error[l] = dma_sch_error[l] && (dma_sch_error_epoch[l*E+:E] == lane_epoch_dem[l*E+:E]);
       assign lane_recip_valid[l] = recip_sch_valid && (recip_sch_tag == ID);
       assign lane_cyc_job[l*TKD_CYJ_W+:TKD_CYJ_W] = {lane_bandwidth[l*SCH_BW_W+:SCH_BW_W],
                                                      lane_dcode[l*TKD_DCODE_W+:TKD_DCODE_W],
@@ -456,6 +461,7 @@ module tkd_sch (
           .cap_overflow(cap_sch_overflow[l]),
           .cap_drained(cap_sch_drained[l]),
           .cap_wr_seq(cap_sch_wr_seq[l*S+:S]),
+          .cap_backlog(cap_sch_backlog[l*TKD_CAP_BACKLOG_W+:TKD_CAP_BACKLOG_W]),
           .cyc_req(lane_cyc_req[l]),
           .cyc_grant(lane_cyc_grant[l]),
           .cyc_cancel(lane_cyc_cancel[l]),
@@ -485,7 +491,7 @@ module tkd_sch (
           .llr_record_seen(lane_record_seen[l]),
           .llr_record_snr(llr_dma_beat[TKD_LB_DATA_LSB+TKD_RT_SNR_LSB+:TKD_RT_SNR_W]),
           .dma_idle(dma_sch_idle[l]),
-          .dma_error(dma_sch_error[l]),
+          .dma_error(lane_dma_error[l]),
           .rec_req(lane_rec_req[l]),
           .rec_ack(lane_rec_ack[l]),
           .rec_fields(lane_rec_fields[l*TKD_DR_W+:TKD_DR_W]),

@@ -62,6 +62,7 @@ module tkd_sch_lane (
     cap_overflow,
     cap_drained,
     cap_wr_seq,
+    cap_backlog,
     cyc_req,
     cyc_grant,
     cyc_cancel,
@@ -205,6 +206,7 @@ module tkd_sch_lane (
   input wire cap_overflow;
   input wire cap_drained;
   input wire [S-1:0] cap_wr_seq;
+  input wire [TKD_CAP_BACKLOG_W-1:0] cap_backlog;
   output wire cyc_req;
   input wire cyc_grant;
   output wire cyc_cancel;
@@ -609,7 +611,6 @@ module tkd_sch_lane (
   wire [TKD_CAP_OP_W-1:0] run_cmd_op;
   wire [S-1:0] run_cmd_index;
   wire [TKD_CAP_KIND_W-1:0] run_cmd_kind;
-  wire [S-1:0] bnd_after;
   wire [S-1:0] burst_trigger;
   wire burst_open;
   wire [S-1:0] reclass_guard;
@@ -704,7 +705,6 @@ module tkd_sch_lane (
       .tree_bank(tree_bank),
       .tree_held(tree_held),
       .bnd_out(bnd_out),
-      .bnd_after(bnd_after),
       .reclass_guard(reclass_guard),
       .ovf_top(ovf_top),
       .ovf_bnd_valid(ovf_bnd_valid),
@@ -714,6 +714,7 @@ module tkd_sch_lane (
       .cls(cls),
       .burst_first(burst_first),
       .burst_limit(burst_limit),
+      .burst_open(burst_open),
       .block_end(block_end),
       .bnd_out_index(bnd_out_index),
       .demod_start(demod_start),
@@ -779,13 +780,13 @@ module tkd_sch_lane (
       .recip(recip),
       .ncode(ncode),
       .cap_wr_seq(cap_wr_seq),
+      .cap_backlog(cap_backlog),
       .anchor(anchor),
       .anchor_word(anchor_word),
       .burst_trigger(burst_trigger),
       .burst_open(burst_open),
+      .burst_limit(burst_limit),
       .reclass_guard(reclass_guard),
-      .bnd_out(bnd_out),
-      .bnd_after(bnd_after),
       .ovf_top(ovf_top),
       .ovf_bnd_valid(ovf_bnd_valid),
       .ovf_bnd_index(ovf_bnd_index),

@@ -19,13 +19,13 @@ module tkd_sch_lane_calc (
     recip,
     ncode,
     cap_wr_seq,
+    cap_backlog,
     anchor,
     anchor_word,
     burst_trigger,
     burst_open,
+    burst_limit,
     reclass_guard,
-    bnd_out,
-    bnd_after,
     ovf_top,
     ovf_bnd_valid,
     ovf_bnd_index,
@@ -44,6 +44,7 @@ module tkd_sch_lane_calc (
 
   `include "tkd_defs.vh"
   `include "tkd_sch_defs.vh"
+  `include "tkd_cap_defs.vh"
 
   localparam S = TKD_SEQ_W;
   localparam KEY_W = 1 + S + S + SCH_FAIL_W + SCH_SETTLE_W + SCH_CYC_BUDGET_W + SCH_SPACING_W + SCH_CUM_BUDGET_W
@@ -69,13 +70,13 @@ module tkd_sch_lane_calc (
   input wire [SCH_RECIP_W-1:0] recip;
   input wire [SCH_NCODE_W-1:0] ncode;
   input wire [S-1:0] cap_wr_seq;
+  input wire [TKD_CAP_BACKLOG_W-1:0] cap_backlog;
   input wire [S-1:0] anchor;
   input wire [S-1:0] anchor_word;
   input wire [S-1:0] burst_trigger;
   input wire burst_open;
+  input wire [S-1:0] burst_limit;
   input wire [S-1:0] reclass_guard;
-  input wire bnd_out;
-  input wire [S-1:0] bnd_after;
   input wire [S-1:0] ovf_top;
   input wire ovf_bnd_valid;
   input wire [S-1:0] ovf_bnd_index;
@@ -135,13 +136,13 @@ module tkd_sch_lane_calc (
   // boundary and restart placement
   tkd_sch_place u_place (
       .cap_wr_seq(cap_wr_seq),
+      .cap_backlog(cap_backlog),
       .anchor(anchor),
       .restart_at(idx_start),
       .burst_trigger(burst_trigger),
       .burst_enable(burst_open),
+      .burst_limit(burst_limit),
       .reclass_guard(reclass_guard),
-      .bnd_pending(bnd_out),
-      .bnd_after(bnd_after),
       .anchor_written(anchor_written),
       .restart_near(restart_near),
       .restart_late(restart_late),

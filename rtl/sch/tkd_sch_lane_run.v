@@ -72,7 +72,6 @@ module tkd_sch_lane_run (
     tree_bank,
     tree_held,
     bnd_out,
-    bnd_after,
     reclass_guard,
     ovf_top,
     ovf_bnd_valid,
@@ -82,6 +81,7 @@ module tkd_sch_lane_run (
     cls,
     burst_first,
     burst_limit,
+    burst_open,
     block_end,
     bnd_out_index,
     demod_start,
@@ -194,7 +194,6 @@ module tkd_sch_lane_run (
   output reg tree_bank;
   output reg tree_held;
   output wire bnd_out;
-  output reg [S-1:0] bnd_after;
   output reg [S-1:0] reclass_guard;
   output wire [S-1:0] ovf_top;
   output wire ovf_bnd_valid;
@@ -204,6 +203,7 @@ module tkd_sch_lane_run (
   input wire [TKD_CLS_W-1:0] cls;
   input wire [S-1:0] burst_first;
   input wire [S-1:0] burst_limit;
+  input wire burst_open;
   output reg [S-1:0] block_end;
   output reg [S-1:0] bnd_out_index;
   output wire demod_start;
@@ -258,6 +258,9 @@ module tkd_sch_lane_run (
   wire [S-1:0] to_block_end = block_end - cap_wr_seq;
   wire block_end_due = to_block_end[S-1] || (to_block_end <= SCH_BURST_LEAD);
   wire in_case = !reset_start;
+
+  wire [S-1:0] limit_to_block = burst_limit - block_start;
+  wire limit_before_block = burst_open && limit_to_block[S-1];
 
   // a retune and an AXI error in the same stream end it as the retune, with ERROR in its record
   wire [1:0] stop_next = retune_now ? (pend_enable ? AFTER_TUNE : AFTER_OFF)
@@ -380,9 +383,8 @@ module tkd_sch_lane_run (
   // end boundary of a stop
   task send_end;
     begin
-      bnd_out_kind <= TKD_CAP_KIND_END;
+      bnd_out_kind  <= TKD_CAP_KIND_END;
       bnd_out_index <= end_index;
-      bnd_after <= end_index + 1'b1;
       send_cmd(TKD_CAP_OP_BND, end_index, TKD_CAP_KIND_END);
     end
   endtask
@@ -390,10 +392,18 @@ module tkd_sch_lane_run (
   // pause at the block end
   task send_block_end;
     begin
-      bnd_out_kind <= TKD_CAP_KIND_PAUSE;
+      bnd_out_kind  <= TKD_CAP_KIND_PAUSE;
       bnd_out_index <= block_end;
-      bnd_after <= block_end + 1'b1;
       send_cmd(TKD_CAP_OP_BND, block_end, TKD_CAP_KIND_PAUSE);
+    end
+  endtask
+
+  // commit boundary at the maximum burst length
+  task send_burst_limit;
+    begin
+      bnd_out_kind  <= TKD_CAP_KIND_COMMIT;
+      bnd_out_index <= burst_limit;
+      send_cmd(TKD_CAP_OP_BND, burst_limit, TKD_CAP_KIND_COMMIT);
     end
   endtask
 
@@ -436,9 +446,8 @@ module tkd_sch_lane_run (
       tree_held <= 1'b0;
       demod_on <= 1'b0;
       drained <= 1'b0;
-      bnd_out_kind <= TKD_CAP_KIND_COMMIT;
+      bnd_out_kind  <= TKD_CAP_KIND_COMMIT;
       bnd_out_index <= {S{1'b0}};
-      bnd_after <= {S{1'b0}};
       owed <= 3'd0;
       acq_burst <= 1'b0;
       first_lock <= 1'b0;
@@ -585,9 +594,13 @@ module tkd_sch_lane_run (
                 step <= RS_DECIDE;
               end
             end else if ((cmd_step == CS_IDLE) && !cmd_req && block_placed && !bnd_out) begin
-              // the block end follows a boundary that was still pending
+              // a maximum boundary before the block start goes out ahead of the block end
               if (stop_due) begin
                 send_end;
+              end else if (limit_before_block) begin
+                if (burst_due) begin
+                  send_burst_limit;
+                end
               end else if (block_end_due) begin
                 send_block_end;
               end
@@ -658,10 +671,7 @@ module tkd_sch_lane_run (
               step <= RS_RECLASS;
               send_cmd(TKD_CAP_OP_BLOCK, reclass_start, TKD_CAP_KIND_COMMIT);
             end else if (!bnd_out && burst_due) begin
-              bnd_out_kind <= TKD_CAP_KIND_COMMIT;
-              bnd_out_index <= burst_limit;
-              bnd_after <= burst_limit + 1'b1;
-              send_cmd(TKD_CAP_OP_BND, burst_limit, TKD_CAP_KIND_COMMIT);
+              send_burst_limit;
             end
           end
 
@@ -840,6 +850,6 @@ module tkd_sch_lane_run (
       .expire_ready(expire_ready)
   );
 
-  wire run_unused = ^{block_start[0], cum_result[TKD_CMR_STATUS_LSB-1:0]};
+  wire run_unused = ^{cum_result[TKD_CMR_STATUS_LSB-1:0]};
 
 endmodule
