@@ -675,3 +675,25 @@ specified. They were worked through the same way as the review findings.
      - The scenario is long enough for the run, and the test fails when the
        stream wraps.
      - ``top_lane_reset_in_flight`` (exists)
+   * - 61
+     - An AXI error on the last data write of a stream that a retune had
+       ended was answered after the lane had been tuned again. tkd_sch
+       applied it to the new attempt, which failed and counted a retry, and
+       the record of the closing burst reached memory.
+     - Medium
+     - tkd_dma reports the epoch of the errored write, tkd_sch ignores an
+       error of another epoch than its demodulator view, and a record write
+       waits for the responses of the lane's data writes. A stale error that
+       arrives after the next stream has reached tkd_dma is not covered
+       (listed on the tkd_sch page).
+     - ``top_sch_retune_stale_error`` (planned)
+   * - 62
+     - A maximum burst boundary that lay before a reclassification block
+       closed a burst only when it had been sent before the request arrived,
+       so the bursts of a lane depended on the traffic of the other lanes.
+     - Medium
+     - The block start follows from the request index and the next maximum
+       boundary alone, and maximum boundaries are sent against the read
+       position, so none at or after the guard plus 64 is sent before a
+       request.
+     - ``sch_reclass_max_lead`` (planned)
