@@ -728,3 +728,25 @@ specified. They were worked through the same way as the review findings.
        four fail at some seeds, listed). In the top tests the 32APSK lane
        at 16.0 dB now holds its points after symbol 768, and the lane at
        16.5 dB fails because its front rotator is 4e-2 of the rate off.
+   * - 65
+     - An AXI error on the last data write of a stream that a retune had
+       ended was answered after the lane had been tuned again. tkd_sch
+       applied it to the new attempt, which failed and counted a retry, and
+       the record of the closing burst reached memory.
+     - Medium
+     - tkd_dma reports the epoch of the errored write, tkd_sch ignores an
+       error of another epoch than its demodulator view, and a record write
+       waits for the responses of the lane's data writes. A stale error that
+       arrives after the next stream has reached tkd_dma is not covered
+       (listed on the tkd_sch page).
+     - ``top_sch_retune_stale_error`` (exists)
+   * - 66
+     - A maximum burst boundary that lay before a reclassification block
+       closed a burst only when it had been sent before the request arrived,
+       so the bursts of a lane depended on the traffic of the other lanes.
+     - Medium
+     - The block start follows from the request index and the next maximum
+       boundary alone, and maximum boundaries are sent against the read
+       position, so none at or after the guard plus 64 is sent before a
+       request.
+     - ``sch_reclass_max_lead`` (exists)
