@@ -514,6 +514,14 @@ Expected indices, slot classes and record fields come from
        its end, RECLASS, the new class, and the record of the burst before it
      - 
      - exists
+   * - ``sch_reclass_max_lead``
+     - with SCH_MAX_BURST.LENGTH 1, a request with q 200 samples below the
+       next maximum burst boundary m arrives with the writer 64 samples
+       before m - 64, at m - 64 cycle by cycle, and a few samples after it.
+       Every placement sends m as a commit boundary, starts the block at
+       q + 512 and gives the same records
+     - 
+     - exists
    * - ``sch_drain_epoch``
      - a retune in RUN: end boundary at ``cap_sch_wr_seq`` + 1, DRAIN, the
        demodulator epoch advances only after the record token has left

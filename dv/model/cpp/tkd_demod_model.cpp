@@ -246,9 +246,6 @@ void LaneDemod::lock_boundary(bool block_end) {
     max_pending_ = tkd_sch::max_burst_boundary(boundary, config_.max_burst, max_boundary_);
 }
 
-// a maximum burst boundary b counts as pending in tkd_cap only when b - kBurstLead <= q. tkd_sch sends it when
-// its writer reaches b - kBurstLead, which can lie ahead of q by the samples in flight, so a request close to
-// that point can place its block differently in the design
 void LaneDemod::place_reclass(const tkd_llr::Request& monitor) {
     const uint32_t request_seq = monitor.seq;
     ReclassRequest request;
@@ -262,7 +259,7 @@ void LaneDemod::place_reclass(const tkd_llr::Request& monitor) {
     }
 
     uint32_t pending = 0;
-    if (max_pending_ && not_after(max_boundary_ - tkd_sch::kBurstLead, request_seq)) pending = max_boundary_;
+    if (max_pending_ && tkd_sch::reclass_keeps(request_seq, max_boundary_)) pending = max_boundary_;
     else max_pending_ = false;
     block_start_ = tkd_sch::reclass_start(request_seq, pending);
     block_end_ = tkd_sch::block_end(block_start_, config_.ncode & 3, tim_settings_.recip);

@@ -144,6 +144,10 @@ uint32_t reclass_start(uint32_t request_seq, uint32_t pending_boundary) {
     return std::max(request_seq + 512, pending_boundary + 1);
 }
 
+bool reclass_keeps(uint32_t request_seq, uint32_t boundary) {
+    return int32_t(boundary - (request_seq + kReclassKeep)) < 0;
+}
+
 bool max_burst_boundary(uint32_t previous, uint32_t length, uint32_t& boundary) {
     if (length == 0) return false;
     boundary = previous + (length << 10);

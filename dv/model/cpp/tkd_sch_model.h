@@ -94,6 +94,11 @@ uint32_t acquisition_start(uint32_t anchor, uint32_t settle, uint32_t recip);
 uint32_t block_end(uint32_t start, unsigned ncode, uint32_t recip);
 uint32_t reclass_start(uint32_t request_seq, uint32_t pending_boundary);
 
+// a reclassification request at q keeps the next maximum burst boundary m, sent or not, when m < q + 576, so
+// that m closes a burst before the block; a later m is dropped
+constexpr uint32_t kReclassKeep = 576;
+bool reclass_keeps(uint32_t request_seq, uint32_t boundary);
+
 // maximum burst boundary after the boundary at previous, none for LENGTH 0
 bool max_burst_boundary(uint32_t previous, uint32_t length, uint32_t& boundary);
 

@@ -1746,6 +1746,7 @@ int main(int argc, char** argv) {
     tests["sch_error_fail_end"] = [&]() { return test_error_fail_end(seed, argc, argv); };
     tests["sch_retune_anchor_error"] = [&]() { return test_retune_anchor_error(seed, argc, argv); };
     tests["sch_drain_restart"] = [&]() { return test_drain_restart(seed, argc, argv); };
+    tests["sch_reclass_max_lead"] = [&]() { return test_reclass_max_lead(seed, argc, argv); };
 
     auto found = tests.find(test);
     if (found == tests.end()) {

@@ -1,5 +1,6 @@
 #include "tb_sch_lane.h"
 
+#include <algorithm>
 #include <cstdio>
 #include <tuple>
 #include <vector>
@@ -399,6 +400,127 @@ uint64_t replace_cycle(const Bench& b, HeldExit exit, uint64_t exit_at) {
 }
 
 }  // namespace
+
+namespace {
+
+// boundaries and records of one placement of the reclassification request
+struct Placement {
+    uint64_t cycle = 0;
+    uint32_t written = 0;
+    uint32_t read = 0;
+    std::vector<std::tuple<uint32_t, unsigned, bool>> boundaries;
+    uint32_t block = 0;
+    std::vector<model::Record> records;
+};
+
+constexpr int kLeadLane = 3;
+
+}  // namespace
+
+// A reclassification request at q = m - 200 is placed with the writer from 64 lane samples before the send point
+// m - 64 of the next maximum burst boundary m to just after it, cycle by cycle around that point. m lies below
+// q + 576, so every placement sends m as a commit boundary and starts the block at max(q + 512, m + 1).
+int test_reclass_max_lead(uint64_t seed, int argc, char** argv) {
+    Bench b("sch_reclass_max_lead", seed, argc, argv);
+    TbResult& r = b.result();
+    const Bank bank = lane_bank(kLeadLane, 300);
+    const unsigned dcode = model::decimation_code(bank.bandwidth);
+    const uint32_t distance =
+        model::anchor_distance(bank.clen, dcode, b.config.cyc_budget, b.config.anchor_spacing);
+    const uint32_t spacing = model::retry_spacing(b.config.retry_period, bank.weight, dcode);
+    const uint32_t capture = model::confirm_capture(0, distance, spacing);
+    const uint32_t recip = model::recip_of_rate(CycAnswer{}.rate);
+    const uint32_t acquisition_end =
+        model::block_end(model::acquisition_start(capture + distance, b.config.settle, recip), bank.ncode, recip);
+    uint32_t first = 0;
+    uint32_t m = 0;
+    model::max_burst_boundary(acquisition_end, 1, first);
+    model::max_burst_boundary(first, 1, m);
+    const uint32_t q = m - 200;
+    const bool keeps = model::reclass_keeps(q, m);
+    const uint32_t start = model::reclass_start(q, keeps ? m : 0);
+    const uint32_t end = model::block_end(start, bank.ncode, recip);
+    r.check(keeps && start == q + 512, "model keeps m below q + 576 and starts the block at q + 512");
+
+    // cycle in which the writer first shows each position from m - 128 to m - 56, without a request
+    std::vector<uint64_t> reached(73, 0);
+    {
+        Bench probe("sch_reclass_max_lead_probe", seed, argc, argv);
+        probe.reset();
+        probe.config.max_burst = 1;
+        probe.commit(kLeadLane, bank);
+        probe.wait_for([&] {
+            const uint32_t wr = probe.cap[kLeadLane].wr;
+            if (probe.state(kLeadLane) == kRun && wr >= m - 128 && wr <= m - 56 && !reached[wr - (m - 128)])
+                reached[wr - (m - 128)] = probe.cycle();
+            return probe.state(kLeadLane) == kRun && wr > m - 56;
+        }, 400000, "probe writer past m - 56");
+    }
+    r.check(reached.front() && reached[64] && reached.back(), "probe writer reaches m - 128, m - 64 and m - 56 in RUN");
+    if (!reached.front() || !reached[64] || !reached.back()) return finish(b, 1);
+
+    std::vector<uint64_t> cycles = {reached[0], reached[32], reached[63]};
+    for (int offset = -3; offset <= 4; ++offset) cycles.push_back(uint64_t(int64_t(reached[64]) + offset));
+    cycles.push_back(reached[68]);
+
+    std::vector<Placement> placements;
+    for (uint64_t at : cycles) {
+        Bench run("sch_reclass_max_lead_run", seed, argc, argv);
+        run.reset();
+        run.config.max_burst = 1;
+        run.commit(kLeadLane, bank);
+        run.wait_for([&] { return run.cycle() + 1 >= at; }, 400000, "request cycle");
+        Placement placed;
+        placed.cycle = run.cycle() + 1;
+        placed.written = run.cap[kLeadLane].wr;
+        placed.read = run.cap[kLeadLane].rd;
+        const unsigned epoch = run.llr_epoch(kLeadLane);
+        const size_t mark = run.commands.size();
+        run.request_reclass(kLeadLane, epoch, q);
+        run.wait_for([&] {
+            const CapCommand* pause = find_after(run, kLeadLane, kOpBnd, mark, kKindPause);
+            const std::vector<model::Record> seen = records_of(run, kLeadLane, epoch);
+            return pause && run.state(kLeadLane) == kRun && !seen.empty() &&
+                   seen.back().first_seq + seen.back().samples == pause->index;
+        }, 200000, "RUN after the reclassification block");
+        for (const CapCommand& command : run.commands) {
+            if (command.lane != unsigned(kLeadLane)) continue;
+            if (command.op == kOpBnd) placed.boundaries.emplace_back(command.index, command.kind, command.accepted);
+            if (command.op == kOpBlock) placed.block = command.index;
+        }
+        placed.records = records_of(run, kLeadLane, epoch);
+        r.check(run.assertion_errors() == 0, "no assertion errors");
+        placements.push_back(placed);
+    }
+
+    int mismatched = 0;
+    int differing = 0;
+    const std::vector<std::tuple<uint32_t, unsigned, bool>> want = {
+        {acquisition_end, kKindPause, true}, {first, kKindCommit, true}, {m, kKindCommit, true}, {end, kKindPause, true}};
+    for (const Placement& placed : placements) {
+        std::printf("  request in cycle %llu with the writer at m - %d and the reader at m - %d:",
+                    (unsigned long long)placed.cycle, int(m - placed.written), int(m - placed.read));
+        for (const auto& boundary : placed.boundaries)
+            std::printf(" %u(%u%s)", std::get<0>(boundary), std::get<1>(boundary), std::get<2>(boundary) ? "" : " refused");
+        std::printf(", block %u, %zu records\n", placed.block, placed.records.size());
+        r.check(placed.boundaries == want, "boundaries e0, e0 + 1,024, m and the block end");
+        r.check(placed.block == start, "reclassification block at max(q + 512, m + 1)");
+        const bool same = placed.records.size() == placements.front().records.size() &&
+                          std::equal(placed.records.begin(), placed.records.end(), placements.front().records.begin(),
+                                     [](const model::Record& x, const model::Record& y) { return model::same_record(x, y); });
+        r.check(same, "records equal to those of the earliest placement");
+        std::vector<std::pair<uint32_t, uint32_t>> spans;
+        for (const model::Record& record : placed.records)
+            if (!record.acquisition) spans.emplace_back(record.first_seq, record.first_seq + record.samples);
+        const std::vector<std::pair<uint32_t, uint32_t>> bursts = {{acquisition_end, first}, {first, m}, {m, end}};
+        r.check(spans == bursts, "bursts e0 to e0 + 1,024, to m and to the block end");
+        mismatched += spans != bursts || placed.boundaries != want || placed.block != start;
+        differing += !same;
+    }
+    std::printf("  m %u, q %u, block %u to %u; %d of %zu placements differ from the rule, %d from the earliest\n", m,
+                q, start, end, mismatched, placements.size(), differing);
+    return finish(b, 1 + 5 * long(cycles.size()));
+}
 
 // the handshake of a job that a lane cancelled, placed in the cycle of the lane's RESTART or RESET and around
 // it: the job is taken and aborted, and no capture stream of the lane starts

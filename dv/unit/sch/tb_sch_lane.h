@@ -12,5 +12,6 @@ int test_cancel_grant(uint64_t seed, int argc, char** argv);
 int test_overflow_read_boundary(uint64_t seed, int argc, char** argv);
 int test_overflow_retune(uint64_t seed, int argc, char** argv);
 int test_ana_restart_cycle(uint64_t seed, int argc, char** argv);
+int test_reclass_max_lead(uint64_t seed, int argc, char** argv);
 
 }  // namespace tb_sch
