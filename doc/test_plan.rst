@@ -2133,6 +2133,15 @@ the carrier sent before the record's last sample.
        TRUNCATED clear, and the lane reports the error
      - D10
      - exists
+   * - ``top_sch_retune_stale_error``
+     - one fixed lane at D = 8 in RUN is retuned to CENTRE + 0x200000. B
+       responses of its ID are held from the commit to the RESTART of the
+       new attempt, and the last data write of the ended stream is then
+       answered SLVERR. The lane reaches RUN on the new bank without
+       BACKOFF, CNT_RETRY is unchanged, and the burst that ends at the end
+       boundary of the retune has no record in memory
+     - 
+     - exists
    * - ``top_dma_closing_burst_number``
      - one fixed lane at D = 8 with SCH_MAX_BURST.LENGTH 1 and buffers of one
        LLR group. A GAIN retune and then ENABLE 0 are committed when the

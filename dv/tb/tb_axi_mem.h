@@ -95,6 +95,9 @@ class AxiMemory {
         ar_pending_ = false;
     }
 
+    // writes waiting for their response, whose resp can still be changed while hold_b_id holds them
+    std::deque<AxiWrite>& waiting_writes() { return b_queue_; }
+
     int writes_outstanding() const { return int(aw_queue_.size() + b_queue_.size()); }
     int reads_outstanding() const { return int(reads_.size()); }
 

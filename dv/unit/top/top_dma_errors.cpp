@@ -440,8 +440,114 @@ int test_closing_burst_number(TopBench& bench) {
     return 0;
 }
 
+// Lane 1 in RUN is retuned to CENTRE + 0x200000. B responses of its ID are held from the commit until the
+// RESTART of the new attempt, and then the last data write of the ended stream still waiting is answered
+// SLVERR. The error carries the old epoch, so the lane acquires on the new bank without a failed attempt, and
+// the burst that the retune closed has no record in memory.
+int test_retune_stale_error(TopBench& bench) {
+    Scenario scenario = load_scenario(bench, "top_stress_axi");
+    if (!scenario.loaded) return 1;
+    const int lane = 1;
+    DmaRun run;
+    start_run(bench, scenario, run, lane, 7, 1024);
+    TrafficLog traffic;
+    watch(bench, traffic);
+    RingHost& ring = *run.runs[lane].ring;
+    unsigned epoch = 0;
+    if (!streaming(bench, run, lane, 900000, epoch)) return 0;
+    const uint32_t retries = bench.read(lane_addr(lane, kCntRetry));
+    const uint32_t centre = uint32_t(int64_t(std::llround(kCarrier / kFs * 4294967296.0)));
+
+    bench.program(lane_addr(lane, kCentre), centre + 0x200000);
+    bench.memory.hold_b_id = lane;
+    const long commit_cycle = bench.cycle;
+    bench.program(lane_addr(lane, kCtrl), 0x1);
+    auto restarted = [&] {
+        for (const TrafficEvent& e : traffic.of(kRestartCmd, lane)) {
+            if (e.cycle > commit_cycle) return true;
+        }
+        return false;
+    };
+    while (bench.alive() && !restarted() && bench.cycle - commit_cycle < 200000) bench.tick();
+    bench.result.check(restarted(), "RESTART of the new attempt after the retune");
+    const long restart_cycle = bench.cycle;
+
+    // The newest waiting write that is not a record of the old epoch is answered SLVERR, or else the next
+    // one to land, because the last group can still be on its way to tkd_dma at the RESTART. The new stream
+    // writes no data before its decision.
+    auto is_record = [&](const AxiWrite& write) {
+        if (write.len + 1 != 3) return false;
+        Beat beats[3] = {bench.memory.line(write.addr), bench.memory.line(write.addr + 16),
+                         bench.memory.line(write.addr + 32)};
+        const Record r = parse_record(beats);
+        return r.lane == unsigned(lane) && r.epoch == epoch && !r.zero_bits;
+    };
+    uint64_t failed_addr = ~0ull;
+    long failed_cycle = -1;
+    for (AxiWrite& write : bench.memory.waiting_writes()) {
+        if (write.id != unsigned(lane) || is_record(write)) continue;
+        failed_addr = write.addr;
+        failed_cycle = write.aw_cycle;
+    }
+    for (AxiWrite& write : bench.memory.waiting_writes()) {
+        if (write.id == unsigned(lane) && write.addr == failed_addr) write.resp = kRespSlverr;
+    }
+    if (failed_cycle < 0) {
+        bench.memory.error_hook = [&](bool write, uint64_t addr, unsigned id) {
+            if (!write || id != unsigned(lane) || failed_cycle >= 0 || ring.in_ring(addr)) return 0;
+            AxiWrite landed;
+            landed.addr = addr;
+            landed.len = run.lengths[addr] - 1;
+            if (is_record(landed)) return 0;
+            failed_addr = addr;
+            failed_cycle = bench.cycle;
+            return kRespSlverr;
+        };
+        while (bench.alive() && failed_cycle < 0 && bench.cycle - restart_cycle < 20000) bench.tick();
+    }
+    bench.memory.hold_b_id = -1;
+    bench.result.check(failed_cycle >= 0, "a data write of the ended stream answered SLVERR after the RESTART");
+    std::printf("  retune committed in cycle %ld, RESTART by cycle %ld; data write at 0x%" PRIx64 " of %u beats "
+                "(cycle %ld) answered SLVERR\n", commit_cycle, restart_cycle, failed_addr, run.lengths[failed_addr],
+                failed_cycle);
+
+    const bool acquired = pump_until(bench, run.runs, {lane}, [&] {
+        const uint32_t status = run.runs[lane].trace.status;
+        return state_of(status) == kRun && epoch_of(status) != epoch;
+    }, 1500000, "RUN on the new bank");
+    bool backoff = false;
+    for (const auto& seen : run.runs[lane].trace.states) backoff |= seen.second > commit_cycle && seen.first == kBackoff;
+    const uint32_t retries_after = bench.read(lane_addr(lane, kCntRetry));
+    std::printf("  CNT_RETRY %u before the retune and %u in RUN, BACKOFF %s\n", retries, retries_after,
+                backoff ? "seen" : "not seen");
+    bench.result.check(acquired, "the lane acquires on the new bank");
+    bench.result.check(!backoff, "no failed attempt after the retune");
+    bench.result.check(retries_after == retries, "CNT_RETRY unchanged");
+
+    // the end boundary of the retune and the record of the burst it closes
+    uint32_t end = 0;
+    for (const TrafficEvent& e : traffic.of(kBoundaryCmd, lane)) {
+        if (e.cycle > commit_cycle && e.b == 2 && e.c && !end) end = e.a;
+    }
+    bench.result.check(end != 0, "end boundary of the retune accepted");
+    const Record* closing = nullptr;
+    for (const Record& r : ring.record_log) {
+        if (r.epoch == epoch && r.first_seq + r.sample_count == end) closing = &r;
+    }
+    if (closing) {
+        std::printf("  record of the closing burst %u (%u + %u) in memory, ERROR %d\n", closing->burst,
+                    closing->first_seq, closing->sample_count, closing->error);
+    }
+    bench.result.check(end && !closing, "no record of the burst that the retune closed");
+    const Completion* done = completion_at(ring, ring.buffer_of(failed_addr));
+    if (done) std::printf("  buffer of the failed write: ERROR %d RECORD %d BURST %u\n", done->error, done->record, done->burst);
+    bench.memory.error_hook = nullptr;
+    return 0;
+}
+
 const TopTestAdd kErrorRecordBuffer("top_dma_error_record_buffer", test_error_record_buffer, 2000000, 10);
 const TopTestAdd kErrorDataBuffer("top_dma_error_data_buffer", test_error_data_buffer, 2000000, 10);
 const TopTestAdd kClosingBurstNumber("top_dma_closing_burst_number", test_closing_burst_number, 6000000, 40);
+const TopTestAdd kRetuneStaleError("top_sch_retune_stale_error", test_retune_stale_error, 3000000, 6);
 
 }  // namespace
