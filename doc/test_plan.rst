@@ -514,6 +514,14 @@ Expected indices, slot classes and record fields come from
        its end, RECLASS, the new class, and the record of the burst before it
      - 
      - exists
+   * - ``sch_reclass_max_lead``
+     - with SCH_MAX_BURST.LENGTH 1, a request with q 200 samples below the
+       next maximum burst boundary m arrives with the writer 64 samples
+       before m - 64, at m - 64 cycle by cycle, and a few samples after it.
+       Every placement sends m as a commit boundary, starts the block at
+       q + 512 and gives the same records
+     - 
+     - exists
    * - ``sch_drain_epoch``
      - a retune in RUN: end boundary at ``cap_sch_wr_seq`` + 1, DRAIN, the
        demodulator epoch advances only after the record token has left
@@ -2203,6 +2211,15 @@ the carrier sent before the record's last sample.
        BYTES as issued (48 or 176), BURST of its record or data, LAST and
        TRUNCATED clear, and the lane reports the error
      - D10
+     - exists
+   * - ``top_sch_retune_stale_error``
+     - one fixed lane at D = 8 in RUN is retuned to CENTRE + 0x200000. B
+       responses of its ID are held from the commit to the RESTART of the
+       new attempt, and the last data write of the ended stream is then
+       answered SLVERR. The lane reaches RUN on the new bank without
+       BACKOFF, CNT_RETRY is unchanged, and the burst that ends at the end
+       boundary of the retune has no record in memory
+     - 
      - exists
    * - ``top_dma_closing_burst_number``
      - one fixed lane at D = 8 with SCH_MAX_BURST.LENGTH 1 and buffers of one
