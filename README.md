@@ -470,11 +470,10 @@ clocks and no wire load, so they say little about the routed design.
   not been synthesized with the level shift (two squarers, a 32-bit sum per
   lane and a shift of the filter rounding), and the shifts the lanes of
   `top_lane_levels` take are worked out from their levels, not read out.
-  The top of the band (0.354 RMS) gives an equalizer output of 1.41 RMS
-  with the start taps, where 64QAM clips before CMA has moved: on a merge
-  with the shift in the models and in the acquisition-block bench of
-  `cum_classify`, 64QAM acquisition blocks at 8 dB were right in 79 of 100
-  (91 before the shift), printed and not checked. A fixed lane committed
+  The start tap of 3.0 in tkd_car gives an equalizer output of 0.53 to
+  1.06 RMS over the band, so 64QAM does not clip at its top before CMA has
+  moved the taps. `cum_split_band_edges` checks the split rule at both
+  edges on model acquisition blocks at NCODE 3. A fixed lane committed
   with PSD_CTRL.ENABLE at 0 tunes at once on the floor in force (0 before
   the first table), so its decisions have no noise correction and its SNR
   is reported against that floor. The top-level tests of fixed lanes without
