@@ -213,7 +213,6 @@ class LaneModel {
     uint32_t next_seq() const { return next_seq_; }
     const Tuning& tuning() const { return tuning_; }
     const std::vector<Attempt>& attempts() const { return attempts_; }
-    const tkd_demod::LaneDemod* demod() const { return demod_.get(); }
     const std::vector<Analysis>& analyses() const { return analyses_; }
     const std::vector<Burst>& bursts() const { return bursts_; }
     // demodulator of the last attempt, null before the first
