@@ -2095,8 +2095,11 @@ the carrier sent before the record's last sample.
        (NCODE 3), with the error threshold of the quality monitor at its
        maximum. Every lane must have acquired on a
        line hint (the aimed case), every record and LLR must equal the block
-       model, and from symbol 300 after the decision the hard decisions must
-       match the sent symbols as in ``top_acq_16qam_no_line``
+       model, and the hard decisions must match the sent symbols as in
+       ``top_acq_16qam_no_line``, from symbol 300 after the decision and,
+       on the 64QAM lane at 37 dB, from the decision on. A start phase
+       within 6 degrees keeps the corner points of that lane inside their
+       decision regions
      -
      - exists
    * - ``top_corner_overflow_read_boundary``

@@ -14,16 +14,19 @@ namespace {
 const char* const kScenario = "top_qam_start_block";
 
 // lanes claim in order of carrier level, so lane k holds carrier k of the scenario
+// A start phase within 6 degrees keeps the corner points of 64QAM at 37 dB inside their decision regions, so that
+// lane is judged from its decision on and not from symbol 300.
 struct StartLane {
     unsigned cls;
     unsigned ncode;
+    unsigned pull_in;
 };
 
 const StartLane kLanes[] = {
-    {k64qam, 3},
-    {k64qam, 3},
-    {k64qam, 2},
-    {k16qam, 3},
+    {k64qam, 3, 0},
+    {k64qam, 3, 300},
+    {k64qam, 2, 300},
+    {k16qam, 3, 300},
 };
 
 // Four auto lanes on 64QAM carriers at Es/N0 37, 32 and 26 dB and a 16QAM carrier at 24 dB, each lane with the
@@ -91,7 +94,7 @@ int test_qam_start_block(TopBench& bench) {
         }
         char what[32];
         std::snprintf(what, sizeof(what), "lane %d NCODE %u", index, aimed.ncode);
-        check_sent(bench, what, lane, epochs[size_t(index)], run.scenario, 300, 1e-3, kScenario);
+        check_sent(bench, what, lane, epochs[size_t(index)], run.scenario, aimed.pull_in, 1e-3, kScenario);
     }
     return 0;
 }
