@@ -40,9 +40,11 @@ bit-true model, which the top level equals on four points. A 16QAM
 carrier without an x^4 line hint is decided right at acquisition, because
 the default tree splits QAM from APSK on the lag feature L40, but the 16QAM
 and 64QAM split misses its margin rule. Such a lane starts its phase loop
-at the lag frequency of tkd_car but from an arbitrary phase, and a third of
-those lanes at 20 dB in the block model raise a reclassification request
-while they pull in. Every unit has a
+at the lag frequency of tkd_car but from an arbitrary phase, and 9 of 15
+such lanes at 20 dB in the block model raise a reclassification request
+while they pull in (SEED=1). A 16QAM or 64QAM lane with a line hint starts
+within about 5 degrees of its carrier phase after blocks of 4,096 and 8,192
+symbols. Every unit has a
 full-size synthesis figure with the port budgets of the handshakes between
 units. The assembled block of e28030d meets the clock before placement with
 +233 ps. Since then tkd_cum, tkd_tim, tkd_llr and tkd_car were synthesized
@@ -182,6 +184,9 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | tkd_car MER at Es/N0 20 dB from 2,500 symbols after the decision, every class | test threshold 19 dB | 19.15 dB or more on seeds 1 to 5 (64QAM 19.44 dB), lock within 500 symbols (32APSK at SEED=1 with the start check at symbol 256; 1,750 to 2,000 symbols with the check at 1,536) | `make test` (`car_lock_*`) |
 | tkd_car frequency of the block, 1,024-symbol blocks, residual within the tkd_cyc line error, BPSK to 64QAM | omega error below 6e-5 at 10 dB and 4e-5 at 20 dB cycles per symbol | at most 2.6e-5 at 10 dB and 1.4e-5 at 20 dB, seeds 1 to 5 | `make test` (`car_frequency_10db`, `car_frequency_20db`) |
 | tkd_car lag frequency over 4,096-symbol blocks with the residual of a front rotator set from the spectral centroid (uniform within 1.2e-2 of the rate), BPSK, QPSK and 16QAM at 10 dB and 8PSK at 13 dB, BPSK to 64QAM at 20 dB | omega error below 6e-5 (10 and 13 dB) and 4e-5 (20 dB) cycles per symbol | at most 1.7e-5 and 1.1e-5 at SEED=1 to 4 (the RTL before: 2e-3 to 1.2e-2) | `make test` (`car_frequency_centroid_10db`, `car_frequency_centroid_20db`) |
+| tkd_car start phase of 16QAM and 64QAM lanes after blocks of 4,096 and 8,192 symbols, 20 to 30 dB, residual within the tkd_cyc line error (3e-5 and 6e-5 cycles per symbol) | within 6 degrees of the carrier phase up to the four-fold symmetry, no more symbol errors than 1e-2 from symbol 300 | all 64 lanes of seeds 1 to 8 within 5.16 degrees, at most 19 symbol errors a lane (16QAM 32.75 degrees and 64QAM 26 to 30.5 degrees off before) | `make test` (`car_start_phase_long`) |
+| Block model back end, 16QAM and 64QAM at 20 to 37 dB, blocks of 4,096 and 8,192 symbols, residual 1e-5 | start phase within 6 degrees, LLR signs equal to the sent symbols from symbol 300, no request | met at seeds 1 to 8, worst start phase 4.8 degrees (6.5 to 21.9 degrees off and requests before) | `make test` (`demod_qam_start_block`) |
+| Four auto lanes through tkd_top, 64QAM at 37, 32 and 26 dB and 16QAM at 24 dB, BLOCK.NCODE 2 and 3 | records and LLRs equal to the block model, hard decisions equal to the sent symbols (the 37 dB lane from its decision) | met at SEED=1 | `make test` (`top_qam_start_block`) |
 | tkd_car APSK start phase, 16APSK and 32APSK at 20 dB, eight lanes with carrier phases spread over a quarter turn, residual 1e-5 cycles a symbol | lock within 5 degrees | within 0.1 degrees on all eight lanes at seeds 1 to 3 (6 of 8 lanes 23 to 45 degrees off before) | `make test` (`car_apsk_start_phase`) |
 | tkd_car APSK start check after the decision, residual offset of the front rotator (1e-3 to 1e-2 of the rate), eight lanes | every lane within 5 degrees of its quarter turn | within 0.1 degrees on every lane (7 of 8 lanes 23 to 45 degrees off before the check) | `make test` (`car_apsk_start_centroid`) |
 | Block model back end, 16APSK and 32APSK at 20 dB with a residual offset, seeds 1 to 8 | lock on the right quarter turn, no request | met at seeds 1 to 6 and 8, not met at SEED=7 (one 16APSK lane 24.2 degrees off with a request, see Known issues) | `make test` (`demod_apsk_start_residual`) |
@@ -293,6 +298,17 @@ clocks and no wire load, so they say little about the routed design.
 
 ## Known issues
 
+- A fixed 32APSK lane at 16.5 dB in `top_apsk_hold_ncode0` and
+  `top_apsk_hold_ncode2` (CENTRE on the carrier, 4.0 samples per symbol)
+  is left 4.0e-2 of the symbol rate off its carrier by acquisition, beyond
+  the range of the APSK offset estimate, so it never locks, while its
+  records report an SNR of 15.6 dB. The cause has not been analysed.
+- An AXI error that reaches tkd_sch after the next stream of the lane has
+  reached tkd_dma is not handled, and that stream's data and records can be
+  lost (tkd_sch page). `top_error_record_backoff` and
+  `top_dma_closing_burst_number` were written for the rules before the
+  error epoch and the read-position boundary lead, and are listed until
+  they are rewritten.
 - Use case 2: `top_eight_auto` passes at seeds 1 to 3 with its D = 256 8PSK
   carrier at roll-off 0.2, because the specification states no rate below
   roll-off 0.2. The same carrier at roll-off 0.1 (C = 2,048) got LOW_QUALITY
@@ -331,12 +347,12 @@ clocks and no wire load, so they say little about the routed design.
   and the block model start such a lane at the lag frequency of the fourth
   or eighth power (tkd_car page, Phase and frequency of the
   block), but from an arbitrary phase. With residual offsets of 2e-3 to
-  1.2e-2 cycles per symbol at 20 dB, 5 of 15 QPSK, 16QAM and 64QAM lanes
+  1.2e-2 cycles per symbol at 20 dB, 9 of 15 QPSK, 16QAM and 64QAM lanes
   are still pulling in that phase in the first judged window of tkd_llr,
   raise ERROR and hold the reclassification block at a mean frequency
   that keeps the pull-in transient, so its LLRs are wrong
-  (`demod_start_lock_20db`, listed, SEED=1, and 3 to 8 of 15 at seeds 2
-  to 8). 8PSK and the lanes at 10 and 13 dB locked without a request at
+  (`demod_start_lock_20db`, listed, SEED=1, and 10, 5 and 5 of 15 at seeds
+  2 to 4). 8PSK and the lanes at 10 and 13 dB locked without a request at
   SEED=1. The start frequency met the page's bounds on every lane of
   seeds 1 to 8 except two 8PSK lanes of SEED=4 at 4.0 samples per symbol,
   whose acquisition blocks kept a dispersion of |y|^2 near 0.6 and which
