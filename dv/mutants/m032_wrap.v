@@ -124,6 +124,7 @@ module m032_wrap (
     sch_dma_rec,
     dma_sch_idle,
     dma_sch_error,
+    dma_sch_error_epoch,
     sch_recip_req,
     sch_recip_x,
     sch_recip_tag,
@@ -271,6 +272,7 @@ module m032_wrap (
   output wire [TKD_DR_W-1:0] sch_dma_rec;
   input wire [L-1:0] dma_sch_idle;
   input wire [L-1:0] dma_sch_error;
+  input wire [L*E-1:0] dma_sch_error_epoch;
   output wire sch_recip_req;
   output wire [SCH_RECIP_IN_W-1:0] sch_recip_x;
   output wire [SCH_RECIP_TAG_W-1:0] sch_recip_tag;
