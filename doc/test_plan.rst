@@ -340,6 +340,14 @@ bandwidth known to 3% rms). The second pass starts three cycles after
        model
      - 
      - exists
+   * - ``cyc_centroid_range``
+     - 400 captures at C = 2,048 and 200 each at 4,096 and 8,192 of 16APSK
+       and 32APSK carriers at D = 4, 4.0 samples per symbol, roll-off 0.2,
+       16 to 17 dB, half exactly on the lane centre and half up to half a
+       tkd_psd bin off: the centroid offset within 1/32 of the rate of the
+       carrier, every result equal to the model
+     - 
+     - exists, fails at C = 2,048 (known issue)
    * - ``cyc_bank_rolloff``
      - tkd_psd entry widths against Rs (1 + alpha) over D = 4 to 256, roll-off
        0.05 to 0.35, default and raised edge thresholds: roll-off 0.2

@@ -157,14 +157,18 @@ raw sample before it, formed over pass 1:
    R1 = sum over n = 1 .. C-1 of v(n) conj(x(n-1))    exact, 46 bits per part
 
 Its expected value is the spectrum of the capture weighted by the prefilter
-response and by exp(j 2 pi f). White noise adds nothing to it, because the
-tap h(12) that joins x(n-1) to v(n) is zero, and the coloured noise of the
-lane adds little, because the lane filter shapes the noise only where the
-prefilter stops. A centroid taken from the raw capture alone would also
-weigh whatever lies in the outer half of the lane band. At D = 4 that can
-be a neighbouring carrier of similar power, which moved the centroid of a
-BPSK carrier at 0.23 of the lane rate by 0.08 of the lane rate and put its
-x^2 line outside its window.
+response and by exp(j 2 pi f). The tap h(12) joins x(n-1) to v(n), so white
+noise at the lane adds a real term of 0.318 of its power (h(12) / 2^15) to
+R1, which pulls the angle toward zero in proportion to the noise. A carrier
+at the lane centre is not moved by it. A centroid taken from the raw capture
+alone would also weigh whatever lies in the outer half of the lane band.
+At D = 4 that can be a neighbouring carrier of similar power, which moved
+the centroid of a BPSK carrier at 0.23 of the lane rate by 0.08 of the lane
+rate and put its x^2 line outside its window.
+
+The scatter of the angle comes mostly from the symbols of the capture, not
+from the noise, because the spectrum of C random symbols is uneven across
+the band, so it falls only with C (Offset accuracy).
 
 FFT cores
 ---------
@@ -489,6 +493,26 @@ times the figure of a centroid from the raw capture alone (3.5e-3 to
 bandwidth). The offsets in the table above are the same with either
 centroid.
 
+For 16APSK and 32APSK the centroid sets the offset, and the residual it
+leaves must stay below 1/32 of the rate (tkd_car page, APSK offset
+estimate). The bit-true unit test ``cyc_centroid_range`` (``make -C
+dv/unit/cyc run``) analyses such carriers at D = 4, 4.0 samples per symbol,
+roll-off 0.2 and Es/N0 16 to 17 dB, half of them tuned exactly to the
+carrier and half up to half a tkd_psd bin off it. It requires every offset
+within 1/32 of the rate and every result equal to the bit-true model. At
+seed 1 the RTL gave these errors in units of the rate, every result equal
+to the model:
+
+====== ======== ================ ======= ==================
+C      captures 95th percentile  largest 1/32 or beyond
+====== ======== ================ ======= ==================
+2,048  400      2.25e-2          3.84e-2 3
+4,096  200      1.65e-2          2.22e-2 0
+8,192  200      1.06e-2          1.46e-2 0
+====== ======== ================ ======= ==================
+
+The range is not met at C = 2,048 (Open numbers).
+
 Rate accuracy
 -------------
 
@@ -785,8 +809,20 @@ bank 3. A correction in proportion to the width would move roll-off 0.05
 carriers above bank 1 where the entry is a few bins too wide, and has not
 been made.
 
-The centroid bias from the coloured lane noise has not been measured. The
-argument under Centroid says it is small. The quality
+At C = 2,048 the centroid of an APSK carrier lies 1/32 of the rate or more
+from the carrier in about one capture in 130 (3 of 400 in
+``cyc_centroid_range``, 32APSK at 3.18e-2 and 3.84e-2, 16APSK at 3.38e-2).
+tkd_car cannot take such a residual, so the lane turns by one outer point
+per symbol after its decision while its records look normal. The scatter
+comes from the symbols, so a higher Es/N0 does not help, and a lane whose
+quota allows only C = 2,048 (four blocks) cannot avoid it. A centroid that
+weighs the band edges more than the flat top would scatter less, but none
+is in the design.
+
+The pull of the noise on the centroid of a carrier away from the lane
+centre (section Centroid) has not been measured by a make target. It grows
+with the noise and with the offset in lane samples, which is largest at
+large D. The quality
 statistic does not fully separate weak 6 dB lines from the spurious peaks at
 roll-off 0.05. In the prototype the rate target at 6 dB is missed by 1%,
 while the bit-true test (see Rate accuracy) meets it. In ``cyc_unknown_rate``

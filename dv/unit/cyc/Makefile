@@ -6,7 +6,7 @@ MODEL := $(TKD_ROOT)/dv/model/cpp
 COMMON_TB := $(TKD_ROOT)/dv/unit/common
 TESTS := cyc_bitexact cyc_gaps cyc_cycles_per_analysis cyc_abort cyc_job_clear cyc_stale_epoch \
 	cyc_rate_accuracy cyc_unknown_rate cyc_merged_carriers cyc_offset_interp cyc_narrow_rate cyc_narrow_accuracy \
-	cyc_bpsk_hint cyc_apsk_hint cyc_bank_rolloff
+	cyc_bpsk_hint cyc_apsk_hint cyc_centroid_range cyc_bank_rolloff
 MODEL_SOURCES := $(MODEL)/tkd_cyc_model.cpp $(MODEL)/tkd_cum_model.cpp $(MODEL)/tkd_fft_model.cpp $(MODEL)/tkd_psd_model.cpp \
 	$(MODEL)/tkd_ddc_model.cpp $(MODEL)/tkd_sch_model.cpp
 SOURCES := tb_cyc.cpp

@@ -1007,6 +1007,73 @@ int test_apsk_hint(const std::string& name, uint64_t seed, int argc, char** argv
     return bench.finish(long(trials) * 4);
 }
 
+// APSK carriers of a fixed lane at D = 4 and 4.0 samples per symbol, roll-off 0.2, Es/N0 16 to 17 dB, at every
+// capture length. Half are tuned exactly to the carrier, half up to half a tkd_psd bin off it. The centroid offset
+// must leave the front rotator within the 1/32 of the rate that the APSK offset estimate of tkd_car can take.
+int test_centroid_range(const std::string& name, uint64_t seed, int argc, char** argv, int trials) {
+    constexpr double kFs = 450e6;
+    constexpr double kPower = -12.0;
+    constexpr double kRate = 28.125e6 / kFs;
+    constexpr double kRange = 1.0 / 32.0;
+    Bench bench(name, seed, argc, argv);
+    bench.reset(8);
+    std::mt19937_64 rng(seed * 31 + 5);
+    std::uniform_real_distribution<double> unit(0.0, 1.0);
+    int differ = 0, total = 0, measured = 0;
+    for (unsigned clen : {0u, 1u, 2u}) {
+        const unsigned length = 2048u << clen;
+        const int count = clen == 0 ? trials : trials / 2;
+        int outside = 0;
+        std::vector<double> errors;
+        for (int t = 0; t < count; ++t) {
+            const char* cls = t % 2 ? "16APSK" : "32APSK";
+            const double esn0 = 16.0 + unit(rng);
+            const double detune = t % 4 < 2 ? 0.0 : (unit(rng) - 0.5) / 4096.0;
+            const int bin = int(rng() % 2001) - 1000;
+            const SceneCarrier apsk = {cls, kRate, 0.2, double(bin) / 4096.0 + detune, kPower};
+            AdcScene scene(rng, {apsk}, kPower - esn0 - 10.0 * std::log10(kRate), 4L * (length + kSceneSettle + 64));
+
+            Case c;
+            c.label = std::string(cls) + " capture " + std::to_string(t) + " of C " + std::to_string(length);
+            c.capture.samples = scene_capture(scene, bin, 0, length);
+            c.capture.rate = 4.0 * kRate;
+            c.capture.offset = 4.0 * detune;
+            c.job.clen = clen;
+            c.job.dcode = 0;
+            c.job.bandwidth = unsigned(std::ceil(kRate * 1.2 * 4096.0));
+            c.job.lane = unsigned(rng() & 7);
+            c.job.epoch = unsigned(rng() & 15);
+            const Outcome outcome = bench.run_job(c.capture.samples, c.job);
+            ++total;
+            if (!compare(bench, c, outcome)) ++differ;
+            if (!outcome.valid) continue;
+
+            const tkd_cyc::Result& r = outcome.result;
+            bench.result().check(r.source == tkd_cyc::kCentroid, (c.label + " offset not from the centroid").c_str());
+            if (r.source != tkd_cyc::kCentroid) continue;
+            const double error = (double(int32_t(r.offset)) / 4294967296.0 - c.capture.offset) / c.capture.rate;
+            ++measured;
+            errors.push_back(std::fabs(error));
+            if (std::fabs(error) >= kRange) {
+                ++outside;
+                std::printf("  %s, Es/N0 %.1f dB, detune %+.2e of Rs: centroid angle %d, offset error %+.3e of Rs\n",
+                            c.label.c_str(), esn0, c.capture.offset / c.capture.rate, int(int16_t(r.offset >> 16)),
+                            error);
+            }
+            bench.result().check(std::fabs(error) < kRange,
+                                 (c.label + " centroid offset beyond 1/32 of the rate").c_str());
+        }
+        std::sort(errors.begin(), errors.end());
+        const double p95 = errors.empty() ? 0.0 : errors[size_t(0.95 * double(errors.size() - 1))];
+        std::printf("  captures apsk, D 4, C %u: %zu with the centroid, 95th percentile %.2e, largest %.2e of Rs, "
+                    "%d at 1/32 or beyond, of %d\n",
+                    length, errors.size(), p95, errors.empty() ? 0.0 : errors.back(), outside, count);
+    }
+    std::printf("  captures apsk: %d analyses, differing from the model %d\n", total, differ);
+    bench.result().check(measured == total, "not every capture gave a centroid offset");
+    return bench.finish(long(total) * 3);
+}
+
 
 // roll-off bank of the tkd_cyc page from the entry width B and the rate in bins of fs/4096, without the extra bin
 // and the floor as the rule stood before
@@ -1219,6 +1286,7 @@ int main(int argc, char** argv) {
     tests["cyc_narrow_accuracy"] = [&]() { return test_narrow_accuracy("cyc_narrow_accuracy", seed, argc, argv, 2); };
     tests["cyc_bpsk_hint"] = [&]() { return test_bpsk_hint("cyc_bpsk_hint", seed, argc, argv, 12); };
     tests["cyc_apsk_hint"] = [&]() { return test_apsk_hint("cyc_apsk_hint", seed, argc, argv, 80); };
+    tests["cyc_centroid_range"] = [&]() { return test_centroid_range("cyc_centroid_range", seed, argc, argv, 400); };
     tests["cyc_bank_rolloff"] = [&]() { return test_bank_rolloff("cyc_bank_rolloff", seed, argc, argv, 2); };
     tests["cyc_offset_interp"] = [&]() { return test_offset_interp("cyc_offset_interp", seed, argc, argv, 60); };
 

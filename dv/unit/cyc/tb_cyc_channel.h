@@ -38,6 +38,10 @@ inline std::vector<std::complex<double>> cyc_points(const std::string& cls) {
     } else if (cls == "16QAM") {
         for (int i = 0; i < 4; ++i)
             for (int q = 0; q < 4; ++q) points.push_back({(2 * i - 3) / std::sqrt(10.0), (2 * q - 3) / std::sqrt(10.0)});
+    } else if (cls == "16APSK") {
+        const double scale = std::sqrt(16.0 / (4.0 + 12.0 * 2.85 * 2.85));
+        for (int i = 0; i < 4; ++i) points.push_back(std::polar(scale, M_PI / 4 + M_PI / 2 * i));
+        for (int i = 0; i < 12; ++i) points.push_back(std::polar(2.85 * scale, M_PI / 12 + M_PI / 6 * i));
     } else if (cls == "32APSK") {
         // dvb-s2 rings of rate 3/4 at unit energy
         const double scale = std::sqrt(32.0 / (4.0 + 12.0 * 2.84 * 2.84 + 16.0 * 5.27 * 5.27));
