@@ -97,6 +97,7 @@ car/tkd_car_apsk_check.v
 car/tkd_car_apsk_est.v
 car/tkd_car_apsk.v
 car/tkd_car_lag_est.v
+car/tkd_car_lag_phase.v
 car/tkd_car_lag.v
 car/tkd_car.v
 cum/tkd_cum_exp_rom.v

@@ -80,7 +80,11 @@ module tkd_car (
   localparam SD_CHECK_RING = SD_CHECK_LAST + 1;
   localparam SD_CHECK_REPEAT = SD_CHECK_RING + 1;
   localparam SD_CORRECT = SD_CHECK_REPEAT + 1;
-  localparam SIDE_W = SD_CORRECT + 1;
+  localparam SD_OPEN = SD_CORRECT + 1;
+  localparam SD_OPEN_FIRST = SD_OPEN + 1;
+  localparam SD_OPEN_LAST = SD_OPEN_FIRST + 1;
+  localparam SD_OPEN_CORRECT = SD_OPEN_LAST + 1;
+  localparam SIDE_W = SD_OPEN_CORRECT + 1;
   localparam LAST = 30;
 
   integer i;
@@ -123,6 +127,9 @@ module tkd_car (
     in_r32_s1 <= reg_car_r32[3*CAR_RADIUS_W*port_lane+:3*CAR_RADIUS_W];
   end
 
+  // far flags of the lag frequency, read at a decision
+  wire [TKD_LANES*CAR_FREQ_FAR_W-1:0] lag_far;
+
   // lane contexts
   reg [TKD_LANES-1:0] ctx_live;
   reg [TKD_EPOCH_W-1:0] ctx_epoch[0:TKD_LANES-1];
@@ -135,6 +142,7 @@ module tkd_car (
   reg [2:0] ctx_early[0:TKD_LANES-1];
   reg [SYM_W-1:0] ctx_symbol[0:TKD_LANES-1];
   reg [CAR_RUN_W-1:0] ctx_run[0:TKD_LANES-1];
+  reg [TKD_LANES-1:0] ctx_open;
   reg [CAR_GEN_W-1:0] ctx_gen[0:TKD_LANES-1];
   reg [TKD_CLS_W-1:0] ctx_cls[0:TKD_LANES-1];
   reg [CAR_SHIFT_W-1:0] ctx_cma[0:TKD_LANES-1];
@@ -198,6 +206,11 @@ module tkd_car (
   reg c1_check_first;
   reg c1_check_last;
   reg c1_correct;
+  reg c1_open;
+  reg c1_open_run;
+  reg c1_open_take;
+  reg c1_open_correct;
+  reg [CAR_FREQ_FAR_W-1:0] c1_far;
 
   always @(*) begin
     c1_first = !ctx_live[c1_lane] || (ctx_epoch[c1_lane] != c1_epoch);
@@ -240,14 +253,29 @@ module tkd_car (
     c1_symbol = c1_sample_valid && c1_odd && (c1_early >= CAR_FIRST_SYMBOL_T);
     c1_hist = c1_first ? {HIST_W{1'b0}} : ctx_hist[c1_lane];
 
+    // a lane loaded with a far lag frequency runs its loop open until the start correction
+    c1_run = (c1_first || c1_decide) ? {CAR_RUN_W{1'b0}} : ctx_run[c1_lane];
+    c1_far = lag_far[CAR_FREQ_FAR_W*c1_lane+:CAR_FREQ_FAR_W];
+    c1_open = !c1_first && ctx_open[c1_lane];
+    if (c1_decide) begin
+      case (c1_cls)
+        TKD_CLS_BPSK: c1_open = c1_far[CAR_FREQ_FAR_BPSK];
+        TKD_CLS_QPSK, TKD_CLS_16QAM, TKD_CLS_64QAM: c1_open = c1_far[CAR_FREQ_FAR_SQUARE];
+        TKD_CLS_8PSK: c1_open = c1_far[CAR_FREQ_FAR_8PSK];
+        default: c1_open = 1'b0;
+      endcase
+    end
+    c1_open_run = c1_open && (c1_mode == CAR_MODE_RUN);
+    c1_open_take = c1_symbol && c1_open_run && (c1_run >= CAR_OPEN_FROM) && (c1_run <= CAR_OPEN_LAST);
+    c1_open_correct = c1_symbol && c1_open_run && (c1_run == CAR_START_APPLY);
+
     // update of symbol k - 16
     c1_slot = {c1_lane, c1_index[CAR_DELAY_W-1:0]};
     c1_entry_ok = !c1_first && queue_valid[c1_slot] && (queue_gen[c1_slot] == c1_gen)
-                && (c1_mode != CAR_MODE_HOLD);
+                && (c1_mode != CAR_MODE_HOLD) && !(c1_open_run && c1_run < CAR_OPEN_RUN);
     c1_apply = c1_symbol && c1_entry_ok;
 
     // start check of an APSK lane, counted in symbols since the decision
-    c1_run = (c1_first || c1_decide) ? {CAR_RUN_W{1'b0}} : ctx_run[c1_lane];
     c1_check_ring = (c1_cls == TKD_CLS_32APSK);
     c1_check_on = c1_symbol && (c1_mode == CAR_MODE_RUN) && (c1_cls == TKD_CLS_16APSK || c1_check_ring);
     c1_window_narrow = (c1_run >= CAR_START_FROM) && (c1_run <= CAR_SECOND_LAST)
@@ -280,6 +308,7 @@ module tkd_car (
         ctx_early[i] <= 3'd0;
         ctx_symbol[i] <= {SYM_W{1'b0}};
         ctx_run[i] <= {CAR_RUN_W{1'b0}};
+        ctx_open[i] <= 1'b0;
         ctx_gen[i] <= {CAR_GEN_W{1'b0}};
       end
     end else begin
@@ -289,6 +318,7 @@ module tkd_car (
         ctx_mode[c1_lane] <= c1_mode;
         ctx_hold_acq[c1_lane] <= c1_hold_acq;
         ctx_gen[c1_lane] <= c1_gen;
+        ctx_open[c1_lane] <= c1_open;
         ctx_latch[c1_lane] <= c1_flags[TKD_PF_BOUNDARY];
         ctx_decide[c1_lane] <= c1_flags[TKD_PF_BOUNDARY] && (c1_mode == CAR_MODE_HOLD);
         ctx_fresh[c1_lane] <= c1_fresh && !c1_symbol;
@@ -372,6 +402,10 @@ module tkd_car (
     c1_side[SD_CHECK_RING] = c1_check_ring;
     c1_side[SD_CHECK_REPEAT] = c1_window_repeat;
     c1_side[SD_CORRECT] = c1_correct;
+    c1_side[SD_OPEN] = c1_open_take;
+    c1_side[SD_OPEN_FIRST] = c1_run == CAR_OPEN_FROM;
+    c1_side[SD_OPEN_LAST] = c1_run == CAR_OPEN_LAST;
+    c1_side[SD_OPEN_CORRECT] = c1_open_correct;
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -449,6 +483,15 @@ module tkd_car (
     end
   end
 
+  // start correction of a lane loaded with a far lag frequency, the angle of y'^M over M
+  wire [TKD_LANES*CAR_ANGLE_W-1:0] open_angle;
+  wire [TKD_CLS_W-1:0] c2_open_cls = pipe_side[2][SD_CLS+:TKD_CLS_W];
+  wire [CAR_ANGLE_W-1:0] c2_open_angle = open_angle[CAR_ANGLE_W*pipe_side[2][SD_LANE+:TKD_LANE_W]+:CAR_ANGLE_W];
+  wire c2_open_correct = pipe_side[2][SD_OPEN_CORRECT];
+  wire [CAR_PHASE_W-1:0] c2_open_shift = (c2_open_cls == TKD_CLS_BPSK) ? {c2_open_angle[CAR_ANGLE_W-1], c2_open_angle, 15'd0}
+                                       : (c2_open_cls == TKD_CLS_8PSK) ? {{3{c2_open_angle[CAR_ANGLE_W-1]}}, c2_open_angle, 13'd0}
+                                       : {{2{c2_open_angle[CAR_ANGLE_W-1]}}, c2_open_angle, 14'd0};
+
   // c2 and c3: phase loop, theta(k) = phi(k - 15)
   wire [SIDE_W-1:0] c3_side = pipe_side[3];
   wire [TKD_LANE_W-1:0] c3_lane = c3_side[SD_LANE+:TKD_LANE_W];
@@ -477,8 +520,8 @@ module tkd_car (
       .step_hold(c3_side[SD_MODE+:CAR_MODE_W] == CAR_MODE_HOLD),
       .step_omega(c3_apsk_omega),
       .step_phi(c3_start_phi),
-      .early_correct(pipe_side[2][SD_CORRECT]),
-      .early_shift(c2_correction),
+      .early_correct(pipe_side[2][SD_CORRECT] || c2_open_correct),
+      .early_shift(c2_open_correct ? c2_open_shift : c2_correction),
       .out_theta(c4_theta)
   );
 
@@ -746,8 +789,9 @@ module tkd_car (
   // lag frequency of the fourth and eighth power
   wire [TKD_LANES*CAR_PHASE_W-1:0] lag_f4;
   wire [TKD_LANES*CAR_PHASE_W-1:0] lag_f8;
-  wire [TKD_LANES*CAR_FREQ_FAR_W-1:0] lag_far;
   wire [TKD_LANES-1:0] lag_ready;
+  wire [2*TKD_SMP_W-1:0] lag_r2;
+  wire [2*TKD_SMP_W-1:0] lag_r4;
   wire [SIDE_W-1:0] c18_side = pipe_side[18];
 
   tkd_car_lag u_lag (
@@ -760,6 +804,8 @@ module tkd_car (
       .in_enter(c18_side[SD_HOLD]),
       .in_end(c18_side[SD_BOUNDARY] && c18_side[SD_MODE+:CAR_MODE_W] == CAR_MODE_HOLD),
       .in_y(c18_y),
+      .out_r2(lag_r2),
+      .out_r4(lag_r4),
       .est_f4(lag_f4),
       .est_f8(lag_f8),
       .est_far(lag_far),
@@ -767,6 +813,21 @@ module tkd_car (
   );
 
   wire lag_unused = ^lag_ready;
+
+  tkd_car_lag_phase u_lag_phase (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(pipe_valid[18]),
+      .in_lane(c18_side[SD_LANE+:TKD_LANE_W]),
+      .in_take(c18_side[SD_OPEN]),
+      .in_first(c18_side[SD_OPEN_FIRST]),
+      .in_last(c18_side[SD_OPEN_LAST]),
+      .in_power((c18_side[SD_CLS+:TKD_CLS_W] == TKD_CLS_BPSK) ? CAR_OPEN_POWER2
+                : (c18_side[SD_CLS+:TKD_CLS_W] == TKD_CLS_8PSK) ? CAR_OPEN_POWER8 : CAR_OPEN_POWER4),
+      .in_r2(lag_r2),
+      .in_r4(lag_r4),
+      .est_angle(open_angle)
+  );
 
   // start values of a decision, selected a stage ahead of the loop step
   wire [TKD_LANE_W-1:0] c2_lane = pipe_side[2][SD_LANE+:TKD_LANE_W];

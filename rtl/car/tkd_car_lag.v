@@ -8,6 +8,8 @@ module tkd_car_lag (
     in_enter,
     in_end,
     in_y,
+    out_r2,
+    out_r4,
     est_f4,
     est_f8,
     est_far,
@@ -32,6 +34,8 @@ module tkd_car_lag (
   input wire in_enter;
   input wire in_end;
   input wire [TKD_CPX_W-1:0] in_y;
+  output wire [2*CAR_FREQ_POW_W-1:0] out_r2;
+  output wire [2*CAR_FREQ_POW_W-1:0] out_r4;
   output wire [TKD_LANES*CAR_PHASE_W-1:0] est_f4;
   output wire [TKD_LANES*CAR_PHASE_W-1:0] est_f8;
   output wire [TKD_LANES*CAR_FREQ_FAR_W-1:0] est_far;
@@ -145,6 +149,9 @@ module tkd_car_lag (
     r4_im_s23 <= {quad_cross_s22, 1'b0};
     r4_s24 <= {lag_round(r4_im_s23, 14), lag_round(r4_re_s23, 14)};
   end
+
+  assign out_r2 = {r2_im_s21, r2_re_s21};
+  assign out_r4 = r4_s24;
 
   // lag history, lags 1 and 4 in flip-flops, longer lags in one ram each
   reg [HIST_W-1:0] lag_hist[0:TKD_LANES-1];

@@ -20,3 +20,14 @@ localparam CAR_FREQ_FAR_8PSK = 2;
 localparam [CAR_FREQ_CHAIN_W-1:0] CAR_FREQ_LIMIT_BPSK = 36'h0_0100_0000;
 localparam [CAR_FREQ_CHAIN_W-1:0] CAR_FREQ_LIMIT_SQUARE = 36'h0_0080_0000;
 localparam [CAR_FREQ_CHAIN_W-1:0] CAR_FREQ_LIMIT_8PSK = 36'h0_0040_0000;
+
+// start phase of a lane loaded with a far lag frequency, counted in symbols since the decision. both
+// errors stay discarded up to CAR_OPEN_RUN, whose update is that of the first symbol after the correction
+localparam CAR_OPEN_FROM = 11'd16;
+localparam CAR_OPEN_LAST = 11'd223;
+localparam CAR_OPEN_RUN = 11'd272;
+localparam CAR_OPEN_SUM_W = 24;
+localparam CAR_OPEN_SHIFT_W = 4;
+localparam [1:0] CAR_OPEN_POWER2 = 2'd0;
+localparam [1:0] CAR_OPEN_POWER4 = 2'd1;
+localparam [1:0] CAR_OPEN_POWER8 = 2'd2;

@@ -471,6 +471,35 @@ void Model::start_check(Lane& lane, unsigned n, int32_t y_re, int32_t y_im, uint
     }
 }
 
+// Sum of the M-th power of y' over the window after the decision, in the frame of the loop running open at the
+// lag frequency, and the correction of theta by its angle over M. The powers are those of the lag products, with
+// the eighth power as the square of r4.
+void Model::open_check(Lane& lane, unsigned n, int32_t d_re, int32_t d_im) {
+    if (lane.mode != kRun || !lane.open_start || n < kOpenWindow[0] || n >= kOpenWindow[1]) return;
+    const int power = power_of(lane.cls);
+    const int64_t r2_re = sat(rnd(int64_t(d_re) * d_re - int64_t(d_im) * d_im, 16), 16);
+    const int64_t r2_im = sat(rnd(2 * int64_t(d_re) * d_im, 16), 16);
+    const int64_t r4_re = sat(rnd(r2_re * r2_re - r2_im * r2_im, 14), 16);
+    const int64_t r4_im = sat(rnd(2 * r2_re * r2_im, 14), 16);
+    const int64_t r8_re = sat(rnd(r4_re * r4_re - r4_im * r4_im, 10), 16);
+    const int64_t r8_im = sat(rnd(2 * r4_re * r4_im, 10), 16);
+    const int64_t term_re = power == 0 ? r2_re : power == 2 ? r8_re : r4_re;
+    const int64_t term_im = power == 0 ? r2_im : power == 2 ? r8_im : r4_im;
+    if (n == kOpenWindow[0]) {
+        lane.open_re = 0;
+        lane.open_im = 0;
+    }
+    lane.open_re += term_re;
+    lane.open_im += term_im;
+    if (n != kOpenWindow[1] - 1) return;
+
+    // the mean of s^4 is negative and real for QPSK and the square QAMs
+    const int64_t v = sum_angle(lane.open_re, lane.open_im);
+    if (power == 0) lane.open_correction = wrap(v, 16) * (int64_t(1) << 15);
+    else if (power == 2) lane.open_correction = wrap(v, 16) * (int64_t(1) << 13);
+    else lane.open_correction = wrap(v - 32768, 16) * (int64_t(1) << 14);
+}
+
 int64_t Model::block_omega(const Lane& lane, unsigned cls) const {
     const int power = power_of(cls);
     if (power < 0) return 0;
@@ -570,6 +599,7 @@ void Model::decide(Lane& lane, unsigned lane_index, unsigned gain) {
     if (lane.cls == k16apsk || lane.cls == k32apsk) {
         lane.phi_start = held_phi + inner_phase(lane, lane.cls);
         lane.omega = sat(apsk_estimate(lane, lane.cls), 32);
+        lane.open_start = false;
     } else if (power_of(lane.cls) >= 0) {
         // a far lag frequency, beyond half the range of h, takes the place of h
         const int64_t lag = lag_frequency(lane, lane.cls);
@@ -577,10 +607,12 @@ void Model::decide(Lane& lane, unsigned lane_index, unsigned gain) {
         const bool far = lane.block_count >= kLagBlockMin && (lag >= threshold || lag <= -threshold);
         lane.phi_start = held_phi + block_phase(lane, lane.cls);
         lane.omega = sat(held_omega + (far ? lag : block_omega(lane, lane.cls)), 32);
+        lane.open_start = far;
         lag_loaded[lane_index].push_back({lag, far});
     } else {
         lane.phi_start = 0;
         lane.omega = 0;
+        lane.open_start = false;
     }
     lane.phi = lane.phi_start;
     lane.omega_mean = lane.omega;
@@ -603,6 +635,12 @@ void Model::symbol(Lane& lane, uint64_t k, Symbol& out) {
     if (apsk_run && (n == kStartApply || n == kStartApplyLater)) {
         lane.start_armed = true;
         lane.start_index = k - kUpdateDelay;
+    }
+    const bool open_run = lane.mode == kRun && lane.open_start;
+    if (open_run && n == kStartApply) {
+        lane.start_armed = true;
+        lane.start_index = k - kUpdateDelay;
+        lane.start_correction = lane.open_correction;
     }
 
     // equalizer
@@ -648,7 +686,7 @@ void Model::symbol(Lane& lane, uint64_t k, Symbol& out) {
         update.err_re = int32_t(sat(rnd(int64_t(y_re) * w, 14), 16));
         update.err_im = int32_t(sat(rnd(int64_t(y_im) * w, 14), 16));
         lane.pending.push_back(update);
-    } else if (lane.mode == kRun) {
+    } else if (lane.mode == kRun && !(open_run && n < kStartApply)) {
         const int32_t x_re = int32_t(sat(int64_t(s_re) - d_re, 16));
         const int32_t x_im = int32_t(sat(int64_t(s_im) - d_im, 16));
         Pending update;
@@ -667,6 +705,7 @@ void Model::symbol(Lane& lane, uint64_t k, Symbol& out) {
     // apsk power windows, block accumulation and start check
     if (lane.mode == kHold) apsk_accumulate(lane, y_re, y_im, q, d_re, d_im);
     start_check(lane, n, y_re, y_im, theta, q);
+    open_check(lane, n, d_re, d_im);
     lane.window_sum += q;
     if (k % kWindow == kWindow - 1) {
         lane.last_window = lane.window_sum;

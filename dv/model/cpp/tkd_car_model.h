@@ -31,6 +31,9 @@ constexpr unsigned kStartRepeat[2] = {800, 1752};
 constexpr unsigned kStartApply = 256;
 constexpr unsigned kStartApplyLater = 768;
 constexpr unsigned kRunCountWrap = 1792;
+// start phase of a lane started at a far lag frequency: the window of the M-th power after the decision, first n
+// and one past the last, and the correction at the APSK start symbol, before which both errors are discarded
+constexpr unsigned kOpenWindow[2] = {16, 224};
 
 enum Class : unsigned {
     kNone = 0,
@@ -180,6 +183,13 @@ struct Lane {
     int64_t start_correction = 0;
     bool start_armed = false;
     uint64_t start_index = 0;
+
+    // a PSK or QAM lane whose decision took a far lag frequency runs its loop open until the correction from
+    // the sum of the M-th power of y' over the window after the decision
+    bool open_start = false;
+    int64_t open_re = 0;
+    int64_t open_im = 0;
+    int64_t open_correction = 0;
 };
 
 // constellation points of a class in Q2.14, indexed by label
@@ -225,6 +235,7 @@ class Model {
     uint32_t block_phase(const Lane& lane, unsigned cls) const;
     uint32_t inner_phase(const Lane& lane, unsigned cls) const;
     void start_check(Lane& lane, unsigned n, int32_t y_re, int32_t y_im, uint32_t theta, int64_t q);
+    void open_check(Lane& lane, unsigned n, int32_t d_re, int32_t d_im);
     int64_t block_omega(const Lane& lane, unsigned cls) const;
     void lag_accumulate(Lane& lane, int32_t d_re, int32_t d_im);
     int64_t lag_frequency(const Lane& lane, unsigned cls) const;

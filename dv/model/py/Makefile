@@ -1,8 +1,8 @@
 PYTHON ?= python3
 
-.PHONY: all rrc gardner farrow mer apsk cum chain tables cyc hint check
+.PHONY: all rrc gardner farrow mer apsk cum chain tables cyc hint check start
 
-all: rrc gardner farrow tables cum chain cyc hint apsk mer check
+all: rrc gardner farrow tables cum chain cyc hint apsk mer check start
 
 rrc:
 	$(PYTHON) tkd_float_demod.py rrc
@@ -37,3 +37,7 @@ hint:
 
 check:
 	$(PYTHON) tkd_float_check.py 4000
+
+start:
+	$(PYTHON) tkd_float_start.py phase 1000
+	$(PYTHON) tkd_float_start.py loop 100
