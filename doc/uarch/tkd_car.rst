@@ -186,7 +186,9 @@ the loop state does not move. In RUN the loop steps as follows:
 For an APSK class one step of the loop after the decision carries the
 start correction c of the start check (below) in place of its proportional
 term, as phi(k+1) = phi(k) + rnd(omega(k), 4) + c, while omega and omegam
-step as usual.
+step as usual. A lane whose decision loaded a far lag frequency takes its
+start correction in the same way, and the errors of its first 256 symbols
+after the decision are discarded (see the start phase of a far lane).
 
 In a HOLD entered from RUN, phi advances at the mean alone, as
 phi(k+1) = phi(k) + rnd(omegam(k), 4), and omega and omegam do not change.
@@ -438,9 +440,9 @@ per symbol at 20 dB for every class from BPSK to 64QAM, and below 6e-5 at
 SEED=1 to 4 the largest error was 1.7e-5 cycles per symbol (16QAM at
 10 dB) and 1.1e-5 at 20 dB (64QAM).
 
-The start phase of a far lane is not covered. v and u come from sums that
-the offset has averaged out, so the loop starts from an arbitrary phase at
-the right frequency, and the decision-directed detector pulls the phase in.
+v and u of a far lane come from sums that the offset has averaged out, so
+phi0 is an arbitrary phase. Such a lane takes its phase after the decision
+(see the start phase of a far lane below).
 
 The lag frequency is formed in ``tkd_car_lag`` from y'(k) at t + 18, with
 one add or product per stage: r2 at t + 21, r4 at t + 24, D4 at t + 27 and
@@ -456,6 +458,117 @@ with one CORDIC for the twelve vectors of a lane and both chains stepping
 together, so the last of eight lanes is ready about 290 cycles after its
 boundary token, within the 512 cycles before the decision. The bound
 checker reports a lag frequency that is not ready at the decision.
+
+Start phase of a far lane
+-------------------------
+
+A lane whose decision loads a far lag frequency starts at the right
+frequency, within the 4e-5 cycles per symbol given above, but from an
+arbitrary phase. Left to the decision-directed detector, a square QAM
+started that way is pulled toward false lock points and its taps adapt to
+wrong decisions, so the lane still carries the pull-in when tkd_llr judges
+its first window. The phase is therefore measured after the decision, in
+the frame of the loop running at the lag frequency, where y' turns by only
+a few degrees over a window of 200 symbols.
+
+With n the symbol count since the decision (as for the APSK start check),
+the lane runs its loop open up to symbol 256. Both errors of every symbol
+with n < 256 are discarded, so phi advances at omega alone and the taps stay
+at their scaled decision values. Over the symbols with 16 <= n <= 223 in RUN
+the lane sums the M-th power of y':
+
+::
+
+   r2, r4  as for the lag frequency (units 2^-12 and 2^-10)
+   r8(k)   = r4(k) r4(k)       each part sat(rnd(exact, 10), 16), units 2^-10
+   x(k)    = r2 for BPSK, r4 for QPSK, 16QAM and 64QAM, r8 for 8PSK
+   X       = sum of x(k) over 16 <= n <= 223, exact in 24 bits per part
+   v       = cordic angle of X, normalized as the other sums
+
+   c = v << 15                           BPSK
+       ((v - 2^15) mod 2^16) << 14       QPSK, 16QAM, 64QAM
+       v << 13                           8PSK
+
+where v and v - 2^15 are taken as signed 16-bit values before the shift,
+so c is the smallest correction in 2^-32 cycles. The loop step at the token
+of the symbol with n = 256 carries c in place of its proportional term, so
+theta(k) includes c from that symbol on, the first symbol of the first
+window that the quality monitor of tkd_llr judges. The errors of the
+symbols from n = 256 on are kept, and they act from n = 272 on.
+
+The window starts at n = 16 because theta(k0 + i) = phi0 for i = 0 .. 15,
+which for a far lane lags the carrier by up to 15 omega. It ends at
+n = 223 so that the angle is written to the lane before the correction
+symbol reads it (below). The frequency error of the lag frequency turns y'
+between the centre of the window and symbol 256, by 2 degrees at 4e-5
+cycles per symbol.
+
+The rule holds for a decision of BPSK, QPSK, 8PSK, 16QAM or 64QAM whose
+far flag (the flag of the class in the table of the phase of the block) is
+set. A lane acquired on a line of tkd_cyc is not far and keeps the start
+values of the block and the running loop from its decision. A BLOCK token,
+a new epoch or a decision before symbol 256 cancels the correction, as for
+the APSK start check.
+
+The window and the open loop were chosen with a symbol-level prototype
+(``make -C dv/model/py start``: start phase error of 1,000 lanes per row,
+white noise, uniform carrier phase, frequency error uniform within
++-4e-5 cycles per symbol). These are prototype figures, not hardware
+results:
+
+====== ======= ============================ =========
+Class  Es/N0   Error at symbol 256, 95th    max
+               percentile
+====== ======= ============================ =========
+BPSK   10 dB   2.8 degrees                  4.6
+QPSK   10 dB   3.0 degrees                  4.8
+8PSK   13 dB   3.1 degrees                  5.0
+QPSK   20 dB   2.0 degrees                  2.6
+16QAM  20 dB   3.2 degrees                  4.7
+64QAM  20 dB   4.2 degrees                  7.9
+====== ======= ============================ =========
+
+Unit vectors of the M-th power instead of x(k) give 8.9 degrees at the 95th
+percentile for 64QAM at 20 dB, because they weight the inner points of a
+square QAM as heavily as the corners. The same prototype counts the lanes
+whose mean decision error over symbols 256 to 511 exceeds twice the noise,
+which is the ERROR rule of tkd_llr at its default threshold, 100 lanes per
+row:
+
+====== ======= ================ ================= =================
+Class  Es/N0   Loop running,    Loop running,     Loop open,
+               no correction    correction        correction
+====== ======= ================ ================= =================
+QPSK   20 dB   11               10                0
+16QAM  20 dB   44               12                0
+64QAM  20 dB   42               0                 0
+8PSK   20 dB   2                11                0
+BPSK   10 dB   8                18                0
+QPSK   10 dB   1                11                0
+====== ======= ================ ================= =================
+
+A correction taken while the loop runs is measured on a phase that is still
+moving, which is why the loop stays open up to the correction.
+
+For QPSK, 8PSK, 16QAM and 64QAM at an Es/N0 of 20 dB, with a residual offset
+of 2e-3 to 1.2e-2 of the rate left by the front rotator, theta at symbol 256
+must lie within 8 degrees of the carrier phase, up to the symmetry of the
+class, and the MER over symbols 256 to 511 must lie within 3 dB of Es/N0.
+The unit test ``car_start_phase_far`` (``make -C dv/unit/car run``) checks
+this on eight lanes against the transmitted symbols. At SEED=1 to 4 its 32
+lanes started within 3.9 degrees, and the lowest MER was 19.41 dB (8PSK).
+``car_lock_centroid`` and ``demod_start_lock_20db``
+(``make -C dv/unit/demod run``) cover the same lanes over longer runs.
+
+The window sum is formed in ``tkd_car_lag_phase`` from r2 of ``tkd_car_lag``
+at t + 21 and r4 at t + 24. r8 is formed in three stages to t + 27, the
+power of the class is selected at t + 28, and the window sum of the lane
+(48 bits in flip-flops, outside the lane context) is updated in the same
+stage. The last symbol of the window passes the sum on: its normalizing
+shift is found at t + 29 and applied at t + 30, the CORDIC runs from t + 31,
+and the angle (v, or v - 2^15 for the M = 4 classes) is written to the lane
+at t + 46. The correction symbol lies 33 symbols later, at least 66 cycles,
+and selects c at t + 2.
 
 APSK offset estimate
 --------------------
@@ -873,6 +986,8 @@ Module                 Contents
 ``tkd_car_cordic``     CORDIC angle, used by the APSK front and the engine
 ``tkd_car_lag``        fourth power, lag histories, lag products and sums E
 ``tkd_car_lag_est``    lag chains for f4 and f8
+``tkd_car_lag_phase``  M-th power sum and angle of the start phase of a far
+                       lane
 ====================== ========================================================
 
 The constant tables ``tkd_car_point_rom`` and ``tkd_car_noise_rom`` are
@@ -894,12 +1009,12 @@ taps                            768     F(n), 12 complex, 32 bits per part
 correction queue                832     16 entries of err, e, generation, valid
 phase loop                      101     phi, omega, omegam, settle count
 settings                        129     class, shifts, gains, bank, radii
-control                         37      epoch, mode, flags, counts, generation
+control                         38      epoch, mode, flags, counts, generation
 block estimates                 754     APSK lag history, thresholds, window
                                         power, block count, recent sums S2 to
                                         S8, results, start check sector and
                                         flags
-total                           3,997
+total                           3,998
 =============================== ======= ==========================================
 
 The generation counts the entries into HOLD. An update is applied only when
@@ -964,17 +1079,14 @@ token of an epoch or block and need no reset.
 Open numbers
 ------------
 
-The APSK estimate has been run only at symbol level. A lane without a line
-hint starts its loop at the lag frequency but from an arbitrary phase, and
-its decisions are wrong until the decision-directed detector has pulled the
-phase in, during which the LMS update adapts the taps to wrong decisions.
-In ``car_lock_centroid`` (``make -C dv/unit/car run`` at SEED=1 to 4, 20 dB,
-residual offsets of 2e-3 to 1.2e-2 of the rate, every lane far) the BPSK, QPSK and 8PSK lanes reached the MER
-threshold within 250 to 500 symbols of the decision, the 64QAM lanes within
-250 to 3,250 and the 16QAM lanes within 500 to 2,500, and one 16QAM lane
-(SEED=3) stayed at an MER of 10.6 dB. A start phase for these lanes, for
-example from the last r4 of the block turned back at the lag frequency, is
-not specified. 8PSK below about 13 dB gets neither a line nor a reliable
+The APSK estimate has been run only at symbol level. The start phase of a
+far lane has no check in the bound checker that its angle is written
+before the correction symbol reads it, and it has been run on the RTL only
+at 20 dB (``car_lock_centroid``, SEED=1 to 4, where every lane ended at an
+MER of 19.73 dB or more). At lower Es/N0 it has been run only in the block
+model (``demod_start_lock_low``). A lane that a slip of the lag chain makes
+far also runs open for 256 symbols, at the wrong frequency, before its loop
+pulls in. 8PSK below about 13 dB gets neither a line nor a reliable
 lag frequency.
 
 The APSK start phase needs a block that turns by well under a quarter of a

@@ -5,7 +5,7 @@ BUILD ?= $(TKD_ROOT)/build/unit/car
 MODEL := $(TKD_ROOT)/dv/model/cpp
 COMMON_TB := $(TKD_ROOT)/dv/unit/common
 TESTS := car_lock_bpsk car_lock_qpsk car_lock_8psk car_lock_16apsk car_lock_32apsk car_lock_16qam car_lock_64qam \
-	car_apsk_offset car_apsk_start_phase car_apsk_start_centroid car_apsk_step_request car_apsk_steady_request car_block_cut car_frequency_10db car_frequency_20db car_frequency_centroid_10db car_frequency_centroid_20db car_lock_centroid car_start_phase_long car_cma_to_dd car_hold car_noise_gain car_back_to_back car_epoch_change car_epoch_back_to_back car_reset_mid_traffic \
+	car_apsk_offset car_apsk_start_phase car_apsk_start_centroid car_apsk_step_request car_apsk_steady_request car_block_cut car_frequency_10db car_frequency_20db car_frequency_centroid_10db car_frequency_centroid_20db car_lock_centroid car_start_phase_long car_start_phase_far car_cma_to_dd car_hold car_noise_gain car_back_to_back car_epoch_change car_epoch_back_to_back car_reset_mid_traffic \
 	car_commit_boundary car_settings_scrambled car_flag_corners car_random
 SOURCES := tb_car.cpp tb_car_bench.cpp
 TIM_TB := $(TKD_ROOT)/dv/unit/tim

@@ -529,6 +529,103 @@ int test_start_phase_long(Bench& bench) {
     return 0;
 }
 
+// lanes loaded with a far lag frequency: the start correction must put y' within 8 degrees of the carrier phase
+// at symbol 256 after the decision, up to the symmetry of the class, and the first judged window of tkd_llr
+// (symbols 256 to 511) must stay within 3 dB of Es/N0
+int test_start_phase_far(Bench& bench) {
+    const unsigned classes[kLanes] = {tkd_car::k16qam, tkd_car::k64qam, tkd_car::kQpsk,  tkd_car::k8psk,
+                                      tkd_car::k16qam, tkd_car::k64qam, tkd_car::k16qam, tkd_car::k64qam};
+    const char* names[8] = {"", "bpsk", "qpsk", "8psk", "16apsk", "32apsk", "16qam", "64qam"};
+    std::array<LaneStream, kLanes> streams;
+    for (int lane = 0; lane < kLanes; ++lane) {
+        LaneSpec spec = lock_spec(classes[lane], lane % 4);
+        spec.residual = (lane % 2 ? -1.0 : 1.0) * (0.002 + 0.01 * double(bench.rng() % 1001) / 1000.0);
+        spec.phase = double(bench.rng() % 36000) / 100.0;
+        spec.block_symbols = 4096;
+        spec.channel.symbols = spec.block_at + spec.block_symbols + 2000;
+        streams[lane] = make_lane_stream(bench.rng, spec, unsigned(lane));
+        bench.settings[lane].bank = spec.bank;
+        bench.add(unsigned(lane), streams[lane], classes[lane]);
+        std::printf("  lane %d %s: residual %.2e cycles per symbol, carrier phase %.1f degrees\n", lane,
+                    names[classes[lane]], spec.residual, spec.phase);
+    }
+    bench.run(kWatchdog);
+    bench.compare("start phase far");
+
+    constexpr long kApply = 256;
+    constexpr long kJudged = 256;
+    for (int lane = 0; lane < kLanes; ++lane) {
+        const auto& lag_loaded = bench.model().lag_loaded[lane];
+        bench.result().check(lag_loaded.size() == 1 && lag_loaded[0].second, "one far lag frequency per lane");
+        long first = -1;
+        const auto values = run_symbols(bench.rtl[lane], &first);
+        const auto& sent = streams[lane].sent;
+        bench.result().check(first >= 0 && values.size() > std::size_t(first) + 1500, "run symbols after the decision");
+        if (first < 0 || values.size() <= std::size_t(first) + 1500) continue;
+        const std::vector<std::complex<double>> tail(values.end() - 1000, values.end());
+        int lag = 0;
+        mer_db(tail, sent, int(values.size()) + 200, &lag);
+        lag -= int(values.size()) - 1000;
+        auto window_lag = [&](long start, long length) {
+            double best = -1.0;
+            int best_lag = lag;
+            for (int candidate = lag - 3; candidate <= lag + 3; ++candidate) {
+                std::complex<double> sum = 0.0;
+                for (long i = start; i < start + length && i < long(values.size()); ++i) {
+                    const long k = i + candidate;
+                    if (k >= 0 && k < long(sent.size())) sum += values[std::size_t(i)] * std::conj(sent[std::size_t(k)]);
+                }
+                if (std::abs(sum) > best) {
+                    best = std::abs(sum);
+                    best_lag = candidate;
+                }
+            }
+            return best_lag;
+        };
+
+        // phase over the 16 symbols from the correction, before any kept error acts
+        const long start = first + kApply;
+        const int start_lag = window_lag(start, kJudged);
+        std::complex<double> start_sum = 0.0;
+        for (long i = start; i < start + 16; ++i) {
+            const long k = i + start_lag;
+            if (k >= 0 && k < long(sent.size())) start_sum += values[std::size_t(i)] * std::conj(sent[std::size_t(k)]);
+        }
+        const double symmetry = classes[lane] == tkd_car::k8psk ? 45.0 : 90.0;
+        const double start_degrees = std::arg(start_sum) * 180.0 / M_PI;
+        const double turns = std::round(start_degrees / symmetry);
+        const double start_error = start_degrees - symmetry * turns;
+        const std::complex<double> turn = std::polar(1.0, turns * symmetry * M_PI / 180.0);
+
+        // error against the sent symbols over the first judged window, scaled by the fitted gain
+        std::complex<double> fit = 0.0;
+        double energy = 0.0;
+        for (long i = start; i < start + kJudged; ++i) {
+            const long k = i + start_lag;
+            if (k < 0 || k >= long(sent.size())) continue;
+            fit += values[std::size_t(i)] * std::conj(sent[std::size_t(k)] * turn);
+            energy += std::norm(sent[std::size_t(k)]);
+        }
+        const double gain = energy > 0.0 ? std::abs(fit) / energy : 1.0;
+        double error = 0.0;
+        double signal = 0.0;
+        for (long i = start; i < start + kJudged; ++i) {
+            const long k = i + start_lag;
+            if (k < 0 || k >= long(sent.size())) continue;
+            const std::complex<double> want = gain * sent[std::size_t(k)] * turn;
+            error += std::norm(values[std::size_t(i)] - want);
+            signal += std::norm(want);
+        }
+        const double mer = error > 0.0 ? 10.0 * std::log10(signal / error) : 99.0;
+        std::printf("  lane %d %s: start phase %.2f degrees off the symmetry at symbol 256, mer %.2f dB over symbols "
+                    "256 to 511\n",
+                    lane, names[classes[lane]], start_error, mer);
+        bench.result().check(std::fabs(start_error) <= 8.0, "start phase within 8 degrees at symbol 256");
+        bench.result().check(mer >= kEsN0 - 3.0, "mer of symbols 256 to 511 within 3 dB of Es/N0");
+    }
+    return 0;
+}
+
 // lanes after a front rotator set from the spectral centroid lock at the lag frequency from an arbitrary phase
 int test_lock_centroid(Bench& bench) {
     const unsigned classes[kLanes] = {tkd_car::kBpsk,  tkd_car::kQpsk, tkd_car::k8psk,  tkd_car::k16qam,
@@ -1037,6 +1134,7 @@ int main(int argc, char** argv) {
         {"car_frequency_centroid_20db", test_frequency_centroid_20db, 20000},
         {"car_lock_centroid", test_lock_centroid, 20000},
         {"car_start_phase_long", test_start_phase_long, 20000},
+        {"car_start_phase_far", test_start_phase_far, 20000},
         {"car_cma_to_dd", test_cma_to_dd, 20000},
         {"car_hold", test_hold, 20000},
         {"car_noise_gain", test_noise_gain, 20000},
