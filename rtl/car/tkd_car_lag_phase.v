@@ -73,13 +73,13 @@ module tkd_car_lag_phase (
 
   always @(posedge clk) begin
     pipe_first[FIRST] <= in_first;
-    pipe_lane[FIRST] <= in_lane;
+    pipe_lane[FIRST]  <= in_lane;
     pipe_power[FIRST] <= in_power;
     for (i = FIRST + 1; i <= 28; i = i + 1) begin
       pipe_first[i] <= pipe_first[i-1];
     end
     for (i = FIRST + 1; i <= LAST; i = i + 1) begin
-      pipe_lane[i] <= pipe_lane[i-1];
+      pipe_lane[i]  <= pipe_lane[i-1];
       pipe_power[i] <= pipe_power[i-1];
     end
   end
@@ -167,7 +167,7 @@ module tkd_car_lag_phase (
 
   always @(posedge clk) begin
     shift_s30 <= shift_s29;
-    sum_s30 <= sum_s29;
+    sum_s30   <= sum_s29;
   end
 
   wire signed [SUM_W-1:0] wide_re = sum_s30[0+:SUM_W];
@@ -185,7 +185,7 @@ module tkd_car_lag_phase (
 
   // angle at t + 46, less the half turn of the mean of s^4
   wire [CAR_ANGLE_W-1:0] angle_s46;
-  reg [CAR_ANGLE_W-1:0] out_angle[0:TKD_LANES-1];
+  reg  [CAR_ANGLE_W-1:0] out_angle [0:TKD_LANES-1];
 
   tkd_car_cordic u_cordic (
       .clk(clk),

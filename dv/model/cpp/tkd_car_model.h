@@ -31,8 +31,8 @@ constexpr unsigned kStartRepeat[2] = {800, 1752};
 constexpr unsigned kStartApply = 256;
 constexpr unsigned kStartApplyLater = 768;
 constexpr unsigned kRunCountWrap = 1792;
-// start phase of a lane started at a far lag frequency: the window of the M-th power after the decision, first n
-// and one past the last, and the correction at the APSK start symbol, before which both errors are discarded
+// window of the start phase of a far lane, first n and one past the last. The correction comes at kStartApply,
+// and both errors of the symbols before it are discarded.
 constexpr unsigned kOpenWindow[2] = {16, 224};
 
 enum Class : unsigned {
