@@ -972,6 +972,15 @@ meets the threshold with that gain.
        equal the sent ones under that turn at an error rate of at most 1e-2
      - 
      - exists
+   * - ``car_start_phase_far``
+     - QPSK, 8PSK, 16QAM and 64QAM lanes at 20 dB loaded with the lag
+       frequency, residual 2e-3 to 1.2e-2 cycles per symbol and a random
+       carrier phase. Over the 16 symbols from symbol 256 after the
+       decision the derotated symbols must lie within 8 degrees of the sent
+       ones up to the symmetry of the class, and the MER of symbols 256 to
+       511 against the sent symbols must lie within 3 dB of Es/N0
+     - 
+     - exists
    * - ``car_cma_to_dd``
      - ACQ flag, label and class across decisions to a class, NONE and REJECT
      - 
@@ -1638,8 +1647,7 @@ these are model figures.
        after the decision, and at 20 dB the bit errors of
        ``demod_ber_20db``
      - 
-     - exist, ``demod_start_lock_20db`` fails (far lanes that raise ERROR
-       while the loop pulls in its start phase, listed)
+     - exist
    * - ``demod_qam_start_block``
      - 16QAM and 64QAM at 20, 26, 32 and 37 dB with acquisition blocks of
        4,096 and 8,192 symbols and residual offsets of 1e-5 and -1e-5
