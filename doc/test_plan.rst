@@ -2226,12 +2226,14 @@ the carrier sent before the record's last sample.
      - exists
    * - ``top_dma_closing_burst_number``
      - one fixed lane at D = 8 with SCH_MAX_BURST.LENGTH 1 and buffers of one
-       LLR group. A GAIN retune and then ENABLE 0 are committed when the
-       writer is 36 and 6 lane samples before the second maximum burst
-       boundary after the class decision, which comes before the first
-       reclassification request of the quality monitor. The test asserts
-       that each stream went on past that boundary into a closing burst of
-       at most 64 samples. Every data completion carries the BURST of the
+       LLR group. A GAIN retune and then ENABLE 0 are committed once tkd_cap
+       has accepted the second maximum burst boundary after the class
+       decision and the writer is at most 36 and 6 lane samples before it.
+       That boundary comes before the first reclassification request of the
+       quality monitor, and tkd_sch sends it against the read position, so
+       the bench waits for the BND command itself. The test asserts that
+       each stream went on past that boundary into a closing burst of at
+       most 64 samples. Every data completion carries the BURST of the
        record after it, and the records and the LLRs of each burst, grouped
        by the BURST of the data completions, equal the block model ended at
        the same boundaries, with the epoch step of the lane reset before OFF
@@ -2241,14 +2243,16 @@ the carrier sent before the record's last sample.
    * - ``top_error_fetch_capture``, ``top_error_record_backoff``
      - a fixed QPSK lane at D = 16 whose first descriptor fetch in CAPTURE
        is answered SLVERR, and one whose first attempt fails at the maximum
-       rate threshold and whose failure record is answered DECERR in
-       BACKOFF. Each error sets EVENT.ERROR and one CNT_ERROR and ends the
-       attempt as a failed one in the next epoch (CNT_RETRY 1, and 2 with
-       the failure before it), and a descriptor fetch follows. The fetch
-       error leaves no record of its epoch. The failure record's buffer
-       completes once, with ERROR, and the epoch the error ends writes
-       no record. The next attempt streams, and records and LLRs equal the
-       block model
+       rate threshold and whose failure record is answered DECERR. The
+       failure record carries the failed epoch, so its error is stale: it
+       sets EVENT.ERROR and CNT_ERROR, and the lane stays in BACKOFF of the
+       next epoch with CNT_RETRY 1 until tkd_dma fetches descriptors again.
+       That fetch is answered SLVERR in the current epoch. A fetch error
+       ends the attempt as a failed one in the next epoch (CNT_RETRY 1, and
+       2 after the stale error, with CNT_ERROR 2), a descriptor fetch
+       follows, and the epoch it ends writes no record. The failure
+       record's buffer completes once, with ERROR. The next attempt
+       streams, and records and LLRs equal the block model
      - D10
      - exist
    * - ``top_confirm_threshold``

@@ -318,10 +318,10 @@ int test_retune_admitted(TopBench& bench) {
 
 // after an AXI error of a lane without a stream: EVENT.ERROR and CNT_ERROR, a failed attempt in the next epoch
 // (Interface, Lane errors), and a new descriptor fetch once tkd_dma leaves its stopping state (tkd_dma, Errors and
-// lane reset)
-bool check_restart(ControlRun& run, const Injected& injected, unsigned epoch, unsigned retries) {
+// lane reset). errors counts every error response of the run so far.
+bool check_restart(ControlRun& run, const Injected& injected, unsigned epoch, unsigned retries, unsigned errors = 1) {
     TopBench& bench = run.bench;
-    if (!run.until([&] { return injected.cycle >= 0 && bench.read(lane_addr(kLane, kCntError)) != 0; }, 400000,
+    if (!run.until([&] { return injected.cycle >= 0 && bench.read(lane_addr(kLane, kCntError)) >= errors; }, 400000,
                    "the error response")) {
         return false;
     }
@@ -343,13 +343,14 @@ bool check_restart(ControlRun& run, const Injected& injected, unsigned epoch, un
         run.poll();
     }
     const uint32_t event = bench.read(lane_addr(kLane, kEvent));
-    const uint32_t errors = bench.read(lane_addr(kLane, kCntError));
+    const uint32_t counted = bench.read(lane_addr(kLane, kCntError));
     const uint32_t retry = bench.read(lane_addr(kLane, kCntRetry));
     std::printf("  error response in cycle %ld; then STATUS 0x%08x (state %d, epoch %u), EVENT 0x%03x, CNT_ERROR %u, "
-                "CNT_RETRY %u\n", response, status, state_of(status), epoch_of(status), event, errors, retry);
+                "CNT_RETRY %u\n", response, status, state_of(status), epoch_of(status), event, counted, retry);
     bench.result.check(response >= 0, "error response returned");
     bench.result.check((event & kEventError) != 0, "EVENT.ERROR set");
-    bench.result.check(errors == 1, "CNT_ERROR counts the one error response");
+    bench.result.count_check();
+    if (counted != errors) bench.result.fail("CNT_ERROR %u, %u error responses given", counted, errors);
     bench.result.count_check();
     if (epoch_of(status) != epoch || state_of(status) != kBackoff || retry != retries) {
         bench.result.fail("STATE %d EPOCH %u CNT_RETRY %u after the error, expected BACKOFF, epoch %u and %u failed "
@@ -379,7 +380,7 @@ struct ErrorReplay {
 // The attempt after the error streams two data records, then the counters are read and the model replays the run
 // from T0 of that epoch with the error at the beat it was injected. Steps of the caller are replayed with them.
 ErrorReplay stream_after_error(ControlRun& run, const Tuned& tuned, const Injected& injected, unsigned epoch,
-                               unsigned retries) {
+                               unsigned retries, unsigned errors = 1) {
     TopBench& bench = run.bench;
     ErrorReplay result;
     if (!run.until([&] { return run.data_records(epoch) >= 2; }, 2000000, "two data records after the error")) {
@@ -387,7 +388,7 @@ ErrorReplay stream_after_error(ControlRun& run, const Tuned& tuned, const Inject
     }
     const uint64_t end = bench.adc.beats_since_reset;
     bench.expect_read(lane_addr(kLane, kCntRetry), retries, 0xFFFFFFFF, "CNT_RETRY after the next attempt streams");
-    bench.expect_read(lane_addr(kLane, kCntError), 1, 0xFFFFFFFF, "CNT_ERROR after the next attempt streams");
+    bench.expect_read(lane_addr(kLane, kCntError), errors, 0xFFFFFFFF, "CNT_ERROR after the next attempt streams");
 
     const uint64_t t0 = epoch_t0(bench, run.lane, epoch, tuned.written);
     uint32_t error_seq = 0;
@@ -438,9 +439,10 @@ int test_error_fetch_capture(TopBench& bench) {
 }
 
 // The rate threshold at its maximum fails the first attempt (LOW_QUALITY), and the B response of its failure record
-// is DECERR in BACKOFF. The record buffer was closed when its write was issued, so it is completed normally, and
-// the lane fails a second time in the next epoch without a record of its own. The attempt after it, with the
-// threshold back at its reset value, streams.
+// is DECERR. That record carries the failed epoch and goes out with the epoch step, so the error is stale: the
+// lane waits in BACKOFF of the next epoch unchanged (Interface, Lane errors). tkd_dma then fetches descriptors
+// again, and the first fetch is answered SLVERR in that epoch, which fails the waiting attempt without a record.
+// The attempt after it, with the threshold back at its reset value, streams.
 int test_error_record_backoff(TopBench& bench) {
     ControlRun run(bench, "top_error_record_backoff");
     tkd_block::GlobalSettings settings = control_settings();
@@ -448,25 +450,70 @@ int test_error_record_backoff(TopBench& bench) {
     if (!run.start(settings)) return 1;
     run.open_ring();
 
-    Injected injected;
+    Injected stale;
+    Injected current;
+    long stale_response = -1;
     bench.memory.error_hook = [&](bool write, uint64_t addr, unsigned id) {
-        if (!write || id != unsigned(kLane) || run.lane.ring->in_ring(addr) || injected.cycle >= 0) return 0;
-        injected.cycle = bench.cycle;
-        injected.beat = bench.adc.beats_since_reset;
-        injected.write = true;
-        return kRespDecErr;
+        if (id != unsigned(kLane)) return 0;
+        if (write && !run.lane.ring->in_ring(addr) && stale.cycle < 0) {
+            stale.cycle = bench.cycle;
+            stale.beat = bench.adc.beats_since_reset;
+            stale.write = true;
+            return kRespDecErr;
+        }
+        if (!write && stale_response >= 0 && current.cycle < 0) {
+            current.cycle = bench.cycle;
+            current.beat = bench.adc.beats_since_reset;
+            return kRespSlvErr;
+        }
+        return 0;
     };
     const Tuned tuned = run.commit(carrier_bank(run.scenario.truth.carriers.at(kLane)));
     if (!run.until([&] { return run.lane.trace.last() == kCapture; }, 100000, "CAPTURE")) return 0;
     const unsigned epoch = epoch_of(run.lane.trace.status);
-    if (!run.until([&] { return run.lane.trace.seen(kBackoff) && injected.cycle >= 0; }, 400000,
-                   "BACKOFF after the failure record")) {
+    const unsigned waiting_epoch = (epoch + 1) & 15;
+    const unsigned next_epoch = (epoch + 2) & 15;
+
+    // stale error on the failure record
+    if (!run.until([&] { return stale.cycle >= 0 && bench.read(lane_addr(kLane, kCntError)) != 0; }, 400000,
+                   "the error response on the failure record")) {
         return 0;
     }
+    for (const AxiWrite& write : bench.memory.write_log) {
+        if (write.id == unsigned(kLane) && write.resp) stale_response = write.b_cycle;
+    }
+    bench.result.check(stale_response >= 0, "error response on the failure record returned");
+    if (stale_response < 0) return 0;
+    const uint32_t stale_status = bench.read(lane_addr(kLane, kStatus));
+    const uint32_t stale_event = bench.read(lane_addr(kLane, kEvent));
+    std::printf("  DECERR on the failure record in cycle %ld, STATUS 0x%08x (state %d, epoch %u), EVENT 0x%03x\n",
+                stale_response, stale_status, state_of(stale_status), epoch_of(stale_status), stale_event);
+    bench.result.check((stale_event & kEventError) != 0, "EVENT.ERROR set by the stale error");
 
-    // failed at the analysis and again at the error
-    const unsigned next_epoch = (epoch + 2) & 15;
-    if (!check_restart(run, injected, next_epoch, 2)) return 0;
+    // the lane keeps its epoch and failure count until the next error, which comes with the next fetch
+    unsigned moved = 0;
+    uint32_t moved_status = 0;
+    run.until([&] {
+        const uint32_t status = run.lane.trace.status;
+        if (current.cycle < 0 && (epoch_of(status) != waiting_epoch || state_of(status) != kBackoff) && !moved++) {
+            moved_status = status;
+        }
+        return current.cycle >= 0;
+    }, 100000, "a descriptor fetch after the stale error");
+    const uint32_t retries = bench.read(lane_addr(kLane, kCntRetry));
+    std::printf("  first fetch %ld cycles after the stale error response, CNT_RETRY %u\n",
+                current.cycle - stale_response, retries);
+    bench.result.count_check();
+    if (moved) {
+        bench.result.fail("STATUS 0x%08x before the next error, BACKOFF in epoch %u expected", moved_status,
+                          waiting_epoch);
+    }
+    bench.result.count_check();
+    if (current.cycle >= 0 && retries != 1) bench.result.fail("CNT_RETRY %u after the stale error, 1 expected", retries);
+    if (current.cycle < 0) return 0;
+
+    // the fetch error fails the attempt waiting in BACKOFF
+    if (!check_restart(run, current, next_epoch, 2, 2)) return 0;
     unsigned closed = 0;
     for (const Completion& c : run.lane.ring->completion_log) closed += c.record && c.error && c.bytes == 48 && c.burst == 0;
     bench.result.check(closed == 1 && run.lane.ring->completion_log.size() == 1,
@@ -476,15 +523,15 @@ int test_error_record_backoff(TopBench& bench) {
     const uint64_t restored = bench.adc.beats_since_reset;
     bench.program(kCycThreshold, uint32_t(settings.cyc_rate_threshold) | uint32_t(settings.cyc_hint_threshold) << 16);
     run.steps.push_back({restored, false, [&](tkd_block::LaneModel& model) { model.update(settings); }});
-    const ErrorReplay replayed = stream_after_error(run, tuned, injected, next_epoch, 2);
+    const ErrorReplay replayed = stream_after_error(run, tuned, current, next_epoch, 2, 2);
     if (!replayed.streamed) return 0;
     const std::vector<tkd_block::Burst>& bursts = replayed.bursts;
     uint32_t capture = 0;
     for (const BurstCollector::Seen& seen : run.lane.collector->bursts) {
         if (seen.record.epoch == next_epoch && seen.record.acquisition) capture = seen.record.first_seq;
     }
-    std::printf("  T0 %" PRIu64 ", error at lane sample %u, threshold restored at beat %" PRIu64 " (lane sample %" PRIu64
-                "), the next attempt captures from %u\n", replayed.t0, replayed.error_seq, restored,
+    std::printf("  T0 %" PRIu64 ", fetch error at lane sample %u, threshold restored at beat %" PRIu64 " (lane sample %"
+                PRIu64 "), the next attempt captures from %u\n", replayed.t0, replayed.error_seq, restored,
                 (restored - replayed.t0) / 16, capture);
     bench.result.count_check();
     if (restored >= run.model().timestamp(capture)) {
@@ -492,10 +539,10 @@ int test_error_record_backoff(TopBench& bench) {
                           restored);
     }
     bench.result.count_check();
-    if (model_records(bursts, epoch) != 1 || model_records(bursts, (epoch + 1) & 15) != 0 ||
+    if (model_records(bursts, epoch) != 1 || model_records(bursts, waiting_epoch) != 0 ||
         model_records(bursts, next_epoch) == 0) {
         bench.result.fail("the model has %u, %u and %u records of epochs %u to %u", model_records(bursts, epoch),
-                          model_records(bursts, (epoch + 1) & 15), model_records(bursts, next_epoch), epoch, next_epoch);
+                          model_records(bursts, waiting_epoch), model_records(bursts, next_epoch), epoch, next_epoch);
     }
     run.compare(bursts);
     return 0;

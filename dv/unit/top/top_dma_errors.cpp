@@ -227,6 +227,7 @@ struct Aim {
     unsigned epoch = 0;
     uint64_t t0 = 0;
     uint32_t boundary = 0;
+    double sent = -1;
     double written = 0;
     uint32_t lead = 0;
     uint32_t monitor_end = 0;
@@ -234,13 +235,16 @@ struct Aim {
     bool hit = false;
 };
 
-// The shadow bank is written by the caller. The commit goes out when the writer is aim.lead lane samples
-// before the next maximum burst boundary, which tkd_sch has placed 64 samples ahead of the writer.
-// The tkd_llr monitor of this steady QPSK lane asks for a reclassification at the end of its first judged
-// window, 512 symbols after the decision, and tkd_sch places no maximum burst boundary inside the block that
-// follows. A retune in that block ends the stream at the next sample to be written, so the aim has to lie
-// before that window ends, with room for a closing burst of 64 samples.
-bool aimed_commit(TopBench& bench, DmaRun& run, int lane, Aim& aim) {
+constexpr uint32_t kKindCommit = 0;
+
+// The shadow bank is written by the caller. tkd_sch sends a maximum burst boundary when the read position of the
+// lane reaches 64 samples before it, which lies a backlog behind the writer. The commit therefore goes out once
+// tkd_cap has accepted the boundary and the writer is aim.lead lane samples before it, or at once if the writer
+// is already closer. The tkd_llr monitor of this steady QPSK lane asks for a reclassification at the end of its
+// first judged window, 512 symbols after the decision, and tkd_sch places no maximum burst boundary inside the
+// block that follows. A retune in that block ends the stream at the next sample to be written, so the aim has to
+// lie before that window ends, with room for a closing burst of 64 samples.
+bool aimed_commit(TopBench& bench, DmaRun& run, const TrafficLog& traffic, int lane, Aim& aim) {
     const RingHost& ring = *run.runs[lane].ring;
     const Record* last = last_record(ring, aim.epoch);
     const Record* first = nullptr;
@@ -258,11 +262,26 @@ bool aimed_commit(TopBench& bench, DmaRun& run, int lane, Aim& aim) {
                     aim.epoch, aim.boundary, aim.monitor_end);
     }
 
-    // refills are register writes, so they stop well before the aim point
+    // BND of the aimed boundary as tkd_cap accepts it
+    size_t scanned = traffic.events.size();
+    auto accepted = [&] {
+        for (; scanned < traffic.events.size(); ++scanned) {
+            const TrafficEvent& e = traffic.events[scanned];
+            if (e.kind == kBoundaryCmd && e.lane == lane && e.c && e.b == kKindCommit && (e.a == aim.boundary || e.a + 1 == aim.boundary)) {
+                return true;
+            }
+        }
+        return false;
+    };
+
+    // Refills are register writes, so they stop well before the aim point. A boundary not sent by the time the
+    // writer is 64 samples past it has been dropped, and the commit then goes out to be judged a miss.
     long refilled = bench.cycle;
-    while (bench.alive() && samples_written(bench, aim.t0, decimation) < double(aim.boundary - aim.lead)) {
-        if (samples_written(bench, aim.t0, decimation) < double(aim.boundary - aim.lead - 80) &&
-            bench.cycle - refilled > 1024) {
+    while (bench.alive()) {
+        const double written = samples_written(bench, aim.t0, decimation);
+        if (aim.sent < 0 && accepted()) aim.sent = written;
+        if ((aim.sent >= 0 && written >= double(aim.boundary - aim.lead)) || written > double(aim.boundary + 64)) break;
+        if (written < double(aim.boundary - aim.lead - 80) && bench.cycle - refilled > 1024) {
             refill_all(bench, run.runs);
             refilled = bench.cycle;
         }
@@ -288,12 +307,13 @@ void judge(TopBench& bench, const RingHost& ring, Aim& aim, const char* what) {
         return;
     }
     aim.end = closing->first_seq + closing->sample_count;
-    aim.hit = before->first_seq + before->sample_count == aim.boundary && closing->first_seq == aim.boundary &&
-              closing->sample_count <= 64 && closing->first_drop > 0;
-    std::printf("  %s: commit at about lane sample %.1f, %u before the boundary at %u; burst %u ends at %u, closing "
-                "burst %u covers %u + %u with %u groups; %s\n", what, aim.written, aim.lead, aim.boundary, before->burst,
-                before->first_seq + before->sample_count, closing->burst, closing->first_seq, closing->sample_count,
-                closing->first_drop, aim.hit ? "closing burst after the boundary" : "missed");
+    aim.hit = aim.sent >= 0 && before->first_seq + before->sample_count == aim.boundary &&
+              closing->first_seq == aim.boundary && closing->sample_count <= 64 && closing->first_drop > 0;
+    std::printf("  %s: boundary at %u accepted by tkd_cap at about lane sample %.1f, commit at about %.1f (lead %u); "
+                "burst %u ends at %u, closing burst %u covers %u + %u with %u groups; %s\n", what, aim.boundary,
+                aim.sent, aim.written, aim.lead, before->burst, before->first_seq + before->sample_count,
+                closing->burst, closing->first_seq, closing->sample_count, closing->first_drop,
+                aim.hit ? "closing burst after the boundary" : "missed");
 }
 
 // every data completion carries the BURST of the record after it in the ring
@@ -331,15 +351,18 @@ struct Tuned {
 };
 
 // A lane at D = 8 with SCH_MAX_BURST.LENGTH 1 and buffers of one LLR group. A GAIN retune and then ENABLE 0
-// are committed 36 and 6 lane samples before the second maximum burst boundary after the class decision, so
-// the stream goes on past the boundary into a closing burst of a group or two. Records and LLRs are compared with the block model per
-// burst as the data completions number them.
+// are committed while the second maximum burst boundary after the class decision is pending in tkd_cap, the
+// writer at most 36 and 6 lane samples before it, so the stream goes on past the boundary into a closing burst
+// of a group or two. Records and LLRs are compared with the block model per burst as the data completions number
+// them.
 int test_closing_burst_number(TopBench& bench) {
     Scenario scenario = load_scenario(bench, "top_stress_axi");
     if (!scenario.loaded) return 1;
     const int lane = 0;
     DmaRun run;
     start_run(bench, scenario, run, lane, 8, 48);
+    TrafficLog traffic;
+    watch(bench, traffic);
     RingHost& ring = *run.runs[lane].ring;
 
     tkd_block::LaneBank bank;
@@ -370,7 +393,7 @@ int test_closing_burst_number(TopBench& bench) {
         Aim aim;
         aim.epoch = epoch;
         aim.lead = disable ? 6 : 36;
-        if (!aimed_commit(bench, run, lane, aim)) break;
+        if (!aimed_commit(bench, run, traffic, lane, aim)) break;
 
         // the closing record is written after the drain, before any record of a later epoch
         if (disable) {
@@ -394,8 +417,8 @@ int test_closing_burst_number(TopBench& bench) {
         if (!disable || !aim.hit) tunings.push_back(Tuned{next, 0, 0, disable});
     }
     std::printf("  %zu aimed commits\n", aims.size());
-    bench.result.check(gain_hit, "a GAIN retune committed 2 to 40 lane samples before a maximum burst boundary");
-    bench.result.check(disable_hit, "ENABLE 0 committed 2 to 40 lane samples before a maximum burst boundary");
+    bench.result.check(gain_hit, "a GAIN retune committed while a maximum burst boundary is pending");
+    bench.result.check(disable_hit, "ENABLE 0 committed while a maximum burst boundary is pending");
 
     check_data_bursts(bench, ring);
 
