@@ -312,87 +312,28 @@ int test_steady_pair(TopBench& bench) {
         return 1;
     }
 
-    std::vector<unsigned> epochs(count, 16);
-    auto symbols = [&](size_t index) {
-        uint64_t total = 0;
-        for (const BurstCollector::Seen& seen : run.lanes[index]->collector->bursts) {
-            const Record& r = seen.record;
-            if (!r.acquisition && r.epoch == epochs[index]) total += r.symbol_count;
-        }
-        return total;
-    };
-    run_compared(bench, run.all, name, [&] {
-        bool done = true;
-        for (size_t index = 0; index < count; ++index) {
-            const ComparedLane& lane = *run.lanes[index];
-            unsigned& epoch = epochs[index];
-            if (epoch == 16 && lane.trace.last() == kRun) epoch = epoch_of(lane.trace.status);
-            done &= epoch != 16 && (epoch_of(lane.trace.status) != epoch || symbols(index) >= kSteadySymbols);
-        }
-        return done || bench.adc.exhausted;
-    }, 600000);
+    HeldLanes held(run.all, kSteadySymbols);
+    held.run(bench, name, true, 600000);
     const uint64_t stop_beat = bench.adc.beats_since_reset;
-    std::vector<uint32_t> status;
-    std::vector<uint32_t> event;
-    for (size_t index = 0; index < count; ++index) {
-        status.push_back(bench.read(lane_addr(int(index), kStatus)));
-        event.push_back(bench.read(lane_addr(int(index), kEvent)));
-    }
+    held.read_registers(bench);
     const unsigned mismatched = compare_with_model(run, stop_beat);
     bench.result.count_check();
     if (mismatched) bench.result.fail("%s: %u records differ from the block model", name, mismatched);
 
     for (size_t index = 0; index < count; ++index) {
         const int lane_index = int(index);
-        const ComparedLane& lane = *run.lanes[index];
         const unsigned cls = classes[index];
-        const unsigned epoch = epochs[index];
         print_model(run, lane_index);
         unsigned requests = 0;
         for (const tkd_block::Attempt& attempt : run.block->lane(unsigned(index)).attempts()) {
             requests += unsigned(attempt.requests.size());
         }
         std::printf("  lane %d %s: %llu symbols after the decision, model with %u requests, STATUS 0x%08x EVENT "
-                    "0x%03x at the end\n", lane_index, tkd_block::class_name(cls), (unsigned long long)symbols(index),
-                    requests, status[index], event[index]);
-        bench.result.count_check();
-        if (epoch == 16 || symbols(index) < kSteadySymbols) {
-            bench.result.fail("%s lane %d: %llu symbols in RUN after the decision, %llu wanted", name, lane_index,
-                              (unsigned long long)symbols(index), (unsigned long long)kSteadySymbols);
-        }
+                    "0x%03x at the end\n", lane_index, tkd_block::class_name(cls),
+                    (unsigned long long)held.symbols(index), requests, held.status[index], held.event[index]);
+        held.check_held(bench, name, index, cls, false);
         bench.result.count_check();
         if (requests) bench.result.fail("%s lane %d: the model raises %u requests", name, lane_index, requests);
-        bool in_run = false;
-        for (const auto& entry : lane.trace.states) {
-            in_run |= entry.first == kRun;
-            bench.result.count_check();
-            if (in_run && entry.first != kRun) {
-                bench.result.fail("%s lane %d: left RUN for state %d at cycle %ld", name, lane_index, entry.first,
-                                  entry.second);
-            }
-        }
-        bench.result.count_check();
-        if (state_of(status[index]) != kRun || class_of(status[index]) != cls || epoch_of(status[index]) != epoch) {
-            bench.result.fail("%s lane %d: STATUS 0x%08x at the end, RUN with class %s in epoch %u expected", name,
-                              lane_index, status[index], tkd_block::class_name(cls), epoch);
-        }
-        bench.result.count_check();
-        if (event[index] & (kEventReclass | kEventRestart)) {
-            bench.result.fail("%s lane %d: EVENT 0x%03x has RECLASS or RESTART", name, lane_index, event[index]);
-        }
-        unsigned flagged = 0;
-        for (const BurstCollector::Seen& seen : lane.collector->bursts) {
-            const Record& r = seen.record;
-            if (r.acquisition) continue;
-            flagged += r.reclass;
-            bench.result.count_check();
-            if (r.cls != cls || r.reject || r.error) {
-                bench.result.fail("%s lane %d: record burst %u CLASS %u REJECT %d ERROR %d", name, lane_index, r.burst,
-                                  r.cls, r.reject, r.error);
-            }
-        }
-        bench.result.count_check();
-        if (flagged) bench.result.fail("%s lane %d: %u data records with RECLASS", name, lane_index, flagged);
     }
     return 0;
 }
@@ -428,32 +369,10 @@ int run_hold(TopBench& bench, const char* name, unsigned ncode, uint32_t settle,
     }
     std::printf("  BLOCK.NCODE %u, SCH_SETTLE.COUNT %u, SCH_MAX_BURST.LENGTH %u\n", ncode, settle, max_burst);
 
-    std::vector<unsigned> epochs(count, 16);
-    auto symbols = [&](size_t index) {
-        uint64_t total = 0;
-        for (const BurstCollector::Seen& seen : run.lanes[index]->collector->bursts) {
-            const Record& r = seen.record;
-            if (!r.acquisition && r.epoch == epochs[index]) total += r.symbol_count;
-        }
-        return total;
-    };
-    run_compared(bench, run.all, name, [&] {
-        bool done = true;
-        for (size_t index = 0; index < count; ++index) {
-            const ComparedLane& lane = *run.lanes[index];
-            unsigned& epoch = epochs[index];
-            if (epoch == 16 && lane.trace.last() == kRun) epoch = epoch_of(lane.trace.status);
-            done &= epoch != 16 && (epoch_of(lane.trace.status) != epoch || symbols(index) >= kSteadySymbols);
-        }
-        return done || bench.adc.exhausted;
-    }, 600000);
+    HeldLanes in_run(run.all, kSteadySymbols);
+    in_run.run(bench, name, true, 600000);
     const uint64_t stop_beat = bench.adc.beats_since_reset;
-    std::vector<uint32_t> status;
-    std::vector<uint32_t> event;
-    for (size_t index = 0; index < count; ++index) {
-        status.push_back(bench.read(lane_addr(int(index), kStatus)));
-        event.push_back(bench.read(lane_addr(int(index), kEvent)));
-    }
+    in_run.read_registers(bench);
     const unsigned mismatched = compare_with_model(run, stop_beat);
     bench.result.count_check();
     if (mismatched) bench.result.fail("%s: %u records differ from the block model", name, mismatched);
@@ -470,20 +389,10 @@ int run_hold(TopBench& bench, const char* name, unsigned ncode, uint32_t settle,
         const unsigned cls = classes[index];
         print_model(run, lane_index);
         std::printf("  lane %d %s: %llu symbols after the decision, STATUS 0x%08x EVENT 0x%03x at the end\n",
-                    lane_index, tkd_block::class_name(cls), (unsigned long long)symbols(index), status[index],
-                    event[index]);
-        bench.result.count_check();
-        if (epochs[index] == 16 || symbols(index) < kSteadySymbols) {
-            bench.result.fail("%s lane %d: %llu symbols in RUN after the decision, %llu wanted", name, lane_index,
-                              (unsigned long long)symbols(index), (unsigned long long)kSteadySymbols);
-            continue;
-        }
-        bench.result.count_check();
-        if (state_of(status[index]) != kRun || class_of(status[index]) != cls ||
-            epoch_of(status[index]) != epochs[index]) {
-            bench.result.fail("%s lane %d: STATUS 0x%08x at the end, RUN with class %s in epoch %u expected", name,
-                              lane_index, status[index], tkd_block::class_name(cls), epochs[index]);
-        }
+                    lane_index, tkd_block::class_name(cls), (unsigned long long)in_run.symbols(index),
+                    in_run.status[index], in_run.event[index]);
+        if (!in_run.check_symbols(bench, name, index)) continue;
+        in_run.check_status(bench, name, index, cls);
 
         // start frequency that the model loaded at its last decision
         const tkd_demod::LaneDemod* demod = run.block->lane(unsigned(index)).demod();
@@ -502,7 +411,8 @@ int run_hold(TopBench& bench, const char* name, unsigned ncode, uint32_t settle,
         std::printf("  lane %d: ideal slicer at %.2f dB, %.2f dB below Es/N0, %.4f of the symbols wrong\n",
                     lane_index, es_n0 - kHoldLossDb, kHoldLossDb, budget);
         const std::string what = "lane " + std::to_string(index);
-        const SentTally tally = check_sent(bench, what.c_str(), lane, epochs[index], run.scenario, kHoldFrom, budget);
+        const SentTally tally = check_sent(bench, what.c_str(), lane, in_run.epochs[index], run.scenario, kHoldFrom,
+                                           budget);
         bench.result.count_check();
         if (tally.checked + tally.skipped + kHoldFrom + 1024 < kSteadySymbols) {
             bench.result.fail("%s lane %d: %" PRIu64 " symbols compared with the sent ones", name, lane_index,

@@ -101,35 +101,14 @@ int run_level_lanes(TopBench& bench, const char* name, const char* scenario_name
     if (plan) plan(run, floor, plans);
     for (int index = 0; index < kLevelCount; ++index) start_level_lane(bench, run, index, plans[size_t(index)]);
 
-    // symbols in RUN of the first epoch that reached RUN, 16 until one did
-    std::vector<unsigned> epochs(kLevelCount, 16);
-    auto symbols = [&](int index) {
-        uint64_t total = 0;
-        for (const BurstCollector::Seen& seen : run.lane(index).collector->bursts) {
-            const Record& r = seen.record;
-            if (!r.acquisition && r.epoch == epochs[size_t(index)]) total += r.symbol_count;
-        }
-        return total;
-    };
-    run_compared(bench, run.all, name, [&] {
-        bool done = true;
-        for (int index = 0; index < kLevelCount; ++index) {
-            const ComparedLane& lane = run.lane(index);
-            unsigned& epoch = epochs[size_t(index)];
-            if (epoch == 16 && lane.trace.last() == kRun) epoch = epoch_of(lane.trace.status);
-            done &= epoch != 16 && (epoch_of(lane.trace.status) != epoch || symbols(index) >= kLevelSymbols);
-        }
-        return done;
-    }, 2000000, beats);
+    HeldLanes held(run.all, kLevelSymbols);
+    held.run(bench, name, false, 2000000, beats);
     const uint64_t end_beat = bench.adc.beats_since_reset;
     std::printf("  run ended at beat %" PRIu64 "\n", end_beat);
 
-    std::vector<uint32_t> status;
-    std::vector<uint32_t> event;
+    held.read_registers(bench);
     for (int index = 0; index < kLevelCount; ++index) {
         ComparedLane& lane = run.lane(index);
-        status.push_back(bench.read(lane_addr(index, kStatus)));
-        event.push_back(bench.read(lane_addr(index, kEvent)));
         bench.result.count_check();
         if (lane.collector->bursts.empty()) {
             bench.result.fail("%s lane %d: no record", name, index);
@@ -146,7 +125,6 @@ int run_level_lanes(TopBench& bench, const char* name, const char* scenario_name
     for (int index = 0; index < kLevelCount; ++index) {
         const ComparedLane& lane = run.lane(index);
         const unsigned cls = class_code(run.scenario.truth.carriers.at(plans[size_t(index)].carrier).modulation);
-        const unsigned epoch = epochs[size_t(index)];
         unsigned requests = 0;
         for (const tkd_block::Attempt& attempt : run.block->lane(unsigned(index)).attempts()) {
             for (const tkd_demod::Decision& decision : attempt.decisions) {
@@ -163,47 +141,12 @@ int run_level_lanes(TopBench& bench, const char* name, const char* scenario_name
                         tkd_block::class_name(r.cls), r.snr / 256.0);
         }
         std::printf("  lane %d: model with %u reclassification requests, %llu symbols after the decision, STATUS "
-                    "0x%08x EVENT 0x%03x at the end\n", index, requests, (unsigned long long)symbols(index),
-                    status[size_t(index)], event[size_t(index)]);
+                    "0x%08x EVENT 0x%03x at the end\n", index, requests,
+                    (unsigned long long)held.symbols(size_t(index)), held.status[size_t(index)],
+                    held.event[size_t(index)]);
 
         // held in RUN with the class of its carrier and no request
-        bench.result.count_check();
-        if (epoch == 16 || symbols(index) < kLevelSymbols) {
-            bench.result.fail("%s lane %d: %llu symbols in RUN after the decision, %llu wanted", name, index,
-                              (unsigned long long)symbols(index), (unsigned long long)kLevelSymbols);
-        }
-        bool in_run = false;
-        for (const auto& entry : lane.trace.states) {
-            in_run |= entry.first == kRun;
-            bench.result.count_check();
-            if (in_run && entry.first != kRun) {
-                bench.result.fail("%s lane %d: left RUN for state %d at cycle %ld", name, index, entry.first,
-                                  entry.second);
-            }
-        }
-        const uint32_t now = status[size_t(index)];
-        bench.result.count_check();
-        if (state_of(now) != kRun || class_of(now) != cls || epoch_of(now) != epoch) {
-            bench.result.fail("%s lane %d: STATUS 0x%08x at the end, RUN with class %s in epoch %u expected", name,
-                              index, now, tkd_block::class_name(cls), epoch);
-        }
-        bench.result.count_check();
-        if (event[size_t(index)] & (kEventReclass | kEventRestart)) {
-            bench.result.fail("%s lane %d: EVENT 0x%03x has RECLASS or RESTART", name, index, event[size_t(index)]);
-        }
-        unsigned flagged = 0;
-        for (const BurstCollector::Seen& seen : lane.collector->bursts) {
-            const Record& r = seen.record;
-            if (r.acquisition || r.epoch != epoch) continue;
-            flagged += r.reclass;
-            bench.result.count_check();
-            if (r.cls != cls || r.reject || r.error) {
-                bench.result.fail("%s lane %d: record burst %u CLASS %u REJECT %d ERROR %d", name, index, r.burst,
-                                  r.cls, r.reject, r.error);
-            }
-        }
-        bench.result.count_check();
-        if (flagged) bench.result.fail("%s lane %d: %u data records with RECLASS", name, index, flagged);
+        held.check_held(bench, name, size_t(index), cls, true);
     }
     if (check) check(run);
     return 0;

@@ -101,31 +101,11 @@ int run_apsk_steady(TopBench& bench, const char* scenario, unsigned cls, int cou
 
     TrafficRun run(bench, scenario);
     if (!run.start(scenario, count, settings)) return 1;
-    std::vector<unsigned> epochs(size_t(count), 16);
-    auto symbols = [&](int index) {
-        uint64_t total = 0;
-        for (const BurstCollector::Seen& seen : run.lane(index).collector->bursts) {
-            const Record& r = seen.record;
-            if (!r.acquisition && r.epoch == epochs[size_t(index)]) total += r.symbol_count;
-        }
-        return total;
-    };
-    run_compared(bench, run.all, scenario, [&] {
-        bool done = true;
-        for (int index = 0; index < count; ++index) {
-            const ComparedLane& lane = run.lane(index);
-            unsigned& epoch = epochs[size_t(index)];
-            if (epoch == 16 && lane.trace.last() == kRun) epoch = epoch_of(lane.trace.status);
-            done &= epoch != 16 && (epoch_of(lane.trace.status) != epoch || symbols(index) >= kSteadySymbols);
-        }
-        return done;
-    }, 2000000);
+    HeldLanes held(run.all, kSteadySymbols);
+    held.run(bench, scenario, false, 2000000);
     const uint64_t end_beat = bench.adc.beats_since_reset;
-    std::vector<uint32_t> status;
-    std::vector<uint32_t> event;
+    held.read_registers(bench);
     for (int index = 0; index < count; ++index) {
-        status.push_back(bench.read(lane_addr(index, kStatus)));
-        event.push_back(bench.read(lane_addr(index, kEvent)));
         const std::vector<BurstCollector::Seen>& bursts = run.lane(index).collector->bursts;
         bench.result.count_check();
         if (bursts.empty()) {
@@ -147,55 +127,15 @@ int run_apsk_steady(TopBench& bench, const char* scenario, unsigned cls, int cou
             requests += unsigned(attempt.requests.size());
         }
         std::printf("  lane %d: model with %u reclassification requests, %llu symbols after the decision, STATUS "
-                    "0x%08x EVENT 0x%03x at the end\n", index, requests, (unsigned long long)symbols(index),
-                    status[size_t(index)], event[size_t(index)]);
+                    "0x%08x EVENT 0x%03x at the end\n", index, requests,
+                    (unsigned long long)held.symbols(size_t(index)), held.status[size_t(index)],
+                    held.event[size_t(index)]);
     }
     bench.result.count_check();
     if (mismatched) bench.result.fail("%s: %u records differ from the block model", scenario, mismatched);
 
     // every lane held in RUN with the class and no request
-    for (int index = 0; index < count; ++index) {
-        const ComparedLane& lane = run.lane(index);
-        const unsigned epoch = epochs[size_t(index)];
-        bench.result.count_check();
-        if (epoch == 16 || symbols(index) < kSteadySymbols) {
-            bench.result.fail("%s lane %d: %llu symbols in RUN after the decision, %llu wanted", scenario, index,
-                              (unsigned long long)symbols(index), (unsigned long long)kSteadySymbols);
-        }
-        bool in_run = false;
-        for (const auto& entry : lane.trace.states) {
-            in_run |= entry.first == kRun;
-            bench.result.count_check();
-            if (in_run && entry.first != kRun) {
-                bench.result.fail("%s lane %d: left RUN for state %d at cycle %ld", scenario, index, entry.first,
-                                  entry.second);
-            }
-        }
-        const uint32_t now = status[size_t(index)];
-        bench.result.count_check();
-        if (state_of(now) != kRun || class_of(now) != cls || epoch_of(now) != epoch) {
-            bench.result.fail("%s lane %d: STATUS 0x%08x at the end, RUN with class %s in epoch %u expected", scenario,
-                              index, now, tkd_block::class_name(cls), epoch);
-        }
-        bench.result.count_check();
-        if (event[size_t(index)] & (kEventReclass | kEventRestart)) {
-            bench.result.fail("%s lane %d: EVENT 0x%03x has RECLASS or RESTART", scenario, index,
-                              event[size_t(index)]);
-        }
-        unsigned flagged = 0;
-        for (const BurstCollector::Seen& seen : lane.collector->bursts) {
-            const Record& r = seen.record;
-            if (r.acquisition) continue;
-            flagged += r.reclass;
-            bench.result.count_check();
-            if (r.cls != cls || r.reject || r.error) {
-                bench.result.fail("%s lane %d: record burst %u CLASS %u REJECT %d ERROR %d", scenario, index, r.burst,
-                                  r.cls, r.reject, r.error);
-            }
-        }
-        bench.result.count_check();
-        if (flagged) bench.result.fail("%s lane %d: %u data records with RECLASS", scenario, index, flagged);
-    }
+    for (size_t index = 0; index < size_t(count); ++index) held.check_held(bench, scenario, index, cls, false);
     return 0;
 }
 

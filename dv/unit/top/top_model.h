@@ -156,6 +156,107 @@ inline RunEnd run_compared(TopBench& bench, const std::vector<ComparedLane*>& la
     return run_lanes(bench, what, [&] { serve_compared(bench, lanes); }, done, records, idle_limit, beat_limit);
 }
 
+// Lanes held in RUN after their decisions. A lane's held epoch is the first one seen in RUN (16 until then),
+// and only the data records of that epoch count towards its symbols.
+struct HeldLanes {
+    std::vector<ComparedLane*> lanes;
+    uint64_t wanted = 0;
+    std::vector<unsigned> epochs;
+    std::vector<uint32_t> status;
+    std::vector<uint32_t> event;
+
+    HeldLanes(const std::vector<ComparedLane*>& held, uint64_t symbols_wanted)
+        : lanes(held), wanted(symbols_wanted), epochs(held.size(), 16) {}
+
+    uint64_t symbols(size_t index) const {
+        uint64_t total = 0;
+        for (const BurstCollector::Seen& seen : lanes[index]->collector->bursts) {
+            const Record& r = seen.record;
+            if (!r.acquisition && r.epoch == epochs[index]) total += r.symbol_count;
+        }
+        return total;
+    }
+
+    // every lane has the wanted symbols in its held epoch or has left that epoch
+    bool done() {
+        bool all = true;
+        for (size_t index = 0; index < lanes.size(); ++index) {
+            const ComparedLane& lane = *lanes[index];
+            unsigned& epoch = epochs[index];
+            if (epoch == 16 && lane.trace.last() == kRun) epoch = epoch_of(lane.trace.status);
+            all &= epoch != 16 && (epoch_of(lane.trace.status) != epoch || symbols(index) >= wanted);
+        }
+        return all;
+    }
+
+    // until done, or also until the ADC stream runs out
+    RunEnd run(TopBench& bench, const char* what, bool until_exhausted, long idle_limit,
+               uint64_t beat_limit = UINT64_MAX) {
+        return run_compared(bench, lanes, what, [&] { return done() || (until_exhausted && bench.adc.exhausted); },
+                            idle_limit, beat_limit);
+    }
+
+    void read_registers(TopBench& bench) {
+        status.clear();
+        event.clear();
+        for (const ComparedLane* lane : lanes) {
+            status.push_back(bench.read(lane_addr(lane->lane, kStatus)));
+            event.push_back(bench.read(lane_addr(lane->lane, kEvent)));
+        }
+    }
+
+    bool check_symbols(TopBench& bench, const char* name, size_t index) const {
+        bench.result.count_check();
+        if (epochs[index] != 16 && symbols(index) >= wanted) return true;
+        bench.result.fail("%s lane %d: %llu symbols in RUN after the decision, %llu wanted", name, lanes[index]->lane,
+                          (unsigned long long)symbols(index), (unsigned long long)wanted);
+        return false;
+    }
+
+    void check_status(TopBench& bench, const char* name, size_t index, unsigned cls) const {
+        const uint32_t now = status[index];
+        bench.result.count_check();
+        if (state_of(now) != kRun || class_of(now) != cls || epoch_of(now) != epochs[index]) {
+            bench.result.fail("%s lane %d: STATUS 0x%08x at the end, RUN with class %s in epoch %u expected", name,
+                              lanes[index]->lane, now, tkd_block::class_name(cls), epochs[index]);
+        }
+    }
+
+    // The lane never left RUN once there, kept the class without RECLASS or RESTART, and every data record has
+    // the class without REJECT, ERROR or RECLASS. held_only limits the records to the held epoch.
+    void check_held(TopBench& bench, const char* name, size_t index, unsigned cls, bool held_only) const {
+        const ComparedLane& lane = *lanes[index];
+        check_symbols(bench, name, index);
+        bool in_run = false;
+        for (const auto& entry : lane.trace.states) {
+            in_run |= entry.first == kRun;
+            bench.result.count_check();
+            if (in_run && entry.first != kRun) {
+                bench.result.fail("%s lane %d: left RUN for state %d at cycle %ld", name, lane.lane, entry.first,
+                                  entry.second);
+            }
+        }
+        check_status(bench, name, index, cls);
+        bench.result.count_check();
+        if (event[index] & (kEventReclass | kEventRestart)) {
+            bench.result.fail("%s lane %d: EVENT 0x%03x has RECLASS or RESTART", name, lane.lane, event[index]);
+        }
+        unsigned flagged = 0;
+        for (const BurstCollector::Seen& seen : lane.collector->bursts) {
+            const Record& r = seen.record;
+            if (r.acquisition || (held_only && r.epoch != epochs[index])) continue;
+            flagged += r.reclass;
+            bench.result.count_check();
+            if (r.cls != cls || r.reject || r.error) {
+                bench.result.fail("%s lane %d: record burst %u CLASS %u REJECT %d ERROR %d", name, lane.lane, r.burst,
+                                  r.cls, r.reject, r.error);
+            }
+        }
+        bench.result.count_check();
+        if (flagged) bench.result.fail("%s lane %d: %u data records with RECLASS", name, lane.lane, flagged);
+    }
+};
+
 // T0 of an epoch from its first record, checked against the commit that tuned it
 inline uint64_t epoch_t0(TopBench& bench, const ComparedLane& lane, unsigned epoch, uint64_t not_before) {
     for (const BurstCollector::Seen& seen : lane.collector->bursts) {
