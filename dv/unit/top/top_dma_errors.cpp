@@ -267,9 +267,8 @@ bool aimed_commit(TopBench& bench, DmaRun& run, const TrafficLog& traffic, int l
     auto accepted = [&] {
         for (; scanned < traffic.events.size(); ++scanned) {
             const TrafficEvent& e = traffic.events[scanned];
-            if (e.kind == kBoundaryCmd && e.lane == lane && e.c && e.b == kKindCommit && (e.a == aim.boundary || e.a + 1 == aim.boundary)) {
-                return true;
-            }
+            const bool aimed = e.a == aim.boundary || e.a + 1 == aim.boundary;
+            if (e.kind == kBoundaryCmd && e.lane == lane && e.c && e.b == kKindCommit && aimed) return true;
         }
         return false;
     };
