@@ -151,7 +151,9 @@ struct Run {
     uint32_t pushed_end = 0;
 };
 
-void make_run(std::mt19937_64& rng, const RunSpec& spec, Run& run) {
+// channel_edit changes the lane samples once the carrier phase is set
+void make_run(std::mt19937_64& rng, const RunSpec& spec, Run& run,
+              const std::function<void(Run&)>& channel_edit = nullptr) {
     run.spec = spec;
     ChannelSpec channel;
     channel.cls = spec.cls;
@@ -190,6 +192,8 @@ void make_run(std::mt19937_64& rng, const RunSpec& spec, Run& run) {
             run.channel.im[n] = int16_t(std::max(-32768.0, std::min(32767.0, std::round(re * s + im * c))));
         }
     }
+
+    if (channel_edit) channel_edit(run);
 
     const double es = channel.level * channel.level * spec.sps;
     const double n0 = es / std::pow(10.0, spec.esn0_db / 10.0);
@@ -1619,6 +1623,120 @@ int test_commit_end(uint64_t seed) {
     return r.finish(8);
 }
 
+
+// fraction of the outer-ring symbols whose phase lies within a quarter of the ring spacing of the nearest point,
+// with the slicer of the sent constellation, over symbols first to end of the lane
+double outer_near(unsigned cls, const LaneSymbols& lane, std::size_t first, std::size_t end) {
+    const auto points = class_points(cls);
+    double outer = 0.0;
+    for (const auto& point : points) outer = std::max(outer, std::abs(point));
+    const double quarter = M_PI / (cls == kChannel32apsk ? 32.0 : 24.0);
+    long count = 0;
+    long near = 0;
+    for (std::size_t k = first; k < end && k < lane.values.size(); ++k) {
+        const std::complex<double> point = points[nearest_label(points, lane.values[k])];
+        if (std::abs(point) < 0.99 * outer) continue;
+        ++count;
+        near += std::fabs(std::arg(lane.values[k] * std::conj(point))) < quarter;
+    }
+    return count ? double(near) / double(count) : -1.0;
+}
+
+// APSK lanes at 16 dB whose carrier steps by 1e-2 cycles per symbol 4,000 symbols after the decision, so that the
+// phase loop slips through the outer points from then on, and the same lanes without the step at 15 and 16 dB. A
+// stepped lane must raise a request within 2,048 symbols of the step, and the lanes without a step none. Each lane
+// prints the outer-ring fraction of outer_near per 2,048 symbols, measured after the start check.
+int test_apsk_off_points(uint64_t seed) {
+    Result r("demod_apsk_off_points");
+    std::mt19937_64 rng(seed);
+    const double kStep = 1e-2;
+    const uint32_t kAfter = 4000;
+    const uint32_t kBound = 2048;
+    struct Row {
+        unsigned cls;
+        double esn0_db;
+        bool step;
+    };
+    const Row rows[] = {{kChannel16apsk, 16.0, true},  {kChannel32apsk, 16.0, true},  {kChannel16apsk, 16.0, false},
+                        {kChannel32apsk, 16.0, false}, {kChannel16apsk, 15.0, false}, {kChannel32apsk, 15.0, false}};
+    for (double phase : {0.0, 20.0}) {
+        for (const Row& row : rows) {
+            RunSpec spec;
+            spec.cls = row.cls;
+            spec.esn0_db = row.esn0_db;
+            spec.sps = 4.0;
+            spec.bank = 3;
+            spec.ncode = 2;
+            spec.settle = 3072;
+            spec.max_burst = 8;
+            spec.phase = phase;
+            spec.symbols = 18000;
+            spec.forced = row.cls;
+            spec.attempts = 1;
+
+            // the step sample from the block end of the acquisition, as tkd_sch places it
+            tkd_demod::LaneConfig planned;
+            planned.anchor = spec.anchor;
+            planned.settle = spec.settle;
+            planned.ncode = spec.ncode;
+            planned.recip = sch_recip(uint32_t(std::llround(4294967296.0 / spec.sps)));
+            const uint32_t step_at = acquisition_end(planned) + uint32_t(kAfter * spec.sps);
+            auto edit = [&](Run& run) {
+                if (!row.step) return;
+                for (std::size_t n = step_at; n < run.channel.re.size(); ++n) {
+                    const double turn = 2.0 * M_PI * kStep * double(n - step_at) / spec.sps;
+                    const double c = std::cos(turn);
+                    const double s = std::sin(turn);
+                    const double re = run.channel.re[n];
+                    const double im = run.channel.im[n];
+                    run.channel.re[n] = int16_t(std::max(-32768.0, std::min(32767.0, std::round(re * c - im * s))));
+                    run.channel.im[n] = int16_t(std::max(-32768.0, std::min(32767.0, std::round(re * s + im * c))));
+                }
+            };
+            Run run;
+            make_run(rng, spec, run, edit);
+            const char* name = class_name(row.cls);
+            if (!r.check(run.demod.committed() && !run.demod.decisions().empty(), "%s phase %.0f: no class committed",
+                         name, phase))
+                continue;
+            r.check(run.demod.decisions().front().block_end == acquisition_end(planned),
+                    "%s phase %.0f: decision at sample %u, planned %u", name, phase,
+                    run.demod.decisions().front().block_end, acquisition_end(planned));
+
+            const LaneSymbols lane = lane_symbols(run);
+            std::string blocks;
+            for (std::size_t first = lane.decision + 512; first + kBound <= lane.values.size(); first += kBound) {
+                char text[16];
+                std::snprintf(text, sizeof text, " %.3f", outer_near(row.cls, lane, first, first + kBound));
+                blocks += text;
+            }
+            long latency = -1;
+            unsigned requests = 0;
+            for (const auto& request : run.demod.requests()) {
+                ++requests;
+                if (latency < 0 && request.seq >= step_at) latency = long(std::lround((request.seq - step_at) / spec.sps));
+            }
+            std::printf("  %-6s %.0f dB phase %2.0f %s: %u requests, first after the step %ld symbols after it, outer "
+                        "fraction per %u symbols from symbol 512:%s\n", name, row.esn0_db, phase,
+                        row.step ? "step" : "steady", requests, latency, kBound, blocks.c_str());
+            if (!row.step) {
+                r.check(requests == 0, "%s %.0f dB phase %.0f: %u requests on a steady lane", name, row.esn0_db,
+                        phase, requests);
+                continue;
+            }
+
+            // aim: the lane is off its points after the step
+            const std::size_t step_symbol = lane.decision + kAfter;
+            const double after = outer_near(row.cls, lane, step_symbol + 512, lane.values.size());
+            r.check(after < 0.6, "%s phase %.0f: outer fraction %.3f after the step, the lane is not off its points",
+                    name, phase, after);
+            r.check(latency >= 0 && latency <= long(kBound), "%s phase %.0f: no request within %u symbols of the step",
+                    name, phase, kBound);
+        }
+    }
+    return r.finish(24);
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -1643,6 +1761,7 @@ int main(int argc, char** argv) {
         {"demod_apsk_start_residual", [&] { return test_apsk_start_residual(seed); }},
         {"demod_apsk_start_16db", [&] { return test_apsk_start_16db(seed); }},
         {"demod_apsk_hold_16db", [&] { return test_apsk_hold_16db(seed); }},
+        {"demod_apsk_off_points", [&] { return test_apsk_off_points(seed); }},
         {"demod_lane_levels", [&] { return test_lane_levels(seed); }},
         {"demod_end_before_block", [&] { return test_end_before_block(seed); }},
         {"demod_commit_end", [&] { return test_commit_end(seed); }},
