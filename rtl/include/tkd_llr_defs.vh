@@ -47,6 +47,14 @@ localparam LLR_MON_THR_W = 30;
 localparam [15:0] LLR_MON_N0_MIN = 16'd32;
 localparam LLR_CNT_W = 9;
 localparam LLR_CNT_LABELS = 8;
+// apsk lock rule over blocks of eight windows, fractions in 1/64
+localparam LLR_LOCK_LOG2 = 3;
+localparam LLR_LOCK_BLOCK = 8;
+localparam LLR_LOCK_CNT_W = 12;
+localparam LLR_LOCK_WIN_W = 5;
+localparam [LLR_LOCK_WIN_W-1:0] LLR_LOCK_WIN_LAST = 5'd31;
+localparam [5:0] LLR_LOCK_FRACTION_16 = 6'd38;
+localparam [5:0] LLR_LOCK_FRACTION_32 = 6'd45;
 
 // output items, a group of three beats or one record beat
 localparam LLR_GROUP_W = 384;

@@ -393,6 +393,7 @@ module tkd_llr (
   wire err_valid;
   wire [SIDE_W-1:0] err_side;
   wire [LLR_MON_ERR_W-1:0] err_value;
+  wire err_near;
   wire ahead_valid;
   wire [SIDE_W-1:0] ahead_side;
   wire demap_valid;
@@ -420,6 +421,7 @@ module tkd_llr (
       .err_valid(err_valid),
       .err_side(err_side),
       .err_value(err_value),
+      .err_near(err_near),
       .ahead_valid(ahead_valid),
       .ahead_side(ahead_side),
       .out_valid(demap_valid),
@@ -687,6 +689,7 @@ module tkd_llr (
       .in_cls(err_side[SD_CLS+:TKD_CLS_W]),
       .in_label(err_side[SD_LABEL+:TKD_SY_DEC_W]),
       .in_err(err_value),
+      .in_near(err_near),
       .in_seq(err_side[SD_SEQ+:TKD_SEQ_W]),
       .in_epoch(err_side[SD_EPOCH+:TKD_EPOCH_W]),
       .in_noise(err_side[SD_NOISE+:LLR_NOISE_W]),

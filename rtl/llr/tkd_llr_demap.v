@@ -17,6 +17,7 @@ module tkd_llr_demap (
     err_valid,
     err_side,
     err_value,
+    err_near,
     ahead_valid,
     ahead_side,
     out_valid,
@@ -52,6 +53,7 @@ module tkd_llr_demap (
   output wire err_valid;
   output wire [SIDE_W-1:0] err_side;
   output wire [LLR_MON_ERR_W-1:0] err_value;
+  output wire err_near;
   output wire ahead_valid;
   output wire [SIDE_W-1:0] ahead_side;
   output wire out_valid;
@@ -172,6 +174,8 @@ module tkd_llr_demap (
   reg signed [TKD_SY_DATA_W:0] demap_dim_s3;
   reg [LLR_Q_W-1:0] demap_q_s3;
   reg [2*LLR_Q_W-1:0] demap_q2_s3;
+  reg [LLR_VIDX_W-1:0] demap_dec_re_s3;
+  reg [LLR_VIDX_W-1:0] demap_dec_im_s3;
 
   always @(*) begin
     for (k = 0; k < LLR_VALUES; k = k + 1) begin
@@ -194,6 +198,8 @@ module tkd_llr_demap (
     demap_dim_s3 <= demap_im_s2 - demap_value_s2[demap_dec_im_s2];
     demap_q_s3   <= demap_q_s2;
     demap_q2_s3  <= demap_q_s2 * demap_q_s2;
+    demap_dec_re_s3 <= demap_dec_re_s2;
+    demap_dec_im_s3 <= demap_dec_im_s2;
   end
 
   assign q_valid  = demap_valid[3];
@@ -223,6 +229,10 @@ module tkd_llr_demap (
   reg [LLR_BITS_MAX*LLR_SLOTS-1:0] demap_mask_clear_s4;
   reg [TKD_SY_DATA_W-1:0] demap_dre_abs_s4;
   reg [TKD_SY_DATA_W-1:0] demap_dim_abs_s4;
+  reg signed [LLR_PROD_W-1:0] demap_dot_re_s4;
+  reg signed [LLR_PROD_W-1:0] demap_dot_im_s4;
+  reg signed [LLR_PROD_W-1:0] demap_cross_re_s4;
+  reg signed [LLR_PROD_W-1:0] demap_cross_im_s4;
 
   reg signed [LLR_PROD_W-1:0] demap_pre_s3[0:LLR_VALUES-1];
   reg signed [LLR_PROD_W-1:0] demap_pim_s3[0:LLR_VALUES-1];
@@ -259,6 +269,10 @@ module tkd_llr_demap (
         : demap_dre_s3[TKD_SY_DATA_W-1:0];
     demap_dim_abs_s4    <= demap_dim_s3[TKD_SY_DATA_W] ? -demap_dim_s3[TKD_SY_DATA_W-1:0]
         : demap_dim_s3[TKD_SY_DATA_W-1:0];
+    demap_dot_re_s4     <= demap_pre_s3[demap_dec_re_s3];
+    demap_dot_im_s4     <= demap_pim_s3[demap_dec_im_s3];
+    demap_cross_re_s4   <= demap_pim_s3[demap_dec_re_s3];
+    demap_cross_im_s4   <= demap_pre_s3[demap_dec_im_s3];
   end
 
   // s5: energy and correlation of every slot, squared errors
@@ -268,6 +282,8 @@ module tkd_llr_demap (
   reg [LLR_BITS_MAX*LLR_SLOTS-1:0] demap_mask_clear_s5;
   reg [2*TKD_SY_DATA_W-1:0] demap_dre2_s5;
   reg [2*TKD_SY_DATA_W-1:0] demap_dim2_s5;
+  reg signed [LLR_PROD_W:0] demap_dot_s5;
+  reg signed [LLR_PROD_W:0] demap_cross_s5;
 
   always @(posedge clk) begin
     for (slot = 0; slot < LLR_SLOTS; slot = slot + 1) begin
@@ -278,6 +294,8 @@ module tkd_llr_demap (
     demap_mask_clear_s5 <= demap_mask_clear_s4;
     demap_dre2_s5       <= demap_dre_abs_s4 * demap_dre_abs_s4;
     demap_dim2_s5       <= demap_dim_abs_s4 * demap_dim_abs_s4;
+    demap_dot_s5        <= demap_dot_re_s4 + demap_dot_im_s4;
+    demap_cross_s5      <= demap_cross_re_s4 - demap_cross_im_s4;
   end
 
   // s6: low part of the distances
@@ -294,6 +312,9 @@ module tkd_llr_demap (
   reg [LLR_BITS_MAX*LLR_SLOTS-1:0] demap_mask_set_s6;
   reg [LLR_BITS_MAX*LLR_SLOTS-1:0] demap_mask_clear_s6;
   reg [LLR_MON_ERR_W-1:0] demap_err_s6;
+  reg demap_near_s6;
+  reg signed [LLR_PROD_W+3:0] demap_near_above;
+  reg signed [LLR_PROD_W+3:0] demap_near_below;
   reg [DIST_LO_W:0] demap_dist_lo[0:LLR_SLOTS-1];
   reg signed [LLR_DIST_W-1:0] demap_energy_wide[0:LLR_SLOTS-1];
   reg signed [LLR_DIST_W-1:0] demap_corr_twice[0:LLR_SLOTS-1];
@@ -301,6 +322,8 @@ module tkd_llr_demap (
   // D = energy - 2 corr is 35 bits wide, so it is subtracted in two halves split at bit 18
   always @(*) begin
     demap_err_sum = {3'b000, demap_dre2_s5} + {3'b000, demap_dim2_s5} + (1 << 13);
+    demap_near_above = {demap_cross_s5, 3'b000} - {{3{demap_dot_s5[LLR_PROD_W]}}, demap_dot_s5};
+    demap_near_below = {demap_cross_s5, 3'b000} + {{3{demap_dot_s5[LLR_PROD_W]}}, demap_dot_s5};
     for (slot = 0; slot < LLR_SLOTS; slot = slot + 1) begin
       demap_energy_wide[slot] = {{2{demap_energy_s5[slot][LLR_PROD_W]}}, demap_energy_s5[slot]};
       demap_corr_twice[slot] = {demap_corr_s5[slot][LLR_PROD_W], demap_corr_s5[slot], 1'b0};
@@ -319,11 +342,14 @@ module tkd_llr_demap (
     demap_mask_set_s6   <= demap_mask_set_s5;
     demap_mask_clear_s6 <= demap_mask_clear_s5;
     demap_err_s6        <= demap_err_sum[14+:LLR_MON_ERR_W];
+    demap_near_s6       <= demap_near_above[LLR_PROD_W+3] && !demap_near_below[LLR_PROD_W+3]
+        && (|demap_near_below);
   end
 
   assign err_valid = demap_valid[6];
   assign err_side  = demap_side[6];
   assign err_value = demap_err_s6;
+  assign err_near  = demap_near_s6;
 
   // s7: high part of the distances
   reg [DIST_LO_W-1:0] demap_dist_lo_s7[0:LLR_SLOTS-1];

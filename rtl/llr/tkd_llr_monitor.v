@@ -8,6 +8,7 @@ module tkd_llr_monitor (
     in_cls,
     in_label,
     in_err,
+    in_near,
     in_seq,
     in_epoch,
     in_noise,
@@ -26,6 +27,7 @@ module tkd_llr_monitor (
   localparam [3:0] USED_8PSK = 4'd4;
   localparam [LLR_CNT_W-1:0] HITS_QPSK = 9'd32;
   localparam [LLR_CNT_W-1:0] HITS_8PSK = 9'd16;
+  localparam [LLR_LOCK_WIN_W-1:0] WINDOWS_WRAP = LLR_LOCK_WIN_LAST - LLR_LOCK_BLOCK + 1;
 
   input wire clk;
   input wire rst_n;
@@ -36,6 +38,7 @@ module tkd_llr_monitor (
   input wire [TKD_CLS_W-1:0] in_cls;
   input wire [TKD_SY_DEC_W-1:0] in_label;
   input wire [LLR_MON_ERR_W-1:0] in_err;
+  input wire in_near;
   input wire [TKD_SEQ_W-1:0] in_seq;
   input wire [TKD_EPOCH_W-1:0] in_epoch;
   input wire [LLR_NOISE_W-1:0] in_noise;
@@ -52,6 +55,9 @@ module tkd_llr_monitor (
   reg [LLR_MON_LOG2-1:0] mon_position[0:TKD_LANES-1];
   reg [TKD_LANES-1:0] mon_open;
   reg [TKD_LANES-1:0] mon_skip;
+  reg [LLR_LOCK_CNT_W-1:0] lock_outer[0:TKD_LANES-1];
+  reg [LLR_LOCK_CNT_W-1:0] lock_near[0:TKD_LANES-1];
+  reg [LLR_LOCK_WIN_W-1:0] mon_windows[0:TKD_LANES-1];
 
   reg [LLR_MON_SUM_W-1:0] mon_sum_next;
   reg [CNT_ALL_W-1:0] mon_count_next;
@@ -61,6 +67,12 @@ module tkd_llr_monitor (
   reg mon_update;
   reg mon_window_end;
   reg mon_judged;
+  reg [LLR_LOCK_CNT_W-1:0] lock_outer_next;
+  reg [LLR_LOCK_CNT_W-1:0] lock_near_next;
+  reg [LLR_LOCK_WIN_W-1:0] mon_windows_base;
+  reg lock_outer_symbol;
+  reg lock_block_end;
+  reg lock_judged;
 
   always @(*) begin
     mon_sum_next = in_restart ? {LLR_MON_SUM_W{1'b0}} : mon_sum[in_lane];
@@ -71,6 +83,19 @@ module tkd_llr_monitor (
     mon_update = in_valid && in_active;
     mon_window_end = mon_update && (mon_position_base == WINDOW_LAST);
     mon_judged = mon_window_end && !mon_skip_base && mon_open_base;
+    mon_windows_base = in_restart ? {LLR_LOCK_WIN_W{1'b0}} : mon_windows[in_lane];
+    lock_block_end = mon_window_end && (&mon_windows_base[LLR_LOCK_LOG2-1:0]);
+    lock_judged = mon_windows_base[LLR_LOCK_WIN_W-1];
+
+    // outer ring of the apsk classes
+    lock_outer_symbol = (in_cls == TKD_CLS_32APSK && !in_label[4])
+        || (in_cls == TKD_CLS_16APSK && in_label[3:2] != 2'b11);
+    lock_outer_next = in_restart ? {LLR_LOCK_CNT_W{1'b0}} : lock_outer[in_lane];
+    lock_near_next = in_restart ? {LLR_LOCK_CNT_W{1'b0}} : lock_near[in_lane];
+    if (lock_outer_symbol) begin
+      lock_outer_next = lock_outer_next + 1'b1;
+      lock_near_next  = lock_near_next + {{LLR_LOCK_CNT_W - 1{1'b0}}, in_near};
+    end
     mon_sum_next = mon_sum_next + {{LLR_MON_SUM_W - LLR_MON_ERR_W{1'b0}}, in_err};
     for (label = 0; label < LLR_CNT_LABELS; label = label + 1) begin
       if (in_label == label[TKD_SY_DEC_W-1:0]) begin
@@ -84,6 +109,8 @@ module tkd_llr_monitor (
     if (in_valid && (in_restart || mon_update)) begin
       mon_sum[in_lane]   <= (mon_update && !mon_window_end) ? mon_sum_next : {LLR_MON_SUM_W{1'b0}};
       mon_count[in_lane] <= (mon_update && !mon_window_end) ? mon_count_next : {CNT_ALL_W{1'b0}};
+      lock_outer[in_lane] <= (mon_update && !lock_block_end) ? lock_outer_next : {LLR_LOCK_CNT_W{1'b0}};
+      lock_near[in_lane] <= (mon_update && !lock_block_end) ? lock_near_next : {LLR_LOCK_CNT_W{1'b0}};
     end
   end
 
@@ -97,6 +124,7 @@ module tkd_llr_monitor (
     if (!rst_n) begin
       for (lane = 0; lane < TKD_LANES; lane = lane + 1) begin
         mon_position[lane] <= {LLR_MON_LOG2{1'b0}};
+        mon_windows[lane]  <= {LLR_LOCK_WIN_W{1'b0}};
       end
       mon_open <= {TKD_LANES{1'b0}};
       mon_skip <= {TKD_LANES{1'b0}};
@@ -105,6 +133,13 @@ module tkd_llr_monitor (
         mon_position[in_lane] <= mon_position_base + {{LLR_MON_LOG2 - 1{1'b0}}, mon_update};
         mon_open[in_lane] <= mon_open_base || mon_window_end;
         mon_skip[in_lane] <= mon_skip_base && !mon_window_end;
+        if (!mon_window_end) begin
+          mon_windows[in_lane] <= mon_windows_base;
+        end else if (mon_windows_base == LLR_LOCK_WIN_LAST) begin
+          mon_windows[in_lane] <= WINDOWS_WRAP;
+        end else begin
+          mon_windows[in_lane] <= mon_windows_base + 1'b1;
+        end
       end
       if (judge_request) begin
         mon_skip[judge_lane] <= 1'b1;
@@ -122,6 +157,9 @@ module tkd_llr_monitor (
   reg [TKD_EPOCH_W-1:0] judge_epoch_j1;
   reg [LLR_NOISE_MANT_W-1:0] judge_noise_j1;
   reg [LLR_TE_W-1:0] judge_te_j1;
+  reg judge_lock_j1;
+  reg [LLR_LOCK_CNT_W-1:0] judge_outer_j1;
+  reg [LLR_LOCK_CNT_W-1:0] judge_near_j1;
 
   reg [LLR_NOISE_MANT_W-1:0] noise_mant;
   reg [LLR_NOISE_EXP_W-1:0] noise_exp;
@@ -162,6 +200,10 @@ module tkd_llr_monitor (
     judge_epoch_j1 <= in_epoch;
     judge_noise_j1 <= noise_q14;
     judge_te_j1 <= in_te;
+    judge_lock_j1 <= lock_block_end && lock_judged
+        && (in_cls == TKD_CLS_16APSK || in_cls == TKD_CLS_32APSK);
+    judge_outer_j1 <= lock_outer_next;
+    judge_near_j1 <= lock_near_next;
   end
 
   // judge stage 2: threshold 16 n0f te, and points in use
@@ -176,6 +218,8 @@ module tkd_llr_monitor (
   reg [3:0] points_used;
   reg points_low;
   reg [LLR_NOISE_MANT_W+LLR_TE_W-1:0] judge_product;
+  reg [LLR_LOCK_CNT_W+5:0] lock_needed;
+  reg lock_low;
 
   always @(*) begin
     points_used = 4'd0;
@@ -190,8 +234,10 @@ module tkd_llr_monitor (
       end
     end
     judge_product = judge_noise_j1 * judge_te_j1;
+    lock_needed = judge_outer_j1 * ((judge_cls_j1 == TKD_CLS_16APSK) ? LLR_LOCK_FRACTION_16 : LLR_LOCK_FRACTION_32);
+    lock_low = judge_lock_j1 && ({judge_near_j1, 6'd0} < lock_needed);
     points_low = (judge_cls_j1 == TKD_CLS_QPSK && points_used <= USED_QPSK)
-        || (judge_cls_j1 == TKD_CLS_8PSK && points_used <= USED_8PSK);
+        || (judge_cls_j1 == TKD_CLS_8PSK && points_used <= USED_8PSK) || lock_low;
   end
 
   always @(posedge clk or negedge rst_n) begin

@@ -365,6 +365,21 @@ void Model::restart_monitor(Lane& lane) {
     lane.monitor_symbols = 0;
     lane.error_sum = 0;
     lane.counts.fill(0);
+    lane.outer_count = 0;
+    lane.near_count = 0;
+}
+
+static bool outer_label(unsigned cls, unsigned label) {
+    if (cls == k32apsk) return (label & 0x10) == 0;
+    if (cls == k16apsk) return (label & 0xC) != 0xC;
+    return false;
+}
+
+// within atan(1/8) of the decision point: 8 |y x d| < y . d
+static bool near_point(const Point& d, int re, int im) {
+    const int64_t dot = int64_t(re) * d.first + int64_t(im) * d.second;
+    const int64_t cross = int64_t(im) * d.first - int64_t(re) * d.second;
+    return 8 * cross - dot < 0 && 8 * cross + dot > 0;
 }
 
 void Model::monitor(Lane& lane, const Symbol& symbol) {
@@ -382,6 +397,10 @@ void Model::monitor(Lane& lane, const Symbol& symbol) {
     const int64_t ei = int64_t(symbol.im) - d.second;
     lane.error_sum += uint64_t(rnd(er * er + ei * ei, 14));
     if (symbol.dec < kMonitorLabels) ++lane.counts[symbol.dec];
+    if (outer_label(symbol.cls, symbol.dec)) {
+        ++lane.outer_count;
+        if (near_point(d, symbol.re, symbol.im)) ++lane.near_count;
+    }
     ++lane.monitor_symbols;
     if (lane.monitor_symbols % kMonitorWindow != 0) return;
 
@@ -402,6 +421,11 @@ void Model::monitor(Lane& lane, const Symbol& symbol) {
                 if (lane.counts[label] >= 128 / size) ++used;
             if (used <= size / 2) reason = kReasonPoints;
         }
+        const bool block_end = window % kLockBlock == kLockBlock - 1 && window >= kLockLead * kLockBlock;
+        if (block_end && (symbol.cls == k16apsk || symbol.cls == k32apsk)) {
+            const unsigned fraction = symbol.cls == k16apsk ? kLockFraction16 : kLockFraction32;
+            if (64 * lane.near_count < fraction * lane.outer_count) reason = kReasonPoints;
+        }
         if (int64_t(lane.error_sum) > threshold) reason = kReasonError;
         if (reason) {
             Request request;
@@ -418,6 +442,10 @@ void Model::monitor(Lane& lane, const Symbol& symbol) {
     }
     lane.error_sum = 0;
     lane.counts.fill(0);
+    if (window % kLockBlock == kLockBlock - 1) {
+        lane.outer_count = 0;
+        lane.near_count = 0;
+    }
 }
 
 void Model::symbol(const Symbol& symbol, unsigned sch_epoch, const LaneSettings& settings) {

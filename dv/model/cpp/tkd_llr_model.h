@@ -16,6 +16,12 @@ constexpr int64_t kMonitorNoiseFloor = 32;
 constexpr unsigned kMonitorLabels = 8;
 // windows after a restart that are not judged
 constexpr uint64_t kMonitorLead = 1;
+// apsk lock rule: blocks of eight windows, the first two after a restart not judged, and the least fraction of
+// outer-ring symbols near their decision in 1/64 for 16APSK and 32APSK
+constexpr uint64_t kLockBlock = 8;
+constexpr uint64_t kLockLead = 2;
+constexpr unsigned kLockFraction16 = 38;
+constexpr unsigned kLockFraction32 = 45;
 
 enum Class : unsigned {
     kNone = 0,
@@ -173,6 +179,8 @@ class Model {
         uint64_t monitor_symbols = 0;
         uint64_t error_sum = 0;
         std::array<unsigned, kMonitorLabels> counts{};
+        unsigned outer_count = 0;
+        unsigned near_count = 0;
     };
 
     void start_epoch(Lane& lane, unsigned epoch, const LaneSettings& settings);

@@ -1624,13 +1624,13 @@ int test_commit_end(uint64_t seed) {
 }
 
 
-// fraction of the outer-ring symbols whose phase lies within a quarter of the ring spacing of the nearest point,
-// with the slicer of the sent constellation, over symbols first to end of the lane
-double outer_near(unsigned cls, const LaneSymbols& lane, std::size_t first, std::size_t end) {
+// fraction of the outer-ring symbols whose phase lies within `zone` radians of the nearest point, with the slicer of
+// the sent constellation, over symbols first to end of the lane; a zone of 0 takes a quarter of the ring spacing
+double outer_near(unsigned cls, const LaneSymbols& lane, std::size_t first, std::size_t end, double zone = 0.0) {
     const auto points = class_points(cls);
     double outer = 0.0;
     for (const auto& point : points) outer = std::max(outer, std::abs(point));
-    const double quarter = M_PI / (cls == kChannel32apsk ? 32.0 : 24.0);
+    const double quarter = zone > 0.0 ? zone : M_PI / (cls == kChannel32apsk ? 32.0 : 24.0);
     long count = 0;
     long near = 0;
     for (std::size_t k = first; k < end && k < lane.values.size(); ++k) {
@@ -1644,14 +1644,17 @@ double outer_near(unsigned cls, const LaneSymbols& lane, std::size_t first, std:
 
 // APSK lanes at 16 dB whose carrier steps by 1e-2 cycles per symbol 4,000 symbols after the decision, so that the
 // phase loop slips through the outer points from then on, and the same lanes without the step at 15 and 16 dB. A
-// stepped lane must raise a request within 2,048 symbols of the step, and the lanes without a step none. Each lane
-// prints the outer-ring fraction of outer_near per 2,048 symbols, measured after the start check.
+// stepped lane must raise a request within 4,096 symbols of the step (the bound of the lock rule of tkd_llr). A lane
+// without a step raises none while it is on its points, and one by symbol 6,144 after the decision when it is off them
+// from the decision on (outer fraction below 0.6 from symbol 512 on). Each lane prints the outer-ring fraction of
+// outer_near per 2,048 symbols, and the fraction within atan(1/8) over the blocks that tkd_llr judges.
 int test_apsk_off_points(uint64_t seed) {
     Result r("demod_apsk_off_points");
     std::mt19937_64 rng(seed);
     const double kStep = 1e-2;
     const uint32_t kAfter = 4000;
-    const uint32_t kBound = 2048;
+    const uint32_t kBound = 4096;
+    const uint32_t kBlock = 2048;
     struct Row {
         unsigned cls;
         double esn0_db;
@@ -1705,10 +1708,17 @@ int test_apsk_off_points(uint64_t seed) {
 
             const LaneSymbols lane = lane_symbols(run);
             std::string blocks;
-            for (std::size_t first = lane.decision + 512; first + kBound <= lane.values.size(); first += kBound) {
+            for (std::size_t first = lane.decision + 512; first + kBlock <= lane.values.size(); first += kBlock) {
                 char text[16];
-                std::snprintf(text, sizeof text, " %.3f", outer_near(row.cls, lane, first, first + kBound));
+                std::snprintf(text, sizeof text, " %.3f", outer_near(row.cls, lane, first, first + kBlock));
                 blocks += text;
+            }
+            std::string judged;
+            for (std::size_t first = lane.decision + 2 * kBlock; first + kBlock <= lane.values.size(); first += kBlock) {
+                char text[16];
+                std::snprintf(text, sizeof text, " %.3f",
+                              outer_near(row.cls, lane, first, first + kBlock, std::atan(1.0 / 8.0)));
+                judged += text;
             }
             long latency = -1;
             unsigned requests = 0;
@@ -1717,11 +1727,23 @@ int test_apsk_off_points(uint64_t seed) {
                 if (latency < 0 && request.seq >= step_at) latency = long(std::lround((request.seq - step_at) / spec.sps));
             }
             std::printf("  %-6s %.0f dB phase %2.0f %s: %u requests, first after the step %ld symbols after it, outer "
-                        "fraction per %u symbols from symbol 512:%s\n", name, row.esn0_db, phase,
-                        row.step ? "step" : "steady", requests, latency, kBound, blocks.c_str());
+                        "fraction per %u symbols from symbol 512:%s, within atan(1/8) per judged block:%s\n", name,
+                        row.esn0_db, phase, row.step ? "step" : "steady", requests, latency, kBlock, blocks.c_str(),
+                        judged.c_str());
             if (!row.step) {
-                r.check(requests == 0, "%s %.0f dB phase %.0f: %u requests on a steady lane", name, row.esn0_db,
-                        phase, requests);
+                const double held = outer_near(row.cls, lane, lane.decision + 512, lane.values.size());
+                if (held >= 0.6) {
+                    r.check(requests == 0, "%s %.0f dB phase %.0f: %u requests on a lane on its points", name,
+                            row.esn0_db, phase, requests);
+                    continue;
+                }
+                long first = -1;
+                for (const auto& request : run.demod.requests())
+                    if (first < 0) first = long(std::lround((request.seq - acquisition_end(planned)) / spec.sps));
+                std::printf("  %-6s %.0f dB phase %2.0f: off its points from the decision (outer fraction %.3f), first "
+                            "request %ld symbols after the decision\n", name, row.esn0_db, phase, held, first);
+                r.check(first >= 0 && first <= 6144 + 16, "%s %.0f dB phase %.0f: off its points and no request by "
+                        "symbol 6,144", name, row.esn0_db, phase);
                 continue;
             }
 

@@ -7,7 +7,7 @@ COMMON_TB := $(TKD_ROOT)/dv/unit/common
 TESTS := llr_class_bpsk llr_class_qpsk llr_class_8psk llr_class_16apsk llr_class_32apsk llr_class_16qam \
 	llr_class_64qam llr_points_exact llr_saturation llr_scale_clamp llr_packing llr_boundary llr_boundary_crowd llr_close llr_close_crowd llr_queue_worst llr_isolation_0 llr_isolation_1 \
 	llr_back_to_back llr_monitor_qpsk_8psk llr_monitor_8psk_qpsk llr_monitor_qpsk_bpsk llr_monitor_steady llr_monitor_steady_high_snr \
-	llr_monitor_qpsk_8psk_high_snr llr_monitor_short_bursts llr_monitor_late_step \
+	llr_monitor_qpsk_8psk_high_snr llr_monitor_short_bursts llr_monitor_late_step llr_monitor_apsk_lock \
 	llr_block llr_latch_points llr_thresholds llr_global_reset llr_random_0 llr_random_1 llr_random_2
 SOURCES := tb_llr.cpp tb_llr_bench.cpp tb_llr_monitor.cpp
 CHECKERS := $(wildcard $(TKD_CHECKERS)/tkd_llr_chk.sv $(TKD_CHECKERS)/tkd_llr_cover_chk.sv) $(CURDIR)/tkd_llr_tb_chk.sv

@@ -1081,6 +1081,7 @@ int test_random(const std::string& name, uint64_t seed, int argc, char** argv) {
 
 int test_monitor_short_bursts(uint64_t seed, int argc, char** argv);
 int test_monitor_late_step(uint64_t seed, int argc, char** argv);
+int test_monitor_apsk_lock(uint64_t seed, int argc, char** argv);
 
 int main(int argc, char** argv) {
     const uint64_t seed = tb_seed(argc, argv);
@@ -1116,6 +1117,7 @@ int main(int argc, char** argv) {
         return test_monitor_step("llr_monitor_qpsk_bpsk", kQpsk, kBpsk, 0.1, seed, argc, argv);
     };
     tests["llr_monitor_steady"] = [&]() { return test_monitor_steady(seed, argc, argv); };
+    tests["llr_monitor_apsk_lock"] = [&]() { return test_monitor_apsk_lock(seed, argc, argv); };
     tests["llr_queue_worst"] = [&]() { return test_queue_worst(seed, argc, argv); };
     tests["llr_monitor_qpsk_8psk_high_snr"] = [&]() {
         return test_monitor_step("llr_monitor_qpsk_8psk_high_snr", kQpsk, k8psk, 1e-4, seed, argc, argv);
