@@ -1319,6 +1319,13 @@ tkd_llr
        symbols
      - D15
      - exists
+   * - ``llr_monitor_apsk_lock``
+     - the APSK lock rule against the model: 16APSK and 32APSK lanes on their
+       points at 15 and 16 dB raise no request, lanes whose carrier turns by
+       1e-2 cycles per symbol raise POINTS at symbol 6,143 after the decision,
+       or within 4,096 symbols of a turn that starts later
+     - 
+     - exists
 
 Cover points: every class, a symbol straddling two groups, a burst shorter
 than one window, both request reasons. Their cover properties are
@@ -1608,6 +1615,16 @@ these are model figures.
      - exists, fails at most seeds (32APSK lanes off their points from
        symbol 256 to 767, and at NCODE 0 lanes whose start frequency is far
        off, listed)
+   * - ``demod_apsk_off_points``
+     - 16APSK and 32APSK at 16 dB, NCODE 2, carrier phases of 0 and 20
+       degrees, whose carrier steps by 1e-2 cycles per symbol 4,000 symbols
+       after the decision: a request within 4,096 symbols of the step. The
+       same lanes without the step at 15 and 16 dB raise none while they are
+       on their points, and one by symbol 6,144 when they are off them from
+       the decision. Prints the fraction of outer-ring symbols near their
+       point per judged block of the lock rule
+     - 
+     - exists
    * - ``demod_lane_levels``
      - QPSK, 32APSK and 64QAM at 20 dB with lane levels of 0.021 to 0.3 RMS:
        the class decided right, no request, the QPSK record SNR within 1.5 dB

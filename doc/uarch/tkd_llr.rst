@@ -287,8 +287,44 @@ change of class still gives a mean error far above the floor (about 0.29 for
 8PSK points on a QPSK slicer), and the steps onto a subset of the points are
 caught by the point rule.
 
-When both hold the reason is ERROR. A request carries the SEQ of the last
-symbol of the window, the lane, the epoch and the reason. The window after a
+For 16APSK and 32APSK the monitor also checks that the symbols sit on their
+points. At 16 dB the error rule cannot see a lane whose phase loop turns
+through the outer points, because the outer points are so close together
+that a symbol at an arbitrary phase lies hardly further from its nearest
+point than the noise puts it. For every symbol on the outer ring (labels 0
+to 15 of 32APSK, and the labels of 16APSK whose bits 3 and 2 are not both
+set) the monitor tests whether it lies within atan(1/8) of its decision
+point d:
+
+::
+
+   dot   = y'_re d_re + y'_im d_im                       exact
+   cross = y'_im d_re - y'_re d_im                       exact
+   near  = (8 cross - dot < 0) and (8 cross + dot > 0)
+
+It counts the outer-ring symbols n_out and those near n_near over blocks of
+eight windows (2,048 symbols), counted from the restart like the windows,
+and clears both at every block end. At the end of a judged window that ends
+a block from the third block on (windows 23, 31 and so on after the
+restart), it raises a request when the class of the last symbol is 16APSK or
+32APSK and
+
+::
+
+   64 n_near < F n_out                  F = 38 for 16APSK, 45 for 32APSK
+
+The reason is POINTS. The first two blocks are left out because the start
+check and the pull-in of the phase loop can hold a lane off its points for
+up to about 2,500 symbols after the decision. The fractions lie between the
+fraction of a turning lane (0.633 of the symbols for 32APSK and 0.475 for
+16APSK when the phase is uniform over the spacing) and that of a locked
+lane at 15 dB. A lane that goes off its points inside judged block b is
+requested at the end of block b + 1 at the latest, that is within 4,096
+symbols, and a lane that is off them from the decision on at symbol 6,144.
+
+When the error rule holds beside a point rule the reason is ERROR. A request
+carries the SEQ of the last symbol of the window, the lane, the epoch and the
+reason. The window after a
 request is not judged. This matters only when tkd_sch places no block for the
 request, because a block restarts the monitor.
 
@@ -311,9 +347,11 @@ t + 4       coordinate values of the class, q
 t + 5       products of the symbol parts and of each coordinate value with
             the two bytes of each coordinate value, q^2, M2M4 sums, decision
             error per axis
-t + 6       whole products, those of every point selected, error magnitudes
-t + 7       energy and correlation per point, squared errors
-t + 8       low half of the distances D, monitor error and window step
+t + 6       whole products, those of every point selected, those of the
+            decision point selected, error magnitudes
+t + 7       energy and correlation per point, squared errors, dot and cross
+t + 8       low half of the distances D, monitor error, near test and window
+            step
 t + 9       high half of the distances D
 t + 10      halves of the first tree compares
 t + 11      to t + 14, one tree level per cycle: join and select, halves of
@@ -487,3 +525,25 @@ bank does not, because the timing jitter adds an in-phase error. The 40 dB
 BPSK lane at D = 64 of ``top_eight_auto`` did so with bank 0 and raised
 ERROR after every decision, and with the bank floor of tkd_cyc it gets bank
 3 and raises none.
+
+The fractions F of the lock rule were set from the block model. Over the
+judged blocks of ``demod_apsk_off_points`` (``make -C dv/unit/demod run
+TESTS=demod_apsk_off_points``, seeds 1 to 3, measured with the slicer of the
+sent constellation), the fraction near their point is:
+
+========================== ============= =============
+Lane                       16APSK        32APSK
+========================== ============= =============
+locked, 16 dB              0.769 - 0.801 0.820 - 0.857
+locked, 15 dB              0.708 - 0.741 0.758 - 0.811
+turning, 16 dB             0.449 - 0.503 0.610 - 0.656
+F / 64                     0.594         0.703
+========================== ============= =============
+
+The 32APSK margin is small on both sides (0.047 below the worst turning
+block, 0.055 above the worst locked block at 15 dB), because the zone of
+atan(1/8) covers 0.633 of the outer spacing. A lane that is held off by
+exactly one outer point keeps its outer ring on its points and is not caught
+by the lock rule. A lane that is off its points only within the first 4,096
+symbols after the decision, as after a wrong sector of the start check, is
+not judged.

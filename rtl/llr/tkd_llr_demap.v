@@ -196,8 +196,8 @@ module tkd_llr_demap (
     demap_cls_s3 <= demap_cls_s2;
     demap_dre_s3 <= demap_re_s2 - demap_value_s2[demap_dec_re_s2];
     demap_dim_s3 <= demap_im_s2 - demap_value_s2[demap_dec_im_s2];
-    demap_q_s3   <= demap_q_s2;
-    demap_q2_s3  <= demap_q_s2 * demap_q_s2;
+    demap_q_s3 <= demap_q_s2;
+    demap_q2_s3 <= demap_q_s2 * demap_q_s2;
     demap_dec_re_s3 <= demap_dec_re_s2;
     demap_dec_im_s3 <= demap_dec_im_s2;
   end
@@ -242,8 +242,8 @@ module tkd_llr_demap (
     input signed [PART_HIGH_W-1:0] high;
     input signed [PART_LOW_W-1:0] low;
     begin
-      whole = $signed({high, {LLR_VALUE_BYTE{1'b0}}})
-          + $signed({{LLR_PROD_W - PART_LOW_W{low[PART_LOW_W-1]}}, low});
+      whole = $signed({high, {LLR_VALUE_BYTE{1'b0}}}) +
+          $signed({{LLR_PROD_W - PART_LOW_W{low[PART_LOW_W-1]}}, low});
     end
   endfunction
 
@@ -269,10 +269,10 @@ module tkd_llr_demap (
         : demap_dre_s3[TKD_SY_DATA_W-1:0];
     demap_dim_abs_s4    <= demap_dim_s3[TKD_SY_DATA_W] ? -demap_dim_s3[TKD_SY_DATA_W-1:0]
         : demap_dim_s3[TKD_SY_DATA_W-1:0];
-    demap_dot_re_s4     <= demap_pre_s3[demap_dec_re_s3];
-    demap_dot_im_s4     <= demap_pim_s3[demap_dec_im_s3];
-    demap_cross_re_s4   <= demap_pim_s3[demap_dec_re_s3];
-    demap_cross_im_s4   <= demap_pre_s3[demap_dec_im_s3];
+    demap_dot_re_s4 <= demap_pre_s3[demap_dec_re_s3];
+    demap_dot_im_s4 <= demap_pim_s3[demap_dec_im_s3];
+    demap_cross_re_s4 <= demap_pim_s3[demap_dec_re_s3];
+    demap_cross_im_s4 <= demap_pre_s3[demap_dec_im_s3];
   end
 
   // s5: energy and correlation of every slot, squared errors
@@ -339,9 +339,9 @@ module tkd_llr_demap (
       demap_energy_hi_s6[slot] <= demap_energy_wide[slot][LLR_DIST_W-1:DIST_LO_W];
       demap_corr_hi_s6[slot] <= demap_corr_twice[slot][LLR_DIST_W-1:DIST_LO_W];
     end
-    demap_mask_set_s6   <= demap_mask_set_s5;
+    demap_mask_set_s6 <= demap_mask_set_s5;
     demap_mask_clear_s6 <= demap_mask_clear_s5;
-    demap_err_s6        <= demap_err_sum[14+:LLR_MON_ERR_W];
+    demap_err_s6 <= demap_err_sum[14+:LLR_MON_ERR_W];
     demap_near_s6       <= demap_near_above[LLR_PROD_W+3] && !demap_near_below[LLR_PROD_W+3]
         && (|demap_near_below);
   end
@@ -518,7 +518,7 @@ module tkd_llr_demap (
   assign ahead_valid = demap_valid[STAGES-1];
   assign ahead_side = demap_side[STAGES-1];
   assign out_valid = demap_valid[STAGES];
-  assign out_side  = demap_side[STAGES];
-  assign out_d16   = demap_d16_s15;
+  assign out_side = demap_side[STAGES];
+  assign out_d16 = demap_d16_s15;
 
 endmodule

@@ -107,7 +107,7 @@ module tkd_llr_monitor (
 
   always @(posedge clk) begin
     if (in_valid && (in_restart || mon_update)) begin
-      mon_sum[in_lane]   <= (mon_update && !mon_window_end) ? mon_sum_next : {LLR_MON_SUM_W{1'b0}};
+      mon_sum[in_lane] <= (mon_update && !mon_window_end) ? mon_sum_next : {LLR_MON_SUM_W{1'b0}};
       mon_count[in_lane] <= (mon_update && !mon_window_end) ? mon_count_next : {CNT_ALL_W{1'b0}};
       lock_outer[in_lane] <= (mon_update && !lock_block_end) ? lock_outer_next : {LLR_LOCK_CNT_W{1'b0}};
       lock_near[in_lane] <= (mon_update && !lock_block_end) ? lock_near_next : {LLR_LOCK_CNT_W{1'b0}};
@@ -218,6 +218,7 @@ module tkd_llr_monitor (
   reg [3:0] points_used;
   reg points_low;
   reg [LLR_NOISE_MANT_W+LLR_TE_W-1:0] judge_product;
+  reg [5:0] lock_fraction;
   reg [LLR_LOCK_CNT_W+5:0] lock_needed;
   reg lock_low;
 
@@ -234,7 +235,8 @@ module tkd_llr_monitor (
       end
     end
     judge_product = judge_noise_j1 * judge_te_j1;
-    lock_needed = judge_outer_j1 * ((judge_cls_j1 == TKD_CLS_16APSK) ? LLR_LOCK_FRACTION_16 : LLR_LOCK_FRACTION_32);
+    lock_fraction = (judge_cls_j1 == TKD_CLS_16APSK) ? LLR_LOCK_FRACTION_16 : LLR_LOCK_FRACTION_32;
+    lock_needed = {6'd0, judge_outer_j1} * {{LLR_LOCK_CNT_W{1'b0}}, lock_fraction};
     lock_low = judge_lock_j1 && ({judge_near_j1, 6'd0} < lock_needed);
     points_low = (judge_cls_j1 == TKD_CLS_QPSK && points_used <= USED_QPSK)
         || (judge_cls_j1 == TKD_CLS_8PSK && points_used <= USED_8PSK) || lock_low;
