@@ -313,25 +313,26 @@ restart), it raises a request when the class of the last symbol is 16APSK or
 
    64 n_near < F n_out                  F = 38 for 16APSK, 45 for 32APSK
 
-The reason is POINTS. The first two blocks are left out because the start
-check and the pull-in of the phase loop can hold a lane off its points for
-up to about 2,500 symbols after the decision. The fractions lie between the
+The reason is POINTS. The first two blocks are left out so that the start
+check and the pull-in of the phase loop are over before the first judgment.
+The fractions lie between the
 fraction of a turning lane (0.633 of the symbols for 32APSK and 0.475 for
 16APSK when the phase is uniform over the spacing) and that of a locked
-lane at 15 dB. A lane that goes off its points inside judged block b is
-requested at the end of block b + 1 at the latest, that is within 4,096
-symbols, and a lane that is off them from the decision on at symbol 6,144.
+lane at 15 dB. A lane that goes off its points after symbol 2,048 and stays
+off them is requested at the end of the next block at the latest, that is
+within 4,096 symbols, and a lane that is off them from the decision on at
+symbol 6,144.
 
 When the error rule holds beside a point rule the reason is ERROR. A request
 carries the SEQ of the last symbol of the window, the lane, the epoch and the
-reason. The window after a
-request is not judged. This matters only when tkd_sch places no block for the
-request, because a block restarts the monitor.
+reason. The window after a request is not judged. This matters only when
+tkd_sch places no block for the request, because a block restarts the
+monitor.
 
 A change inside a window w after the first is therefore judged at the end
 of window w + 1 at the latest, and a change inside the first window at the
-end of the second. Every change is judged within 512 symbols, whatever the
-burst length and the class.
+end of the second. Every change of class is judged within 512 symbols,
+whatever the burst length and the class.
 
 Pipeline
 --------
