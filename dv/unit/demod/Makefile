@@ -3,7 +3,7 @@ include ../../verilator.mk
 BUILD ?= $(TKD_ROOT)/build/unit/demod
 
 MODEL := $(TKD_ROOT)/dv/model/cpp
-TESTS := demod_classify_15db demod_classify_residual demod_acq_block_length demod_ber_20db demod_burst_rules demod_reject_noise demod_snr_20db demod_reclass_step demod_reclass_down demod_steady_no_reclass demod_apsk_start_residual demod_apsk_start_16db demod_apsk_hold_16db demod_lane_levels \
+TESTS := demod_classify_15db demod_classify_residual demod_acq_block_length demod_ber_20db demod_burst_rules demod_reject_noise demod_snr_20db demod_reclass_step demod_reclass_down demod_steady_no_reclass demod_apsk_start_residual demod_apsk_start_16db demod_apsk_hold_16db demod_apsk_offset_short_block demod_lane_levels \
 	demod_commit_end demod_end_before_block demod_start_frequency_20db demod_start_frequency_low \
 	demod_start_lock_20db demod_start_lock_low demod_qam_start_block
 MODEL_SOURCES := $(addprefix $(MODEL)/,tkd_tim_model.cpp tkd_car_model.cpp tkd_cum_model.cpp tkd_llr_model.cpp tkd_sch_model.cpp \

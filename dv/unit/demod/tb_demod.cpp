@@ -957,17 +957,23 @@ HoldCount hold_errors(const Run& run, uint32_t from) {
     };
     if (labels.size() < kChunk) return out;
 
-    // symbol k of the lane is near sent symbol anchor / sps + k
+    // symbol k of the lane is near sent symbol anchor / sps + k. The lag is fitted over the first eight chunks with
+    // a rotation of its own for each, because a lane that starts on the wrong outer point makes the first chunk
+    // fit a wrong lag.
     const int centre = int(std::lround(run.config.anchor / run.spec.sps));
+    const std::size_t fitted = std::min<std::size_t>(8, labels.size() / kChunk);
     int lag = centre;
-    long least = long(kChunk) + 1;
+    long least = long(fitted * kChunk) + 1;
     for (int l = centre - 64; l <= centre + 64; ++l) {
-        for (unsigned rot = 0; rot < symmetry; ++rot) {
-            const long count = wrong(0, l, rot);
-            if (count < least) {
-                least = count;
-                lag = l;
-            }
+        long total = 0;
+        for (std::size_t chunk = 0; chunk < fitted; ++chunk) {
+            long fewest = long(kChunk) + 1;
+            for (unsigned rot = 0; rot < symmetry; ++rot) fewest = std::min(fewest, wrong(chunk * kChunk, l, rot));
+            total += fewest;
+        }
+        if (total < least) {
+            least = total;
+            lag = l;
         }
     }
     unsigned last = symmetry;
@@ -1045,6 +1051,48 @@ int test_apsk_hold_16db(uint64_t seed) {
         }
     }
     return r.finish(48);
+}
+
+// APSK start frequency from a 1,024-symbol block (NCODE 0) at 16 dB, at ten carrier phases per class and with
+// the small residual of demod_apsk_hold_16db and the residual that a centroid offset leaves. Every lane must start
+// within 2e-4 cycles per symbol of its carrier, the range its phase loop pulls in from without slipping through
+// its outer points.
+int test_apsk_offset_short_block(uint64_t seed) {
+    Result r("demod_apsk_offset_short_block");
+    std::mt19937_64 rng(seed);
+    const double kLockIn = 2e-4;
+    for (double residual : {1e-5, -6e-3}) {
+        for (unsigned cls : {kChannel16apsk, kChannel32apsk}) {
+            int outside = 0;
+            double worst = 0.0;
+            for (int step = 0; step < 10; ++step) {
+                RunSpec spec;
+                spec.cls = cls;
+                spec.esn0_db = 16.0;
+                spec.sps = 4.0;
+                spec.bank = 3;
+                spec.ncode = 0;
+                spec.settle = 800;
+                spec.symbols = 4000;
+                spec.phase = 9.0 * step;
+                spec.residual = residual;
+                spec.forced = cls;
+                spec.attempts = 1;
+                Run run;
+                make_run(rng, spec, run);
+                const auto& loaded = run.demod.car().omega_loaded[run.config.lane];
+                const bool have = !loaded.empty();
+                const double error = have ? double(loaded.front()) / 68719476736.0 - residual : 1.0;
+                outside += std::fabs(error) >= kLockIn;
+                worst = std::max(worst, std::fabs(error));
+                r.check(have && std::fabs(error) < kLockIn, "%s residual %.0e phase %.0f: start frequency %.2e off",
+                        class_name(cls), residual, spec.phase, error);
+            }
+            std::printf("  %-6s residual %8.1e: %d of 10 lanes 2e-4 or more off, worst %.2e cycles per symbol\n",
+                        class_name(cls), residual, outside, worst);
+        }
+    }
+    return r.finish(40);
 }
 
 // symbols of the lane in symbol order, with the first one after the first decision
@@ -1643,6 +1691,7 @@ int main(int argc, char** argv) {
         {"demod_apsk_start_residual", [&] { return test_apsk_start_residual(seed); }},
         {"demod_apsk_start_16db", [&] { return test_apsk_start_16db(seed); }},
         {"demod_apsk_hold_16db", [&] { return test_apsk_hold_16db(seed); }},
+        {"demod_apsk_offset_short_block", [&] { return test_apsk_offset_short_block(seed); }},
         {"demod_lane_levels", [&] { return test_lane_levels(seed); }},
         {"demod_end_before_block", [&] { return test_end_before_block(seed); }},
         {"demod_commit_end", [&] { return test_commit_end(seed); }},
