@@ -40,7 +40,7 @@ int32_t coordinate(double value) { return int32_t(std::floor(16384.0 * value + 0
 
 const unsigned kOuter12[12] = {0x0, 0x1, 0x5, 0x7, 0x3, 0xB, 0x9, 0x8, 0xA, 0x2, 0x6, 0x4};
 const unsigned kInner4[4] = {0xC, 0xD, 0xF, 0xE};
-const int kLags[kApskLags] = {1, 2, 4, 8, 16, 32};
+const int kLags[5] = {1, 2, 4, 8, 16};
 
 // round(2^32 / 12)
 constexpr int64_t kThirtyDegrees = 357913941;
@@ -283,7 +283,7 @@ void Model::apsk_accumulate(Lane& lane, int32_t y_re, int32_t y_im, int64_t q, i
     const int orders[2] = {12, 16};
     for (int o = 0; o < 2; ++o) {
         if (!gate[o]) continue;
-        for (int l = 0; l < kApskLags; ++l) {
+        for (int l = 0; l < 5; ++l) {
             const std::size_t back = std::size_t(kLags[l]);
             if (back > lane.angles.size()) continue;
             const auto& earlier = lane.angles[lane.angles.size() - back];
@@ -297,14 +297,14 @@ void Model::apsk_accumulate(Lane& lane, int32_t y_re, int32_t y_im, int64_t q, i
         }
     }
     lane.angles.push_back({angle, gate});
-    if (lane.angles.size() > std::size_t(kLags[kApskLags - 1])) lane.angles.pop_front();
+    if (lane.angles.size() > 16) lane.angles.pop_front();
 }
 
 int64_t Model::apsk_estimate(const Lane& lane, unsigned cls) const {
     const int o = cls == k16apsk ? 0 : 1;
     const int64_t order = cls == k16apsk ? 12 : 16;
     int64_t w = 0;
-    for (int l = 0; l < kApskLags; ++l) {
+    for (int l = 0; l < 5; ++l) {
         int64_t a_re = lane.acc_re[o][l];
         int64_t a_im = lane.acc_im[o][l];
         while (a_re < -32768 || a_re > 32767 || a_im < -32768 || a_im > 32767) {

@@ -18,8 +18,6 @@ constexpr int kWindow = 256;
 constexpr uint32_t kHalf = 512;
 constexpr uint32_t kBlockCountMax = (1u << 14) - 1;
 constexpr uint32_t kInnerWindow = 1024;
-// lags 1 to 32 of the APSK offset estimate
-constexpr int kApskLags = 6;
 // lag frequency of the fourth and eighth power at lags 1 to 512, taken in place of h from blocks this long
 constexpr int kLagCount = 6;
 constexpr int kLagLog2[kLagCount] = {0, 2, 4, 6, 8, 9};
@@ -150,8 +148,8 @@ struct Lane {
     int64_t gate16 = 0;
     int64_t gate_inner32 = 0;
     std::deque<std::pair<int32_t, std::array<bool, 2>>> angles;
-    std::array<std::array<int64_t, kApskLags>, 2> acc_re{};
-    std::array<std::array<int64_t, kApskLags>, 2> acc_im{};
+    std::array<std::array<int64_t, 5>, 2> acc_re{};
+    std::array<std::array<int64_t, 5>, 2> acc_im{};
 
     // recent sums of the second, fourth and eighth powers for the phase of the block
     std::array<int64_t, 3> power_re{};

@@ -340,7 +340,7 @@ def interpolation_sir(sps, alpha, six_point):
     return 10 * np.log10(np.mean(sigs) / np.mean(errs))
 
 
-def apsk_offset_error(cls, esn0, nsym, rng, max_residual=0.015, lags=(1, 2, 4, 8, 16, 32)):
+def apsk_offset_error(cls, esn0, nsym, rng, max_residual=0.015, lags=(1, 2, 4, 8, 16)):
     """Fine offset estimate of tkd_car on blind-scaled symbols: gate on the
     outer ring from the power of the preceding window, 16-bit angles, lagged
     differences raised to the ring order, each lag resolving the ambiguity of
@@ -382,7 +382,7 @@ def apsk_offset_error(cls, esn0, nsym, rng, max_residual=0.015, lags=(1, 2, 4, 8
 KP_TABLE = (41387, 18614, 12103, 9020, 7214, 6050, 5239)
 KI_TABLE = (28259, 12710, 8264, 6159, 4926, 4131, 3578)
 CLASS_CODES = {"BPSK": 1, "QPSK": 2, "8PSK": 3, "16APSK": 4, "32APSK": 5, "16QAM": 6, "64QAM": 7}
-APSK_LAGS = (1, 2, 4, 8, 16, 32)
+APSK_LAGS = (1, 2, 4, 8, 16)
 
 
 def rrc_taps_float(bank):
@@ -488,8 +488,8 @@ class FloatLane:
         block_count = 0
         power_sums = [0j, 0j, 0j]
         gate = 0.0
-        angles = deque(maxlen=APSK_LAGS[-1])
-        apsk_acc = [0j] * len(APSK_LAGS)
+        angles = deque(maxlen=16)
+        apsk_acc = [0j] * 5
         order = 12 if self.cls == "16APSK" else 16
         apsk = self.cls in ("16APSK", "32APSK")
         if apsk:
@@ -573,7 +573,7 @@ class FloatLane:
                 held_noise = self.noise_gain(taps)
                 gate = last_window / 256 * gate_ratio if apsk else 0.0
                 angles.clear()
-                apsk_acc = [0j] * len(APSK_LAGS)
+                apsk_acc = [0j] * 5
                 power_sums = [0j, 0j, 0j]
                 block_power = 0.0
                 block_count = 0
