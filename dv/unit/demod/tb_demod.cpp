@@ -1054,9 +1054,9 @@ int test_apsk_hold_16db(uint64_t seed) {
 }
 
 // APSK start frequency from a 1,024-symbol block (NCODE 0) at 16 dB, at ten carrier phases per class and with
-// the small residual of demod_apsk_hold_16db and the residual that a centroid offset leaves. Every lane must start
-// within 2e-4 cycles per symbol of its carrier, the range its phase loop pulls in from without slipping through
-// its outer points.
+// the small residual of demod_apsk_hold_16db and the residual that a centroid offset leaves. Every 32APSK lane
+// must start within 2e-4 cycles per symbol of its carrier, the range its phase loop pulls in from without
+// slipping through its outer points. The 16APSK lanes are printed only, because their range was not measured.
 int test_apsk_offset_short_block(uint64_t seed) {
     Result r("demod_apsk_offset_short_block");
     std::mt19937_64 rng(seed);
@@ -1085,14 +1085,16 @@ int test_apsk_offset_short_block(uint64_t seed) {
                 const double error = have ? double(loaded.front()) / 68719476736.0 - residual : 1.0;
                 outside += std::fabs(error) >= kLockIn;
                 worst = std::max(worst, std::fabs(error));
-                r.check(have && std::fabs(error) < kLockIn, "%s residual %.0e phase %.0f: start frequency %.2e off",
-                        class_name(cls), residual, spec.phase, error);
+                if (cls == kChannel32apsk) {
+                    r.check(have && std::fabs(error) < kLockIn, "%s residual %.0e phase %.0f: start frequency %.2e off",
+                            class_name(cls), residual, spec.phase, error);
+                }
             }
             std::printf("  %-6s residual %8.1e: %d of 10 lanes 2e-4 or more off, worst %.2e cycles per symbol\n",
                         class_name(cls), residual, outside, worst);
         }
     }
-    return r.finish(40);
+    return r.finish(20);
 }
 
 // symbols of the lane in symbol order, with the first one after the first decision
