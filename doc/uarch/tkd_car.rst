@@ -677,10 +677,14 @@ Class  Es/N0   N       95th percentile max
 ====== ======= ======= =============== =========
 
 With N = 4,096 or more at the Es/N0 where the class is usable (16 dB for
-32APSK, 13 dB for 16APSK) the error stays below 6e-4 cycles per symbol
-(3.8e-3 rad), inside the lock-in range of the phase loop (about
-2 zeta omega_n = 0.013 rad per symbol). Shorter blocks and 32APSK below
-16 dB fail on some blocks (see Open numbers). The residual of +-0.015 covers the 95th
+32APSK, 13 dB for 16APSK) the error stays below 6e-4 cycles per symbol.
+The decision-directed loop pulls in only within about 2e-4 cycles per symbol
+for 32APSK at 16 dB, far less than 2 zeta omega_n would suggest, because the
+outer ring repeats its phase error every 22.5 degrees. In the block model a
+32APSK lane that started 3e-4 or more off slipped through its outer points
+for thousands of symbols, so errors above 2e-4 are not good enough for
+32APSK (see Open numbers). Shorter blocks and 32APSK below 16 dB fail on
+some blocks. The residual of +-0.015 covers the 95th
 percentile of the centroid error that the tkd_cyc prototype gives with white
 noise at the lane (up to 1.8e-2 of the rate at 6 dB, below 1.3e-2 from
 10 dB).
@@ -1097,15 +1101,33 @@ check brings those lanes to their quarter turn at symbol 256 after the
 decision. At 16 dB the 152 symbols of the first window give the wrong sector
 for about one 32APSK lane in six, and such a lane runs on the wrong outer
 point until the correction at symbol 768. The quality monitor of tkd_llr
-does not see such a lane at 16 dB.
+does not see such a lane at 16 dB. In ``demod_apsk_hold_16db`` (``make -C
+dv/unit/demod run``) 12 of 72 32APSK lanes with NCODE 2 at seeds 1 to 24
+failed, nearly all of them with the symbols 256 to 767 after the decision
+more than half wrong. A longer first window would not end before symbol
+256, and the window sums are close to the best statistic for it, because
+the phase noise of one middle ring symbol at 16 dB (9 degrees) is already a
+large part of the ring's own point spacing (30 degrees). Scaled from the
+prototype figures, a window that gives the wrong sector in 1% of lanes needs
+about 550 symbols at 16 dB. A first window judged with the wide sector and a
+second window that continues the sums of the first were tried in the block
+model. They left 10 and 16 of 72 such lanes failing, against 12 without
+them, and were not adopted.
 
 After a block of 1,024 symbols the APSK offset estimate of a 32APSK lane at
-16 dB can be far beyond the lock-in range of the phase loop. In
-``demod_apsk_hold_16db`` (``make -C dv/unit/demod run``, NCODE 0) the start
-frequency was 7.3e-3 cycles per symbol off at SEED=5 and 9.3e-4 at SEED=6,
-and those lanes turned through their points for the whole run (17,999 and
-14,474 of 20,224 symbols wrong). The start check cannot hold such a lane,
-and the quality monitor of tkd_llr raises no request for it at 16 dB.
+16 dB often lies beyond the 2e-4 cycles per symbol that its loop pulls in
+from. In ``demod_apsk_offset_short_block`` (``make -C dv/unit/demod run``,
+seeds 1 to 4) 31 of 80 32APSK lanes and 5 of 80 16APSK lanes started 2e-4
+or more off, the worst 3.1e-2, where one lag of the chain resolved the
+ambiguity of the next one wrong. In ``demod_apsk_hold_16db`` at seeds 1 to
+24, 24 of 72 32APSK lanes with NCODE 0 started 3e-4 or more off, and every
+one of them failed. Such a lane turns through its points for thousands of
+symbols or the whole run, the start check cannot hold it, and the quality
+monitor of tkd_llr raises no request for it at 16 dB. A sixth lag of 32 in
+the chain was tried. It brought that test to 10 of 80 and 0 of 80 lanes in
+the block model and the 95th percentile of the prototype at N = 1,024 for
+32APSK to 1.9e-4, but the top-level APSK tests then no longer matched the
+block model, so it was not adopted.
 
 The block itself is not derotated. With the residual offset that tkd_cyc
 leaves without interpolated peaks (6e-5 of the rate for QPSK and the QAMs,
