@@ -290,6 +290,17 @@ module tkd_car_apsk (
     end
   end
 
+  // the accumulator RAM address takes its own copy of the lane, loaded only
+  // with a symbol so that synthesis keeps it apart, because h3_lane selects
+  // every lane array here and its buffer tree made the RAM read miss the clock
+  reg [TKD_LANE_W-1:0] h3_acc_lane;
+
+  always @(posedge clk) begin
+    if (h2_valid) begin
+      h3_acc_lane <= h2_lane;
+    end
+  end
+
   always @(posedge clk) begin
     h3_lane <= h2_lane;
     h3_symbol <= h2_symbol;
@@ -483,7 +494,7 @@ module tkd_car_apsk (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(h3_valid),
-      .in_lane(h3_lane),
+      .in_lane(h3_acc_lane),
       .in_accumulate(h3_accumulate || h3_checking),
       .in_start(h3_checking ? h3_check_first : h3_count == {CAR_BLOCK_COUNT_W{1'b0}}),
       .in_end(h3_end),
