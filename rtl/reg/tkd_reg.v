@@ -475,6 +475,7 @@ module tkd_reg (
   wire [LANES*DATA_W-1:0] lane_rd_data;
   wire [LANES*RING_UNITS-1:0] lane_held;
   wire [LANES-1:0] lane_reset;
+  wire [LANES-1:0] lane_reset_port_n;
   reg [LANES*RING_UNITS-1:0] lane_others_held;
 
   genvar lane;
@@ -498,6 +499,7 @@ module tkd_reg (
           .lane_held              (lane_held[RING_UNITS*lane+:RING_UNITS]),
           .lane_irq               (reg_lane_irq[lane]),
           .lane_reset             (lane_reset[lane]),
+          .lane_reset_port_n      (lane_reset_port_n[lane]),
           .sch_reg_take           (sch_reg_take[lane]),
           .sch_reg_status         (sch_reg_status[DATA_W*lane+:DATA_W]),
           .sch_reg_rate           (sch_reg_rate[DATA_W*lane+:DATA_W]),
@@ -539,8 +541,8 @@ module tkd_reg (
 
   assign reg_ddc_lane_reset = lane_reset;
   assign reg_cap_lane_reset = lane_reset;
-  assign reg_sch_lane_reset = lane_reset;
-  assign reg_dma_lane_reset = lane_reset;
+  assign reg_sch_lane_reset = ~lane_reset_port_n;
+  assign reg_dma_lane_reset = ~lane_reset_port_n;
 
   // ring regions held by the other lanes
   integer self;

@@ -12,6 +12,7 @@ module tkd_reg_lane (
     lane_held,
     lane_irq,
     lane_reset,
+    lane_reset_port_n,
     sch_reg_take,
     sch_reg_status,
     sch_reg_rate,
@@ -214,6 +215,7 @@ module tkd_reg_lane (
   output wire [RING_UNITS-1:0] lane_held;
   output reg lane_irq;
   output reg lane_reset;
+  output reg lane_reset_port_n;
   input wire sch_reg_take;
   input wire [DATA_W-1:0] sch_reg_status;
   input wire [DATA_W-1:0] sch_reg_rate;
@@ -421,6 +423,18 @@ module tkd_reg_lane (
       lane_reset <= 1'b1;
     end else if (sch_reg_reset_done) begin
       lane_reset <= 1'b0;
+    end
+  end
+
+  // The copy drives only the tkd_sch and tkd_dma ports, whose budget leaves this unit 0.15 of
+  // the period. It is held low-active so that synthesis does not merge it back into lane_reset.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lane_reset_port_n <= 1'b1;
+    end else if (reg_reset_request) begin
+      lane_reset_port_n <= 1'b0;
+    end else if (sch_reg_reset_done) begin
+      lane_reset_port_n <= 1'b1;
     end
   end
 
