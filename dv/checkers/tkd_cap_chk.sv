@@ -385,3 +385,66 @@ bind tkd_cap_ring tkd_cap_ring_span_chk #(
     .act_valid   (act_valid),
     .pend_valid  (pend_valid)
 );
+
+module tkd_cap_early_chk #(
+    parameter int SEQ_W = 32,
+    parameter int LOW_W = 4
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   ready,
+    input logic [            4:0] fifo_count,
+    input logic [      SEQ_W-1:0] out_seq,
+    input logic [SEQ_W-LOW_W-1:0] out_seq_high_next
+);
+
+  // registered forms of the combinational values they replace
+  a_ready_count :
+  assert property (@(posedge clk) disable iff (!rst_n) ready == (fifo_count != 0))
+  else $error("tkd_cap_lane: ready %0d with fifo count %0d", ready, fifo_count);
+
+  a_high_sum :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      &out_seq[LOW_W-1:0] |-> out_seq_high_next == out_seq[SEQ_W-1:LOW_W] + 1'b1)
+  else $error("tkd_cap_lane: stale upper sum at out_seq %0h", out_seq);
+
+endmodule
+
+bind tkd_cap_lane tkd_cap_early_chk #(
+    .SEQ_W(TKD_SEQ_W),
+    .LOW_W(SEQ_LOW_W)
+) u_tkd_cap_early_chk (
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .ready            (ready),
+    .fifo_count       (fifo_count),
+    .out_seq          (out_seq),
+    .out_seq_high_next(out_seq_high_next)
+);
+
+module tkd_cap_ana_early_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       busy,
+    input logic       active,
+    input logic [1:0] buf_count,
+    input logic [1:0] inflight,
+    input logic       out_valid
+);
+
+  a_busy_state :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      busy == (active || buf_count != 2'd0 || inflight != 2'd0 || out_valid))
+  else $error("tkd_cap_ana: busy %0d against its state", busy);
+
+endmodule
+
+bind tkd_cap_ana tkd_cap_ana_early_chk u_tkd_cap_ana_early_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .busy     (busy),
+    .active   (active),
+    .buf_count(buf_count),
+    .inflight (inflight),
+    .out_valid(out_valid)
+);

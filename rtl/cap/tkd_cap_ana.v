@@ -46,7 +46,7 @@ module tkd_cap_ana (
   output wire req;
   output reg [ADDR_W-1:0] addr;
   output wire cap_release;
-  output wire busy;
+  output reg busy;
   output reg [LANE_W-1:0] lane;
   output reg out_valid;
   output reg [PAIR_W-1:0] out_data;
@@ -76,7 +76,6 @@ module tkd_cap_ana (
   wire [2:0] occupied = {1'b0, buf_count} + {1'b0, inflight};
   assign req = active && occupied < 3'd2 && (!pass || next_seen);
   assign cap_release = grant && pass && word_last;
-  assign busy = active || buf_count != 2'd0 || inflight != 2'd0 || out_valid;
 
   // returned words arrive in issue order
   wire ret_ok = ret_valid && !stop && !start;
@@ -89,6 +88,20 @@ module tkd_cap_ana (
   wire show_last = show_buffer ? buf_last[buf_head] : ret_last;
   wire show_done = show && pair == 2'd3;
   wire buf_tail = buf_head ^ buf_count[0];
+  wire [1:0] inflight_step = inflight + {1'b0, grant} - {1'b0, ret_ok};
+  wire [1:0] buf_count_step = buf_count + {1'b0, ret_ok} - {1'b0, show_done};
+  wire active_stays = active && !(grant && word_last && pass);
+
+  // busy leaves a flip-flop, because its port budget gives this unit 0.18 of the period. It is
+  // formed from the next values of active, inflight, buf_count and out_valid below.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      busy <= 1'b0;
+    end else begin
+      busy <= start || (!stop && (active_stays || inflight_step != 2'd0 ||
+          buf_count_step != 2'd0 || show));
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -131,7 +144,7 @@ module tkd_cap_ana (
           addr <= addr + 1'b1;
         end
       end
-      inflight <= inflight + {1'b0, grant} - {1'b0, ret_ok};
+      inflight <= inflight_step;
 
       // returns into the buffer
       if (ret_ok) begin
@@ -139,7 +152,7 @@ module tkd_cap_ana (
         buf_first[buf_tail] <= ret_first;
         buf_last[buf_tail] <= ret_last;
       end
-      buf_count <= buf_count + {1'b0, ret_ok} - {1'b0, show_done};
+      buf_count <= buf_count_step;
       if (show_done) begin
         buf_head <= !buf_head;
       end

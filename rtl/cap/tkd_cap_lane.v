@@ -64,6 +64,8 @@ module tkd_cap_lane (
   localparam [CREDIT_W-1:0] CREDIT_WORD = 5'd8;
   localparam [CREDIT_W:0] CREDIT_ISSUE_MAX = 6'd8;
   localparam [TKD_SEQ_W-1:0] SEQ_WORD = SMP_PER_WORD;
+  localparam SEQ_LOW_W = 4;
+  localparam SEQ_HIGH_W = TKD_SEQ_W - SEQ_LOW_W;
 
   input wire clk;
   input wire rst_n;
@@ -105,7 +107,7 @@ module tkd_cap_lane (
   output wire [TKD_CPX_W-1:0] head_sample;
   output wire [TKD_DS_FLAG_W-1:0] head_flags;
   output reg [TKD_SEQ_W-1:0] out_seq;
-  output wire ready;
+  output reg ready;
   output reg [TKD_EPOCH_W-1:0] epoch;
   output reg [TKD_SEQ_W-1:0] wr_seq;
   output reg [TKD_CAP_BACKLOG_W-1:0] backlog;
@@ -122,6 +124,7 @@ module tkd_cap_lane (
   reg [CREDIT_W-1:0] inflight;
   reg [FIFO_PTR_W-1:0] fifo_wr_ptr;
   reg [FIFO_PTR_W:0] fifo_count;
+  reg [SEQ_HIGH_W-1:0] out_seq_high_next;
   reg [TKD_EPOCH_W-1:0] tune_epoch;
   reg [TKD_SEQ_W-1:0] cap_start;
   reg [TKD_SEQ_W-1:0] anchor;
@@ -266,7 +269,9 @@ module tkd_cap_lane (
   // prefetch fifo
   wire push = ret_valid && ret_epoch == epoch;
   wire [FIFO_PTR_W:0] push_count = push ? {1'b0, ret_n} : {(FIFO_PTR_W + 1) {1'b0}};
-  assign ready = fifo_count != 0;
+  wire [FIFO_PTR_W:0] fifo_count_next = lane_new ? {(FIFO_PTR_W + 1) {1'b0}} :
+      fifo_count + push_count - {{FIFO_PTR_W{1'b0}}, pop};
+  wire out_seq_carry = &out_seq[SEQ_LOW_W-1:0];
   assign head_sample = fifo_iq[fifo_rd_ptr];
   assign head_flags = {fifo_blk[fifo_rd_ptr], fifo_bnd[fifo_rd_ptr]};
 
@@ -318,6 +323,7 @@ module tkd_cap_lane (
       fifo_wr_ptr <= {FIFO_PTR_W{1'b0}};
       fifo_rd_ptr <= {FIFO_PTR_W{1'b0}};
       fifo_count <= {(FIFO_PTR_W + 1) {1'b0}};
+      ready <= 1'b0;
       out_seq <= {TKD_SEQ_W{1'b0}};
       capture_done <= 1'b0;
       overflow <= 1'b0;
@@ -454,13 +460,17 @@ module tkd_cap_lane (
 
       // credit and fifo
       inflight <= inflight + (rd_grant ? CREDIT_WORD : 5'd0) - (push ? CREDIT_WORD : 5'd0);
-      fifo_count <= fifo_count + push_count - {{FIFO_PTR_W{1'b0}}, pop};
+      fifo_count <= fifo_count_next;
+      ready <= fifo_count_next != 0;
       if (push) begin
         fifo_wr_ptr <= fifo_wr_ptr + ret_n;
       end
       if (pop) begin
         fifo_rd_ptr <= fifo_rd_ptr + 1'b1;
-        out_seq <= out_seq + 1'b1;
+        out_seq[SEQ_LOW_W-1:0] <= out_seq[SEQ_LOW_W-1:0] + 1'b1;
+        if (out_seq_carry) begin
+          out_seq[TKD_SEQ_W-1:SEQ_LOW_W] <= out_seq_high_next;
+        end
       end
 
       // drained once the reader has stopped and the fifo is empty
@@ -523,7 +533,6 @@ module tkd_cap_lane (
         paused <= 1'b0;
         fifo_wr_ptr <= {FIFO_PTR_W{1'b0}};
         fifo_rd_ptr <= {FIFO_PTR_W{1'b0}};
-        fifo_count <= {(FIFO_PTR_W + 1) {1'b0}};
       end
       if (restart_take) begin
         phase <= TKD_CAP_PHASE_CAPTURE;
@@ -588,6 +597,19 @@ module tkd_cap_lane (
       end
     end
   endgenerate
+
+  // The pop arrives late in the cycle, so the upper part of out_seq takes a sum formed from
+  // registers a cycle before. The sum is stale only in the cycle after the upper part changes,
+  // when the lower part is zero or a restart has loaded the sum with the anchor.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_seq_high_next <= {{(SEQ_HIGH_W - 1) {1'b0}}, 1'b1};
+    end else if (restart_take) begin
+      out_seq_high_next <= cmd_anchor[TKD_SEQ_W-1:SEQ_LOW_W] + 1'b1;
+    end else begin
+      out_seq_high_next <= out_seq[TKD_SEQ_W-1:SEQ_LOW_W] + 1'b1;
+    end
+  end
 
   // backlog, two stages
   always @(posedge clk or negedge rst_n) begin
