@@ -282,11 +282,11 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | tkd_ddc synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 446,952 cells, 60,912 um2, worst slack +462 ps from `adc_tvalid` at the input delay 0.40 of the port timing table into `ddc_count_lo` (RTL of 7c4c335) | `make synth TOP=tkd_ddc` |
 | tkd_llr synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 259,382 cells, 39,078 um2, worst slack +506 ps from a demapper output register into a scale product of stage 1 (RTL of 5755883, with one unjudged monitor window for every class; +571 ps on the RTL of e28030d) | `make synth TOP=tkd_llr` |
 | tkd_dma synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 145,463 cells (17 regfile macros), 23,455 um2, worst slack +467 ps from `m_axi_wready` at the input delay 0.60 of the port timing table into a lane's input FIFO pointer, with the handshake budgets (RTL of 7c4c335) | `make synth TOP=tkd_dma`, then `make sta TOP=tkd_dma` |
-| tkd_reg synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 65,822 cells, 9,153 um2, worst slack +136 ps from a lane reset flip-flop to `reg_dma_lane_reset` (output delay 0.85), below the rule; +681 ps from `s_axil_wvalid` at the input delay 0.60 of the port timing table (RTL of 7c4c335) | `make synth TOP=tkd_reg`, then `make sta TOP=tkd_reg` |
+| tkd_reg synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 65,863 cells, 9,197 um2, worst slack +208 ps from the lane reset copy to `reg_sch_lane_reset` (output delay 0.85, which leaves the unit 333 ps), below the rule; +501 ps from an input into a lane counter, every path inside the unit above the rule (RTL of 09f753a; +136 ps on the RTL of 18783ce) | `make synth TOP=tkd_reg`, then `make sta TOP=tkd_reg` |
 | tkd_cum synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 129,270 cells, 15,974 um2, worst slack +348 ps from the `reg_cum_node` port at the input delay 0.25 into the tree walk, below the rule; port check passed, no path between ports outside the budgets (RTL of 53a16fc, with the lag sums; 113,323 cells, 13,510 um2 and +303 ps before them) | `make synth TOP=tkd_cum`, then `make sta TOP=tkd_cum` |
 | tkd_tim synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 335,039 cells, 45,153 um2, worst slack +115 ps from `cap_tim_ready` (input delay 0.18) to `tim_cap_lane` (output delay 0.56), below the rule, with the handshake budgets (RTL of 53a16fc, with the level shift; 328,073 cells and 44,384 um2 before it) | `make synth TOP=tkd_tim`, then `make sta TOP=tkd_tim` |
 | tkd_car synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 841,604 cells, 128,382 um2, worst slack +46 ps from the APSK lane select `h3_lane` into the forward register of the accumulator RAM, below the rule; port check passed, no path between ports outside the budgets (RTL of addb254, with the level-shift noise gain, the repeated APSK start check and the lag frequency; 684,248 cells, 93,388 um2 and +233 ps on the RTL of e28030d) | `make synth TOP=tkd_car`, then `make sta TOP=tkd_car` |
-| tkd_cap synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 91,941 cells (16 SRAM macros), 56,556 um2, worst slack +127 ps from the analysis buffer count to `cap_sch_ana_busy` (output delay 0.82), +137 ps from `tim_cap_lane` (input delay 0.44) into a lane's `out_seq`, both below the rule, with the handshake budgets (RTL of 7c4c335) | `make synth TOP=tkd_cap`, then `make sta TOP=tkd_cap` |
+| tkd_cap synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 92,463 cells (16 SRAM macros), 56,665 um2, worst slack +252 ps from the analysis busy flip-flop to `cap_sch_ana_busy` and +267 ps to `cap_tim_ready` (output delay 0.82, which leaves the unit 400 ps), both below the rule; +472 ps from `tim_cap_lane` (input delay 0.44) into a lane's ready flip-flop, every path inside the unit above the rule, with the handshake budgets (RTL of 15bc400; +127 ps on the RTL of 18783ce) | `make synth TOP=tkd_cap`, then `make sta TOP=tkd_cap` |
 | tkd_sch synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 165,323 cells, 22,459 um2, worst slack +56 ps from a lane's reciprocal request to `sch_recip_req` (output delay 0.85), below the rule, with the handshake budgets (RTL of 0dbbb53, after this round's tkd_sch changes; +70 ps on the RTL of 7c4c335) | `make synth TOP=tkd_sch` |
 | tkd_cyc synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 568,136 cells (220 regfile macros), 137,514 um2, worst slack +480 ps from `job_run` to `cyc_sch_job_ready` at its output delay 0.75 (RTL of e28030d, 40 min on a loaded machine) | `make synth TOP=tkd_cyc` |
 | Whole-block synthesis of `tkd_top`, bottom-up, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | worst slack +233 ps, inside tkd_car (its unit path). Worst paths across unit boundaries: tkd_cap through tkd_tim back to tkd_cap +392 ps (1,795 ps of arrival), tkd_sch through tkd_tim to tkd_cap from `sch_tim_replay` +552 ps, tkd_sch through the reciprocal pick of the glue back to its own request +1,539 ps, tkd_cap through tkd_sch back to tkd_cap +1,221 ps, tkd_cyc through tkd_sch to tkd_cap +1,438 ps, tkd_cap into tkd_cyc +1,483 ps, tkd_reg through tkd_sch to tkd_llr +1,354 ps, tkd_reg through tkd_dma back to tkd_reg +1,161 ps; the synchronized reset net is not timed. Unit netlists and glue of the RTL of e28030d (all eleven units synthesized two at a time, 2 h 7 min in all on a loaded machine); this round's changes to tkd_cum, tkd_tim, tkd_llr and tkd_car are not in it | `make synth TOP=tkd_top` |
@@ -610,11 +610,20 @@ clocks and no wire load, so they say little about the routed design.
   size were split this round, and all of them are in the unit netlists of
   7c4c335.
 - Below 20% slack before placement (444 ps), from the unit rows: tkd_sch
-  +56 ps on `sch_recip_req`, tkd_tim +115 ps, tkd_cap +127 ps, tkd_reg +136
-  ps on its lane reset outputs (RTL of 7c4c335), tkd_car +46 ps into the
+  +56 ps on `sch_recip_req`, tkd_tim +115 ps, tkd_cap +252 ps on
+  `cap_sch_ana_busy` (RTL of 15bc400), tkd_reg +208 ps on its lane reset
+  outputs to tkd_sch and tkd_dma (RTL of 09f753a), tkd_car +46 ps into the
   APSK accumulator RAM (RTL of addb254, +233 ps before this round's APSK
   start check and lag frequency) and tkd_cum +348 ps from `reg_cum_node`
-  into the tree walk (RTL of 53a16fc). In the assembled block of e28030d the
+  into the tree walk (RTL of 53a16fc). The tkd_cap and tkd_reg ports are
+  driven straight from flip-flops, but their output budgets (0.82 and 0.85)
+  leave those units 400 and 333 ps, so the rule can be met there only with
+  a register on the receiving side and another budget split. Two attempts
+  on the tkd_cum walk (every feature compared with the threshold before the
+  pick, and the visit count stepped without the finish enable) gave +202
+  and +323 ps and were not kept. The ABC mapping of the flow is given a
+  drive and a load but no input arrival times, and it built the threshold
+  compare as a ripple chain after the late port in both. In the assembled block of e28030d the
   worst slack is the tkd_car path, +233 ps, and the loop from tkd_cap
   through tkd_tim back to tkd_cap has +392 ps (`make synth TOP=tkd_top`).
 - Handshakes that cross a unit boundary without a flip-flop on either side
