@@ -1843,9 +1843,9 @@ stored.
 Lane errors
 -----------
 
-An error response on a transaction of a lane stops new bursts of that lane.
-EVENT.ERROR and CNT_ERROR show it from the second cycle after the response
-handshake. Every issued burst finishes and every response is accepted.
+An error response on a transaction of a lane's current stream stops new
+bursts of that lane. EVENT.ERROR and CNT_ERROR show every error response
+from the second cycle after its handshake. Every issued burst finishes and every response is accepted.
 A buffer is closed once it is full, once the last group of its burst has
 been written into it, or once its whole record has been written into it.
 The open buffer is the one into which a write has been issued and which is
@@ -1859,10 +1859,14 @@ lane ends its burst and restarts acquisition with a new epoch, as after a
 failed attempt. The burst that the error ends has no record in memory, and
 neither has a burst whose data write was answered with an error, because a
 record is written only after every data write of the lane has its response.
-An error on a write of a stream that has already ended, such as the last
-writes of a stream that a retune ended, answered after the lane was tuned
-again, stops the lane's output in the same way but does not fail the lane's
-next attempt. Other lanes are not affected.
+An error response on a transaction of a stream that has already ended,
+such as the last writes of a stream that a retune ended, answered after the
+lane was tuned again, is counted, and a buffer that it wrote into is
+completed with ERROR, but it neither stops the lane's output nor fails the lane's current attempt.
+The rest of the ended stream is written as usual, including the record of
+a burst whose data write was answered this way. A descriptor read answered
+while the lane is stopped by an error belongs to that stop and does not
+fail a second attempt. Other lanes are not affected.
 
 Requests that meet
 ------------------

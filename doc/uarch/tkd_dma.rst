@@ -273,9 +273,8 @@ Errors and lane reset
 ---------------------
 
 A SLVERR or DECERR response on any transaction of lane l pulses
-``dma_reg_error`` and ``dma_sch_error``, and puts the lane in its stopping
-state. ``dma_sch_error_epoch`` gives the epoch of the transaction with the
-pulse:
+``dma_reg_error`` and ``dma_sch_error``. ``dma_sch_error_epoch`` gives the
+epoch of the transaction with the pulse:
 
 .. list-table::
    :header-rows: 1
@@ -292,12 +291,25 @@ pulse:
      - the epoch of the data or record part in the buffer, latched with its
        BURST
    * - descriptor read
-     - ``sch_dma_epoch`` of the lane in the cycle of the response
+     - ``sch_dma_epoch`` of the lane in the cycle of the response, or the
+       epoch of the stopping state while the lane stops, because such a
+       read was issued before the stop
 
-Because a record write waits for the responses of the data writes before
-it, the record of a burst whose data write is answered with an error is
-still in the record store and is discarded, so that burst has no record in
-memory. The same state is entered while ``reg_dma_lane_reset`` is high. In it the
+An error whose epoch equals ``sch_dma_epoch`` in the cycle of the pulse
+puts the lane in its stopping state. Because a record write waits for the
+responses of the data writes before it, the record of a burst whose data
+write is answered with such an error is still in the record store and is
+discarded, so that burst has no record in memory.
+
+An error of another epoch belongs to a stream that tkd_sch has already
+ended, while the lane may already hold bursts of its next stream. It sets
+the error flag of the held descriptor that the write went into, so that
+buffer is completed with ERROR, but the lane does not stop and discards
+nothing. The rest of the ended stream is written as usual, its record
+included, so the ERROR completion of the data buffer, with the BURST of its
+data, is what shows the loss.
+
+The stopping state is also entered while ``reg_dma_lane_reset`` is high. In it the
 lane issues no new data or record burst and no fetch, discards its FIFO
 data, its join buffers and its record store, and discards incoming beats.
 Every burst already issued finishes and every response is accepted. Buffers
@@ -315,9 +327,8 @@ above) and BYTES counting every burst issued into it, and the lane waits
 for that response. Descriptors held but not used are
 given back, the fetch index returning to the head index. ``dma_sch_idle`` is
 then high. After an error the lane leaves the stopping state when it is idle
-and ``sch_dma_epoch`` differs from the epoch of the last error response of
-the stopping state, whichever comes last. An error of a stream that tkd_sch
-has already ended therefore needs no epoch step. After
+and ``sch_dma_epoch`` differs from the epoch of the error that started it,
+whichever comes last. After
 a lane reset it leaves when the reset level falls. The shared channels are
 never reset by a lane.
 

@@ -203,10 +203,12 @@ epoch of the transaction (``dma_sch_error_epoch``), which is the epoch of the
 burst that a write carries, and the demodulator epoch of the lane for a
 descriptor read (tkd_dma page, Errors and lane reset). An error whose epoch
 differs from the lane's demodulator view belongs to a stream that has already
-ended, and tkd_sch ignores it. The lane goes on unchanged, and tkd_dma leaves
-its stopping state without an epoch step, because the epoch has already
-moved on. This covers the last writes of a stream that a retune ended, which
-can be answered after the lane has been tuned again.
+ended, and tkd_sch ignores it. tkd_dma does not stop for it either, so the
+lane and its current stream go on unchanged. This covers the last writes of
+a stream that a retune or an error ended, which can be answered after the
+lane has been tuned again or after its next stream has reached tkd_dma, and
+a descriptor read that is answered while tkd_dma stops for an earlier error,
+which carries the epoch of that stop.
 
 An error of the demodulator view keeps tkd_dma in its stopping state until
 tkd_sch has advanced the demodulator epoch. tkd_sch therefore answers every
@@ -251,12 +253,10 @@ that releases tkd_dma, so tkd_dma discards them. A failure record goes out
 only with that epoch step and would reach tkd_dma after the lane has left its
 stopping state, so tkd_sch sends none when an error of the lane was seen
 after the previous epoch step. Every error pulse of the demodulator view
-counts. A second error response of the same stopping state, on a burst that
-was already issued, carries the epoch of the ended stream and is ignored.
-
-A stale error that comes after the next stream of the lane has reached
-tkd_dma is not covered. tkd_dma discards the data and fields of that stream
-while it stops, and tkd_sch does not end the stream.
+counts. A second error response of the same stopping state that comes after
+the epoch step, on a burst or a descriptor read that was already issued,
+carries the epoch of the ended stream and is ignored, so it fails no second
+attempt.
 
 Rate confirmation
 -----------------

@@ -344,8 +344,10 @@ module tkd_dma_lane (
   wire grant_comp = wr_grant && cand_kind == TKD_DMA_KIND_DONE;
   wire err_event = b_error || r_bad;
 
-  // a write error carries the epoch of the buffer it writes, a read error the lane's epoch
-  wire [TKD_EPOCH_W-1:0] err_epoch = r_bad ? lane_epoch : out_epoch;
+  // A write error carries the epoch of the buffer it writes, a read error the lane's epoch. A read
+  // answered while the lane stops was issued before the stop, so it takes the epoch of the stop.
+  wire [TKD_EPOCH_W-1:0] stop_epoch;
+  wire [TKD_EPOCH_W-1:0] err_epoch = !r_bad ? out_epoch : stop ? stop_epoch : lane_epoch;
 
   // a record waits for the responses of the data writes before it, so that the record of a
   // burst whose data is answered with an error is still in the store when the lane stops
@@ -402,6 +404,7 @@ module tkd_dma_lane (
       .stop_close  (stop_close),
       .stop_finish (stop_finish),
       .stop_leave  (stop_leave),
+      .stop_epoch  (stop_epoch),
       .idle        (idle)
   );
 

@@ -13,6 +13,7 @@ module tkd_dma_stop (
     stop_close,
     stop_finish,
     stop_leave,
+    stop_epoch,
     idle
 );
   `include "tkd_defs.vh"
@@ -31,12 +32,16 @@ module tkd_dma_stop (
   output wire stop_close;
   output wire stop_finish;
   output wire stop_leave;
+  output reg [TKD_EPOCH_W-1:0] stop_epoch;
   output reg idle;
 
   reg stop_reset;
   reg stop_closed;
   reg stop_done;
-  reg [TKD_EPOCH_W-1:0] stop_epoch;
+
+  // an error of an ended epoch is reported but neither starts nor extends a stop, so the
+  // stream that follows it is kept
+  wire err_live = err_event && err_epoch == lane_epoch;
 
   // close the open buffer, then give back the rest once that completion is answered
   assign stop_close = stop && !stop_closed && lane_quiet && !comp_waiting && !wr_grant;
@@ -53,10 +58,10 @@ module tkd_dma_stop (
       idle        <= 1'b0;
     end else begin
       // the lane waits for an epoch other than that of its last error
-      if (!stop && (err_event || lane_reset)) begin
+      if (!stop && (err_live || lane_reset)) begin
         stop       <= 1'b1;
         stop_reset <= lane_reset;
-        stop_epoch <= err_event ? err_epoch : lane_epoch;
+        stop_epoch <= lane_epoch;
       end else if (stop_leave) begin
         stop        <= 1'b0;
         stop_reset  <= 1'b0;
@@ -66,7 +71,7 @@ module tkd_dma_stop (
         if (lane_reset) begin
           stop_reset <= 1'b1;
         end
-        if (err_event) begin
+        if (err_live) begin
           stop_epoch <= err_epoch;
         end
         if (stop_close) begin

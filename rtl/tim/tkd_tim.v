@@ -359,6 +359,7 @@ module tkd_tim (
 
   tkd_tim_level u_level (
       .clk(clk),
+      .rst_n(rst_n),
       .lev_valid_s22(tag_valid[22]),
       .lev_first_s22(tag_first[22]),
       .lev_lane_s22(tag_lane[22]),

@@ -1,5 +1,6 @@
 module tkd_tim_level (
     clk,
+    rst_n,
     lev_valid_s22,
     lev_first_s22,
     lev_lane_s22,
@@ -15,6 +16,7 @@ module tkd_tim_level (
   `include "tkd_tim_defs.vh"
 
   input wire clk;
+  input wire rst_n;
   input wire lev_valid_s22;
   input wire lev_first_s22;
   input wire [TKD_LANE_W-1:0] lev_lane_s22;
@@ -38,8 +40,14 @@ module tkd_tim_level (
     end
   end
 
-  always @(posedge clk) begin
-    if (lev_valid_s22) begin
+  integer lane;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (lane = 0; lane < TKD_LANES; lane = lane + 1) begin
+        lev_count[lane] <= {TIM_COUNT_W{1'b0}};
+      end
+    end else if (lev_valid_s22) begin
       lev_count[lev_lane_s22] <= lev_count_next_s22;
     end
   end
@@ -49,10 +57,17 @@ module tkd_tim_level (
   reg lev_last_s23;
   reg [TKD_LANE_W-1:0] lev_lane_s23;
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lev_window_s23 <= 1'b0;
+    end else begin
+      lev_window_s23 <= lev_valid_s22 && lev_out_s22 && lev_count_s22 >= TIM_WINDOW_FIRST
+          && lev_count_s22 <= TIM_WINDOW_LAST;
+    end
+  end
+
   always @(posedge clk) begin
     lev_shift_s23 <= (lev_count_s22 == TIM_SHIFT_FROM) ? lev_shift[lev_lane_s22] : {TKD_HS_SHIFT_W{1'b0}};
-    lev_window_s23 <= lev_valid_s22 && lev_out_s22 && lev_count_s22 >= TIM_WINDOW_FIRST
-        && lev_count_s22 <= TIM_WINDOW_LAST;
     lev_start_s23 <= lev_count_s22 == TIM_WINDOW_FIRST;
     lev_last_s23 <= lev_count_s22 == TIM_WINDOW_LAST;
     lev_lane_s23 <= lev_lane_s22;
@@ -64,9 +79,16 @@ module tkd_tim_level (
   reg lev_last_s24;
   reg [TKD_LANE_W-1:0] lev_lane_s24;
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lev_window_s24 <= 1'b0;
+    end else begin
+      lev_window_s24 <= lev_window_s23;
+    end
+  end
+
   always @(posedge clk) begin
     lev_shift_s24 <= lev_shift_s23;
-    lev_window_s24 <= lev_window_s23;
     lev_start_s24 <= lev_start_s23;
     lev_last_s24 <= lev_last_s23;
     lev_lane_s24 <= lev_lane_s23;
@@ -83,10 +105,17 @@ module tkd_tim_level (
   wire signed [2*TKD_SMP_W-1:0] lev_product_im_s24 = $signed(lev_im_s24) * $signed(lev_im_s24);
   wire lev_unused_sign = lev_product_re_s24[2*TKD_SMP_W-1] ^ lev_product_im_s24[2*TKD_SMP_W-1];
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lev_window_s25 <= 1'b0;
+    end else begin
+      lev_window_s25 <= lev_window_s24;
+    end
+  end
+
   always @(posedge clk) begin
     lev_square_re_s25 <= lev_product_re_s24[2*TKD_SMP_W-2:0];
     lev_square_im_s25 <= lev_product_im_s24[2*TKD_SMP_W-2:0];
-    lev_window_s25 <= lev_window_s24;
     lev_start_s25 <= lev_start_s24;
     lev_last_s25 <= lev_last_s24;
     lev_lane_s25 <= lev_lane_s24;
@@ -100,9 +129,16 @@ module tkd_tim_level (
   wire [2*TKD_SMP_W-1:0] lev_square_sum_s25 = {1'b0, lev_square_re_s25} + {1'b0, lev_square_im_s25};
   wire lev_unused_low = ^lev_square_sum_s25[7:0];
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lev_window_s26 <= 1'b0;
+    end else begin
+      lev_window_s26 <= lev_window_s25;
+    end
+  end
+
   always @(posedge clk) begin
     lev_power_s26 <= lev_square_sum_s25[2*TKD_SMP_W-1:8];
-    lev_window_s26 <= lev_window_s25;
     lev_start_s26 <= lev_start_s25;
     lev_last_s26 <= lev_last_s25;
     lev_lane_s26 <= lev_lane_s25;
@@ -121,8 +157,15 @@ module tkd_tim_level (
       lev_sum[lev_lane_s26] <= lev_total_s26;
     end
     lev_total_s27 <= lev_total_s26;
-    lev_done_s27 <= lev_window_s26 && lev_last_s26;
     lev_lane_s27 <= lev_lane_s26;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lev_done_s27 <= 1'b0;
+    end else begin
+      lev_done_s27 <= lev_window_s26 && lev_last_s26;
+    end
   end
 
   // s = clamp(floor((27 - bitlen(S)) / 2), -1, 7)
@@ -148,8 +191,12 @@ module tkd_tim_level (
     end
   endfunction
 
-  always @(posedge clk) begin
-    if (lev_done_s27) begin
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (lane = 0; lane < TKD_LANES; lane = lane + 1) begin
+        lev_shift[lane] <= {TKD_HS_SHIFT_W{1'b0}};
+      end
+    end else if (lev_done_s27) begin
       lev_shift[lev_lane_s27] <= shift_of(lev_total_s27);
     end
   end

@@ -184,6 +184,7 @@ bool TkdDmaModel::record_beat(int lane_index, int epoch, const DmaToken& token) 
 
     if (lane.token) std::printf("  model: lane %d token arrived while one is held\n", lane_index);
     lane.token = token;
+    lane.token_epoch = epoch;
     lane.token_drops = drops;
     lane.token_end = lane.data_total;
     try_join(lane);
@@ -331,6 +332,12 @@ uint16_t TkdDmaModel::data_burst(const Lane& lane) const {
     return lane.next_burst;
 }
 
+int TkdDmaModel::data_epoch(const Lane& lane) const {
+    if (lane.entries_written < int(lane.entries.size())) return lane.entries[lane.entries_written].record.epoch;
+    if (lane.token) return lane.token_epoch;
+    return lane.epoch;
+}
+
 void TkdDmaModel::complete(Lane& lane, bool record, bool last, bool error, bool truncated, uint16_t burst,
                            uint32_t bytes, std::vector<uint8_t> content) {
     const DmaDescriptor* descriptor = descriptor_at(lane, lane.used);
@@ -342,6 +349,7 @@ void TkdDmaModel::complete(Lane& lane, bool record, bool last, bool error, bool 
     done.error = error;
     done.truncated = truncated;
     done.burst = burst;
+    done.epoch = lane.cur_epoch;
     done.bytes = bytes;
     done.seq = uint32_t(lane.completions);
     done.len = descriptor ? descriptor->len : 0;
@@ -379,6 +387,7 @@ std::optional<DmaWrite> TkdDmaModel::next_write(int lane_index) const {
         DmaWrite write;
         write.kind = DmaWriteKind::kRecord;
         write.addr = descriptor->addr + uint64_t(lane.record_beats) * kDmaBeatBytes;
+        write.epoch = entry->record.epoch;
         const int page_beats = int((kDmaPage - write.addr % kDmaPage) / kDmaBeatBytes);
         const int last = std::min(3, lane.record_beats + page_beats);
         const auto bytes = entry->record.bytes();
@@ -408,6 +417,7 @@ std::optional<DmaWrite> TkdDmaModel::next_write(int lane_index) const {
     DmaWrite write;
     write.kind = DmaWriteKind::kData;
     write.addr = addr;
+    write.epoch = lane.cur_beats == 0 ? data_epoch(lane) : lane.cur_epoch;
     for (uint64_t beat = 0; beat < beats; ++beat) write.beats.push_back(lane.data[beat]);
     return write;
 }
@@ -420,6 +430,7 @@ bool TkdDmaModel::take_write(int lane_index) {
 
     if (write->kind == DmaWriteKind::kRecord) {
         lane.cur_burst = lane.entries[lane.entries_written].record.burst;
+        lane.cur_epoch = lane.entries[lane.entries_written].record.epoch;
         lane.record_beats += int(write->beats.size());
         if (lane.record_beats < 3) return false;
         lane.record_beats = 0;
@@ -434,7 +445,10 @@ bool TkdDmaModel::take_write(int lane_index) {
         return true;
     }
 
-    if (lane.cur_beats == 0) lane.cur_burst = data_burst(lane);
+    if (lane.cur_beats == 0) {
+        lane.cur_burst = data_burst(lane);
+        lane.cur_epoch = data_epoch(lane);
+    }
     for (const DmaBeat& beat : write->beats) {
         lane.cur_content.insert(lane.cur_content.end(), beat.begin(), beat.end());
         lane.data.pop_front();
@@ -478,6 +492,7 @@ std::optional<DmaCompletion> TkdDmaModel::pop_completion(int lane_index) {
                                 lane.written == lane.entries[lane.entries_written].end_burst;
         if (descriptor && record_due && descriptor->len < kDmaRecordBytes) {
             const uint16_t burst = lane.entries[lane.entries_written].record.burst;
+            lane.cur_epoch = lane.entries[lane.entries_written].record.epoch;
             lane.entries.erase(lane.entries.begin() + lane.entries_written);
             complete(lane, true, false, true, false, burst, 0, {});
         }

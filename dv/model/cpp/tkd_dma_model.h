@@ -87,6 +87,7 @@ struct DmaCompletion {
     uint32_t bytes = 0;
     uint32_t seq = 0;
     uint32_t len = 0;
+    int epoch = 0;
     std::vector<uint8_t> content;
 };
 
@@ -95,6 +96,7 @@ enum class DmaWriteKind { kData, kRecord, kCompletion };
 struct DmaWrite {
     DmaWriteKind kind = DmaWriteKind::kData;
     uint64_t addr = 0;
+    int epoch = 0;
     std::vector<DmaBeat> beats;
 };
 
@@ -141,6 +143,9 @@ class TkdDmaModel {
 
     // SLVERR or DECERR on a data or record write at addr, before the completion of its buffer
     void write_error(int lane, uint64_t addr);
+
+    // an error response stops the lane only when its transaction carries the lane's epoch
+    bool error_stops(int lane, int epoch) const { return epoch == lanes_[lane].epoch; }
 
     // next data or record burst of the lane
     std::optional<DmaWrite> next_write(int lane) const;
@@ -196,6 +201,7 @@ class TkdDmaModel {
 
         std::deque<DmaFields> fields;
         std::optional<DmaToken> token;
+        int token_epoch = 0;
         std::optional<DmaRecord> token_drops;
         uint64_t token_end = 0;
 
@@ -214,6 +220,7 @@ class TkdDmaModel {
         uint16_t next_burst = 0;
         bool burst_restart = false;
         uint16_t cur_burst = 0;
+        int cur_epoch = 0;
         uint32_t cur_beats = 0;
         int record_beats = 0;
         bool full_waiting = false;
@@ -231,6 +238,7 @@ class TkdDmaModel {
                   uint32_t bytes, std::vector<uint8_t> content);
     void settle_full(Lane& lane, bool more_data);
     uint16_t data_burst(const Lane& lane) const;
+    int data_epoch(const Lane& lane) const;
     void restart_burst(Lane& lane);
 };
 

@@ -5,7 +5,7 @@ BUILD ?= $(TKD_ROOT)/build/unit/dma
 MODEL := $(TKD_ROOT)/dv/model/cpp
 COMMON_TB := $(TKD_ROOT)/dv/unit/common
 TESTS := dma_multi_lane dma_ring_wrap dma_records dma_token_back_to_back dma_join_crowd dma_epoch_first_beat dma_completion_order dma_weights dma_outstanding \
-	dma_stall_class_change dma_error_response dma_error_kinds dma_error_closed_buffer dma_lane_reset dma_stop_full_buffer dma_error_burst dma_closing_burst dma_global_reset dma_head_timing dma_random
+	dma_stall_class_change dma_error_response dma_error_kinds dma_error_closed_buffer dma_error_ended_epoch dma_error_read_in_stop dma_lane_reset dma_stop_full_buffer dma_error_burst dma_closing_burst dma_global_reset dma_head_timing dma_random
 SOURCES := tb_dma.cpp tb_dma_bench.cpp
 
 $(BUILD)/Vtkd_dma: $(wildcard $(TKD_RTL)/dma/*.v $(TKD_RTL)/tkd_dma.f $(TKD_RTL)/include/*.vh \

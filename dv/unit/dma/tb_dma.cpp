@@ -514,6 +514,112 @@ int test_error_kinds(TestContext& test) {
     return test.result.finish(100);
 }
 
+// Error responses on writes of an ended epoch, answered after the bursts of the next epoch have reached the
+// lane: the data write of a closing burst, then the record write of another closing burst. Each is reported
+// with the epoch of its burst and completes its buffer with ERROR, and the lane keeps every burst of the new
+// epoch.
+int test_error_ended_epoch(TestContext& test) {
+    DmaBench bench(test.context, test.result, test.seed);
+    start(bench);
+    inside_pages(bench);
+    bench.memory.data_b_delay_extra = 400;
+    const int victim = 2;
+    const int other = 0;
+    for (int lane : {other, victim}) {
+        bench.host(lane).keep_posted = 6;
+        bench.ring_enable(lane, 4, 1);
+    }
+    bench.queue_random_bursts(other, 20, 250);
+
+    const DmaBench::ErrorTarget targets[2] = {DmaBench::ErrorTarget::kData, DmaBench::ErrorTarget::kRecord};
+    const int responses[2] = {kRespSlverr, kRespDecerr};
+    int bursts = 0;
+    for (int round = 0; round < 2; ++round) {
+        bench.queue_random_bursts(victim, 3, 200);
+        bench.run_until(
+            [&]() {
+                return bench.lane_stream_idle(victim) && bench.outstanding_writes(victim) == 0 &&
+                       !bench.model.holds_output(victim);
+            },
+            400000, "the victim lane to write its bursts");
+
+        // a closing burst of one group, then the new epoch at once
+        bench.inject_error(victim, targets[round], 1, responses[round]);
+        BurstPlan closing;
+        closing.cls = 2;
+        closing.symbols = 30;
+        bench.queue_burst(victim, closing);
+        bench.queue_epoch_advance(victim);
+        bench.queue_random_bursts(victim, 8, 200);
+        bursts += 12;
+        const uint64_t pulses = bench.sch_error_pulses(victim);
+        bench.run_until([&]() { return bench.sch_error_pulses(victim) > pulses; }, 200000, "the error pulse");
+        test.result.check(bench.ended_epoch_errors(victim) == uint64_t(round + 1),
+                          "the error response came after the epoch step");
+        test.result.check(!bench.stopping(victim), "the lane did not stop");
+    }
+    bench.drain(800000);
+    bench.check_final();
+
+    int flagged = 0;
+    for (const tkd::DmaCompletionWord& word : bench.completions_of(victim)) {
+        if (!word.error) continue;
+        ++flagged;
+        test.result.check(bench.write_failed(word.addr, word.bytes), "only a buffer with an error response has ERROR");
+    }
+    test.result.check(flagged == 2, "two buffers completed with ERROR");
+    test.result.check(bench.error_pulses(victim) == 2 && bench.sch_error_pulses(victim) == 2,
+                      "two error pulses of each kind");
+    test.result.check(bench.record_completions(victim) == uint64_t(bursts - 1),
+                      "every record except the one answered with an error was written");
+    test.result.check(bench.error_pulses(other) == 0 && bench.record_completions(other) == 20,
+                      "the other lane wrote every record");
+    return test.result.finish(100);
+}
+
+// A descriptor read is outstanding when a data write error stops the lane, and is answered with an error
+// after tkd_sch has moved the lane to a new epoch. The read belongs to the stop, so its error carries the
+// epoch of the stop, fails no second attempt and needs no second epoch step.
+int test_error_read_in_stop(TestContext& test) {
+    DmaBench bench(test.context, test.result, test.seed);
+    start(bench);
+    inside_pages(bench);
+    bench.memory.r_delay_min = 1500;
+    bench.memory.r_delay_max = 1600;
+    const int victim = 5;
+    bench.host(victim).keep_posted = 6;
+    bench.host(victim).len_min = 512;
+    bench.host(victim).len_max = 512;
+    bench.ring_enable(victim, 4, 1);
+    bench.queue_random_bursts(victim, 40, 250);
+
+    bench.run_until([&]() { return bench.data_bursts(victim) >= 4 && bench.reads_outstanding(victim) == 0; }, 400000,
+                    "writes with no read outstanding");
+    bench.inject_error(victim, DmaBench::ErrorTarget::kFetch, 1, kRespSlverr);
+    bench.run_until([&]() { return bench.reads_outstanding(victim) == 1; }, 400000, "the failing read");
+    bench.inject_error(victim, DmaBench::ErrorTarget::kData, 1, kRespDecerr);
+    bench.run_until([&]() { return bench.sch_error_pulses(victim) == 1; }, 100000, "the write error");
+    test.result.check(bench.reads_outstanding(victim) == 1, "the read is still outstanding at the stop");
+
+    // tkd_sch ends the stream with an epoch step while the read is still out
+    bench.run(10);
+    bench.stream(victim).items.clear();
+    bench.advance_epoch(victim);
+    bench.run_until([&]() { return bench.sch_error_pulses(victim) == 2; }, 100000, "the read error");
+    test.result.check(bench.ended_epoch_errors(victim) == 1, "the read error belongs to the ended epoch");
+    bench.run_until([&]() { return !bench.stopping(victim) && bench.lane_idle(victim); }, 100000,
+                    "the lane to leave its stop without a second epoch step");
+
+    const uint64_t records = bench.record_completions(victim);
+    bench.run(6);
+    bench.queue_random_bursts(victim, 6, 200);
+    bench.drain(600000);
+    bench.check_final();
+    test.result.check(bench.error_pulses(victim) == 2, "two dma_reg_error pulses");
+    test.result.check(bench.record_completions(victim) == records + 6, "the new epoch wrote every record");
+    return test.result.finish(100);
+}
+
 // lane reset with writes in flight while another lane streams
 int test_lane_reset(TestContext& test) {
     DmaBench bench(test.context, test.result, test.seed);
@@ -891,6 +997,8 @@ int main(int argc, char** argv) {
         {"dma_error_response", test_error_response},
         {"dma_error_kinds", test_error_kinds},
         {"dma_error_closed_buffer", test_error_closed_buffer},
+        {"dma_error_ended_epoch", test_error_ended_epoch},
+        {"dma_error_read_in_stop", test_error_read_in_stop},
         {"dma_lane_reset", test_lane_reset},
         {"dma_stop_full_buffer", test_stop_full_buffer},
         {"dma_error_burst", test_error_burst},

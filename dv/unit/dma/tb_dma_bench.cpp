@@ -80,6 +80,10 @@ void DmaBench::clear_state() {
     stop_cycle_.fill(-1);
     stop_applied_.fill(false);
     stop_closed_.fill(false);
+    stop_epoch_.fill(0);
+    leave_pending_.fill(false);
+    for (auto& epochs : error_epochs_) epochs.clear();
+    ended_epoch_errors_.fill(0);
     head_expected_.fill(0);
     for (auto& pending : head_pending_) pending.clear();
     start_cycle_.fill(0);
@@ -339,13 +343,36 @@ void DmaBench::advance_epoch(int lane) {
     stream.symbol = 0;
     model.set_epoch(lane, epoch_[lane]);
 
-    // an error stop ends when tkd_sch has moved the lane to a new epoch
+    // an error stop ends once tkd_sch has moved the lane to a new epoch and the lane is idle
     if (!lane_reset_[lane] && stop_cycle_[lane] >= 0) {
-        model.leave_stop(lane);
-        stop_cycle_[lane] = -1;
-        stop_applied_[lane] = false;
-        stop_closed_[lane] = false;
-        host_[lane].refetch_allowed = true;
+        leave_pending_[lane] = true;
+        try_leave_stop(lane);
+    }
+}
+
+void DmaBench::try_leave_stop(int lane) {
+    if (!leave_pending_[lane] || !stop_applied_[lane] || !stop_closed_[lane] || outstanding_writes(lane) != 0 ||
+        reads_outstanding_[lane] != 0 || model.completion_pending(lane)) {
+        return;
+    }
+    leave_pending_[lane] = false;
+    model.leave_stop(lane);
+    stop_cycle_[lane] = -1;
+    stop_applied_[lane] = false;
+    stop_closed_[lane] = false;
+    host_[lane].refetch_allowed = true;
+}
+
+// The expected epoch of an error pulse. An error of an ended epoch is reported but does not stop the lane.
+void DmaBench::note_error(int lane, int epoch) {
+    error_epochs_[lane].push_back(epoch);
+    if (!model.error_stops(lane, epoch)) {
+        ++ended_epoch_errors_[lane];
+        return;
+    }
+    if (stop_cycle_[lane] < 0) {
+        stop_cycle_[lane] = int64_t(cycle_);
+        stop_epoch_[lane] = epoch;
     }
 }
 
@@ -538,10 +565,13 @@ void DmaBench::lane_reset(int lane, bool level) {
     if (level && !lane_reset_[lane]) {
         lane_reset_[lane] = true;
         stop_cycle_[lane] = int64_t(cycle_);
+        leave_pending_[lane] = false;
         advance_epoch(lane);
+        stop_epoch_[lane] = epoch_[lane];
         stream_[lane].items.clear();
     } else if (!level && lane_reset_[lane]) {
         lane_reset_[lane] = false;
+        leave_pending_[lane] = false;
         model.leave_stop(lane);
         stop_cycle_[lane] = -1;
         stop_applied_[lane] = false;
@@ -694,6 +724,7 @@ void DmaBench::finish_write(const AwEntry& aw, const std::vector<DmaBeat>& beats
             // a buffer into which a write was answered with SLVERR or DECERR is completed with ERROR
             tkd::DmaCompletion want = *expected;
             want.error = want.error || write_failed(want.addr, want.bytes);
+            record.epoch = want.epoch;
             bool same = index == want.index && word.addr == want.addr && word.done && word.error == want.error &&
                         word.bytes == want.bytes && word.seq == want.seq && word.burst == want.burst;
             if (!want.error) {
@@ -764,6 +795,7 @@ void DmaBench::finish_write(const AwEntry& aw, const std::vector<DmaBeat>& beats
                          model.describe(lane).c_str());
         } else {
             record.kind = expected->kind;
+            record.epoch = expected->epoch;
             record.ends_record = model.take_write(lane);
 
             // the entry is free once the record's last W beat is taken
@@ -869,7 +901,7 @@ void DmaBench::on_b(const BPending& b, int id) {
         const tkd::DmaCompletionWord word = tkd::dma_unpack_completion(b.beats[0]);
         if (word.record && !word.error) ++record_completions_[id];
     }
-    if (b.resp != kRespOkay && stop_cycle_[id] < 0) stop_cycle_[id] = int64_t(cycle_);
+    if (b.resp != kRespOkay) note_error(id, write.epoch);
 }
 
 void DmaBench::on_ar(int id, uint64_t addr, int len) {
@@ -926,7 +958,8 @@ void DmaBench::on_read_done(int id, const RPending& read, int resp) {
     if (trace_) std::printf("  [%" PRIu64 "] read done id %d resp %d\n", cycle_, id, resp);
     --reads_outstanding_[id];
     if (resp != kRespOkay) {
-        if (stop_cycle_[id] < 0) stop_cycle_[id] = int64_t(cycle_);
+        // a read issued before a stop is answered within it and belongs to it
+        note_error(id, stop_cycle_[id] >= 0 ? stop_epoch_[id] : epoch_[id]);
         return;
     }
     model.descriptors_fetched(id, read.first, read.len + 1);
@@ -950,6 +983,7 @@ void DmaBench::update_stops() {
             model.close_stopped(lane);
             stop_closed_[lane] = true;
         }
+        try_leave_stop(lane);
     }
 }
 
@@ -1005,6 +1039,19 @@ void DmaBench::check_outputs() {
         drop_pulses_[lane] += field_get(top_->dma_reg_drop, lane, 1);
         error_pulses_[lane] += field_get(top_->dma_reg_error, lane, 1);
         sch_error_pulses_[lane] += field_get(top_->dma_sch_error, lane, 1);
+        if (field_get(top_->dma_sch_error, lane, 1)) {
+            result_.count_check();
+            const int seen = int(field_get(top_->dma_sch_error_epoch, lane * kEpochW, kEpochW));
+            if (error_epochs_[lane].empty()) {
+                result_.fail("lane %d error pulse with epoch %d and no error response", lane, seen);
+            } else {
+                if (seen != error_epochs_[lane].front()) {
+                    result_.fail("lane %d error pulse with epoch %d, expected %d", lane, seen,
+                                 error_epochs_[lane].front());
+                }
+                error_epochs_[lane].pop_front();
+            }
+        }
         desc_pulses_[lane] += field_get(top_->dma_reg_desc, lane, 1);
         record_pulses_[lane] += field_get(top_->dma_reg_record, lane, 1);
 

@@ -108,6 +108,7 @@ struct WriteRecord {
     uint64_t valid_cycle = 0;
     tkd::DmaWriteKind kind = tkd::DmaWriteKind::kData;
     bool ends_record = false;
+    int epoch = 0;
 };
 
 class DmaBench {
@@ -161,6 +162,9 @@ class DmaBench {
     uint64_t drop_pulses(int lane) const { return drop_pulses_[lane]; }
     uint64_t error_pulses(int lane) const { return error_pulses_[lane]; }
     uint64_t sch_error_pulses(int lane) const { return sch_error_pulses_[lane]; }
+    uint64_t ended_epoch_errors(int lane) const { return ended_epoch_errors_[lane]; }
+    int reads_outstanding(int lane) const { return reads_outstanding_[lane]; }
+    bool stopping(int lane) const { return stop_cycle_[lane] >= 0; }
     uint64_t desc_pulses(int lane) const { return desc_pulses_[lane]; }
     uint64_t record_pulses(int lane) const { return record_pulses_[lane]; }
     int peak_outstanding() const { return peak_outstanding_; }
@@ -249,6 +253,10 @@ class DmaBench {
     std::array<int64_t, kLanes> stop_cycle_{};
     std::array<bool, kLanes> stop_applied_{};
     std::array<bool, kLanes> stop_closed_{};
+    std::array<int, kLanes> stop_epoch_{};
+    std::array<bool, kLanes> leave_pending_{};
+    std::array<std::deque<int>, kLanes> error_epochs_;
+    std::array<uint64_t, kLanes> ended_epoch_errors_{};
 
     std::array<uint64_t, kLanes> completions_seen_{};
     std::array<uint64_t, kLanes> record_completions_{};
@@ -287,6 +295,8 @@ class DmaBench {
     void on_read_done(int id, const RPending& read, int resp);
     void on_ar(int id, uint64_t addr, int len);
     void update_stops();
+    void try_leave_stop(int lane);
+    void note_error(int lane, int epoch);
     int response_for(int lane, ErrorTarget target);
     tkd::DmaBeat read_memory(uint64_t addr) const;
     void clear_state();

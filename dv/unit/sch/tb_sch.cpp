@@ -1240,6 +1240,40 @@ int test_axi_error(uint64_t seed, int argc, char** argv) {
     return finish(b, 6);
 }
 
+// Error responses of the previous epoch, answered in ACQUIRE of a new tuning and again in RUN. tkd_sch
+// ignores them: no end boundary, no epoch step, no failed attempt, and the stream goes on.
+int test_error_ended_epoch(uint64_t seed, int argc, char** argv) {
+    Bench b("sch_error_ended_epoch", seed, argc, argv);
+    TbResult& r = b.result();
+    b.reset();
+    const Bank bank = fixed_bank(4, 300);
+    b.commit(4, bank);
+    b.wait_for([&] { return b.state(4) == kAcquire; }, 200000, "lane 4 in ACQUIRE");
+    const unsigned epoch = b.llr_epoch(4);
+    const size_t mark = b.commands.size();
+    const size_t retries = b.retry_events.size();
+    b.dma_error_epoch[4] = int((epoch + 15) & 15);
+    b.dma_error[4] = true;
+    b.step();
+    b.wait_for([&] { return b.state(4) == kRun; }, 200000, "lane 4 in RUN after the error");
+    b.run(5000);
+    b.dma_error_epoch[4] = int((epoch + 14) & 15);
+    b.dma_error[4] = true;
+    b.step();
+    b.run(20000);
+
+    r.check(b.state(4) == kRun, "the lane stays in RUN");
+    r.check(b.llr_epoch(4) == epoch && b.dma_epoch(4) == epoch, "no epoch step");
+    r.check(b.retry_events.size() == retries, "no failed attempt");
+    r.check(find_command(b, 4, kOpRestart, mark) == nullptr, "no RESTART");
+    const CapCommand* end = find_command(b, 4, kOpBnd, mark);
+    r.check(end == nullptr || end->kind != kKindEnd, "no end boundary");
+    bool error_record = false;
+    for (auto& record : b.records) error_record |= record.second.lane == 4 && record.second.error;
+    r.check(!error_record, "no record with ERROR");
+    return finish(b, 6);
+}
+
 // a cumulant job at its budget is aborted, the retry uses x = a
 int test_cum_abort(uint64_t seed, int argc, char** argv) {
     Bench b("sch_cum_abort", seed, argc, argv);
@@ -1703,6 +1737,7 @@ int main(int argc, char** argv) {
     tests["sch_commit_lock"] = [&]() { return test_commit_lock(seed, argc, argv); };
     tests["sch_admission_buddy"] = [&]() { return test_admission_buddy(seed, argc, argv); };
     tests["sch_axi_error"] = [&]() { return test_axi_error(seed, argc, argv); };
+    tests["sch_error_ended_epoch"] = [&]() { return test_error_ended_epoch(seed, argc, argv); };
     tests["sch_cum_abort"] = [&]() { return test_cum_abort(seed, argc, argv); };
     tests["sch_overflow_refused"] = [&]() { return test_overflow_refused(seed, argc, argv); };
     tests["sch_overflow_count"] = [&]() { return test_overflow_count(seed, argc, argv); };

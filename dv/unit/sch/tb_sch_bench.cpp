@@ -212,8 +212,10 @@ void Bench::drive_inputs() {
     t.dma_sch_error = 0;
     for (int l = 0; l < kLanes; ++l) {
         set_bit(t.dma_sch_error, l, dma_error[l]);
-        // the bench answers the current stream, so the error carries the demodulator epoch
-        port_set_field(t.dma_sch_error_epoch, 4 * l, 4, dma_epoch(l));
+        // the bench answers the current stream unless told otherwise, so the error carries the demodulator epoch
+        const bool ended = dma_error[l] && dma_error_epoch[l] >= 0;
+        port_set_field(t.dma_sch_error_epoch, 4 * l, 4, ended ? unsigned(dma_error_epoch[l]) : dma_epoch(l));
+        if (dma_error[l]) dma_error_epoch[l] = -1;
         dma_error[l] = false;
     }
     uint32_t idle = 0xff;

@@ -179,6 +179,8 @@ public:
     std::array<bool, kLanes> pending_valid{};
     std::array<bool, kLanes> lane_reset{};
     std::array<bool, kLanes> dma_error{};
+    // epoch sent with the next error pulse instead of the demodulator epoch, for an error of an ended stream
+    std::array<int, kLanes> dma_error_epoch{-1, -1, -1, -1, -1, -1, -1, -1};
     void commit(int lane, const Bank& bank);
 
     // published table
