@@ -243,6 +243,11 @@ such error with an epoch step, by the lane's state when the error is seen:
    * - The END of a failed attempt, up to its epoch step
      - The failure goes on unchanged, except that its failure record is not
        sent.
+   * - The END of a first capture kept for confirmation, up to its epoch
+       step
+     - The candidate rate is dropped and the attempt fails as in CAPTURE,
+       with the failure count raised, no record and x the next sample to
+       be written when the END is drained.
    * - OFF, TUNE, DRAIN, OFF after a disable, RESET
      - Nothing more is done, because the epoch step that ends the state
        (tuning, end of the drain, lane reset) releases tkd_dma.
@@ -304,8 +309,8 @@ takes the rate word, offset, roll-off bank and hint of r2. Any other
 outcome of the confirming job (another status, a mismatch, an abort or a
 result after the anchor) is a failure with x = c2 + A, or the next sample to
 be written for a late result, and the next attempt starts with a new first
-capture. An overflow, a retune, a RING expiry and a lane reset drop the
-candidate.
+capture. An overflow, a retune, a RING expiry, an AXI error of the lane and a lane
+reset drop the candidate.
 
 The confirmation adds time only to an attempt whose first rate lies below
 the confirm level. Such an attempt costs two cyclic jobs, and its

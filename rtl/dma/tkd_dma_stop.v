@@ -35,9 +35,9 @@ module tkd_dma_stop (
   output reg [TKD_EPOCH_W-1:0] stop_epoch;
   output reg idle;
 
-  reg stop_reset;
-  reg stop_closed;
-  reg stop_done;
+  reg  stop_reset;
+  reg  stop_closed;
+  reg  stop_done;
 
   // an error of an ended epoch is reported but neither starts nor extends a stop, so the
   // stream that follows it is kept

@@ -787,10 +787,15 @@ module tkd_sch_lane_ctl (
               epoch_cur <= epoch_cur + 1'b1;
               epoch_dem <= epoch_cur + 1'b1;
               error_held <= 1'b0;
-              if (!idx_confirm) begin
+              if (!idx_confirm || error_now) begin
                 idx_fails <= (idx_fails == {SCH_FAIL_W{1'b1}}) ? idx_fails : idx_fails + 1'b1;
               end
-              events[SCH_EV_RETRY] <= !idx_confirm;
+              // an AXI error in the END of a kept first capture drops the candidate and fails the attempt
+              if (idx_confirm && error_now) begin
+                idx_confirm  <= 1'b0;
+                idx_fail_seq <= cap_wr_seq;
+              end
+              events[SCH_EV_RETRY] <= !idx_confirm || error_now;
               step <= ST_BACKOFF;
               cmd_step <= CS_IDLE;
             end

@@ -90,8 +90,8 @@ module tkd_tim_level (
   always @(posedge clk) begin
     lev_shift_s24 <= lev_shift_s23;
     lev_start_s24 <= lev_start_s23;
-    lev_last_s24 <= lev_last_s23;
-    lev_lane_s24 <= lev_lane_s23;
+    lev_last_s24  <= lev_last_s23;
+    lev_lane_s24  <= lev_lane_s23;
   end
 
   // squares, then p = trn(sum, 8)
@@ -140,8 +140,8 @@ module tkd_tim_level (
   always @(posedge clk) begin
     lev_power_s26 <= lev_square_sum_s25[2*TKD_SMP_W-1:8];
     lev_start_s26 <= lev_start_s25;
-    lev_last_s26 <= lev_last_s25;
-    lev_lane_s26 <= lev_lane_s25;
+    lev_last_s26  <= lev_last_s25;
+    lev_lane_s26  <= lev_lane_s25;
   end
 
   // window sum per lane, read and written in s26
@@ -157,7 +157,7 @@ module tkd_tim_level (
       lev_sum[lev_lane_s26] <= lev_total_s26;
     end
     lev_total_s27 <= lev_total_s26;
-    lev_lane_s27 <= lev_lane_s26;
+    lev_lane_s27  <= lev_lane_s26;
   end
 
   always @(posedge clk or negedge rst_n) begin

@@ -13,7 +13,7 @@ TESTS := sch_model sch_lifecycle sch_admission_limit sch_admission_repack sch_re
 	sch_retune_decide sch_retune_acquire sch_cancel_grant sch_ana_restart_cycle sch_overflow_read_boundary sch_overflow_retune \
 	sch_retune_axi_error sch_drain_expire_token sch_drain_expire_two_owed sch_retune_anchor sch_error_capture \
 	sch_error_admit sch_error_backoff sch_refuse_again sch_drain_restart sch_commit_capture_done \
-	sch_error_before_capture sch_retune_anchor_error sch_error_analyse sch_error_refused sch_error_fail_end sch_reclass_max_lead sch_error_ended_epoch
+	sch_error_before_capture sch_retune_anchor_error sch_error_analyse sch_error_refused sch_error_fail_end sch_reclass_max_lead sch_error_ended_epoch sch_error_confirm_end
 SOURCES := tb_sch.cpp tb_sch_bench.cpp tb_sch_rate.cpp tb_sch_lane.cpp tb_sch_wait.cpp tb_sch_stop.cpp
 # the bit-true tkd_cyc model and the capture generation of the tkd_cyc bench give the rate pairs
 CYC_TB := $(TKD_ROOT)/dv/unit/cyc

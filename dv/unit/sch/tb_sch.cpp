@@ -1240,6 +1240,55 @@ int test_axi_error(uint64_t seed, int argc, char** argv) {
     return finish(b, 6);
 }
 
+// An AXI error in the END of a first capture kept for confirmation fails the attempt: the candidate is
+// dropped, a failed attempt is counted, and the next capture is a first capture at c' = max(c + R, x) + G.
+int test_error_confirm_end(uint64_t seed, int argc, char** argv) {
+    Bench b("sch_error_confirm_end", seed, argc, argv);
+    TbResult& r = b.result();
+    b.reset();
+    b.config.backoff_base = 12000;
+    const int lane = 3;
+    b.cyc_answer = [](const CycJob&) {
+        CycAnswer answer;
+        answer.quality = model::kConfirmQuality - 1;
+        return answer;
+    };
+    const Bank bank = fixed_bank(lane, 300);
+    const size_t mark = b.commands.size();
+    b.commit(lane, bank);
+    b.wait_for([&] { return !b.cyc_jobs.empty() && find_command(b, lane, kOpEnd, mark) != nullptr; }, 400000,
+               "END of the first capture");
+    const CapCommand* first = find_command(b, lane, kOpRestart, mark);
+    const unsigned epoch = b.dma_epoch(lane);
+    const size_t retries = b.retry_events.size();
+    const size_t end_mark = b.commands.size();
+    r.check(first && epoch == first->epoch, "the error comes before the epoch step of the END");
+    b.dma_error[lane] = true;
+    const uint32_t x = b.cap[lane].wr;
+    b.step();
+
+    b.wait_for([&] { return find_command(b, lane, kOpRestart, end_mark) != nullptr; }, 400000, "the next RESTART");
+    r.check(b.retry_events.size() == retries + 1, "one failed attempt");
+    const CapCommand* next = find_command(b, lane, kOpRestart, end_mark);
+    if (first && next) {
+        const unsigned dcode = 0;
+        const uint32_t spacing = model::retry_spacing(b.config.retry_period, bank.weight, dcode);
+        const uint32_t expect = model::next_capture(
+            first->index, x, spacing, model::backoff(b.config.backoff_base, b.config.backoff_cap, 1, dcode));
+        const bool close = next->index == expect || next->index == expect + 1;
+        r.check(close, "the next capture at c' with the backoff");
+        if (!close) std::printf("  next capture at %u expected %u\n", next->index, expect);
+    }
+    bool failure_record = false;
+    for (auto& record : b.records) failure_record |= record.second.lane == unsigned(lane);
+    r.check(!failure_record, "no failure record for the attempt with the error");
+
+    // the candidate was dropped, so two more captures confirm the rate
+    b.wait_for([&] { return b.state(lane) == kRun; }, 2000000, "lane 3 in RUN");
+    r.check(b.cyc_jobs.size() == 3, "a new first capture and its confirming capture");
+    return finish(b, 5);
+}
+
 // Error responses of the previous epoch, answered in ACQUIRE of a new tuning and again in RUN. tkd_sch
 // ignores them: no end boundary, no epoch step, no failed attempt, and the stream goes on.
 int test_error_ended_epoch(uint64_t seed, int argc, char** argv) {
@@ -1738,6 +1787,7 @@ int main(int argc, char** argv) {
     tests["sch_admission_buddy"] = [&]() { return test_admission_buddy(seed, argc, argv); };
     tests["sch_axi_error"] = [&]() { return test_axi_error(seed, argc, argv); };
     tests["sch_error_ended_epoch"] = [&]() { return test_error_ended_epoch(seed, argc, argv); };
+    tests["sch_error_confirm_end"] = [&]() { return test_error_confirm_end(seed, argc, argv); };
     tests["sch_cum_abort"] = [&]() { return test_cum_abort(seed, argc, argv); };
     tests["sch_overflow_refused"] = [&]() { return test_overflow_refused(seed, argc, argv); };
     tests["sch_overflow_count"] = [&]() { return test_overflow_count(seed, argc, argv); };
