@@ -203,10 +203,12 @@ epoch of the transaction (``dma_sch_error_epoch``), which is the epoch of the
 burst that a write carries, and the demodulator epoch of the lane for a
 descriptor read (tkd_dma page, Errors and lane reset). An error whose epoch
 differs from the lane's demodulator view belongs to a stream that has already
-ended, and tkd_sch ignores it. The lane goes on unchanged, and tkd_dma leaves
-its stopping state without an epoch step, because the epoch has already
-moved on. This covers the last writes of a stream that a retune ended, which
-can be answered after the lane has been tuned again.
+ended, and tkd_sch ignores it. tkd_dma does not stop for it either, so the
+lane and its current stream go on unchanged. This covers the last writes of
+a stream that a retune or an error ended, which can be answered after the
+lane has been tuned again or after its next stream has reached tkd_dma, and
+a descriptor read that is answered while tkd_dma stops for an earlier error,
+which carries the epoch of that stop.
 
 An error of the demodulator view keeps tkd_dma in its stopping state until
 tkd_sch has advanced the demodulator epoch. tkd_sch therefore answers every
@@ -241,6 +243,11 @@ such error with an epoch step, by the lane's state when the error is seen:
    * - The END of a failed attempt, up to its epoch step
      - The failure goes on unchanged, except that its failure record is not
        sent.
+   * - The END of a first capture kept for confirmation, up to its epoch
+       step
+     - The candidate rate is dropped and the attempt fails as in CAPTURE,
+       with the failure count raised, no record and x the next sample to
+       be written when the END is drained.
    * - OFF, TUNE, DRAIN, OFF after a disable, RESET
      - Nothing more is done, because the epoch step that ends the state
        (tuning, end of the drain, lane reset) releases tkd_dma.
@@ -251,12 +258,10 @@ that releases tkd_dma, so tkd_dma discards them. A failure record goes out
 only with that epoch step and would reach tkd_dma after the lane has left its
 stopping state, so tkd_sch sends none when an error of the lane was seen
 after the previous epoch step. Every error pulse of the demodulator view
-counts. A second error response of the same stopping state, on a burst that
-was already issued, carries the epoch of the ended stream and is ignored.
-
-A stale error that comes after the next stream of the lane has reached
-tkd_dma is not covered. tkd_dma discards the data and fields of that stream
-while it stops, and tkd_sch does not end the stream.
+counts. A second error response of the same stopping state that comes after
+the epoch step, on a burst or a descriptor read that was already issued,
+carries the epoch of the ended stream and is ignored, so it fails no second
+attempt.
 
 Rate confirmation
 -----------------
@@ -304,8 +309,8 @@ takes the rate word, offset, roll-off bank and hint of r2. Any other
 outcome of the confirming job (another status, a mismatch, an abort or a
 result after the anchor) is a failure with x = c2 + A, or the next sample to
 be written for a late result, and the next attempt starts with a new first
-capture. An overflow, a retune, a RING expiry and a lane reset drop the
-candidate.
+capture. An overflow, a retune, a RING expiry, an AXI error of the lane and a lane
+reset drop the candidate.
 
 The confirmation adds time only to an attempt whose first rate lies below
 the confirm level. Such an attempt costs two cyclic jobs, and its
