@@ -40,15 +40,17 @@ bit-true model, which the top level equals on four points. A 16QAM
 carrier without an x^4 line hint is decided right at acquisition, because
 the default tree splits QAM from APSK on the lag feature L40, but the 16QAM
 and 64QAM split misses its margin rule. Such a lane starts its phase loop
-at the lag frequency of tkd_car but from an arbitrary phase, and 9 of 15
-such lanes at 20 dB in the block model raise a reclassification request
-while they pull in (SEED=1). A 16QAM or 64QAM lane with a line hint starts
+at the lag frequency of tkd_car and takes its phase from the symbols after
+the decision, and no such lane at 20 dB raises a reclassification request
+in the block model at seeds 1 to 4. A 16QAM or 64QAM lane with a line hint starts
 within about 5 degrees of its carrier phase after blocks of 4,096 and 8,192
 symbols. Every unit has a
 full-size synthesis figure with the port budgets of the handshakes between
 units. The assembled block of e28030d meets the clock before placement with
-+233 ps. Since then tkd_cum, tkd_tim, tkd_llr and tkd_car were synthesized
-again on their own, tkd_car with +46 ps, but the whole block was not. Several long paths remain below the 20% slack rule,
++233 ps. Since then the units were synthesized again on their own. On the RTL
+of 18783ce tkd_car missed the clock by 119.8 ps into the APSK accumulator
+RAM, which now takes its own lane register (not yet synthesized again), and
+the port check of tkd_dma failed, so the whole block was not assembled. Several long paths remain below the 20% slack rule,
 no layout has completed and
 `make coverage` has not been run over the whole suite. These are listed
 under Known issues.
@@ -300,15 +302,34 @@ clocks and no wire load, so they say little about the routed design.
 
 - A fixed 32APSK lane at 16.5 dB in `top_apsk_hold_ncode0` and
   `top_apsk_hold_ncode2` (CENTRE on the carrier, 4.0 samples per symbol)
-  is left 4.0e-2 of the symbol rate off its carrier by acquisition, beyond
-  the range of the APSK offset estimate, so it never locks, while its
-  records report an SNR of 15.6 dB. The cause has not been analysed.
-- An AXI error that reaches tkd_sch after the next stream of the lane has
-  reached tkd_dma is not handled, and that stream's data and records can be
-  lost (tkd_sch page). `top_error_record_backoff` and
-  `top_dma_closing_burst_number` were written for the rules before the
-  error epoch and the read-position boundary lead, and are listed until
-  they are rewritten.
+  has no line and takes the spectral centroid of its first 2,048-sample
+  capture, which lies 4.0e-2 of the symbol rate off the carrier. The
+  centroid of such a short capture scatters with the symbols, not the noise
+  (about 1.2e-2 of the rate RMS at 4 samples per symbol, also at 40 dB), and
+  in `cyc_centroid_range` (listed) 3 of 400 APSK captures at C = 2,048 lie
+  beyond the 1/32 range of the APSK offset estimate of tkd_car. The lane
+  then runs 1/16 cycle per symbol off, one outer point per symbol, which
+  keeps its outer ring on its points, so neither the start check nor the
+  APSK lock rule of tkd_llr sees it, and its records report an SNR of
+  15.6 dB. The RTL, the block model and the tkd_cyc page agree on this
+  offset. No fix is built: the inner ring's fourth power of such a lane
+  turns by a quarter cycle per symbol in the loop frame, which a start
+  check could test for, and a centroid from lags one and two scattered
+  about half as much in a floating-point study.
+- An AXI error response on a transaction of a stream that has already
+  ended is counted and completes the buffer it wrote with ERROR, but no
+  longer stops the lane (interface, Lane errors). The record of such a
+  burst is still written, with ERROR clear, so only the buffer completion
+  shows the loss. `top_sch_retune_stale_error` (listed) still checks the
+  rule before this change, and the other top-level error tests except
+  `top_error_fetch_capture`, `top_corner_retune_admitted` and
+  `top_axi_stress` were not run on it before landing. A failure record can
+  still be lost when an error of the next attempt stops the lane before the
+  record is written, which can be a wider window than a few cycles.
+- The unit synthesis of tkd_dma on the RTL of 18783ce fails its port check:
+  `dma_sch_error_epoch` has a combinational path from `sch_dma_epoch`
+  without a budget (`make synth TOP=tkd_dma`, worst slack +478 ps), so
+  `make synth TOP=tkd_top` stops there.
 - Use case 2: `top_eight_auto` passes at seeds 1 to 3 with its D = 256 8PSK
   carrier at roll-off 0.2, because the specification states no rate below
   roll-off 0.2. The same carrier at roll-off 0.1 (C = 2,048) got LOW_QUALITY
@@ -343,25 +364,17 @@ clocks and no wire load, so they say little about the routed design.
   keeps only 0.015 (16QAM) and 0.032 (64QAM) of the node gap, which the
   tkd_cum page does not require of the centroid error (`cum_class_margin`,
   listed for its node 6 miss). The acquisition block is still not
-  derotated. After an acquisition block of 4,096 symbols or more tkd_car
-  and the block model start such a lane at the lag frequency of the fourth
-  or eighth power (tkd_car page, Phase and frequency of the
-  block), but from an arbitrary phase. With residual offsets of 2e-3 to
-  1.2e-2 cycles per symbol at 20 dB, 9 of 15 QPSK, 16QAM and 64QAM lanes
-  are still pulling in that phase in the first judged window of tkd_llr,
-  raise ERROR and hold the reclassification block at a mean frequency
-  that keeps the pull-in transient, so its LLRs are wrong
-  (`demod_start_lock_20db`, listed, SEED=1, and 10, 5 and 5 of 15 at seeds
-  2 to 4). 8PSK and the lanes at 10 and 13 dB locked without a request at
-  SEED=1. The start frequency met the page's bounds on every lane of
+  derotated. A lane that takes the lag frequency runs its loop open for
+  256 symbols after the decision and takes its phase from the M-th power
+  of the symbols 16 to 223 (tkd_car page, Start phase of a far lane), so
+  `demod_start_lock_20db` and `car_lock_centroid` pass at seeds 1 to 4. This
+  was run on the RTL only at 20 dB and at lower Es/N0 only in the block
+  model, and a lane that a slip of its lag chain makes far runs open for 256
+  symbols at the wrong frequency, which was not measured. The start frequency met the page's bounds on every lane of
   seeds 1 to 8 except two 8PSK lanes of SEED=4 at 4.0 samples per symbol,
   whose acquisition blocks kept a dispersion of |y|^2 near 0.6 and which
   took a lag frequency 9.3e-3 off, one of them at a residual of 1e-5
-  (`demod_start_frequency_20db`, `demod_start_frequency_low`). Lane 2 of
-  `top_acq_16qam_no_line` and `top_corner_lane_reset_traffic` has no line
-  hint, but its centroid left only 1.6e-4 of the rate, and its data bursts
-  match the sent symbols without an error, so no top-level test has a lane
-  far beyond the range of h.
+  (`demod_start_frequency_20db`, `demod_start_frequency_low`).
   After an APSK
   decision tkd_car checks the quarter turn in the frame of the running loop
   (the start check) from the inner and middle rings, with the fine phase of
@@ -369,9 +382,23 @@ clocks and no wire load, so they say little about the routed design.
   `top_apsk_steady_16apsk`, corrects a lane at symbols 256 and 768 after the
   decision and repeats every 1,024 symbols. At 16 dB the first window still
   puts about one 32APSK lane in six on a wrong outer point until symbol 768,
-  and after a 1,024-symbol block a start frequency far off lets 32APSK lanes
-  slip with no request (listed, `demod_apsk_hold_16db`,
-  `top_apsk_hold_ncode0`, `top_apsk_hold_ncode2`). With eight lanes queued
+  which appears to be a limit of the information in 152 symbols (about 550
+  would be needed for 1%). The loop of a 32APSK lane at 16 dB pulls in only
+  from about 2e-4 cycles per symbol, and after a 1,024-symbol block the APSK
+  offset estimate leaves 31 of 80 lanes beyond that
+  (`demod_apsk_offset_short_block`, listed), so such lanes slip. Over seeds
+  1 to 24 of `demod_apsk_hold_16db` (listed) 46 of 72 NCODE 0 and 12 of 72
+  NCODE 2 32APSK lanes miss the hold rule, and no 16APSK lane. A lag of 32
+  in the estimate chain halved the slipping lanes in the block model, but
+  then the top-level APSK tests no longer matched the block model, for a
+  reason not found, so it is not in the RTL. The APSK lock rule of tkd_llr
+  now requests reclassification of a lane whose outer symbols lie near
+  their points too rarely over a 2,048-symbol block, judged from symbol
+  4,096 after the decision (`demod_apsk_off_points`, `llr_monitor_apsk_lock`).
+  Its 32APSK thresholds keep 0.047 to a turning lane and 0.055 to the worst
+  locked block at 15 dB, and it misses a lane held exactly one outer point
+  off and a lane that is off only in the first 4,096 symbols
+  (`top_apsk_hold_ncode0`, `top_apsk_hold_ncode2`, listed). With eight lanes queued
   the tkd_car estimate engine can need about 590 cycles after its boundary token, more than the
   512 cycles that tkd_sch allows for it. No test has eight APSK blocks
   ending together.
@@ -379,15 +406,9 @@ clocks and no wire load, so they say little about the routed design.
   cycles per symbol, carrier phase 10 degrees) ends 24.2 degrees off a
   quarter turn and requests reclassification, while its timing holds within
   0.033 lane samples. The test passes at seeds 1 to 6 and 8.
-- A PSK or QAM lane started at the lag frequency of tkd_car begins its
-  phase loop at an arbitrary phase. Its decisions are wrong until the
-  decision-directed detector has pulled the phase in, and LMS adapts the
-  taps to them meanwhile. In `car_lock_centroid` (listed, 20 dB, SEED=1 to
-  4) the PSK lanes lock within 500 symbols of the decision, the QAM lanes
-  within 3,250, and one 16QAM lane at SEED=3 stays at an MER of 10.6 dB. A
-  lane with a line offset also takes the lag frequency when its lag chain
-  slips, which is likely for 8PSK below about 13 dB and for a block whose
-  equalizer has not converged, and then starts far off the frequency h
+- A lane with a line offset also takes the lag frequency when its lag
+  chain slips, which is likely for 8PSK below about 13 dB and for a block
+  whose equalizer has not converged, and then starts far off the frequency h
   would have given. Blocks shorter than 4,096 symbols never take the lag
   frequency.
 - A retune ends the old stream after the writer's sample of the cycle in which
