@@ -321,7 +321,8 @@ clocks and no wire load, so they say little about the routed design.
   longer stops the lane (interface, Lane errors). The record of such a
   burst is still written, with ERROR clear, so only the buffer completion
   shows the loss. `top_sch_retune_stale_error` (listed) still checks the
-  rule before this change, and the other top-level error tests except
+  rule before this change, `top_error_record_backoff` (listed) no longer
+  meets the descriptor fetch it aims its second error at, and the other top-level error tests except
   `top_error_fetch_capture`, `top_corner_retune_admitted` and
   `top_axi_stress` were not run on it before landing. A failure record can
   still be lost when an error of the next attempt stops the lane before the
