@@ -49,7 +49,8 @@ full-size synthesis figure with the port budgets of the handshakes between
 units. The assembled block of e28030d meets the clock before placement with
 +233 ps. Since then the units were synthesized again on their own. On the RTL
 of 18783ce tkd_car missed the clock by 119.8 ps into the APSK accumulator
-RAM, which now takes its own lane register (not yet synthesized again), and
+RAM, which now takes its own lane register (+149 ps on the RTL of d8ffdd0,
+`make synth TOP=tkd_car`, still below the 20% rule), and
 the port check of tkd_dma failed, so the whole block was not assembled. Several long paths remain below the 20% slack rule,
 no layout has completed and
 `make coverage` has not been run over the whole suite. These are listed
