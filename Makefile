@@ -198,22 +198,33 @@ sta:
 		grep -q "^port check: .* no path between" build/syn/$(TOP)/sta.log || \
 		{ echo "sta: no port check in the timing of $(TOP)"; exit 1; }
 
-# stock OpenROAD layout of one unit at the small build (make pnr TOP=tkd_cap), then its timing
-# at both corners from the routed and extracted database and the summary of scripts/pnr_report.py.
+# stock OpenROAD layout at the small build, then timing at both corners from the routed and
+# extracted database and the summary of scripts/pnr_report.py. Plain make pnr lays out every unit
+# on its own, PNR_PARALLEL at a time, and fails if any unit fails (make pnr TOP=tkd_cap does one).
 # TKD_LAYOUT makes the constraints time the unit's reset. PNR_JOBS caps the threads of each step.
 PNR_BUILD ?= $(SMALL_BUILD)
-PNR_JOBS ?= 2
+PNR_JOBS ?= 4
+PNR_PARALLEL ?= 2
+PNR_UNITS := tkd_reg tkd_cap tkd_sch tkd_dma tkd_cum tkd_psd tkd_llr tkd_tim tkd_ddc tkd_cyc tkd_car
 PNR_FLOW = TKD_LAYOUT=1 $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-	DESIGN_CONFIG=$(CURDIR)/syn/config.mk TKD_TOP=$(TOP) TKD_DEFINES="$(PNR_BUILD)" \
+	DESIGN_CONFIG=$(CURDIR)/syn/layout.mk TKD_TOP=$(TOP) TKD_DEFINES="$(PNR_BUILD)" \
 	NUM_CORES=$(PNR_JOBS) WORK_HOME=$(CURDIR)/build/pnr/$(TOP)
 pnr:
-	@[ "$(TOP)" != tkd_top ] || { echo "pnr: name one unit, for example make pnr TOP=tkd_cap"; exit 1; }
 	@command -v openroad > /dev/null || { echo "pnr: openroad not found on PATH"; exit 1; }
+ifeq ($(TOP),tkd_top)
+	@mkdir -p build/pnr
+	@printf '%s\n' $(PNR_UNITS) | xargs -P $(PNR_PARALLEL) -I{} sh -c \
+		'$(MAKE) --no-print-directory pnr TOP={} > build/pnr/{}.log 2>&1; tail -n 7 build/pnr/{}.log | grep "^pnr" || echo "pnr: FAIL {}: flow stopped, see build/pnr/{}.log"'; \
+	status=0; for unit in $(PNR_UNITS); do \
+		grep -q "^pnr: PASS $$unit$$" build/pnr/$$unit.log || { echo "pnr: FAIL $$unit, see build/pnr/$$unit.log"; status=1; }; \
+	done; exit $$status
+else
 	@mkdir -p build/pnr/$(TOP)
 	$(PNR_FLOW) finish
 	rm -f build/pnr/$(TOP)/reports/asap7/$(TOP)/base/7_corners.rpt
 	$(PNR_FLOW) run RUN_SCRIPT=$(CURDIR)/syn/pnr_timing.tcl RUN_LOG_NAME_STEM=7_corners
 	python3 scripts/pnr_report.py build/pnr/$(TOP) $(TOP)
+endif
 
 # gate-level reset check of one unit netlist in Icarus with the ASAP7 cell models and the macro
 # models of dv/macros (make netlist TOP=tkd_reg). NETLIST defaults to the unit's layout, else its

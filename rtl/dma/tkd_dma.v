@@ -298,6 +298,7 @@ module tkd_dma (
           .clk             (clk),
           .rst_n           (rst_n),
           .lane_epoch      (sch_dma_epoch[lane*TKD_EPOCH_W+:TKD_EPOCH_W]),
+          .resp_epoch      (beat_epoch_q[lane*TKD_EPOCH_W+:TKD_EPOCH_W]),
           .lane_reset      (reg_dma_lane_reset[lane]),
           .ring_base       (reg_dma_ring_base[lane*AW+:AW]),
           .ring_log2_size  (reg_dma_ring_log2_size[lane*LOG2_W+:LOG2_W]),

@@ -2,6 +2,7 @@ module tkd_dma_lane (
     clk,
     rst_n,
     lane_epoch,
+    resp_epoch,
     lane_reset,
     ring_base,
     ring_log2_size,
@@ -82,6 +83,7 @@ module tkd_dma_lane (
   input wire clk;
   input wire rst_n;
   input wire [TKD_EPOCH_W-1:0] lane_epoch;
+  input wire [TKD_EPOCH_W-1:0] resp_epoch;
   input wire lane_reset;
   input wire [AW-1:0] ring_base;
   input wire [TKD_DMA_LOG2_W-1:0] ring_log2_size;
@@ -344,10 +346,12 @@ module tkd_dma_lane (
   wire grant_comp = wr_grant && cand_kind == TKD_DMA_KIND_DONE;
   wire err_event = b_error || r_bad;
 
-  // A write error carries the epoch of the buffer it writes, a read error the lane's epoch. A read
-  // answered while the lane stops was issued before the stop, so it takes the epoch of the stop.
+  // A write error carries the epoch of the buffer it writes, a read error the lane's epoch in the
+  // cycle of the response, registered with it so that no path runs from the epoch input to the
+  // error outputs. A read answered while the lane stops was issued before the stop, so it takes
+  // the epoch of the stop.
   wire [TKD_EPOCH_W-1:0] stop_epoch;
-  wire [TKD_EPOCH_W-1:0] err_epoch = !r_bad ? out_epoch : stop ? stop_epoch : lane_epoch;
+  wire [TKD_EPOCH_W-1:0] err_epoch = !r_bad ? out_epoch : stop ? stop_epoch : resp_epoch;
 
   // a record waits for the responses of the data writes before it, so that the record of a
   // burst whose data is answered with an error is still in the store when the lane stops
