@@ -116,3 +116,11 @@ if {[info exists ::env(TKD_UNITS)]} {
     }
   }
 }
+
+# the synthesis acceptance, no negative slack before placement
+set worst [worst_slack -max]
+puts [format "worst slack %.1f ps" $worst]
+if {$worst < 0} {
+  puts "sta: negative slack"
+  exit 1
+}
