@@ -581,10 +581,21 @@ Layout
 ~~~~~~
 
 A unit is laid out alone at the small build with the stock OpenROAD flow
-of the ASAP7 platform (``make pnr TOP=<unit>``). The flow reads the same
-``syn/config.mk`` and ``syn/constraints.sdc`` as synthesis, with
-``TKD_LAYOUT`` set. The small build keeps a unit's layout within the memory
-of a shared build machine, and the whole block is not laid out.
+of the ASAP7 platform (``make pnr TOP=<unit>``). The flow reads
+``syn/layout.mk``, which includes the ``syn/config.mk`` of synthesis, and
+the same ``syn/constraints.sdc``, with ``TKD_LAYOUT`` set. The small build
+keeps a unit's layout within the memory of a shared build machine, and the
+whole block is not laid out.
+
+Port delays are measured from the ideal clock edge, so the insertion delay
+of the clock tree is taken from every output path and added to the hold
+requirement of every input. The layout settings keep it short. The clock
+pin is placed at the point of the die edge nearest the centre of the
+flip-flops, where clock tree synthesis roots the register tree, and sink
+clusters of up to 40 flip-flops within 80 um keep the tree one level
+shallower than the default clustering. Output ports are not buffered,
+because a port buffer adds a stage after the flip-flop of a late handshake
+output, while input ports keep their buffers for the hold repair.
 
 Every port has a minimum and a maximum delay. The ports of the block take
 the values of the port timing table (Interface, Port timing), and a unit port
