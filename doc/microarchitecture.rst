@@ -592,8 +592,8 @@ of the clock tree is taken from every output path and added to the hold
 requirement of every input. The layout settings keep it short. The clock
 pin is placed at the point of the die edge nearest the centre of the
 flip-flops, where clock tree synthesis roots the register tree, and sink
-clusters of up to 40 flip-flops within 80 um keep the tree one level
-shallower than the default clustering. Output ports are not buffered,
+clusters of up to 40 flip-flops within 80 um keep the tree shallow.
+Output ports are not buffered,
 because a port buffer adds a stage after the flip-flop of a late handshake
 output, while input ports keep their buffers for the hold repair.
 
