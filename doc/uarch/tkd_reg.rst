@@ -79,6 +79,16 @@ in the cycle in which the reset write is applied is ignored. In the cycle of
 drives), EVENT and the counters of the lane are loaded with their reset
 values, which wins over any event pulse in that cycle.
 
+``reg_sch_lane_reset`` and ``reg_dma_lane_reset`` are driven by a second
+flip-flop per lane that holds the same level and feeds no other register.
+Their output budget leaves 0.15 of the period to this unit, less than the
+latency of a leaf of the clock tree (about 300 ps) plus the clock-to-output
+delay. In the layout these flip-flops therefore take their clock from the
+output of the root buffer, which ``syn/early_clock.tcl`` reconnects after
+clock tree synthesis. Their data inputs pass only a few gates from the
+register decode and ``sch_reg_reset_done``, so capturing about 180 ps early
+still leaves them most of the period.
+
 Events, counters and interrupt
 ------------------------------
 
