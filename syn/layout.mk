@@ -1,3 +1,14 @@
 # layout of one unit by the stock flow (make pnr): the settings of config.mk with the layout
 # settings below. make synth reads config.mk alone, so a change here leaves its netlists fresh.
 include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
+
+ifeq ($(TKD_TOP),tkd_sch)
+# sch_tim_replay and sch_recip_req (output delay 0.85) leave 333 ps and sch_cyc_job_valid (0.75) 555 ps,
+# less than or close to the insertion delay of the tree plus a clock-to-output, so their flip-flops take
+# the clock near the root after CTS (syn/port_clock.tcl)
+export POST_CTS_TCL = $(TKD_ROOT)/syn/port_clock.tcl
+export TKD_PORT_CLOCK_PORTS = sch_tim_replay* sch_recip_req sch_cyc_job_valid
+export TKD_PORT_CLOCK_LATENCY = 100
+# hold repair of the early flip-flops would otherwise spend the slack of the port paths
+export SETUP_SLACK_MARGIN = 50
+endif

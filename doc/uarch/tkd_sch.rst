@@ -1068,6 +1068,12 @@ takes part, or the requesting lane leaving ADMIT, abandons the repack, and
 the request is searched again. Commands to tkd_cap, record fields and reciprocal
 requests are picked by lowest lane number among the lanes that hold one, one
 a cycle, instead of leaving through FIFOs. A lane holds at most one of each.
+``sch_recip_req`` is driven by a flip-flop of its own, loaded with the OR
+of the next request state of every lane, because its output delay of 0.85
+of the period leaves no time for a gate after the clock tree. In the layout
+the flip-flops that launch ``sch_tim_replay``, ``sch_recip_req`` and
+``sch_cyc_job_valid`` take their clock near the root of the tree
+(``syn/port_clock.tcl``).
 Calendar entries are kept in a shadow with a dirty bit per slot, and slot s
 is written when the slot counter is s.
 

@@ -315,6 +315,7 @@ module tkd_sch (
   wire [L-1:0] lane_cum_active;
   wire [L-1:0] lane_cum_start;
   wire [L-1:0] lane_recip_req;
+  wire [L-1:0] lane_recip_req_next;
   wire [L*SCH_RECIP_IN_W-1:0] lane_recip_x;
   reg [L-1:0] lane_recip_ack;
   wire [L-1:0] lane_recip_valid;
@@ -476,6 +477,7 @@ module tkd_sch (
           .cum_result(cum_sch_result),
           .job_busy(lane_cyc_active[l] || lane_cum_active[l]),
           .recip_req(lane_recip_req[l]),
+          .recip_req_next(lane_recip_req_next[l]),
           .recip_x(lane_recip_x[l*SCH_RECIP_IN_W+:SCH_RECIP_IN_W]),
           .recip_ack(lane_recip_ack[l]),
           .recip_valid(lane_recip_valid[l]),
@@ -759,11 +761,21 @@ module tkd_sch (
     lane_ans_valid[cmd_answer_lane] = cap_sch_cmd_done;
   end
 
-  // reciprocal requests, lowest lane first
+  // reciprocal requests, lowest lane first. The port has its own flip-flop, equal to the OR of the lane
+  // requests, because its output delay leaves too little of the period for a gate after the clock tree
   reg [TKD_LANE_W-1:0] recip_pick;
+  reg recip_req_any;
   integer x;
 
-  assign sch_recip_req = |lane_recip_req;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recip_req_any <= 1'b0;
+    end else begin
+      recip_req_any <= |lane_recip_req_next;
+    end
+  end
+
+  assign sch_recip_req = recip_req_any;
 
   always @(*) begin
     recip_pick = {TKD_LANE_W{1'b0}};

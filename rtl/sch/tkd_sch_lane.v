@@ -77,6 +77,7 @@ module tkd_sch_lane (
     cum_result,
     job_busy,
     recip_req,
+    recip_req_next,
     recip_x,
     recip_ack,
     recip_valid,
@@ -221,6 +222,7 @@ module tkd_sch_lane (
   input wire [TKD_CMR_W-1:0] cum_result;
   input wire job_busy;
   output wire recip_req;
+  output wire recip_req_next;
   output wire [SCH_RECIP_IN_W-1:0] recip_x;
   input wire recip_ack;
   input wire recip_valid;
@@ -408,6 +410,7 @@ module tkd_sch_lane (
       .result_take(result_take),
       .job_busy(job_busy),
       .recip_req(recip_req),
+      .recip_req_next(recip_req_next),
       .recip_ack(recip_ack),
       .recip_valid(recip_valid),
       .alloc_req(alloc_req),

@@ -53,6 +53,7 @@ module tkd_sch_lane_ctl (
     result_take,
     job_busy,
     recip_req,
+    recip_req_next,
     recip_ack,
     recip_valid,
     alloc_req,
@@ -217,6 +218,7 @@ module tkd_sch_lane_ctl (
   output wire result_take;
   input wire job_busy;
   output reg recip_req;
+  output wire recip_req_next;
   input wire recip_ack;
   input wire recip_valid;
   output reg alloc_req;
@@ -369,6 +371,19 @@ module tkd_sch_lane_ctl (
   assign rate_take = confirm_check && rate_agrees;
   assign recip_take = !reset_start && (step == ST_RECIP) && !pulse_overflow && !error_now && recip_valid && !recip_req;
 
+  // reciprocal request, raised when the rates agree and held until acknowledged. tkd_sch registers the next
+  // state of every lane once more to drive its port from a flip-flop
+  assign recip_req_next = !reset_start && (((step == ST_CONFIRM) && !pulse_overflow && !error_now && rate_agrees)
+                                           || (recip_req && !recip_ack));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      recip_req <= 1'b0;
+    end else begin
+      recip_req <= recip_req_next;
+    end
+  end
+
   // command to tkd_cap
   task send_cmd;
     input [TKD_CAP_OP_W-1:0] op;
@@ -442,7 +457,6 @@ module tkd_sch_lane_ctl (
       cmd_quota <= {SCH_QUOTA_W{1'b0}};
       cyc_req <= 1'b0;
       cyc_cancel <= 1'b0;
-      recip_req <= 1'b0;
       alloc_req <= 1'b0;
       alloc_release <= 1'b0;
       idx_start <= {S{1'b0}};
@@ -474,9 +488,6 @@ module tkd_sch_lane_ctl (
       if (cmd_req && cmd_ack) begin
         cmd_req <= 1'b0;
       end
-      if (recip_req && recip_ack) begin
-        recip_req <= 1'b0;
-      end
       if (cyc_grant) begin
         cyc_req <= 1'b0;
       end
@@ -499,7 +510,6 @@ module tkd_sch_lane_ctl (
         cyc_cancel <= 1'b1;
         alloc_req <= 1'b0;
         alloc_release <= 1'b1;
-        recip_req <= 1'b0;
         ddc_enable <= 1'b0;
         idx_fails <= {SCH_FAIL_W{1'b0}};
         idx_confirm <= 1'b0;
@@ -680,7 +690,6 @@ module tkd_sch_lane_ctl (
               fail_early(cap_wr_seq, 1'b1);
             end else if (rate_agrees) begin
               idx_confirm <= 1'b0;
-              recip_req <= 1'b1;
               step <= ST_RECIP;
             end else begin
               fail_early(anchor, 1'b1);
