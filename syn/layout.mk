@@ -19,3 +19,14 @@ ifeq ($(TKD_TOP),tkd_reg)
 export POST_CTS_TCL = $(TKD_ROOT)/syn/early_clock.tcl
 export TKD_EARLY_CLOCK_PORTS = reg_sch_lane_reset* reg_dma_lane_reset*
 endif
+
+ifeq ($(TKD_TOP),tkd_sch)
+# sch_tim_replay and sch_recip_req (output delay 0.85) leave 333 ps and sch_cyc_job_valid (0.75) 555 ps,
+# less than or close to the insertion delay of the tree plus a clock-to-output, so their flip-flops take
+# the clock near the root after CTS (syn/port_clock.tcl)
+export POST_CTS_TCL = $(TKD_ROOT)/syn/port_clock.tcl
+export TKD_PORT_CLOCK_PORTS = sch_tim_replay* sch_recip_req sch_cyc_job_valid
+export TKD_PORT_CLOCK_LATENCY = 100
+# hold repair of the early flip-flops would otherwise spend the slack of the port paths
+export SETUP_SLACK_MARGIN = 50
+endif
