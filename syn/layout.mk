@@ -30,3 +30,10 @@ export TKD_PORT_CLOCK_LATENCY = 100
 # hold repair of the early flip-flops would otherwise spend the slack of the port paths
 export SETUP_SLACK_MARGIN = 50
 endif
+
+ifeq ($(TKD_TOP),tkd_dma)
+# repair with margins, so that the paths repaired after clock tree synthesis keep positive slack
+# through routing
+export SETUP_SLACK_MARGIN = 50
+export HOLD_SLACK_MARGIN = 20
+endif
