@@ -32,8 +32,8 @@ export SETUP_SLACK_MARGIN = 50
 endif
 
 ifeq ($(TKD_TOP),tkd_dma)
-# repair with margins, so that the paths repaired after clock tree synthesis keep positive slack
-# through routing
+# repair beyond zero slack, because the repair steps see estimated parasitics and
+# the extracted routing can take a few ps from any path
 export SETUP_SLACK_MARGIN = 50
 export HOLD_SLACK_MARGIN = 20
 endif
