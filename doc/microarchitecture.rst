@@ -583,9 +583,9 @@ Layout
 A unit is laid out alone at the small build with the stock OpenROAD flow
 of the ASAP7 platform (``make pnr TOP=<unit>``). The flow reads
 ``syn/layout.mk``, which includes the ``syn/config.mk`` of synthesis, and
-the same ``syn/constraints.sdc``, with ``TKD_LAYOUT`` set. The small build
-keeps a unit's layout within the memory of a shared build machine, and the
-whole block is not laid out.
+the same ``syn/constraints.sdc``, with ``TKD_LAYOUT`` set. The whole block
+is not laid out, because even the small build of most units is well above
+40,000 cells. ``make pnr`` without a unit lays out every unit in turn.
 
 Port delays are measured from the ideal clock edge, so the insertion delay
 of the clock tree is taken from every output path and added to the hold

@@ -47,14 +47,14 @@ within about 5 degrees of its carrier phase after blocks of 4,096 and 8,192
 symbols. Every unit has a
 full-size synthesis figure with the port budgets of the handshakes between
 units. The assembled block of e28030d meets the clock before placement with
-+233 ps. Since then the units were synthesized again on their own. On the RTL
-of 18783ce tkd_car missed the clock by 119.8 ps into the APSK accumulator
-RAM, which now takes its own lane register (+149 ps on the RTL of d8ffdd0,
-`make synth TOP=tkd_car`, still below the 20% rule), and
-the port check of tkd_dma failed, so the whole block was not assembled. Several long paths remain below the 20% slack rule,
-no layout has completed and
-`make coverage` has not been run over the whole suite. These are listed
-under Known issues.
++233 ps. tkd_dma now takes the epoch of a read error from a register, so
+its port check no longer stops `make synth`, which fails on any negative
+slack. SYNTH_RESULT_PLACEHOLDER Several long paths remain below the 20% slack rule.
+Of the eleven unit layouts at the small build, tkd_cap and tkd_reg pass
+`make pnr`. The detailed routing of tkd_dma and tkd_sch needs more memory than
+the 23 GB build machine had free, and the other seven units, from 78,786
+cells up, were not laid out, so plain `make pnr` fails. `make coverage` has
+not been run over the whole suite. These are listed under Known issues.
 
 | Unit | RTL | Unit tests (`make test`) |
 |---|---|---|
@@ -103,7 +103,8 @@ make sta TOP=tkd_psd     # the timing again on the netlist of the last make synt
 make synth TOP=tkd_top   # bottom-up: the eleven units alone, the top glue with them as black boxes, one timing run
 make -C dv/unit/top run TESTS="top_eight_auto" SEED=2   # chosen top-level tests at a seed
 make -C dv/unit/top share-long                          # analysis shares over 64 jobs, outside CI
-make pnr TOP=tkd_cap      # stock OpenROAD layout of one unit at the small build, checked by scripts/pnr_report.py
+make pnr                  # stock OpenROAD layout of every unit at the small build, PNR_PARALLEL at a time
+make pnr TOP=tkd_cap      # one unit, checked by scripts/pnr_report.py
 make netlist TOP=tkd_reg  # Icarus run of a unit netlist from X with the ASAP7 cell models, every output known after reset
 make -C dv/unit/cum top-acq   # block-model replay of the top-level QAM acquisitions
 ```
@@ -116,7 +117,21 @@ the unit's defaults or when the timing run cannot link a module. The hash
 covers the RTL, `syn/config.mk` and the clock period, so a change of the port
 budgets does not synthesize the units again. The timing of
 a unit fails on a path from an input port to an output port unless both
-ports have a budget in `syn/constraints.sdc`.
+ports have a budget in `syn/constraints.sdc`, and every timing run of `make
+synth` and `make sta` fails on a negative worst slack.
+
+Plain `make pnr` lays out the eleven units one by one at the small build
+(two lanes, 256-sample pool), two at a time (PNR_PARALLEL) with four threads
+each (PNR_JOBS), writes each unit's log to `build/pnr/<unit>.log` and fails
+unless every unit passes. The layout reads `syn/layout.mk`, which adds the
+layout settings to the synthesis settings of `syn/config.mk`: the clock pin
+at the die edge nearest the centre of the flip-flops, sink clusters of 40
+within 80 um, and no output port buffers. In tkd_reg and tkd_sch the
+flip-flops of the handshake outputs with an output delay of 0.75 or 0.85
+take their clock near the root after clock tree synthesis
+(`syn/early_clock.tcl`, `syn/port_clock.tcl`). Routing needs about 9 GB at
+25,000 cells and over 20 GB at 60,000 cells, so the two parallel layouts
+need a machine with more than 24 GB, or PNR_PARALLEL=1.
 `make coverage` builds every bench with `--coverage-line --coverage-user`
 under `build/coverage`, runs the suite once and merges the data with
 `verilator_coverage`. It fails when a unit is below 90% of its lines or
@@ -294,10 +309,17 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | tkd_cyc synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 568,136 cells (220 regfile macros), 137,514 um2, worst slack +480 ps from `job_run` to `cyc_sch_job_ready` at its output delay 0.75 (RTL of e28030d, 40 min on a loaded machine) | `make synth TOP=tkd_cyc` |
 | Whole-block synthesis of `tkd_top`, bottom-up, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | worst slack +233 ps, inside tkd_car (its unit path). Worst paths across unit boundaries: tkd_cap through tkd_tim back to tkd_cap +392 ps (1,795 ps of arrival), tkd_sch through tkd_tim to tkd_cap from `sch_tim_replay` +552 ps, tkd_sch through the reciprocal pick of the glue back to its own request +1,539 ps, tkd_cap through tkd_sch back to tkd_cap +1,221 ps, tkd_cyc through tkd_sch to tkd_cap +1,438 ps, tkd_cap into tkd_cyc +1,483 ps, tkd_reg through tkd_sch to tkd_llr +1,354 ps, tkd_reg through tkd_dma back to tkd_reg +1,161 ps; the synchronized reset net is not timed. Unit netlists and glue of the RTL of e28030d (all eleven units synthesized two at a time, 2 h 7 min in all on a loaded machine); this round's changes to tkd_cum, tkd_tim, tkd_llr and tkd_car are not in it | `make synth TOP=tkd_top` |
 | Gate-level reset from X in Icarus, ASAP7 cell models | every control output known after reset | tkd_reg (full-size synthesis netlist, 63 outputs, 2,348 bits) and tkd_cap (small build) known in all 64 cycles after reset; a copy with every flip-flop reset tied off is caught | `make netlist TOP=tkd_reg`, `make netlist TOP=tkd_cap` |
-| Layout of tkd_cap at the small build (two lanes, 256-sample pool, 23,030 cells), stock flow | every net routed, no DRC, no negative setup or hold slack at both corners | not finished: global routing 18 min at 1 GB, detailed routing at 4,180 violations in its second iteration (8.2 GB) when it stopped (missed) | `make pnr TOP=tkd_cap` |
+| Layout of tkd_cap at the small build (two lanes, 256-sample pool), stock flow | every net routed, no DRC, no negative setup or hold slack at both corners | passed: 24,893 cells (1 macro), 5,111 um2 at 41% utilization; WC setup +42.97 ps, hold +28.04 ps; BC setup +211.86 ps, hold +16.81 ps; 0 DRC, 0 unrouted, 0 unconstrained; 85 min of flow steps, 9.2 GB in routing (layout settings of 404a578, the same as main) | `make pnr TOP=tkd_cap` |
+| Layout of tkd_reg at the small build, stock flow | as above | passed: 36,836 cells, 4,651 um2 at 45%; WC setup +99.03 ps, hold +41.61 ps; BC setup +201.65 ps, hold +34.94 ps; 0 DRC, 0 unrouted, 0 unconstrained; 102 min, 11.5 GB in routing (af770cb, with its early clock of the lane reset ports but before the common settings of main, clock pin, sink clusters and output ports without buffers, which were not run on tkd_reg; detailed routing was resumed from the saved global route after the first attempt was killed for memory) | `make pnr TOP=tkd_reg` |
+| Layout of tkd_dma at the small build, stock flow | as above | not finished (missed): 63,386 cells after synthesis, clock latency 437 ps at WC after clock tree synthesis; after global routing no overflow and worst WC setup +45.2 ps at `dma_reg_drop`; detailed routing killed for memory at 21.8 GB in its first iteration (9,188 violations at 90%) (6ca3b3f) | `make pnr TOP=tkd_dma` |
+| Layout of tkd_sch at the small build, stock flow | as above | not finished (missed): 54,252 cells after synthesis; after global routing WC clock slack +50.9 ps; detailed routing stopped before its first iteration ended (4211b7d with the layout settings of 404a578) | `make pnr TOP=tkd_sch` |
+| Layouts of tkd_cum, tkd_psd, tkd_llr, tkd_tim, tkd_ddc, tkd_cyc and tkd_car at the small build | as above | not run (missed): tkd_cum has 78,786 cells after synthesis at the small build and tkd_psd 140,714 (95 regfile macros); the other five were not synthesized at the small build (259,382 to 841,604 cells at full size) | `make pnr` |
 
-No layout has completed. The synthesis figures time data pins only, with ideal
-clocks and no wire load, so they say little about the routed design.
+The synthesis figures time data pins only, with ideal clocks and no wire
+load, so they say little about the routed design. The layout of tkd_cap
+(small build) also passes `make netlist TOP=tkd_cap` with its routed netlist:
+every control output is known in all 64 cycles after reset and the copy
+without resets is caught.
 
 ## Known issues
 
@@ -328,10 +350,30 @@ clocks and no wire load, so they say little about the routed design.
   `top_axi_stress` were not run on it before landing. A failure record can
   still be lost when an error of the next attempt stops the lane before the
   record is written, which can be a wider window than a few cycles.
-- The unit synthesis of tkd_dma on the RTL of 18783ce fails its port check:
-  `dma_sch_error_epoch` has a combinational path from `sch_dma_epoch`
-  without a budget (`make synth TOP=tkd_dma`, worst slack +478 ps), so
-  `make synth TOP=tkd_top` stops there.
+- Plain `make pnr` fails. Only tkd_cap and tkd_reg pass at the small build.
+  Detailed routing of tkd_dma (63,386 cells) reached 21.8 GB with six
+  threads and was killed by the kernel, and that of tkd_sch (54,252 cells)
+  did not finish; both had positive setup slack after global routing. tkd_cum
+  (78,786 cells), tkd_psd (140,714 cells, 95 macros), tkd_llr, tkd_tim,
+  tkd_ddc, tkd_cyc and tkd_car were not laid out, because on the 23 GB build
+  machine routing already runs out of memory at about 60,000 cells. These
+  need a machine with more memory, fewer routing threads (not tried) or a
+  hierarchical layout of the unit. The tkd_reg layout ran before the common
+  layout settings of `syn/layout.mk` and was not run again with them.
+- The layouts of tkd_reg and tkd_sch move the flip-flops of their late
+  handshake outputs near the clock root, so these outputs change about 165
+  ps after the edge at BC instead of about 255 ps. The receiving units assume
+  0.05 of the period (111 ps) as the earliest change of any input, which
+  still holds, but only the assembled block would show the real hold margin.
+  The two scripts that do this, `syn/early_clock.tcl` (tkd_reg, root buffer)
+  and `syn/port_clock.tcl` (tkd_sch, deepest clock net within 100 ps), do
+  the same job and should be one; the tkd_reg layout passed with the first
+  and was not run with the second. The tkd_sch path from
+  `cap_sch_ana_busy` to `sch_cyc_job_valid` has 155 ps from port to port
+  and 133 ps of slack before wires.
+- The clock tree of tkd_dma reaches its flip-flops 437 ps after the edge at
+  WC, which leaves `dma_reg_drop` (output delay 0.45) at +45 ps after
+  global routing, the least slack in the unit.
 - Use case 2: `top_eight_auto` passes at seeds 1 to 3 with its D = 256 8PSK
   carrier at roll-off 0.2, because the specification states no rate below
   roll-off 0.2. The same carrier at roll-off 0.1 (C = 2,048) got LOW_QUALITY
@@ -544,15 +586,11 @@ clocks and no wire load, so they say little about the routed design.
   frames or fewer per period, noise bins reach the on level and a carrier
   near the off level can break into pieces. The reset dip depth of 3 dB is
   meant for 16 frames or more.
-- `make pnr TOP=<unit>` lays out a unit at the small build (two lanes,
-  256-sample pool) and `scripts/pnr_report.py` checks the flow's reports.
-  Its first run, tkd_cap at 23,030 cells, did not finish detailed routing in
-  this round (4,180 violations in the second iteration when it stopped), so
-  no layout figure exists, the DRC parser has not met a real report with
-  violations, and no layout netlist has been simulated. After clock tree
-  synthesis the input hold slack was +0.01 ps, because input minimum delays
-  are taken from an ideal clock against a clock tree latency of about 313
-  ps, and no hold margin is set. Synthesis maps without a clock target,
+- The DRC parser of `scripts/pnr_report.py` has not met a real report with
+  violations, and of the layout netlists only that of tkd_cap has been
+  simulated. Port delays are taken from the ideal clock edge, so after clock
+  tree synthesis every input needs hold buffers (633 in tkd_cap, 9,866 in
+  tkd_dma). Synthesis maps without a clock target,
   because the flow's `clock_period.txt` stays empty for this SDC. `make
   netlist` starts the tkd_reg and tkd_cap netlists from X with every control
   output known; it holds inputs at zero, checks no output during reset, and
