@@ -49,7 +49,7 @@ full-size synthesis figure with the port budgets of the handshakes between
 units. The assembled block of e28030d meets the clock before placement with
 +233 ps. tkd_dma now takes the epoch of a read error from a register, so
 its port check no longer stops `make synth`, which fails on any negative
-slack. SYNTH_RESULT_PLACEHOLDER Several long paths remain below the 20% slack rule.
+slack. Plain `make synth` passes on the RTL of 1d2e0d6 (eleven units one at a time in 4 h 48 min on a loaded machine, then the glue and one timing run of the whole block): worst slack +149 ps, the tkd_car unit path, port check passed, and every handshake of the timing table positive, the least +833 ps from tkd_cap through tkd_tim back to tkd_cap. Several long paths remain below the 20% slack rule.
 Of the eleven unit layouts at the small build, tkd_cap and tkd_reg pass
 `make pnr`. The detailed routing of tkd_dma and tkd_sch needs more memory than
 the 23 GB build machine had free, and the other seven units, from 78,786
@@ -307,7 +307,8 @@ The register header for software is `sw/tkd_regs.h`. The documents are
 | tkd_cap synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 92,463 cells (16 SRAM macros), 56,665 um2, worst slack +252 ps from the analysis busy flip-flop to `cap_sch_ana_busy` and +267 ps to `cap_tim_ready` (output delay 0.82, which leaves the unit 400 ps), both below the rule; +472 ps from `tim_cap_lane` (input delay 0.44) into a lane's ready flip-flop, every path inside the unit above the rule, with the handshake budgets (RTL of 15bc400; +127 ps on the RTL of 18783ce) | `make synth TOP=tkd_cap`, then `make sta TOP=tkd_cap` |
 | tkd_sch synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns, at least 444 ps before placement | 165,323 cells, 22,459 um2, worst slack +56 ps from a lane's reciprocal request to `sch_recip_req` (output delay 0.85), below the rule, with the handshake budgets (RTL of 0dbbb53, after this round's tkd_sch changes; +70 ps on the RTL of 7c4c335) | `make synth TOP=tkd_sch` |
 | tkd_cyc synthesis, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | 568,136 cells (220 regfile macros), 137,514 um2, worst slack +480 ps from `job_run` to `cyc_sch_job_ready` at its output delay 0.75 (RTL of e28030d, 40 min on a loaded machine) | `make synth TOP=tkd_cyc` |
-| Whole-block synthesis of `tkd_top`, bottom-up, slow corner, before placement, ideal clock | no negative slack at 2.222 ns | worst slack +233 ps, inside tkd_car (its unit path). Worst paths across unit boundaries: tkd_cap through tkd_tim back to tkd_cap +392 ps (1,795 ps of arrival), tkd_sch through tkd_tim to tkd_cap from `sch_tim_replay` +552 ps, tkd_sch through the reciprocal pick of the glue back to its own request +1,539 ps, tkd_cap through tkd_sch back to tkd_cap +1,221 ps, tkd_cyc through tkd_sch to tkd_cap +1,438 ps, tkd_cap into tkd_cyc +1,483 ps, tkd_reg through tkd_sch to tkd_llr +1,354 ps, tkd_reg through tkd_dma back to tkd_reg +1,161 ps; the synchronized reset net is not timed. Unit netlists and glue of the RTL of e28030d (all eleven units synthesized two at a time, 2 h 7 min in all on a loaded machine); this round's changes to tkd_cum, tkd_tim, tkd_llr and tkd_car are not in it | `make synth TOP=tkd_top` |
+| Whole-block synthesis of `tkd_top`, bottom-up, slow corner, before placement, ideal clock (RTL of 1d2e0d6) | no negative slack at 2.222 ns | passed: worst slack +149 ps inside tkd_car, port check passed; handshakes tkd_cap through tkd_tim to tkd_cap +833 ps, tkd_sch to tkd_tim +870 ps, tkd_reg through tkd_dma to tkd_reg +1,226 ps, the others above +1,300 ps; units at this RTL: tkd_car +149, tkd_cyc +480, tkd_ddc +462, tkd_tim +115, tkd_llr +623, tkd_psd +691, tkd_dma +483 ps | `make synth` |
+| Earlier whole-block synthesis | no negative slack at 2.222 ns | worst slack +233 ps, inside tkd_car (its unit path). Worst paths across unit boundaries: tkd_cap through tkd_tim back to tkd_cap +392 ps (1,795 ps of arrival), tkd_sch through tkd_tim to tkd_cap from `sch_tim_replay` +552 ps, tkd_sch through the reciprocal pick of the glue back to its own request +1,539 ps, tkd_cap through tkd_sch back to tkd_cap +1,221 ps, tkd_cyc through tkd_sch to tkd_cap +1,438 ps, tkd_cap into tkd_cyc +1,483 ps, tkd_reg through tkd_sch to tkd_llr +1,354 ps, tkd_reg through tkd_dma back to tkd_reg +1,161 ps; the synchronized reset net is not timed. Unit netlists and glue of the RTL of e28030d (all eleven units synthesized two at a time, 2 h 7 min in all on a loaded machine); this round's changes to tkd_cum, tkd_tim, tkd_llr and tkd_car are not in it | `make synth TOP=tkd_top` |
 | Gate-level reset from X in Icarus, ASAP7 cell models | every control output known after reset | tkd_reg (full-size synthesis netlist, 63 outputs, 2,348 bits) and tkd_cap (small build) known in all 64 cycles after reset; a copy with every flip-flop reset tied off is caught | `make netlist TOP=tkd_reg`, `make netlist TOP=tkd_cap` |
 | Layout of tkd_cap at the small build (two lanes, 256-sample pool), stock flow | every net routed, no DRC, no negative setup or hold slack at both corners | passed: 24,893 cells (1 macro), 5,111 um2 at 41% utilization; WC setup +42.97 ps, hold +28.04 ps; BC setup +211.86 ps, hold +16.81 ps; 0 DRC, 0 unrouted, 0 unconstrained; 85 min of flow steps, 9.2 GB in routing (layout settings of 404a578, the same as main) | `make pnr TOP=tkd_cap` |
 | Layout of tkd_reg at the small build, stock flow | as above | passed: 36,836 cells, 4,651 um2 at 45%; WC setup +99.03 ps, hold +41.61 ps; BC setup +201.65 ps, hold +34.94 ps; 0 DRC, 0 unrouted, 0 unconstrained; 102 min, 11.5 GB in routing (af770cb, with its early clock of the lane reset ports but before the common settings of main, clock pin, sink clusters and output ports without buffers, which were not run on tkd_reg; detailed routing was resumed from the saved global route after the first attempt was killed for memory) | `make pnr TOP=tkd_reg` |
