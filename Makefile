@@ -197,7 +197,7 @@ sta:
 		[ $$status -eq 0 ] || { echo "sta: timing of $(TOP) ended with exit $$status"; exit 1; }; \
 		grep -q "^port check: .* no path between" build/syn/$(TOP)/sta.log || \
 		{ echo "sta: no port check in the timing of $(TOP)"; exit 1; }; \
-		grep -q "^worst slack " build/syn/$(TOP)/sta.log || { echo "sta: no worst slack in the timing of $(TOP)"; exit 1; }
+		grep -q "^worst slack -\?[0-9]" build/syn/$(TOP)/sta.log || { echo "sta: no worst slack in the timing of $(TOP)"; exit 1; }
 
 # stock OpenROAD layout at the small build, then timing at both corners from the routed and
 # extracted database and the summary of scripts/pnr_report.py. Plain make pnr lays out every unit

@@ -91,7 +91,7 @@ block)
   fi
   grep -q "^wns" "$build/tkd_top/sta.log" || { echo "synth: no wns in the whole-block timing"; exit 1; }
   grep -q "^port check: .* no path between" "$build/tkd_top/sta.log" || { echo "synth: no port check in the whole-block timing"; exit 1; }
-  grep -q "^worst slack " "$build/tkd_top/sta.log" || { echo "synth: no worst slack in the whole-block timing"; exit 1; }
+  grep -q "^worst slack -\?[0-9]" "$build/tkd_top/sta.log" || { echo "synth: no worst slack in the whole-block timing"; exit 1; }
   ;;
 *)
   echo "usage: scripts/synth_block.sh units|block" >&2
